@@ -1,0 +1,200 @@
+Erlian-DBA design notes
+=======================
+
+This document describes how the block is built: its units, the signals that
+pass between them, and the rules that keep them consistent. What is visible at
+the ports and registers is specified in the interface specification
+(``doc/interface.rst``); where the two disagree, the specification decides.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Modules
+     - Job
+   * - Frame timing
+     - ``eld_frame_line``, ``eld_frame_core``
+     - line frame timer and per-port boundaries; core tick, frame number,
+       commit and window latching, pass start
+   * - Register block
+     - ``eld_axil_slave``, ``eld_regs``
+     - AXI4-Lite slave, register file, decode to tables and records
+   * - Tables
+     - ``eld_table_ctrl``, ``eld_table_sla``, ``eld_table_report``,
+       ``eld_table_state``, ``eld_table_onu``
+     - SECDED tables, arbitration, initialization, host access, copy-back,
+       scrubber
+   * - Error records
+     - ``eld_err_*``
+     - 12 records, group status, fault injection, interrupts
+   * - DBA engine
+     - ``eld_dba_*``
+     - pass 1, shares, pass 2, state updates
+   * - Map builder
+     - ``eld_map_*``
+     - layout, descriptors, map FIFO and timeline FIFO per port
+   * - Burst supervisor
+     - ``eld_sup_*``
+     - eight lanes: timeline following, classification, parsing, rogue
+   * - Report ingest
+     - ``eld_ingest``
+     - report checks, report table writes, per-port barrier
+   * - Upstream path
+     - ``eld_up_*``
+     - line capture and input FIFOs, packer, burst buffer, merge
+   * - Top
+     - ``eld_top``
+     - reset synchronizers and wiring
+
+Common conventions
+------------------
+
+Every unit runs on ``clk`` with the synchronized core reset ``rst`` except the
+line capture and the line frame timer, which run on ``line_clk`` with
+``line_rst``. Valid/ready channels follow the AXI4-Stream rule: data holds while
+valid is high and ready is low. Per-port signals are flat vectors, port ``p`` in
+the slice ``[W*p +: W]``. Allocation indices inside a port are local (10 bits);
+the global index is ``{port, local}`` (13 bits).
+
+Error event channel
+~~~~~~~~~~~~~~~~~~~
+
+Every unit that records errors drives one or more event channels into the error
+record unit. A channel is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``ev_valid``
+     - 1
+     - an event is offered
+   * - ``ev_ready``
+     - 1
+     - the record unit takes it
+   * - ``ev_record``
+     - 4
+     - record index, 0 to 11
+   * - ``ev_sev``
+     - 2
+     - 0 CE, 1 DE, 2 UE, 3 CI
+   * - ``ev_ierr``
+     - 8
+     - error code
+   * - ``ev_addr``
+     - 64
+     - address value for the record
+   * - ``ev_covered``
+     - 1
+     - a UE covered by poison or an in-band error response
+
+``ev_ready`` is normally high. A unit that cannot stall holds its events in a
+small queue and counts an event that finds the queue full (the counter is
+visible in a status register of that unit, where one exists). The record unit
+takes events from ``NUM_EVENT_CHANNELS`` channels (concatenated vectors, channel
+``c`` in slice ``c``) and can take several events for one record in a cycle;
+it never drops an accepted event.
+
+Line entries and frames
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The line capture writes one 44-bit entry per line cycle into each port's input
+FIFO, with the fields named ``ELD_LINE_*`` in ``eld_defs.vh``. The core side of
+the upstream unit pops every available entry and presents it to the port's lane
+as ``line_valid[p]`` and ``line_entry[44*p +: 44]`` for one cycle; nothing can
+stall it. Port 0's entries also drive ``eld_frame_core``: an entry with the
+frame-start flag is the core frame tick. Each lane counts frame-start flags in
+its own entry stream, starting from all ones after reset, so its frame number
+matches the core's without a race between the two crossings.
+
+Table controllers
+~~~~~~~~~~~~~~~~~
+
+A table controller owns one table's RAMs and their SECDED logic. Its clients see
+entries as data without check bits.
+
+Read port (DBA), one per table:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``dba_rd_valid``, ``dba_rd_ready``
+     - in, out
+     - request handshake; ready low while a higher-priority client uses the
+       RAM
+   * - ``dba_rd_port``, ``dba_rd_index``
+     - in
+     - port and local index (SLA reads the port's active bank; report reads
+       the slot given by ``dba_rd_slot``)
+   * - ``dba_rsp_valid``
+     - out
+     - exactly ``ELD_TABLE_RD_LATENCY`` (3) cycles after the accepting cycle
+   * - ``dba_rsp_data``
+     - out
+     - corrected data
+   * - ``dba_rsp_ue``
+     - out
+     - uncorrectable; the data is meaningless
+
+The controller records the CE or UE of every read it serves, with the entry's
+global index in ``ev_addr``, so clients only act on ``dba_rsp_ue``. Responses are
+never stalled.
+
+Write port (hardware), valid/ready with port, index and whole-entry data; the
+report table's write ports also carry the slot. The report table has one write
+port for ingest (highest priority) and one for DBA pass 2. The state table has
+one write port for pass 2. The ONU table has a read-modify-write port for drift
+and ranging (``eqd`` field only), which is dropped with ``RMW_DROPPED`` when the
+read fails.
+
+Host port, one request at a time: ``host_req_valid``, ``host_req_ready``,
+``host_req_write``, ``host_req_addr`` (the window offset as decoded by the
+register block), ``host_req_wdata``, ``host_req_wstrb``; ``host_rsp_valid``,
+``host_rsp_rdata``, ``host_rsp_resp`` (AXI encoding).
+
+Arbitration is by fixed priority: for the report table, ingest writes, then DBA
+pass 2 writes, DBA reads, host, scrubber; elsewhere DBA reads and writes, then
+hardware writers, host, copy engine (SLA only, which runs in cycles the DBA
+leaves idle), scrubber.
+
+DBA to map builder
+~~~~~~~~~~~~~~~~~~
+
+For each enabled port, before pass 2, the DBA offers a frame start on
+``map_frame_valid``/``map_frame_ready`` with port, frame (``F + 1 + LEAD``),
+lead, window kind, ONU and length, usable end ``U``, quiet start and length, and
+guard. In the cycle it accepts, the map builder answers ``map_frame_withhold``,
+set when the port's map FIFO has fewer than 772 free entries. The DBA then runs
+pass 2 and offers each allocation with ``G > 0`` on
+``map_grant_valid``/``map_grant_ready``: local allocation, ONU, payload length,
+preamble, delimiter code and equalization delay. ``map_grant_last`` marks the end
+of the port's pass; it may come with a grant or alone (``map_grant_len`` zero).
+
+Supervisor outputs
+~~~~~~~~~~~~~~~~~~
+
+Each lane drives:
+
+* report channel to ingest: both report words, frame number, expected global
+  allocation, and flags for words missing and words in an uncorrectable
+  codeword;
+* boundary channel to ingest: the frame number of each port boundary, in order
+  with the reports, which ingest turns into ``barrier_frame[p]`` once every
+  earlier report of the port is written;
+* payload channel to the upstream unit: word, poison, global allocation, first
+  word of the allocation, last word (normal end), and close (early end, with or
+  without a word);
+* drift channel: ONU, offset ``d`` (signed) and the equalization delay sent;
+* window-response channel to ranging and discovery;
+* error events for burst classes, FEC corrections and rogue declarations.
+
+The payload channel cannot be stalled. The upstream unit must take one word per
+cycle per port.

@@ -1,0 +1,1355 @@
+Erlian-DBA interface specification
+===================================
+
+Erlian-DBA schedules and supervises the upstream of up to eight TDM-PON ports.
+Every 125 us frame it computes grants for every allocation, sends one map per
+port, checks the bursts that arrive against that map, takes the ONU reports out
+of the bursts for the next schedule, and forwards burst payloads on one 256-bit
+stream. This document specifies everything that is visible at the ports and
+registers, fully enough to build a reference model and tests without reading
+the RTL. Where two requests can meet on one address or resource, the outcome is
+given, or the order is stated to be free.
+
+All numbers are decimal unless written with a ``0x`` prefix. A word is 32 bits
+of upstream line data. Positions are counted in words.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Range
+     - Meaning
+   * - ``NUM_PORTS``
+     - 8
+     - 1 to 8
+     - number of PON ports
+   * - ``ONUS_PER_PORT``
+     - 256
+     - 32 to 256, power of two
+     - ONU table entries per port
+   * - ``ALLOCS_PER_PORT``
+     - 1024
+     - 64 to 1024, power of two
+     - allocations per port
+
+Formats and register offsets do not depend on the parameters. A port's
+allocations are numbered locally from 0 to ``ALLOCS_PER_PORT`` - 1 and its ONUs
+from 0 to ``ONUS_PER_PORT`` - 1. Where a global index is used (stream ``tid``,
+report allocation field, record addresses), it is ``port * 1024 + local`` for an
+allocation (13 bits) and ``port * 256 + local`` for an ONU (11 bits). An ONU
+field wider than the build uses is taken modulo ``ONUS_PER_PORT``.
+
+Ports
+-----
+
+Ports of several lanes are flat vectors, lane ``p`` in bits
+``[W*p + W-1 : W*p]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Domain
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - core
+     - core clock, 480 MHz
+   * - ``rst``
+     - in
+     - 1
+     - core
+     - core reset, active high, asserted asynchronously
+   * - ``line_clk``
+     - in
+     - 1
+     - line
+     - line clock, 311.04 MHz
+   * - ``line_rst``
+     - in
+     - 1
+     - line
+     - line reset, active high, asserted asynchronously
+   * - ``frame_start``
+     - out
+     - 1
+     - line
+     - one-cycle pulse at word 0 of every global frame
+   * - ``s_axil_*``
+     - in/out
+     -
+     - core
+     - AXI4-Lite slave: ``awvalid``, ``awready``, ``awaddr[19:0]``,
+       ``awprot[2:0]``, ``wvalid``, ``wready``, ``wdata[63:0]``, ``wstrb[7:0]``,
+       ``bvalid``, ``bready``, ``bresp[1:0]``, ``arvalid``, ``arready``,
+       ``araddr[19:0]``, ``arprot[2:0]``, ``rvalid``, ``rready``,
+       ``rdata[63:0]``, ``rresp[1:0]``
+   * - ``phy_data``
+     - in
+     - 32 x P
+     - line
+     - upstream word
+   * - ``phy_valid``
+     - in
+     - P
+     - line
+     - ``phy_data`` holds a burst data word (after the delimiter)
+   * - ``phy_burst_start``
+     - in
+     - P
+     - line
+     - pulse on the first preamble word of a burst (rise of signal)
+   * - ``phy_delim_found``
+     - in
+     - P
+     - line
+     - pulse on the last word of a burst's delimiter
+   * - ``phy_signal_detect``
+     - in
+     - P
+     - line
+     - optical energy present
+   * - ``phy_fec_valid``
+     - in
+     - P
+     - line
+     - the word is the first data word of an FEC codeword and the two status
+       fields below are valid
+   * - ``phy_fec_corrected``
+     - in
+     - 4 x P
+     - line
+     - symbols corrected in the codeword, saturating at 15
+   * - ``phy_fec_uncorrectable``
+     - in
+     - P
+     - line
+     - the codeword could not be corrected
+   * - ``m_axis_map_*``
+     - out
+     -
+     - core
+     - per port: ``tvalid[P]``, ``tready[P]``, ``tdata[64 x P]``, ``tlast[P]``
+   * - ``m_axis_up_tvalid``, ``tready``
+     - out, in
+     - 1
+     - core
+     - upstream payload stream handshake
+   * - ``m_axis_up_tdata``
+     - out
+     - 256
+     - core
+     - eight words, word ``i`` in bits ``[32i+31:32i]`` in arrival order
+   * - ``m_axis_up_tkeep``
+     - out
+     - 32
+     - core
+     - byte enables, always whole words from word 0 upward
+   * - ``m_axis_up_tlast``
+     - out
+     - 1
+     - core
+     - last beat of one allocation's payload
+   * - ``m_axis_up_tdest``
+     - out
+     - 3
+     - core
+     - port
+   * - ``m_axis_up_tid``
+     - out
+     - 13
+     - core
+     - global allocation index
+   * - ``m_axis_up_tuser``
+     - out
+     - 8
+     - core
+     - poison, one bit per word lane
+   * - ``irq_fhi``, ``irq_eri``, ``irq_cri``
+     - out
+     - 1 each
+     - core
+     - fault handling, error recovery and critical error interrupts, level
+
+Every AXI4-Stream output follows the AXI4-Stream rules: once ``tvalid`` is
+asserted, it and the payload hold until ``tready``.
+
+Clocks, frames and reset
+------------------------
+
+Line domain
+~~~~~~~~~~~
+
+A frame is 38,880 line words (125 us at 311.04 MHz). The line frame timer counts
+words 0 to 38,879 and asserts ``frame_start`` on word 0. Each port has a
+boundary offset (``PORT_OFFSET``, 0 to 4,095). Word position 0 of port ``p``'s
+frame is the line cycle ``offset_p`` cycles after the global word 0, and every
+position in this document is relative to that boundary. Offsets are quasi-static
+and take effect at the next global word 0 after the write reaches the line
+domain.
+
+The PHY inputs are sampled on every line cycle. Each sample of each port, with a
+port-boundary flag and a global frame-start flag, enters the port's input FIFO,
+whether the port is enabled or not. The core takes one entry per core cycle, so
+a FIFO never fills in operation. A full FIFO drops the sample and records a UE
+(``IN_OVERFLOW``) in the port's record.
+
+Frame numbers
+~~~~~~~~~~~~~
+
+The core keeps a 32-bit frame number that wraps from 0xFFFFFFFF to 0. The first
+global frame start seen after a core reset is frame 0 and each later one adds 1.
+A port's frame ``F`` begins at its own boundary after global frame start ``F``.
+The low 8 bits of the frame number are the frame stamp.
+
+Core frame tick and the pass
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the core frame tick of frame ``F``, if ``CTRL.DBA_ENABLE`` is set and table
+initialization has finished:
+
+1. pending SLA commits are applied (each such port's active bank flips),
+2. the window request of each port is taken (and its request register cleared),
+3. the DBA runs pass ``F``, port 0 first, and builds each enabled port's map for
+   frame ``F + 1 + LEAD``, where ``LEAD`` is ``CTRL.MAP_LEAD`` (0, 1 or 2).
+
+A port's pass starts only after every report that arrived on that port before
+its own boundary of frame ``F`` has been written to the report table. Disabled
+ports are skipped and never waited for. A tick that arrives while a pass is
+still running is an overrun: the pass continues, no new pass starts for the
+frame, and a UE (``PASS_OVERRUN``, not covered) is recorded in port 0's record.
+``MAP_LEAD`` must be changed only while every port is disabled.
+
+``LEAD`` lets the map travel to distant ONUs. A map for frame ``F + 1 + LEAD``
+leaves during frame ``F``, so it is at least ``125 * LEAD + 67`` us ahead of its
+first burst. A lead of 2 covers a 20 km round trip.
+
+Resets
+~~~~~~
+
+Each reset input is asserted asynchronously and released through a
+synchronizer, two cycles of its own clock after the input falls.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Behaviour
+   * - core reset asserted
+     - All core state returns to its reset value. ``s_axil_awready``,
+       ``wready`` and ``arready`` are low, and every stream ``tvalid`` is low.
+       The line side discards PHY samples and holds its input FIFOs empty
+       until the core has left reset.
+   * - core reset released
+     - Register accesses are accepted from the first cycle after release and
+       return reset values. The table controllers write every entry of every
+       table with zero data and valid check bits (``STATUS.INIT_DONE`` is
+       clear meanwhile). A host access to a table window during
+       initialization is accepted and answered when initialization ends. No
+       pass starts before it ends. The supervisor checks only frames whose map
+       was built after the reset.
+   * - line reset asserted
+     - The frame timer stops, ``frame_start`` is low, PHY samples are
+       discarded and the input FIFOs are emptied. The core sees it through a
+       synchronized status (``STATUS.LINE_UP`` clear). Each lane closes an open
+       burst as truncated and discards the timeline of every frame that has
+       already begun. Host accesses continue.
+   * - line reset released
+     - The frame timer starts at word 0 with a ``frame_start`` pulse. The core
+       continues its frame numbering from where it was. Ticks, passes and maps
+       resume with the first frame start.
+
+No port accepts a transfer while the logic behind it is in reset.
+
+Upstream bursts
+---------------
+
+Burst layout
+~~~~~~~~~~~~
+
+Each burst in a map belongs to one ONU and contains one or more allocations of
+that ONU. In word positions, with the burst's start ``S`` taken from its map
+descriptor:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Words
+     - Content
+   * - ``S - guard`` to ``S - 1``
+     - guard, no transmission expected
+   * - ``S`` to ``S + pre - 1``
+     - preamble (``pre`` words from the ONU entry)
+   * - ``S + pre`` to ``X``
+     - delimiter (``dw`` words, ``dw = delim_code + 1``), with
+       ``X = S + pre + dw - 1``
+   * - allocation start ``A`` to ``A + 1``
+     - the allocation's two report words
+   * - ``A + 2`` to ``A + 1 + len``
+     - the allocation's payload (``len`` words)
+
+The first allocation starts at ``X + 1`` and each further allocation starts right
+after the one before it. The expected end ``E`` of the burst is one past the last
+payload word of its last allocation.
+
+Receiver behaviour
+~~~~~~~~~~~~~~~~~~
+
+The block expects the burst-mode receiver to behave as follows for a burst that
+arrives ``d`` words later than its map placed it (``d`` is negative for an early
+burst): ``phy_burst_start`` pulses at ``S + d`` when the signal rises;
+``phy_delim_found`` pulses at ``X + d``; ``phy_valid`` is high on every data
+word, ``X + 1 + d`` to ``E - 1 + d``; ``phy_signal_detect`` is high from
+``S + d`` to at most ``release`` words after the last word received. The FEC
+status of a codeword is given on its first data word, with ``phy_fec_valid``,
+because the decoder releases the words of a codeword only after decoding all of
+it. The first data word of every burst starts a codeword. A codeword extends to
+the word before the next ``phy_fec_valid`` or to the end of the burst. FEC parity
+does not occupy word positions on this interface.
+
+ONU report
+~~~~~~~~~~
+
+The two report words of an allocation carry the ONU's queue occupancy for that
+allocation, in words, after the payload of the same grant has been sent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 31:29
+     - zero
+   * - 0
+     - 28:16
+     - global allocation index
+   * - 0
+     - 15:0
+     - occupancy bits 23:8
+   * - 1
+     - 31:24
+     - occupancy bits 7:0
+   * - 1
+     - 23:16
+     - zero
+   * - 1
+     - 15:0
+     - CRC-16
+
+The CRC is CRC-16/CCITT (polynomial 0x1021, initial value 0xFFFF, no reflection,
+no final XOR) over the 48 bits word 0 bits 31 to 0 then word 1 bits 31 to 16,
+most significant bit first. The zero fields are covered by the CRC and are not
+otherwise checked.
+
+Window responses
+~~~~~~~~~~~~~~~~
+
+A discovery window is answered by ONUs that have no ONU index yet, each at a
+delay of its own choosing inside the window. A response is a preamble of 16
+words, a delimiter of 2 words and three data words: ``SN[63:32]``, ``SN[31:0]``
+and ``{16'h0000, crc}``, where ``crc`` is the CRC-16 above over the first two
+words and the upper half of the third. A ranging window is answered by one
+ONU, whose preamble arrives at the window start plus its round-trip delay
+relative to a zero-length fibre. Its response is a preamble and delimiter as in its ONU
+entry and two data words: ``{24'h000000, onu}`` and ``{16'h0000, crc}``.
+
+Map
+---
+
+Each enabled port's map for a frame is a sequence of 64-bit descriptors on the
+port's ``m_axis_map`` stream, ending with a trailer on which ``tlast`` is
+asserted. Bits 63 to 60 hold the type. Unlisted bits are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Descriptor
+     - Fields
+   * - 0x1
+     - frame header
+     - port [59:57], withheld [56], lead [55:54], frame number [31:0]
+   * - 0x2
+     - window
+     - kind [59:58] (0 quiet, 1 discovery, 2 ranging), ONU [57:50], start
+       [47:32], length [15:0]
+   * - 0x3
+     - burst
+     - ONU [59:52], start ``S`` [51:36], preamble words [35:30], delimiter
+       code [29:28], equalization delay [17:0]
+   * - 0x4
+     - allocation
+     - allocation [57:48], start ``A`` [47:32], payload length [15:0]
+   * - 0xF
+     - trailer
+     - allocations [57:48], bursts [40:32], end cursor [15:0]
+
+A map is, in order: the frame header; the ranging or discovery window if one
+was requested; for each burst its burst descriptor followed by its allocation
+descriptors; the quiet window; the trailer. Bursts and allocations are in
+increasing position. The end cursor is one past the last payload word of the
+frame, or the window end when nothing was granted.
+
+The same descriptors, frame by frame, form the port's timeline, which the burst
+supervisor follows. When a port's map FIFO lacks room for 772 descriptors at the
+start of its pass 2, the map is withheld: nothing is sent on the stream, the
+timeline receives a frame header with the withheld bit, the quiet window and a
+trailer, the pass grants nothing on that port (see DBA), and a UE
+(``MAP_WITHHELD``, not covered) is recorded in the port's record.
+
+Frame layout
+~~~~~~~~~~~~
+
+Let ``Q`` be the effective quiet interval, ``max(QUIET, 2 * filter + 2 *
+margin)``. The quiet window is placed at ``38880 - Q`` with length ``Q``. The
+usable end of port ``p`` is ``U = min(CAPACITY_p, 38880 - Q)``. A ranging or
+discovery window of length ``W`` is placed at position 0; otherwise ``W`` is 0.
+The map builder places granted allocations in the DBA's order with a cursor that
+starts at ``W``:
+
+* An allocation whose ONU differs from the previous placed allocation's ONU, or
+  the first allocation, opens a burst: the cursor advances by ``guard``, the
+  burst starts there, and the cursor advances by ``pre + dw``.
+* The allocation starts at the cursor, which then advances by ``2 + len``.
+
+Every placed allocation ends at or before ``U``. At most 512 allocations and 256
+bursts are placed per port frame. A grant that would break either rule is trimmed
+to fit (if at least the minimum grant remains) or dropped, and a UE
+(``MAP_TRIMMED``, not covered) is recorded. The DBA never produces such a grant,
+so this is defence in depth.
+
+DBA
+---
+
+Tables
+~~~~~~
+
+.. list-table:: SLA entry (96 bits, two banks)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 15:0
+     - ``fixed``
+     - fixed words per frame, granted whenever served
+   * - 31:16
+     - ``assured``
+     - assured words per frame, granted up to demand
+   * - 47:32
+     - ``nonassured``
+     - largest non-assured excess per frame
+   * - 63:48
+     - ``max``
+     - largest best-effort excess per frame
+   * - 71:64
+     - ``weight``
+     - excess weight, 0 for none
+   * - 79:72
+     - ``onu``
+     - owner ONU
+   * - 87:80
+     - ``poll``
+     - poll interval in frames, 0 for none
+   * - 88
+     - ``be``
+     - best-effort enable
+   * - 89
+     - ``enable``
+     - allocation enabled
+   * - 95:90
+     - zero
+     -
+
+.. list-table:: Report slot (32 bits, one per frame parity)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 21:0
+     - occupancy
+   * - 30:23
+     - frame stamp
+   * - 31
+     - valid
+
+.. list-table:: DBA state entry (108 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 17:0
+     - ``fc``
+     - fixed credit
+   * - 35:18
+     - ``ac``
+     - assured credit
+   * - 57:36
+     - ``occ``
+     - last good occupancy
+   * - 61:58
+     - ``age``
+     - frames since the last good report, saturating at 15
+   * - 83:62
+     - ``gsince``
+     - payload words granted since that report, saturating at 4,194,303
+   * - 99:84
+     - ``last``
+     - payload words granted by the latest pass
+   * - 107:100
+     - ``since``
+     - passes since the last grant, saturating at 255
+
+.. list-table:: ONU entry (32 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 17:0
+     - equalization delay, in words
+   * - 23:18
+     - preamble words
+   * - 25:24
+     - delimiter code (delimiter words = code + 1)
+   * - 26
+     - active
+   * - 31:27
+     - zero
+
+Pass order and runs
+~~~~~~~~~~~~~~~~~~~
+
+Each port has a rotation point ``rot`` (reset 0). Pass ``F`` visits the port's
+allocations in rotation order ``rot, rot + 1, ..., ALLOCS_PER_PORT - 1, 0, ...,
+rot - 1`` twice, first in pass 1 and then in pass 2. A run is a maximal sequence
+of consecutive allocations in rotation order with the same ``onu`` field. An
+allocation whose SLA entry is uncorrectable belongs to no run, and the next
+allocation starts a new one. The ONU entry is read once per run, when the run
+starts. The overhead of a run is ``ovh = guard + pre + dw`` from that ONU entry.
+
+Per-allocation inputs
+~~~~~~~~~~~~~~~~~~~~~
+
+Pass 1 reads, for allocation ``a`` of port ``p``, the SLA entry ``s`` from the
+active bank, the report slot ``r`` of parity ``(F - 1) mod 2``, the state entry
+``t`` and, once per run, the ONU entry ``o``.
+
+* The allocation is suppressed if any of ``s``, ``r``, ``t`` or its run's ``o``
+  is uncorrectable. A UE is recorded in that table's record with the entry's
+  index, once per failing read (once per run for an ONU entry).
+* Otherwise it is inactive if ``s.enable`` is 0 or ``o.active`` is 0.
+* Otherwise it is active.
+
+A suppressed or inactive allocation gets no grant and takes no part in any sum.
+Pass 2 writes its report slot as empty, writes its state entry as zero if the
+state entry was uncorrectable, and leaves it unchanged otherwise.
+
+For an active allocation, pass 1 computes (all values unsigned, ``sat0(x)`` is
+``max(x, 0)``):
+
+.. code-block:: text
+
+   fresh  = r.valid and r.stamp == (F - 1) mod 256
+   occ    = fresh ? r.occupancy : t.occ
+   gsince = fresh ? t.last      : t.gsince
+   age    = fresh ? 0           : min(t.age + 1, 15)
+   demand = (age > AGE_LIMIT) ? 0 : sat0(occ - gsince)
+   fc     = min(t.fc + s.fixed,   3 * s.fixed)
+   ac     = min(t.ac + s.assured, 3 * s.assured)
+   due    = s.poll != 0 and t.since + 1 >= s.poll
+   want   = fc + min(ac, sat0(demand - fc))
+   want   = (want > 0) ? max(want, MIN_GRANT) : (due ? MIN_GRANT : 0)
+
+``MIN_GRANT`` is the port's minimum grant, never less than 16.
+
+Pass 1: guaranteed grants
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Pass 1 keeps, per port, the remaining budget ``R`` (initially ``B = U - W``), the
+allocation count ``n`` and the burst count ``m`` (both initially 0), and for the
+current run whether it has been opened (``open``, cleared at each run start).
+For each active allocation with ``want > 0``, in rotation order:
+
+.. code-block:: text
+
+   extra = 2 + (open ? 0 : ovh)
+   if n == 512 or (not open and m == 256):      g = 0            (deferred)
+   else if want + extra <= R:                    g = want
+   else if R >= extra + MIN_GRANT:               g = R - extra    (partial)
+   else:                                         g = 0            (deferred)
+   if g > 0: R = R - (g + extra); n = n + 1; if not open: m = m + 1; open = 1
+
+``g`` is the guaranteed payload ``Pg``. An allocation whose ``g`` is less than
+``want`` is short. After pass 1, a run is reserved when ``open`` was set for it.
+
+Pass 1 also forms the excess demands of every active allocation that is not
+short:
+
+.. code-block:: text
+
+   rem    = sat0(demand - Pg)
+   na_dem = (s.weight > 0) ? min(rem, s.nonassured) : 0
+   be_dem = (s.weight > 0 and s.be) ? min(sat0(rem - na_dem), s.max) : 0
+
+and the sums ``Wna`` and ``Wbe`` (weights of allocations with ``na_dem > 0`` and
+``be_dem > 0``) and ``Dna`` and ``Dbe`` (the sums of ``na_dem`` and ``be_dem``).
+A short allocation has both demands 0.
+
+Shares
+~~~~~~
+
+With ``E = R`` after pass 1:
+
+.. code-block:: text
+
+   if Wna == 0:        na_all = 0; share_na = 0;           E2 = E
+   else if Dna <= E:   na_all = 1;                         E2 = E - Dna
+   else:               na_all = 0; share_na = floor(E / Wna); E2 = 0
+   if Wbe == 0:        be_all = 0; share_be = 0
+   else if Dbe <= E2:  be_all = 1
+   else:               be_all = 0; share_be = floor(E2 / Wbe)
+
+Pass 2: excess grants
+~~~~~~~~~~~~~~~~~~~~~
+
+Pass 2 continues with ``R``, ``n`` and ``m`` from pass 1 and, for the current run,
+whether it is reserved (from pass 1) or already charged in pass 2 (``paid``,
+cleared at each run start). For each active allocation that is not short, in
+rotation order:
+
+.. code-block:: text
+
+   xna = na_all ? na_dem : min(na_dem, s.weight * share_na)
+   xbe = be_all ? be_dem : min(be_dem, s.weight * share_be)
+   x   = xna + xbe
+   if x > 0:
+     new   = (Pg == 0)
+     extra = new ? 2 + ((reserved or paid) ? 0 : ovh) : 0
+     least = new ? MIN_GRANT : 1
+     if new: x = max(x, MIN_GRANT)
+     if new and (n == 512 or (not (reserved or paid) and m == 256)):  xg = 0
+     else if x + extra <= R:              xg = x
+     else if R >= extra + least:          xg = R - extra
+     else:                                xg = 0
+     if xg > 0: R = R - (xg + extra); if new: n = n + 1;
+                if extra > 2: m = m + 1; paid = 1
+     refused = (xg < x)
+
+The allocation's grant for the frame is ``G = Pg + xg``.
+
+When the map is withheld (see Map), pass 2 sets ``G = 0`` for every
+allocation, ``Pg`` included, and nothing is refused.
+
+State and report updates
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Pass 2 writes, for every active allocation:
+
+.. code-block:: text
+
+   used_f = min(fc, Pg')          (Pg' is Pg, or 0 when the map is withheld)
+   used_a = min(ac, Pg' - used_f)
+   t.fc = fc - used_f;   t.ac = ac - used_a
+   t.occ = occ;          t.age = age
+   t.gsince = min(gsince + G, 4194303)
+   t.last = G
+   t.since = (G > 0) ? 0 : min(t.since + 1, 255)
+
+and writes the report slot of parity ``(F - 1) mod 2`` as empty (all zero) for
+every allocation of the port. Report slots of parity ``F mod 2`` are written only
+by ingest during frame ``F``, so a report that arrives while the pass reads its
+allocation never meets the pass.
+
+Rotation
+~~~~~~~~
+
+At the end of the port's pass 2, the rotation point moves to the start (in this
+pass's rotation order) of the run that holds the first short allocation, if
+any; otherwise to the start of the run that holds the first refused
+allocation, if any; otherwise it stays.
+
+Map order
+~~~~~~~~~
+
+The map builder receives the allocations with ``G > 0`` in rotation order, each
+with its ONU and that run's ONU entry, and lays them out as in Frame layout.
+The accounting above charges one overhead per granted run, so the layout always
+fits in ``B``, at most 512 allocations and at most 256 bursts. Two runs of one
+ONU that become adjacent in the layout form one burst with the first run's ONU
+entry.
+
+Timing
+~~~~~~
+
+A pass takes at most 48,000 core cycles from the tick to the end of the last
+enabled port's pass 2 (``PASS_CYCLES``). ONU table writes by ranging or drift
+tracking and host writes to the ONU table reach the map of the first pass that
+reads the entry after them; a drift correction measured in frame ``F`` shows in
+the map of frame ``F + 1 + LEAD`` or ``F + 2 + LEAD``, and either is correct.
+
+Report ingest
+-------------
+
+For every allocation of every expected burst that is not missing, the supervisor
+hands the two words at positions ``A + d`` and ``A + 1 + d`` to ingest, with the
+frame number of the timeline frame and the expected global allocation index. The
+report is bad, and is discarded with a CE in the port's record, when (first
+match):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Code
+   * - either word was not received (truncated or overlapping burst cut it)
+     - ``RPT_TRUNC``
+   * - either word lies in an uncorrectable codeword
+     - ``RPT_FEC``
+   * - the CRC fails
+     - ``RPT_CRC``
+   * - the allocation field differs from the expected allocation
+     - ``RPT_ALLOC``
+
+A good report whose occupancy exceeds the port's ``OCC_MAX`` is clamped to
+``OCC_MAX`` and records a CE (``RPT_CLAMP``). A good report is written to the
+report slot of parity ``stamp mod 2`` of its allocation as ``{valid = 1, stamp,
+occupancy}``. A report that cannot be queued for writing is dropped with a UE
+(``RPT_DROPPED``, not covered); this does not happen in operation.
+
+Burst supervisor
+----------------
+
+Each enabled port's lane follows the port's timeline. It takes the next frame
+header; a header whose frame has already begun at the port is stale, and that
+frame's entries are discarded unchecked. Otherwise the lane checks that frame
+from its boundary.
+
+Classification
+~~~~~~~~~~~~~~
+
+For each expected burst, with ``X`` its expected delimiter position and ``E``
+its expected end, the search window is ``X - margin`` to ``X + margin``. The
+first ``phy_delim_found`` in the window gives the offset ``d``. The burst gets
+exactly one class, the first that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Condition
+     - Code
+   * - missing
+     - no delimiter in the window
+     - ``MISSING``
+   * - overlapping
+     - no sample with ``phy_signal_detect`` low from the previous burst's
+       expected end plus ``release`` (or from ``W`` for the first burst) up to
+       ``X + d``; or a second ``phy_delim_found`` before ``E + d``
+     - ``OVERLAP``
+   * - truncated
+     - ``phy_valid`` low at some position from ``X + 1 + d`` to ``E - 1 + d``
+     - ``TRUNCATED``
+   * - early
+     - ``d < -tolerance``
+     - ``EARLY``
+   * - late
+     - ``d > tolerance``
+     - ``LATE``
+   * - on time
+     - otherwise
+     -
+
+Signal present at the window start is not overlapping by itself, because an
+early burst's own preamble causes it. For the classes to be decided as
+specified, ``margin`` must be at most ``guard - release - 1``; software keeps
+this.
+
+Every class except on time records a CE in the port's record with the code
+above and ``ADDR = {frame[15:0], X, ONU global index}`` (bits 63:48, 47:32 and
+31:0), and adds 1 to that class's counter in ``MISC1``. On-time bursts add 1 to
+``BURST_COUNT``.
+
+Parsing
+~~~~~~~
+
+Words at ``p + d`` are read as position ``p`` of the timeline. A missing burst
+delivers nothing. A burst's parsing ends at ``E + d``, at the first position
+where ``phy_valid`` is low, or at a second delimiter, whichever comes first. An
+allocation's payload words go to the payload path with their poison, which is
+set for every word of an uncorrectable codeword. Each codeword with a nonzero
+corrected count records a CE (``FEC_CORRECTED``) in the port's record.
+
+For each on-time, early or late burst, the lane sends the ONU, the offset ``d``
+and the equalization delay from the burst descriptor to drift tracking.
+
+Rogue detection
+~~~~~~~~~~~~~~~
+
+A position is monitored when it lies in the quiet window or in no other part of
+the frame: not in the ranging or discovery window and not in any burst's span
+``S - margin`` to ``E + margin + release - 1``. A counter counts consecutive
+monitored positions with ``phy_signal_detect`` high and restarts at 0 on any
+other position and at the port boundary. When it exceeds ``filter``, the frame is
+marked. A rogue is declared at the moment a frame is marked when the number of
+consecutive marked frames, this one included, reaches ``rogue_count`` (1 or 2).
+Each declaration records a critical error (CI, code ``ROGUE``) in the port's
+record. Frames that the lane does not check are not marked.
+
+Because the quiet window is at least twice the filter plus both margins, a laser
+that sticks on at any moment is declared within 2 frames even with a count of 2.
+
+Ranging and discovery
+~~~~~~~~~~~~~~~~~~~~~
+
+A discovery response found in a discovery window with a good CRC is pushed into
+the discovery FIFO (16 entries) with its serial number, port, delimiter position
+and frame. A full FIFO drops the response and counts it in ``DBA_STATS``.
+
+A ranging response from the target ONU gives its round-trip delay ``rtd = Xr -
+(window start + pre + dw - 1)``, where ``Xr`` is its delimiter position. The
+ranging unit writes ``sat0(EQD_TARGET - rtd)`` into the ONU entry's
+equalization delay. An ONU that holds ``EQD_TARGET - rtd`` arrives exactly where
+its maps place it, and one whose delay is ``k`` words too large arrives ``k``
+words late.
+
+Drift tracking writes ``sat0(eqd_sent - d)``, capped at 262,143, into the ONU
+entry's equalization delay with a read-modify-write. The write is absolute,
+because a correction added to the table's current value would be counted twice
+while the next map, built before the write, is in flight. A sample that finds
+the update queue full is dropped and counted in ``PORT_DRIFT``; the next burst
+measures again. A read-modify-write that reads an uncorrectable entry is dropped
+and records a UE (``RMW_DROPPED``) in the ONU table's record.
+
+Upstream payload
+----------------
+
+Each allocation whose payload words arrive is one packet on ``m_axis_up``: words
+in arrival order, eight per beat, ``tdest`` the port, ``tid`` the global
+allocation index, ``tlast`` on the last beat, ``tkeep`` marking the words of the
+last beat. A packet is opened by the allocation's first payload word. ``tuser``
+bit ``i`` is the poison of word ``i``.
+
+When an allocation's payload ends before its expected length (truncated,
+overlapping or a second delimiter), the packet is closed by a last beat with
+every ``tuser`` bit set. That beat holds the words received since the previous
+beat, or, if there are none, one word of zero data (``tkeep = 0x0000000F``).
+
+Every packet with at least one poisoned word records a DE (``POISONED``,
+``ADDR`` the global allocation index) in the port's record.
+
+Beats of different ports interleave in an order that is free; beats of one port
+keep their order. With every port at line rate and 20% random backpressure,
+nothing is lost.
+
+Each port buffers 128 beats. When a beat of an allocation cannot be written, the
+rest of that allocation is dropped and the packet is closed by a last beat with
+every ``tuser`` bit set from a slot that data never uses, and a UE
+(``BUF_OVERFLOW``, covered) is recorded. An allocation whose first beat cannot be
+written is dropped whole and a UE (``ALLOC_DROPPED``, not covered) is recorded.
+Every allocation is thus delivered complete, delivered closed with poison and a
+UE, or dropped whole with a UE.
+
+Error records
+-------------
+
+There are 12 records: 0 to 7 for the ports, 8 for the SLA table, 9 for the
+report table, 10 for the DBA state table and 11 for the ONU table. Records exist
+for every port index whatever ``NUM_PORTS`` is.
+
+Registers of record ``n`` at ``0x01000 + 0x40 * n``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - 0x00
+     - FR
+     - RO
+     - 0x3AD
+     - bit 0 ED, 2 UI, 3 FI, 5 fault injection, 7 CE counter, 8 CFI, 9 CRI
+       (CRI only on port records: 0x1AD for table records)
+   * - 0x08
+     - CTLR
+     - RW
+     - 0x30D
+     - bit 0 ED (record errors), 2 UI (ERI), 3 FI (FHI on UE or DE), 8 CFI
+       (FHI on CE counter overflow), 9 CRI enable
+   * - 0x10
+     - STATUS
+     - W1C
+     - 0
+     - see below
+   * - 0x18
+     - ADDR
+     - RW
+     - 0
+     - address of the recorded error
+   * - 0x20
+     - MISC0
+     - RW
+     - 0
+     - CE counter [39:32], counter overflow OFO [47]
+   * - 0x28
+     - MISC1
+     - RW
+     - 0
+     - port records: class counters, 8 bits each, saturating: missing [7:0],
+       overlapping [15:8], truncated [23:16], early [31:24], late [39:32]
+   * - 0x30
+     - PFGCTL
+     - RW
+     - 0
+     - fault injection: bit 0 armed, bits 3:1 kind (1 CE, 2 UE, 3 DE, 4 CI)
+   * - 0x38
+     - PFGCDN
+     - RW
+     - 0
+     - countdown in core cycles [31:0]
+
+.. list-table:: STATUS fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31
+     - AV, ADDR valid
+   * - 30
+     - V, valid
+   * - 29
+     - UE
+   * - 27
+     - OF, overflow
+   * - 26
+     - MV, MISC valid
+   * - 25:24
+     - CE (0b10 when a corrected error is recorded)
+   * - 23
+     - DE
+   * - 21:20
+     - UET: 0b01 when every recorded UE was covered by poison or an in-band
+       error response, 0b00 otherwise
+   * - 19
+     - CI, critical
+   * - 15:8
+     - IERR, error code
+   * - 7:0
+     - SERR, source: 1 port, 2 SLA, 3 report, 4 state, 5 ONU
+
+Group status ``ERRGSR`` at 0x01E00 has bit ``n`` equal to record ``n``'s V.
+``ERRDEVID`` at 0x01FC8 reads 12.
+
+Recording
+~~~~~~~~~
+
+When ``CTLR.ED`` is set, an error of severity CE, DE, UE or CI is recorded:
+
+* If V is clear, the record is written: V set, the severity's bit set (CE as
+  0b10), IERR, SERR and ADDR (with AV) from the error, MV set, UET as above.
+* If V is set, OF is set and the severity's bit is ORed in. IERR, SERR and ADDR
+  are replaced only when the new error is more severe than every one recorded
+  (CI above UE above DE above CE). UET becomes 0b00 if the new error is an
+  uncovered UE.
+
+Every CE, whether or not ED is set, adds 1 to the CE counter in ``MISC0``; when
+it wraps from 255 to 0, OFO is set. Port records also count burst classes in
+``MISC1``.
+
+Clearing
+~~~~~~~~
+
+STATUS is write-one-to-clear. A write is ignored as a whole when it would leave
+any of V, UE, DE, OF or a CE bit set: that is, when one of these is set and the
+written value has a 0 in its place. Otherwise every bit written as 1 is cleared,
+and clearing V also clears IERR, SERR and UET. Writing back the value read
+therefore clears exactly what was read, and an error recorded in between
+survives with OF set.
+
+An error that arrives in the same cycle as a STATUS write is recorded after the
+write: if the write is applied, the error is recorded into the cleared record
+(V set, OF clear); if the write is ignored, it is recorded as usual (OF set).
+Two errors recorded into one record in the same cycle are both counted, and
+which one's syndrome is kept is free within the replacement rule above.
+
+Interrupts
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Asserted while any record has
+   * - ``irq_fhi``
+     - (V and (UE or DE) and CTLR.FI) or (MISC0.OFO and CTLR.CFI)
+   * - ``irq_eri``
+     - V and UE and UET == 0b00 and CTLR.UI
+   * - ``irq_cri``
+     - CI and CTLR.CRI
+
+Fault injection
+~~~~~~~~~~~~~~~
+
+Writing PFGCTL with bit 0 set arms the record and loads its countdown from
+PFGCDN. The countdown decrements every core cycle; at zero, bit 0 clears and the
+error is injected. A port record records a synthetic error of the selected kind
+with code ``INJECTED`` and ADDR 0. A table record arms its table: the next read
+of that table by DBA pass 1 has data bit 0 (kind 1) or data bits 0 and 1 (kind
+2) flipped before the check, so the normal path records a CE or a UE against
+the real index. Kinds 3 and 4 on a table record do nothing.
+
+Sources by record
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - CE
+     - DE
+     - UE
+     - CI
+   * - port
+     - FEC corrected codeword, bad or clamped report, burst class
+     - payload forwarded poisoned
+     - buffer overflow (covered), allocation dropped, input FIFO overflow,
+       map withheld, map trimmed, report dropped, pass overrun (port 0)
+     - rogue
+   * - table
+     - single-bit error corrected (DBA read, host read, copy-back, scrubber,
+       read-modify-write)
+     -
+     - double-bit error (ADDR is the entry index; a host read answered with
+       SLVERR is covered)
+     -
+
+Table errors
+------------
+
+Every table entry carries SECDED check bits. A functional read corrects a
+single-bit error in flight and records a CE. A double-bit error is recorded as a
+UE and the entry stays bad until it is written. Data from a read that failed
+the check is never written back with fresh check bits:
+
+* the SLA copy engine writes a forced-uncorrectable pattern to the shadow entry
+  (``COPY_FORCED``),
+* a read-modify-write (drift update, host word-1 SLA write) that reads a bad
+  entry is dropped (``RMW_DROPPED``) and a host write gets SLVERR,
+* a host read of a bad entry returns SLVERR and zero data (``HOST_READ``,
+  covered).
+
+A DBA read of a bad entry suppresses the allocation (see DBA).
+
+The scrubber walks every entry of every table, one table read every
+``SCRUB.INTERVAL`` core cycles when enabled, in cycles that no other client
+uses. It writes back corrected data for a single-bit error (CE) and records a UE
+for a double-bit error, leaving the entry. Its write-back is cancelled when any
+other write hit the same entry between its read and its write.
+
+Register map
+------------
+
+The AXI4-Lite slave decodes ``addr[19:3]``; ``addr[2:0]`` are ignored. Reads and
+writes are 64 bits wide. An access to an unmapped address answers DECERR. A
+write to a read-only register is ignored and answers OKAY. When a read and a
+write are both waiting in the same cycle, the write is performed first. A
+register write takes effect before its response is sent.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - 0x000
+     - ID
+     - RO
+     - see text
+     - [63:32] 0x454C4442, [31:24] version 1, [23:20] ``NUM_PORTS``,
+       [19:16] log2 ``ONUS_PER_PORT``, [15:12] log2 ``ALLOCS_PER_PORT``
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - [0] ``DBA_ENABLE``, [2:1] ``MAP_LEAD``
+   * - 0x010
+     - STATUS
+     - RO
+     - 0
+     - [0] ``INIT_DONE``, [1] ``LINE_UP``, [2] pass running
+   * - 0x018
+     - FRAME
+     - RO
+     - 0xFFFFFFFF
+     - [31:0] frame number of the latest tick
+   * - 0x020
+     - PASS_CYCLES
+     - RO
+     - 0
+     - [31:0] cycles of the latest complete pass, [63:32] largest since reset
+   * - 0x028
+     - SUP_CFG
+     - RW
+     - see text
+     - [3:0] ``tolerance`` (2), [11:4] ``margin`` (8), [19:12] ``release`` (4),
+       [31:20] ``filter`` (32), [33:32] ``rogue_count`` (2; 1 means 1, any other
+       value means 2)
+   * - 0x030
+     - QUIET
+     - RW
+     - 96
+     - [15:0] quiet interval in words
+   * - 0x038
+     - COMMIT
+     - W1S
+     - 0
+     - [7:0] commit request per port; reads the pending requests
+   * - 0x040
+     - SCRUB
+     - RW
+     - 0x01000000
+     - [0] enable, [31:16] ``INTERVAL`` (256)
+   * - 0x048
+     - IRQ
+     - RO
+     - 0
+     - [0] ``irq_fhi``, [1] ``irq_eri``, [2] ``irq_cri``
+   * - 0x050
+     - DISCOVERY_SN
+     - RO
+     - 0
+     - serial number of the discovery FIFO's head entry
+   * - 0x058
+     - DBA_STATS
+     - RO
+     - 0
+     - [31:0] passes run, [47:32] overruns, [63:48] discovery responses dropped
+   * - 0x060
+     - DISCOVERY_INFO
+     - RO, pops
+     - 0
+     - [63] valid, [50:48] port, [47:32] delimiter position, [31:0] frame;
+       a read with valid set pops the head entry
+   * - 0x068
+     - EQD_TARGET
+     - RW
+     - 0
+     - [17:0] equalized delay for ranging
+
+Port registers
+~~~~~~~~~~~~~~
+
+Port ``p`` has its block at ``0x00400 + 0x80 * p``. Blocks of ports at or above
+``NUM_PORTS`` answer DECERR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - 0x00
+     - CTRL
+     - RW
+     - 0
+     - [0] enable, taken at the next tick
+   * - 0x08
+     - CAPACITY
+     - RW
+     - 38880
+     - [15:0] capacity in words; larger values act as 38,880
+   * - 0x10
+     - BURST
+     - RW
+     - see text
+     - [7:0] ``guard`` (16), [23:8] ``MIN_GRANT`` (16; smaller values act as
+       16), [27:24] ``AGE_LIMIT`` (4)
+   * - 0x18
+     - OFFSET
+     - RW
+     - 0
+     - [11:0] boundary offset in line words
+   * - 0x20
+     - OCC_MAX
+     - RW
+     - 0x3FFFFF
+     - [21:0] largest plausible occupancy
+   * - 0x28
+     - WINDOW
+     - RW
+     - 0
+     - [1:0] kind (0 none, 1 discovery, 2 ranging), [15:8] ranging ONU,
+       [31:16] length; kind clears when the tick takes it
+   * - 0x30
+     - COMMIT_STATUS
+     - RO
+     - 0
+     - [31:0] frame of the latest applied commit, [32] pending, [33] active
+       bank, [34] copy-back running
+   * - 0x38
+     - ROTATION
+     - RO
+     - 0
+     - [9:0] rotation point
+   * - 0x40
+     - BURST_COUNT
+     - RO
+     - 0
+     - [31:0] on-time bursts
+   * - 0x48
+     - REPORTS
+     - RO
+     - 0
+     - [31:0] reports written, [63:32] reports discarded
+   * - 0x50
+     - DRIFT
+     - RO
+     - 0
+     - [31:0] drift samples written, [63:32] dropped
+   * - 0x58
+     - MAPS
+     - RO
+     - 0
+     - [31:0] maps sent, [63:32] maps withheld
+   * - 0x60
+     - PAYLOAD
+     - RO
+     - 0
+     - [31:0] packets sent, [63:32] packets closed or dropped
+
+Table windows
+~~~~~~~~~~~~~
+
+Entry ``e`` of a port-indexed table is at ``base + 16 * (1024 * p + local)``
+(SLA, report, state) or ``base + 8 * (256 * p + local)`` (ONU). Word 0 of an
+entry holds data bits 63 to 0 and word 1 (at +8) holds the bits above, zero
+filled. Entries beyond the build's size answer DECERR. Table window writes must
+have every ``wstrb`` bit set; others answer SLVERR and do nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Base
+     - Table
+     - Access
+   * - 0x20000
+     - SLA shadow bank
+     - RW
+   * - 0xA0000
+     - SLA active bank
+     - RO (writes answer SLVERR)
+   * - 0x40000
+     - report table: word 0 slot 0, word 1 slot 1
+     - RO (writes answer SLVERR)
+   * - 0x60000
+     - DBA state
+     - RO (writes answer SLVERR)
+   * - 0x80000
+     - ONU table, data in bits 31:0
+     - RW
+
+A write to word 0 of an SLA shadow entry is held in a staging register and does
+not change the table. The next write to word 1 of the same entry writes the whole
+entry, both words, with fresh check bits and without reading it, and clears the
+staging register. A word 1 write with no staged word 0 for that entry is a
+read-modify-write of bits 95 to 64. A later word 0 write replaces a staged one.
+This lets the host rewrite an entry that holds a double-bit error.
+
+A host write to the shadow bank of a port whose copy-back is running waits until
+it ends. An ONU window write writes the whole 32-bit entry without reading it.
+A host access and a hardware access to the same entry are ordered by the table's
+arbiter, and either order is allowed, except that a host SLA write always sees
+the copy-back finished.
+
+SLA commit
+~~~~~~~~~~
+
+Writing 1 to ``COMMIT`` bit ``p`` requests a commit of port ``p``. At the next
+tick the port's active bank flips, so the pass of that tick reads the new
+entries. ``COMMIT_STATUS`` records the frame. The copy engine then copies every
+entry of the new active bank into the new shadow bank, so the host edits a copy
+of what is active. An entry that fails its check during the copy is written to
+the shadow as the forced-uncorrectable pattern and a UE (``COPY_FORCED``) is
+recorded with its index, because re-encoding it would make garbage look good.
+A commit requested while the copy-back runs is applied at the first tick after it
+ends.
+
+Error codes
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Record, severity
+   * - 0x01
+     - ``FEC_CORRECTED`` / ``SINGLE_BIT``
+     - port CE / table CE
+   * - 0x02
+     - ``RPT_CRC`` / ``DOUBLE_BIT``
+     - port CE / table UE
+   * - 0x03
+     - ``RPT_CLAMP`` / ``RMW_DROPPED``
+     - port CE / table UE
+   * - 0x04
+     - ``RPT_ALLOC`` / ``COPY_FORCED``
+     - port CE / table UE
+   * - 0x05
+     - ``RPT_FEC`` / ``HOST_READ``
+     - port CE / table UE (covered)
+   * - 0x06
+     - ``RPT_TRUNC``
+     - port CE
+   * - 0x10 to 0x14
+     - ``MISSING``, ``OVERLAP``, ``TRUNCATED``, ``EARLY``, ``LATE``
+     - port CE
+   * - 0x20
+     - ``POISONED``
+     - port DE
+   * - 0x30
+     - ``BUF_OVERFLOW``
+     - port UE, covered
+   * - 0x31
+     - ``ALLOC_DROPPED``
+     - port UE
+   * - 0x32
+     - ``IN_OVERFLOW``
+     - port UE
+   * - 0x33
+     - ``MAP_WITHHELD``
+     - port UE
+   * - 0x34
+     - ``RPT_DROPPED``
+     - port UE
+   * - 0x35
+     - ``MAP_TRIMMED``
+     - port UE
+   * - 0x36
+     - ``PASS_OVERRUN``
+     - port 0 UE
+   * - 0x40
+     - ``ROGUE``
+     - port CI
+   * - 0x7F
+     - ``INJECTED``
+     - port, the injected kind
