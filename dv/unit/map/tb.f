@@ -1,0 +1,6 @@
++incdir+../../../rtl/include
+-F ../../../rtl/common.f
+-F ../../../rtl/macro_models.f
+-F ../../../rtl/map.f
+../../checkers/eld_map_checker.sv
+tb_map.sv

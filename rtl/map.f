@@ -1,0 +1,2 @@
+map/eld_map_builder.v
+map/eld_map.v
