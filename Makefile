@@ -1,0 +1,244 @@
+# Erlian-DBA build, lint and tests
+
+include tools/tools.mk
+
+BUILD := build
+JOBS ?= $(shell nproc)
+ifeq ($(filter -j%,$(MAKEFLAGS)),)
+MAKEFLAGS += -j$(JOBS)
+endif
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+TOP := eld_top
+TOP_F := rtl/eld_top.f
+MACRO_F := rtl/macro_models.f
+CHECKERS_F := dv/checkers.f
+LINT_WAIVERS := rtl/lint_waivers.vlt
+SDC := syn/eld_top.sdc
+
+# Shipped builds and their parameters
+BUILDS := full small
+PARAMS_full :=
+PARAMS_small := NUM_PORTS=2 ONUS_PER_PORT=32 ALLOCS_PER_PORT=64
+
+# Unit tests in dv/unit/<name>, one a line, as name or name.seed
+UNIT_TESTS += common_sync
+UNIT_TESTS += common_fifo
+UNIT_TESTS += common_async_fifo
+UNIT_TESTS += common_ram
+UNIT_TESTS += common_secded
+UNIT_TESTS += map
+
+# Top-level tests of the harness, one a line, as test.seed
+TOP_TESTS :=
+
+# Tests that are known to fail, one a line with its reason in a comment above,
+# as a test id (unit-common_fifo.3-vl) or a pattern (unit-common_fifo.3-%)
+KNOWN_FAILING :=
+
+# Modules that elaboration keeps as black boxes besides the SRAM macros
+ELAB_BLACKBOXES :=
+
+DEFAULT_SEED := 1
+TEST_TIMEOUT ?= 900
+VL_FLAGS := --assert --x-assign unique --x-initial unique -Wno-fatal
+UNIT_BUILD_JOBS ?= 2
+HARNESS_BUILD_JOBS ?= 4
+VL_RUN_ARGS = +verilator+rand+reset+2 +verilator+seed+$(1)
+
+# Synthesis libraries: ASAP7 slow corner, macros last
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
+CELL_LIBS := $(addprefix $(LIB_DIR)/asap7sc7p5t_, \
+	AO_RVT_SS_nldm_211120.lib.gz \
+	INVBUF_RVT_SS_nldm_220122.lib.gz \
+	OA_RVT_SS_nldm_211120.lib.gz \
+	SEQ_RVT_SS_nldm_220123.lib \
+	SIMPLE_RVT_SS_nldm_211120.lib.gz)
+DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Names and seeds of test entries
+test_name = $(basename $(1))
+test_seed = $(or $(patsubst .%,%,$(suffix $(1))),$(DEFAULT_SEED))
+
+UNIT_NAMES := $(sort $(call test_name,$(UNIT_TESTS)))
+MACRO_MODELS := $(addprefix $(dir $(MACRO_F)),$(shell grep -v '^[-+/]' $(MACRO_F)))
+MACROS := $(basename $(notdir $(MACRO_MODELS)))
+SOURCES := $(shell find rtl dv -type f) Makefile tools/tools.mk
+HARNESS_SRCS := $(wildcard dv/harness/*.cpp dv/model/*.cpp)
+
+.DEFAULT_GOAL := help
+.SECONDEXPANSION:
+
+.PHONY: help ci lint elab test synth check-tools clean
+
+help:
+	@echo "Targets:"
+	@echo "  lint         Verilator -Wall and slang on each build, slang on the testbenches"
+	@echo "  elab         synthesis tool's elaboration check of the full build"
+	@echo "  test         unit and top-level tests under both simulators"
+	@echo "  ci           lint, test and elab"
+	@echo "  synth        synthesis of the full build at the slow corner (outside CI)"
+	@echo "  check-tools  tools on PATH and their versions"
+	@echo "  clean        remove $(BUILD)/"
+	@echo "Single tests: test-unit-<entry>-sim, test-unit-<entry>-vl, test-top-<entry>-sim, test-top-<entry>-vl"
+
+ci: lint test elab
+
+clean:
+	rm -rf $(BUILD)
+
+check-tools:
+	@for tool in $(VERILATOR) $(SLANG) $(YOSYS) g++ $(TEAM_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; \
+	done
+	$(TOOL_VERSIONS)
+	@printf '  %-10s %s\n' verilator "$$($(VERILATOR) --version)" slang "$$($(SLANG) --version)"
+
+# Run a command into a log and show the log's tail if it fails
+# $(call logged,log,label,command)
+define logged
+	@mkdir -p $(dir $(1))
+	@echo "  $(2)"
+	@$(3) > $(1) 2>&1 || { tail -n 40 $(1); echo "FAILED: $(2), see $(1)"; exit 1; }
+endef
+
+# Lint
+
+LINT_VL := $(addprefix lint-verilator-,$(BUILDS))
+LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
+LINT_TB := $(addprefix lint-tb-,$(UNIT_NAMES))
+.PHONY: $(LINT_VL) $(LINT_SLANG) $(LINT_TB)
+
+lint: $(LINT_VL) $(LINT_SLANG) $(LINT_TB)
+
+$(LINT_VL): lint-verilator-%:
+	$(call logged,$(BUILD)/lint/verilator-$*.log,lint $* build with Verilator,\
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -F $(TOP_F) -F $(MACRO_F) \
+	--top-module $(TOP) $(addprefix -G,$(PARAMS_$*)))
+
+$(LINT_SLANG): lint-slang-%:
+	$(call logged,$(BUILD)/lint/slang-$*.log,lint $* build and checkers with slang,\
+	$(SLANG) -Werror --top $(TOP) -F $(TOP_F) -F $(MACRO_F) -F $(CHECKERS_F) \
+	$(addprefix -G ,$(PARAMS_$*)))
+
+# Testbenches are held to errors only
+$(LINT_TB): lint-tb-%:
+	$(call logged,$(BUILD)/lint/slang-tb_$*.log,parse tb_$* with slang,\
+	$(SLANG) --top tb_$* -F dv/unit/$*/tb.f)
+
+# Elaboration
+
+elab: $(BUILD)/elab/macro_boxes.v
+	$(call logged,$(BUILD)/elab/elab.log,elaboration check of the full build,\
+	$(call ELAB_RUN,$(TOP),$(TOP_F),$<,$(ELAB_BLACKBOXES)))
+
+# Declare the SRAM macros by their ports alone
+$(BUILD)/elab/macro_boxes.v: $(MACRO_F) $(MACRO_MODELS)
+	@mkdir -p $(dir $@)
+	@echo "  declare the SRAM macros as black boxes"
+	@$(YOSYS) -q -p "read_verilog -lib $(MACRO_MODELS); write_verilog -blackboxes $@"
+
+# Tests
+
+UNIT_IDS := $(foreach t,$(UNIT_TESTS),unit-$(t)-sim unit-$(t)-vl)
+TOP_IDS := $(foreach t,$(TOP_TESTS),top-$(t)-sim top-$(t)-vl)
+TEST_IDS := $(UNIT_IDS) $(TOP_IDS)
+RESULTS := $(BUILD)/test/results
+
+# Run one test, then record and print its result; only an unlisted failure fails
+# $(call run_test,id,command)
+define run_test
+	@mkdir -p $(RESULTS)
+	@echo "  run   $(1)"
+	@log=$(BUILD)/test/$(1).log; \
+	timeout $(TEST_TIMEOUT) $(2) > $$log 2>&1; status=$$?; \
+	known=$(if $(filter $(KNOWN_FAILING),$(1)),yes,no); \
+	if [ $$status -eq 0 ] && grep -q "TEST PASSED" $$log; then \
+	  result=PASS; [ $$known = no ] || result="PASS, listed in KNOWN_FAILING"; \
+	else \
+	  why="exit $$status"; [ $$status -ne 124 ] || why="timed out after $(TEST_TIMEOUT) s"; \
+	  [ $$status -ne 0 ] || why="no TEST PASSED"; \
+	  result="FAIL ($$why)"; [ $$known = no ] || result="known failure ($$why)"; \
+	fi; \
+	echo "$$result" > $(RESULTS)/$(1); \
+	case $$result in \
+	  FAIL*) tail -n 20 $$log; echo "  $$result  $(1), see $$log"; exit 1;; \
+	  *) echo "  $$result  $(1)";; \
+	esac
+endef
+
+test:
+	@rm -rf $(RESULTS)
+	@$(MAKE) --no-print-directory -k test-all; status=$$?; \
+	echo "Test summary:"; \
+	for id in $(TEST_IDS); do \
+	  printf '  %-48s %s\n' "$$id" "$$(cat $(RESULTS)/$$id 2>/dev/null || echo 'NOT RUN')"; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "make test: FAILED"; exit 1; fi; \
+	echo "make test: passed"
+
+.PHONY: test-all
+test-all: $(addprefix test-,$(TEST_IDS))
+
+UNIT_SIM := $(patsubst %,test-unit-%-sim,$(UNIT_TESTS))
+UNIT_VL := $(patsubst %,test-unit-%-vl,$(UNIT_TESTS))
+TOP_SIM := $(patsubst %,test-top-%-sim,$(TOP_TESTS))
+TOP_VL := $(patsubst %,test-top-%-vl,$(TOP_TESTS))
+.PHONY: $(UNIT_SIM) $(UNIT_VL) $(TOP_SIM) $(TOP_VL)
+
+$(UNIT_SIM): test-unit-%-sim:
+	$(call run_test,unit-$*-sim,$(call SIM_RUN,dv/unit/$(call test_name,$*)/tb.f,tb_$(call test_name,$*),$(call test_seed,$*)))
+
+$(UNIT_VL): test-unit-%-vl: $$(BUILD)/unit/$$(call test_name,$$*)/vl/sim
+	$(call run_test,unit-$*-vl,$< $(call VL_RUN_ARGS,$(call test_seed,$*)))
+
+$(TOP_SIM): test-top-%-sim: $(BUILD)/harness/sim/eld_harness
+	$(call run_test,top-$*-sim,$< +test=$(call test_name,$*) +seed=$(call test_seed,$*) $(call VL_RUN_ARGS,$(call test_seed,$*)))
+
+$(TOP_VL): test-top-%-vl: $(BUILD)/harness/vl/eld_harness
+	$(call run_test,top-$*-vl,$< +test=$(call test_name,$*) +seed=$(call test_seed,$*) $(call VL_RUN_ARGS,$(call test_seed,$*)))
+
+# A build that fails leaves no binary, so its tests fail and the others still run
+UNIT_BINS := $(foreach n,$(UNIT_NAMES),$(BUILD)/unit/$(n)/vl/sim)
+$(UNIT_BINS): $(BUILD)/unit/%/vl/sim: $(SOURCES)
+	@mkdir -p $(dir $@)
+	@echo "  build tb_$* with Verilator"
+	@rm -f $@
+	@$(VERILATOR) --binary --timing $(VL_FLAGS) --build-jobs $(UNIT_BUILD_JOBS) --Mdir $(dir $@) -o sim \
+	  -F dv/unit/$*/tb.f --top-module tb_$* > $(dir $@)build.log 2>&1 \
+	  || echo "  build of tb_$* failed, see $(dir $@)build.log"
+
+HARNESS_FLAGS = --cc --exe --build $(VL_FLAGS) --build-jobs $(HARNESS_BUILD_JOBS) --top-module $(TOP) \
+	-F $(TOP_F) -F $(MACRO_F) -F $(CHECKERS_F) \
+	-CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/dv/harness -o eld_harness
+
+$(BUILD)/harness/vl/eld_harness: $(SOURCES)
+	@mkdir -p $(dir $@)
+	@echo "  build the harness with Verilator"
+	@rm -f $@
+	@$(VERILATOR) $(HARNESS_FLAGS) --Mdir $(dir $@) $(HARNESS_SRCS) > $(dir $@)build.log 2>&1 \
+	  || echo "  harness build failed, see $(dir $@)build.log"
+
+$(BUILD)/harness/sim/eld_harness: $(SOURCES)
+	@mkdir -p $(dir $@)
+	@echo "  build the harness with the simulator"
+	@rm -f $@
+	@$(SIM_VERILATE) $(HARNESS_FLAGS) --Mdir $(dir $@) $(HARNESS_SRCS) > $(dir $@)build.log 2>&1 \
+	  || echo "  harness build failed, see $(dir $@)build.log"
+
+# Synthesis
+
+synth: export SYNTH_TOP := $(TOP)
+synth: export SYNTH_FILELIST := $(TOP_F)
+synth: export SYNTH_SDC := $(SDC)
+synth: export SYNTH_LIBS := $(CELL_LIBS) $(patsubst %,$(LIB_DIR)/%.lib,$(MACROS))
+synth: export SYNTH_DONT_USE := $(DONT_USE)
+synth: export SYNTH_OUT := $(BUILD)/synth
+synth: export SYNTH_THREADS := $(JOBS)
+synth:
+	@[ -d "$(PLATFORM_DIR)" ] || { echo "ASAP7 platform not found: set FLOW_HOME or PLATFORM_DIR" >&2; exit 1; }
+	@$(SYNTH_RUN)

@@ -1,0 +1,141 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and
+who worked concrete cases through it. A second review of the plan added five
+more cases. Each row gives the failing case, its severity, the fix or the reason
+for none, and the test or run that covers it. A test marked "planned" does not
+exist yet; the known-issues list in the README says so too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - An allocation whose queue emptied, whose only report failed, whose ONU
+       was silent or whose report slot took a double-bit error sees no demand
+       and gets no grant, so it never reports again.
+     - high
+     - Every allocation with no grant for its poll interval gets a poll grant
+       of the minimum size, reserved in pass 1.
+     - ``dba`` unit test (polling cases); top test ``poll_recovery``
+       (planned)
+   * - R2
+     - Report slots without a frame stamp are overwritten while the pass reads
+       them, so a good report is lost and the map depends on pass timing.
+     - high
+     - Slots carry a frame stamp, pass ``F`` reads only the slot of frame
+       ``F - 1``, and pass 2 empties the consumed slot.
+     - top test ``all_ports`` with 10% bad reports, model-exact maps
+   * - R3
+     - Drift corrections added to the table's current delay are counted twice
+       while the next map is in flight, and the delay oscillates.
+     - high
+     - Timeline bursts carry the delay their map sent, and drift tracking
+       writes the absolute value ``sent - offset``.
+     - top test ``drift_step`` (planned, drift tracking not built)
+   * - R4
+     - With 1,024 guaranteed allocations on 512 slots, deferred frames lose
+       their fixed words and each allocation gets about half its SLA.
+     - high
+     - Fixed and assured words accrue as credit every frame up to three
+       frames' worth, and rotation restarts at the first short allocation.
+     - top test ``sla_64``
+   * - R5
+     - An early burst has signal at its window start from its own preamble and
+       was called overlapping.
+     - medium
+     - Overlapping needs signal that never fell between the previous burst's
+       end plus release and this burst's delimiter, or a second delimiter.
+     - ``sup_lane`` unit test (early sweep); top test ``faults``
+   * - R6
+     - At full load no idle time exists, so a stuck laser is only seen as
+       overlapping and CRI never rises.
+     - high
+     - Every frame ends with a quiet window of at least twice the filter plus
+       both margins, taken from capacity, where energy is counted.
+     - ``sup_lane`` unit test (rogue sweep); top test ``rogue``
+   * - R7
+     - Minimum grants of 8 to 11 words clustered at frame start on all ports
+       overflow the 128-beat buffers.
+     - high
+     - The minimum grant is never below 16 words.
+     - ``up_payload`` unit test (clustered minimum grants); top test
+       ``all_ports``
+   * - R8
+     - Both passes read the ONU table every cycle and starve drift updates.
+     - medium
+     - The ONU entry is read once per run in pass 1 and carried in the
+       scratch.
+     - ``dba`` unit test (ONU reads counted per run)
+   * - R9
+     - A double-bit error read by the copy-back is re-encoded and later
+       granted as garbage.
+     - high
+     - Failed data is never re-encoded: the copy engine writes a
+       forced-uncorrectable pattern, a failing read-modify-write is dropped.
+     - ``table_sla`` unit test (copy-back of a bad entry, then commit)
+   * - R10
+     - A disabled port sends no boundary marker and the report barrier waits
+       for ever.
+     - medium
+     - Boundary markers flow for every port and the barrier waits only for
+       enabled ports.
+     - top test ``port_disable`` (planned)
+   * - R11
+     - The buffer's reserved closing slot cannot close a second allocation
+       that starts while the buffer is full.
+     - medium
+     - An allocation whose first beat cannot be written is dropped whole and
+       recorded.
+     - ``up_payload`` unit test (overflow across several allocations)
+   * - S1
+     - A guaranteed grant larger than what is left of the frame is deferred
+       every frame, so an assured rate of 20,000 words is never served.
+     - high
+     - Pass 1 grants a partial guaranteed grant down to the minimum grant and
+       keeps the rest as credit; the allocation is short, so the next frame
+       starts at its run.
+     - ``dba`` unit test (long-grant case)
+   * - S2
+     - Every host write to a 96-bit SLA entry is partial, so an entry with a
+       double-bit error can never be repaired by the host.
+     - high
+     - A word 0 write is staged and the following word 1 write of the same
+       entry writes the whole entry without reading it.
+     - ``table_sla`` unit test (staged repair)
+   * - S3
+     - A receiver that gives the FEC status with a codeword's last word lets
+       earlier beats leave unpoisoned.
+     - high
+     - The specification fixes the status on the codeword's first data word,
+       which a decoder can give because it releases corrected words only
+       after decoding the codeword.
+     - ``sup_lane`` unit test (codeword poison); harness receiver model
+   * - S4
+     - Maps built in pass ``F`` for frame ``F + 1`` reach ONUs beyond about
+       7 km too late for their bursts.
+     - high
+     - A programmable map lead of 0 to 2 frames; the timeline FIFO holds four
+       frames.
+     - top test ``map_lead`` (planned)
+   * - S5
+     - With no deferred guaranteed allocation, the rotation point never moves
+       and best-effort allocations past the slot limit are starved.
+     - medium
+     - When nothing was short, the next frame starts at the run of the first
+       allocation refused an excess grant.
+     - ``dba`` unit test (256 fixed and 768 best-effort allocations)
+   * - S6
+     - The core frame tick crossing by a toggle synchronizer and the port
+       boundary crossing through the input FIFO race when the port offset is
+       0, so a lane could take the wrong frame number.
+     - medium
+     - The global frame start travels in-band through every input FIFO, and
+       each lane counts frames from its own entries.
+     - top test ``one_port`` with offset 0

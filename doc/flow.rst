@@ -1,0 +1,164 @@
+Build and test flow
+===================
+
+The Makefile at the top of the repository lints, elaborates, tests and
+synthesizes the block. Every target writes its logs and results under
+``build/``, which git ignores, and ``make clean`` removes it. ``make help``
+lists the targets. The commands of the simulator and the synthesis tool are
+kept in ``tools/``, whose ``README.rst`` names each tool and its version.
+
+Make runs as many jobs as the machine has cores unless you give ``-j``
+yourself.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+     - Output
+   * - ``make lint``
+     - Verilator ``--lint-only -Wall`` and slang on each shipped build, and
+       slang on every unit testbench
+     - ``build/lint/``
+   * - ``make elab``
+     - The synthesis tool's elaboration check of the full build
+     - ``build/elab/``
+   * - ``make test``
+     - Every unit test and top-level test under the simulator and under
+       Verilator
+     - ``build/test/``, ``build/unit/``, ``build/harness/``
+   * - ``make ci``
+     - ``lint``, ``test`` and ``elab``
+     - as above
+   * - ``make synth``
+     - Synthesis of the full build at the ASAP7 slow corner, outside CI
+     - ``build/synth/``
+   * - ``make check-tools``
+     - Checks that the tools are on ``PATH`` and prints their versions
+     -
+
+CI runs ``.ci/run``, which installs the Debian packages that the flow needs,
+checks the tools, and runs ``make -k ci`` from an empty home folder.
+
+Lint
+----
+
+Two builds of ``eld_top`` are shipped, and both are linted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``NUM_PORTS``
+     - ``ONUS_PER_PORT``
+     - ``ALLOCS_PER_PORT``
+   * - full
+     - 8
+     - 256
+     - 1024
+   * - small
+     - 2
+     - 32
+     - 64
+
+Verilator reads ``rtl/eld_top.f`` with the SRAM macro models. Slang reads the
+same files together with the bound checkers of ``dv/checkers.f``, and treats
+every warning as an error. Each testbench is compiled by slang on its own
+``tb.f``, where only errors fail.
+
+Verilator waivers go in ``rtl/lint_waivers.vlt``, each with its reason in a
+comment on the line above it. A slang waiver is a ``-Wno-`` option, and needs a
+reason in the same way.
+
+Elaboration check
+-----------------
+
+``make elab`` reads the full build with the synthesis tool and fails on any
+latch, combinational loop, undriven net or multiply driven net. The SRAM macros
+are black boxes: their ports are taken from the models in
+``rtl/macro_models.f`` and their bodies are not read. Another module can be
+kept as a black box by adding it to ``ELAB_BLACKBOXES``.
+
+Tests
+-----
+
+A unit test lives in ``dv/unit/<name>/`` with its top ``tb_<name>`` and its
+file list ``tb.f``. It is compiled and run by the simulator, and built by
+Verilator with ``--binary --timing --assert`` and run with a random initial
+state. A top-level test is a run of the C++ harness, which is built once with
+Verilator and once with the simulator from ``dv/harness/*.cpp`` and
+``dv/model/*.cpp`` around ``eld_top`` with its bound checkers. Each run is
+started as follows, where ``NAME`` and ``SEED`` come from the test's entry::
+
+   eld_harness +test=NAME +seed=SEED +verilator+rand+reset+2 +verilator+seed+SEED
+
+Tests are listed in the Makefile, one a line. A unit test is entered in
+``UNIT_TESTS`` as ``name`` or ``name.seed``, and a top-level test in
+``TOP_TESTS`` as ``test.seed``. The seed is 1 where none is given, and must not
+be 0. To add a test, you add one line:
+
+.. code-block:: make
+
+   UNIT_TESTS += common_fifo.7
+   TOP_TESTS += smoke.1
+
+A test passes when it exits with 0 and its log contains ``TEST PASSED``. A run
+that takes longer than ``TEST_TIMEOUT`` seconds (900 by default) fails. Every
+run writes ``build/test/<id>.log``, where the id is ``unit-<entry>-sim``,
+``unit-<entry>-vl``, ``top-<entry>-sim`` or ``top-<entry>-vl``. You can run
+one test by its id, for example ``make test-unit-common_fifo-vl``.
+
+``make test`` runs all tests, prints a summary of every result and fails if
+any test has failed that is not listed in ``KNOWN_FAILING``. A listed test
+still runs and is reported as a known failure. Give each entry of
+``KNOWN_FAILING`` its reason in a comment above it, as an id or as a pattern
+such as ``top-smoke.1-%``. A build that fails leaves no binary, so the tests
+that need it fail and the others still run.
+
+Synthesis
+---------
+
+``make synth`` synthesizes ``eld_top`` with the RVT cell libraries of the ASAP7
+slow corner, followed by the Liberty files of the SRAM macros, under
+``syn/eld_top.sdc``. It needs the ASAP7 platform of OpenROAD-flow-scripts,
+which it finds through ``FLOW_HOME``. You can name it directly with
+``PLATFORM_DIR``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Period
+     - Ports timed against it
+   * - ``clk``
+     - 2.083 ns (480 MHz)
+     - ``rst``, ``s_axil_*``, ``m_axis_*``, ``irq_*``
+   * - ``line_clk``
+     - 3.215 ns (311.04 MHz)
+     - ``line_rst``, ``phy_*``, ``frame_start``
+
+The two clocks are asynchronous to each other. Every input and output has a
+maximum delay of 30% and a minimum delay of 5% of its clock period. Both reset
+inputs are false paths, because they only reach the reset synchronizers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File in ``build/synth/``
+     - Contents
+   * - ``eld_top.v``
+     - Netlist
+   * - ``summary.rpt``
+     - Area, worst setup slack and the synthesis estimate
+   * - ``area.rpt``, ``cells.rpt``
+     - Area and cell usage
+   * - ``setup.rpt``, ``timing.rpt``
+     - Worst and total negative slack, and the 20 worst paths
+   * - ``synth.log``, ``report.log``
+     - Logs of synthesis and of the timing run
+
+The target fails if a constraint matches no port or clock, or if the worst
+setup slack is negative.

@@ -1,0 +1,62 @@
+# Erlian-DBA timing constraints
+
+# Times are in picoseconds, the unit of the ASAP7 cell libraries
+set core_period 2083
+set line_period 3215
+
+# Clocks
+create_clock -name clk -period $core_period [get_ports clk]
+create_clock -name line_clk -period $line_period [get_ports line_clk]
+
+# The two domains meet only in the synchronizer wrappers, so no path between
+# them is timed.
+set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks line_clk]
+
+# Port budgets as shares of the period. The logic outside is given 30% of the
+# period at most and 5% at least, on inputs and outputs alike.
+set delay_max 0.30
+set delay_min 0.05
+
+# Core ports
+set core_inputs [get_ports {
+    rst
+    s_axil_awvalid s_axil_awaddr s_axil_awprot
+    s_axil_wvalid s_axil_wdata s_axil_wstrb
+    s_axil_bready
+    s_axil_arvalid s_axil_araddr s_axil_arprot
+    s_axil_rready
+    m_axis_map_tready
+    m_axis_up_tready
+}]
+set core_outputs [get_ports {
+    s_axil_awready s_axil_wready
+    s_axil_bvalid s_axil_bresp
+    s_axil_arready
+    s_axil_rvalid s_axil_rdata s_axil_rresp
+    m_axis_map_tvalid m_axis_map_tdata m_axis_map_tlast
+    m_axis_up_tvalid m_axis_up_tdata m_axis_up_tkeep m_axis_up_tlast
+    m_axis_up_tdest m_axis_up_tid m_axis_up_tuser
+    irq_fhi irq_eri irq_cri
+}]
+
+set_input_delay -max [expr {$delay_max * $core_period}] -clock clk $core_inputs
+set_input_delay -min [expr {$delay_min * $core_period}] -clock clk $core_inputs
+set_output_delay -max [expr {$delay_max * $core_period}] -clock clk $core_outputs
+set_output_delay -min [expr {$delay_min * $core_period}] -clock clk $core_outputs
+
+# Line ports
+set line_inputs [get_ports {
+    line_rst
+    phy_data phy_valid phy_burst_start phy_delim_found phy_signal_detect
+    phy_fec_valid phy_fec_corrected phy_fec_uncorrectable
+}]
+set line_outputs [get_ports {frame_start}]
+
+set_input_delay -max [expr {$delay_max * $line_period}] -clock line_clk $line_inputs
+set_input_delay -min [expr {$delay_min * $line_period}] -clock line_clk $line_inputs
+set_output_delay -max [expr {$delay_max * $line_period}] -clock line_clk $line_outputs
+set_output_delay -min [expr {$delay_min * $line_period}] -clock line_clk $line_outputs
+
+# Both resets are asserted asynchronously and only reach the reset
+# synchronizers, whose release is retimed to the local clock.
+set_false_path -from [get_ports {rst line_rst}]
