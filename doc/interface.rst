@@ -359,8 +359,9 @@ words, a delimiter of 2 words and three data words: ``SN[63:32]``, ``SN[31:0]``
 and ``{16'h0000, crc}``, where ``crc`` is the CRC-16 above over the first two
 words and the upper half of the third. A ranging window is answered by one
 ONU, whose preamble arrives at the window start plus its round-trip delay
-relative to a zero-length fibre. Its response is a preamble and delimiter as in its ONU
-entry and two data words: ``{24'h000000, onu}`` and ``{16'h0000, crc}``.
+relative to a zero-length fibre. Its response is a preamble of 16 words, a
+delimiter of 2 words and two data words: ``{24'h000000, onu}`` and
+``{16'h0000, crc}``.
 
 Map
 ---
@@ -816,7 +817,7 @@ the discovery FIFO (16 entries) with its serial number, port, delimiter position
 and frame. A full FIFO drops the response and counts it in ``DBA_STATS``.
 
 A ranging response from the target ONU gives its round-trip delay ``rtd = Xr -
-(window start + pre + dw - 1)``, where ``Xr`` is its delimiter position. The
+17``, where ``Xr`` is its delimiter position (the window starts at 0). The
 ranging unit writes ``sat0(EQD_TARGET - rtd)`` into the ONU entry's
 equalization delay. An ONU that holds ``EQD_TARGET - rtd`` arrives exactly where
 its maps place it, and one whose delay is ``k`` words too large arrives ``k``

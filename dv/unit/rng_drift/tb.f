@@ -1,0 +1,4 @@
++incdir+../../../rtl/include
+-F ../../../rtl/common.f
+-F ../../../rtl/rng.f
+tb_rng_drift.sv

@@ -1,0 +1,1 @@
+rng/eld_rng_drift.v
