@@ -1,0 +1,561 @@
+// Line capture and input crossing testbench
+
+`include "eld_defs.vh"
+
+module tb_up_input;
+
+  localparam int NUM_PORTS = 8;
+  localparam int ENTRY_W = `ELD_LINE_ENTRY_W;
+  localparam int FRAME_WORDS = `ELD_FRAME_WORDS;
+
+  // Half periods in ps: 480 MHz core, 311.04 MHz line
+  localparam int CORE_HALF_PS = 1042;
+  localparam int LINE_HALF_PS = 1607;
+  localparam int SLOW_CORE_HALF_PS = 4000;
+
+  // Samples that may be missing: after a core reset the first ones are lost
+  // up to a point and then every one arrives; while the FIFO overflows any
+  // of them may be dropped
+  localparam int SURE = 0;
+  localparam int RESTART = 1;
+  localparam int DROPPABLE = 2;
+
+  typedef struct {
+    logic [ENTRY_W-1:0] entry;
+    int                 kind;
+  } sample_t;
+
+  logic                         clk;
+  logic                         line_clk;
+  logic                         core_rst_in;
+  logic                         line_rst_in;
+  logic                         rst;
+  logic                         line_rst;
+  logic [     12*NUM_PORTS-1:0] port_offset;
+  logic                         line_up;
+  logic                         frame_start;
+  logic [        NUM_PORTS-1:0] line_boundary;
+  logic                         line_running;
+  logic [     32*NUM_PORTS-1:0] phy_data;
+  logic [        NUM_PORTS-1:0] phy_valid;
+  logic [        NUM_PORTS-1:0] phy_burst_start;
+  logic [        NUM_PORTS-1:0] phy_delim_found;
+  logic [        NUM_PORTS-1:0] phy_signal_detect;
+  logic [        NUM_PORTS-1:0] phy_fec_valid;
+  logic [      4*NUM_PORTS-1:0] phy_fec_corrected;
+  logic [        NUM_PORTS-1:0] phy_fec_uncorrectable;
+  logic [        NUM_PORTS-1:0] line_valid;
+  logic [ENTRY_W*NUM_PORTS-1:0] line_entry;
+  logic                         ev_valid;
+  logic                         ev_ready;
+  logic [                  3:0] ev_record;
+  logic [                  1:0] ev_sev;
+  logic [                  7:0] ev_ierr;
+  logic [                 63:0] ev_addr;
+  logic                         ev_covered;
+
+  // Reset synchronizers as the top has them
+  eld_sync_reset u_core_reset (
+      .clk    (clk),
+      .rst_in (core_rst_in),
+      .rst_out(rst)
+  );
+
+  eld_sync_reset u_line_reset (
+      .clk    (line_clk),
+      .rst_in (line_rst_in),
+      .rst_out(line_rst)
+  );
+
+  eld_frame_line #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_frame (
+      .clk          (clk),
+      .rst          (rst),
+      .port_offset  (port_offset),
+      .line_up      (line_up),
+      .line_clk     (line_clk),
+      .line_rst     (line_rst),
+      .frame_start  (frame_start),
+      .line_boundary(line_boundary),
+      .line_running (line_running)
+  );
+
+  eld_up_input #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_dut (
+      .line_clk             (line_clk),
+      .line_rst             (line_rst),
+      .line_running         (line_running),
+      .frame_start          (frame_start),
+      .line_boundary        (line_boundary),
+      .phy_data             (phy_data),
+      .phy_valid            (phy_valid),
+      .phy_burst_start      (phy_burst_start),
+      .phy_delim_found      (phy_delim_found),
+      .phy_signal_detect    (phy_signal_detect),
+      .phy_fec_valid        (phy_fec_valid),
+      .phy_fec_corrected    (phy_fec_corrected),
+      .phy_fec_uncorrectable(phy_fec_uncorrectable),
+      .clk                  (clk),
+      .rst                  (rst),
+      .line_up              (line_up),
+      .line_valid           (line_valid),
+      .line_entry           (line_entry),
+      .ev_valid             (ev_valid),
+      .ev_ready             (ev_ready),
+      .ev_record            (ev_record),
+      .ev_sev               (ev_sev),
+      .ev_ierr              (ev_ierr),
+      .ev_addr              (ev_addr),
+      .ev_covered           (ev_covered)
+  );
+
+  // Checkers
+  bind eld_async_fifo eld_async_fifo_checker #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH),
+      .PTR_W(PTR_W)
+  ) u_fifo_checker (
+      .wr_clk         (wr_clk),
+      .wr_rst         (wr_rst),
+      .wr_flush       (wr_flush),
+      .wr_valid       (wr_valid),
+      .wr_ready       (wr_ready),
+      .wr_overflow    (wr_overflow),
+      .wr_full_reg    (wr_full_reg),
+      .wr_ptr_bin_reg (wr_ptr_bin_reg),
+      .wr_ptr_gray_reg(wr_ptr_gray_reg),
+      .rd_clk         (rd_clk),
+      .rd_rst         (rd_rst),
+      .rd_flush       (rd_flush),
+      .rd_valid       (rd_valid),
+      .rd_ready       (rd_ready),
+      .rd_data        (rd_data),
+      .rd_ptr_bin_reg (rd_ptr_bin_reg),
+      .rd_ptr_gray_reg(rd_ptr_gray_reg)
+  );
+
+  bind eld_up_input eld_up_input_checker #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_input_checker (
+      .clk       (clk),
+      .rst       (rst),
+      .line_up   (line_up),
+      .hold_reg  (hold_reg),
+      .line_valid(line_valid)
+  );
+
+  bind eld_up_input eld_up_event_checker u_event_checker (
+      .clk       (clk),
+      .rst       (rst),
+      .ev_valid  (ev_valid),
+      .ev_ready  (ev_ready),
+      .ev_record (ev_record),
+      .ev_sev    (ev_sev),
+      .ev_ierr   (ev_ierr),
+      .ev_addr   (ev_addr),
+      .ev_covered(ev_covered)
+  );
+
+  // Clocks, the core one slowed on request
+  int core_half_ps;
+
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #(core_half_ps * 1ps);
+      clk = !clk;
+    end
+  end
+
+  initial begin
+    line_clk = 1'b0;
+    #(700ps);
+    forever begin
+      #(LINE_HALF_PS * 1ps);
+      line_clk = !line_clk;
+    end
+  end
+
+  // Frame timer model
+  bit              model_running;
+  int              model_word;
+  int              model_offset       [NUM_PORTS];
+  int              next_offset        [NUM_PORTS];
+  bit              offset_change_due;
+  bit              boundary_check_off;
+  bit              core_window;
+  bit              overflow_window;
+  int              frames_seen;
+  longint unsigned line_cycle;
+  int              sequence_number    [NUM_PORTS];
+
+  // Scoreboard
+  sample_t         expected           [NUM_PORTS] [$];
+  bit              resynced           [NUM_PORTS];
+  int              delivered          [NUM_PORTS];
+  int              skipped            [NUM_PORTS];
+  int              overflow_events    [NUM_PORTS];
+  int              other_events;
+  int              errors;
+  bit              checking;
+
+  // Drive new PHY inputs after every line edge
+  always @(posedge line_clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      phy_data[32*port+:32] <= {4'(port), sequence_number[port][15:0], 12'($urandom())};
+      sequence_number[port] = sequence_number[port] + 1;
+    end
+    phy_valid             <= NUM_PORTS'($urandom());
+    phy_burst_start       <= NUM_PORTS'($urandom());
+    phy_delim_found       <= NUM_PORTS'($urandom());
+    phy_signal_detect     <= NUM_PORTS'($urandom());
+    phy_fec_valid         <= NUM_PORTS'($urandom());
+    phy_fec_corrected     <= (4 * NUM_PORTS)'({$urandom(), $urandom()});
+    phy_fec_uncorrectable <= NUM_PORTS'($urandom());
+  end
+
+  // Check the timer and record every sample it should capture
+  always @(posedge line_clk) begin
+    bit expect_start;
+    line_cycle++;
+    if (!checking) begin
+      model_running = 1'b0;
+      model_word    = 0;
+    end else begin
+
+      expect_start = model_running && (model_word == 0);
+      if (frame_start !== expect_start) begin
+        $error("line cycle %0d: frame_start %b, model %b at word %0d", line_cycle, frame_start,
+               expect_start, model_word);
+        errors++;
+      end
+      if (expect_start) frames_seen++;
+      if (!boundary_check_off) begin
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          bit expect_boundary;
+          expect_boundary = model_running && (model_word == model_offset[port]);
+          if (line_boundary[port] !== expect_boundary) begin
+            $error("line cycle %0d: port %0d boundary %b, model %b at word %0d offset %0d",
+                   line_cycle, port, line_boundary[port], expect_boundary, model_word,
+                   model_offset[port]);
+            errors++;
+          end
+        end
+      end
+
+      if (model_running && !line_rst) begin
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          sample_t sample;
+          sample.entry[`ELD_LINE_DATA_LSB+:32] = phy_data[32*port+:32];
+          sample.entry[`ELD_LINE_VALID] = phy_valid[port];
+          sample.entry[`ELD_LINE_BURST_START] = phy_burst_start[port];
+          sample.entry[`ELD_LINE_DELIM] = phy_delim_found[port];
+          sample.entry[`ELD_LINE_SIGNAL] = phy_signal_detect[port];
+          sample.entry[`ELD_LINE_FEC_VALID] = phy_fec_valid[port];
+          sample.entry[`ELD_LINE_FEC_CORR_LSB+:4] = phy_fec_corrected[4*port+:4];
+          sample.entry[`ELD_LINE_FEC_UNCORR] = phy_fec_uncorrectable[port];
+          sample.entry[`ELD_LINE_BOUNDARY] = model_word == model_offset[port];
+          sample.entry[`ELD_LINE_FRAME_START] = model_word == 0;
+          sample.kind = overflow_window ? DROPPABLE : core_window ? RESTART : SURE;
+          expected[port].push_back(sample);
+        end
+      end
+
+      // Step the model; new offsets apply at word 0
+      if (line_rst) begin
+        model_running = 1'b0;
+        model_word    = 0;
+      end else begin
+        model_word    = model_running ? (model_word + 1) % FRAME_WORDS : 0;
+        model_running = 1'b1;
+      end
+      if (model_running && model_word == 0) begin
+        if (offset_change_due) begin
+          model_offset      = next_offset;
+          offset_change_due = 1'b0;
+        end
+        boundary_check_off = 1'b0;
+      end
+    end
+  end
+
+  // Take every entry the core presents and match it in order
+  always @(posedge clk) begin
+    ev_ready <= ($urandom_range(99, 0) < 85);
+    if (checking && !rst) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (line_valid[port]) begin
+          logic [ENTRY_W-1:0] got;
+          bit matched;
+          got     = line_entry[ENTRY_W*port+:ENTRY_W];
+          matched = 1'b0;
+          while (expected[port].size() > 0 && !matched) begin
+            sample_t head;
+            head = expected[port].pop_front();
+            if (head.entry === got) begin
+              matched = 1'b1;
+              if (head.kind == RESTART) resynced[port] = 1'b1;
+            end else if (head.kind == DROPPABLE || (head.kind == RESTART && !resynced[port])) begin
+              skipped[port]++;
+            end else begin
+              $error("port %0d: entry %h, expected %h (%0d left)", port, got, head.entry,
+                     expected[port].size());
+              errors++;
+              matched = 1'b1;
+            end
+          end
+          if (!matched) begin
+            $error("port %0d: entry %h with nothing expected", port, got);
+            errors++;
+          end
+          delivered[port]++;
+        end
+      end
+      if (ev_valid && ev_ready) begin
+        if (ev_sev == `ELD_SEV_UE && ev_ierr == `ELD_IERR_IN_OVERFLOW && ev_addr == 64'd0 && !ev_covered && ev_record < 4'(NUM_PORTS) && overflow_window) begin
+          overflow_events[int'(ev_record)]++;
+        end else begin
+          $error("unexpected event record %0d sev %0d code %h addr %h covered %0d", ev_record,
+                 ev_sev, ev_ierr, ev_addr, ev_covered);
+          other_events++;
+          errors++;
+        end
+      end
+    end
+  end
+
+  // Wait for the model to reach a word of the frame
+  task automatic wait_word(input int word);
+    do @(posedge line_clk); while (!(model_running && model_word == word));
+  endtask
+
+  // Write new offsets in mid-frame; they apply at the next word 0
+  task automatic write_offsets(input string label);
+    @(negedge clk);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      case ($urandom_range(
+          5, 0
+      ))
+        0: next_offset[port] = 0;
+        1: next_offset[port] = 4095;
+        default: next_offset[port] = $urandom_range(4095, 0);
+      endcase
+      port_offset[12*port+:12] = 12'(next_offset[port]);
+    end
+    offset_change_due = 1'b1;
+    $display("%s: offsets %p from the next frame", label, next_offset);
+  endtask
+
+  // Check that every expected sample has arrived
+  task automatic check_drained(input string label);
+    repeat (40) @(posedge clk);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      int sure_left;
+      sure_left = 0;
+      for (int i = 0; i < expected[port].size(); i++)
+      if (expected[port][i].kind == SURE) sure_left++;
+      if (expected[port].size() > 8) begin
+        $error("%s: port %0d has %0d samples still expected (%0d sure)", label, port,
+               expected[port].size(), sure_left);
+        errors++;
+      end
+    end
+    $display("%s: %0d entries delivered on port 0, %0d skipped, errors %0d", label, delivered[0],
+             skipped[0], errors);
+  endtask
+
+  function automatic void mark_restart();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      expected[port].delete();
+      resynced[port] = 1'b0;
+    end
+  endfunction
+
+  initial begin
+    int dropped_before[NUM_PORTS];
+
+    core_half_ps       = CORE_HALF_PS;
+    errors             = 0;
+    other_events       = 0;
+    model_running      = 1'b0;
+    model_word         = 0;
+    offset_change_due  = 1'b0;
+    boundary_check_off = 1'b0;
+    core_window        = 1'b1;
+    overflow_window    = 1'b0;
+    frames_seen        = 0;
+    line_cycle         = 0;
+    port_offset        = '0;
+    ev_ready           = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      model_offset[port]    = 0;
+      next_offset[port]     = 0;
+      sequence_number[port] = port * 4096;
+      resynced[port]        = 1'b0;
+      delivered[port]       = 0;
+      skipped[port]         = 0;
+      overflow_events[port] = 0;
+    end
+
+    // Power up with both resets, line released first. State is undefined
+    // until the resets have reached every flop through the synchronizers,
+    // so the checks start 50 ns in.
+    $display("power-up: both resets, line released before the core");
+    checking    = 1'b0;
+    core_rst_in = 1'b1;
+    line_rst_in = 1'b1;
+    $assertoff(0, tb_up_input.u_dut);
+    #(50ns);
+    $asserton(0, tb_up_input.u_dut);
+    checking = 1'b1;
+    #(50ns);
+    line_rst_in = 1'b0;
+    #(300ns);
+    core_rst_in = 1'b0;
+    #(200ns);
+    core_window = 1'b0;
+    wait (line_up);
+    $display("power-up: line up after %0d line cycles", line_cycle);
+
+    // Offsets take effect at the next word 0
+    wait_word(1000);
+    write_offsets("first write");
+    wait_word(100);
+    wait_word(FRAME_WORDS / 2);
+    write_offsets("second write");
+    wait_word(100);
+    check_drained("offsets");
+
+    // Line reset alone in mid-traffic: the timer restarts at word 0 and the
+    // offsets are kept. Samples still in flight may be emptied.
+    wait_word(30000);
+    $display("line reset alone at word %0d", model_word);
+    @(negedge line_clk);
+    line_rst_in = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int i = 0; i < expected[port].size(); i++) expected[port][i].kind = DROPPABLE;
+    end
+    #(20ns);
+    if (line_up) begin
+      $error("line_up still high 20 ns into a line reset");
+      errors++;
+    end
+    #(40ns);
+    line_rst_in = 1'b0;
+    #(30ns);
+    if (!line_up) begin
+      $error("line_up low 30 ns after the line reset was released");
+      errors++;
+    end
+    wait_word(FRAME_WORDS - 1000);
+    check_drained("line reset");
+
+    // Core reset alone in mid-traffic: the core forgets its offsets and the
+    // line side discards samples until the core is back
+    wait_word(10000);
+    $display("core reset alone at word %0d", model_word);
+    @(negedge clk);
+    core_rst_in        = 1'b1;
+    core_window        = 1'b1;
+    boundary_check_off = 1'b1;
+    mark_restart();
+    port_offset = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      next_offset[port]  = 0;
+      model_offset[port] = 0;
+    end
+    offset_change_due = 1'b0;
+    #(60ns);
+    core_rst_in = 1'b0;
+    #(200ns);
+    core_window = 1'b0;
+    wait_word(20000);
+    write_offsets("after core reset");
+    wait_word(5000);
+    check_drained("core reset");
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (!resynced[port]) begin
+        $error("port %0d: no entry arrived after the core reset", port);
+        errors++;
+      end
+    end
+
+    // A core reset pulse shorter than a line cycle must still restart both
+    // sides of every FIFO together
+    wait_word(12000);
+    $display("short core reset at word %0d", model_word);
+    @(negedge clk);
+    core_rst_in = 1'b1;
+    core_window = 1'b1;
+    mark_restart();
+    boundary_check_off = 1'b1;
+    port_offset = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      next_offset[port]  = 0;
+      model_offset[port] = 0;
+    end
+    offset_change_due = 1'b0;
+    #(1ns);
+    core_rst_in = 1'b0;
+    #(200ns);
+    core_window = 1'b0;
+    wait_word(14000);
+    check_drained("short core reset");
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (!resynced[port]) begin
+        $error("port %0d: no entry arrived after the short core reset", port);
+        errors++;
+      end
+    end
+
+    // Overflow: a slow core clock lets every FIFO fill
+    wait_word(20000);
+    dropped_before = skipped;
+    $display("overflow: core clock slowed at word %0d", model_word);
+    overflow_window = 1'b1;
+    core_half_ps    = SLOW_CORE_HALF_PS;
+    repeat (400) @(posedge line_clk);
+    core_half_ps = CORE_HALF_PS;
+    repeat (200) @(posedge line_clk);
+    overflow_window = 1'b0;
+    repeat (60) @(posedge line_clk);
+    check_drained("overflow");
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (skipped[port] == dropped_before[port]) begin
+        $error("port %0d: no sample was dropped under the slow clock", port);
+        errors++;
+      end
+      if (overflow_events[port] == 0) begin
+        $error("port %0d: no IN_OVERFLOW event", port);
+        errors++;
+      end
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      $display("overflow: port %0d: %0d events, %0d samples dropped", port, overflow_events[port],
+               skipped[port] - dropped_before[port]);
+    end
+
+    // One more frame start with the offsets in force
+    wait_word(200);
+    write_offsets("last write");
+    wait_word(100);
+    wait_word(4100);
+    check_drained("final");
+
+    $display("%0d frames, %0d line cycles, %0d entries on port 0", frames_seen, line_cycle,
+             delivered[0]);
+    if (errors != 0) begin
+      $fatal(1, "TEST FAILED: %0d errors", errors);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #(5ms);
+    $fatal(1, "TEST FAILED: time-out");
+  end
+
+endmodule
