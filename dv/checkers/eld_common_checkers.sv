@@ -1,0 +1,197 @@
+// Checkers for the shared FIFOs
+
+module eld_fifo_flops_checker #(
+    parameter WIDTH   = 32,
+    parameter DEPTH   = 4,
+    parameter COUNT_W = 3,
+    parameter ADDR_W  = 2
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic               s_valid,
+    input logic               s_ready,
+    input logic               m_valid,
+    input logic               m_ready,
+    input logic [  WIDTH-1:0] m_data,
+    input logic [COUNT_W-1:0] count,
+    input logic [ ADDR_W-1:0] wr_ptr_reg,
+    input logic [ ADDR_W-1:0] rd_ptr_reg
+);
+
+  logic push;
+  logic pop;
+  int   pointer_distance;
+
+  assign push = s_valid && s_ready;
+  assign pop = m_valid && m_ready;
+  assign pointer_distance = (int'(wr_ptr_reg) - int'(rd_ptr_reg) + DEPTH) % DEPTH;
+
+  // Occupancy bounds and flags
+  a_count_range :
+  assert property (@(posedge clk) disable iff (rst) count <= DEPTH);
+  a_valid_matches_count :
+  assert property (@(posedge clk) disable iff (rst) m_valid == (count != 0));
+  a_ready_matches_count :
+  assert property (@(posedge clk) disable iff (rst) s_ready == (count != DEPTH));
+
+  // Pointers agree with the count
+  a_pointers_match_count :
+  assert property (@(posedge clk) disable iff (rst) pointer_distance == (int'(count) % DEPTH));
+
+  // Count follows the transfers
+  a_count_step :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> int'(count) == int'($past(
+      count
+  )) + int'($past(
+      push
+  )) - int'($past(
+      pop
+  )));
+
+  // No write when full, no read when empty
+  a_no_write_when_full :
+  assert property (@(posedge clk) disable iff (rst) s_valid && count == DEPTH && !pop |=> $stable(
+      wr_ptr_reg
+  ));
+  a_no_read_when_empty :
+  assert property (@(posedge clk) disable iff (rst) m_ready && count == 0 |=> $stable(rd_ptr_reg));
+
+  // Head word holds until popped
+  a_head_stable :
+  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(
+      m_data
+  ));
+
+endmodule
+
+module eld_fifo_ram_checker #(
+    parameter WIDTH          = 32,
+    parameter DEPTH          = 256,
+    parameter COUNT_W        = 9,
+    parameter OUTPUT_COUNT_W = 2
+) (
+    input logic                      clk,
+    input logic                      rst,
+    input logic                      s_valid,
+    input logic                      s_ready,
+    input logic                      m_valid,
+    input logic                      m_ready,
+    input logic [         WIDTH-1:0] m_data,
+    input logic [       COUNT_W-1:0] count,
+    input logic [       COUNT_W-1:0] ram_count_reg,
+    input logic                      inflight_reg,
+    input logic [OUTPUT_COUNT_W-1:0] output_count,
+    input logic                      output_push,
+    input logic                      output_s_ready,
+    input logic                      ram_read,
+    input logic                      ram_write
+);
+
+  logic push;
+  logic pop;
+
+  assign push = s_valid && s_ready;
+  assign pop  = m_valid && m_ready;
+
+  // Every word is in exactly one place
+  a_count_split :
+  assert property (@(posedge clk) disable iff (rst) int'(count) == int'(ram_count_reg) + int'(
+      inflight_reg
+  ) + int'(output_count));
+  a_count_range :
+  assert property (@(posedge clk) disable iff (rst) count <= DEPTH);
+  a_ready_matches_count :
+  assert property (@(posedge clk) disable iff (rst) s_ready == (count != DEPTH));
+
+  // No write when full, no read when empty
+  a_ram_no_read_when_empty :
+  assert property (@(posedge clk) disable iff (rst) ram_read |-> ram_count_reg != 0);
+  a_ram_no_write_when_full :
+  assert property (@(posedge clk) disable iff (rst) ram_write |-> ram_count_reg < DEPTH);
+  a_output_room :
+  assert property (@(posedge clk) disable iff (rst) output_push |-> output_s_ready);
+
+  // Head word holds until popped
+  a_head_stable :
+  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(
+      m_data
+  ));
+
+  // A stored word reaches the output within two cycles
+  a_output_progress :
+  assert property (@(posedge clk) disable iff (rst) count != 0 |-> ##[0:2] m_valid);
+
+endmodule
+
+module eld_async_fifo_checker #(
+    parameter WIDTH = 32,
+    parameter DEPTH = 16,
+    parameter PTR_W = 5
+) (
+    input logic             wr_clk,
+    input logic             wr_rst,
+    input logic             wr_flush,
+    input logic             wr_valid,
+    input logic             wr_ready,
+    input logic             wr_overflow,
+    input logic             wr_full_reg,
+    input logic [PTR_W-1:0] wr_ptr_bin_reg,
+    input logic [PTR_W-1:0] wr_ptr_gray_reg,
+    input logic             rd_clk,
+    input logic             rd_rst,
+    input logic             rd_flush,
+    input logic             rd_valid,
+    input logic             rd_ready,
+    input logic [WIDTH-1:0] rd_data,
+    input logic [PTR_W-1:0] rd_ptr_bin_reg,
+    input logic [PTR_W-1:0] rd_ptr_gray_reg
+);
+
+  logic [PTR_W-1:0] occupancy;
+  logic             steady;
+
+  // True occupancy, sampled across the domains
+  assign occupancy = wr_ptr_bin_reg - rd_ptr_bin_reg;
+  assign steady = !wr_rst && !rd_rst && !wr_flush && !rd_flush;
+
+  // Gray copies match the binary pointers
+  a_wr_gray :
+  assert property (@(posedge wr_clk) disable iff (wr_rst) wr_ptr_gray_reg == (wr_ptr_bin_reg ^ (wr_ptr_bin_reg >> 1)));
+  a_rd_gray :
+  assert property (@(posedge rd_clk) disable iff (rd_rst) rd_ptr_gray_reg == (rd_ptr_bin_reg ^ (rd_ptr_bin_reg >> 1)));
+
+  // Pointers never pass each other
+  a_wr_occupancy :
+  assert property (@(posedge wr_clk) disable iff (!steady) occupancy <= DEPTH);
+  a_rd_occupancy :
+  assert property (@(posedge rd_clk) disable iff (!steady) occupancy <= DEPTH);
+
+  // No write when full, no read when empty
+  a_no_write_when_full :
+  assert property (@(posedge wr_clk) disable iff (wr_rst || wr_flush) wr_valid && !wr_ready |=> $stable(
+      wr_ptr_bin_reg
+  ));
+  a_no_read_when_empty :
+  assert property (@(posedge rd_clk) disable iff (!steady) rd_valid |-> occupancy != 0);
+  a_rd_pointer_hold :
+  assert property (@(posedge rd_clk) disable iff (rd_rst || rd_flush) !(rd_valid && rd_ready) |=> $stable(
+      rd_ptr_bin_reg
+  ));
+
+  // Overflow flags exactly the dropped offers
+  a_overflow :
+  assert property (@(posedge wr_clk) disable iff (wr_rst) !$past(
+      wr_rst
+  ) |-> wr_overflow == $past(
+      wr_valid && wr_full_reg && !wr_flush
+  ));
+
+  // Head word holds until popped
+  a_head_stable :
+  assert property (@(posedge rd_clk) disable iff (rd_rst || rd_flush) rd_valid && !rd_ready |=> rd_valid && $stable(
+      rd_data
+  ));
+
+endmodule

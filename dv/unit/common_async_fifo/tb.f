@@ -1,0 +1,4 @@
+--timescale 1ns/1ps
+-F ../../../rtl/common.f
+../../checkers/eld_common_checkers.sv
+tb_common_async_fifo.sv

@@ -1,0 +1,3 @@
+--timescale 1ns/1ps
+-F ../../../rtl/common.f
+tb_common_sync.sv
