@@ -31,6 +31,9 @@ UNIT_TESTS += common_async_fifo
 UNIT_TESTS += common_ram
 UNIT_TESTS += common_secded
 UNIT_TESTS += map
+UNIT_TESTS += rng_drift
+UNIT_TESTS += up_input
+UNIT_TESTS += up_payload
 
 # Top-level tests of the harness, one a line, as test.seed
 TOP_TESTS :=
