@@ -34,6 +34,9 @@ UNIT_TESTS += map
 UNIT_TESTS += rng_drift
 UNIT_TESTS += up_input
 UNIT_TESTS += up_payload
+UNIT_TESTS += regs
+UNIT_TESTS += err
+UNIT_TESTS += frame_core
 
 # Top-level tests of the harness, one a line, as test.seed
 TOP_TESTS :=
@@ -76,7 +79,7 @@ HARNESS_SRCS := $(wildcard dv/harness/*.cpp dv/model/*.cpp)
 .DEFAULT_GOAL := help
 .SECONDEXPANSION:
 
-.PHONY: help ci lint elab test synth check-tools clean
+.PHONY: help ci lint elab test coverage synth check-tools clean
 
 help:
 	@echo "Targets:"
@@ -84,6 +87,7 @@ help:
 	@echo "  elab         synthesis tool's elaboration check of the full build"
 	@echo "  test         unit and top-level tests under both simulators"
 	@echo "  ci           lint, test and elab"
+	@echo "  coverage     line and branch coverage of the RTL over the unit and top-level tests"
 	@echo "  synth        synthesis of the full build at the slow corner (outside CI)"
 	@echo "  check-tools  tools on PATH and their versions"
 	@echo "  clean        remove $(BUILD)/"
@@ -232,6 +236,59 @@ $(BUILD)/harness/sim/eld_harness: $(SOURCES)
 	@rm -f $@
 	@$(SIM_VERILATE) $(HARNESS_FLAGS) --Mdir $(dir $@) $(HARNESS_SRCS) > $(dir $@)build.log 2>&1 \
 	  || echo "  harness build failed, see $(dir $@)build.log"
+
+# Coverage
+
+COV := $(BUILD)/coverage
+COV_FLAGS := --coverage-line --coverage-user
+COV_MIN := 90
+COV_EXCLUSIONS := dv/coverage/exclusions
+COV_DATS := $(patsubst %,$(COV)/unit-%.dat,$(UNIT_TESTS)) $(patsubst %,$(COV)/top-%.dat,$(TOP_TESTS))
+VERILATOR_COVERAGE ?= verilator_coverage
+
+coverage: $(COV)/merged.dat $(COV_EXCLUSIONS)
+	@$(VERILATOR_COVERAGE) --annotate $(COV)/annotated --annotate-min 1 $< > /dev/null
+	@python3 dv/coverage/summary.py $< --exclusions $(COV_EXCLUSIONS) --macros $(MACRO_F) \
+	  --minimum $(COV_MIN) --out $(COV)/summary.txt
+
+$(COV)/merged.dat: $(COV)/reference.dat $(COV_DATS)
+	$(call logged,$(COV)/merge.log,merge $(words $^) coverage files,$(VERILATOR_COVERAGE) --write $@ $^)
+
+# Run one test with coverage; a failed run leaves no coverage file
+# $(call cov_run,id,command)
+define cov_run
+	@echo "  run   $(1) with coverage"
+	@rm -f $@
+	@timeout $(TEST_TIMEOUT) $(2) +verilator+coverage+file+$@ > $(COV)/$(1).log 2>&1 \
+	  && grep -q "TEST PASSED" $(COV)/$(1).log && [ -s $@ ] \
+	  || { rm -f $@; tail -n 20 $(COV)/$(1).log; echo "FAILED: $(1), see $(COV)/$(1).log"; exit 1; }
+endef
+
+$(COV)/unit-%.dat: $$(COV)/unit/$$(call test_name,$$*)/sim
+	$(call cov_run,unit-$*,$< $(call VL_RUN_ARGS,$(call test_seed,$*)))
+
+$(COV)/top-%.dat: $(COV)/harness/eld_harness
+	$(call cov_run,top-$*,$< +test=$(call test_name,$*) +seed=$(call test_seed,$*) $(call VL_RUN_ARGS,$(call test_seed,$*)))
+
+$(COV)/unit/%/sim: $(SOURCES)
+	$(call logged,$(dir $@)build.log,build tb_$* with coverage,\
+	$(VERILATOR) --binary --timing $(VL_FLAGS) $(COV_FLAGS) --build-jobs $(UNIT_BUILD_JOBS) \
+	--Mdir $(dir $@) -o sim -F dv/unit/$*/tb.f --top-module tb_$*)
+
+$(COV)/harness/eld_harness: $(SOURCES)
+	$(call logged,$(dir $@)build.log,build the harness with coverage,\
+	$(VERILATOR) $(HARNESS_FLAGS) $(COV_FLAGS) --Mdir $(dir $@) $(HARNESS_SRCS))
+
+# Every module of rtl/ run for no time, so that code no test reaches counts as missed.
+# The modules that nothing instantiates all become tops, and their C++ is built without
+# optimization because it never runs.
+$(COV)/reference.dat: $(SOURCES)
+	$(call logged,$(COV)/reference/build.log,build every RTL module with coverage,\
+	$(VERILATOR) --binary -Wno-fatal -Wno-MULTITOP $(COV_FLAGS) --build-jobs $(JOBS) \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" --Mdir $(COV)/reference -o reference \
+	+incdir+rtl/include +incdir+rtl/common $(shell find rtl -name '*.v'))
+	$(call logged,$(COV)/reference/run.log,write the reference points,\
+	$(COV)/reference/reference +verilator+coverage+file+$@)
 
 # Synthesis
 

@@ -973,7 +973,7 @@ Clearing
 ~~~~~~~~
 
 STATUS is write-one-to-clear. A write is ignored as a whole when it would leave
-any of V, UE, DE, OF or a CE bit set: that is, when one of these is set and the
+any of V, UE, DE, OF, CI or a CE bit set: that is, when one of these is set and the
 written value has a 0 in its place. Otherwise every bit written as 1 is cleared,
 and clearing V also clears IERR, SERR and UET. Writing back the value read
 therefore clears exactly what was read, and an error recorded in between

@@ -199,6 +199,8 @@
 `define ELD_REG_IRQ             12'h048
 `define ELD_REG_DISCOVERY       12'h050
 `define ELD_REG_DBA_STATS       12'h058
+`define ELD_REG_DISCOVERY_INFO  12'h060
+`define ELD_REG_EQD_TARGET      12'h068
 `define ELD_ID_MAGIC            32'h454C_4442
 `define ELD_ID_VERSION          8'h01
 

@@ -1,0 +1,2 @@
++incdir+include
+frame/eld_frame_core.v
