@@ -37,6 +37,7 @@ UNIT_TESTS += up_payload
 UNIT_TESTS += regs
 UNIT_TESTS += err
 UNIT_TESTS += frame_core
+UNIT_TESTS += top_smoke
 
 # Top-level tests of the harness, one a line, as test.seed
 TOP_TESTS :=

@@ -1,0 +1,5 @@
+checkers/eld_common_checkers.sv
+checkers/eld_regs_checker.sv
+checkers/eld_err_checker.sv
+checkers/eld_up_checker.sv
+checkers/eld_map_checker.sv

@@ -1,0 +1,4 @@
+--timescale 1ns/1ps
+-F ../../../rtl/eld_top.f
+-F ../../../rtl/macro_models.f
+tb_top_smoke.sv

@@ -1,0 +1,13 @@
++incdir+include
+-F common.f
+-F regs.f
+-F err.f
+-F frame_core.f
+-F up.f
+-F table.f
+-F dba.f
+-F map.f
+-F sup.f
+-F ingest.f
+rng/eld_rng_drift.v
+top/eld_top.v
