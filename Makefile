@@ -38,6 +38,8 @@ UNIT_TESTS += regs
 UNIT_TESTS += err
 UNIT_TESTS += frame_core
 UNIT_TESTS += top_smoke
+UNIT_TESTS += dba
+UNIT_TESTS += dba_full
 
 # Top-level tests of the harness, one a line, as test.seed
 TOP_TESTS :=

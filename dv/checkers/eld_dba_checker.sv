@@ -1,0 +1,354 @@
+// Checkers for the DBA engine
+
+`include "eld_defs.vh"
+
+module eld_dba_checker #(
+    parameter int NUM_PORTS       = 8,
+    parameter int ALLOCS_PER_PORT = 1024,
+    parameter int INDEX_W         = $clog2(ALLOCS_PER_PORT)
+) (
+    input logic                         clk,
+    input logic                         rst,
+    input logic                         pass_start,
+    input logic                         pass_running,
+    // Table requests
+    input logic                         sla_rd_valid,
+    input logic                         sla_rd_ready,
+    input logic [      `ELD_PORT_W-1:0] sla_rd_port,
+    input logic [     `ELD_ALLOC_W-1:0] sla_rd_index,
+    input logic                         rpt_rd_valid,
+    input logic                         rpt_rd_ready,
+    input logic [      `ELD_PORT_W-1:0] rpt_rd_port,
+    input logic [     `ELD_ALLOC_W-1:0] rpt_rd_index,
+    input logic                         rpt_rd_slot,
+    input logic                         rpt_wr_valid,
+    input logic                         rpt_wr_ready,
+    input logic                         rpt_wr_slot,
+    input logic [      `ELD_PORT_W-1:0] rpt_wr_port,
+    input logic [     `ELD_ALLOC_W-1:0] rpt_wr_index,
+    input logic [ `ELD_SLOT_DATA_W-1:0] rpt_wr_data,
+    input logic                         state_rd_valid,
+    input logic                         state_rd_ready,
+    input logic [      `ELD_PORT_W-1:0] state_rd_port,
+    input logic [     `ELD_ALLOC_W-1:0] state_rd_index,
+    input logic                         state_wr_valid,
+    input logic                         state_wr_ready,
+    input logic [      `ELD_PORT_W-1:0] state_wr_port,
+    input logic [     `ELD_ALLOC_W-1:0] state_wr_index,
+    input logic [`ELD_STATE_DATA_W-1:0] state_wr_data,
+    input logic                         onu_rd_valid,
+    input logic                         onu_rd_ready,
+    input logic [      `ELD_PORT_W-1:0] onu_rd_port,
+    input logic [       `ELD_ONU_W-1:0] onu_rd_index,
+    // Map builder
+    input logic                         map_frame_valid,
+    input logic                         map_frame_ready,
+    input logic [      `ELD_PORT_W-1:0] map_frame_port,
+    input logic [     `ELD_FRAME_W-1:0] map_frame_number,
+    input logic [       `ELD_POS_W-1:0] map_frame_usable_end,
+    input logic [       `ELD_POS_W-1:0] map_frame_window_length,
+    input logic [                  1:0] map_frame_window_kind,
+    input logic [                  7:0] map_frame_guard,
+    input logic                         map_grant_valid,
+    input logic                         map_grant_ready,
+    input logic [     `ELD_ALLOC_W-1:0] map_grant_alloc,
+    input logic [       `ELD_ONU_W-1:0] map_grant_onu,
+    input logic [      `ELD_RATE_W-1:0] map_grant_len,
+    input logic [                  5:0] map_grant_preamble,
+    input logic [                  1:0] map_grant_delim,
+    input logic [       `ELD_EQD_W-1:0] map_grant_eqd,
+    input logic                         map_grant_last,
+    // Error event
+    input logic                         ev_valid,
+    input logic                         ev_ready,
+    input logic [                 63:0] ev_addr,
+    // Internal
+    input logic [          INDEX_W-1:0] port_rotation,
+    input logic [       `ELD_POS_W-1:0] budget
+);
+
+  localparam int MAX_ALLOCS = `ELD_MAX_ALLOCS_FRAME;
+  localparam int MAX_BURSTS = `ELD_MAX_BURSTS_FRAME;
+
+  logic                  frame_fire;
+  logic                  grant_fire;
+  logic                  in_frame;
+  logic                  first_grant;
+  logic [   INDEX_W-1:0] grant_position;
+  logic [   INDEX_W-1:0] last_position;
+  logic [`ELD_ONU_W-1:0] last_onu;
+  int                    grants;
+  int                    bursts;
+  int                    cursor;
+  int                    grant_bursts;
+  int                    grant_cursor;
+  int                    window;
+
+  assign frame_fire = map_frame_valid && map_frame_ready;
+  assign grant_fire = map_grant_valid && map_grant_ready;
+  assign grant_position = INDEX_W'(map_grant_alloc) - port_rotation;
+  assign window = ((map_frame_window_kind == `ELD_WIN_DISCOVERY) || (map_frame_window_kind == `ELD_WIN_RANGING))
+      ? int'(map_frame_window_length) : 0;
+
+  // Lay the grants out as the map builder does
+  assign grant_bursts = bursts + ((first_grant || (map_grant_onu != last_onu)) ? 1 : 0);
+  assign grant_cursor = cursor + ((first_grant || (map_grant_onu != last_onu))
+      ? int'(map_frame_guard) + int'(map_grant_preamble) + int'(map_grant_delim) + 1 : 0)
+      + `ELD_REPORT_WORDS + int'(map_grant_len);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      in_frame <= 1'b0;
+      first_grant <= 1'b1;
+      grants <= 0;
+      bursts <= 0;
+      cursor <= 0;
+    end else begin
+      if (frame_fire) begin
+        in_frame <= 1'b1;
+        first_grant <= 1'b1;
+        grants <= 0;
+        bursts <= 0;
+        cursor <= 0;
+      end else if (grant_fire && map_grant_last) begin
+        in_frame <= 1'b0;
+      end
+      if (grant_fire && (map_grant_len != '0)) begin
+        first_grant <= 1'b0;
+        last_position <= grant_position;
+        last_onu <= map_grant_onu;
+        grants <= grants + 1;
+        bursts <= grant_bursts;
+        cursor <= grant_cursor;
+      end
+    end
+  end
+
+  // Handshakes hold until taken
+  a_sla_rd_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      sla_rd_valid && !sla_rd_ready |=> sla_rd_valid && $stable(
+      sla_rd_index
+  ) && $stable(
+      sla_rd_port
+  ));
+  a_rpt_rd_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      rpt_rd_valid && !rpt_rd_ready |=> rpt_rd_valid && $stable(
+      rpt_rd_index
+  ) && $stable(
+      rpt_rd_port
+  ) && $stable(
+      rpt_rd_slot
+  ));
+  a_state_rd_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      state_rd_valid && !state_rd_ready |=> state_rd_valid && $stable(
+      state_rd_index
+  ) && $stable(
+      state_rd_port
+  ));
+  a_onu_rd_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      onu_rd_valid && !onu_rd_ready |=> onu_rd_valid && $stable(
+      onu_rd_index
+  ) && $stable(
+      onu_rd_port
+  ));
+  a_rpt_wr_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      rpt_wr_valid && !rpt_wr_ready |=> rpt_wr_valid && $stable(
+      rpt_wr_index
+  ) && $stable(
+      rpt_wr_port
+  ) && $stable(
+      rpt_wr_slot
+  ) && $stable(
+      rpt_wr_data
+  ));
+  a_state_wr_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      state_wr_valid && !state_wr_ready |=> state_wr_valid && $stable(
+      state_wr_index
+  ) && $stable(
+      state_wr_port
+  ) && $stable(
+      state_wr_data
+  ));
+  a_map_frame_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      map_frame_valid && !map_frame_ready |=> map_frame_valid && $stable(
+      map_frame_port
+  ) && $stable(
+      map_frame_number
+  ) && $stable(
+      map_frame_usable_end
+  ));
+  a_map_grant_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      map_grant_valid && !map_grant_ready |=> map_grant_valid && $stable(
+      map_grant_alloc
+  ) && $stable(
+      map_grant_len
+  ) && $stable(
+      map_grant_onu
+  ) && $stable(
+      map_grant_last
+  ) && $stable(
+      map_grant_eqd
+  ));
+  a_ev_hold :
+  assert property (@(posedge clk) disable iff (rst) ev_valid && !ev_ready |=> ev_valid && $stable(
+      ev_addr
+  ));
+
+  // Report slots are only ever emptied
+  a_rpt_wr_empty :
+  assert property (@(posedge clk) disable iff (rst) rpt_wr_valid |-> rpt_wr_data == '0);
+
+  // Table traffic only inside a pass
+  a_reads_in_pass :
+  assert property (@(posedge clk) disable iff (rst)
+      (sla_rd_valid || rpt_rd_valid || state_rd_valid || onu_rd_valid || rpt_wr_valid || state_wr_valid)
+      |-> pass_running);
+  a_ports_agree :
+  assert property (@(posedge clk) disable iff (rst)
+      sla_rd_port == state_rd_port && sla_rd_port == rpt_rd_port && sla_rd_port == onu_rd_port
+      && sla_rd_port == state_wr_port && sla_rd_port == rpt_wr_port);
+  a_sla_index_range :
+  assert property (@(posedge clk) disable iff (rst) sla_rd_valid |-> int'(sla_rd_index) < ALLOCS_PER_PORT);
+  a_state_index_range :
+  assert property (@(posedge clk) disable iff (rst) state_wr_valid |-> int'(state_wr_index) < ALLOCS_PER_PORT);
+  a_rpt_index_range :
+  assert property (@(posedge clk) disable iff (rst) rpt_wr_valid |-> int'(rpt_wr_index) < ALLOCS_PER_PORT);
+
+  // One map frame per port pass, grants only inside it
+  a_grant_in_frame :
+  assert property (@(posedge clk) disable iff (rst) map_grant_valid |-> in_frame);
+  a_frame_between :
+  assert property (@(posedge clk) disable iff (rst) map_frame_valid |-> !in_frame);
+  a_frame_port_enabled :
+  assert property (@(posedge clk) disable iff (rst) map_frame_valid |-> int'(map_frame_port) < NUM_PORTS);
+
+  // Grant stream: ordered, legal sizes, within the budget and slot limits
+  a_grant_ordered :
+  assert property (@(posedge clk) disable iff (rst)
+      grant_fire && (map_grant_len != '0) && !first_grant |-> grant_position > last_position);
+  a_grant_nonzero :
+  assert property (@(posedge clk) disable iff (rst) map_grant_valid && !map_grant_last |-> map_grant_len != '0);
+  a_grant_budget :
+  assert property (@(posedge clk) disable iff (rst)
+      grant_fire && (map_grant_len != '0) |-> grant_cursor <= int'(budget));
+  a_grant_usable_end :
+  assert property (@(posedge clk) disable iff (rst)
+      grant_fire && (map_grant_len != '0) |-> grant_cursor + window <= int'(map_frame_usable_end));
+  a_grant_count :
+  assert property (@(posedge clk) disable iff (rst)
+      grant_fire && (map_grant_len != '0) |-> grants < MAX_ALLOCS);
+  a_burst_count :
+  assert property (@(posedge clk) disable iff (rst)
+      grant_fire && (map_grant_len != '0) |-> grant_bursts <= MAX_BURSTS);
+
+  // A pass never starts over a running one
+  c_overrun :
+  cover property (@(posedge clk) disable iff (rst) pass_start && pass_running);
+
+endmodule
+
+module eld_dba_pass1_checker #(
+    parameter int COST_W = 10
+) (
+    input logic                  clk,
+    input logic                  rst,
+    input logic                  f_valid_reg,
+    input logic                  granted,
+    input logic                  is_short,
+    input logic                  open_now,
+    input logic [`ELD_POS_W-1:0] grant,
+    input logic [`ELD_POS_W-1:0] budget_reg,
+    input logic [`ELD_POS_W-1:0] budget_next,
+    input logic [    COST_W-1:0] f_cost_reg,
+    input logic [           9:0] alloc_count_reg,
+    input logic [           8:0] burst_count_reg
+);
+
+  logic [`ELD_POS_W+1:0] charged;
+
+  assign charged = (`ELD_POS_W + 2)'(grant) + (open_now ? (`ELD_POS_W + 2)'(`ELD_REPORT_WORDS)
+      : (`ELD_POS_W + 2)'(f_cost_reg));
+
+  // The budget never goes below zero
+  a_budget_covers_grant :
+  assert property (@(posedge clk) disable iff (rst) f_valid_reg && granted |-> charged <= (`ELD_POS_W + 2)'(budget_reg));
+  a_budget_steps_down :
+  assert property (@(posedge clk) disable iff (rst)
+      f_valid_reg && granted |-> (`ELD_POS_W + 2)'(budget_next) == (`ELD_POS_W + 2)'(budget_reg) - charged);
+  a_budget_held :
+  assert property (@(posedge clk) disable iff (rst) f_valid_reg && !granted |-> budget_next == budget_reg);
+  a_grant_not_short :
+  assert property (@(posedge clk) disable iff (rst) granted && !is_short |-> grant != '0);
+  a_slot_limits :
+  assert property (@(posedge clk) disable iff (rst)
+      alloc_count_reg <= `ELD_MAX_ALLOCS_FRAME && burst_count_reg <= `ELD_MAX_BURSTS_FRAME);
+
+endmodule
+
+module eld_dba_pass2_checker #(
+    parameter int COST_W = 10
+) (
+    input logic                  clk,
+    input logic                  rst,
+    input logic                  x_valid_reg,
+    input logic                  x_new_reg,
+    input logic                  granted,
+    input logic                  charged,
+    input logic [`ELD_POS_W-1:0] excess_grant,
+    input logic [`ELD_POS_W-1:0] budget_reg,
+    input logic [`ELD_POS_W-1:0] budget_next,
+    input logic [    COST_W-1:0] x_extra_paid_reg,
+    input logic [    COST_W-1:0] x_extra_open_reg,
+    input logic [           9:0] alloc_count_reg,
+    input logic [           8:0] burst_count_reg
+);
+
+  logic [`ELD_POS_W+1:0] spent;
+
+  assign spent = (`ELD_POS_W + 2)'(excess_grant) + (charged ? (`ELD_POS_W + 2)'(x_extra_paid_reg)
+      : (`ELD_POS_W + 2)'(x_extra_open_reg));
+
+  // The budget never goes below zero
+  a_budget_covers_grant :
+  assert property (@(posedge clk) disable iff (rst) x_valid_reg && granted |-> spent <= (`ELD_POS_W + 2)'(budget_reg));
+  a_budget_steps_down :
+  assert property (@(posedge clk) disable iff (rst)
+      x_valid_reg && granted |-> (`ELD_POS_W + 2)'(budget_next) == (`ELD_POS_W + 2)'(budget_reg) - spent);
+  a_budget_held :
+  assert property (@(posedge clk) disable iff (rst) x_valid_reg && !granted |-> budget_next == budget_reg);
+  a_grant_nonzero :
+  assert property (@(posedge clk) disable iff (rst) granted |-> excess_grant != '0);
+  a_new_grant_minimum :
+  assert property (@(posedge clk) disable iff (rst) granted && x_new_reg |-> excess_grant >= 16);
+  a_slot_limits :
+  assert property (@(posedge clk) disable iff (rst)
+      alloc_count_reg <= `ELD_MAX_ALLOCS_FRAME && burst_count_reg <= `ELD_MAX_BURSTS_FRAME);
+
+endmodule
+
+module eld_dba_read_channel_checker #(
+    parameter int DEPTH   = 8,
+    parameter int COUNT_W = 4
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic               rsp_valid,
+    input logic               rsp_room,
+    input logic [COUNT_W-1:0] outstanding_reg
+);
+
+  // A response always finds room
+  a_response_room :
+  assert property (@(posedge clk) disable iff (rst) rsp_valid |-> rsp_room);
+  a_outstanding_range :
+  assert property (@(posedge clk) disable iff (rst) int'(outstanding_reg) <= DEPTH);
+
+endmodule

@@ -1,0 +1,6 @@
+--timescale 1ns/1ps
+-F ../../../rtl/common.f
+-F ../../../rtl/macro_models.f
+-F ../../../rtl/dba.f
+../../checkers/eld_dba_checker.sv
+tb_dba.sv

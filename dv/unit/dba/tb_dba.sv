@@ -1,0 +1,2045 @@
+// DBA engine testbench
+
+`include "eld_defs.vh"
+
+module tb_dba #(
+    parameter int NUM_PORTS       = 2,
+    parameter int ONUS_PER_PORT   = 32,
+    parameter int ALLOCS_PER_PORT = 64,
+    parameter bit FULL_SIZE       = 1'b0
+);
+
+  localparam int N = ALLOCS_PER_PORT;
+  localparam int NO = ONUS_PER_PORT;
+  localparam int TOTAL = NUM_PORTS * N;
+  localparam int INDEX_W = $clog2(ALLOCS_PER_PORT);
+  localparam int FRAME_WORDS = 38880;
+  localparam int GSINCE_MAX = 4194303;
+  localparam int PASS_CYCLE_LIMIT = 48000;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst;
+  always #1 clk = !clk;
+
+  // Pass control
+  logic                    pass_start;
+  logic [            31:0] frame_number;
+  logic [             1:0] map_lead;
+  logic [   NUM_PORTS-1:0] port_active;
+  logic [16*NUM_PORTS-1:0] port_capacity;
+  logic [ 8*NUM_PORTS-1:0] port_guard;
+  logic [16*NUM_PORTS-1:0] port_min_grant;
+  logic [ 4*NUM_PORTS-1:0] port_age_limit;
+  logic [            15:0] quiet_words;
+  logic [ 2*NUM_PORTS-1:0] window_kind;
+  logic [ 8*NUM_PORTS-1:0] window_onu;
+  logic [16*NUM_PORTS-1:0] window_length;
+  logic [32*NUM_PORTS-1:0] barrier_frame;
+
+  // Tables
+  logic                    sla_rd_valid;
+  logic                    sla_rd_ready;
+  logic [             2:0] sla_rd_port;
+  logic [             9:0] sla_rd_index;
+  logic                    sla_rsp_valid;
+  logic [            95:0] sla_rsp_data;
+  logic                    sla_rsp_ue;
+  logic                    rpt_rd_valid;
+  logic                    rpt_rd_ready;
+  logic [             2:0] rpt_rd_port;
+  logic [             9:0] rpt_rd_index;
+  logic                    rpt_rd_slot;
+  logic                    rpt_rsp_valid;
+  logic [            31:0] rpt_rsp_data;
+  logic                    rpt_rsp_ue;
+  logic                    rpt_wr_valid;
+  logic                    rpt_wr_ready;
+  logic                    rpt_wr_slot;
+  logic [             2:0] rpt_wr_port;
+  logic [             9:0] rpt_wr_index;
+  logic [            31:0] rpt_wr_data;
+  logic                    state_rd_valid;
+  logic                    state_rd_ready;
+  logic [             2:0] state_rd_port;
+  logic [             9:0] state_rd_index;
+  logic                    state_rsp_valid;
+  logic [           107:0] state_rsp_data;
+  logic                    state_rsp_ue;
+  logic                    state_wr_valid;
+  logic                    state_wr_ready;
+  logic [             2:0] state_wr_port;
+  logic [             9:0] state_wr_index;
+  logic [           107:0] state_wr_data;
+  logic                    onu_rd_valid;
+  logic                    onu_rd_ready;
+  logic [             2:0] onu_rd_port;
+  logic [             7:0] onu_rd_index;
+  logic                    onu_rsp_valid;
+  logic [            31:0] onu_rsp_data;
+  logic                    onu_rsp_ue;
+
+  // Map builder
+  logic                    map_frame_valid;
+  logic                    map_frame_ready;
+  logic [             2:0] map_frame_port;
+  logic [            31:0] map_frame_number;
+  logic [             1:0] map_frame_lead;
+  logic [             1:0] map_frame_window_kind;
+  logic [             7:0] map_frame_window_onu;
+  logic [            15:0] map_frame_window_length;
+  logic [            15:0] map_frame_usable_end;
+  logic [            15:0] map_frame_quiet_start;
+  logic [            15:0] map_frame_quiet_length;
+  logic [             7:0] map_frame_guard;
+  logic                    map_frame_withhold;
+  logic                    map_grant_valid;
+  logic                    map_grant_ready;
+  logic [             9:0] map_grant_alloc;
+  logic [             7:0] map_grant_onu;
+  logic [            15:0] map_grant_len;
+  logic [             5:0] map_grant_preamble;
+  logic [             1:0] map_grant_delim;
+  logic [            17:0] map_grant_eqd;
+  logic                    map_grant_last;
+
+  // Status and events
+  logic                    pass_running;
+  logic [            31:0] pass_cycles_last;
+  logic [            31:0] pass_cycles_max;
+  logic [            31:0] pass_count;
+  logic [            15:0] overrun_count;
+  logic [10*NUM_PORTS-1:0] rotation;
+  logic                    ev_valid;
+  logic                    ev_ready;
+  logic [             3:0] ev_record;
+  logic [             1:0] ev_sev;
+  logic [             7:0] ev_ierr;
+  logic [            63:0] ev_addr;
+  logic                    ev_covered;
+
+  eld_dba #(
+      .NUM_PORTS      (NUM_PORTS),
+      .ONUS_PER_PORT  (ONUS_PER_PORT),
+      .ALLOCS_PER_PORT(ALLOCS_PER_PORT)
+  ) u_dut (
+      .clk                    (clk),
+      .rst                    (rst),
+      .pass_start             (pass_start),
+      .frame_number           (frame_number),
+      .map_lead               (map_lead),
+      .port_active            (port_active),
+      .port_capacity          (port_capacity),
+      .port_guard             (port_guard),
+      .port_min_grant         (port_min_grant),
+      .port_age_limit         (port_age_limit),
+      .quiet_words            (quiet_words),
+      .window_kind            (window_kind),
+      .window_onu             (window_onu),
+      .window_length          (window_length),
+      .barrier_frame          (barrier_frame),
+      .sla_rd_valid           (sla_rd_valid),
+      .sla_rd_ready           (sla_rd_ready),
+      .sla_rd_port            (sla_rd_port),
+      .sla_rd_index           (sla_rd_index),
+      .sla_rsp_valid          (sla_rsp_valid),
+      .sla_rsp_data           (sla_rsp_data),
+      .sla_rsp_ue             (sla_rsp_ue),
+      .rpt_rd_valid           (rpt_rd_valid),
+      .rpt_rd_ready           (rpt_rd_ready),
+      .rpt_rd_port            (rpt_rd_port),
+      .rpt_rd_index           (rpt_rd_index),
+      .rpt_rd_slot            (rpt_rd_slot),
+      .rpt_rsp_valid          (rpt_rsp_valid),
+      .rpt_rsp_data           (rpt_rsp_data),
+      .rpt_rsp_ue             (rpt_rsp_ue),
+      .rpt_wr_valid           (rpt_wr_valid),
+      .rpt_wr_ready           (rpt_wr_ready),
+      .rpt_wr_slot            (rpt_wr_slot),
+      .rpt_wr_port            (rpt_wr_port),
+      .rpt_wr_index           (rpt_wr_index),
+      .rpt_wr_data            (rpt_wr_data),
+      .state_rd_valid         (state_rd_valid),
+      .state_rd_ready         (state_rd_ready),
+      .state_rd_port          (state_rd_port),
+      .state_rd_index         (state_rd_index),
+      .state_rsp_valid        (state_rsp_valid),
+      .state_rsp_data         (state_rsp_data),
+      .state_rsp_ue           (state_rsp_ue),
+      .state_wr_valid         (state_wr_valid),
+      .state_wr_ready         (state_wr_ready),
+      .state_wr_port          (state_wr_port),
+      .state_wr_index         (state_wr_index),
+      .state_wr_data          (state_wr_data),
+      .onu_rd_valid           (onu_rd_valid),
+      .onu_rd_ready           (onu_rd_ready),
+      .onu_rd_port            (onu_rd_port),
+      .onu_rd_index           (onu_rd_index),
+      .onu_rsp_valid          (onu_rsp_valid),
+      .onu_rsp_data           (onu_rsp_data),
+      .onu_rsp_ue             (onu_rsp_ue),
+      .map_frame_valid        (map_frame_valid),
+      .map_frame_ready        (map_frame_ready),
+      .map_frame_port         (map_frame_port),
+      .map_frame_number       (map_frame_number),
+      .map_frame_lead         (map_frame_lead),
+      .map_frame_window_kind  (map_frame_window_kind),
+      .map_frame_window_onu   (map_frame_window_onu),
+      .map_frame_window_length(map_frame_window_length),
+      .map_frame_usable_end   (map_frame_usable_end),
+      .map_frame_quiet_start  (map_frame_quiet_start),
+      .map_frame_quiet_length (map_frame_quiet_length),
+      .map_frame_guard        (map_frame_guard),
+      .map_frame_withhold     (map_frame_withhold),
+      .map_grant_valid        (map_grant_valid),
+      .map_grant_ready        (map_grant_ready),
+      .map_grant_alloc        (map_grant_alloc),
+      .map_grant_onu          (map_grant_onu),
+      .map_grant_len          (map_grant_len),
+      .map_grant_preamble     (map_grant_preamble),
+      .map_grant_delim        (map_grant_delim),
+      .map_grant_eqd          (map_grant_eqd),
+      .map_grant_last         (map_grant_last),
+      .pass_running           (pass_running),
+      .pass_cycles_last       (pass_cycles_last),
+      .pass_cycles_max        (pass_cycles_max),
+      .pass_count             (pass_count),
+      .overrun_count          (overrun_count),
+      .rotation               (rotation),
+      .ev_valid               (ev_valid),
+      .ev_ready               (ev_ready),
+      .ev_record              (ev_record),
+      .ev_sev                 (ev_sev),
+      .ev_ierr                (ev_ierr),
+      .ev_addr                (ev_addr),
+      .ev_covered             (ev_covered)
+  );
+
+  // Checkers
+  bind eld_dba eld_dba_checker #(
+      .NUM_PORTS      (NUM_PORTS),
+      .ALLOCS_PER_PORT(ALLOCS_PER_PORT),
+      .INDEX_W        (INDEX_W)
+  ) u_dba_checker (
+      .clk                    (clk),
+      .rst                    (rst),
+      .pass_start             (pass_start),
+      .pass_running           (pass_running),
+      .sla_rd_valid           (sla_rd_valid),
+      .sla_rd_ready           (sla_rd_ready),
+      .sla_rd_port            (sla_rd_port),
+      .sla_rd_index           (sla_rd_index),
+      .rpt_rd_valid           (rpt_rd_valid),
+      .rpt_rd_ready           (rpt_rd_ready),
+      .rpt_rd_port            (rpt_rd_port),
+      .rpt_rd_index           (rpt_rd_index),
+      .rpt_rd_slot            (rpt_rd_slot),
+      .rpt_wr_valid           (rpt_wr_valid),
+      .rpt_wr_ready           (rpt_wr_ready),
+      .rpt_wr_slot            (rpt_wr_slot),
+      .rpt_wr_port            (rpt_wr_port),
+      .rpt_wr_index           (rpt_wr_index),
+      .rpt_wr_data            (rpt_wr_data),
+      .state_rd_valid         (state_rd_valid),
+      .state_rd_ready         (state_rd_ready),
+      .state_rd_port          (state_rd_port),
+      .state_rd_index         (state_rd_index),
+      .state_wr_valid         (state_wr_valid),
+      .state_wr_ready         (state_wr_ready),
+      .state_wr_port          (state_wr_port),
+      .state_wr_index         (state_wr_index),
+      .state_wr_data          (state_wr_data),
+      .onu_rd_valid           (onu_rd_valid),
+      .onu_rd_ready           (onu_rd_ready),
+      .onu_rd_port            (onu_rd_port),
+      .onu_rd_index           (onu_rd_index),
+      .map_frame_valid        (map_frame_valid),
+      .map_frame_ready        (map_frame_ready),
+      .map_frame_port         (map_frame_port),
+      .map_frame_number       (map_frame_number),
+      .map_frame_usable_end   (map_frame_usable_end),
+      .map_frame_window_length(map_frame_window_length),
+      .map_frame_window_kind  (map_frame_window_kind),
+      .map_frame_guard        (map_frame_guard),
+      .map_grant_valid        (map_grant_valid),
+      .map_grant_ready        (map_grant_ready),
+      .map_grant_alloc        (map_grant_alloc),
+      .map_grant_onu          (map_grant_onu),
+      .map_grant_len          (map_grant_len),
+      .map_grant_preamble     (map_grant_preamble),
+      .map_grant_delim        (map_grant_delim),
+      .map_grant_eqd          (map_grant_eqd),
+      .map_grant_last         (map_grant_last),
+      .ev_valid               (ev_valid),
+      .ev_ready               (ev_ready),
+      .ev_addr                (ev_addr),
+      .port_rotation          (port_rotation_reg),
+      .budget                 (budget_reg)
+  );
+
+  bind eld_dba_pass1 eld_dba_pass1_checker #(
+      .COST_W(COST_W)
+  ) u_pass1_checker (
+      .clk            (clk),
+      .rst            (rst),
+      .f_valid_reg    (f_valid_reg),
+      .granted        (granted),
+      .is_short       (is_short),
+      .open_now       (open_now),
+      .grant          (grant),
+      .budget_reg     (budget_reg),
+      .budget_next    (budget_next),
+      .f_cost_reg     (f_cost_reg),
+      .alloc_count_reg(alloc_count_reg),
+      .burst_count_reg(burst_count_reg)
+  );
+
+  bind eld_dba_pass2 eld_dba_pass2_checker #(
+      .COST_W(COST_W)
+  ) u_pass2_checker (
+      .clk             (clk),
+      .rst             (rst),
+      .x_valid_reg     (x_valid_reg),
+      .x_new_reg       (x_new_reg),
+      .granted         (granted),
+      .charged         (charged),
+      .excess_grant    (excess_grant),
+      .budget_reg      (budget_reg),
+      .budget_next     (budget_next),
+      .x_extra_paid_reg(x_extra_paid_reg),
+      .x_extra_open_reg(x_extra_open_reg),
+      .alloc_count_reg (alloc_count_reg),
+      .burst_count_reg (burst_count_reg)
+  );
+
+  bind eld_dba_read_channel eld_dba_read_channel_checker #(
+      .DEPTH  (DEPTH),
+      .COUNT_W(COUNT_W)
+  ) u_channel_checker (
+      .clk            (clk),
+      .rst            (rst),
+      .rsp_valid      (rsp_valid),
+      .rsp_room       (rsp_room),
+      .outstanding_reg(outstanding_reg)
+  );
+
+  // ------------------------------------------------------------------
+  // Table models
+  // ------------------------------------------------------------------
+
+  logic [ 95:0] sla_mem           [       TOTAL];
+  bit           sla_bad           [       TOTAL];
+  logic [ 31:0] rpt_mem           [           2] [TOTAL];
+  bit           rpt_bad           [           2] [TOTAL];
+  logic [107:0] st_mem            [       TOTAL];
+  bit           st_bad            [       TOTAL];
+  logic [ 31:0] onu_mem           [NUM_PORTS*NO];
+  bit           onu_bad           [NUM_PORTS*NO];
+
+  int           sla_reads         [       TOTAL];
+  int           rpt_reads         [       TOTAL];
+  int           st_reads          [       TOTAL];
+  int           st_writes         [       TOTAL];
+  int           rpt_writes        [       TOTAL];
+  int           onu_reads         [   NUM_PORTS] [    $];
+  int           wrong_slot_reads;
+  int           wrong_slot_writes;
+
+  int           stall_sla;
+  int           stall_rpt_rd;
+  int           stall_state_rd;
+  int           stall_onu;
+  int           stall_rpt_wr;
+  int           stall_state_wr;
+  int           stall_frame;
+  int           stall_grant;
+  int           stall_ev;
+  bit           expected_slot;
+
+  logic [  2:0] sla_pipe_valid;
+  logic [ 95:0] sla_pipe_data     [           3];
+  logic [  2:0] sla_pipe_ue;
+  logic [  2:0] rpt_pipe_valid;
+  logic [ 31:0] rpt_pipe_data     [           3];
+  logic [  2:0] rpt_pipe_ue;
+  logic [  2:0] st_pipe_valid;
+  logic [107:0] st_pipe_data      [           3];
+  logic [  2:0] st_pipe_ue;
+  logic [  2:0] onu_pipe_valid;
+  logic [ 31:0] onu_pipe_data     [           3];
+  logic [  2:0] onu_pipe_ue;
+
+  function automatic logic [127:0] garbage();
+    return {$urandom(), $urandom(), $urandom(), $urandom()};
+  endfunction
+
+  function automatic bit ready_draw(int stall_percent);
+    return ($urandom_range(99) >= stall_percent);
+  endfunction
+
+  // Answer each read exactly three cycles after it is accepted
+  always @(posedge clk) begin
+    int index;
+    sla_rd_ready   <= ready_draw(stall_sla);
+    rpt_rd_ready   <= ready_draw(stall_rpt_rd);
+    state_rd_ready <= ready_draw(stall_state_rd);
+    onu_rd_ready   <= ready_draw(stall_onu);
+    for (int stage = 2; stage > 0; stage--) begin
+      sla_pipe_data[stage] <= sla_pipe_data[stage-1];
+      rpt_pipe_data[stage] <= rpt_pipe_data[stage-1];
+      st_pipe_data[stage]  <= st_pipe_data[stage-1];
+      onu_pipe_data[stage] <= onu_pipe_data[stage-1];
+    end
+    sla_pipe_ue <= {sla_pipe_ue[1:0], 1'b0};
+    rpt_pipe_ue <= {rpt_pipe_ue[1:0], 1'b0};
+    st_pipe_ue  <= {st_pipe_ue[1:0], 1'b0};
+    onu_pipe_ue <= {onu_pipe_ue[1:0], 1'b0};
+    if (rst) begin
+      sla_pipe_valid <= '0;
+      rpt_pipe_valid <= '0;
+      st_pipe_valid  <= '0;
+      onu_pipe_valid <= '0;
+    end else begin
+      sla_pipe_valid <= {sla_pipe_valid[1:0], sla_rd_valid && sla_rd_ready};
+      rpt_pipe_valid <= {rpt_pipe_valid[1:0], rpt_rd_valid && rpt_rd_ready};
+      st_pipe_valid  <= {st_pipe_valid[1:0], state_rd_valid && state_rd_ready};
+      onu_pipe_valid <= {onu_pipe_valid[1:0], onu_rd_valid && onu_rd_ready};
+      if (sla_rd_valid && sla_rd_ready) begin
+        index = int'(sla_rd_port) * N + int'(sla_rd_index);
+        sla_pipe_data[0] <= sla_bad[index] ? garbage() : sla_mem[index];
+        sla_pipe_ue[0]   <= sla_bad[index];
+        sla_reads[index]++;
+      end
+      if (rpt_rd_valid && rpt_rd_ready) begin
+        index = int'(rpt_rd_port) * N + int'(rpt_rd_index);
+        if (rpt_rd_slot != expected_slot) wrong_slot_reads++;
+        rpt_pipe_data[0] <= rpt_bad[rpt_rd_slot][index] ? garbage() : rpt_mem[rpt_rd_slot][index];
+        rpt_pipe_ue[0]   <= rpt_bad[rpt_rd_slot][index];
+        rpt_reads[index]++;
+      end
+      if (state_rd_valid && state_rd_ready) begin
+        index = int'(state_rd_port) * N + int'(state_rd_index);
+        st_pipe_data[0] <= st_bad[index] ? garbage() : st_mem[index];
+        st_pipe_ue[0]   <= st_bad[index];
+        st_reads[index]++;
+      end
+      if (onu_rd_valid && onu_rd_ready) begin
+        index = int'(onu_rd_port) * NO + int'(onu_rd_index);
+        onu_pipe_data[0] <= onu_bad[index] ? garbage() : onu_mem[index];
+        onu_pipe_ue[0]   <= onu_bad[index];
+        onu_reads[onu_rd_port].push_back(int'(onu_rd_index));
+      end
+    end
+  end
+
+  assign sla_rsp_valid = sla_pipe_valid[2];
+  assign sla_rsp_data = sla_pipe_data[2];
+  assign sla_rsp_ue = sla_pipe_ue[2];
+  assign rpt_rsp_valid = rpt_pipe_valid[2];
+  assign rpt_rsp_data = rpt_pipe_data[2];
+  assign rpt_rsp_ue = rpt_pipe_ue[2];
+  assign state_rsp_valid = st_pipe_valid[2];
+  assign state_rsp_data = st_pipe_data[2];
+  assign state_rsp_ue = st_pipe_ue[2];
+  assign onu_rsp_valid = onu_pipe_valid[2];
+  assign onu_rsp_data = onu_pipe_data[2];
+  assign onu_rsp_ue = onu_pipe_ue[2];
+
+  // Take writes; a write gives the entry good check bits again
+  always @(posedge clk) begin
+    int index;
+    rpt_wr_ready   <= ready_draw(stall_rpt_wr);
+    state_wr_ready <= ready_draw(stall_state_wr);
+    if (!rst && rpt_wr_valid && rpt_wr_ready) begin
+      index = int'(rpt_wr_port) * N + int'(rpt_wr_index);
+      if (rpt_wr_slot != expected_slot) wrong_slot_writes++;
+      rpt_mem[rpt_wr_slot][index] <= rpt_wr_data;
+      rpt_bad[rpt_wr_slot][index] <= 1'b0;
+      rpt_writes[index]++;
+    end
+    if (!rst && state_wr_valid && state_wr_ready) begin
+      index = int'(state_wr_port) * N + int'(state_wr_index);
+      st_mem[index] <= state_wr_data;
+      st_bad[index] <= 1'b0;
+      st_writes[index]++;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Configuration as the frame core and register block give it
+  // ------------------------------------------------------------------
+
+  bit                 cfg_active    [NUM_PORTS];
+  int                 cfg_cap       [NUM_PORTS];
+  int                 cfg_guard     [NUM_PORTS];
+  int                 cfg_min       [NUM_PORTS];
+  int                 cfg_age       [NUM_PORTS];
+  int                 cfg_wkind     [NUM_PORTS];
+  int                 cfg_wonu      [NUM_PORTS];
+  int                 cfg_wlen      [NUM_PORTS];
+  int                 cfg_quiet;
+  int                 cfg_lead;
+  logic        [31:0] barrier       [NUM_PORTS];
+  int unsigned        barrier_target[NUM_PORTS];
+  bit                 withhold_plan [NUM_PORTS];
+
+  task automatic drive_config();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_active[p] = cfg_active[p];
+      port_capacity[16*p+:16] = 16'(cfg_cap[p]);
+      port_guard[8*p+:8] = 8'(cfg_guard[p]);
+      port_min_grant[16*p+:16] = 16'(cfg_min[p]);
+      port_age_limit[4*p+:4] = 4'(cfg_age[p]);
+      window_kind[2*p+:2] = 2'(cfg_wkind[p]);
+      window_onu[8*p+:8] = 8'(cfg_wonu[p]);
+      window_length[16*p+:16] = 16'(cfg_wlen[p]);
+    end
+    quiet_words = 16'(cfg_quiet);
+    map_lead = 2'(cfg_lead);
+  endtask
+
+  // Scramble the inputs after the tick; the pass must keep its own copy
+  task automatic scramble_config();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_active[p] = 1'($urandom());
+      port_capacity[16*p+:16] = 16'($urandom());
+      port_guard[8*p+:8] = 8'($urandom());
+      port_min_grant[16*p+:16] = 16'($urandom());
+      port_age_limit[4*p+:4] = 4'($urandom());
+      window_kind[2*p+:2] = 2'($urandom());
+      window_length[16*p+:16] = 16'($urandom());
+    end
+    quiet_words = 16'($urandom());
+    map_lead = 2'($urandom());
+    frame_number = $urandom();
+  endtask
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) barrier_frame[32*p+:32] = barrier[p];
+  end
+
+  // ------------------------------------------------------------------
+  // Reference model, written from the DBA section of the specification
+  // ------------------------------------------------------------------
+
+  typedef struct {
+    int alloc;
+    int onu;
+    int len;
+    int pre;
+    int delim;
+    int eqd;
+  } grant_t;
+
+  typedef struct {
+    int usable_end;
+    int quiet_start;
+    int frame;
+  } frame_t;
+
+  grant_t         exp_grants   [NUM_PORTS] [    $];
+  int             exp_onu_reads[NUM_PORTS] [    $];
+  frame_t         exp_frame    [NUM_PORTS];
+  logic   [107:0] exp_st       [    TOTAL];
+  bit             exp_st_bad   [    TOTAL];
+  bit             exp_st_write [    TOTAL];
+  logic   [ 31:0] exp_rpt      [        2] [TOTAL];
+  bit             exp_rpt_bad  [        2] [TOTAL];
+  int             model_rot    [NUM_PORTS];
+  int             granted_words[    TOTAL];
+
+  // Events seen by the model, used to show each case was reached
+  int cov_fresh, cov_stale, cov_aged, cov_poll, cov_min_raised, cov_partial1, cov_defer_capacity;
+  int cov_defer_allocs, cov_defer_bursts, cov_short_rotation, cov_refused_rotation, cov_excess;
+  int cov_excess_partial, cov_refused, cov_slot_refused, cov_na_all, cov_na_share, cov_be_all;
+  int cov_be_share, cov_withheld, cov_supp_sla, cov_supp_rpt, cov_supp_state, cov_supp_onu;
+  int
+      cov_inactive_sla,
+      cov_inactive_onu,
+      cov_window,
+      cov_fixed_only,
+      cov_paid_run,
+      cov_reserved_run;
+  int
+      cov_overrun,
+      cov_budget_zero,
+      cov_credit_cap,
+      cov_age_max,
+      cov_gsince_max,
+      cov_na_exact,
+      cov_be_exact;
+
+  function automatic longint min2(longint a, longint b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic longint max2(longint a, longint b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic longint sat0(longint a);
+    return (a > 0) ? a : 0;
+  endfunction
+
+  task automatic model_port(int p, int unsigned frame, bit withheld);
+    int     rot;
+    int     cap;
+    int     min_grant;
+    int     quiet_start;
+    int     usable_end;
+    int     window;
+    int     budget;
+    int     slot;
+    int     prev_onu;
+    int     run;
+    int     run_first;
+    bit     open;
+    bit     paid;
+    int     n;
+    int     m;
+    longint remaining;
+    int w_na, w_be;
+    longint d_na, d_be;
+    bit na_all, be_all;
+    longint share_na, share_be, excess, excess2;
+    int first_short, first_refused;
+    bit          reserved    [$];
+    logic [31:0] onu_entry;
+    bit          onu_ue;
+
+    // Per position in rotation order
+    int          alloc_of    [N];
+    bit          active      [N];
+    bit          zero_state  [N];
+    bit          run_start   [N];
+    int          run_of      [N];
+    int          run_first_of[N];
+    bit          short_of    [N];
+    longint occ_v[N], gsince_v[N], age_v[N], fc_v[N], ac_v[N], pg_v[N], na_v[N], be_v[N];
+    int since_v[N], weight_v[N], onu_v[N], pre_v[N], delim_v[N], eqd_v[N], ovh_v[N];
+
+    rot = model_rot[p];
+    cap = (cfg_cap[p] > FRAME_WORDS) ? FRAME_WORDS : cfg_cap[p];
+    min_grant = (cfg_min[p] < 16) ? 16 : cfg_min[p];
+    quiet_start = (cfg_quiet > FRAME_WORDS) ? 0 : FRAME_WORDS - cfg_quiet;
+    usable_end = (cap < quiet_start) ? cap : quiet_start;
+    window = (cfg_wkind[p] == 1 || cfg_wkind[p] == 2) ? cfg_wlen[p] : 0;
+    budget = (usable_end > window) ? usable_end - window : 0;
+    slot = (frame - 1) % 2;
+    if (window > 0) cov_window++;
+    if (budget == 0) cov_budget_zero++;
+    exp_frame[p].usable_end = usable_end;
+    exp_frame[p].quiet_start = quiet_start;
+    exp_frame[p].frame = frame + 1 + cfg_lead;
+    exp_grants[p].delete();
+    exp_onu_reads[p].delete();
+
+    // Pass 1
+    remaining = budget;
+    n = 0;
+    m = 0;
+    open = 0;
+    prev_onu = -1;
+    run = -1;
+    run_first = 0;
+    onu_entry = '0;
+    onu_ue = 0;
+    w_na = 0;
+    w_be = 0;
+    d_na = 0;
+    d_be = 0;
+    for (int k = 0; k < N; k++) begin
+      int a;
+      int g;
+      bit in_run;
+      bit suppressed;
+      logic [95:0] s;
+      logic [31:0] r;
+      logic [107:0] t;
+      longint fixed, assured, nonassured, maxrate, weight, poll;
+      longint demand, want, fc, ac, occ, gsince, age, rem, extra;
+      bit fresh, due;
+
+      a = (rot + k) % N;
+      alloc_of[k] = a;
+      s = sla_mem[p*N+a];
+      r = rpt_mem[slot][p*N+a];
+      t = st_mem[p*N+a];
+      run_start[k] = 0;
+      in_run = 0;
+      if (!sla_bad[p*N+a]) begin
+        int onu;
+        onu = int'(s[79:72]) % NO;
+        if (k == 0 || prev_onu < 0 || onu != prev_onu) begin
+          run++;
+          reserved.push_back(0);
+          run_start[k] = 1;
+          run_first = a;
+          open = 0;
+          onu_entry = onu_mem[p*NO+onu];
+          onu_ue = onu_bad[p*NO+onu];
+          exp_onu_reads[p].push_back(onu);
+        end
+        prev_onu = onu;
+        in_run   = 1;
+        onu_v[k] = onu;
+      end else begin
+        prev_onu = -1;
+      end
+      run_of[k] = run;
+      run_first_of[k] = run_first;
+      suppressed = sla_bad[p*N+a] || rpt_bad[slot][p*N+a] || st_bad[p*N+a] || (in_run && onu_ue);
+      if (sla_bad[p*N+a]) cov_supp_sla++;
+      else if (rpt_bad[slot][p*N+a]) cov_supp_rpt++;
+      else if (st_bad[p*N+a]) cov_supp_state++;
+      else if (onu_ue) cov_supp_onu++;
+      active[k] = !suppressed && s[89] && onu_entry[26];
+      if (!suppressed && !s[89]) cov_inactive_sla++;
+      if (!suppressed && s[89] && !onu_entry[26]) cov_inactive_onu++;
+      zero_state[k] = st_bad[p*N+a];
+      short_of[k] = 0;
+      pg_v[k] = 0;
+      na_v[k] = 0;
+      be_v[k] = 0;
+      if (!active[k]) continue;
+
+      fixed = s[15:0];
+      assured = s[31:16];
+      nonassured = s[47:32];
+      maxrate = s[63:48];
+      weight = s[71:64];
+      poll = s[87:80];
+      fresh = r[31] && (r[30:23] == 8'(frame - 1));
+      occ = fresh ? longint'(r[21:0]) : longint'(t[57:36]);
+      gsince = fresh ? longint'(t[99:84]) : longint'(t[83:62]);
+      age = fresh ? 0 : min2(longint'(t[61:58]) + 1, 15);
+      if (!fresh && t[61:58] == 15) cov_age_max++;
+      demand = (age > cfg_age[p]) ? 0 : sat0(occ - gsince);
+      fc = min2(longint'(t[17:0]) + fixed, 3 * fixed);
+      ac = min2(longint'(t[35:18]) + assured, 3 * assured);
+      if (longint'(t[17:0]) + fixed > 3 * fixed && fixed > 0) cov_credit_cap++;
+      due  = (poll != 0) && (longint'(t[107:100]) + 1 >= poll);
+      want = fc + min2(ac, sat0(demand - fc));
+      if (want > 0) begin
+        if (want < min_grant) cov_min_raised++;
+        want = max2(want, min_grant);
+      end else begin
+        want = due ? min_grant : 0;
+        if (due) cov_poll++;
+      end
+      if (fresh) cov_fresh++;
+      else if (r[31]) cov_stale++;
+      if (age > cfg_age[p]) cov_aged++;
+      if (fixed > 0 && assured == 0 && weight == 0) cov_fixed_only++;
+
+      occ_v[k] = occ;
+      gsince_v[k] = gsince;
+      age_v[k] = age;
+      fc_v[k] = fc;
+      ac_v[k] = ac;
+      since_v[k] = int'(t[107:100]);
+      weight_v[k] = int'(weight);
+      pre_v[k] = int'(onu_entry[23:18]);
+      delim_v[k] = int'(onu_entry[25:24]);
+      eqd_v[k] = int'(onu_entry[17:0]);
+      ovh_v[k] = cfg_guard[p] + pre_v[k] + delim_v[k] + 1;
+
+      // Guaranteed grant
+      g = 0;
+      if (want > 0) begin
+        extra = 2 + (open ? 0 : ovh_v[k]);
+        if (n == 512 || (!open && m == 256)) begin
+          g = 0;
+          if (n == 512) cov_defer_allocs++;
+          else cov_defer_bursts++;
+        end else if (want + extra <= remaining) begin
+          g = int'(want);
+        end else if (remaining >= extra + min_grant) begin
+          g = int'(remaining - extra);
+          cov_partial1++;
+        end else begin
+          g = 0;
+          cov_defer_capacity++;
+        end
+        if (g > 0) begin
+          remaining = remaining - (g + extra);
+          n++;
+          if (!open) m++;
+          open = 1;
+        end
+      end
+      reserved[run] = open;
+      pg_v[k] = g;
+      short_of[k] = (g < want);
+
+      // Excess demands of an allocation that is not short
+      if (!short_of[k]) begin
+        rem = sat0(demand - g);
+        na_v[k] = (weight > 0) ? min2(rem, nonassured) : 0;
+        be_v[k] = (weight > 0 && s[88]) ? min2(sat0(rem - na_v[k]), maxrate) : 0;
+        if (na_v[k] > 0) w_na += int'(weight);
+        if (be_v[k] > 0) w_be += int'(weight);
+        d_na += na_v[k];
+        d_be += be_v[k];
+      end
+    end
+
+    // Shares
+    excess   = remaining;
+    share_na = 0;
+    share_be = 0;
+    na_all   = 0;
+    be_all   = 0;
+    if (w_na == 0) begin
+      excess2 = excess;
+    end else if (d_na <= excess) begin
+      na_all = 1;
+      if (d_na == excess) cov_na_exact++;
+      excess2 = excess - d_na;
+      cov_na_all++;
+    end else begin
+      share_na = excess / w_na;
+      excess2  = 0;
+      cov_na_share++;
+    end
+    if (w_be != 0) begin
+      if (d_be <= excess2) begin
+        be_all = 1;
+        if (d_be == excess2) cov_be_exact++;
+        cov_be_all++;
+      end else begin
+        share_be = excess2 / w_be;
+        cov_be_share++;
+      end
+    end
+
+    // Pass 2
+    if (withheld) cov_withheld++;
+    paid = 0;
+    first_short = -1;
+    first_refused = -1;
+    for (int k = 0; k < N; k++) begin
+      int a;
+      int idx;
+      longint x, xg, xna, xbe, extra, least, pgu, used_f, used_a, total;
+      bit is_new, charged;
+      logic [107:0] t_new;
+
+      a   = alloc_of[k];
+      idx = p * N + a;
+      if (run_start[k]) paid = 0;
+      exp_rpt[slot][idx] = '0;
+      exp_rpt_bad[slot][idx] = 0;
+      if (!active[k]) begin
+        if (zero_state[k]) begin
+          exp_st[idx] = '0;
+          exp_st_bad[idx] = 0;
+          exp_st_write[idx] = 1;
+        end
+        continue;
+      end
+      if (short_of[k] && first_short < 0) first_short = run_first_of[k];
+      pgu = withheld ? 0 : pg_v[k];
+      xg  = 0;
+      if (!withheld && !short_of[k]) begin
+        xna = na_all ? na_v[k] : min2(na_v[k], weight_v[k] * share_na);
+        xbe = be_all ? be_v[k] : min2(be_v[k], weight_v[k] * share_be);
+        x   = xna + xbe;
+        if (x > 0) begin
+          is_new  = (pg_v[k] == 0);
+          charged = reserved[run_of[k]] || paid;
+          if (is_new && reserved[run_of[k]]) cov_reserved_run++;
+          if (is_new && !reserved[run_of[k]] && paid) cov_paid_run++;
+          extra = is_new ? 2 + (charged ? 0 : ovh_v[k]) : 0;
+          least = is_new ? min_grant : 1;
+          if (is_new) x = max2(x, min_grant);
+          if (is_new && (n == 512 || (!charged && m == 256))) begin
+            xg = 0;
+            cov_slot_refused++;
+          end else if (x + extra <= remaining) begin
+            xg = x;
+          end else if (remaining >= extra + least) begin
+            xg = remaining - extra;
+            cov_excess_partial++;
+          end else begin
+            xg = 0;
+          end
+          if (xg > 0) begin
+            remaining = remaining - (xg + extra);
+            if (is_new) n++;
+            if (extra > 2) begin
+              m++;
+              paid = 1;
+            end
+            cov_excess++;
+          end
+          if (xg < x) begin
+            cov_refused++;
+            if (first_refused < 0) first_refused = run_first_of[k];
+          end
+        end
+      end
+      total = pgu + xg;
+
+      // State update
+      used_f = min2(fc_v[k], pgu);
+      used_a = min2(ac_v[k], pgu - used_f);
+      t_new = '0;
+      t_new[17:0] = 18'(fc_v[k] - used_f);
+      t_new[35:18] = 18'(ac_v[k] - used_a);
+      t_new[57:36] = 22'(occ_v[k]);
+      t_new[61:58] = 4'(age_v[k]);
+      t_new[83:62] = 22'(min2(gsince_v[k] + total, GSINCE_MAX));
+      if (gsince_v[k] + total > GSINCE_MAX) cov_gsince_max++;
+      t_new[99:84] = 16'(total);
+      t_new[107:100] = 8'((total > 0) ? 0 : min2(since_v[k] + 1, 255));
+      exp_st[idx] = t_new;
+      exp_st_bad[idx] = 0;
+      exp_st_write[idx] = 1;
+      granted_words[idx] = int'(total);
+      if (total > 0) begin
+        grant_t grant;
+        grant.alloc = a;
+        grant.onu   = onu_v[k];
+        grant.len   = int'(total);
+        grant.pre   = pre_v[k];
+        grant.delim = delim_v[k];
+        grant.eqd   = eqd_v[k];
+        exp_grants[p].push_back(grant);
+      end
+    end
+
+    // Rotation
+    if (first_short >= 0) begin
+      model_rot[p] = first_short;
+      cov_short_rotation++;
+    end else if (first_refused >= 0) begin
+      model_rot[p] = first_refused;
+      cov_refused_rotation++;
+    end
+  endtask
+
+  task automatic model_pass(int unsigned frame);
+    exp_st = st_mem;
+    exp_st_bad = st_bad;
+    exp_rpt = rpt_mem;
+    exp_rpt_bad = rpt_bad;
+    for (int i = 0; i < TOTAL; i++) begin
+      exp_st_write[i]  = 0;
+      granted_words[i] = 0;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      exp_grants[p].delete();
+      exp_onu_reads[p].delete();
+      if (cfg_active[p]) model_port(p, frame, withhold_plan[p]);
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Map builder sink
+  // ------------------------------------------------------------------
+
+  int errors;
+  int sink_port;
+  bit sink_open;
+  int frames_seen;
+  int lasts_seen;
+  int grants_seen;
+  int events_seen;
+  int unsigned expected_event_frame;
+  bit check_frames;
+
+  assign map_frame_withhold = withhold_plan[map_frame_port];
+
+  always @(posedge clk) begin
+    map_frame_ready <= ready_draw(stall_frame);
+    map_grant_ready <= ready_draw(stall_grant);
+    ev_ready <= ready_draw(stall_ev);
+    if (rst) begin
+      sink_open <= 1'b0;
+    end else begin
+      if (map_frame_valid && map_frame_ready) begin
+        int p;
+        p = int'(map_frame_port);
+        if (sink_open) begin
+          $error("map frame for port %0d before the previous pass ended", p);
+          errors++;
+        end
+        if (check_frames) begin
+          if (p >= NUM_PORTS || !cfg_active[p]) begin
+            $error("map frame for disabled port %0d", p);
+            errors++;
+          end else if (map_frame_number != 32'(exp_frame[p].frame) || map_frame_lead != 2'(cfg_lead)
+              || map_frame_window_kind != 2'(cfg_wkind[p]) || map_frame_window_onu != 8'(cfg_wonu[p])
+              || map_frame_window_length != 16'(cfg_wlen[p])
+              || map_frame_usable_end != 16'(exp_frame[p].usable_end)
+              || map_frame_quiet_start != 16'(exp_frame[p].quiet_start)
+              || map_frame_quiet_length != 16'(cfg_quiet) || map_frame_guard != 8'(cfg_guard[p])) begin
+            $error("port %0d: map frame fields differ (frame %0d/%0d, U %0d/%0d, quiet %0d/%0d)",
+                   p, map_frame_number, exp_frame[p].frame, map_frame_usable_end,
+                   exp_frame[p].usable_end, map_frame_quiet_start, exp_frame[p].quiet_start);
+            errors++;
+          end
+        end
+        sink_port <= p;
+        sink_open <= 1'b1;
+        frames_seen++;
+      end
+      if (map_grant_valid && map_grant_ready) begin
+        if (!sink_open) begin
+          $error("map grant outside a port pass");
+          errors++;
+        end
+        if (map_grant_len != 0 && check_frames) begin
+          grant_t grant;
+          if (exp_grants[sink_port].size() == 0) begin
+            $error("port %0d: unexpected grant for allocation %0d, length %0d", sink_port,
+                   map_grant_alloc, map_grant_len);
+            errors++;
+          end else begin
+            grant = exp_grants[sink_port].pop_front();
+            if (int'(map_grant_alloc) != grant.alloc || int'(map_grant_len) != grant.len
+                || int'(map_grant_onu) != grant.onu || int'(map_grant_preamble) != grant.pre
+                || int'(map_grant_delim) != grant.delim || int'(map_grant_eqd) != grant.eqd) begin
+              $error(
+                  "port %0d: grant alloc %0d len %0d onu %0d pre %0d dc %0d eqd %0d, expected %0d %0d %0d %0d %0d %0d",
+                  sink_port, map_grant_alloc, map_grant_len, map_grant_onu, map_grant_preamble,
+                  map_grant_delim, map_grant_eqd, grant.alloc, grant.len, grant.onu, grant.pre,
+                  grant.delim, grant.eqd);
+              errors++;
+            end
+          end
+          grants_seen++;
+        end
+        if (map_grant_last) begin
+          if (check_frames && exp_grants[sink_port].size() != 0) begin
+            $error("port %0d: pass ended with %0d expected grants missing", sink_port,
+                   exp_grants[sink_port].size());
+            errors++;
+          end
+          sink_open <= 1'b0;
+          lasts_seen++;
+        end
+      end
+      if (ev_valid && ev_ready) begin
+        if (ev_record != 4'd0 || ev_sev != `ELD_SEV_UE || ev_ierr != 8'h36 || ev_covered
+            || ev_addr != 64'(expected_event_frame)) begin
+          $error("overrun event: record %0d sev %0d code %h covered %0d addr %0d", ev_record,
+                 ev_sev, ev_ierr, ev_covered, ev_addr);
+          errors++;
+        end
+        events_seen++;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Stimulus
+  // ------------------------------------------------------------------
+
+  int unsigned frame;
+  longint      queue_words      [TOTAL];
+  int          arrival_low      [TOTAL];
+  int          arrival_high     [TOTAL];
+  int          report_percent;
+  int          stale_percent;
+  int          ue_percent;
+  int          withhold_percent;
+  int          barrier_max;
+  bit          scramble;
+  int          pass_cycles_seen;
+  int          directed_mode;
+
+  function automatic logic [95:0] sla_entry(int fixed, int assured, int nonassured, int maxrate,
+                                            int weight, int onu, int poll, bit be, bit enable);
+    logic [95:0] s;
+    s = '0;
+    s[15:0] = 16'(fixed);
+    s[31:16] = 16'(assured);
+    s[47:32] = 16'(nonassured);
+    s[63:48] = 16'(maxrate);
+    s[71:64] = 8'(weight);
+    s[79:72] = 8'(onu);
+    s[87:80] = 8'(poll);
+    s[88] = be;
+    s[89] = enable;
+    return s;
+  endfunction
+
+  function automatic logic [31:0] onu_entry(int eqd, int pre, int delim, bit active);
+    logic [31:0] o;
+    o = '0;
+    o[17:0] = 18'(eqd);
+    o[23:18] = 6'(pre);
+    o[25:24] = 2'(delim);
+    o[26] = active;
+    return o;
+  endfunction
+
+  // ONU field of an allocation for a layout
+  function automatic int layout_onu(int a, int layout);
+    case (layout)
+      0: return (a / 2) % NO;
+      1: return (a / 4) % NO;
+      2: return a % NO;
+      3: return ((a / 3) % NO) + NO * $urandom_range(1);
+      default: return $urandom_range(NO - 1);
+    endcase
+  endfunction
+
+  task automatic default_config();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg_active[p] = 1;
+      cfg_cap[p] = FRAME_WORDS;
+      cfg_guard[p] = 16;
+      cfg_min[p] = 16;
+      cfg_age[p] = 4;
+      cfg_wkind[p] = 0;
+      cfg_wonu[p] = 0;
+      cfg_wlen[p] = 0;
+      withhold_plan[p] = 0;
+    end
+    cfg_quiet = 96;
+    cfg_lead = 0;
+    report_percent = 90;
+    stale_percent = 0;
+    ue_percent = 0;
+    withhold_percent = 0;
+    barrier_max = 200;
+    scramble = 0;
+    stall_sla = 10;
+    stall_rpt_rd = 10;
+    stall_state_rd = 10;
+    stall_onu = 10;
+    stall_rpt_wr = 10;
+    stall_state_wr = 10;
+    stall_frame = 30;
+    stall_grant = 20;
+    stall_ev = 30;
+  endtask
+
+  task automatic fill_onus(int pre_low, int pre_high, int inactive_percent);
+    for (int i = 0; i < NUM_PORTS * NO; i++) begin
+      onu_mem[i] = onu_entry(
+          $urandom_range(
+              262143
+          ),
+          $urandom_range(
+              pre_high, pre_low
+          ),
+          $urandom_range(
+              3
+          ),
+          $urandom_range(
+              99) >= inactive_percent
+      );
+      onu_bad[i] = 0;
+    end
+  endtask
+
+  task automatic set_arrivals(int a, int low, int high);
+    arrival_low[a]  = low;
+    arrival_high[a] = high;
+  endtask
+
+  // Load the SLA table and traffic for one case
+  task automatic setup_case(string name);
+    default_config();
+    fill_onus(4, 12, 0);
+    for (int i = 0; i < TOTAL; i++) begin
+      int a;
+      int onu;
+      a = i % N;
+      onu = layout_onu(a, 0);
+      sla_bad[i] = 0;
+      case (name)
+        "fixed": begin
+          sla_mem[i] = sla_entry($urandom_range(400, 1), 0, 0, 0, 0, onu, 0, 0, 1);
+          set_arrivals(i, 0, 0);
+        end
+        "assured": begin
+          sla_mem[i] = sla_entry(0, $urandom_range(1500, 10), 0, 0, 0, onu, 0, 0, 1);
+          set_arrivals(i, 0, 1200);
+        end
+        "nonassured": begin
+          sla_mem[i] = sla_entry(
+              0,
+              $urandom_range(
+                  200
+              ),
+              $urandom_range(
+                  4000, 100
+              ),
+              0,
+              $urandom_range(
+                  255, 1
+              ),
+              layout_onu(
+                  a, 1
+              ),
+              0,
+              0,
+              1
+          );
+          set_arrivals(i, 500, 3000);
+        end
+        "besteffort": begin
+          sla_mem[i] =
+              sla_entry(0, 0, 0, $urandom_range(6000, 2000), 10, layout_onu(a, 1), 0, 1, 1);
+          set_arrivals(i, 500, 4000);
+        end
+        "weighted": begin
+          sla_mem[i] = sla_entry(
+              0,
+              $urandom_range(
+                  100
+              ),
+              $urandom_range(
+                  2000
+              ),
+              $urandom_range(
+                  3000
+              ),
+              $urandom_range(
+                  255
+              ),
+              layout_onu(
+                  a, 4
+              ),
+              0,
+              $urandom_range(
+                  1
+              ),
+              1
+          );
+          set_arrivals(i, 1000, 5000);
+        end
+        "mixed": begin
+          sla_mem[i] = sla_entry(
+              $urandom_range(
+                  1
+              ) ? $urandom_range(
+                  200
+              ) : 0,
+              $urandom_range(
+                  1
+              ) ? $urandom_range(
+                  800
+              ) : 0,
+              $urandom_range(
+                  1500
+              ),
+              $urandom_range(
+                  1500
+              ),
+              $urandom_range(
+                  255
+              ),
+              layout_onu(
+                  a, 0
+              ),
+              $urandom_range(
+                  1
+              ) ? $urandom_range(
+                  6
+              ) : 0,
+              $urandom_range(
+                  1
+              ),
+              1
+          );
+          set_arrivals(i, 0, 1500);
+        end
+        "long": begin
+          if (a % 16 == 3) begin
+            sla_mem[i] = sla_entry(0, 20000, 0, 0, 0, onu, 0, 0, 1);
+            set_arrivals(i, 15000, 30000);
+          end else begin
+            sla_mem[i] =
+                sla_entry($urandom_range(50), $urandom_range(100), 500, 500, 5, onu, 2, 1, 1);
+            set_arrivals(i, 0, 300);
+          end
+        end
+        "polling": begin
+          sla_mem[i] =
+              sla_entry(0, $urandom_range(3) == 0 ? 200 : 0, 0, 0, 0, onu, $urandom_range(5), 0, 1);
+          set_arrivals(i, 0, ($urandom_range(3) == 0) ? 100 : 0);
+        end
+        "min_grant": begin
+          sla_mem[i] = sla_entry(
+              $urandom_range(
+                  3
+              ) == 0 ? $urandom_range(
+                  20
+              ) : 0,
+              $urandom_range(
+                  40
+              ),
+              $urandom_range(
+                  60
+              ),
+              $urandom_range(
+                  60
+              ),
+              $urandom_range(
+                  3
+              ),
+              onu,
+              $urandom_range(
+                  3
+              ),
+              $urandom_range(
+                  1
+              ),
+              1
+          );
+          set_arrivals(i, 0, 60);
+        end
+        "stale": begin
+          sla_mem[i] = sla_entry(0, $urandom_range(800), $urandom_range(800), 0, 7, onu, 0, 0, 1);
+          set_arrivals(i, 0, 800);
+        end
+        "errors": begin
+          sla_mem[i] = sla_entry(
+              $urandom_range(
+                  100
+              ),
+              $urandom_range(
+                  800
+              ),
+              $urandom_range(
+                  800
+              ),
+              $urandom_range(
+                  800
+              ),
+              $urandom_range(
+                  20
+              ),
+              layout_onu(
+                  a, 0
+              ),
+              $urandom_range(
+                  4
+              ),
+              $urandom_range(
+                  1
+              ),
+              1
+          );
+          set_arrivals(i, 0, 1000);
+        end
+        "inactive": begin
+          sla_mem[i] = sla_entry(
+              $urandom_range(
+                  100
+              ),
+              $urandom_range(
+                  800
+              ),
+              $urandom_range(
+                  800
+              ),
+              0,
+              9,
+              layout_onu(
+                  a, 1
+              ),
+              3,
+              0,
+              $urandom_range(
+                  3) != 0
+          );
+          set_arrivals(i, 0, 1000);
+        end
+        "withheld": begin
+          sla_mem[i] = sla_entry(
+              $urandom_range(
+                  100
+              ),
+              $urandom_range(
+                  600
+              ),
+              $urandom_range(
+                  600
+              ),
+              $urandom_range(
+                  600
+              ),
+              $urandom_range(
+                  30
+              ),
+              onu,
+              $urandom_range(
+                  3
+              ),
+              1,
+              1
+          );
+          set_arrivals(i, 0, 1000);
+        end
+        "boundary": begin
+          // Demands that exactly fill the excess, so each class takes all of it
+          if ((i / N) % 2 == 0) begin
+            sla_mem[i] = sla_entry(0, 0, 600, 0, $urandom_range(255, 1), onu, 0, 0, 1);
+          end else if (a % 2 == 0) begin
+            sla_mem[i] = sla_entry(0, 0, 300, 0, $urandom_range(255, 1), onu, 0, 0, 1);
+          end else begin
+            sla_mem[i] = sla_entry(0, 0, 0, 900, $urandom_range(255, 1), onu, 0, 1, 1);
+          end
+          set_arrivals(i, 0, 0);
+        end
+        "extremes": begin
+          sla_mem[i] = sla_entry(
+              $urandom_range(
+                  3
+              ) == 0 ? 65535 : $urandom_range(
+                  300
+              ),
+              $urandom_range(
+                  3
+              ) == 0 ? 65535 : $urandom_range(
+                  900
+              ),
+              $urandom_range(
+                  900
+              ),
+              $urandom_range(
+                  900
+              ),
+              $urandom_range(
+                  255
+              ),
+              onu,
+              $urandom_range(
+                  1
+              ) ? 255 : 1,
+              $urandom_range(
+                  1
+              ),
+              1
+          );
+          set_arrivals(i, 0, 0);
+        end
+        "window": begin
+          sla_mem[i] = sla_entry(
+              $urandom_range(
+                  150
+              ),
+              $urandom_range(
+                  1000
+              ),
+              $urandom_range(
+                  1000
+              ),
+              $urandom_range(
+                  1000
+              ),
+              $urandom_range(
+                  50
+              ),
+              layout_onu(
+                  a, 2
+              ),
+              2,
+              1,
+              1
+          );
+          set_arrivals(i, 200, 2000);
+        end
+        default: begin
+          sla_mem[i] = sla_entry(
+              $urandom_range(
+                  3
+              ) == 0 ? $urandom_range(
+                  1500
+              ) : 0,
+              $urandom_range(
+                  3
+              ) == 0 ? $urandom_range(
+                  3000
+              ) : 0,
+              $urandom_range(
+                  5000
+              ),
+              $urandom_range(
+                  5000
+              ),
+              $urandom_range(
+                  255
+              ),
+              layout_onu(
+                  a, $urandom_range(4)
+              ),
+              $urandom_range(
+                  8
+              ),
+              $urandom_range(
+                  1
+              ),
+              $urandom_range(
+                  9) != 0
+          );
+          set_arrivals(i, 0, $urandom_range(6000));
+        end
+      endcase
+    end
+    case (name)
+      "min_grant": begin
+        for (int p = 0; p < NUM_PORTS; p++)
+        cfg_min[p] = (p == 0) ? $urandom_range(15) : $urandom_range(300, 17);
+      end
+      "stale": begin
+        report_percent = 50;
+        stale_percent  = 40;
+        for (int p = 0; p < NUM_PORTS; p++) cfg_age[p] = $urandom_range(2);
+      end
+      "errors": ue_percent = 3;
+      "boundary": begin
+        report_percent = 0;
+        for (int p = 0; p < NUM_PORTS; p++) cfg_cap[p] = 600 * N;
+      end
+      "extremes": begin
+        report_percent = 0;
+        for (int p = 0; p < NUM_PORTS; p++) cfg_age[p] = (p % 2 == 0) ? 14 : 15;
+      end
+      "inactive": fill_onus(4, 12, 25);
+      "withheld": withhold_percent = 50;
+      "window": begin
+        cfg_quiet = $urandom_range(4000, 96);
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          cfg_cap[p]   = $urandom_range(38880, 8000);
+          cfg_wkind[p] = $urandom_range(3);
+          cfg_wonu[p]  = $urandom_range(255);
+          cfg_wlen[p]  = $urandom_range(12000);
+        end
+      end
+      "random": begin
+        fill_onus(0, 63, 10);
+        stale_percent = 20;
+        report_percent = 70;
+        ue_percent = 1;
+        withhold_percent = 15;
+        scramble = 1;
+        barrier_max = 3000;
+        stall_sla = 30;
+        stall_rpt_rd = 40;
+        stall_state_rd = 30;
+        stall_onu = 50;
+        stall_rpt_wr = 40;
+        stall_state_wr = 30;
+        stall_frame = 60;
+        stall_grant = 50;
+        stall_ev = 80;
+      end
+      default: ;
+    endcase
+    $display("[%0t] case %s", $time, name);
+  endtask
+
+  // Vary the per-frame settings of the random case
+  task automatic random_frame_config();
+    cfg_quiet = ($urandom_range(4) == 0) ? $urandom_range(65535) : $urandom_range(2000, 96);
+    cfg_lead  = $urandom_range(2);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg_active[p] = ($urandom_range(5) != 0);
+      cfg_cap[p] = ($urandom_range(3) == 0) ? $urandom_range(65535) : $urandom_range(38880, 2000);
+      cfg_guard[p] = $urandom_range(255);
+      cfg_min[p] = $urandom_range(600);
+      cfg_age[p] = $urandom_range(15);
+      cfg_wkind[p] = $urandom_range(3);
+      cfg_wonu[p] = $urandom_range(255);
+      cfg_wlen[p] = $urandom_range(3) == 0 ? $urandom_range(65535) : $urandom_range(3000);
+    end
+  endtask
+
+  // Write the reports and faults that arrive before the tick of a frame
+  task automatic prepare_frame(int unsigned f);
+    int slot;
+    slot = (f - 1) % 2;
+    for (int i = 0; i < TOTAL; i++) begin
+      queue_words[i] += $urandom_range(arrival_high[i], arrival_low[i]);
+      if ($urandom_range(99) < report_percent) begin
+        logic [7:0] stamp;
+        stamp = 8'(f - 1);
+        if ($urandom_range(99) < stale_percent) stamp = 8'(f - 1 - $urandom_range(255, 1));
+        rpt_mem[slot][i] = {1'b1, stamp, 1'b0, 22'(min2(queue_words[i], 4194303))};
+        rpt_bad[slot][i] = 0;
+      end else if ($urandom_range(9) == 0) begin
+        rpt_mem[slot][i] = garbage();
+        rpt_mem[slot][i][31] = 1'b0;
+      end
+      // The other parity belongs to ingest during this frame and is never read
+      if ($urandom_range(3) == 0) rpt_mem[1-slot][i] = garbage();
+      if (ue_percent > 0) begin
+        if ($urandom_range(99) < ue_percent) sla_bad[i] = !sla_bad[i];
+        if ($urandom_range(99) < ue_percent) rpt_bad[slot][i] = 1;
+        if ($urandom_range(99) < ue_percent) st_bad[i] = 1;
+      end
+    end
+    if (ue_percent > 0) begin
+      for (int i = 0; i < NUM_PORTS * NO; i++) begin
+        if ($urandom_range(99) < ue_percent) onu_bad[i] = !onu_bad[i];
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) withhold_plan[p] = ($urandom_range(99) < withhold_percent);
+    if (directed_mode != 0) directed_entries(f);
+  endtask
+
+  // Write state and reports for the directed cases
+  task automatic directed_entries(int unsigned f);
+    int slot;
+    slot = (f - 1) % 2;
+    for (int i = 0; i < TOTAL; i++) begin
+      int a;
+      a = i % N;
+      st_bad[i] = 0;
+      rpt_bad[slot][i] = 0;
+      if (directed_mode == 1) begin
+        int occ;
+        occ = ((i / N) % 2 == 0) ? 600 : (a % 2 == 0) ? 300 : 900;
+        st_mem[i] = '0;
+        rpt_mem[slot][i] = {1'b1, 8'(f - 1), 1'b0, 22'(occ)};
+      end else begin
+        logic [107:0] t;
+        t[17:0] = ($urandom_range(1) != 0) ? 18'h3FFFF : 18'($urandom());
+        t[35:18] = ($urandom_range(1) != 0) ? 18'h3FFFF : 18'($urandom());
+        t[57:36] = ($urandom_range(1) != 0) ? 22'h3FFFFF : 22'($urandom());
+        t[61:58] = 4'($urandom_range(15, 13));
+        t[83:62] = 22'(GSINCE_MAX - $urandom_range(3000));
+        t[99:84] = 16'($urandom());
+        t[107:100] = 8'($urandom_range(255, 253));
+        st_mem[i] = t;
+        if ($urandom_range(1) != 0) rpt_mem[slot][i] = {1'b1, 8'(f - 1), 1'b0, 22'h3FFFFF};
+        else rpt_mem[slot][i] = {1'b1, 8'(f), 1'b0, 22'($urandom())};
+      end
+    end
+  endtask
+
+  // Raise each port's barrier some time after the tick
+  task automatic raise_barriers(int unsigned f);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      barrier_target[p] = f;
+      if (cfg_active[p]) begin
+        fork
+          automatic int port = p;
+          automatic int delay = $urandom_range(barrier_max);
+          automatic int unsigned target = f;
+          begin
+            repeat (delay) @(negedge clk);
+            if (barrier_target[port] == target) barrier[port] = target;
+          end
+        join_none
+      end
+    end
+  endtask
+
+  task automatic clear_counts();
+    for (int i = 0; i < TOTAL; i++) begin
+      sla_reads[i]  = 0;
+      rpt_reads[i]  = 0;
+      st_reads[i]   = 0;
+      st_writes[i]  = 0;
+      rpt_writes[i] = 0;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) onu_reads[p].delete();
+    wrong_slot_reads = 0;
+    wrong_slot_writes = 0;
+    frames_seen = 0;
+    lasts_seen = 0;
+  endtask
+
+  // Compare tables, reads, writes and rotation after a pass
+  task automatic check_pass(int unsigned f);
+    int slot;
+    int active_ports;
+    int bad;
+    slot = (f - 1) % 2;
+    bad = errors;
+    active_ports = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (cfg_active[p]) active_ports++;
+      if (int'(rotation[10*p+:10]) != model_rot[p]) begin
+        $error("frame %0d port %0d: rotation %0d, expected %0d", f, p, rotation[10*p+:10],
+               model_rot[p]);
+        errors++;
+      end
+      if (onu_reads[p].size() != exp_onu_reads[p].size()) begin
+        $error("frame %0d port %0d: %0d ONU reads, expected %0d", f, p, onu_reads[p].size(),
+               exp_onu_reads[p].size());
+        errors++;
+      end else begin
+        for (int i = 0; i < onu_reads[p].size(); i++) begin
+          if (onu_reads[p][i] != exp_onu_reads[p][i]) begin
+            $error("frame %0d port %0d: ONU read %0d is %0d, expected %0d", f, p, i,
+                   onu_reads[p][i], exp_onu_reads[p][i]);
+            errors++;
+            break;
+          end
+        end
+      end
+    end
+    if (frames_seen != active_ports || lasts_seen != active_ports) begin
+      $error("frame %0d: %0d map frames and %0d ends for %0d enabled ports", f, frames_seen,
+             lasts_seen, active_ports);
+      errors++;
+    end
+    if (wrong_slot_reads != 0 || wrong_slot_writes != 0) begin
+      $error("frame %0d: %0d reads and %0d writes of the wrong report slot", f, wrong_slot_reads,
+             wrong_slot_writes);
+      errors++;
+    end
+    for (int i = 0; i < TOTAL; i++) begin
+      int expected_reads;
+      expected_reads = cfg_active[i/N] ? 1 : 0;
+      if (sla_reads[i] != expected_reads || rpt_reads[i] != expected_reads || st_reads[i] != expected_reads) begin
+        $error("frame %0d entry %0d: read %0d/%0d/%0d times, expected %0d", f, i, sla_reads[i],
+               rpt_reads[i], st_reads[i], expected_reads);
+        errors++;
+      end
+      if (rpt_writes[i] != expected_reads) begin
+        $error("frame %0d entry %0d: report slot written %0d times, expected %0d", f, i,
+               rpt_writes[i], expected_reads);
+        errors++;
+      end
+      if (st_writes[i] != int'(exp_st_write[i])) begin
+        $error("frame %0d entry %0d: state written %0d times, expected %0d", f, i, st_writes[i],
+               exp_st_write[i]);
+        errors++;
+      end
+      if (st_mem[i] !== exp_st[i] || st_bad[i] != exp_st_bad[i]) begin
+        $error("frame %0d entry %0d: state %h (bad %0d), expected %h (bad %0d)", f, i, st_mem[i],
+               st_bad[i], exp_st[i], exp_st_bad[i]);
+        errors++;
+      end
+      for (int s = 0; s < 2; s++) begin
+        if (rpt_mem[s][i] !== exp_rpt[s][i] || rpt_bad[s][i] != exp_rpt_bad[s][i]) begin
+          $error("frame %0d entry %0d slot %0d: report %h, expected %h", f, i, s, rpt_mem[s][i],
+                 exp_rpt[s][i]);
+          errors++;
+        end
+      end
+      if (errors - bad > 20) begin
+        $fatal(1, "frame %0d: too many mismatches", f);
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (exp_grants[p].size() != 0) begin
+        $error("frame %0d port %0d: %0d grants never came", f, p, exp_grants[p].size());
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic wait_pass_end(int unsigned f);
+    int cycles;
+    cycles = 0;
+    while (pass_running) begin
+      @(negedge clk);
+      cycles++;
+      if (cycles > 400000) $fatal(1, "frame %0d: pass did not end", f);
+    end
+  endtask
+
+  // Run one frame: reports, model, tick, pass and checks
+  task automatic run_frame(bit overrun_test);
+    int unsigned f;
+    int passes_before;
+    f = frame;
+    // An overrun needs a pass that is still waiting or running
+    if (overrun_test) cfg_active[0] = 1;
+    prepare_frame(f);
+    model_pass(f);
+    clear_counts();
+    expected_slot = 1'((f - 1) % 2);
+    check_frames  = 1;
+    passes_before = int'(pass_count);
+    drive_config();
+    @(negedge clk);
+    frame_number = f;
+    pass_start   = 1'b1;
+    @(negedge clk);
+    pass_start = 1'b0;
+    raise_barriers(f);
+    if (scramble) scramble_config();
+    if (overrun_test) begin
+      int overruns_before;
+      overruns_before = int'(overrun_count);
+      repeat ($urandom_range(100, 2)) @(negedge clk);
+      if (!pass_running) $fatal(1, "overrun test: the pass ended too early");
+      expected_event_frame = $urandom();
+      frame_number = expected_event_frame;
+      pass_start = 1'b1;
+      @(negedge clk);
+      pass_start = 1'b0;
+      if (int'(overrun_count) != overruns_before + 1) begin
+        $error("overrun not counted");
+        errors++;
+      end
+      cov_overrun++;
+    end
+    wait_pass_end(f);
+    if (int'(pass_count) != passes_before + 1) begin
+      $error("frame %0d: pass count %0d, expected %0d", f, pass_count, passes_before + 1);
+      errors++;
+    end
+    if (pass_cycles_last > pass_cycles_seen) pass_cycles_seen = pass_cycles_last;
+    repeat (4) @(negedge clk);
+    check_pass(f);
+
+    // Drain the queues by what was granted
+    for (int i = 0; i < TOTAL; i++) queue_words[i] = sat0(queue_words[i] - granted_words[i]);
+    frame++;
+  endtask
+
+  // Reset in the middle of a pass, then start a pass in the first cycle after it
+  task automatic reset_test();
+    int unsigned f;
+    $display("[%0t] case reset during a pass", $time);
+    f = frame;
+    prepare_frame(f);
+    model_pass(f);
+    check_frames = 0;
+    drive_config();
+    @(negedge clk);
+    frame_number = f;
+    pass_start   = 1'b1;
+    @(negedge clk);
+    pass_start = 1'b0;
+    raise_barriers(f);
+    repeat ($urandom_range(N + 200, 50)) @(negedge clk);
+    rst = 1'b1;
+    repeat (3) @(negedge clk);
+    if (pass_running || map_frame_valid || map_grant_valid || sla_rd_valid || state_wr_valid || rpt_wr_valid
+        || ev_valid || pass_count != 0 || rotation != '0) begin
+      $error("outputs not idle in reset");
+      errors++;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) model_rot[p] = 0;
+    frame++;
+
+    // The tables hold what the pass wrote before the reset; the next pass
+    // starts from there and from rotation 0
+    f = frame;
+    prepare_frame(f);
+    model_pass(f);
+    clear_counts();
+    expected_slot = 1'((f - 1) % 2);
+    check_frames = 1;
+    rst = 1'b0;
+    frame_number = f;
+    pass_start = 1'b1;
+    @(negedge clk);
+    pass_start = 1'b0;
+    raise_barriers(f);
+    @(negedge clk);
+    if (!pass_running) begin
+      $error("pass started in the first cycle after reset did not run");
+      errors++;
+    end
+    wait_pass_end(f);
+    repeat (4) @(negedge clk);
+    check_pass(f);
+    for (int i = 0; i < TOTAL; i++) queue_words[i] = sat0(queue_words[i] - granted_words[i]);
+    frame++;
+  endtask
+
+  // Full-size case: 256 fixed and 768 best-effort allocations per port
+  task automatic setup_slot_limits();
+    default_config();
+    fill_onus(4, 10, 0);
+    barrier_max = 6400;
+    stall_sla = 2;
+    stall_rpt_rd = 10;
+    stall_state_rd = 2;
+    stall_onu = 2;
+    stall_rpt_wr = 10;
+    stall_state_wr = 2;
+    stall_frame = 2;
+    stall_grant = 5;
+    for (int i = 0; i < TOTAL; i++) begin
+      int p;
+      int a;
+      bit fixed;
+      int onu;
+      p = i / N;
+      a = i % N;
+      sla_bad[i] = 0;
+      case (p % 4)
+        0: begin
+          onu   = (a / 4) % NO;
+          fixed = (a % 4 == 0);
+        end
+        1: begin
+          onu   = a % NO;
+          fixed = (a % 4 == 1);
+        end
+        2: begin
+          onu   = (a / 4) % NO;
+          fixed = (a % 4 == 2);
+        end
+        default: begin
+          onu   = (a / 2) % NO;
+          fixed = (a % 3 == 0);
+        end
+      endcase
+      if (fixed) begin
+        sla_mem[i] =
+            sla_entry((p % 4 == 2) ? $urandom_range(400, 100) : 40, 0, 0, 0, 0, onu, 0, 0, 1);
+        set_arrivals(i, 0, 0);
+      end else begin
+        sla_mem[i] = sla_entry(0, 0, 0, 2000, 10, onu, 0, 1, 1);
+        set_arrivals(i, 200, 2000);
+      end
+    end
+    $display("[%0t] case slot limits: 256 fixed and 768 best-effort allocations per port", $time);
+  endtask
+
+  function automatic int require_case(string name, int count);
+    if (count == 0) begin
+      $error("case never reached: %s", name);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  initial begin
+    string cases[$];
+    int seed_frames;
+    errors = 0;
+    frame = 0;
+    pass_cycles_seen = 0;
+    directed_mode = 0;
+    rst = 1'b1;
+    pass_start = 1'b0;
+    frame_number = '0;
+    check_frames = 0;
+    expected_event_frame = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      barrier[p]   = 32'hFFFF_FFFF;
+      model_rot[p] = 0;
+    end
+    for (int i = 0; i < TOTAL; i++) begin
+      st_mem[i] = '0;
+      st_bad[i] = 0;
+      rpt_mem[0][i] = '0;
+      rpt_mem[1][i] = '0;
+      rpt_bad[0][i] = 0;
+      rpt_bad[1][i] = 0;
+      queue_words[i] = 0;
+    end
+    default_config();
+    drive_config();
+    repeat (5) @(negedge clk);
+    rst = 1'b0;
+    repeat (2) @(negedge clk);
+
+    if (!FULL_SIZE) begin
+      cases = '{
+          "fixed",
+          "assured",
+          "nonassured",
+          "besteffort",
+          "weighted",
+          "mixed",
+          "long",
+          "polling",
+          "min_grant",
+          "stale",
+          "errors",
+          "inactive",
+          "withheld",
+          "window",
+          "random"
+      };
+      foreach (cases[c]) begin
+        setup_case(cases[c]);
+        seed_frames = (cases[c] == "random") ? 40 : 8;
+        for (int i = 0; i < seed_frames; i++) begin
+          if (cases[c] == "random") random_frame_config();
+          run_frame((cases[c] == "random") && (i % 10 == 5));
+        end
+        $display("[%0t]   %0d frames, %0d grants so far, %0d errors", $time, seed_frames,
+                 grants_seen, errors);
+      end
+      directed_mode = 1;
+      setup_case("boundary");
+      run_frame(0);
+      directed_mode = 2;
+      setup_case("extremes");
+      for (int i = 0; i < 3; i++) run_frame(0);
+      directed_mode = 0;
+      reset_test();
+      setup_case("mixed");
+      for (int i = 0; i < 4; i++) run_frame(0);
+
+      // Every case must have been reached
+      errors += require_case("fresh report", cov_fresh);
+      errors += require_case("stale report", cov_stale);
+      errors += require_case("aged report", cov_aged);
+      errors += require_case("poll", cov_poll);
+      errors += require_case("minimum grant raised", cov_min_raised);
+      errors += require_case("partial guaranteed grant", cov_partial1);
+      errors += require_case("deferral on capacity", cov_defer_capacity);
+      errors += require_case("rotation on a short allocation", cov_short_rotation);
+      errors += require_case("rotation on a refused allocation", cov_refused_rotation);
+      errors += require_case("excess grant", cov_excess);
+      errors += require_case("partial excess grant", cov_excess_partial);
+      errors += require_case("non-assured demand fits", cov_na_all);
+      errors += require_case("non-assured share", cov_na_share);
+      errors += require_case("best-effort demand fits", cov_be_all);
+      errors += require_case("best-effort share", cov_be_share);
+      errors += require_case("withheld map", cov_withheld);
+      errors += require_case("SLA double-bit error", cov_supp_sla);
+      errors += require_case("report double-bit error", cov_supp_rpt);
+      errors += require_case("state double-bit error", cov_supp_state);
+      errors += require_case("ONU double-bit error", cov_supp_onu);
+      errors += require_case("disabled allocation", cov_inactive_sla);
+      errors += require_case("inactive ONU", cov_inactive_onu);
+      errors += require_case("window", cov_window);
+      errors += require_case("excess in a reserved run", cov_reserved_run);
+      errors += require_case("excess in a paid run", cov_paid_run);
+      errors += require_case("credit cap", cov_credit_cap);
+      errors += require_case("overrun", cov_overrun);
+      errors += require_case("zero budget", cov_budget_zero);
+      errors += require_case("age at its limit", cov_age_max);
+      errors += require_case("non-assured demand exactly fills the excess", cov_na_exact);
+      errors += require_case("best-effort demand exactly fills the excess", cov_be_exact);
+      errors += require_case("gsince at its limit", cov_gsince_max);
+      if (events_seen != cov_overrun) begin
+        $error("%0d overrun events for %0d overruns", events_seen, cov_overrun);
+        errors++;
+      end
+    end else begin
+      setup_slot_limits();
+      for (int i = 0; i < 6; i++) begin
+        run_frame(0);
+        $display("[%0t]   frame %0d: pass took %0d cycles", $time, frame - 1, pass_cycles_last);
+        if (pass_cycles_last > PASS_CYCLE_LIMIT) begin
+          $error("pass took %0d cycles, limit %0d", pass_cycles_last, PASS_CYCLE_LIMIT);
+          errors++;
+        end
+      end
+      errors += require_case(
+          "deferral on the allocation limit", cov_defer_allocs + cov_slot_refused
+      );
+      errors += require_case("deferral on the burst limit", cov_defer_bursts);
+      errors += require_case("refused on a slot limit", cov_slot_refused);
+      errors += require_case("rotation on a short allocation", cov_short_rotation);
+      errors += require_case("rotation on a refused allocation", cov_refused_rotation);
+      errors += require_case("partial guaranteed grant", cov_partial1);
+      $display("largest pass: %0d cycles (limit %0d), register maximum %0d", pass_cycles_seen,
+               PASS_CYCLE_LIMIT, pass_cycles_max);
+    end
+
+    $display("frames %0d, grants compared %0d", frame, grants_seen);
+    $display(
+        "model events: partial %0d, deferred %0d/%0d/%0d, refused %0d (slot %0d), short rotations %0d, refused rotations %0d, polls %0d",
+        cov_partial1, cov_defer_capacity, cov_defer_allocs, cov_defer_bursts, cov_refused,
+        cov_slot_refused, cov_short_rotation, cov_refused_rotation, cov_poll);
+    if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

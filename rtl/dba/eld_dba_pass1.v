@@ -1,0 +1,767 @@
+// DBA pass 1: guaranteed grants and excess demands
+
+`include "eld_defs.vh"
+
+module eld_dba_pass1 #(
+    parameter ONUS_PER_PORT   = 256,
+    parameter ALLOCS_PER_PORT = 1024,
+    parameter INDEX_W         = $clog2(ALLOCS_PER_PORT),
+    parameter WEIGHT_SUM_W    = `ELD_WEIGHT_W + INDEX_W + 1,
+    parameter DEMAND_SUM_W    = `ELD_RATE_W + INDEX_W + 1
+) (
+    input  wire                         clk,
+    input  wire                         rst,
+    input  wire                         start,
+    input  wire [     `ELD_STAMP_W-1:0] prev_stamp,
+    input  wire [       `ELD_AGE_W-1:0] age_limit,
+    input  wire [      `ELD_RATE_W-1:0] min_grant,
+    input  wire [                  7:0] guard,
+    input  wire [       `ELD_POS_W-1:0] budget,
+    // Allocation records
+    input  wire                         rec_valid,
+    input  wire [          INDEX_W-1:0] rec_index,
+    input  wire [    `ELD_SLA_ENABLE:0] rec_sla,
+    input  wire                         rec_sla_ue,
+    input  wire [ `ELD_SLOT_DATA_W-1:0] rec_slot,
+    input  wire                         rec_slot_ue,
+    input  wire [`ELD_STATE_DATA_W-1:0] rec_state,
+    input  wire                         rec_state_ue,
+    input  wire [  `ELD_ONU_DATA_W-1:0] rec_onu,
+    input  wire                         rec_onu_ue,
+    input  wire                         rec_run_start,
+    input  wire                         rec_in_run,
+    // Scratch entry
+    output wire                         scratch_we,
+    output wire [          INDEX_W-1:0] scratch_addr,
+    output wire                         sc_active,
+    output wire                         sc_zero_state,
+    output wire                         sc_run_start,
+    output wire [          INDEX_W-1:0] sc_run,
+    output wire [      `ELD_RATE_W-1:0] sc_pg,
+    output wire [      `ELD_RATE_W-1:0] sc_na_demand,
+    output wire [      `ELD_RATE_W-1:0] sc_be_demand,
+    output wire [    `ELD_WEIGHT_W-1:0] sc_weight,
+    output wire [       `ELD_ONU_W-1:0] sc_onu,
+    output wire [                  5:0] sc_preamble,
+    output wire [                  1:0] sc_delim,
+    output wire [       `ELD_EQD_W-1:0] sc_eqd,
+    output wire [    `ELD_CREDIT_W-1:0] sc_fc,
+    output wire [    `ELD_CREDIT_W-1:0] sc_ac,
+    output wire [       `ELD_OCC_W-1:0] sc_occ,
+    output wire [       `ELD_AGE_W-1:0] sc_age,
+    output wire [       `ELD_OCC_W-1:0] sc_gsince,
+    output wire [     `ELD_SINCE_W-1:0] sc_since,
+    // Reserved flag per run
+    output wire                         reserved_we,
+    output wire [          INDEX_W-1:0] reserved_addr,
+    output wire                         reserved_data,
+    // Results
+    output wire                         done,
+    output wire [       `ELD_POS_W-1:0] budget_left,
+    output wire [                  9:0] alloc_count,
+    output wire [                  8:0] burst_count,
+    output wire [     WEIGHT_SUM_W-1:0] weight_na,
+    output wire [     WEIGHT_SUM_W-1:0] weight_be,
+    output wire [     DEMAND_SUM_W-1:0] demand_na,
+    output wire [     DEMAND_SUM_W-1:0] demand_be,
+    output wire                         short_found,
+    output wire [          INDEX_W-1:0] short_run_index
+);
+
+  localparam ONU_INDEX_W = $clog2(ONUS_PER_PORT);
+  localparam RATE_W = `ELD_RATE_W;
+  localparam CREDIT_W = `ELD_CREDIT_W;
+  localparam OCC_W = `ELD_OCC_W;
+  localparam AGE_W = `ELD_AGE_W;
+  localparam SINCE_W = `ELD_SINCE_W;
+  localparam WEIGHT_W = `ELD_WEIGHT_W;
+  localparam POS_W = `ELD_POS_W;
+  localparam WANT_W = CREDIT_W + 1;
+  localparam COST_W = 10;
+  localparam COUNT_W = INDEX_W + 1;
+  localparam integer LAST_VALUE = ALLOCS_PER_PORT - 1;
+  localparam [COUNT_W-1:0] LAST_COUNT = LAST_VALUE[COUNT_W-1:0];
+  localparam [WANT_W:0] REPORT_WANT = `ELD_REPORT_WORDS;
+  localparam [POS_W-1:0] REPORT_POS = `ELD_REPORT_WORDS;
+  localparam [COUNT_W-1:0] ONE_COUNT = 1;
+  localparam [9:0] MAX_ALLOCS = `ELD_MAX_ALLOCS_FRAME;
+  localparam [8:0] MAX_BURSTS = `ELD_MAX_BURSTS_FRAME;
+  localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
+  localparam [COST_W-1:0] REPORT_AND_DELIM = `ELD_REPORT_WORDS + 1;
+
+  // Fields kept from the record to the scratch write
+  localparam KEEP_SINCE_LSB = 0;
+  localparam KEEP_GSINCE_LSB = KEEP_SINCE_LSB + SINCE_W;
+  localparam KEEP_AGE_LSB = KEEP_GSINCE_LSB + OCC_W;
+  localparam KEEP_OCC_LSB = KEEP_AGE_LSB + AGE_W;
+  localparam KEEP_MAX_LSB = KEEP_OCC_LSB + OCC_W;
+  localparam KEEP_NONASSURED_LSB = KEEP_MAX_LSB + RATE_W;
+  localparam KEEP_WEIGHT_LSB = KEEP_NONASSURED_LSB + RATE_W;
+  localparam KEEP_EQD_LSB = KEEP_WEIGHT_LSB + WEIGHT_W;
+  localparam KEEP_DELIM_LSB = KEEP_EQD_LSB + `ELD_EQD_W;
+  localparam KEEP_PRE_LSB = KEEP_DELIM_LSB + 2;
+  localparam KEEP_ONU_LSB = KEEP_PRE_LSB + 6;
+  localparam KEEP_BE = KEEP_ONU_LSB + `ELD_ONU_W;
+  localparam KEEP_ZERO_STATE = KEEP_BE + 1;
+  localparam KEEP_ACTIVE = KEEP_ZERO_STATE + 1;
+  localparam KEEP_IN_RUN = KEEP_ACTIVE + 1;
+  localparam KEEP_RUN_START = KEEP_IN_RUN + 1;
+  localparam KEEP_INDEX_LSB = KEEP_RUN_START + 1;
+  localparam KEEP_W = KEEP_INDEX_LSB + INDEX_W;
+
+  // Record fields
+  wire [                                    RATE_W-1:0] s_fixed;
+  wire [                                    RATE_W-1:0] s_assured;
+  wire [                                    RATE_W-1:0] s_nonassured;
+  wire [                                    RATE_W-1:0] s_max;
+  wire [                                  WEIGHT_W-1:0] s_weight;
+  wire [                               ONU_INDEX_W-1:0] s_onu;
+  wire [                               `ELD_POLL_W-1:0] s_poll;
+  wire                                                  s_be;
+  wire                                                  s_enable;
+  wire [                                     OCC_W-1:0] r_occ;
+  wire [                              `ELD_STAMP_W-1:0] r_stamp;
+  wire                                                  r_valid;
+  wire [                                  CREDIT_W-1:0] t_fc;
+  wire [                                  CREDIT_W-1:0] t_ac;
+  wire [                                     OCC_W-1:0] t_occ;
+  wire [                                     AGE_W-1:0] t_age;
+  wire [                                     OCC_W-1:0] t_gsince;
+  wire [                                    RATE_W-1:0] t_last;
+  wire [                                   SINCE_W-1:0] t_since;
+  wire [                                `ELD_EQD_W-1:0] o_eqd;
+  wire [                                           5:0] o_pre;
+  wire [                                           1:0] o_delim;
+  wire                                                  o_active;
+
+  // Stage A: freshness, credit sums, overhead
+  wire                                                  a_suppressed;
+  wire                                                  a_active_in;
+  wire                                                  a_fresh;
+  wire [                                     OCC_W-1:0] a_occ_in;
+  wire [                                     OCC_W-1:0] a_gsince_in;
+  wire [                                     AGE_W-1:0] a_age_in;
+  wire [                                    KEEP_W-1:0] a_keep_in;
+  reg                                                   a_valid_reg;
+  reg  [                                    KEEP_W-1:0] a_keep_reg;
+  reg  [                                    CREDIT_W:0] a_sum_fc_reg;
+  reg  [                                  CREDIT_W-1:0] a_cap_fc_reg;
+  reg  [                                    CREDIT_W:0] a_sum_ac_reg;
+  reg  [                                  CREDIT_W-1:0] a_cap_ac_reg;
+  reg                                                   a_due_reg;
+  reg  [                                    COST_W-1:0] a_cost_reg;
+
+  // Stage B: credits and demand
+  wire [                                     OCC_W-1:0] a_occ;
+  wire [                                     AGE_W-1:0] a_age;
+  wire [                                     OCC_W-1:0] a_gsince;
+  wire [                                       OCC_W:0] a_occ_diff;
+  reg                                                   b_valid_reg;
+  reg  [                                    KEEP_W-1:0] b_keep_reg;
+  reg  [                                  CREDIT_W-1:0] b_fc_reg;
+  reg  [                                  CREDIT_W-1:0] b_ac_reg;
+  reg  [                                     OCC_W-1:0] b_demand_reg;
+  reg                                                   b_due_reg;
+  reg  [                                    COST_W-1:0] b_cost_reg;
+  reg  [                                    COST_W+6:0] b_thr_new_reg;
+
+  // Stage C: demand above fixed credit
+  wire [                                       OCC_W:0] b_dfc_diff;
+  reg                                                   c_valid_reg;
+  reg  [                                    KEEP_W-1:0] c_keep_reg;
+  reg  [                                  CREDIT_W-1:0] c_fc_reg;
+  reg  [                                  CREDIT_W-1:0] c_ac_reg;
+  reg  [                                     OCC_W-1:0] c_demand_reg;
+  reg  [                                     OCC_W-1:0] c_dfc_reg;
+  reg                                                   c_due_reg;
+  reg  [                                    COST_W-1:0] c_cost_reg;
+  reg  [                                    COST_W+6:0] c_thr_new_reg;
+
+  // Stage D: assured part
+  reg                                                   d_valid_reg;
+  reg  [                                    KEEP_W-1:0] d_keep_reg;
+  reg  [                                  CREDIT_W-1:0] d_fc_reg;
+  reg  [                                  CREDIT_W-1:0] d_ac_reg;
+  reg  [                                     OCC_W-1:0] d_demand_reg;
+  reg  [                                  CREDIT_W-1:0] d_assured_part_reg;
+  reg                                                   d_due_reg;
+  reg  [                                    COST_W-1:0] d_cost_reg;
+  reg  [                                    COST_W+6:0] d_thr_new_reg;
+
+  // Stage E: raw want
+  reg                                                   e_valid_reg;
+  reg  [                                    KEEP_W-1:0] e_keep_reg;
+  reg  [                                  CREDIT_W-1:0] e_fc_reg;
+  reg  [                                  CREDIT_W-1:0] e_ac_reg;
+  reg  [                                     OCC_W-1:0] e_demand_reg;
+  reg  [                                    WANT_W-1:0] e_want_reg;
+  reg                                                   e_due_reg;
+  reg  [                                    COST_W-1:0] e_cost_reg;
+  reg  [                                    COST_W+6:0] e_thr_new_reg;
+
+  // Stage F: want with minimum grant and its charged sizes
+  wire                                                  e_active;
+  wire                                                  e_want_zero;
+  wire                                                  e_below_min;
+  wire                                                  e_pick_min;
+  reg                                                   f_valid_reg;
+  reg  [                                    KEEP_W-1:0] f_keep_reg;
+  reg  [                                  CREDIT_W-1:0] f_fc_reg;
+  reg  [                                  CREDIT_W-1:0] f_ac_reg;
+  reg  [                                     OCC_W-1:0] f_demand_reg;
+  reg  [                                    WANT_W-1:0] f_want_reg;
+  reg  [                                      WANT_W:0] f_want_open_reg;
+  reg  [                                      WANT_W:0] f_want_new_reg;
+  reg  [                                    COST_W-1:0] f_cost_reg;
+  reg  [                                    COST_W+6:0] f_thr_new_reg;
+
+  // Stage G: budget step
+  reg  [                                     POS_W-1:0] budget_reg;
+  reg  [                                           9:0] alloc_count_reg;
+  reg  [                                           8:0] burst_count_reg;
+  reg                                                   open_reg;
+  reg  [                                   INDEX_W-1:0] run_reg;
+  reg  [                                   INDEX_W-1:0] run_first_reg;
+  reg                                                   short_found_reg;
+  reg  [                                   INDEX_W-1:0] short_run_reg;
+  reg  [                                    COST_W+6:0] thr_open_reg;
+  wire [                                   INDEX_W-1:0] f_index;
+  wire                                                  f_run_start;
+  wire                                                  f_in_run;
+  wire                                                  open_now;
+  wire                                                  eligible;
+  wire                                                  slot_limit;
+  wire                                                  full_open;
+  wire                                                  full_new;
+  wire                                                  part_open;
+  wire                                                  part_new;
+  wire [                                     POS_W-1:0] left_open;
+  wire [                                     POS_W-1:0] left_new;
+  wire [                                     POS_W-1:0] partial_open;
+  wire [                                     POS_W-1:0] partial_new;
+  wire                                                  fits_full;
+  wire                                                  fits_part;
+  wire                                                  granted;
+  wire [                                     POS_W-1:0] grant;
+  wire [                                     POS_W-1:0] budget_next;
+  wire                                                  is_short;
+  wire [                                   INDEX_W-1:0] run_now;
+  wire [                                   INDEX_W-1:0] run_first_now;
+  reg                                                   g_valid_reg;
+  reg  [                                    KEEP_W-1:0] g_keep_reg;
+  reg  [                                  CREDIT_W-1:0] g_fc_reg;
+  reg  [                                  CREDIT_W-1:0] g_ac_reg;
+  reg  [                                     OCC_W-1:0] g_demand_reg;
+  reg  [                                    RATE_W-1:0] g_grant_reg;
+  reg                                                   g_short_reg;
+  reg  [                                   INDEX_W-1:0] g_run_reg;
+
+  // Stage H: demand left after the guaranteed grant
+  wire [                                       OCC_W:0] g_rem_diff;
+  reg                                                   h_valid_reg;
+  reg  [                                    KEEP_W-1:0] h_keep_reg;
+  reg  [                                  CREDIT_W-1:0] h_fc_reg;
+  reg  [                                  CREDIT_W-1:0] h_ac_reg;
+  reg  [                                    RATE_W-1:0] h_grant_reg;
+  reg  [                                   INDEX_W-1:0] h_run_reg;
+  reg  [                                     OCC_W-1:0] h_rem_reg;
+
+  // Stage I: non-assured demand
+  wire [                                    RATE_W-1:0] h_nonassured;
+  wire [                                       OCC_W:0] h_na_diff;
+  reg                                                   i_valid_reg;
+  reg  [                                    KEEP_W-1:0] i_keep_reg;
+  reg  [                                  CREDIT_W-1:0] i_fc_reg;
+  reg  [                                  CREDIT_W-1:0] i_ac_reg;
+  reg  [                                    RATE_W-1:0] i_grant_reg;
+  reg  [                                   INDEX_W-1:0] i_run_reg;
+  reg  [                                    RATE_W-1:0] i_na_reg;
+  reg  [                                     OCC_W-1:0] i_rest_reg;
+
+  // Stage J: best-effort demand
+  wire [                                    RATE_W-1:0] i_max;
+  wire                                                  i_be;
+  wire [                                  WEIGHT_W-1:0] i_weight;
+  reg                                                   j_valid_reg;
+  reg  [                                    KEEP_W-1:0] j_keep_reg;
+  reg  [                                  CREDIT_W-1:0] j_fc_reg;
+  reg  [                                  CREDIT_W-1:0] j_ac_reg;
+  reg  [                                    RATE_W-1:0] j_grant_reg;
+  reg  [                                   INDEX_W-1:0] j_run_reg;
+  reg  [                                    RATE_W-1:0] j_na_reg;
+  reg  [                                    RATE_W-1:0] j_be_reg;
+
+  // Sums and completion
+  reg  [                              WEIGHT_SUM_W-1:0] weight_na_reg;
+  reg  [                              WEIGHT_SUM_W-1:0] weight_be_reg;
+  reg  [                              DEMAND_SUM_W-1:0] demand_na_reg;
+  reg  [                              DEMAND_SUM_W-1:0] demand_be_reg;
+  reg  [                                   COUNT_W-1:0] processed_reg;
+  reg                                                   done_reg;
+
+  // Kept fields at the end of the pipeline
+  wire [                                   INDEX_W-1:0] j_index;
+  wire                                                  j_run_start;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                                  j_in_run;
+  wire [                                    RATE_W-1:0] j_nonassured;
+  wire [                                    RATE_W-1:0] j_max;
+  wire                                                  j_be;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                                                  j_active;
+  wire                                                  j_zero_state;
+  wire [                                `ELD_ONU_W-1:0] j_onu;
+  wire [                                           5:0] j_pre;
+  wire [                                           1:0] j_delim;
+  wire [                                `ELD_EQD_W-1:0] j_eqd;
+  wire [                                  WEIGHT_W-1:0] j_weight;
+  wire [                                     OCC_W-1:0] j_occ;
+  wire [                                     AGE_W-1:0] j_age;
+  wire [                                     OCC_W-1:0] j_gsince;
+  wire [                                   SINCE_W-1:0] j_since;
+
+  // Unused entry bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`ELD_SLA_ONU_LSB+`ELD_ONU_W-1:`ELD_SLA_ONU_LSB] sla_onu_field;
+  wire                                                  slot_spare;
+  wire [                                           4:0] onu_spare;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign sla_onu_field = rec_sla[`ELD_SLA_ONU_LSB+:`ELD_ONU_W];
+  assign slot_spare = rec_slot[`ELD_OCC_W];
+  assign onu_spare = rec_onu[`ELD_ONU_DATA_W-1:`ELD_ONU_ACTIVE+1];
+
+  // Split the entries
+  assign s_fixed = rec_sla[`ELD_SLA_FIXED_LSB+:RATE_W];
+  assign s_assured = rec_sla[`ELD_SLA_ASSURED_LSB+:RATE_W];
+  assign s_nonassured = rec_sla[`ELD_SLA_NONASSURED_LSB+:RATE_W];
+  assign s_max = rec_sla[`ELD_SLA_MAX_LSB+:RATE_W];
+  assign s_weight = rec_sla[`ELD_SLA_WEIGHT_LSB+:WEIGHT_W];
+  assign s_onu = rec_sla[`ELD_SLA_ONU_LSB+:ONU_INDEX_W];
+  assign s_poll = rec_sla[`ELD_SLA_POLL_LSB+:`ELD_POLL_W];
+  assign s_be = rec_sla[`ELD_SLA_BE_ENABLE];
+  assign s_enable = rec_sla[`ELD_SLA_ENABLE];
+  assign r_occ = rec_slot[`ELD_SLOT_OCC_LSB+:OCC_W];
+  assign r_stamp = rec_slot[`ELD_SLOT_STAMP_LSB+:`ELD_STAMP_W];
+  assign r_valid = rec_slot[`ELD_SLOT_VALID];
+  assign t_fc = rec_state[`ELD_ST_FIXED_LSB+:CREDIT_W];
+  assign t_ac = rec_state[`ELD_ST_ASSURED_LSB+:CREDIT_W];
+  assign t_occ = rec_state[`ELD_ST_OCC_LSB+:OCC_W];
+  assign t_age = rec_state[`ELD_ST_AGE_LSB+:AGE_W];
+  assign t_gsince = rec_state[`ELD_ST_GSINCE_LSB+:OCC_W];
+  assign t_last = rec_state[`ELD_ST_LASTGRANT_LSB+:RATE_W];
+  assign t_since = rec_state[`ELD_ST_SINCE_LSB+:SINCE_W];
+  assign o_eqd = rec_onu[`ELD_ONU_EQD_LSB+:`ELD_EQD_W];
+  assign o_pre = rec_onu[`ELD_ONU_PRE_LSB+:6];
+  assign o_delim = rec_onu[`ELD_ONU_DELIM_LSB+:2];
+  assign o_active = rec_onu[`ELD_ONU_ACTIVE];
+
+  // Classify the allocation
+  assign a_suppressed = rec_sla_ue || rec_slot_ue || rec_state_ue || (rec_in_run && rec_onu_ue);
+  assign a_active_in = !a_suppressed && s_enable && o_active;
+
+  // Pick the report or the state copy
+  assign a_fresh = r_valid && (r_stamp == prev_stamp);
+  assign a_occ_in = a_fresh ? r_occ : t_occ;
+  assign a_gsince_in = a_fresh ? {{(OCC_W - RATE_W) {1'b0}}, t_last} : t_gsince;
+  assign a_age_in = a_fresh ? {AGE_W{1'b0}} : (t_age == AGE_MAX) ? AGE_MAX : t_age + 1'b1;
+
+  assign a_keep_in = {
+    rec_index,
+    rec_run_start && rec_in_run,
+    rec_in_run,
+    a_active_in,
+    rec_state_ue,
+    s_be,
+    {{(`ELD_ONU_W - ONU_INDEX_W) {1'b0}}, s_onu},
+    o_pre,
+    o_delim,
+    o_eqd,
+    s_weight,
+    s_nonassured,
+    s_max,
+    a_occ_in,
+    a_age_in,
+    a_gsince_in,
+    t_since
+  };
+
+  always @(posedge clk) begin
+    if (rst) begin
+      a_valid_reg <= 1'b0;
+    end else begin
+      a_valid_reg <= rec_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    a_keep_reg <= a_keep_in;
+    a_sum_fc_reg <= {1'b0, t_fc} + {{(CREDIT_W - RATE_W + 1) {1'b0}}, s_fixed};
+    a_cap_fc_reg <= {{(CREDIT_W - RATE_W - 1) {1'b0}}, s_fixed, 1'b0} + {{(CREDIT_W - RATE_W) {1'b0}}, s_fixed};
+    a_sum_ac_reg <= {1'b0, t_ac} + {{(CREDIT_W - RATE_W + 1) {1'b0}}, s_assured};
+    a_cap_ac_reg <= {{(CREDIT_W - RATE_W - 1) {1'b0}}, s_assured, 1'b0} + {{(CREDIT_W - RATE_W) {1'b0}}, s_assured};
+    a_due_reg <= (s_poll != {`ELD_POLL_W{1'b0}}) && (({1'b0, t_since} + 1'b1) >= {1'b0, s_poll});
+    a_cost_reg <= {2'b00, guard} + {4'b0000, o_pre} + {8'b0, o_delim} + REPORT_AND_DELIM;
+  end
+
+  // Unpack the kept fields where a stage needs them
+  assign a_occ = a_keep_reg[KEEP_OCC_LSB+:OCC_W];
+  assign a_age = a_keep_reg[KEEP_AGE_LSB+:AGE_W];
+  assign a_gsince = a_keep_reg[KEEP_GSINCE_LSB+:OCC_W];
+  assign a_occ_diff = {1'b0, a_occ} - {1'b0, a_gsince};
+
+  // Clamp credits and form the demand
+  always @(posedge clk) begin
+    if (rst) begin
+      b_valid_reg <= 1'b0;
+    end else begin
+      b_valid_reg <= a_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    b_keep_reg <= a_keep_reg;
+    b_fc_reg <= (a_sum_fc_reg > {1'b0, a_cap_fc_reg}) ? a_cap_fc_reg : a_sum_fc_reg[CREDIT_W-1:0];
+    b_ac_reg <= (a_sum_ac_reg > {1'b0, a_cap_ac_reg}) ? a_cap_ac_reg : a_sum_ac_reg[CREDIT_W-1:0];
+    b_demand_reg <= ((a_age > age_limit) || a_occ_diff[OCC_W]) ? {OCC_W{1'b0}} : a_occ_diff[OCC_W-1:0];
+    b_due_reg <= a_due_reg;
+    b_cost_reg <= a_cost_reg;
+    b_thr_new_reg <= {7'b0, a_cost_reg} + {1'b0, min_grant};
+  end
+
+  // Subtract the fixed credit from the demand
+  assign b_dfc_diff = {1'b0, b_demand_reg} - {{(OCC_W - CREDIT_W + 1) {1'b0}}, b_fc_reg};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      c_valid_reg <= 1'b0;
+    end else begin
+      c_valid_reg <= b_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    c_keep_reg <= b_keep_reg;
+    c_fc_reg <= b_fc_reg;
+    c_ac_reg <= b_ac_reg;
+    c_demand_reg <= b_demand_reg;
+    c_dfc_reg <= b_dfc_diff[OCC_W] ? {OCC_W{1'b0}} : b_dfc_diff[OCC_W-1:0];
+    c_due_reg <= b_due_reg;
+    c_cost_reg <= b_cost_reg;
+    c_thr_new_reg <= b_thr_new_reg;
+  end
+
+  // Limit the assured part to its credit
+  always @(posedge clk) begin
+    if (rst) begin
+      d_valid_reg <= 1'b0;
+    end else begin
+      d_valid_reg <= c_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    d_keep_reg <= c_keep_reg;
+    d_fc_reg <= c_fc_reg;
+    d_ac_reg <= c_ac_reg;
+    d_demand_reg <= c_demand_reg;
+    d_assured_part_reg <= ({{(OCC_W - CREDIT_W) {1'b0}}, c_ac_reg} < c_dfc_reg) ? c_ac_reg : c_dfc_reg[CREDIT_W-1:0];
+    d_due_reg <= c_due_reg;
+    d_cost_reg <= c_cost_reg;
+    d_thr_new_reg <= c_thr_new_reg;
+  end
+
+  // Add fixed and assured parts
+  always @(posedge clk) begin
+    if (rst) begin
+      e_valid_reg <= 1'b0;
+    end else begin
+      e_valid_reg <= d_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    e_keep_reg <= d_keep_reg;
+    e_fc_reg <= d_fc_reg;
+    e_ac_reg <= d_ac_reg;
+    e_demand_reg <= d_demand_reg;
+    e_want_reg <= {1'b0, d_fc_reg} + {1'b0, d_assured_part_reg};
+    e_due_reg <= d_due_reg;
+    e_cost_reg <= d_cost_reg;
+    e_thr_new_reg <= d_thr_new_reg;
+  end
+
+  // Apply the minimum grant and the poll
+  assign e_active = e_keep_reg[KEEP_ACTIVE];
+  assign e_want_zero = (e_want_reg == {WANT_W{1'b0}});
+  assign e_below_min = (e_want_reg < {{(WANT_W - RATE_W) {1'b0}}, min_grant});
+  assign e_pick_min = e_want_zero ? e_due_reg : e_below_min;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      f_valid_reg <= 1'b0;
+    end else begin
+      f_valid_reg <= e_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    f_keep_reg <= e_keep_reg;
+    f_fc_reg <= e_fc_reg;
+    f_ac_reg <= e_ac_reg;
+    f_demand_reg <= e_demand_reg;
+    if (!e_active || (e_want_zero && !e_due_reg)) begin
+      f_want_reg <= {WANT_W{1'b0}};
+    end else if (e_pick_min) begin
+      f_want_reg <= {{(WANT_W - RATE_W) {1'b0}}, min_grant};
+    end else begin
+      f_want_reg <= e_want_reg;
+    end
+    f_want_open_reg <= e_pick_min ? {{(WANT_W - RATE_W + 1) {1'b0}}, min_grant} + REPORT_WANT : {1'b0, e_want_reg} + REPORT_WANT;
+    f_want_new_reg <= e_pick_min ? {{(WANT_W - COST_W - 6) {1'b0}}, e_thr_new_reg} : {1'b0, e_want_reg} + {{(WANT_W - COST_W + 1) {1'b0}}, e_cost_reg};
+    f_cost_reg <= e_cost_reg;
+    f_thr_new_reg <= e_thr_new_reg;
+  end
+
+  // Take the guaranteed grant from the budget. Every candidate is formed in
+  // parallel from the budget so the loop holds one subtract and a select.
+  assign f_index = f_keep_reg[KEEP_INDEX_LSB+:INDEX_W];
+  assign f_run_start = f_keep_reg[KEEP_RUN_START];
+  assign f_in_run = f_keep_reg[KEEP_IN_RUN];
+
+  assign open_now = f_run_start ? 1'b0 : open_reg;
+  assign eligible = f_valid_reg && (f_want_reg != {WANT_W{1'b0}});
+  assign slot_limit = (alloc_count_reg == MAX_ALLOCS) || (!open_now && (burst_count_reg == MAX_BURSTS));
+  assign full_open = ({{(WANT_W - POS_W + 1) {1'b0}}, budget_reg} >= f_want_open_reg);
+  assign full_new = ({{(WANT_W - POS_W + 1) {1'b0}}, budget_reg} >= f_want_new_reg);
+  assign part_open = ({1'b0, budget_reg} >= thr_open_reg);
+  assign part_new = ({1'b0, budget_reg} >= f_thr_new_reg);
+  assign left_open = budget_reg - f_want_open_reg[POS_W-1:0];
+  assign left_new = budget_reg - f_want_new_reg[POS_W-1:0];
+  assign partial_open = budget_reg - REPORT_POS;
+  assign partial_new = budget_reg - {{(POS_W - COST_W) {1'b0}}, f_cost_reg};
+  assign fits_full = open_now ? full_open : full_new;
+  assign fits_part = open_now ? part_open : part_new;
+  assign granted = eligible && !slot_limit && (fits_full || fits_part);
+  assign grant = !granted ? {POS_W{1'b0}} : fits_full ? f_want_reg[POS_W-1:0] : open_now ? partial_open : partial_new;
+  assign budget_next = !granted ? budget_reg : !fits_full ? {POS_W{1'b0}} : open_now ? left_open : left_new;
+  assign is_short = eligible && (slot_limit || !fits_full);
+  assign run_now = f_run_start ? run_reg + 1'b1 : run_reg;
+  assign run_first_now = f_run_start ? f_index : run_first_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      budget_reg <= {POS_W{1'b0}};
+      alloc_count_reg <= 10'd0;
+      burst_count_reg <= 9'd0;
+      open_reg <= 1'b0;
+      run_reg <= {INDEX_W{1'b1}};
+      run_first_reg <= {INDEX_W{1'b0}};
+      short_found_reg <= 1'b0;
+      short_run_reg <= {INDEX_W{1'b0}};
+      thr_open_reg <= {(COST_W + 7) {1'b0}};
+    end else if (start) begin
+      budget_reg <= budget;
+      alloc_count_reg <= 10'd0;
+      burst_count_reg <= 9'd0;
+      open_reg <= 1'b0;
+      run_reg <= {INDEX_W{1'b1}};
+      run_first_reg <= {INDEX_W{1'b0}};
+      short_found_reg <= 1'b0;
+      short_run_reg <= {INDEX_W{1'b0}};
+      thr_open_reg <= {1'b0, min_grant} + {1'b0, REPORT_POS};
+    end else if (f_valid_reg) begin
+      budget_reg <= budget_next;
+      if (granted) begin
+        alloc_count_reg <= alloc_count_reg + 1'b1;
+      end
+      if (granted && !open_now) begin
+        burst_count_reg <= burst_count_reg + 1'b1;
+      end
+      if (f_in_run) begin
+        open_reg <= open_now || granted;
+        run_reg <= run_now;
+        run_first_reg <= run_first_now;
+      end
+      if (is_short && !short_found_reg) begin
+        short_found_reg <= 1'b1;
+        short_run_reg   <= run_first_now;
+      end
+    end
+  end
+
+  assign reserved_we   = f_valid_reg && f_in_run;
+  assign reserved_addr = run_now;
+  assign reserved_data = open_now || granted;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      g_valid_reg <= 1'b0;
+    end else begin
+      g_valid_reg <= f_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    g_keep_reg <= f_keep_reg;
+    g_fc_reg <= f_fc_reg;
+    g_ac_reg <= f_ac_reg;
+    g_demand_reg <= f_demand_reg;
+    g_grant_reg <= grant;
+    g_short_reg <= is_short;
+    g_run_reg <= run_now;
+  end
+
+  // Demand left for the excess, none when short or inactive
+  assign g_rem_diff = {1'b0, g_demand_reg} - {{(OCC_W - RATE_W + 1) {1'b0}}, g_grant_reg};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      h_valid_reg <= 1'b0;
+    end else begin
+      h_valid_reg <= g_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    h_keep_reg <= g_keep_reg;
+    h_fc_reg <= g_fc_reg;
+    h_ac_reg <= g_ac_reg;
+    h_grant_reg <= g_grant_reg;
+    h_run_reg <= g_run_reg;
+    h_rem_reg <= (g_short_reg || !g_keep_reg[KEEP_ACTIVE] || g_rem_diff[OCC_W]) ? {OCC_W{1'b0}} : g_rem_diff[OCC_W-1:0];
+  end
+
+  // Split the demand at the non-assured rate
+  assign h_nonassured = h_keep_reg[KEEP_NONASSURED_LSB+:RATE_W];
+  assign h_na_diff = {1'b0, h_rem_reg} - {{(OCC_W - RATE_W + 1) {1'b0}}, h_nonassured};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      i_valid_reg <= 1'b0;
+    end else begin
+      i_valid_reg <= h_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    i_keep_reg <= h_keep_reg;
+    i_fc_reg <= h_fc_reg;
+    i_ac_reg <= h_ac_reg;
+    i_grant_reg <= h_grant_reg;
+    i_run_reg <= h_run_reg;
+    i_na_reg <= h_na_diff[OCC_W] ? h_rem_reg[RATE_W-1:0] : h_nonassured;
+    i_rest_reg <= h_na_diff[OCC_W] ? {OCC_W{1'b0}} : h_na_diff[OCC_W-1:0];
+  end
+
+  // Limit the rest to the best-effort rate
+  assign i_weight = i_keep_reg[KEEP_WEIGHT_LSB+:WEIGHT_W];
+  assign i_max = i_keep_reg[KEEP_MAX_LSB+:RATE_W];
+  assign i_be = i_keep_reg[KEEP_BE];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      j_valid_reg <= 1'b0;
+    end else begin
+      j_valid_reg <= i_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    j_keep_reg <= i_keep_reg;
+    j_fc_reg <= i_fc_reg;
+    j_ac_reg <= i_ac_reg;
+    j_grant_reg <= i_grant_reg;
+    j_run_reg <= i_run_reg;
+    j_na_reg <= (i_weight == {WEIGHT_W{1'b0}}) ? {RATE_W{1'b0}} : i_na_reg;
+    if ((i_weight == {WEIGHT_W{1'b0}}) || !i_be) begin
+      j_be_reg <= {RATE_W{1'b0}};
+    end else begin
+      j_be_reg <= (i_rest_reg < {{(OCC_W - RATE_W) {1'b0}}, i_max}) ? i_rest_reg[RATE_W-1:0] : i_max;
+    end
+  end
+
+  // Unpack the kept fields for the scratch
+  assign {
+    j_index,
+    j_run_start,
+    j_in_run,
+    j_active,
+    j_zero_state,
+    j_be,
+    j_onu,
+    j_pre,
+    j_delim,
+    j_eqd,
+    j_weight,
+    j_nonassured,
+    j_max,
+    j_occ,
+    j_age,
+    j_gsince,
+    j_since
+  } = j_keep_reg;
+
+  // Sum weights and demands per class
+  always @(posedge clk) begin
+    if (rst) begin
+      weight_na_reg <= {WEIGHT_SUM_W{1'b0}};
+      weight_be_reg <= {WEIGHT_SUM_W{1'b0}};
+      demand_na_reg <= {DEMAND_SUM_W{1'b0}};
+      demand_be_reg <= {DEMAND_SUM_W{1'b0}};
+      processed_reg <= {COUNT_W{1'b0}};
+      done_reg <= 1'b0;
+    end else if (start) begin
+      weight_na_reg <= {WEIGHT_SUM_W{1'b0}};
+      weight_be_reg <= {WEIGHT_SUM_W{1'b0}};
+      demand_na_reg <= {DEMAND_SUM_W{1'b0}};
+      demand_be_reg <= {DEMAND_SUM_W{1'b0}};
+      processed_reg <= {COUNT_W{1'b0}};
+      done_reg <= 1'b0;
+    end else if (j_valid_reg) begin
+      if (j_na_reg != {RATE_W{1'b0}}) begin
+        weight_na_reg <= weight_na_reg + {{(WEIGHT_SUM_W - WEIGHT_W) {1'b0}}, j_weight};
+      end
+      if (j_be_reg != {RATE_W{1'b0}}) begin
+        weight_be_reg <= weight_be_reg + {{(WEIGHT_SUM_W - WEIGHT_W) {1'b0}}, j_weight};
+      end
+      demand_na_reg <= demand_na_reg + {{(DEMAND_SUM_W - RATE_W) {1'b0}}, j_na_reg};
+      demand_be_reg <= demand_be_reg + {{(DEMAND_SUM_W - RATE_W) {1'b0}}, j_be_reg};
+      processed_reg <= processed_reg + ONE_COUNT;
+      done_reg <= (processed_reg == LAST_COUNT);
+    end
+  end
+
+  assign scratch_we = j_valid_reg;
+  assign scratch_addr = j_index;
+  assign sc_active = j_active;
+  assign sc_zero_state = j_zero_state;
+  assign sc_run_start = j_run_start;
+  assign sc_run = j_run_reg;
+  assign sc_pg = j_grant_reg;
+  assign sc_na_demand = j_na_reg;
+  assign sc_be_demand = j_be_reg;
+  assign sc_weight = j_weight;
+  assign sc_onu = j_onu;
+  assign sc_preamble = j_pre;
+  assign sc_delim = j_delim;
+  assign sc_eqd = j_eqd;
+  assign sc_fc = j_fc_reg;
+  assign sc_ac = j_ac_reg;
+  assign sc_occ = j_occ;
+  assign sc_age = j_age;
+  assign sc_gsince = j_gsince;
+  assign sc_since = j_since;
+
+  assign done = done_reg;
+  assign budget_left = budget_reg;
+  assign alloc_count = alloc_count_reg;
+  assign burst_count = burst_count_reg;
+  assign weight_na = weight_na_reg;
+  assign weight_be = weight_be_reg;
+  assign demand_na = demand_na_reg;
+  assign demand_be = demand_be_reg;
+  assign short_found = short_found_reg;
+  assign short_run_index = short_run_reg;
+
+endmodule
