@@ -40,6 +40,10 @@ UNIT_TESTS += frame_core
 UNIT_TESTS += top_smoke
 UNIT_TESTS += dba
 UNIT_TESTS += dba_full
+UNIT_TESTS += table_ctrl
+UNIT_TESTS += table_sla
+UNIT_TESTS += table_report
+UNIT_TESTS += table_init
 
 # Top-level tests of the harness, one a line, as test.seed
 TOP_TESTS :=

@@ -3,3 +3,5 @@ checkers/eld_regs_checker.sv
 checkers/eld_err_checker.sv
 checkers/eld_up_checker.sv
 checkers/eld_map_checker.sv
+checkers/eld_dba_checker.sv
+checkers/eld_table_checker.sv

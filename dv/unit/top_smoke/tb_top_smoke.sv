@@ -149,7 +149,7 @@ module tb_top_smoke;
   // Collect port 0's maps
   longint unsigned map_words[$];
   always @(posedge clk) begin
-    if (map_tvalid[0]) map_words.push_back(map_tdata[63:0]);
+    if (!rst && map_tvalid[0]) map_words.push_back(map_tdata[63:0]);
   end
 
   initial begin
@@ -159,6 +159,7 @@ module tb_top_smoke;
     longint unsigned frame_map[$];
     int frame;
     int timeout;
+    int grant_maps;
 
     repeat (10) @(posedge clk);
     rst <= 1'b0;
@@ -193,14 +194,20 @@ module tb_top_smoke;
     write_ok(20'h00038, 64'd1);
     write_ok(20'h00008, 64'd1);
 
-    // Take the third complete map of port 0
+    // Take the second map of port 0 that holds a grant
     timeout = 0;
-    while (map_words.size() < 3 * 5 && timeout < 2000000) begin
+    grant_maps = 0;
+    while (grant_maps < 2 && timeout < 3000000) begin
       @(posedge clk);
       timeout++;
+      if (map_words.size() != 0 && map_words[$][63:60] == 4'hF) begin
+        frame_map = map_words;
+        map_words.delete();
+        if (frame_map.size() > 3) grant_maps++;
+      end
     end
-    if (map_words.size() < 15) $fatal(1, "tb_top_smoke: only %0d map words", map_words.size());
-    for (int i = 10; i < 15; i++) frame_map.push_back(map_words[i]);
+    if (grant_maps < 2) $fatal(1, "tb_top_smoke: no map with a grant");
+    if (frame_map.size() != 5) $fatal(1, "tb_top_smoke: map of %0d words", frame_map.size());
     frame = frame_map[0][31:0];
     expected.push_back({4'h1, 3'd0, 1'b0, 2'd0, 22'd0, 32'(frame)});
     expected.push_back({4'h3, 8'd0, 16'd16, 6'd8, 2'd1, 10'd0, 18'd100});

@@ -1,0 +1,912 @@
+// Table controller testbench
+
+`include "eld_defs.vh"
+
+module tb_table_ctrl;
+
+  localparam int NUM_PORTS = 2;
+  localparam int LOCAL_W = 6;
+  localparam int GLOBAL_LOCAL_W = 10;
+  localparam int DATA_W = 96;
+  localparam int CHECK_W = 8;
+  localparam int CODE_W = DATA_W + CHECK_W;
+  localparam int DEPTH = NUM_PORTS << LOCAL_W;
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam logic [63:0] FLAGS = 64'h1_0000;
+  localparam logic [1:0] HOST_READ = 2'd0;
+  localparam logic [1:0] HOST_WRITE = 2'd1;
+  localparam logic [1:0] HOST_RMW = 2'd2;
+
+  // Entry error states
+  localparam int CLEAN = 0;
+  localparam int SINGLE = 1;
+  localparam int DOUBLE = 2;
+
+  typedef struct {
+    int                due;
+    logic [DATA_W-1:0] data;
+    bit                ue;
+    bit                check_data;
+  } response_t;
+
+  typedef struct {
+    logic [1:0]  sev;
+    logic [7:0]  ierr;
+    logic [63:0] addr;
+    bit          covered;
+  } event_t;
+
+  logic              clk;
+  logic              rst;
+  logic              init_done;
+  logic              wa_valid;
+  logic              wa_ready;
+  logic [ADDR_W-1:0] wa_addr;
+  logic [DATA_W-1:0] wa_data;
+  logic              wb_valid;
+  logic              wb_ready;
+  logic [ADDR_W-1:0] wb_addr;
+  logic [DATA_W-1:0] wb_data;
+  logic              rd_valid;
+  logic              rd_ready;
+  logic [ADDR_W-1:0] rd_addr;
+  logic [       1:0] rd_flip;
+  logic              rd_rsp_valid;
+  logic              rmw_valid;
+  logic              rmw_ready;
+  logic [ADDR_W-1:0] rmw_addr;
+  logic [DATA_W-1:0] rmw_mask;
+  logic [DATA_W-1:0] rmw_data;
+  logic              rmw_rsp_valid;
+  logic              rmw_rsp_dropped;
+  logic              host_valid;
+  logic              host_ready;
+  logic [       1:0] host_op;
+  logic [ADDR_W-1:0] host_addr;
+  logic [DATA_W-1:0] host_mask;
+  logic [DATA_W-1:0] host_data;
+  logic              host_rsp_valid;
+  logic              host_rsp_ue;
+  logic              cw_valid;
+  logic              cw_ready;
+  logic [ADDR_W-1:0] cw_addr;
+  logic [DATA_W-1:0] cw_data;
+  logic              cw_poison;
+  logic              cr_valid;
+  logic              cr_ready;
+  logic [ADDR_W-1:0] cr_addr;
+  logic              cr_rsp_valid;
+  logic [DATA_W-1:0] rsp_data;
+  logic              rsp_ue;
+  logic              scrub_tick;
+  logic              ev_valid;
+  logic              ev_ready;
+  logic [       1:0] ev_sev;
+  logic [       7:0] ev_ierr;
+  logic [      63:0] ev_addr;
+  logic              ev_covered;
+  logic              ev_lost;
+
+  eld_table_ctrl #(
+      .NUM_PORTS     (NUM_PORTS),
+      .LOCAL_W       (LOCAL_W),
+      .GLOBAL_LOCAL_W(GLOBAL_LOCAL_W),
+      .DATA_W        (DATA_W),
+      .CHECK_W       (CHECK_W),
+      .EV_ADDR_FLAGS (FLAGS)
+  ) u_dut (
+      .clk            (clk),
+      .rst            (rst),
+      .init_done      (init_done),
+      .wa_valid       (wa_valid),
+      .wa_ready       (wa_ready),
+      .wa_addr        (wa_addr),
+      .wa_data        (wa_data),
+      .wb_valid       (wb_valid),
+      .wb_ready       (wb_ready),
+      .wb_addr        (wb_addr),
+      .wb_data        (wb_data),
+      .rd_valid       (rd_valid),
+      .rd_ready       (rd_ready),
+      .rd_addr        (rd_addr),
+      .rd_flip        (rd_flip),
+      .rd_rsp_valid   (rd_rsp_valid),
+      .rmw_valid      (rmw_valid),
+      .rmw_ready      (rmw_ready),
+      .rmw_addr       (rmw_addr),
+      .rmw_mask       (rmw_mask),
+      .rmw_data       (rmw_data),
+      .rmw_rsp_valid  (rmw_rsp_valid),
+      .rmw_rsp_dropped(rmw_rsp_dropped),
+      .host_valid     (host_valid),
+      .host_ready     (host_ready),
+      .host_op        (host_op),
+      .host_addr      (host_addr),
+      .host_mask      (host_mask),
+      .host_data      (host_data),
+      .host_rsp_valid (host_rsp_valid),
+      .host_rsp_ue    (host_rsp_ue),
+      .cw_valid       (cw_valid),
+      .cw_ready       (cw_ready),
+      .cw_addr        (cw_addr),
+      .cw_data        (cw_data),
+      .cw_poison      (cw_poison),
+      .cr_valid       (cr_valid),
+      .cr_ready       (cr_ready),
+      .cr_addr        (cr_addr),
+      .cr_rsp_valid   (cr_rsp_valid),
+      .rsp_data       (rsp_data),
+      .rsp_ue         (rsp_ue),
+      .scrub_tick     (scrub_tick),
+      .ev_valid       (ev_valid),
+      .ev_ready       (ev_ready),
+      .ev_sev         (ev_sev),
+      .ev_ierr        (ev_ierr),
+      .ev_addr        (ev_addr),
+      .ev_covered     (ev_covered),
+      .ev_lost        (ev_lost)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  // Reference model of the table
+  logic      [DATA_W-1:0] model_data              [DEPTH];
+  int                     model_state             [DEPTH];
+  bit                     model_was_single        [DEPTH];
+  bit                     model_was_double        [DEPTH];
+
+  response_t              rd_expected             [    $];
+  response_t              cr_expected             [    $];
+  response_t              host_expected           [    $];
+  event_t                 events_expected         [    $];
+
+  // Outstanding read-modify-write
+  bit                     rmw_pending;
+  bit                     rmw_pending_host;
+  int                     rmw_pending_addr;
+  bit                     rmw_pending_drop;
+  bit                     rmw_pending_overwritten;
+  logic      [DATA_W-1:0] rmw_pending_data;
+  bit                     host_waiting;
+
+  int                     cycle;
+  logic                   wa_fire;
+  logic                   wb_fire;
+  logic                   rd_fire;
+  logic                   cw_fire;
+  logic                   cr_fire;
+  logic                   rmw_fire;
+  logic                   host_fire;
+  int                     errors;
+  bit                     strict_events;
+  bit                     random_injection;
+  int                     percent_wa;
+  int                     percent_wb;
+  int                     percent_rd;
+  int                     percent_rmw;
+  int                     percent_host;
+  int                     percent_cw;
+  int                     percent_cr;
+  int                     percent_ev_ready;
+  int                     hot_count;
+  int                     rd_accepted;
+  int                     scrub_races;
+  bit                     race_tracking;
+  int                     race_addr;
+  int                     rmw_cancels;
+  int                     events_seen;
+
+  function automatic logic [DATA_W-1:0] random_data();
+    return {$urandom(), $urandom(), $urandom()};
+  endfunction
+
+  function automatic logic [63:0] global_address(int addr);
+    return FLAGS | (64'(addr >> LOCAL_W) << GLOBAL_LOCAL_W) | 64'(addr % (1 << LOCAL_W));
+  endfunction
+
+  // Raw codeword access through the macro models
+  function automatic logic [CODE_W-1:0] raw_read(int addr);
+    return {
+      u_dut.u_ram.g_macros.g_row[0].g_col[1].g_small.u_macro.mem[addr][CODE_W-65:0],
+      u_dut.u_ram.g_macros.g_row[0].g_col[0].g_small.u_macro.mem[addr]
+    };
+  endfunction
+
+  task automatic raw_flip(int addr, int position);
+    if (position < 64) begin
+      u_dut.u_ram.g_macros.g_row[0].g_col[0].g_small.u_macro.mem[addr][position] =
+          !u_dut.u_ram.g_macros.g_row[0].g_col[0].g_small.u_macro.mem[addr][position];
+    end else begin
+      u_dut.u_ram.g_macros.g_row[0].g_col[1].g_small.u_macro.mem[addr][position-64] =
+          !u_dut.u_ram.g_macros.g_row[0].g_col[1].g_small.u_macro.mem[addr][position-64];
+    end
+  endtask
+
+  // Corrupt a clean entry with one or two bit flips
+  task automatic inject(int addr, int flips);
+    int first;
+    int second;
+    first = $urandom_range(CODE_W - 1);
+    raw_flip(addr, first);
+    if (flips == 2) begin
+      do second = $urandom_range(CODE_W - 1); while (second == first);
+      raw_flip(addr, second);
+      model_state[addr] = DOUBLE;
+      model_was_double[addr] = 1'b1;
+    end else begin
+      model_state[addr] = SINGLE;
+      model_was_single[addr] = 1'b1;
+    end
+  endtask
+
+  function automatic bit read_offered(int addr);
+    return (rd_valid && int'(rd_addr) == addr) || (cr_valid && int'(cr_addr) == addr) ||
+        (host_valid && host_op == HOST_READ && int'(host_addr) == addr);
+  endfunction
+
+  function automatic bit busy_address(int addr);
+    return (rmw_pending && rmw_pending_addr == addr) || (rd_valid && int'(rd_addr) == addr) ||
+        (cr_valid && int'(cr_addr) == addr) || (host_valid && int'(host_addr) == addr) ||
+        (rmw_valid && int'(rmw_addr) == addr);
+  endfunction
+
+  // Expect the event of one read
+  task automatic expect_read_event(int addr, int state, logic [7:0] ue_code, bit covered);
+    event_t item;
+    if (!strict_events || state == CLEAN) return;
+    item.addr = global_address(addr);
+    if (state == SINGLE) begin
+      item.sev = `ELD_SEV_CE;
+      item.ierr = `ELD_IERR_SINGLE_BIT;
+      item.covered = 1'b0;
+    end else begin
+      item.sev = `ELD_SEV_UE;
+      item.ierr = ue_code;
+      item.covered = covered;
+    end
+    events_expected.push_back(item);
+  endtask
+
+  task automatic model_write(int addr, logic [DATA_W-1:0] data, int state);
+    model_data[addr]  = data;
+    model_state[addr] = state;
+    if (rmw_pending && rmw_pending_addr == addr) begin
+      rmw_pending_overwritten = 1'b1;
+    end
+  endtask
+
+  function automatic response_t read_response(int addr, int state_offset);
+    response_t item;
+    item.due = cycle + 3;
+    item.data = model_data[addr];
+    item.ue = (model_state[addr] + state_offset) >= DOUBLE;
+    item.check_data = !item.ue;
+    return item;
+  endfunction
+
+  // Apply every accepted request to the model
+  task automatic process_accepts();
+    begin
+      if (wa_valid && wa_ready) begin
+        model_write(int'(wa_addr), wa_data, CLEAN);
+      end
+      if (wb_valid && wb_ready) begin
+        model_write(int'(wb_addr), wb_data, CLEAN);
+      end
+      if (cw_valid && cw_ready) begin
+        model_write(int'(cw_addr), cw_data, cw_poison ? DOUBLE : CLEAN);
+      end
+
+      if (rd_valid && rd_ready) begin
+        int offset;
+        offset = (rd_flip == 2'b11) ? 2 : (rd_flip == 2'b01) ? 1 : 0;
+        rd_expected.push_back(read_response(int'(rd_addr), offset));
+        if (offset == 1) model_was_single[rd_addr] = 1'b1;
+        if (offset == 2) model_was_double[rd_addr] = 1'b1;
+        expect_read_event(int'(rd_addr), model_state[rd_addr] + offset, `ELD_IERR_DOUBLE_BIT, 1'b0);
+        rd_accepted++;
+      end
+
+      if (cr_valid && cr_ready) begin
+        cr_expected.push_back(read_response(int'(cr_addr), 0));
+        expect_read_event(int'(cr_addr), model_state[cr_addr], `ELD_IERR_COPY_FORCED, 1'b0);
+      end
+
+      if (rmw_valid && rmw_ready) begin
+        rmw_pending = 1'b1;
+        rmw_pending_host = 1'b0;
+        rmw_pending_addr = int'(rmw_addr);
+        rmw_pending_drop = (model_state[rmw_addr] == DOUBLE);
+        rmw_pending_overwritten = 1'b0;
+        rmw_pending_data = (model_data[rmw_addr] & ~rmw_mask) | (rmw_data & rmw_mask);
+        expect_read_event(int'(rmw_addr), model_state[rmw_addr], `ELD_IERR_RMW_DROPPED, 1'b0);
+      end
+
+      if (host_valid && host_ready) begin
+        response_t item;
+        host_waiting = 1'b1;
+        case (host_op)
+          HOST_READ: begin
+            item = read_response(int'(host_addr), 0);
+            expect_read_event(int'(host_addr), model_state[host_addr], `ELD_IERR_HOST_READ, 1'b1);
+          end
+          HOST_WRITE: begin
+            item.due = cycle + 3;
+            item.ue = 1'b0;
+            item.check_data = 1'b0;
+            model_write(int'(host_addr), host_data, CLEAN);
+          end
+          default: begin
+            rmw_pending = 1'b1;
+            rmw_pending_host = 1'b1;
+            rmw_pending_addr = int'(host_addr);
+            rmw_pending_drop = (model_state[host_addr] == DOUBLE);
+            rmw_pending_overwritten = 1'b0;
+            rmw_pending_data = (model_data[host_addr] & ~host_mask) | (host_data & host_mask);
+            expect_read_event(int'(host_addr), model_state[host_addr], `ELD_IERR_RMW_DROPPED, 1'b0);
+            item.due = rmw_pending_drop ? cycle + 3 : -1;
+            item.ue = rmw_pending_drop;
+            item.check_data = 1'b0;
+          end
+        endcase
+        host_expected.push_back(item);
+      end
+    end
+  endtask
+
+  // Check the responses against the model
+  task automatic check_responses();
+    begin
+      if (rd_expected.size() != 0 && rd_expected[0].due == cycle && !rd_rsp_valid) begin
+        $error("DBA response missing at cycle %0d", cycle);
+        errors++;
+      end
+      if (rd_rsp_valid) begin
+        if (rd_expected.size() == 0 || rd_expected[0].due != cycle) begin
+          $error("unexpected DBA response at cycle %0d", cycle);
+          errors++;
+        end else begin
+          if (rsp_ue !== rd_expected[0].ue ||
+              (rd_expected[0].check_data && rsp_data !== rd_expected[0].data)) begin
+            $error("DBA response %h ue %b, expected %h ue %b", rsp_data, rsp_ue,
+                   rd_expected[0].data, rd_expected[0].ue);
+            errors++;
+          end
+          void'(rd_expected.pop_front());
+        end
+      end
+
+      if (cr_expected.size() != 0 && cr_expected[0].due == cycle && !cr_rsp_valid) begin
+        $error("copy response missing at cycle %0d", cycle);
+        errors++;
+      end
+      if (cr_rsp_valid) begin
+        if (cr_expected.size() == 0 || cr_expected[0].due != cycle) begin
+          $error("unexpected copy response at cycle %0d", cycle);
+          errors++;
+        end else begin
+          if (rsp_ue !== cr_expected[0].ue ||
+              (cr_expected[0].check_data && rsp_data !== cr_expected[0].data)) begin
+            $error("copy response %h ue %b, expected %h ue %b", rsp_data, rsp_ue,
+                   cr_expected[0].data, cr_expected[0].ue);
+            errors++;
+          end
+          void'(cr_expected.pop_front());
+        end
+      end
+
+      if (host_rsp_valid) begin
+        if (host_expected.size() == 0) begin
+          $error("unexpected host response at cycle %0d", cycle);
+          errors++;
+        end else begin
+          if ((host_expected[0].due >= 0 && host_expected[0].due != cycle) ||
+              host_rsp_ue !== host_expected[0].ue ||
+              (host_expected[0].check_data && rsp_data !== host_expected[0].data)) begin
+            $error("host response %h ue %b at %0d, expected %h ue %b at %0d", rsp_data, host_rsp_ue,
+                   cycle, host_expected[0].data, host_expected[0].ue, host_expected[0].due);
+            errors++;
+          end
+          void'(host_expected.pop_front());
+          host_waiting = 1'b0;
+          if (rmw_pending && rmw_pending_host) begin
+            if (!rmw_pending_drop && !rmw_pending_overwritten) begin
+              model_data[rmw_pending_addr]  = rmw_pending_data;
+              model_state[rmw_pending_addr] = CLEAN;
+            end
+            rmw_pending = 1'b0;
+          end
+        end
+      end else if (host_expected.size() != 0 && host_expected[0].due == cycle) begin
+        $error("host response missing at cycle %0d", cycle);
+        errors++;
+      end
+
+      if (rmw_rsp_valid) begin
+        if (!rmw_pending || rmw_pending_host) begin
+          $error("unexpected read-modify-write response at cycle %0d", cycle);
+          errors++;
+        end else begin
+          if (rmw_rsp_dropped !== rmw_pending_drop) begin
+            $error("read-modify-write dropped %b, expected %b", rmw_rsp_dropped, rmw_pending_drop);
+            errors++;
+          end
+          if (!rmw_pending_drop && !rmw_pending_overwritten) begin
+            model_data[rmw_pending_addr]  = rmw_pending_data;
+            model_state[rmw_pending_addr] = CLEAN;
+          end
+          if (rmw_pending_overwritten) begin
+            rmw_cancels++;
+          end
+          rmw_pending = 1'b0;
+        end
+      end
+
+      // Compare events in order, or in the scrub phases against the entry history
+      if (ev_valid && ev_ready) begin
+        events_seen++;
+        if (strict_events) begin
+          if (events_expected.size() == 0) begin
+            $error("unexpected event sev %0d ierr %h addr %h", ev_sev, ev_ierr, ev_addr);
+            errors++;
+          end else begin
+            if (ev_sev !== events_expected[0].sev || ev_ierr !== events_expected[0].ierr ||
+                ev_addr !== events_expected[0].addr || ev_covered !== events_expected[0].covered) begin
+              $error(
+                  "event sev %0d ierr %h addr %h cov %b, expected sev %0d ierr %h addr %h cov %b",
+                  ev_sev, ev_ierr, ev_addr, ev_covered, events_expected[0].sev,
+                  events_expected[0].ierr, events_expected[0].addr, events_expected[0].covered);
+              errors++;
+            end
+            void'(events_expected.pop_front());
+          end
+        end else begin
+          int addr;
+          addr = int'(ev_addr[GLOBAL_LOCAL_W+:3]) * (1 << LOCAL_W) + int'(ev_addr[LOCAL_W-1:0]);
+          if (ev_addr !== global_address(
+                  addr
+              ) || !((ev_sev == `ELD_SEV_CE && ev_ierr == `ELD_IERR_SINGLE_BIT && model_was_single[
+                      addr]) || (ev_sev == `ELD_SEV_UE && ev_ierr == `ELD_IERR_DOUBLE_BIT &&
+                                 model_was_double[addr]))) begin
+            $error("scrub phase event sev %0d ierr %h addr %h does not match the entry history",
+                   ev_sev, ev_ierr, ev_addr);
+            errors++;
+          end
+        end
+      end
+      if (ev_lost) begin
+        $error("event lost");
+        errors++;
+      end
+
+      // Count writes that land on an entry under scrub before its write-back
+      if (u_dut.grant_scrub_rd) begin
+        race_tracking = 1'b1;
+        race_addr = int'(u_dut.ram_addr);
+      end else if (race_tracking && u_dut.ram_we && !u_dut.grant_scrub_wb &&
+                   int'(u_dut.ram_addr) == race_addr && u_dut.scrub_busy_reg) begin
+        scrub_races++;
+        race_tracking = 1'b0;
+      end
+    end
+  endtask
+
+  // Score every edge: responses of older requests first, then new requests
+  always @(posedge clk) begin
+    if (!rst) begin
+      check_responses();
+      process_accepts();
+      cycle = cycle + 1;
+    end
+    wa_fire   <= wa_valid && wa_ready;
+    wb_fire   <= wb_valid && wb_ready;
+    rd_fire   <= rd_valid && rd_ready;
+    cw_fire   <= cw_valid && cw_ready;
+    cr_fire   <= cr_valid && cr_ready;
+    rmw_fire  <= rmw_valid && rmw_ready;
+    host_fire <= host_valid && host_ready;
+  end
+
+  // Offer random requests
+  task automatic drive(input int cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      ev_ready = ($urandom_range(99) < percent_ev_ready);
+      if (!wa_valid || wa_fire) begin
+        wa_valid = ($urandom_range(99) < percent_wa);
+        wa_addr  = pick_write_address();
+        wa_data  = random_data();
+      end
+      if (!wb_valid || wb_fire) begin
+        wb_valid = ($urandom_range(99) < percent_wb);
+        wb_addr  = pick_write_address();
+        wb_data  = random_data();
+      end
+      if (!cw_valid || cw_fire) begin
+        cw_valid  = ($urandom_range(99) < percent_cw);
+        cw_addr   = pick_write_address();
+        cw_data   = random_data();
+        cw_poison = ($urandom_range(9) == 0);
+      end
+      if (!rd_valid || rd_fire) begin
+        rd_valid = 1'b0;
+        if ($urandom_range(99) < percent_rd) begin
+          rd_addr = pick_read_address();
+          rd_flip = 2'b00;
+          if (model_state[rd_addr] == CLEAN && $urandom_range(19) == 0) begin
+            rd_flip = ($urandom_range(1) == 1) ? 2'b11 : 2'b01;
+          end
+          rd_valid = !(rmw_pending && rmw_pending_addr == int'(rd_addr));
+        end
+      end
+      if (!cr_valid || cr_fire) begin
+        cr_valid = 1'b0;
+        if ($urandom_range(99) < percent_cr) begin
+          cr_addr  = pick_read_address();
+          cr_valid = !(rmw_pending && rmw_pending_addr == int'(cr_addr));
+        end
+      end
+      if (!rmw_valid || rmw_fire) begin
+        rmw_valid = 1'b0;
+        if (!rmw_pending && !(host_valid && host_op == HOST_RMW) && $urandom_range(
+                99
+            ) < percent_rmw) begin
+          rmw_addr  = pick_read_address();
+          rmw_mask  = random_data() & random_data();
+          rmw_data  = random_data();
+          rmw_valid = !read_offered(int'(rmw_addr));
+        end
+      end
+      if (!host_valid || host_fire) begin
+        host_valid = 1'b0;
+        if (!host_waiting && !host_fire && $urandom_range(99) < percent_host) begin
+          host_op = 2'($urandom_range(2));
+          host_addr = pick_read_address();
+          host_mask = random_data();
+          host_data = random_data();
+          host_valid = !(host_op == HOST_RMW &&
+                         (rmw_pending || rmw_valid || read_offered(int'(host_addr)))) &&
+              !(host_op == HOST_READ && rmw_pending && rmw_pending_addr == int'(host_addr));
+        end
+      end
+
+      // Corrupt a random idle entry now and then
+      if (random_injection && $urandom_range(49) == 0) begin
+        int addr;
+        addr = $urandom_range(DEPTH - 1);
+        if (model_state[addr] == CLEAN && !busy_address(addr)) begin
+          inject(addr, $urandom_range(1) + 1);
+        end
+      end
+    end
+  endtask
+
+  function automatic logic [ADDR_W-1:0] pick_write_address();
+    if (hot_count != 0 && $urandom_range(99) < 70) begin
+      return ADDR_W'($urandom_range(hot_count - 1));
+    end
+    return ADDR_W'($urandom_range(DEPTH - 1));
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] pick_read_address();
+    if (hot_count != 0 && $urandom_range(99) < 50) begin
+      return ADDR_W'($urandom_range(hot_count - 1));
+    end
+    return ADDR_W'($urandom_range(DEPTH - 1));
+  endfunction
+
+  task automatic set_load(int wa, int wb, int rd, int rmw, int host, int cw, int cr, int ready);
+    percent_wa = wa;
+    percent_wb = wb;
+    percent_rd = rd;
+    percent_rmw = rmw;
+    percent_host = host;
+    percent_cw = cw;
+    percent_cr = cr;
+    percent_ev_ready = ready;
+  endtask
+
+  // Stop offering and let everything finish
+  task automatic quiesce();
+    set_load(0, 0, 0, 0, 0, 0, 0, 100);
+    drive(1);
+    while (wa_valid || wb_valid || rd_valid || cr_valid || cw_valid || rmw_valid || host_valid ||
+           rmw_pending || host_waiting) begin
+      drive(1);
+    end
+    drive(12);
+  endtask
+
+  // Read every entry on the DBA port and check it
+  task automatic read_all();
+    @(negedge clk);
+    for (int addr = 0; addr < DEPTH; addr++) begin
+      rd_valid = 1'b1;
+      rd_addr  = ADDR_W'(addr);
+      rd_flip  = 2'b00;
+      do @(negedge clk); while (!rd_fire);
+    end
+    rd_valid = 1'b0;
+    drive(8);
+    if (events_expected.size() != 0) begin
+      $error("%0d expected events never came", events_expected.size());
+      errors++;
+      events_expected.delete();
+    end
+  endtask
+
+  // Rewrite every bad entry through write port A
+  task automatic clean_all();
+    @(negedge clk);
+    for (int addr = 0; addr < DEPTH; addr++) begin
+      if (model_state[addr] != CLEAN) begin
+        wa_valid = 1'b1;
+        wa_addr  = ADDR_W'(addr);
+        wa_data  = random_data();
+        do @(negedge clk); while (!wa_fire);
+      end
+    end
+    wa_valid = 1'b0;
+    drive(4);
+  endtask
+
+  task automatic scrub_walk(int cycles, int interval);
+    int count;
+    count = 0;
+    repeat (cycles) begin
+      @(negedge clk);
+      scrub_tick = (count == 0);
+      count = (count + 1) % interval;
+      drive_idle_step();
+    end
+    @(negedge clk);
+    scrub_tick = 1'b0;
+  endtask
+
+  // Start the entry history of a scrub phase from the current state
+  task automatic mark_history();
+    for (int addr = 0; addr < DEPTH; addr++) begin
+      model_was_single[addr] = (model_state[addr] == SINGLE);
+      model_was_double[addr] = (model_state[addr] == DOUBLE);
+    end
+  endtask
+
+  task automatic drive_idle_step();
+    ev_ready = 1'b1;
+  endtask
+
+  initial begin
+    int walk_ticks;
+    errors = 0;
+    cycle = 0;
+    rd_accepted = 0;
+    scrub_races = 0;
+    rmw_cancels = 0;
+    events_seen = 0;
+    hot_count = 0;
+    strict_events = 1'b1;
+    random_injection = 1'b1;
+    rmw_pending = 1'b0;
+    host_waiting = 1'b0;
+    rst = 1'b1;
+    {wa_valid, wb_valid, rd_valid, rmw_valid, host_valid, cw_valid, cr_valid} = '0;
+    wa_addr = '0;
+    wb_addr = '0;
+    rd_addr = '0;
+    rmw_addr = '0;
+    host_addr = '0;
+    cw_addr = '0;
+    cr_addr = '0;
+    wa_data = '0;
+    wb_data = '0;
+    rmw_data = '0;
+    rmw_mask = '0;
+    host_data = '0;
+    host_mask = '0;
+    host_op = HOST_READ;
+    cw_data = '0;
+    cw_poison = 1'b0;
+    rd_flip = 2'b00;
+    scrub_tick = 1'b0;
+    ev_ready = 1'b1;
+    for (int addr = 0; addr < DEPTH; addr++) begin
+      model_data[addr] = '0;
+      model_state[addr] = CLEAN;
+      model_was_single[addr] = 1'b0;
+      model_was_double[addr] = 1'b0;
+    end
+    repeat (5) @(negedge clk);
+    rst = 1'b0;
+
+    // Initialization takes one cycle an entry and holds every client off
+    $display("table_ctrl: initialization");
+    rd_valid = 1'b1;
+    wa_valid = 1'b1;
+    wa_addr  = ADDR_W'(5);
+    wa_data  = random_data();
+    for (int step = 1; step < DEPTH; step++) begin
+      @(negedge clk);
+      if (init_done || rd_ready || wa_ready || rd_fire || wa_fire) begin
+        $error("client accepted or init_done at initialization cycle %0d", step);
+        errors++;
+      end
+    end
+    @(negedge clk);
+    if (!init_done) begin
+      $error("init_done low after %0d cycles", DEPTH);
+      errors++;
+    end
+    for (int addr = 0; addr < DEPTH; addr++) begin
+      if (raw_read(addr) !== '0) begin
+        $error("entry %0d holds %h after initialization", addr, raw_read(addr));
+        errors++;
+      end
+    end
+    rd_valid = 1'b0;
+    drive(1);
+    quiesce();
+
+    // Back-to-back DBA reads run at one a cycle
+    $display("table_ctrl: DBA read throughput");
+    rd_accepted = 0;
+    set_load(0, 0, 100, 0, 0, 0, 0, 100);
+    drive(200);
+    quiesce();
+    if (rd_accepted < 199) begin
+      $error("%0d DBA reads accepted in 200 cycles", rd_accepted);
+      errors++;
+    end
+
+    // Random traffic with injected errors
+    for (int phase = 0; phase < 6; phase++) begin
+      case (phase)
+        0: set_load(20, 20, 50, 10, 30, 10, 20, 100);
+        1: set_load(50, 50, 80, 20, 50, 30, 50, 60);
+        2: set_load(5, 5, 30, 40, 60, 5, 30, 90);
+        3: set_load(10, 10, 20, 20, 80, 40, 60, 30);
+        4: set_load(60, 0, 0, 30, 40, 0, 0, 100);
+        default: set_load(30, 30, 30, 30, 30, 30, 30, 80);
+      endcase
+      $display("table_ctrl: random phase %0d", phase);
+      drive(3000);
+    end
+    quiesce();
+    $display("table_ctrl: read back every entry");
+    read_all();
+    if (events_expected.size() != 0) begin
+      $error("%0d expected events never came", events_expected.size());
+      errors++;
+    end
+
+    // Scrub a quiet table: singles are repaired once, the double stays
+    $display("table_ctrl: scrubber repair");
+    random_injection = 1'b0;
+    mark_history();
+    for (int addr = 3; addr < DEPTH; addr += 11) begin
+      if (model_state[addr] == CLEAN) begin
+        inject(addr, (addr == 25) ? 2 : 1);
+      end
+    end
+    strict_events = 1'b0;
+    events_seen   = 0;
+    scrub_walk(3 * DEPTH * 2, 3);
+    drive(20);
+    strict_events = 1'b1;
+    for (int addr = 0; addr < DEPTH; addr++) begin
+      if (model_state[addr] == SINGLE) begin
+        model_state[addr] = CLEAN;
+      end
+    end
+    if (events_seen == 0) begin
+      $error("scrubber recorded nothing");
+      errors++;
+    end
+    $display("table_ctrl: read back after scrubbing");
+    read_all();
+    if (events_expected.size() != 0) begin
+      $error("%0d expected events never came after scrubbing", events_expected.size());
+      errors++;
+    end
+
+    // Race writes against scrub write-backs on a few hot entries
+    $display("table_ctrl: scrubber write-back race");
+    clean_all();
+    hot_count = 6;
+    for (int round = 0; round < 40; round++) begin
+      quiesce();
+      strict_events = 1'b1;
+      // Rewrite the hot entries, since the scrubber may not have reached them
+      @(negedge clk);
+      for (int addr = 0; addr < hot_count; addr++) begin
+        wa_valid = 1'b1;
+        wa_addr  = ADDR_W'(addr);
+        wa_data  = random_data();
+        do @(negedge clk); while (!wa_fire);
+      end
+      wa_valid = 1'b0;
+      quiesce();
+      for (int addr = 0; addr < hot_count; addr++) begin
+        inject(addr, 1);
+      end
+      mark_history();
+      strict_events = 1'b0;
+      set_load(25, 0, 60, 0, 0, 0, 0, 100);
+      fork
+        drive(300);
+        begin
+          repeat (300) begin
+            @(negedge clk);
+            scrub_tick = 1'b1;
+          end
+          scrub_tick = 1'b0;
+        end
+      join
+      scrub_tick = 1'b0;
+      quiesce();
+
+      // Read the hot entries back before the next round rewrites them
+      @(negedge clk);
+      for (int addr = 0; addr < hot_count; addr++) begin
+        rd_valid = 1'b1;
+        rd_addr  = ADDR_W'(addr);
+        rd_flip  = 2'b00;
+        do @(negedge clk); while (!rd_fire);
+      end
+      rd_valid = 1'b0;
+      drive(8);
+      strict_events = 1'b1;
+    end
+    hot_count = 0;
+    clean_all();
+    strict_events = 1'b1;
+    read_all();
+    $display("table_ctrl: %0d writes raced a scrub write-back", scrub_races);
+    if (scrub_races == 0) begin
+      $error("the race never happened, so the cancellation was not exercised");
+      errors++;
+    end
+    $display("table_ctrl: %0d read-modify-writes overtaken by a write", rmw_cancels);
+
+    // Reset in mid-traffic and initialize again
+    $display("table_ctrl: reset under traffic");
+    set_load(30, 30, 30, 0, 0, 30, 30, 50);
+    drive(50);
+    @(negedge clk);
+    rst = 1'b1;
+    {wa_valid, wb_valid, rd_valid, rmw_valid, host_valid, cw_valid, cr_valid} = '0;
+    repeat (3) @(negedge clk);
+    rst = 1'b0;
+    rd_expected.delete();
+    cr_expected.delete();
+    host_expected.delete();
+    events_expected.delete();
+    for (int addr = 0; addr < DEPTH; addr++) begin
+      model_data[addr]  = '0;
+      model_state[addr] = CLEAN;
+    end
+    rmw_pending  = 1'b0;
+    host_waiting = 1'b0;
+    while (!init_done) @(negedge clk);
+    rd_valid = 1'b1;
+    rd_addr  = ADDR_W'(7);
+    @(negedge clk);
+    if (!rd_fire) begin
+      $error("DBA read not accepted in the first cycle after initialization");
+      errors++;
+    end
+    rd_valid = 1'b0;
+    quiesce();
+    read_all();
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

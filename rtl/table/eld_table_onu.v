@@ -1,0 +1,274 @@
+// ONU table
+
+`include "eld_defs.vh"
+
+module eld_table_onu #(
+    parameter NUM_PORTS       = 8,
+    parameter ONUS_PER_PORT   = 256,
+    // Kept for a uniform parameter list
+    /* verilator lint_off UNUSEDPARAM */
+    parameter ALLOCS_PER_PORT = 1024
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input  wire clk,
+    input  wire rst,
+    output wire init_done,
+
+    // DBA read
+    input  wire                       dba_rd_valid,
+    output wire                       dba_rd_ready,
+    input  wire [    `ELD_PORT_W-1:0] dba_rd_port,
+    // Unused: index bits above the build's size
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [     `ELD_ONU_W-1:0] dba_rd_onu,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                       dba_rsp_valid,
+    output wire [`ELD_ONU_DATA_W-1:0] dba_rsp_data,
+    output wire                       dba_rsp_ue,
+
+    // Equalization delay update
+    input  wire                   rmw_valid,
+    output wire                   rmw_ready,
+    input  wire [`ELD_PORT_W-1:0] rmw_port,
+    // Unused: index bits above the build's size
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ `ELD_ONU_W-1:0] rmw_onu,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [ `ELD_EQD_W-1:0] rmw_eqd,
+    output wire                   rmw_rsp_valid,
+    output wire                   rmw_rsp_dropped,
+
+    // Host
+    input  wire                          host_req_valid,
+    output wire                          host_req_ready,
+    input  wire                          host_req_write,
+    input  wire [                   2:0] host_req_table,
+    input  wire [       `ELD_PORT_W-1:0] host_req_port,
+    input  wire [      `ELD_ALLOC_W-1:0] host_req_index,
+    // Unused: an ONU entry is one word
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                          host_req_word,
+    input  wire [  `ELD_AXIL_DATA_W-1:0] host_req_wdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [`ELD_AXIL_DATA_W/8-1:0] host_req_wstrb,
+    output wire                          host_rsp_valid,
+    output wire [  `ELD_AXIL_DATA_W-1:0] host_rsp_rdata,
+    output wire [                   1:0] host_rsp_resp,
+
+    // Scrubber
+    input wire        scrub_enable,
+    input wire [15:0] scrub_interval,
+
+    // Fault injection
+    input wire inject_arm,
+    input wire inject_double,
+
+    // Error events
+    output wire        ev_valid,
+    input  wire        ev_ready,
+    output wire [ 3:0] ev_record,
+    output wire [ 1:0] ev_sev,
+    output wire [ 7:0] ev_ierr,
+    output wire [63:0] ev_addr,
+    output wire        ev_covered,
+    output wire [ 1:0] ev_lost
+);
+
+  localparam DATA_W = `ELD_ONU_DATA_W;
+  localparam CHECK_W = `ELD_ONU_CHECK_W;
+  localparam PORT_W = `ELD_PORT_W;
+  localparam LOCAL_W = $clog2(ONUS_PER_PORT);
+  localparam DEPTH = NUM_PORTS * ONUS_PER_PORT;
+  localparam ADDR_W = $clog2(DEPTH);
+  localparam WIDE_W = PORT_W + LOCAL_W;
+  localparam integer PORT_LIMIT_VALUE = NUM_PORTS;
+  localparam integer INDEX_LIMIT_VALUE = ONUS_PER_PORT;
+  localparam [PORT_W:0] PORT_LIMIT = PORT_LIMIT_VALUE[PORT_W:0];
+  localparam [`ELD_ALLOC_W:0] INDEX_LIMIT = INDEX_LIMIT_VALUE[`ELD_ALLOC_W:0];
+  localparam [3:0] RECORD = `ELD_REC_ONU;
+
+  // Host table select
+  localparam [2:0] TABLE_ONU = 3'd4;
+
+  // Host operations of the controller
+  localparam [1:0] HOST_READ = 2'd0;
+  localparam [1:0] HOST_WRITE = 2'd1;
+
+  // Equalization delay field
+  localparam [DATA_W-1:0] EQD_MASK = {{(DATA_W - `ELD_EQD_W) {1'b0}}, {`ELD_EQD_W{1'b1}}};
+
+  // Addresses
+  // Unused: ONU bits above the build's size
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WIDE_W-1:0] dba_rd_wide;
+  wire [WIDE_W-1:0] rmw_wide;
+  wire [WIDE_W-1:0] host_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire              dba_accept;
+  reg               inject_armed_reg;
+  reg               inject_double_reg;
+  wire [       1:0] dba_flip;
+
+  // Host
+  wire              host_sel;
+  wire              host_in_range;
+  wire              host_error;
+  wire              host_ctrl_valid;
+  wire              host_ctrl_ready;
+  wire              host_accept;
+  wire [       1:0] host_op;
+  reg               host_busy_reg;
+  reg               host_read_reg;
+  reg               immediate_valid_reg;
+  reg  [       1:0] immediate_resp_reg;
+  wire              ctrl_host_rsp_valid;
+  wire              ctrl_host_rsp_ue;
+  wire [DATA_W-1:0] ctrl_rsp_data;
+  wire              ctrl_rsp_ue;
+  wire              ctrl_ev_lost;
+  wire              scrub_tick;
+
+  // Form the RAM addresses, taking ONU numbers modulo the build's size
+  assign dba_rd_wide = {dba_rd_port, dba_rd_onu[LOCAL_W-1:0]};
+  assign rmw_wide = {rmw_port, rmw_onu[LOCAL_W-1:0]};
+  assign host_wide = {host_req_port, host_req_index[LOCAL_W-1:0]};
+
+  assign dba_accept = dba_rd_valid && dba_rd_ready;
+  assign dba_rsp_data = ctrl_rsp_data;
+  assign dba_rsp_ue = ctrl_rsp_ue;
+
+  // Arm the next DBA read for fault injection
+  assign dba_flip = inject_armed_reg ? {inject_double_reg, 1'b1} : 2'b00;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      inject_armed_reg  <= 1'b0;
+      inject_double_reg <= 1'b0;
+    end else if (inject_arm) begin
+      inject_armed_reg  <= 1'b1;
+      inject_double_reg <= inject_double;
+    end else if (dba_accept) begin
+      inject_armed_reg <= 1'b0;
+    end
+  end
+
+  // Decode the host request, a write replacing the whole entry
+  assign host_sel = host_req_valid && (host_req_table == TABLE_ONU);
+  assign host_in_range = ({1'b0, host_req_port} < PORT_LIMIT) &&
+      ({1'b0, host_req_index} < INDEX_LIMIT);
+  assign host_error = !host_in_range || (host_req_write && (host_req_wstrb != 8'hFF));
+  assign host_op = host_req_write ? HOST_WRITE : HOST_READ;
+  assign host_ctrl_valid = host_sel && !host_busy_reg && !host_error;
+  assign host_req_ready = host_sel && !host_busy_reg && init_done &&
+      (host_error ? 1'b1 : host_ctrl_ready);
+  assign host_accept = host_req_valid && host_req_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      host_busy_reg <= 1'b0;
+      immediate_valid_reg <= 1'b0;
+      immediate_resp_reg <= `ELD_RESP_OKAY;
+    end else begin
+      if (host_accept) begin
+        host_busy_reg <= 1'b1;
+      end else if (host_rsp_valid) begin
+        host_busy_reg <= 1'b0;
+      end
+      immediate_valid_reg <= host_accept && host_error;
+      immediate_resp_reg  <= host_in_range ? `ELD_RESP_SLVERR : `ELD_RESP_DECERR;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (host_accept) begin
+      host_read_reg <= !host_req_write;
+    end
+  end
+
+  // Answer the host
+  assign host_rsp_valid = immediate_valid_reg || ctrl_host_rsp_valid;
+  assign host_rsp_rdata = (ctrl_host_rsp_valid && host_read_reg && !ctrl_host_rsp_ue) ?
+      {{(`ELD_AXIL_DATA_W - DATA_W) {1'b0}}, ctrl_rsp_data} : {`ELD_AXIL_DATA_W{1'b0}};
+  assign host_rsp_resp = immediate_valid_reg ? immediate_resp_reg :
+      ctrl_host_rsp_ue ? `ELD_RESP_SLVERR : `ELD_RESP_OKAY;
+
+  // The ONU table has no plain hardware writer or copy client
+  /* verilator lint_off PINCONNECTEMPTY */
+  eld_table_ctrl #(
+      .NUM_PORTS     (NUM_PORTS),
+      .LOCAL_W       (LOCAL_W),
+      .GLOBAL_LOCAL_W(`ELD_ONU_W),
+      .DATA_W        (DATA_W),
+      .CHECK_W       (CHECK_W),
+      .EV_ADDR_FLAGS (64'h0),
+      .DEPTH         (DEPTH),
+      .ADDR_W        (ADDR_W)
+  ) u_ctrl (
+      .clk            (clk),
+      .rst            (rst),
+      .init_done      (init_done),
+      .wa_valid       (1'b0),
+      .wa_ready       (),
+      .wa_addr        ({ADDR_W{1'b0}}),
+      .wa_data        ({DATA_W{1'b0}}),
+      .wb_valid       (1'b0),
+      .wb_ready       (),
+      .wb_addr        ({ADDR_W{1'b0}}),
+      .wb_data        ({DATA_W{1'b0}}),
+      .rd_valid       (dba_rd_valid),
+      .rd_ready       (dba_rd_ready),
+      .rd_addr        (dba_rd_wide[ADDR_W-1:0]),
+      .rd_flip        (dba_flip),
+      .rd_rsp_valid   (dba_rsp_valid),
+      .rmw_valid      (rmw_valid),
+      .rmw_ready      (rmw_ready),
+      .rmw_addr       (rmw_wide[ADDR_W-1:0]),
+      .rmw_mask       (EQD_MASK),
+      .rmw_data       ({{(DATA_W - `ELD_EQD_W) {1'b0}}, rmw_eqd}),
+      .rmw_rsp_valid  (rmw_rsp_valid),
+      .rmw_rsp_dropped(rmw_rsp_dropped),
+      .host_valid     (host_ctrl_valid),
+      .host_ready     (host_ctrl_ready),
+      .host_op        (host_op),
+      .host_addr      (host_wide[ADDR_W-1:0]),
+      .host_mask      ({DATA_W{1'b1}}),
+      .host_data      (host_req_wdata[DATA_W-1:0]),
+      .host_rsp_valid (ctrl_host_rsp_valid),
+      .host_rsp_ue    (ctrl_host_rsp_ue),
+      .cw_valid       (1'b0),
+      .cw_ready       (),
+      .cw_addr        ({ADDR_W{1'b0}}),
+      .cw_data        ({DATA_W{1'b0}}),
+      .cw_poison      (1'b0),
+      .cr_valid       (1'b0),
+      .cr_ready       (),
+      .cr_addr        ({ADDR_W{1'b0}}),
+      .cr_rsp_valid   (),
+      .rsp_data       (ctrl_rsp_data),
+      .rsp_ue         (ctrl_rsp_ue),
+      .scrub_tick     (scrub_tick),
+      .ev_valid       (ev_valid),
+      .ev_ready       (ev_ready),
+      .ev_sev         (ev_sev),
+      .ev_ierr        (ev_ierr),
+      .ev_addr        (ev_addr),
+      .ev_covered     (ev_covered),
+      .ev_lost        (ctrl_ev_lost)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Pace the scrubber
+  eld_table_scrub #(
+      .NUM_RAMS(1)
+  ) u_scrub (
+      .clk           (clk),
+      .rst           (rst),
+      .scrub_enable  (scrub_enable),
+      .scrub_interval(scrub_interval),
+      .scrub_tick    (scrub_tick)
+  );
+
+  assign ev_record = RECORD;
+  assign ev_lost   = {1'b0, ctrl_ev_lost};
+
+endmodule
