@@ -1,0 +1,322 @@
+// Checker binds for the whole design
+
+bind eld_async_fifo eld_async_fifo_checker #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH),
+    .PTR_W(PTR_W)
+) u_checker (
+    .wr_clk         (wr_clk),
+    .wr_rst         (wr_rst),
+    .wr_flush       (wr_flush),
+    .wr_valid       (wr_valid),
+    .wr_ready       (wr_ready),
+    .wr_overflow    (wr_overflow),
+    .wr_full_reg    (wr_full_reg),
+    .wr_ptr_bin_reg (wr_ptr_bin_reg),
+    .wr_ptr_gray_reg(wr_ptr_gray_reg),
+    .rd_clk         (rd_clk),
+    .rd_rst         (rd_rst),
+    .rd_flush       (rd_flush),
+    .rd_valid       (rd_valid),
+    .rd_ready       (rd_ready),
+    .rd_data        (rd_data),
+    .rd_ptr_bin_reg (rd_ptr_bin_reg),
+    .rd_ptr_gray_reg(rd_ptr_gray_reg)
+);
+
+bind eld_fifo_flops eld_fifo_flops_checker #(
+    .WIDTH  (WIDTH),
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W),
+    .ADDR_W (ADDR_W)
+) u_checker (
+    .clk       (clk),
+    .rst       (rst),
+    .s_valid   (s_valid),
+    .s_ready   (s_ready),
+    .m_valid   (m_valid),
+    .m_ready   (m_ready),
+    .m_data    (m_data),
+    .count     (count),
+    .wr_ptr_reg(wr_ptr_reg),
+    .rd_ptr_reg(rd_ptr_reg)
+);
+
+bind eld_fifo_ram eld_fifo_ram_checker #(
+    .WIDTH         (WIDTH),
+    .DEPTH         (DEPTH),
+    .COUNT_W       (COUNT_W),
+    .OUTPUT_COUNT_W(OUTPUT_COUNT_W)
+) u_checker (
+    .clk           (clk),
+    .rst           (rst),
+    .s_valid       (s_valid),
+    .s_ready       (s_ready),
+    .m_valid       (m_valid),
+    .m_ready       (m_ready),
+    .m_data        (m_data),
+    .count         (count),
+    .ram_count_reg (ram_count_reg),
+    .inflight_reg  (inflight_reg),
+    .output_count  (output_count),
+    .output_push   (output_push),
+    .output_s_ready(output_s_ready),
+    .ram_read      (ram_read),
+    .ram_write     (ram_write)
+);
+
+bind eld_dba eld_dba_checker #(
+    .NUM_PORTS      (NUM_PORTS),
+    .ALLOCS_PER_PORT(ALLOCS_PER_PORT),
+    .INDEX_W        (INDEX_W)
+) u_dba_checker (
+    .clk                    (clk),
+    .rst                    (rst),
+    .pass_start             (pass_start),
+    .pass_running           (pass_running),
+    .sla_rd_valid           (sla_rd_valid),
+    .sla_rd_ready           (sla_rd_ready),
+    .sla_rd_port            (sla_rd_port),
+    .sla_rd_index           (sla_rd_index),
+    .rpt_rd_valid           (rpt_rd_valid),
+    .rpt_rd_ready           (rpt_rd_ready),
+    .rpt_rd_port            (rpt_rd_port),
+    .rpt_rd_index           (rpt_rd_index),
+    .rpt_rd_slot            (rpt_rd_slot),
+    .rpt_wr_valid           (rpt_wr_valid),
+    .rpt_wr_ready           (rpt_wr_ready),
+    .rpt_wr_slot            (rpt_wr_slot),
+    .rpt_wr_port            (rpt_wr_port),
+    .rpt_wr_index           (rpt_wr_index),
+    .rpt_wr_data            (rpt_wr_data),
+    .state_rd_valid         (state_rd_valid),
+    .state_rd_ready         (state_rd_ready),
+    .state_rd_port          (state_rd_port),
+    .state_rd_index         (state_rd_index),
+    .state_wr_valid         (state_wr_valid),
+    .state_wr_ready         (state_wr_ready),
+    .state_wr_port          (state_wr_port),
+    .state_wr_index         (state_wr_index),
+    .state_wr_data          (state_wr_data),
+    .onu_rd_valid           (onu_rd_valid),
+    .onu_rd_ready           (onu_rd_ready),
+    .onu_rd_port            (onu_rd_port),
+    .onu_rd_index           (onu_rd_index),
+    .map_frame_valid        (map_frame_valid),
+    .map_frame_ready        (map_frame_ready),
+    .map_frame_port         (map_frame_port),
+    .map_frame_number       (map_frame_number),
+    .map_frame_usable_end   (map_frame_usable_end),
+    .map_frame_window_length(map_frame_window_length),
+    .map_frame_window_kind  (map_frame_window_kind),
+    .map_frame_guard        (map_frame_guard),
+    .map_grant_valid        (map_grant_valid),
+    .map_grant_ready        (map_grant_ready),
+    .map_grant_alloc        (map_grant_alloc),
+    .map_grant_onu          (map_grant_onu),
+    .map_grant_len          (map_grant_len),
+    .map_grant_preamble     (map_grant_preamble),
+    .map_grant_delim        (map_grant_delim),
+    .map_grant_eqd          (map_grant_eqd),
+    .map_grant_last         (map_grant_last),
+    .ev_valid               (ev_valid),
+    .ev_ready               (ev_ready),
+    .ev_addr                (ev_addr),
+    .port_rotation          (port_rotation_reg),
+    .budget                 (budget_reg)
+);
+
+bind eld_dba_pass1 eld_dba_pass1_checker #(
+    .COST_W(COST_W)
+) u_pass1_checker (
+    .clk            (clk),
+    .rst            (rst),
+    .f_valid_reg    (f_valid_reg),
+    .granted        (granted),
+    .is_short       (is_short),
+    .open_now       (open_now),
+    .grant          (grant),
+    .budget_reg     (budget_reg),
+    .budget_next    (budget_next),
+    .f_cost_reg     (f_cost_reg),
+    .alloc_count_reg(alloc_count_reg),
+    .burst_count_reg(burst_count_reg)
+);
+
+bind eld_dba_pass2 eld_dba_pass2_checker #(
+    .COST_W(COST_W)
+) u_pass2_checker (
+    .clk             (clk),
+    .rst             (rst),
+    .x_valid_reg     (x_valid_reg),
+    .x_new_reg       (x_new_reg),
+    .granted         (granted),
+    .charged         (charged),
+    .excess_grant    (excess_grant),
+    .budget_reg      (budget_reg),
+    .budget_next     (budget_next),
+    .x_extra_paid_reg(x_extra_paid_reg),
+    .x_extra_open_reg(x_extra_open_reg),
+    .alloc_count_reg (alloc_count_reg),
+    .burst_count_reg (burst_count_reg)
+);
+
+bind eld_dba_read_channel eld_dba_read_channel_checker #(
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W)
+) u_channel_checker (
+    .clk            (clk),
+    .rst            (rst),
+    .rsp_valid      (rsp_valid),
+    .rsp_room       (rsp_room),
+    .outstanding_reg(outstanding_reg)
+);
+
+bind eld_err_record eld_err_record_checker #(.RECORD(RECORD)) u_checker (.*);
+
+bind eld_err_records eld_err_checker #(.NUM_EVENT_CHANNELS(NUM_EVENT_CHANNELS)) u_checker (.*);
+
+bind eld_regs eld_regs_checker #(.NUM_PORTS(NUM_PORTS)) u_checker (.*);
+
+bind eld_regs_port eld_regs_port_checker u_checker (.*);
+
+bind eld_sup_lane eld_sup_lane_checker u_lane_checker (
+    .clk          (clk),
+    .rst          (rst),
+    .m_rpt_valid  (m_rpt_valid),
+    .m_rpt_ready  (m_rpt_ready),
+    .m_rpt_word0  (m_rpt_word0),
+    .m_rpt_word1  (m_rpt_word1),
+    .m_rpt_frame  (m_rpt_frame),
+    .m_rpt_galloc (m_rpt_galloc),
+    .m_rpt_missing(m_rpt_missing),
+    .m_rpt_fec    (m_rpt_fec),
+    .m_bnd_valid  (m_bnd_valid),
+    .m_bnd_ready  (m_bnd_ready),
+    .m_bnd_frame  (m_bnd_frame),
+    .m_drift_valid(m_drift_valid),
+    .m_drift_ready(m_drift_ready),
+    .m_drift_onu  (m_drift_onu),
+    .m_drift_offset(m_drift_offset),
+    .m_drift_eqd  (m_drift_eqd),
+    .m_ev_valid   (m_ev_valid),
+    .m_ev_ready   (m_ev_ready),
+    .m_ev_sev     (m_ev_sev),
+    .m_ev_ierr    (m_ev_ierr),
+    .m_ev_addr    (m_ev_addr),
+    .m_pl_valid   (m_pl_valid),
+    .m_pl_first   (m_pl_first),
+    .m_pl_last    (m_pl_last),
+    .m_pl_close   (m_pl_close),
+    .m_pl_galloc  (m_pl_galloc),
+    .boundary_push(boundary_push),
+    .queue_s_ready(queue_s_ready)
+);
+
+bind eld_sup_parse eld_sup_parse_checker u_parse_checker (
+    .clk       (clk),
+    .rst       (rst),
+    .state_reg (state_reg),
+    .hand_walk (hand_walk),
+    .hand_drain(hand_drain),
+    .pend_reg  (pend_reg),
+    .alc_valid (alc_valid),
+    .ent_live  (ent_live),
+    .start_walk(start_walk),
+    .class_fire(class_fire)
+);
+
+bind eld_sup_track eld_sup_track_checker u_track_checker (
+    .clk          (clk),
+    .rst          (rst),
+    .state_reg    (state_reg),
+    .ent_live     (ent_live),
+    .rec_valid    (rec_valid),
+    .hand_walk    (hand_walk),
+    .hand_drain   (hand_drain),
+    .missing_valid(missing_valid)
+);
+
+bind eld_up_input eld_up_input_checker #(
+    .NUM_PORTS(NUM_PORTS)
+) u_input_checker (
+    .clk       (clk),
+    .rst       (rst),
+    .line_up   (line_up),
+    .hold_reg  (hold_reg),
+    .line_valid(line_valid)
+);
+
+bind eld_up_input eld_up_event_checker u_event_checker (
+    .clk       (clk),
+    .rst       (rst),
+    .ev_valid  (ev_valid),
+    .ev_ready  (ev_ready),
+    .ev_record (ev_record),
+    .ev_sev    (ev_sev),
+    .ev_ierr   (ev_ierr),
+    .ev_addr   (ev_addr),
+    .ev_covered(ev_covered)
+);
+
+bind eld_up_payload eld_up_stream_checker #(
+    .NUM_PORTS(NUM_PORTS)
+) u_stream_checker (
+    .clk             (clk),
+    .rst             (rst),
+    .m_axis_up_tvalid(m_axis_up_tvalid),
+    .m_axis_up_tready(m_axis_up_tready),
+    .m_axis_up_tdata (m_axis_up_tdata),
+    .m_axis_up_tkeep (m_axis_up_tkeep),
+    .m_axis_up_tlast (m_axis_up_tlast),
+    .m_axis_up_tdest (m_axis_up_tdest),
+    .m_axis_up_tid   (m_axis_up_tid),
+    .m_axis_up_tuser (m_axis_up_tuser)
+);
+
+bind eld_up_pack eld_up_pack_checker u_pack_checker (
+    .clk         (clk),
+    .rst         (rst),
+    .s_pay_valid (s_pay_valid),
+    .s_pay_first (s_pay_first),
+    .s_pay_last  (s_pay_last),
+    .s_pay_close (s_pay_close),
+    .open_reg    (open_reg),
+    .m_beat_valid(m_beat_valid),
+    .m_beat_words(m_beat_words),
+    .m_beat_user (m_beat_user),
+    .m_beat_last (m_beat_last),
+    .m_beat_close(m_beat_close)
+);
+
+bind eld_up_buffer eld_up_buffer_checker #(
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W)
+) u_buffer_checker (
+    .clk         (clk),
+    .rst         (rst),
+    .s_beat_valid(s_beat_valid),
+    .s_beat_first(s_beat_first),
+    .s_beat_last (s_beat_last),
+    .write_beat  (write_beat),
+    .write_close (write_close),
+    .drop_whole  (drop_whole),
+    .dropping_reg(dropping_reg),
+    .push        (push),
+    .push_ready  (push_ready),
+    .m_beat_valid(m_beat_valid),
+    .m_beat_ready(m_beat_ready),
+    .count       (count)
+);
+
+bind eld_up_event eld_up_event_checker u_event_checker (
+    .clk       (clk),
+    .rst       (rst),
+    .ev_valid  (ev_valid),
+    .ev_ready  (ev_ready),
+    .ev_record (ev_record),
+    .ev_sev    (ev_sev),
+    .ev_ierr   (ev_ierr),
+    .ev_addr   (ev_addr),
+    .ev_covered(ev_covered)
+);
