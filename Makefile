@@ -44,6 +44,7 @@ UNIT_TESTS += table_ctrl
 UNIT_TESTS += table_sla
 UNIT_TESTS += table_report
 UNIT_TESTS += table_init
+UNIT_TESTS += rng
 
 # Top-level tests of the harness, one a line, as test.seed
 TOP_TESTS :=

@@ -9,5 +9,5 @@
 -F map.f
 -F sup.f
 -F ingest.f
-rng/eld_rng_drift.v
+-F rng.f
 top/eld_top.v

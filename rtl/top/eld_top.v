@@ -119,10 +119,7 @@ module eld_top #(
   wire [`ELD_POS_W-1:0]                quiet_words;
   wire                                 scrub_enable;
   wire [15:0]                          scrub_interval;
-  // The ranging unit takes the equalized delay
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [`ELD_EQD_W-1:0]                eqd_target;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [MAXP-1:0]                      port_enable;
 
   // The register block always has eight port banks, so a smaller build leaves the upper ones unused
@@ -216,16 +213,14 @@ module eld_top #(
   wire [32*P-1:0]                      packets_sent;
   wire [32*P-1:0]                      packets_closed;
 
-  // Discovery results, until the discovery unit is in the design
-  wire                                 disc_valid = 1'b0;
-  wire [63:0]                          disc_sn = 64'd0;
-  wire [`ELD_PORT_W-1:0]               disc_port = {`ELD_PORT_W{1'b0}};
-  wire [`ELD_POS_W-1:0]                disc_position = {`ELD_POS_W{1'b0}};
-  wire [`ELD_FRAME_W-1:0]              disc_frame = {`ELD_FRAME_W{1'b0}};
-  wire [15:0]                          disc_dropped = 16'd0;
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Discovery results
+  wire                                 disc_valid;
+  wire [63:0]                          disc_sn;
+  wire [`ELD_PORT_W-1:0]               disc_port;
+  wire [`ELD_POS_W-1:0]                disc_position;
+  wire [`ELD_FRAME_W-1:0]              disc_frame;
+  wire [15:0]                          disc_dropped;
   wire                                 disc_pop;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Pad per-port vectors to the register block's eight ports
   function [MAXP*32-1:0] pad32;
@@ -940,8 +935,7 @@ module eld_top #(
   wire [9*P-1:0]                drift_offset;
   wire [`ELD_EQD_W*P-1:0]       drift_eqd;
 
-  // Window responses wait for the discovery unit
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Window responses
   wire [P-1:0]                  win_valid;
   wire [2*P-1:0]                win_kind;
   wire [`ELD_ONU_W*P-1:0]       win_onu;
@@ -949,6 +943,9 @@ module eld_top #(
   wire [`ELD_POS_W*P-1:0]       win_delim;
   wire [4*P-1:0]                win_index;
   wire [32*P-1:0]               win_data;
+
+  // Lanes count the events their queues could not hold
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [32*P-1:0]               lane_events_dropped;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -1049,12 +1046,21 @@ module eld_top #(
       .barrier_frame    (barrier_frame)
   );
 
-  // Drift tracking
-  eld_rng_drift #(
-      .NUM_PORTS(NUM_PORTS)
-  ) u_drift (
+  // Ranging, discovery and drift tracking
+  eld_rng #(
+      .NUM_PORTS    (NUM_PORTS),
+      .ONUS_PER_PORT(ONUS_PER_PORT)
+  ) u_rng (
       .clk           (clk),
       .rst           (core_rst),
+      .eqd_target    (eqd_target),
+      .s_win_valid   (win_valid),
+      .s_win_kind    (win_kind),
+      .s_win_onu     (win_onu),
+      .s_win_frame   (win_frame),
+      .s_win_delim   (win_delim),
+      .s_win_index   (win_index),
+      .s_win_data    (win_data),
       .s_drift_valid (drift_valid),
       .s_drift_ready (drift_ready),
       .s_drift_onu   (drift_onu),
@@ -1065,6 +1071,13 @@ module eld_top #(
       .m_rmw_port    (rmw_port),
       .m_rmw_onu     (rmw_onu),
       .m_rmw_eqd     (rmw_eqd),
+      .disc_valid    (disc_valid),
+      .disc_sn       (disc_sn),
+      .disc_port     (disc_port),
+      .disc_position (disc_position),
+      .disc_frame    (disc_frame),
+      .disc_pop      (disc_pop),
+      .disc_dropped  (disc_dropped),
       .drift_written (drift_written)
   );
 
