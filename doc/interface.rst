@@ -571,7 +571,8 @@ For an active allocation, pass 1 computes (all values unsigned, ``sat0(x)`` is
    want   = fc + min(ac, sat0(demand - fc))
    want   = (want > 0) ? max(want, MIN_GRANT) : (due ? MIN_GRANT : 0)
 
-``MIN_GRANT`` is the port's minimum grant, never less than 16.
+``MIN_GRANT`` is the port's minimum grant, never less than 16. The budget of a
+port is ``B = max(U - W, 0)``, and a window kind of 3 counts as no window.
 
 Pass 1: guaranteed grants
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -823,6 +824,9 @@ equalization delay. An ONU that holds ``EQD_TARGET - rtd`` arrives exactly where
 its maps place it, and one whose delay is ``k`` words too large arrives ``k``
 words late.
 
+A ranging write and a drift write queued earlier for the same ONU may reach the
+table in either order.
+
 Drift tracking writes ``sat0(eqd_sent - d)``, capped at 262,143, into the ONU
 entry's equalization delay with a read-modify-write. The write is absolute,
 because a correction added to the table's current value would be counted twice
@@ -844,6 +848,9 @@ When an allocation's payload ends before its expected length (truncated,
 overlapping or a second delimiter), the packet is closed by a last beat with
 every ``tuser`` bit set. That beat holds the words received since the previous
 beat, or, if there are none, one word of zero data (``tkeep = 0x0000000F``).
+An allocation that ends before its first payload word sends no packet. The
+``PAYLOAD`` counters count complete packets as sent, and packets closed early
+or dropped in the second half.
 
 Every packet with at least one poisoned word records a DE (``POISONED``,
 ``ADDR`` the global allocation index) in the port's record.
@@ -1089,7 +1096,7 @@ Global registers
      - CTRL
      - RW
      - 0
-     - [0] ``DBA_ENABLE``, [2:1] ``MAP_LEAD``
+     - [0] ``DBA_ENABLE``, [2:1] ``MAP_LEAD`` (3 acts as 2)
    * - 0x010
      - STATUS
      - RO
@@ -1121,7 +1128,10 @@ Global registers
      - COMMIT
      - W1S
      - 0
-     - [7:0] commit request per port; reads the pending requests
+     - [7:0] commit request per port; reads the pending requests. Bits of
+       ports at or above ``NUM_PORTS`` are dropped. A request written in the
+       cycle that a tick takes the previous one stays pending for the next
+       tick.
    * - 0x040
      - SCRUB
      - RW
