@@ -45,6 +45,8 @@ UNIT_TESTS += table_sla
 UNIT_TESTS += table_report
 UNIT_TESTS += table_init
 UNIT_TESTS += rng
+UNIT_TESTS += sup_lane
+UNIT_TESTS += ingest
 
 # Top-level tests of the harness, one a line, as test.seed
 TOP_TESTS :=
@@ -96,6 +98,9 @@ help:
 	@echo "  test         unit and top-level tests under both simulators"
 	@echo "  ci           lint, test and elab"
 	@echo "  coverage     line and branch coverage of the RTL over the unit and top-level tests"
+	@echo "  formal       SymbiYosys proofs and covers in dv/formal"
+	@echo "  mutants      the committed mutant table, each mutant against its unit test"
+	@echo "  mutants-table draw the mutants of the units in MUTANT_UNITS into the table"
 	@echo "  synth        synthesis of the full build at the slow corner (outside CI)"
 	@echo "  check-tools  tools on PATH and their versions"
 	@echo "  clean        remove $(BUILD)/"
@@ -254,11 +259,15 @@ COV_EXCLUSIONS := dv/coverage/exclusions
 COV_DATS := $(patsubst %,$(COV)/unit-%.dat,$(UNIT_TESTS)) $(patsubst %,$(COV)/top-%.dat,$(TOP_TESTS))
 VERILATOR_COVERAGE ?= verilator_coverage
 
-coverage: $(COV)/merged.dat $(COV_EXCLUSIONS)
-	@$(VERILATOR_COVERAGE) --annotate $(COV)/annotated --annotate-min 1 $< > /dev/null
-	@python3 dv/coverage/summary.py $< --exclusions $(COV_EXCLUSIONS) --macros $(MACRO_F) \
+# Every build and run is tried, and any that fails fails the target before the summary
+coverage: $(COV_EXCLUSIONS)
+	@rm -f $(COV)/summary.txt
+	@$(MAKE) --no-print-directory -k $(COV)/merged.dat || { echo "make coverage: FAILED"; exit 1; }
+	@$(VERILATOR_COVERAGE) --annotate $(COV)/annotated --annotate-min 1 $(COV)/merged.dat > /dev/null
+	@python3 dv/coverage/summary.py $(COV)/merged.dat --exclusions $(COV_EXCLUSIONS) --macros $(MACRO_F) \
 	  --minimum $(COV_MIN) --out $(COV)/summary.txt
 
+.PHONY: $(COV)/merged.dat
 $(COV)/merged.dat: $(COV)/reference.dat $(COV_DATS)
 	$(call logged,$(COV)/merge.log,merge $(words $^) coverage files,$(VERILATOR_COVERAGE) --write $@ $^)
 
@@ -297,6 +306,47 @@ $(COV)/reference.dat: $(SOURCES)
 	+incdir+rtl/include +incdir+rtl/common $(shell find rtl -name '*.v'))
 	$(call logged,$(COV)/reference/run.log,write the reference points,\
 	$(COV)/reference/reference +verilator+coverage+file+$@)
+
+# Formal proofs, one SymbiYosys task each
+
+SBY ?= sby
+FORMAL_TASKS := map_builder.prove map_builder.cover err_record.prove err_record.cover
+FORMAL_TIMEOUT ?= 1200
+FORMAL_IDS := $(addprefix formal-,$(FORMAL_TASKS))
+.PHONY: formal $(FORMAL_IDS)
+
+formal: $(FORMAL_IDS)
+
+# Only a proved or fully covered task passes
+$(FORMAL_IDS): formal-%:
+	@mkdir -p $(BUILD)/formal
+	@echo "  run   $*"
+	@(cd dv/formal && timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(CURDIR)/$(BUILD)/formal/$* \
+	  $(basename $*).sby $(patsubst .%,%,$(suffix $*))) > $(BUILD)/formal/$*.log 2>&1 \
+	  && grep -q '^PASS' $(BUILD)/formal/$*/status \
+	  || { tail -n 20 $(BUILD)/formal/$*.log; echo "FAILED: $*, see $(BUILD)/formal/$*.log"; exit 1; }
+	@echo "  PASS  $*"
+
+# Mutants
+
+# Units whose share of the mutant table has been drawn, each added in the landing
+# where its own unit tests first pass
+MUTANT_UNITS += common
+MUTANT_UNITS += map
+MUTANT_UNITS += err
+MUTANT_UNITS += regs
+MUTANT_UNITS += up
+MUTANT_UNITS += frame
+MUTANT_UNITS += dba
+MUTANT_UNITS += table
+MUTANT_TIMEOUT ?= 600
+.PHONY: mutants mutants-table
+
+mutants-table:
+	python3 dv/mutants/draw.py --units $(MUTANT_UNITS) --tests $(UNIT_NAMES)
+
+mutants:
+	python3 dv/mutants/run.py --timeout $(MUTANT_TIMEOUT)
 
 # Synthesis
 

@@ -6,5 +6,6 @@ checkers/eld_map_checker.sv
 checkers/eld_dba_checker.sv
 checkers/eld_table_checker.sv
 checkers/eld_sup_checker.sv
+checkers/eld_ingest_checker.sv
 checkers/eld_rng_checker.sv
 checkers/eld_top_binds.sv

@@ -306,7 +306,8 @@ bind eld_up_buffer eld_up_buffer_checker #(
     .push_ready  (push_ready),
     .m_beat_valid(m_beat_valid),
     .m_beat_ready(m_beat_ready),
-    .count       (count)
+    .count       (count),
+    .data_room   (data_room)
 );
 
 bind eld_up_event eld_up_event_checker u_event_checker (
@@ -319,4 +320,26 @@ bind eld_up_event eld_up_event_checker u_event_checker (
     .ev_ierr   (ev_ierr),
     .ev_addr   (ev_addr),
     .ev_covered(ev_covered)
+);
+
+bind eld_ingest eld_ingest_checker #(
+    .NUM_PORTS(NUM_PORTS)
+) u_checker (
+    .clk          (clk),
+    .rst          (rst),
+    .s_rpt_valid  (s_rpt_valid),
+    .s_rpt_ready  (s_rpt_ready),
+    .s_bnd_valid  (s_bnd_valid),
+    .s_bnd_ready  (s_bnd_ready),
+    .m_wr_valid   (m_wr_valid),
+    .m_wr_ready   (m_wr_ready),
+    .m_wr_port    (m_wr_port),
+    .m_wr_index   (m_wr_index),
+    .m_wr_slot    (m_wr_slot),
+    .m_wr_data    (m_wr_data),
+    .m_ev_valid   (m_ev_valid),
+    .m_ev_ready   (m_ev_ready),
+    .m_ev_ierr    (m_ev_ierr),
+    .m_ev_addr    (m_ev_addr),
+    .barrier_frame(barrier_frame)
 );

@@ -1,0 +1,155 @@
+// Checkers for the burst supervisor
+
+module eld_sup_lane_checker (
+    input logic        clk,
+    input logic        rst,
+    input logic        m_rpt_valid,
+    input logic        m_rpt_ready,
+    input logic [31:0] m_rpt_word0,
+    input logic [31:0] m_rpt_word1,
+    input logic [31:0] m_rpt_frame,
+    input logic [12:0] m_rpt_galloc,
+    input logic        m_rpt_missing,
+    input logic        m_rpt_fec,
+    input logic        m_bnd_valid,
+    input logic        m_bnd_ready,
+    input logic [31:0] m_bnd_frame,
+    input logic        m_drift_valid,
+    input logic        m_drift_ready,
+    input logic [10:0] m_drift_onu,
+    input logic [ 8:0] m_drift_offset,
+    input logic [17:0] m_drift_eqd,
+    input logic        m_ev_valid,
+    input logic        m_ev_ready,
+    input logic [ 1:0] m_ev_sev,
+    input logic [ 7:0] m_ev_ierr,
+    input logic [63:0] m_ev_addr,
+    input logic        m_pl_valid,
+    input logic        m_pl_first,
+    input logic        m_pl_last,
+    input logic        m_pl_close,
+    input logic [12:0] m_pl_galloc,
+    input logic        boundary_push,
+    input logic        queue_s_ready
+);
+
+  logic        packet_open;
+  logic [12:0] packet_galloc;
+
+  // Channels hold while stalled
+  a_rpt_hold :
+  assert property (@(posedge clk) disable iff (rst) m_rpt_valid && !m_rpt_ready |=> m_rpt_valid && $stable(
+      {m_rpt_word0, m_rpt_word1, m_rpt_frame, m_rpt_galloc, m_rpt_missing, m_rpt_fec}
+  ));
+  a_bnd_hold :
+  assert property (@(posedge clk) disable iff (rst) m_bnd_valid && !m_bnd_ready |=> m_bnd_valid && $stable(
+      m_bnd_frame
+  ));
+  a_drift_hold :
+  assert property (@(posedge clk) disable iff (rst) m_drift_valid && !m_drift_ready |=> m_drift_valid && $stable(
+      {m_drift_onu, m_drift_offset, m_drift_eqd}
+  ));
+  a_event_hold :
+  assert property (@(posedge clk) disable iff (rst) m_ev_valid && !m_ev_ready |=> m_ev_valid && $stable(
+      {m_ev_sev, m_ev_ierr, m_ev_addr}
+  ));
+
+  // Reports and boundaries share one queue head
+  a_one_head :
+  assert property (@(posedge clk) disable iff (rst) !(m_rpt_valid && m_bnd_valid));
+
+  // A boundary always finds room
+  a_boundary_room :
+  assert property (@(posedge clk) disable iff (rst) boundary_push |-> queue_s_ready);
+
+  // Packets open with a first word and end with last or close
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      packet_open <= 1'b0;
+    end else if (m_pl_close) begin
+      packet_open <= 1'b0;
+    end else if (m_pl_valid) begin
+      packet_open   <= !m_pl_last;
+      packet_galloc <= m_pl_galloc;
+    end
+  end
+
+  a_first_opens :
+  assert property (@(posedge clk) disable iff (rst) m_pl_valid |-> (m_pl_first == !packet_open));
+  a_same_packet :
+  assert property (@(posedge clk) disable iff (rst) m_pl_valid && packet_open |-> m_pl_galloc == packet_galloc);
+  a_close_open :
+  assert property (@(posedge clk) disable iff (rst) m_pl_close |-> packet_open && !m_pl_valid);
+
+endmodule
+
+module eld_sup_parse_checker (
+    input logic       clk,
+    input logic       rst,
+    input logic [1:0] state_reg,
+    input logic       hand_walk,
+    input logic       hand_drain,
+    input logic       pend_reg,
+    input logic       alc_valid,
+    input logic       ent_live,
+    input logic       start_walk,
+    input logic       class_fire
+);
+
+  localparam logic [1:0] STATE_IDLE = 2'd0;
+  localparam logic [1:0] STATE_WALK = 2'd1;
+
+  int open_walks;
+
+  // A drain is only handed to an idle parser
+  a_drain_idle :
+  assert property (@(posedge clk) disable iff (rst) hand_drain |-> state_reg == STATE_IDLE);
+
+  // A new burst never waits behind a drain while its words arrive
+  a_no_pending_word :
+  assert property (@(posedge clk) disable iff (rst) pend_reg |-> !ent_live);
+
+  // The allocation under walk is present
+  a_alloc_present :
+  assert property (@(posedge clk) disable iff (rst) state_reg == STATE_WALK |-> alc_valid);
+
+  // Every walk ends with exactly one class
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      open_walks <= 0;
+    end else begin
+      open_walks <= open_walks + int'(start_walk) - int'(class_fire);
+    end
+  end
+
+  a_walks_bounded :
+  assert property (@(posedge clk) disable iff (rst) open_walks >= 0 && open_walks <= 1);
+  a_class_needs_walk :
+  assert property (@(posedge clk) disable iff (rst) class_fire |-> open_walks == 1);
+
+endmodule
+
+module eld_sup_track_checker (
+    input logic       clk,
+    input logic       rst,
+    input logic [2:0] state_reg,
+    input logic       ent_live,
+    input logic       rec_valid,
+    input logic       hand_walk,
+    input logic       hand_drain,
+    input logic       missing_valid
+);
+
+  localparam logic [2:0] STATE_RUN = 3'd2;
+
+  // The timeline is ahead of the line while a frame is checked
+  a_timeline_ahead :
+  assert property (@(posedge clk) disable iff (rst) state_reg == STATE_RUN && ent_live |-> rec_valid);
+
+  // A burst is handed once, either walked or drained
+  a_one_hand :
+  assert property (@(posedge clk) disable iff (rst) !(hand_walk && hand_drain));
+  a_missing_drains :
+  assert property (@(posedge clk) disable iff (rst) missing_valid |-> hand_drain);
+
+endmodule

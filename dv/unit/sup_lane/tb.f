@@ -1,0 +1,6 @@
+--timescale 1ns/1ps
++incdir+../../../rtl/include
+-F ../../../rtl/common.f
+-F ../../../rtl/sup.f
+../../checkers/eld_sup_checker.sv
+tb_sup_lane.sv

@@ -1,0 +1,1336 @@
+// Supervisor lane testbench
+
+`include "eld_defs.vh"
+
+module tb_sup_lane;
+
+  localparam int PORT = 3;
+  localparam int FRAME_WORDS = 3000;
+  localparam int OFFSET = 5;
+  localparam int MAX_FRAMES = 64;
+
+  // Payload channel item kinds
+  localparam int PL_WORD = 0;
+  localparam int PL_CLOSE = 1;
+
+  // Burst and frame plans
+  class burst_t;
+    int onu;
+    int pre;
+    int dcode;
+    int eqd;
+    int s;
+    int x;
+    int e;
+    int alloc_id[$];
+    int alloc_start[$];
+    int alloc_len[$];
+    int offset;
+    bit absent;
+    int trunc_at;
+    int delim2_at;
+    int signal_to;
+    int release_words;
+    int uncorr_at;
+    int codeword;
+    int intent;
+  endclass
+
+  class response_t;
+    int delim;
+    int words [$];
+  endclass
+
+  class frame_t;
+    int number;
+    bit stale;
+    int cut;
+    int window_kind;
+    int window_onu;
+    int window_len;
+    int quiet_start;
+    int quiet_len;
+    burst_t bursts[$];
+    response_t responses[$];
+    int energy_from[$];
+    int energy_to[$];
+    bit checked;
+    bit marked;
+    int declared_at;
+    logic [`ELD_LINE_ENTRY_W-1:0] entries[];
+  endclass
+
+  typedef struct {
+    logic [31:0] word0;
+    logic [31:0] word1;
+    logic [31:0] frame;
+    logic [12:0] galloc;
+    bit          missing;
+    bit          fec;
+    bit          boundary;
+  } report_item_t;
+
+  typedef struct {
+    int          kind;
+    logic [31:0] data;
+    bit          poison;
+    logic [12:0] galloc;
+    bit          first;
+    bit          last;
+  } payload_item_t;
+
+  typedef struct {
+    logic [10:0] onu;
+    logic [8:0]  offset;
+    logic [17:0] eqd;
+  } drift_item_t;
+
+  typedef struct {
+    logic [1:0]  kind;
+    logic [7:0]  onu;
+    logic [31:0] frame;
+    logic [15:0] delim;
+    logic [3:0]  index;
+    logic [31:0] data;
+  } window_item_t;
+
+  logic                         clk;
+  logic                         rst;
+  logic                         port_active;
+  logic                         line_up;
+  logic [                  3:0] sup_tolerance;
+  logic [                  7:0] sup_margin;
+  logic [                  7:0] sup_release;
+  logic [                 11:0] sup_filter;
+  logic [                  1:0] sup_rogue_count;
+  logic                         line_valid;
+  logic [`ELD_LINE_ENTRY_W-1:0] line_entry;
+  logic                         s_tl_valid;
+  logic                         s_tl_ready;
+  logic [                 63:0] s_tl_data;
+  logic                         m_rpt_valid;
+  logic                         m_rpt_ready;
+  logic [                 31:0] m_rpt_word0;
+  logic [                 31:0] m_rpt_word1;
+  logic [                 31:0] m_rpt_frame;
+  logic [                 12:0] m_rpt_galloc;
+  logic                         m_rpt_missing;
+  logic                         m_rpt_fec;
+  logic                         m_bnd_valid;
+  logic                         m_bnd_ready;
+  logic [                 31:0] m_bnd_frame;
+  logic                         m_pl_valid;
+  logic [                 31:0] m_pl_data;
+  logic                         m_pl_poison;
+  logic [                 12:0] m_pl_galloc;
+  logic                         m_pl_first;
+  logic                         m_pl_last;
+  logic                         m_pl_close;
+  logic                         m_drift_valid;
+  logic                         m_drift_ready;
+  logic [                 10:0] m_drift_onu;
+  logic [                  8:0] m_drift_offset;
+  logic [                 17:0] m_drift_eqd;
+  logic                         m_win_valid;
+  logic [                  1:0] m_win_kind;
+  logic [                  7:0] m_win_onu;
+  logic [                 31:0] m_win_frame;
+  logic [                 15:0] m_win_delim;
+  logic [                  3:0] m_win_index;
+  logic [                 31:0] m_win_data;
+  logic                         m_ev_valid;
+  logic                         m_ev_ready;
+  logic [                  3:0] m_ev_record;
+  logic [                  1:0] m_ev_sev;
+  logic [                  7:0] m_ev_ierr;
+  logic [                 63:0] m_ev_addr;
+  logic                         m_ev_covered;
+  logic [                 31:0] burst_count;
+  logic [                 31:0] drift_dropped;
+  logic [                 31:0] event_dropped;
+
+  eld_sup_lane #(
+      .PORT(PORT)
+  ) u_dut (
+      .clk            (clk),
+      .rst            (rst),
+      .port_active    (port_active),
+      .line_up        (line_up),
+      .sup_tolerance  (sup_tolerance),
+      .sup_margin     (sup_margin),
+      .sup_release    (sup_release),
+      .sup_filter     (sup_filter),
+      .sup_rogue_count(sup_rogue_count),
+      .line_valid     (line_valid),
+      .line_entry     (line_entry),
+      .s_tl_valid     (s_tl_valid),
+      .s_tl_ready     (s_tl_ready),
+      .s_tl_data      (s_tl_data),
+      .m_rpt_valid    (m_rpt_valid),
+      .m_rpt_ready    (m_rpt_ready),
+      .m_rpt_word0    (m_rpt_word0),
+      .m_rpt_word1    (m_rpt_word1),
+      .m_rpt_frame    (m_rpt_frame),
+      .m_rpt_galloc   (m_rpt_galloc),
+      .m_rpt_missing  (m_rpt_missing),
+      .m_rpt_fec      (m_rpt_fec),
+      .m_bnd_valid    (m_bnd_valid),
+      .m_bnd_ready    (m_bnd_ready),
+      .m_bnd_frame    (m_bnd_frame),
+      .m_pl_valid     (m_pl_valid),
+      .m_pl_data      (m_pl_data),
+      .m_pl_poison    (m_pl_poison),
+      .m_pl_galloc    (m_pl_galloc),
+      .m_pl_first     (m_pl_first),
+      .m_pl_last      (m_pl_last),
+      .m_pl_close     (m_pl_close),
+      .m_drift_valid  (m_drift_valid),
+      .m_drift_ready  (m_drift_ready),
+      .m_drift_onu    (m_drift_onu),
+      .m_drift_offset (m_drift_offset),
+      .m_drift_eqd    (m_drift_eqd),
+      .m_win_valid    (m_win_valid),
+      .m_win_kind     (m_win_kind),
+      .m_win_onu      (m_win_onu),
+      .m_win_frame    (m_win_frame),
+      .m_win_delim    (m_win_delim),
+      .m_win_index    (m_win_index),
+      .m_win_data     (m_win_data),
+      .m_ev_valid     (m_ev_valid),
+      .m_ev_ready     (m_ev_ready),
+      .m_ev_record    (m_ev_record),
+      .m_ev_sev       (m_ev_sev),
+      .m_ev_ierr      (m_ev_ierr),
+      .m_ev_addr      (m_ev_addr),
+      .m_ev_covered   (m_ev_covered),
+      .burst_count    (burst_count),
+      .drift_dropped  (drift_dropped),
+      .event_dropped  (event_dropped)
+  );
+
+  bind eld_sup_lane eld_sup_lane_checker u_lane_checker (
+      .clk           (clk),
+      .rst           (rst),
+      .m_rpt_valid   (m_rpt_valid),
+      .m_rpt_ready   (m_rpt_ready),
+      .m_rpt_word0   (m_rpt_word0),
+      .m_rpt_word1   (m_rpt_word1),
+      .m_rpt_frame   (m_rpt_frame),
+      .m_rpt_galloc  (m_rpt_galloc),
+      .m_rpt_missing (m_rpt_missing),
+      .m_rpt_fec     (m_rpt_fec),
+      .m_bnd_valid   (m_bnd_valid),
+      .m_bnd_ready   (m_bnd_ready),
+      .m_bnd_frame   (m_bnd_frame),
+      .m_drift_valid (m_drift_valid),
+      .m_drift_ready (m_drift_ready),
+      .m_drift_onu   (m_drift_onu),
+      .m_drift_offset(m_drift_offset),
+      .m_drift_eqd   (m_drift_eqd),
+      .m_ev_valid    (m_ev_valid),
+      .m_ev_ready    (m_ev_ready),
+      .m_ev_sev      (m_ev_sev),
+      .m_ev_ierr     (m_ev_ierr),
+      .m_ev_addr     (m_ev_addr),
+      .m_pl_valid    (m_pl_valid),
+      .m_pl_first    (m_pl_first),
+      .m_pl_last     (m_pl_last),
+      .m_pl_close    (m_pl_close),
+      .m_pl_galloc   (m_pl_galloc),
+      .boundary_push (boundary_push),
+      .queue_s_ready (queue_s_ready)
+  );
+
+  bind eld_sup_parse eld_sup_parse_checker u_parse_checker (
+      .clk       (clk),
+      .rst       (rst),
+      .state_reg (state_reg),
+      .hand_walk (hand_walk),
+      .hand_drain(hand_drain),
+      .pend_reg  (pend_reg),
+      .alc_valid (alc_valid),
+      .ent_live  (ent_live),
+      .start_walk(start_walk),
+      .class_fire(class_fire)
+  );
+
+  bind eld_sup_track eld_sup_track_checker u_track_checker (
+      .clk          (clk),
+      .rst          (rst),
+      .state_reg    (state_reg),
+      .ent_live     (ent_live),
+      .rec_valid    (rec_valid),
+      .hand_walk    (hand_walk),
+      .hand_drain   (hand_drain),
+      .missing_valid(missing_valid)
+  );
+
+  // Settings of the running phase
+  int guard;
+  int margin;
+  int release_words;
+  int tolerance;
+  int filter;
+  int rogue_count;
+  int quiet;
+
+  frame_t frames[$];
+  logic [63:0] timeline[$];
+  report_item_t expected_reports[$];
+  payload_item_t expected_payload[$];
+  drift_item_t expected_drift[$];
+  window_item_t expected_window[$];
+  int expected_events[logic [71:0]];
+  int expected_on_time;
+  int errors;
+  int seen_reports;
+  int seen_payload;
+  int seen_events;
+  int seen_window;
+  int seen_drift;
+  int next_onu;
+  int next_alloc;
+  int class_seen[int];
+
+  initial clk = 1'b0;
+  always #1.0415 clk = !clk;
+
+  // Independent CRC-16/CCITT over 48 bits
+  function automatic logic [15:0] crc16(input logic [47:0] bits);
+    logic [15:0] value;
+    value = 16'hFFFF;
+    for (int k = 47; k >= 0; k--) begin
+      logic feedback;
+      feedback = value[15] ^ bits[k];
+      value = {value[14:0], 1'b0};
+      if (feedback) value = value ^ 16'h1021;
+    end
+    return value;
+  endfunction
+
+  function automatic logic [12:0] galloc_of(int alloc);
+    return 13'(PORT * 1024 + alloc);
+  endfunction
+
+  function automatic logic [10:0] gonu_of(int onu);
+    return 11'(PORT * 256 + onu);
+  endfunction
+
+  // Build a frame's bursts from the cursor rule
+  function automatic frame_t new_frame(int window_len, int window_kind);
+    frame_t fr;
+    fr = new();
+    fr.number = frames.size();
+    fr.cut = FRAME_WORDS;
+    fr.window_kind = window_kind;
+    fr.window_onu = 7;
+    fr.window_len = window_len;
+    fr.quiet_len = quiet;
+    fr.quiet_start = FRAME_WORDS - quiet;
+    fr.checked = 1'b1;
+    fr.declared_at = -1;
+    return fr;
+  endfunction
+
+  function automatic int frame_cursor(frame_t fr);
+    if (fr.bursts.size() == 0) return fr.window_len;
+    return fr.bursts[fr.bursts.size()-1].e;
+  endfunction
+
+  function automatic burst_t add_burst(frame_t fr, int pre, int dcode, int allocs, int offset);
+    burst_t b;
+    int cursor;
+    b = new();
+    b.onu = next_onu;
+    next_onu = (next_onu + 1) % 256;
+    b.pre = pre;
+    b.dcode = dcode;
+    b.eqd = $urandom_range(0, 200000);
+    cursor = frame_cursor(fr) + guard;
+    b.s = cursor;
+    cursor += pre + dcode + 1;
+    b.x = b.s + pre + dcode;
+    for (int j = 0; j < allocs; j++) begin
+      int len;
+      len = $urandom_range(16, 40);
+      b.alloc_id.push_back(next_alloc);
+      next_alloc = (next_alloc + 1) % 1024;
+      b.alloc_start.push_back(cursor);
+      b.alloc_len.push_back(len);
+      cursor += 2 + len;
+    end
+    b.e = cursor;
+    b.offset = offset;
+    b.trunc_at = -1;
+    b.delim2_at = -1;
+    b.signal_to = -1;
+    b.release_words = $urandom_range(0, release_words);
+    b.uncorr_at = -1;
+    b.codeword = $urandom_range(6, 20);
+    b.intent = -1;
+    fr.bursts.push_back(b);
+    return b;
+  endfunction
+
+  function automatic bit fits(frame_t fr, int allocs);
+    return frame_cursor(fr) + guard + 20 + allocs * 42 + margin + release_words < fr.quiet_start;
+  endfunction
+
+  // Lay the PHY samples down as the receiver would show them
+  function automatic void render(frame_t fr);
+    bit signal[];
+    bit valid[];
+    bit delim[];
+    bit start[];
+    bit fec_valid[];
+    bit uncorr[];
+    int corrected[];
+    logic [31:0] data[];
+    signal = new[FRAME_WORDS];
+    valid = new[FRAME_WORDS];
+    delim = new[FRAME_WORDS];
+    start = new[FRAME_WORDS];
+    fec_valid = new[FRAME_WORDS];
+    uncorr = new[FRAME_WORDS];
+    corrected = new[FRAME_WORDS];
+    data = new[FRAME_WORDS];
+    foreach (data[t]) data[t] = $urandom();
+
+    foreach (fr.bursts[k]) begin
+      burst_t b;
+      int last_t;
+      int next_fec;
+      b = fr.bursts[k];
+      if (b.absent) continue;
+      start[b.s+b.offset] = 1'b1;
+      delim[b.x+b.offset] = 1'b1;
+      last_t = b.x + b.offset;
+      next_fec = b.x + 1;
+      for (int a = 0; a < b.alloc_id.size(); a++) begin
+        logic [23:0] occupancy;
+        logic [31:0] word0;
+        logic [31:0] word1;
+        occupancy = 24'($urandom());
+        word0 = {3'b000, galloc_of(b.alloc_id[a]), occupancy[23:8]};
+        word1 = {occupancy[7:0], 8'h00, 16'h0000};
+        word1[15:0] = crc16({word0, word1[31:16]});
+        data[b.alloc_start[a]+b.offset] = word0;
+        data[b.alloc_start[a]+1+b.offset] = word1;
+      end
+      for (int p = b.x + 1; p < b.e; p++) begin
+        int t;
+        t = p + b.offset;
+        if (b.trunc_at >= 0 && p >= b.trunc_at) break;
+        valid[t] = 1'b1;
+        last_t   = t;
+        if (p == next_fec) begin
+          fec_valid[t] = 1'b1;
+          corrected[t] = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 15) : 0;
+          uncorr[t] = (b.uncorr_at >= 0 && p <= b.uncorr_at && b.uncorr_at < p + b.codeword);
+          next_fec = p + b.codeword;
+        end
+      end
+      for (int t = b.s + b.offset; t <= last_t + b.release_words && t < FRAME_WORDS; t++)
+      signal[t] = 1'b1;
+      for (int t = b.s + b.offset; t <= b.signal_to && t < FRAME_WORDS; t++) signal[t] = 1'b1;
+      if (b.delim2_at >= 0) begin
+        delim[b.delim2_at+b.offset] = 1'b1;
+        valid[b.delim2_at+b.offset] = 1'b0;
+      end
+    end
+
+    foreach (fr.responses[r]) begin
+      response_t resp;
+      resp = fr.responses[r];
+      start[resp.delim-17] = 1'b1;
+      delim[resp.delim] = 1'b1;
+      for (int t = resp.delim - 17; t <= resp.delim + resp.words.size(); t++) signal[t] = 1'b1;
+      foreach (resp.words[i]) begin
+        valid[resp.delim+1+i] = 1'b1;
+        data[resp.delim+1+i]  = resp.words[i];
+      end
+    end
+
+    foreach (fr.energy_from[i]) begin
+      for (int t = fr.energy_from[i]; t <= fr.energy_to[i] && t < FRAME_WORDS; t++) begin
+        if (t >= 0) signal[t] = 1'b1;
+      end
+    end
+
+    fr.entries = new[FRAME_WORDS];
+    foreach (fr.entries[t]) begin
+      logic [`ELD_LINE_ENTRY_W-1:0] entry;
+      entry = '0;
+      entry[`ELD_LINE_DATA_LSB+:32] = data[t];
+      entry[`ELD_LINE_VALID] = valid[t];
+      entry[`ELD_LINE_BURST_START] = start[t];
+      entry[`ELD_LINE_DELIM] = delim[t];
+      entry[`ELD_LINE_SIGNAL] = signal[t];
+      entry[`ELD_LINE_FEC_VALID] = fec_valid[t];
+      entry[`ELD_LINE_FEC_CORR_LSB+:4] = 4'(corrected[t]);
+      entry[`ELD_LINE_FEC_UNCORR] = uncorr[t];
+      entry[`ELD_LINE_BOUNDARY] = (t == 0);
+      entry[`ELD_LINE_FRAME_START] = (t == FRAME_WORDS - OFFSET);
+      fr.entries[t] = entry;
+    end
+  endfunction
+
+  // Timeline descriptors for a frame, as the map builder writes them
+  function automatic void push_timeline(frame_t fr);
+    int allocs;
+    allocs = 0;
+    timeline.push_back({4'h1, 3'(PORT), 1'b0, 2'd0, 22'd0, 32'(fr.number)});
+    if (fr.window_len > 0) begin
+      timeline.push_back(
+          {4'h2, 2'(fr.window_kind), 8'(fr.window_onu), 2'd0, 16'd0, 16'd0, 16'(fr.window_len)});
+    end
+    foreach (fr.bursts[k]) begin
+      burst_t b;
+      b = fr.bursts[k];
+      timeline.push_back({4'h3, 8'(b.onu), 16'(b.s), 6'(b.pre), 2'(b.dcode), 10'd0, 18'(b.eqd)});
+      foreach (b.alloc_id[a]) begin
+        timeline.push_back(
+            {4'h4, 2'd0, 10'(b.alloc_id[a]), 16'(b.alloc_start[a]), 16'd0, 16'(b.alloc_len[a])});
+        allocs++;
+      end
+    end
+    timeline.push_back({4'h2, 2'd0, 8'd0, 2'd0, 16'(fr.quiet_start), 16'd0, 16'(fr.quiet_len)});
+    timeline.push_back(
+        {4'hF, 2'd0, 10'(allocs), 7'd0, 9'(fr.bursts.size()), 16'd0, 16'(frame_cursor(fr))});
+  endfunction
+
+  function automatic logic [71:0] event_key(logic [7:0] ierr, logic [63:0] addr);
+    return {ierr, addr};
+  endfunction
+
+  function automatic void expect_event(logic [7:0] ierr, logic [63:0] addr);
+    logic [71:0] key;
+    key = event_key(ierr, addr);
+    if (expected_events.exists(key)) expected_events[key]++;
+    else expected_events[key] = 1;
+  endfunction
+
+  // Directed bursts must land in the class they were built for
+  function automatic void check_intent(burst_t b, int code);
+    if (class_seen.exists(code)) class_seen[code]++;
+    else class_seen[code] = 1;
+    if (b.intent >= 0 && b.intent != code) begin
+      $error("directed burst onu %0d offset %0d was built for class %h but the rules give %h",
+             b.onu, b.offset, b.intent, code);
+      errors++;
+    end
+  endfunction
+
+  function automatic int intent_of_offset(int d);
+    if (d < -margin || d > margin) return `ELD_IERR_MISSING;
+    if (d < -tolerance) return `ELD_IERR_EARLY;
+    if (d > tolerance) return `ELD_IERR_LATE;
+    return 0;
+  endfunction
+
+  // Evaluate a frame by the specification's rules, straight from its samples
+  function automatic void evaluate(frame_t fr, bit previous_marked);
+    int prev_end;
+    bit first;
+    bit stop;
+    int count;
+    fr.marked = 1'b0;
+    if (!fr.checked) return;
+    prev_end = fr.window_len;
+    first = 1'b1;
+    stop = 1'b0;
+
+    foreach (fr.bursts[k]) begin
+      burst_t b;
+      int low;
+      int high;
+      int found;
+      int d;
+      int prev_free;
+      bit overlap;
+      bit second;
+      bit truncated;
+      bit line_end;
+      int parse_end;
+      int end_line;
+      int cls;
+      logic [63:0] class_addr;
+      b = fr.bursts[k];
+      if (stop) break;
+      low   = (b.x > margin) ? b.x - margin : 0;
+      high  = b.x + margin;
+      found = -1;
+      for (int t = low; t <= high; t++) begin
+        if (t >= fr.cut) break;
+        if (fr.entries[t][`ELD_LINE_DELIM]) begin
+          found = t;
+          break;
+        end
+      end
+      class_addr = {16'(fr.number), 16'(b.x), 21'd0, gonu_of(b.onu)};
+      prev_free = first ? fr.window_len : prev_end + release_words;
+      prev_end = b.e;
+      first = 1'b0;
+      if (found < 0) begin
+        if (high >= fr.cut) begin
+          stop = 1'b1;
+          break;
+        end
+        expect_event(`ELD_IERR_MISSING, class_addr);
+        check_intent(b, `ELD_IERR_MISSING);
+        continue;
+      end
+      d = found - b.x;
+      overlap = 1'b1;
+      for (int t = prev_free; t <= found; t++) begin
+        if (!fr.entries[t][`ELD_LINE_SIGNAL]) overlap = 1'b0;
+      end
+      end_line = b.e + d;
+      second = 1'b0;
+      truncated = 1'b0;
+      parse_end = end_line;
+      line_end = (end_line > fr.cut);
+      for (int t = found + 1; t < end_line && t < fr.cut; t++) begin
+        if (fr.entries[t][`ELD_LINE_DELIM]) begin
+          second = 1'b1;
+          if (t < parse_end) parse_end = t;
+        end
+        if (!fr.entries[t][`ELD_LINE_VALID]) begin
+          truncated = 1'b1;
+          if (t < parse_end) parse_end = t;
+        end
+      end
+      if (line_end && fr.cut < parse_end) parse_end = fr.cut;
+      cls = (overlap || second) ?
+      `ELD_CLASS_OVERLAP
+      : (truncated || line_end) ?
+      `ELD_CLASS_TRUNCATED
+      : (d < -tolerance) ?
+      `ELD_CLASS_EARLY
+      : (d > tolerance) ?
+      `ELD_CLASS_LATE
+      : `ELD_CLASS_ON_TIME;
+      case (cls)
+        `ELD_CLASS_OVERLAP: expect_event(`ELD_IERR_OVERLAP, class_addr);
+        `ELD_CLASS_TRUNCATED: expect_event(`ELD_IERR_TRUNCATED, class_addr);
+        `ELD_CLASS_EARLY: expect_event(`ELD_IERR_EARLY, class_addr);
+        `ELD_CLASS_LATE: expect_event(`ELD_IERR_LATE, class_addr);
+        default: expected_on_time++;
+      endcase
+      case (cls)
+        `ELD_CLASS_OVERLAP: check_intent(b, `ELD_IERR_OVERLAP);
+        `ELD_CLASS_TRUNCATED: check_intent(b, `ELD_IERR_TRUNCATED);
+        `ELD_CLASS_EARLY: check_intent(b, `ELD_IERR_EARLY);
+        `ELD_CLASS_LATE: check_intent(b, `ELD_IERR_LATE);
+        default: check_intent(b, 0);
+      endcase
+      if (cls == `ELD_CLASS_ON_TIME || cls == `ELD_CLASS_EARLY || cls == `ELD_CLASS_LATE) begin
+        expected_drift.push_back('{onu: gonu_of(b.onu), offset: 9'(d), eqd: 18'(b.eqd)});
+      end
+
+      // Codeword status and FEC corrections over the parsed words
+      begin
+        bit poison [int];
+        bit status;
+        status = 1'b0;
+        for (int t = found + 1; t < parse_end; t++) begin
+          if (fr.entries[t][`ELD_LINE_FEC_VALID]) begin
+            status = fr.entries[t][`ELD_LINE_FEC_UNCORR];
+            if (fr.entries[t][`ELD_LINE_FEC_CORR_LSB+:4] != 0) begin
+              expect_event(`ELD_IERR_FEC_CORRECTED, {
+                           16'(fr.number), 16'(t - d), 21'd0, gonu_of(b.onu)});
+            end
+          end
+          poison[t] = status;
+        end
+
+        // Reports and payload, realigned by the offset
+        foreach (b.alloc_id[a]) begin
+          int w0;
+          int w1;
+          bit got0;
+          bit got1;
+          bit opened;
+          report_item_t r;
+          w0 = b.alloc_start[a] + d;
+          w1 = w0 + 1;
+          got0 = (w0 < parse_end);
+          got1 = (w1 < parse_end);
+          r.word0 = got0 ? fr.entries[w0][31:0] : 'x;
+          r.word1 = got1 ? fr.entries[w1][31:0] : 'x;
+          r.frame = fr.number;
+          r.galloc = galloc_of(b.alloc_id[a]);
+          r.missing = !(got0 && got1);
+          r.fec = (got0 && poison[w0]) || (got1 && poison[w1]);
+          r.boundary = 1'b0;
+          expected_reports.push_back(r);
+          opened = 1'b0;
+          for (int p = b.alloc_start[a] + 2; p < b.alloc_start[a] + 2 + b.alloc_len[a]; p++) begin
+            int t;
+            t = p + d;
+            if (t < parse_end) begin
+              expected_payload.push_back('{kind: PL_WORD, data: fr.entries[t][31:0],
+                                         poison: poison[t], galloc: galloc_of(b.alloc_id[a]),
+                                         first: (p == b.alloc_start[a] + 2),
+                                         last: (p == b.alloc_start[a] + 1 + b.alloc_len[a])});
+              opened = 1'b1;
+            end else begin
+              if (opened) begin
+                expected_payload.push_back('{kind: PL_CLOSE, data: 'x, poison: 1'b0,
+                                           galloc: galloc_of(b.alloc_id[a]), first: 1'b0,
+                                           last: 1'b0});
+              end
+              break;
+            end
+          end
+        end
+      end
+      if (line_end) stop = 1'b1;
+    end
+
+    // Window responses
+    if (fr.window_len > 0) begin
+      for (int t = 0; t < fr.window_len && t < fr.cut; t++) begin
+        if (fr.entries[t][`ELD_LINE_DELIM]) begin
+          int index;
+          index = 0;
+          for (int u = t + 1; u < fr.cut; u++) begin
+            if (!fr.entries[u][`ELD_LINE_VALID] || fr.entries[u][`ELD_LINE_DELIM]) break;
+            expected_window.push_back('{kind: 2'(fr.window_kind), onu: 8'(fr.window_onu),
+                                      frame: fr.number, delim: 16'(t), index: 4'(index),
+                                      data: fr.entries[u][31:0]});
+            if (index < 15) index++;
+          end
+        end
+      end
+    end
+
+    // Monitored positions and the energy counter
+    count = 0;
+    for (int t = 0; t < fr.cut; t++) begin
+      bit in_window;
+      bit in_span;
+      bit in_quiet;
+      in_window = (t < fr.window_len);
+      in_quiet  = (t >= fr.quiet_start) && (t < fr.quiet_start + fr.quiet_len);
+      in_span   = 1'b0;
+      foreach (fr.bursts[k]) begin
+        int open_at;
+        open_at = (fr.bursts[k].s > margin) ? fr.bursts[k].s - margin : 0;
+        if (t >= open_at && t <= fr.bursts[k].e + margin + release_words - 1) in_span = 1'b1;
+      end
+      if ((in_quiet || !(in_window || in_span)) && fr.entries[t][`ELD_LINE_SIGNAL]) count++;
+      else count = 0;
+      if (!fr.marked && count > filter) begin
+        fr.marked = 1'b1;
+        if (rogue_count == 1 || previous_marked) begin
+          expect_event(`ELD_IERR_ROGUE, {16'(fr.number), 16'(t), 32'd0});
+          fr.declared_at = t;
+        end
+      end
+    end
+  endfunction
+
+  // Feed the line with random gaps, driving on the falling edge
+  task automatic send_entry(logic [`ELD_LINE_ENTRY_W-1:0] entry);
+    while ($urandom_range(0, 99) >= 65) @(negedge clk);
+    line_valid = 1'b1;
+    line_entry = entry;
+    @(negedge clk);
+    line_valid = 1'b0;
+  endtask
+
+  // Timeline source with its own gaps
+  initial begin
+    s_tl_valid = 1'b0;
+    s_tl_data = '0;
+    m_rpt_ready = 1'b0;
+    m_bnd_ready = 1'b0;
+    m_drift_ready = 1'b0;
+    m_ev_ready = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s_tl_valid <= 1'b0;
+    end else begin
+      if (s_tl_valid && s_tl_ready) void'(timeline.pop_front());
+      if (!s_tl_valid || s_tl_ready) begin
+        if (timeline.size() > 0 && $urandom_range(0, 3) != 0) begin
+          s_tl_valid <= 1'b1;
+          s_tl_data  <= timeline[0];
+        end else begin
+          s_tl_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Score the outputs as they appear
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (m_rpt_valid && m_rpt_ready) begin
+        report_item_t r;
+        seen_reports++;
+        if (expected_reports.size() == 0) begin
+          $error("unexpected report galloc %0d frame %0d", m_rpt_galloc, m_rpt_frame);
+          errors++;
+        end else begin
+          r = expected_reports.pop_front();
+          if (r.boundary || r.galloc !== m_rpt_galloc || r.frame !== m_rpt_frame || r.missing !== m_rpt_missing
+              || (!r.missing && (r.word0 !== m_rpt_word0 || r.word1 !== m_rpt_word1 || r.fec !== m_rpt_fec))) begin
+            $error(
+                "report mismatch: got galloc %0d frame %0d missing %0d fec %0d words %h %h, expected %s galloc %0d frame %0d missing %0d fec %0d words %h %h",
+                m_rpt_galloc, m_rpt_frame, m_rpt_missing, m_rpt_fec, m_rpt_word0, m_rpt_word1,
+                r.boundary ? "boundary" : "report", r.galloc, r.frame, r.missing, r.fec, r.word0,
+                r.word1);
+            errors++;
+          end
+        end
+      end
+      if (m_bnd_valid && m_bnd_ready) begin
+        report_item_t r;
+        if (expected_reports.size() == 0 || !expected_reports[0].boundary) begin
+          $error("unexpected boundary %0d, next expected report galloc %0d frame %0d", m_bnd_frame,
+                 expected_reports.size() ? expected_reports[0].galloc : 0,
+                 expected_reports.size() ? expected_reports[0].frame : 0);
+          errors++;
+        end else begin
+          r = expected_reports.pop_front();
+          if (r.frame !== m_bnd_frame) begin
+            $error("boundary frame %0d, expected %0d", m_bnd_frame, r.frame);
+            errors++;
+          end
+        end
+      end
+      if (m_pl_valid || m_pl_close) begin
+        payload_item_t p;
+        seen_payload++;
+        if (expected_payload.size() == 0) begin
+          $error("unexpected payload item galloc %0d", m_pl_galloc);
+          errors++;
+        end else begin
+          p = expected_payload.pop_front();
+          if (m_pl_close) begin
+            if (p.kind != PL_CLOSE || p.galloc !== m_pl_galloc) begin
+              $error("payload close for %0d, expected kind %0d galloc %0d", m_pl_galloc, p.kind,
+                     p.galloc);
+              errors++;
+            end
+          end else if (p.kind != PL_WORD || p.data !== m_pl_data || p.poison !== m_pl_poison
+                       || p.galloc !== m_pl_galloc || p.first !== m_pl_first || p.last !== m_pl_last) begin
+            $error(
+                "payload word %h poison %0d galloc %0d first %0d last %0d, expected kind %0d %h %0d %0d %0d %0d",
+                m_pl_data, m_pl_poison, m_pl_galloc, m_pl_first, m_pl_last, p.kind, p.data,
+                p.poison, p.galloc, p.first, p.last);
+            errors++;
+          end
+        end
+      end
+      if (m_drift_valid && m_drift_ready) begin
+        drift_item_t dr;
+        seen_drift++;
+        if (expected_drift.size() == 0) begin
+          $error("unexpected drift sample onu %0d", m_drift_onu);
+          errors++;
+        end else begin
+          dr = expected_drift.pop_front();
+          if (dr.onu !== m_drift_onu || dr.offset !== m_drift_offset || dr.eqd !== m_drift_eqd) begin
+            $error("drift onu %0d offset %0d eqd %0d, expected %0d %0d %0d", m_drift_onu,
+                   $signed(m_drift_offset), m_drift_eqd, dr.onu, $signed(dr.offset), dr.eqd);
+            errors++;
+          end
+        end
+      end
+      if (m_win_valid) begin
+        window_item_t w;
+        seen_window++;
+        if (expected_window.size() == 0) begin
+          $error("unexpected window word at delimiter %0d", m_win_delim);
+          errors++;
+        end else begin
+          w = expected_window.pop_front();
+          if (w.kind !== m_win_kind || w.onu !== m_win_onu || w.frame !== m_win_frame || w.delim !== m_win_delim
+              || w.index !== m_win_index || w.data !== m_win_data) begin
+            $error("window word %h index %0d delimiter %0d frame %0d, expected %h %0d %0d %0d",
+                   m_win_data, m_win_index, m_win_delim, m_win_frame, w.data, w.index, w.delim,
+                   w.frame);
+            errors++;
+          end
+        end
+      end
+      if (m_ev_valid && m_ev_ready) begin
+        logic [71:0] key;
+        seen_events++;
+        key = event_key(m_ev_ierr, m_ev_addr);
+        if (m_ev_record !== 4'(PORT)) begin
+          $error("event record %0d", m_ev_record);
+          errors++;
+        end
+        if (!expected_events.exists(key)) begin
+          $error("unexpected event code %h addr %h", m_ev_ierr, m_ev_addr);
+          errors++;
+        end else begin
+          expected_events[key]--;
+          if (expected_events[key] == 0) expected_events.delete(key);
+        end
+      end
+    end
+  end
+
+  // Handshake pressure on the stallable outputs
+  always @(posedge clk) begin
+    m_rpt_ready <= ($urandom_range(0, 9) != 0);
+    m_bnd_ready <= ($urandom_range(0, 9) != 0);
+    m_drift_ready <= 1'b1;
+    m_ev_ready <= ($urandom_range(0, 4) != 0);
+  end
+
+  // Run a list of frames through the lane
+  task automatic run_frames(int first_frame);
+    int next_push;
+    next_push = first_frame;
+    if (!frames[first_frame].stale) begin
+      push_timeline(frames[first_frame]);
+      next_push++;
+    end
+    repeat (50) @(negedge clk);
+    for (int i = 0; i < OFFSET; i++) begin
+      logic [`ELD_LINE_ENTRY_W-1:0] entry;
+      entry = '0;
+      entry[`ELD_LINE_FRAME_START] = (i == 0);
+      send_entry(entry);
+    end
+    for (int f = first_frame; f < frames.size(); f++) begin
+      frame_t fr;
+      fr = frames[f];
+      if (next_push == f && !fr.stale) begin
+        push_timeline(fr);
+        next_push++;
+      end
+      if (next_push == f + 1 && f + 1 < frames.size() && !frames[f+1].stale) begin
+        push_timeline(frames[f+1]);
+        next_push++;
+      end
+      $display("[%0t] frame %0d%s%s", $time, fr.number, fr.checked ? "" : " (stale)",
+               fr.cut < FRAME_WORDS ? " (line down)" : "");
+      for (int t = 0; t < fr.cut; t++) begin
+        send_entry(fr.entries[t]);
+        if (t == 50 && next_push == f) begin
+          push_timeline(fr);
+          next_push++;
+          if (f + 1 < frames.size() && !frames[f+1].stale) begin
+            push_timeline(frames[f+1]);
+            next_push++;
+          end
+        end
+      end
+      if (fr.cut < FRAME_WORDS) begin
+        repeat (10) @(negedge clk);
+        line_up = 1'b0;
+        repeat (30) @(negedge clk);
+        line_up = 1'b1;
+        repeat (5) @(negedge clk);
+        for (int i = 0; i < OFFSET; i++) begin
+          logic [`ELD_LINE_ENTRY_W-1:0] entry;
+          entry = '0;
+          entry[`ELD_LINE_FRAME_START] = (i == 0);
+          send_entry(entry);
+        end
+      end
+    end
+  endtask
+
+  task automatic reset_lane();
+    @(negedge clk);
+    rst = 1'b1;
+    line_valid = 1'b0;
+    line_entry = '0;
+    line_up = 1'b1;
+    port_active = 1'b1;
+    sup_tolerance = 4'(tolerance);
+    sup_margin = 8'(margin);
+    sup_release = 8'(release_words);
+    sup_filter = 12'(filter);
+    sup_rogue_count = 2'(rogue_count);
+    timeline.delete();
+    frames.delete();
+    repeat (5) @(negedge clk);
+    rst = 1'b0;
+    repeat (5) @(negedge clk);
+  endtask
+
+  task automatic finish_phase(string name, int on_time_before);
+    repeat (400) @(negedge clk);
+    if (expected_reports.size() != 0) begin
+      $error("%s: %0d reports not seen, next galloc %0d frame %0d boundary %0d", name,
+             expected_reports.size(), expected_reports[0].galloc, expected_reports[0].frame,
+             expected_reports[0].boundary);
+      errors++;
+    end
+    if (expected_payload.size() != 0) begin
+      $error("%s: %0d payload items not seen, next galloc %0d", name, expected_payload.size(),
+             expected_payload[0].galloc);
+      errors++;
+    end
+    if (expected_drift.size() != 0) begin
+      $error("%s: %0d drift samples not seen", name, expected_drift.size());
+      errors++;
+    end
+    if (expected_window.size() != 0) begin
+      $error("%s: %0d window words not seen", name, expected_window.size());
+      errors++;
+    end
+    foreach (expected_events[key]) begin
+      $error("%s: event code %h addr %h not seen", name, key[71:64], key[63:0]);
+      errors++;
+    end
+    expected_events.delete();
+    if (int'(burst_count) != expected_on_time) begin
+      $error("%s: on-time count %0d, expected %0d", name, burst_count, expected_on_time);
+      errors++;
+    end
+    if (event_dropped != 0 || drift_dropped != 0) begin
+      $error("%s: %0d events and %0d drift samples dropped", name, event_dropped, drift_dropped);
+      errors++;
+    end
+    $display(
+        "[%0t] %s done: %0d reports, %0d payload items, %0d events, %0d window words, %0d on time, errors %0d",
+        $time, name, seen_reports, seen_payload, seen_events, seen_window, burst_count, errors);
+    foreach (class_seen[code]) $display("  class %h: %0d bursts", code, class_seen[code]);
+    class_seen.delete();
+    if (on_time_before < 0) expected_on_time = 0;
+  endtask
+
+  // Evaluate every planned frame in order
+  task automatic evaluate_all();
+    bit previous;
+    previous = 1'b0;
+    foreach (frames[f]) begin
+      render(frames[f]);
+      expected_reports.push_back('{word0: 'x, word1: 'x, frame: frames[f].number, galloc: 'x,
+                                 missing: 0, fec: 0, boundary: 1'b1});
+      evaluate(frames[f], previous);
+      previous = frames[f].checked && frames[f].marked;
+    end
+  endtask
+
+  // Fill a frame with bursts of the given offsets
+  task automatic fill_offsets(frame_t fr, int offsets[$], int pre);
+    foreach (offsets[i]) begin
+      burst_t b;
+      if (!fits(fr, 2)) break;
+      b = add_burst(fr, pre, $urandom_range(0, 3), $urandom_range(1, 2), offsets[i]);
+      b.intent = intent_of_offset(offsets[i]);
+    end
+  endtask
+
+  // End the last burst exactly at the quiet window, so its span reaches into it
+  task automatic fill_to_quiet(frame_t fr);
+    burst_t b;
+    int length;
+    b = add_burst(fr, 6, 1, 1, 0);
+    length = fr.quiet_start - b.alloc_start[0] - 2;
+    b.alloc_len[0] = length;
+    b.e = fr.quiet_start;
+    b.intent = 0;
+  endtask
+
+  task automatic fill_random(frame_t fr);
+    while (fits(
+        fr, 3
+    )) begin
+      burst_t b;
+      b = add_burst(
+          fr,
+          $urandom_range(
+              4, 16
+          ),
+          $urandom_range(
+              0, 3
+          ),
+          $urandom_range(
+              1, 3
+          ),
+          $urandom_range(
+              0, 2
+          ) == 0 ? $urandom_range(
+              0, 2 * margin + 4
+          ) - margin - 2 : $urandom_range(
+              0, 2 * tolerance) - tolerance
+      );
+      case ($urandom_range(
+          0, 9
+      ))
+        0: b.trunc_at = $urandom_range(b.x + 1, b.e - 1);
+        1: b.delim2_at = $urandom_range(b.x + 2, b.e - 1);
+        2: b.uncorr_at = $urandom_range(b.x + 1, b.e - 1);
+        3: b.absent = 1'b1;
+        default: ;
+      endcase
+    end
+  endtask
+
+  // Phase A: guard 8, release 1, margin 6 and a count of 1
+  task automatic phase_a();
+    frame_t fr;
+    burst_t b;
+    burst_t prev;
+    int offsets[$];
+    guard = 8;
+    release_words = 1;
+    margin = 6;
+    tolerance = 2;
+    filter = 16;
+    rogue_count = 1;
+    quiet = 2 * filter + 2 * margin + 8;
+    reset_lane();
+    expected_on_time = 0;
+
+    // Offsets swept across and beyond the window
+    for (int round = 0; round < 2; round++) begin
+      fr = new_frame(0, 0);
+      offsets.delete();
+      for (int d = -margin - 2; d <= margin + 2; d++) offsets.push_back(d);
+      fill_offsets(fr, offsets, 4 + 8 * round);
+      frames.push_back(fr);
+    end
+
+    // The early burst whose own preamble fills its window start
+    fr = new_frame(0, 0);
+    for (int i = 0; i < 6; i++) begin
+      b = add_burst(fr, 12, 1, 1, (i % 2 == 0) ? -6 : 0);
+      b.release_words = release_words;
+      b.intent = (i % 2 == 0) ? `ELD_IERR_EARLY : 0;
+    end
+    frames.push_back(fr);
+
+    // Precedence pairs
+    fr = new_frame(0, 0);
+    prev = add_burst(fr, 8, 1, 1, 0);
+    b = add_burst(fr, 8, 1, 1, 0);
+    b.absent = 1'b1;
+    b.intent = `ELD_IERR_MISSING;
+    prev.signal_to = b.e + 4;
+    prev = add_burst(fr, 8, 1, 2, 0);
+    b = add_burst(fr, 8, 1, 2, -3);
+    prev.signal_to = b.s + b.offset + 1;
+    b.trunc_at = b.alloc_start[0] + 10;
+    b.intent = `ELD_IERR_OVERLAP;
+    b = add_burst(fr, 8, 1, 2, -4);
+    b.trunc_at = b.alloc_start[1] + 5;
+    b.intent = `ELD_IERR_TRUNCATED;
+    b = add_burst(fr, 8, 1, 2, 4);
+    b.trunc_at = b.alloc_start[0] + 1;
+    b.intent = `ELD_IERR_TRUNCATED;
+    b = add_burst(fr, 8, 1, 2, 0);
+    b.delim2_at = b.alloc_start[1] + 7;
+    b.intent = `ELD_IERR_OVERLAP;
+    b = add_burst(fr, 8, 1, 2, 5);
+    b.delim2_at = b.alloc_start[0] + 1;
+    b.trunc_at = b.alloc_start[0] + 12;
+    b.intent = `ELD_IERR_OVERLAP;
+    b = add_burst(fr, 8, 1, 2, 0);
+    b.uncorr_at = b.alloc_start[0] + 1;
+    b.intent = 0;
+    b = add_burst(fr, 8, 1, 2, 3);
+    b.uncorr_at = b.alloc_start[1] + 6;
+    b.intent = `ELD_IERR_LATE;
+    frames.push_back(fr);
+
+    // Discovery and ranging windows
+    fr = new_frame(60, `ELD_WIN_DISCOVERY);
+    for (int r = 0; r < 2; r++) begin
+      response_t resp;
+      resp = new();
+      resp.delim = 20 + 28 * r;
+      resp.words.push_back($urandom());
+      resp.words.push_back($urandom());
+      resp.words.push_back({16'h0000, 16'($urandom())});
+      fr.responses.push_back(resp);
+    end
+    offsets = '{0, 1, -1, 0};
+    fill_offsets(fr, offsets, 8);
+    frames.push_back(fr);
+    fr = new_frame(40, `ELD_WIN_RANGING);
+    fr.window_onu = 42;
+    begin
+      response_t resp;
+      resp = new();
+      resp.delim = 25;
+      resp.words.push_back(32'd42);
+      resp.words.push_back({16'h0000, crc16({32'd42, 16'h0000})});
+      fr.responses.push_back(resp);
+    end
+    offsets = '{0, 2};
+    fill_offsets(fr, offsets, 8);
+    frames.push_back(fr);
+
+    // Energy at the quiet window edges
+    for (int c = 0; c < 8; c++) begin
+      fr = new_frame(0, 0);
+      offsets = '{0, 0, 0};
+      fill_offsets(fr, offsets, 6);
+      if (c == 7) fill_to_quiet(fr);
+      case (c)
+        0: begin
+          fr.energy_from.push_back(fr.quiet_start);
+          fr.energy_to.push_back(fr.quiet_start + filter);
+        end
+        1: begin
+          fr.energy_from.push_back(fr.quiet_start);
+          fr.energy_to.push_back(fr.quiet_start + filter - 1);
+        end
+        2: begin
+          fr.energy_from.push_back(FRAME_WORDS - filter - 1);
+          fr.energy_to.push_back(FRAME_WORDS - 1);
+        end
+        3: begin
+          fr.energy_from.push_back(FRAME_WORDS - filter);
+          fr.energy_to.push_back(FRAME_WORDS - 1);
+        end
+        4: begin
+          fr.energy_from.push_back(fr.quiet_start - 5);
+          fr.energy_to.push_back(fr.quiet_start - 5 + filter);
+        end
+        7: begin
+          fr.energy_from.push_back(fr.quiet_start);
+          fr.energy_to.push_back(fr.quiet_start + filter);
+        end
+        5: begin
+          fr.energy_from.push_back(frame_cursor(fr) + margin + release_words + 2);
+          fr.energy_to.push_back(frame_cursor(fr) + margin + release_words + 2 + filter);
+        end
+        default: begin
+          fr.energy_from.push_back(frame_cursor(fr) + margin + release_words - 1);
+          fr.energy_to.push_back(frame_cursor(fr) + margin + release_words - 1 + filter);
+        end
+      endcase
+      frames.push_back(fr);
+    end
+
+    // Random traffic
+    for (int r = 0; r < 4; r++) begin
+      fr = new_frame(0, 0);
+      fill_random(fr);
+      frames.push_back(fr);
+    end
+
+    evaluate_all();
+    run_frames(0);
+    finish_phase("phase A", 0);
+  endtask
+
+  // Phase B: guard 16, release 4, margin 8, count 2, stale frames, stuck lasers and a line drop
+  task automatic phase_b();
+    frame_t fr;
+    burst_t b;
+    int stuck_points[$];
+    int offsets[$];
+    guard = 16;
+    release_words = 4;
+    margin = 8;
+    tolerance = 2;
+    filter = 32;
+    rogue_count = 2;
+    quiet = 2 * filter + 2 * margin + 16;
+    reset_lane();
+    expected_on_time = 0;
+
+    for (int r = 0; r < 2; r++) begin
+      fr = new_frame(0, 0);
+      fill_random(fr);
+      frames.push_back(fr);
+    end
+
+    // A frame whose timeline arrives after its boundary
+    fr = new_frame(0, 0);
+    fill_random(fr);
+    fr.stale   = 1'b1;
+    fr.checked = 1'b0;
+    frames.push_back(fr);
+    fr = new_frame(0, 0);
+    fill_random(fr);
+    frames.push_back(fr);
+
+    // Stuck lasers from swept points, held for three frames
+    stuck_points = '{10, 1500, FRAME_WORDS - quiet - 5, FRAME_WORDS - 30};
+    foreach (stuck_points[i]) begin
+      int from;
+      from = frames.size();
+      for (int k = 0; k < 3; k++) begin
+        fr = new_frame(0, 0);
+        offsets = '{0, 0, 0, 0};
+        fill_offsets(fr, offsets, 8);
+        foreach (fr.bursts[j]) fr.bursts[j].intent = -1;
+        fr.energy_from.push_back(k == 0 ? stuck_points[i] : 0);
+        fr.energy_to.push_back(FRAME_WORDS - 1);
+        frames.push_back(fr);
+      end
+      fr = new_frame(0, 0);
+      offsets = '{0, 0};
+      fill_offsets(fr, offsets, 8);
+      frames.push_back(fr);
+    end
+
+    // The line drops in the middle of a burst
+    fr = new_frame(0, 0);
+    offsets = '{0, 3, -3, 0, 0};
+    fill_offsets(fr, offsets, 8);
+    b = fr.bursts[2];
+    fr.cut = b.alloc_start[0] + b.offset + 9;
+    b.intent = `ELD_IERR_TRUNCATED;
+    frames.push_back(fr);
+    for (int r = 0; r < 2; r++) begin
+      fr = new_frame(0, 0);
+      fill_random(fr);
+      frames.push_back(fr);
+    end
+
+    evaluate_all();
+
+    // Every stuck laser must be declared within two frames of its start
+    for (int f = 0; f + 2 < frames.size(); f++) begin
+      if (frames[f].energy_from.size() > 0 && frames[f].energy_to[0] == FRAME_WORDS - 1
+          && frames[f].energy_from[0] != 0) begin
+        int delay;
+        delay = -1;
+        for (int g = f + 2; g >= f; g--) begin
+          if (frames[g].declared_at >= 0)
+            delay = (g - f) * FRAME_WORDS + frames[g].declared_at - frames[f].energy_from[0];
+        end
+        if (delay < 0 || delay > 2 * FRAME_WORDS) begin
+          $error("stuck laser from frame %0d position %0d is declared after %0d words", f,
+                 frames[f].energy_from[0], delay);
+          errors++;
+        end else begin
+          $display("stuck laser from frame %0d position %0d declared after %0d words", f,
+                   frames[f].energy_from[0], delay);
+        end
+      end
+    end
+
+    run_frames(0);
+    finish_phase("phase B", 0);
+  endtask
+
+  initial begin
+    errors = 0;
+    next_onu = 1;
+    next_alloc = 0;
+    rst = 1'b1;
+    phase_a();
+    phase_b();
+    if (errors != 0) begin
+      $fatal(1, "TEST FAILED: %0d errors", errors);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #20ms;
+    $fatal(1, "TEST FAILED: time-out");
+  end
+
+endmodule

@@ -1,0 +1,2 @@
++incdir+include
+ingest/eld_ingest.v

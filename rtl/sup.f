@@ -1,0 +1,8 @@
++incdir+include
+sup/eld_sup_timeline.v
+sup/eld_sup_track.v
+sup/eld_sup_parse.v
+sup/eld_sup_rogue.v
+sup/eld_sup_events.v
+sup/eld_sup_lane.v
+sup/eld_sup.v

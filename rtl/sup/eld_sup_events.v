@@ -1,0 +1,127 @@
+// Supervisor error event merge
+
+`include "eld_defs.vh"
+
+module eld_sup_events #(
+    parameter RECORD      = 0,
+    parameter SOURCES     = 5,
+    parameter QUEUE_DEPTH = 2
+) (
+    input  wire                  clk,
+    input  wire                  rst,
+    input  wire [   SOURCES-1:0] src_valid,
+    input  wire [ 2*SOURCES-1:0] src_sev,
+    input  wire [ 8*SOURCES-1:0] src_ierr,
+    input  wire [64*SOURCES-1:0] src_addr,
+    output wire                  m_ev_valid,
+    input  wire                  m_ev_ready,
+    output wire [           3:0] m_ev_record,
+    output wire [           1:0] m_ev_sev,
+    output wire [           7:0] m_ev_ierr,
+    output wire [          63:0] m_ev_addr,
+    output wire                  m_ev_covered,
+    output wire [          31:0] dropped
+);
+
+  localparam EVENT_W = 2 + 8 + 64;
+  localparam [3:0] RECORD_INDEX = RECORD[3:0];
+
+  wire [        SOURCES-1:0] queue_s_ready;
+  wire [        SOURCES-1:0] queue_valid;
+  reg  [        SOURCES-1:0] queue_ready;
+  wire [EVENT_W*SOURCES-1:0] queue_data;
+  reg  [        EVENT_W-1:0] selected;
+  reg                        selected_valid;
+  wire                       load;
+  reg  [               31:0] lost;
+
+  reg                        m_ev_valid_reg;
+  reg  [                1:0] m_ev_sev_reg;
+  reg  [                7:0] m_ev_ierr_reg;
+  reg  [               63:0] m_ev_addr_reg;
+  reg  [               31:0] dropped_reg;
+
+  genvar g;
+  generate
+    for (g = 0; g < SOURCES; g = g + 1) begin : g_source
+      eld_fifo #(
+          .WIDTH(EVENT_W),
+          .DEPTH(QUEUE_DEPTH)
+      ) u_queue (
+          .clk    (clk),
+          .rst    (rst),
+          .s_valid(src_valid[g]),
+          .s_ready(queue_s_ready[g]),
+          .s_data ({src_sev[2*g+:2], src_ierr[8*g+:8], src_addr[64*g+:64]}),
+          .m_valid(queue_valid[g]),
+          .m_ready(queue_ready[g]),
+          .m_data (queue_data[EVENT_W*g+:EVENT_W]),
+          // The occupancy is not needed
+          /* verilator lint_off PINCONNECTEMPTY */
+          .count  ()
+          /* verilator lint_on PINCONNECTEMPTY */
+      );
+    end
+  endgenerate
+
+  // Pick the lowest-numbered waiting source
+  assign load = !m_ev_valid_reg || m_ev_ready;
+
+  integer i;
+  always @(*) begin
+    selected = {EVENT_W{1'b0}};
+    selected_valid = 1'b0;
+    queue_ready = {SOURCES{1'b0}};
+    for (i = SOURCES - 1; i >= 0; i = i - 1) begin
+      if (queue_valid[i]) begin
+        selected = queue_data[EVENT_W*i+:EVENT_W];
+        selected_valid = 1'b1;
+        queue_ready = {SOURCES{1'b0}};
+        queue_ready[i] = load;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m_ev_valid_reg <= 1'b0;
+    end else if (load) begin
+      m_ev_valid_reg <= selected_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load && selected_valid) begin
+      {m_ev_sev_reg, m_ev_ierr_reg, m_ev_addr_reg} <= selected;
+    end
+  end
+
+  assign m_ev_record  = RECORD_INDEX;
+  assign m_ev_covered = 1'b0;
+
+  // Count events that found their queue full
+  integer j;
+  always @(*) begin
+    lost = 32'd0;
+    for (j = 0; j < SOURCES; j = j + 1) begin
+      if (src_valid[j] && !queue_s_ready[j]) begin
+        lost = lost + 32'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dropped_reg <= 32'd0;
+    end else begin
+      dropped_reg <= dropped_reg + lost;
+    end
+  end
+
+  assign m_ev_valid = m_ev_valid_reg;
+  assign m_ev_sev = m_ev_sev_reg;
+  assign m_ev_ierr = m_ev_ierr_reg;
+  assign m_ev_addr = m_ev_addr_reg;
+  assign dropped = dropped_reg;
+
+endmodule

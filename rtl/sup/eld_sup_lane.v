@@ -1,0 +1,506 @@
+// Burst supervisor lane
+
+`include "eld_defs.vh"
+
+module eld_sup_lane #(
+    parameter PORT            = 0,
+    parameter ONUS_PER_PORT   = 256,
+    parameter ALLOCS_PER_PORT = 1024,
+    parameter REPORT_DEPTH    = 4
+) (
+    input  wire                         clk,
+    input  wire                         rst,
+    input  wire                         port_active,
+    input  wire                         line_up,
+    input  wire [                  3:0] sup_tolerance,
+    input  wire [                  7:0] sup_margin,
+    input  wire [                  7:0] sup_release,
+    input  wire [                 11:0] sup_filter,
+    input  wire [                  1:0] sup_rogue_count,
+    input  wire                         line_valid,
+    input  wire [`ELD_LINE_ENTRY_W-1:0] line_entry,
+    input  wire                         s_tl_valid,
+    output wire                         s_tl_ready,
+    input  wire [                 63:0] s_tl_data,
+    output wire                         m_rpt_valid,
+    input  wire                         m_rpt_ready,
+    output wire [                 31:0] m_rpt_word0,
+    output wire [                 31:0] m_rpt_word1,
+    output wire [     `ELD_FRAME_W-1:0] m_rpt_frame,
+    output wire [    `ELD_GALLOC_W-1:0] m_rpt_galloc,
+    output wire                         m_rpt_missing,
+    output wire                         m_rpt_fec,
+    output wire                         m_bnd_valid,
+    input  wire                         m_bnd_ready,
+    output wire [     `ELD_FRAME_W-1:0] m_bnd_frame,
+    output wire                         m_pl_valid,
+    output wire [                 31:0] m_pl_data,
+    output wire                         m_pl_poison,
+    output wire [    `ELD_GALLOC_W-1:0] m_pl_galloc,
+    output wire                         m_pl_first,
+    output wire                         m_pl_last,
+    output wire                         m_pl_close,
+    output wire                         m_drift_valid,
+    input  wire                         m_drift_ready,
+    output wire [      `ELD_GONU_W-1:0] m_drift_onu,
+    output wire [                  8:0] m_drift_offset,
+    output wire [       `ELD_EQD_W-1:0] m_drift_eqd,
+    output wire                         m_win_valid,
+    output wire [                  1:0] m_win_kind,
+    output wire [       `ELD_ONU_W-1:0] m_win_onu,
+    output wire [     `ELD_FRAME_W-1:0] m_win_frame,
+    output wire [       `ELD_POS_W-1:0] m_win_delim,
+    output wire [                  3:0] m_win_index,
+    output wire [                 31:0] m_win_data,
+    output wire                         m_ev_valid,
+    input  wire                         m_ev_ready,
+    output wire [                  3:0] m_ev_record,
+    output wire [                  1:0] m_ev_sev,
+    output wire [                  7:0] m_ev_ierr,
+    output wire [                 63:0] m_ev_addr,
+    output wire                         m_ev_covered,
+    output wire [                 31:0] burst_count,
+    output wire [                 31:0] drift_dropped,
+    output wire [                 31:0] event_dropped
+);
+
+  localparam [`ELD_POS_W-1:0] POS_MAX = {`ELD_POS_W{1'b1}};
+  localparam [`ELD_FRAME_W-1:0] ONE_FRAME = 1;
+  localparam integer ONU_MASK_VALUE = ONUS_PER_PORT - 1;
+  localparam [`ELD_ONU_W-1:0] ONU_MASK = ONU_MASK_VALUE[`ELD_ONU_W-1:0];
+  localparam [`ELD_PORT_W-1:0] PORT_INDEX = PORT[`ELD_PORT_W-1:0];
+  localparam RPT_W = 1 + 32 + 32 + `ELD_FRAME_W + `ELD_GALLOC_W + 2;
+  localparam RPT_COUNT_W = $clog2(REPORT_DEPTH + 1);
+  localparam integer REPORT_ROOM_VALUE = REPORT_DEPTH - 1;
+  localparam [RPT_COUNT_W-1:0] REPORT_ROOM = REPORT_ROOM_VALUE[RPT_COUNT_W-1:0];
+  localparam EVENT_SOURCES = 5;
+  localparam SOURCE_ROGUE = 0;
+  localparam SOURCE_MISSING = 1;
+  localparam SOURCE_CLASS = 2;
+  localparam SOURCE_DROP = 3;
+  localparam SOURCE_FEC = 4;
+
+  // Entry stage
+  reg                          ent_valid_reg;
+  // The burst-start and frame-start flags are used at capture only
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [`ELD_LINE_ENTRY_W-1:0] ent_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [       `ELD_POS_W-1:0] ent_pos_reg;
+  reg  [     `ELD_FRAME_W-1:0] frame_count_reg;
+  reg  [     `ELD_FRAME_W-1:0] port_frame_reg;
+  reg                          begun_reg;
+  reg                          line_up_reg;
+  wire [     `ELD_FRAME_W-1:0] frame_count_next;
+  wire                         in_boundary;
+  wire                         in_frame_start;
+  wire                         ent_live;
+  wire                         ent_boundary;
+  wire                         line_fall;
+
+  // Record and allocation queue heads
+  wire                         rec_valid;
+  wire                         rec_ready;
+  wire                         rec_header;
+  wire                         rec_window;
+  wire                         rec_burst;
+  wire                         rec_quiet;
+  wire                         rec_end;
+  wire [     `ELD_FRAME_W-1:0] rec_frame;
+  wire [                  1:0] rec_window_kind;
+  wire [       `ELD_ONU_W-1:0] rec_onu;
+  wire [       `ELD_EQD_W-1:0] rec_eqd;
+  wire [         `ELD_POS_W:0] rec_start;
+  wire [         `ELD_POS_W:0] rec_limit;
+  wire [       `ELD_POS_W-1:0] rec_delim;
+  wire [         `ELD_POS_W:0] rec_search_low;
+  wire [         `ELD_POS_W:0] rec_search_high;
+  wire [         `ELD_POS_W:0] rec_free;
+  wire [         `ELD_POS_W:0] rec_close;
+  wire                         rec_close_valid;
+  wire                         alc_valid;
+  wire                         alc_ready;
+  wire [     `ELD_ALLOC_W-1:0] alc_alloc;
+  wire [       `ELD_POS_W-1:0] alc_length;
+  wire                         alc_last;
+
+  // Tracker to parser
+  wire                         parse_idle;
+  wire                         hand_walk;
+  wire                         hand_drain;
+  wire [                  8:0] hand_offset;
+  wire                         hand_overlap;
+  wire [       `ELD_POS_W-1:0] hand_delim;
+  wire [       `ELD_ONU_W-1:0] hand_onu;
+  wire [       `ELD_EQD_W-1:0] hand_eqd;
+  wire [     `ELD_FRAME_W-1:0] check_frame;
+  wire                         missing_valid;
+  wire                         monitor_active;
+  wire                         monitored;
+
+  // Parser outputs
+  wire                         rpt_valid;
+  wire                         rpt_ready;
+  wire                         rpt_can_wait;
+  wire [                 31:0] rpt_word0;
+  wire [                 31:0] rpt_word1;
+  wire [     `ELD_FRAME_W-1:0] rpt_frame;
+  wire [    `ELD_GALLOC_W-1:0] rpt_galloc;
+  wire                         rpt_missing;
+  wire                         rpt_fec;
+  wire                         class_valid;
+  wire [                  7:0] class_ierr;
+  wire [                 63:0] class_addr;
+  wire                         fec_event_valid;
+  wire [                 63:0] fec_event_addr;
+  wire                         drift_valid;
+  wire [      `ELD_GONU_W-1:0] drift_onu;
+  wire [                  8:0] drift_offset;
+  wire [       `ELD_EQD_W-1:0] drift_eqd;
+  wire                         on_time;
+  wire                         rogue_valid;
+  wire [                 63:0] rogue_addr;
+
+  // Report queue
+  wire                         boundary_push;
+  wire                         report_push;
+  wire                         report_drop;
+  wire                         queue_s_ready;
+  wire [            RPT_W-1:0] queue_s_data;
+  wire                         queue_m_valid;
+  wire                         queue_m_ready;
+  wire [            RPT_W-1:0] queue_m_data;
+  wire [      RPT_COUNT_W-1:0] queue_count;
+  wire                         queue_is_boundary;
+  wire [                 63:0] missing_addr;
+  wire [    EVENT_SOURCES-1:0] event_valid;
+  wire [  2*EVENT_SOURCES-1:0] event_sev;
+  wire [  8*EVENT_SOURCES-1:0] event_ierr;
+  wire [ 64*EVENT_SOURCES-1:0] event_addr;
+
+  // Drift holding and counters
+  reg                          drift_valid_reg;
+  reg  [      `ELD_GONU_W-1:0] drift_onu_reg;
+  reg  [                  8:0] drift_offset_reg;
+  reg  [       `ELD_EQD_W-1:0] drift_eqd_reg;
+  reg  [                 31:0] drift_dropped_reg;
+  reg  [                 31:0] burst_count_reg;
+  wire                         drift_load;
+
+  // Count frames and positions from the entry flags
+  assign in_boundary = line_entry[`ELD_LINE_BOUNDARY];
+  assign in_frame_start = line_entry[`ELD_LINE_FRAME_START];
+  assign frame_count_next = in_frame_start ? frame_count_reg + ONE_FRAME : frame_count_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ent_valid_reg <= 1'b0;
+      ent_pos_reg <= POS_MAX;
+      frame_count_reg <= {`ELD_FRAME_W{1'b1}};
+      port_frame_reg <= {`ELD_FRAME_W{1'b1}};
+      begun_reg <= 1'b0;
+      line_up_reg <= 1'b0;
+    end else begin
+      ent_valid_reg <= line_valid;
+      line_up_reg   <= line_up;
+      if (line_valid) begin
+        frame_count_reg <= frame_count_next;
+        if (in_boundary) begin
+          ent_pos_reg <= {`ELD_POS_W{1'b0}};
+          port_frame_reg <= frame_count_next;
+          begun_reg <= 1'b1;
+        end else if (ent_pos_reg != POS_MAX) begin
+          ent_pos_reg <= ent_pos_reg + 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (line_valid) begin
+      ent_reg <= line_entry;
+    end
+  end
+
+  assign line_fall = line_up_reg && !line_up;
+  assign ent_live = ent_valid_reg && line_up;
+  assign ent_boundary = ent_reg[`ELD_LINE_BOUNDARY];
+
+  // Timeline records
+  eld_sup_timeline u_timeline (
+      .clk              (clk),
+      .rst              (rst),
+      .sup_margin       (sup_margin),
+      .sup_release      (sup_release),
+      .s_tl_valid       (s_tl_valid),
+      .s_tl_ready       (s_tl_ready),
+      .s_tl_data        (s_tl_data),
+      .m_rec_valid      (rec_valid),
+      .m_rec_ready      (rec_ready),
+      .m_rec_header     (rec_header),
+      .m_rec_window     (rec_window),
+      .m_rec_burst      (rec_burst),
+      .m_rec_quiet      (rec_quiet),
+      .m_rec_end        (rec_end),
+      .m_rec_frame      (rec_frame),
+      .m_rec_window_kind(rec_window_kind),
+      .m_rec_onu        (rec_onu),
+      .m_rec_eqd        (rec_eqd),
+      .m_rec_start      (rec_start),
+      .m_rec_limit      (rec_limit),
+      .m_rec_delim      (rec_delim),
+      .m_rec_search_low (rec_search_low),
+      .m_rec_search_high(rec_search_high),
+      .m_rec_free       (rec_free),
+      .m_rec_close      (rec_close),
+      .m_rec_close_valid(rec_close_valid),
+      .m_alc_valid      (alc_valid),
+      .m_alc_ready      (alc_ready),
+      .m_alc_alloc      (alc_alloc),
+      .m_alc_length     (alc_length),
+      .m_alc_last       (alc_last)
+  );
+
+  // Frame following, search and window responses
+  eld_sup_track u_track (
+      .clk            (clk),
+      .rst            (rst),
+      .port_active    (port_active),
+      .line_up        (line_up),
+      .line_fall      (line_fall),
+      .ent_live       (ent_live),
+      .ent_boundary   (ent_boundary),
+      .ent_pos        (ent_pos_reg),
+      .ent_port_frame (port_frame_reg),
+      .ent_begun      (begun_reg),
+      .ent_signal     (ent_reg[`ELD_LINE_SIGNAL]),
+      .ent_delim      (ent_reg[`ELD_LINE_DELIM]),
+      .ent_word_valid (ent_reg[`ELD_LINE_VALID]),
+      .ent_data       (ent_reg[`ELD_LINE_DATA_LSB+:32]),
+      .rec_valid      (rec_valid),
+      .rec_ready      (rec_ready),
+      .rec_header     (rec_header),
+      .rec_window     (rec_window),
+      .rec_burst      (rec_burst),
+      .rec_quiet      (rec_quiet),
+      .rec_end        (rec_end),
+      .rec_frame      (rec_frame),
+      .rec_window_kind(rec_window_kind),
+      .rec_onu        (rec_onu),
+      .rec_eqd        (rec_eqd),
+      .rec_start      (rec_start),
+      .rec_limit      (rec_limit),
+      .rec_delim      (rec_delim),
+      .rec_search_low (rec_search_low),
+      .rec_search_high(rec_search_high),
+      .rec_free       (rec_free),
+      .rec_close      (rec_close),
+      .rec_close_valid(rec_close_valid),
+      .parse_idle     (parse_idle),
+      .hand_walk      (hand_walk),
+      .hand_drain     (hand_drain),
+      .hand_offset    (hand_offset),
+      .hand_overlap   (hand_overlap),
+      .hand_delim     (hand_delim),
+      .hand_onu       (hand_onu),
+      .hand_eqd       (hand_eqd),
+      .frame          (check_frame),
+      .missing_valid  (missing_valid),
+      .monitor_active (monitor_active),
+      .monitored      (monitored),
+      .win_valid      (m_win_valid),
+      .win_kind       (m_win_kind),
+      .win_onu        (m_win_onu),
+      .win_frame      (m_win_frame),
+      .win_delim      (m_win_delim),
+      .win_index      (m_win_index),
+      .win_data       (m_win_data)
+  );
+
+  // Burst walk
+  eld_sup_parse #(
+      .PORT           (PORT),
+      .ONUS_PER_PORT  (ONUS_PER_PORT),
+      .ALLOCS_PER_PORT(ALLOCS_PER_PORT)
+  ) u_parse (
+      .clk                  (clk),
+      .rst                  (rst),
+      .sup_tolerance        (sup_tolerance),
+      .line_fall            (line_fall),
+      .ent_live             (ent_live),
+      .ent_pos              (ent_pos_reg),
+      .ent_data             (ent_reg[`ELD_LINE_DATA_LSB+:32]),
+      .ent_word_valid       (ent_reg[`ELD_LINE_VALID]),
+      .ent_delim            (ent_reg[`ELD_LINE_DELIM]),
+      .ent_fec_valid        (ent_reg[`ELD_LINE_FEC_VALID]),
+      .ent_fec_corrected    (ent_reg[`ELD_LINE_FEC_CORR_LSB+:`ELD_FEC_CORR_W]),
+      .ent_fec_uncorrectable(ent_reg[`ELD_LINE_FEC_UNCORR]),
+      .hand_walk            (hand_walk),
+      .hand_drain           (hand_drain),
+      .hand_offset          (hand_offset),
+      .hand_overlap         (hand_overlap),
+      .hand_delim           (hand_delim),
+      .hand_onu             (hand_onu),
+      .hand_eqd             (hand_eqd),
+      .hand_frame           (check_frame),
+      .alc_valid            (alc_valid),
+      .alc_ready            (alc_ready),
+      .alc_alloc            (alc_alloc),
+      .alc_length           (alc_length),
+      .alc_last             (alc_last),
+      .idle                 (parse_idle),
+      .rpt_valid            (rpt_valid),
+      .rpt_ready            (rpt_ready),
+      .rpt_can_wait         (rpt_can_wait),
+      .rpt_word0            (rpt_word0),
+      .rpt_word1            (rpt_word1),
+      .rpt_frame            (rpt_frame),
+      .rpt_galloc           (rpt_galloc),
+      .rpt_missing          (rpt_missing),
+      .rpt_fec              (rpt_fec),
+      .pl_valid             (m_pl_valid),
+      .pl_data              (m_pl_data),
+      .pl_poison            (m_pl_poison),
+      .pl_galloc            (m_pl_galloc),
+      .pl_first             (m_pl_first),
+      .pl_last              (m_pl_last),
+      .pl_close             (m_pl_close),
+      .class_valid          (class_valid),
+      .class_ierr           (class_ierr),
+      .class_addr           (class_addr),
+      .fec_event_valid      (fec_event_valid),
+      .fec_event_addr       (fec_event_addr),
+      .drift_valid          (drift_valid),
+      .drift_onu            (drift_onu),
+      .drift_offset         (drift_offset),
+      .drift_eqd            (drift_eqd),
+      .on_time              (on_time)
+  );
+
+  // Rogue energy
+  eld_sup_rogue u_rogue (
+      .clk            (clk),
+      .rst            (rst),
+      .sup_filter     (sup_filter),
+      .sup_rogue_count(sup_rogue_count),
+      .line_fall      (line_fall),
+      .ent_live       (ent_live),
+      .ent_boundary   (ent_boundary),
+      .ent_pos        (ent_pos_reg),
+      .ent_signal     (ent_reg[`ELD_LINE_SIGNAL]),
+      .monitor_active (monitor_active),
+      .monitored      (monitored),
+      .frame          (check_frame[15:0]),
+      .rogue_valid    (rogue_valid),
+      .rogue_addr     (rogue_addr)
+  );
+
+  // Queue reports and boundaries in arrival order, keeping one slot for a boundary
+  assign boundary_push = ent_valid_reg && ent_boundary;
+  assign rpt_ready = !boundary_push && queue_s_ready && (queue_count < REPORT_ROOM);
+  assign report_push = rpt_valid && rpt_ready;
+  assign report_drop = rpt_valid && !rpt_ready && !rpt_can_wait;
+  assign queue_s_data = boundary_push
+      ? {1'b1, 64'd0, port_frame_reg, {`ELD_GALLOC_W{1'b0}}, 2'b00}
+      : {1'b0, rpt_word0, rpt_word1, rpt_frame, rpt_galloc, rpt_missing, rpt_fec};
+
+  eld_fifo #(
+      .WIDTH(RPT_W),
+      .DEPTH(REPORT_DEPTH)
+  ) u_report_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(boundary_push || report_push),
+      .s_ready(queue_s_ready),
+      .s_data (queue_s_data),
+      .m_valid(queue_m_valid),
+      .m_ready(queue_m_ready),
+      .m_data (queue_m_data),
+      .count  (queue_count)
+  );
+
+  assign queue_is_boundary = queue_m_data[RPT_W-1];
+  assign m_rpt_valid = queue_m_valid && !queue_is_boundary;
+  assign m_bnd_valid = queue_m_valid && queue_is_boundary;
+  assign queue_m_ready = queue_is_boundary ? m_bnd_ready : m_rpt_ready;
+  assign {m_rpt_word0, m_rpt_word1, m_rpt_frame, m_rpt_galloc, m_rpt_missing, m_rpt_fec} = queue_m_data[RPT_W-2:0];
+  assign m_bnd_frame = m_rpt_frame;
+
+  // Hold one drift sample and count the ones that find it taken
+  assign drift_load = !drift_valid_reg || m_drift_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      drift_valid_reg   <= 1'b0;
+      drift_dropped_reg <= 32'd0;
+    end else begin
+      if (drift_load) begin
+        drift_valid_reg <= drift_valid;
+      end
+      if (drift_valid && !drift_load) begin
+        drift_dropped_reg <= drift_dropped_reg + 32'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (drift_load && drift_valid) begin
+      drift_onu_reg <= drift_onu;
+      drift_offset_reg <= drift_offset;
+      drift_eqd_reg <= drift_eqd;
+    end
+  end
+
+  assign m_drift_valid = drift_valid_reg;
+  assign m_drift_onu = drift_onu_reg;
+  assign m_drift_offset = drift_offset_reg;
+  assign m_drift_eqd = drift_eqd_reg;
+  assign drift_dropped = drift_dropped_reg;
+
+  // Count on-time bursts
+  always @(posedge clk) begin
+    if (rst) begin
+      burst_count_reg <= 32'd0;
+    end else if (on_time) begin
+      burst_count_reg <= burst_count_reg + 32'd1;
+    end
+  end
+
+  assign burst_count = burst_count_reg;
+
+  // Error events, rogue first
+  assign missing_addr = {check_frame[15:0], hand_delim, 21'd0, PORT_INDEX, hand_onu & ONU_MASK};
+  assign event_valid = {fec_event_valid, report_drop, class_valid, missing_valid, rogue_valid};
+  assign event_sev[SOURCE_ROGUE*2+:2] = `ELD_SEV_CI;
+  assign event_sev[SOURCE_MISSING*2+:2] = `ELD_SEV_CE;
+  assign event_sev[SOURCE_CLASS*2+:2] = `ELD_SEV_CE;
+  assign event_sev[SOURCE_DROP*2+:2] = `ELD_SEV_UE;
+  assign event_sev[SOURCE_FEC*2+:2] = `ELD_SEV_CE;
+  assign event_ierr[SOURCE_ROGUE*8+:8] = `ELD_IERR_ROGUE;
+  assign event_ierr[SOURCE_MISSING*8+:8] = `ELD_IERR_MISSING;
+  assign event_ierr[SOURCE_CLASS*8+:8] = class_ierr;
+  assign event_ierr[SOURCE_DROP*8+:8] = `ELD_IERR_RPT_DROPPED;
+  assign event_ierr[SOURCE_FEC*8+:8] = `ELD_IERR_FEC_CORRECTED;
+  assign event_addr = {fec_event_addr, {51'd0, rpt_galloc}, class_addr, missing_addr, rogue_addr};
+
+  eld_sup_events #(
+      .RECORD (PORT),
+      .SOURCES(EVENT_SOURCES)
+  ) u_events (
+      .clk         (clk),
+      .rst         (rst),
+      .src_valid   (event_valid),
+      .src_sev     (event_sev),
+      .src_ierr    (event_ierr),
+      .src_addr    (event_addr),
+      .m_ev_valid  (m_ev_valid),
+      .m_ev_ready  (m_ev_ready),
+      .m_ev_record (m_ev_record),
+      .m_ev_sev    (m_ev_sev),
+      .m_ev_ierr   (m_ev_ierr),
+      .m_ev_addr   (m_ev_addr),
+      .m_ev_covered(m_ev_covered),
+      .dropped     (event_dropped)
+  );
+
+endmodule

@@ -1,0 +1,397 @@
+// Supervisor burst parser
+
+`include "eld_defs.vh"
+
+module eld_sup_parse #(
+    parameter PORT            = 0,
+    parameter ONUS_PER_PORT   = 256,
+    parameter ALLOCS_PER_PORT = 1024
+) (
+    input  wire                     clk,
+    input  wire                     rst,
+    input  wire [              3:0] sup_tolerance,
+    input  wire                     line_fall,
+    input  wire                     ent_live,
+    input  wire [   `ELD_POS_W-1:0] ent_pos,
+    input  wire [             31:0] ent_data,
+    input  wire                     ent_word_valid,
+    input  wire                     ent_delim,
+    input  wire                     ent_fec_valid,
+    input  wire [              3:0] ent_fec_corrected,
+    input  wire                     ent_fec_uncorrectable,
+    input  wire                     hand_walk,
+    input  wire                     hand_drain,
+    input  wire [              8:0] hand_offset,
+    input  wire                     hand_overlap,
+    input  wire [   `ELD_POS_W-1:0] hand_delim,
+    input  wire [   `ELD_ONU_W-1:0] hand_onu,
+    input  wire [   `ELD_EQD_W-1:0] hand_eqd,
+    input  wire [ `ELD_FRAME_W-1:0] hand_frame,
+    input  wire                     alc_valid,
+    output reg                      alc_ready,
+    input  wire [ `ELD_ALLOC_W-1:0] alc_alloc,
+    input  wire [   `ELD_POS_W-1:0] alc_length,
+    input  wire                     alc_last,
+    output wire                     idle,
+    output reg                      rpt_valid,
+    input  wire                     rpt_ready,
+    output wire                     rpt_can_wait,
+    output wire [             31:0] rpt_word0,
+    output wire [             31:0] rpt_word1,
+    output wire [ `ELD_FRAME_W-1:0] rpt_frame,
+    output wire [`ELD_GALLOC_W-1:0] rpt_galloc,
+    output wire                     rpt_missing,
+    output wire                     rpt_fec,
+    output wire                     pl_valid,
+    output wire [             31:0] pl_data,
+    output wire                     pl_poison,
+    output wire [`ELD_GALLOC_W-1:0] pl_galloc,
+    output wire                     pl_first,
+    output wire                     pl_last,
+    output wire                     pl_close,
+    output wire                     class_valid,
+    output wire [              7:0] class_ierr,
+    output wire [             63:0] class_addr,
+    output wire                     fec_event_valid,
+    output wire [             63:0] fec_event_addr,
+    output wire                     drift_valid,
+    output wire [  `ELD_GONU_W-1:0] drift_onu,
+    output wire [              8:0] drift_offset,
+    output wire [   `ELD_EQD_W-1:0] drift_eqd,
+    output wire                     on_time
+);
+
+  // Registered outputs
+  reg                     pl_valid_reg;
+  reg [             31:0] pl_data_reg;
+  reg                     pl_poison_reg;
+  reg [`ELD_GALLOC_W-1:0] pl_galloc_reg;
+  reg                     pl_first_reg;
+  reg                     pl_last_reg;
+  reg                     pl_close_reg;
+
+  localparam POS_X_W = `ELD_POS_W + 1;
+
+  // Parser states
+  localparam [1:0] STATE_IDLE = 2'd0;
+  localparam [1:0] STATE_WALK = 2'd1;
+  localparam [1:0] STATE_DRAIN = 2'd2;
+
+  localparam [POS_X_W-1:0] ONE_WORD = 1;
+  localparam [POS_X_W-1:0] REPORT_LAST = 1;
+  localparam [POS_X_W-1:0] PAYLOAD_FIRST = 2;
+  localparam integer ALLOC_MASK_VALUE = ALLOCS_PER_PORT - 1;
+  localparam integer ONU_MASK_VALUE = ONUS_PER_PORT - 1;
+  localparam [`ELD_ALLOC_W-1:0] ALLOC_MASK = ALLOC_MASK_VALUE[`ELD_ALLOC_W-1:0];
+  localparam [`ELD_ONU_W-1:0] ONU_MASK = ONU_MASK_VALUE[`ELD_ONU_W-1:0];
+  localparam [`ELD_PORT_W-1:0] PORT_INDEX = PORT[`ELD_PORT_W-1:0];
+
+  reg  [             1:0] state_reg;
+  reg  [             1:0] state_next;
+  reg                     flush_reg;
+  reg                     flush_next;
+
+  // Burst under walk
+  reg  [             8:0] offset_reg;
+  reg  [  `ELD_POS_W-1:0] delim_reg;
+  reg  [  `ELD_ONU_W-1:0] onu_reg;
+  reg  [  `ELD_EQD_W-1:0] eqd_reg;
+  reg  [`ELD_FRAME_W-1:0] frame_reg;
+  reg                     overlap_reg;
+  reg                     overlap_next;
+  reg                     truncated_reg;
+  reg                     truncated_next;
+  reg                     cut_reg;
+  reg                     cut_next;
+  reg                     codeword_bad_reg;
+  reg                     codeword_bad_next;
+  reg  [     POS_X_W-1:0] word_reg;
+  reg  [     POS_X_W-1:0] word_next;
+  reg                     started_reg;
+  reg                     started_next;
+  reg  [            31:0] word0_reg;
+  reg                     word0_ok_reg;
+  reg                     word0_poison_reg;
+
+  // Walk waiting behind a drain
+  reg                     pend_reg;
+  reg                     pend_next;
+  reg  [             8:0] pend_offset_reg;
+  reg                     pend_overlap_reg;
+  reg  [  `ELD_POS_W-1:0] pend_delim_reg;
+  reg  [  `ELD_ONU_W-1:0] pend_onu_reg;
+  reg  [  `ELD_EQD_W-1:0] pend_eqd_reg;
+  reg  [`ELD_FRAME_W-1:0] pend_frame_reg;
+
+  reg                     start_walk;
+  reg                     start_from_pend;
+  reg                     class_fire;
+  reg                     report_missing_now;
+  reg                     close_now;
+
+  wire                    walking;
+  wire                    walk_entry;
+  wire [     POS_X_W-1:0] last_word;
+  wire                    alloc_end;
+  wire                    data_ok;
+  wire                    cut_now;
+  wire                    poison;
+  wire                    walk_done;
+  wire                    advance;
+  wire                    terminate;
+  wire                    overlap_now;
+  wire                    truncated_now;
+  wire                    report_word;
+  wire                    early;
+  wire                    late;
+  wire [             2:0] burst_class;
+  wire [  `ELD_POS_W-1:0] timeline_pos;
+  wire [ `ELD_GONU_W-1:0] onu_global;
+  wire                    drain_step;
+
+  assign walking = (state_reg == STATE_WALK);
+  assign walk_entry = walking && ent_live;
+  assign last_word = {1'b0, alc_length} + ONE_WORD;
+  assign alloc_end = (word_reg == last_word);
+  assign data_ok = !cut_reg && ent_word_valid && !ent_delim;
+  assign cut_now = walk_entry && !cut_reg && !data_ok;
+  assign poison = ent_fec_valid ? ent_fec_uncorrectable : codeword_bad_reg;
+  assign walk_done = walk_entry && alloc_end && alc_last;
+  assign advance = walk_entry && alloc_end && !alc_last;
+  assign terminate = walking && !walk_done && (hand_walk || line_fall);
+  assign overlap_now = overlap_reg || (walk_entry && ent_delim);
+  assign truncated_now = truncated_reg || (walk_entry && !ent_word_valid) || (terminate && line_fall);
+  assign report_word = walk_entry && (word_reg == REPORT_LAST);
+  assign drain_step = (state_reg == STATE_DRAIN) && alc_valid && (!flush_reg || rpt_ready);
+
+  // Class by precedence
+  assign early = $signed(offset_reg) < -$signed({5'b0, sup_tolerance});
+  assign late = $signed(offset_reg) > $signed({5'b0, sup_tolerance});
+  assign burst_class = overlap_now ?
+      `ELD_CLASS_OVERLAP
+      : truncated_now ?
+      `ELD_CLASS_TRUNCATED
+      : early ?
+      `ELD_CLASS_EARLY
+      : late ?
+      `ELD_CLASS_LATE
+      : `ELD_CLASS_ON_TIME;
+
+  assign onu_global = {PORT_INDEX, onu_reg & ONU_MASK};
+  assign timeline_pos = ent_pos - {{(`ELD_POS_W - 9) {offset_reg[8]}}, offset_reg};
+
+  // Step the walk
+  always @(*) begin
+    state_next = state_reg;
+    flush_next = flush_reg;
+    pend_next = pend_reg;
+    alc_ready = 1'b0;
+    start_walk = 1'b0;
+    start_from_pend = 1'b0;
+    class_fire = 1'b0;
+    report_missing_now = 1'b0;
+    close_now = cut_now && started_reg;
+    overlap_next = overlap_now;
+    truncated_next = truncated_now;
+    cut_next = cut_reg || cut_now;
+    codeword_bad_next = (walk_entry && data_ok) ? poison : codeword_bad_reg;
+    word_next = walk_entry ? word_reg + ONE_WORD : word_reg;
+    started_next = started_reg || (walk_entry && data_ok && (word_reg >= PAYLOAD_FIRST));
+    case (state_reg)
+      STATE_IDLE: begin
+        if (hand_walk) begin
+          start_walk = 1'b1;
+        end else if (hand_drain) begin
+          state_next = STATE_DRAIN;
+          flush_next = 1'b0;
+        end
+      end
+      STATE_WALK: begin
+        if (walk_done) begin
+          alc_ready  = 1'b1;
+          class_fire = 1'b1;
+          if (hand_walk) begin
+            start_walk = 1'b1;
+          end else begin
+            state_next = STATE_IDLE;
+          end
+        end else if (advance) begin
+          alc_ready = 1'b1;
+          word_next = {POS_X_W{1'b0}};
+          started_next = 1'b0;
+        end
+        if (terminate) begin
+          class_fire = 1'b1;
+          close_now  = started_reg && !cut_reg;
+          if (advance) begin
+            state_next = STATE_DRAIN;
+            flush_next = 1'b1;
+          end else begin
+            alc_ready = 1'b1;
+            report_missing_now = !report_word && (word_reg <= REPORT_LAST);
+            if (alc_last) begin
+              state_next = STATE_IDLE;
+            end else begin
+              state_next = STATE_DRAIN;
+              flush_next = 1'b1;
+            end
+          end
+          if (hand_walk) begin
+            if (!advance && alc_last) begin
+              start_walk = 1'b1;
+            end else begin
+              pend_next = 1'b1;
+            end
+          end
+        end
+      end
+      STATE_DRAIN: begin
+        if (drain_step) begin
+          alc_ready = 1'b1;
+        end
+        if (drain_step && alc_last) begin
+          state_next = STATE_IDLE;
+          if (pend_reg) begin
+            start_walk = 1'b1;
+            start_from_pend = 1'b1;
+            pend_next = 1'b0;
+          end else if (hand_walk) begin
+            start_walk = 1'b1;
+          end
+        end else if (hand_walk) begin
+          pend_next = 1'b1;
+        end
+      end
+      default: begin
+        state_next = STATE_IDLE;
+      end
+    endcase
+    if (start_walk) begin
+      state_next = STATE_WALK;
+      overlap_next = start_from_pend ? pend_overlap_reg : hand_overlap;
+      truncated_next = 1'b0;
+      cut_next = 1'b0;
+      codeword_bad_next = 1'b0;
+      word_next = {POS_X_W{1'b0}};
+      started_next = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg <= STATE_IDLE;
+      flush_reg <= 1'b0;
+      pend_reg <= 1'b0;
+      overlap_reg <= 1'b0;
+      truncated_reg <= 1'b0;
+      cut_reg <= 1'b0;
+      codeword_bad_reg <= 1'b0;
+      word_reg <= {POS_X_W{1'b0}};
+      started_reg <= 1'b0;
+    end else begin
+      state_reg <= state_next;
+      flush_reg <= flush_next;
+      pend_reg <= pend_next;
+      overlap_reg <= overlap_next;
+      truncated_reg <= truncated_next;
+      cut_reg <= cut_next;
+      codeword_bad_reg <= codeword_bad_next;
+      word_reg <= word_next;
+      started_reg <= started_next;
+    end
+  end
+
+  // Load the burst under walk
+  always @(posedge clk) begin
+    if (start_walk) begin
+      offset_reg <= start_from_pend ? pend_offset_reg : hand_offset;
+      delim_reg <= start_from_pend ? pend_delim_reg : hand_delim;
+      onu_reg <= start_from_pend ? pend_onu_reg : hand_onu;
+      eqd_reg <= start_from_pend ? pend_eqd_reg : hand_eqd;
+      frame_reg <= start_from_pend ? pend_frame_reg : hand_frame;
+    end
+    if (hand_walk && !start_walk) begin
+      pend_offset_reg <= hand_offset;
+      pend_overlap_reg <= hand_overlap;
+      pend_delim_reg <= hand_delim;
+      pend_onu_reg <= hand_onu;
+      pend_eqd_reg <= hand_eqd;
+      pend_frame_reg <= hand_frame;
+    end
+  end
+
+  // Keep the first report word
+  always @(posedge clk) begin
+    if (walk_entry && (word_reg == {POS_X_W{1'b0}})) begin
+      word0_reg <= ent_data;
+      word0_ok_reg <= data_ok;
+      word0_poison_reg <= poison;
+    end
+  end
+
+  // Report to ingest
+  always @(*) begin
+    rpt_valid = report_word || report_missing_now || (drain_step && flush_reg);
+  end
+
+  assign rpt_can_wait = (state_reg == STATE_DRAIN);
+  assign rpt_word0 = (state_reg == STATE_DRAIN) ? 32'd0 : word0_reg;
+  assign rpt_word1 = report_word ? ent_data : 32'd0;
+  assign rpt_frame = frame_reg;
+  assign rpt_galloc = {PORT_INDEX, alc_alloc & ALLOC_MASK};
+  assign rpt_missing = !report_word || !(word0_ok_reg && data_ok);
+  assign rpt_fec = report_word && ((word0_ok_reg && word0_poison_reg) || (data_ok && poison));
+
+  // Payload words
+  always @(posedge clk) begin
+    if (rst) begin
+      pl_valid_reg <= 1'b0;
+      pl_close_reg <= 1'b0;
+    end else begin
+      pl_valid_reg <= walk_entry && data_ok && (word_reg >= PAYLOAD_FIRST);
+      pl_close_reg <= close_now;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (walking) begin
+      pl_data_reg   <= ent_data;
+      pl_poison_reg <= poison;
+      pl_galloc_reg <= {PORT_INDEX, alc_alloc & ALLOC_MASK};
+      pl_first_reg  <= (word_reg == PAYLOAD_FIRST);
+      pl_last_reg   <= alloc_end;
+    end
+  end
+
+  // Events, drift and the on-time count
+  assign class_valid = class_fire && (burst_class != `ELD_CLASS_ON_TIME);
+  assign class_ierr = (burst_class == `ELD_CLASS_OVERLAP) ?
+      `ELD_IERR_OVERLAP
+      : (burst_class == `ELD_CLASS_TRUNCATED) ?
+      `ELD_IERR_TRUNCATED
+      : (burst_class == `ELD_CLASS_EARLY) ?
+      `ELD_IERR_EARLY
+      : `ELD_IERR_LATE;
+  assign class_addr = {frame_reg[15:0], delim_reg, 21'd0, onu_global};
+
+  assign fec_event_valid = walk_entry && data_ok && ent_fec_valid && (ent_fec_corrected != 4'd0);
+  assign fec_event_addr = {frame_reg[15:0], timeline_pos, 21'd0, onu_global};
+
+  assign drift_valid = class_fire && !overlap_now && !truncated_now;
+  assign drift_onu = onu_global;
+  assign drift_offset = offset_reg;
+  assign drift_eqd = eqd_reg;
+  assign on_time = class_fire && (burst_class == `ELD_CLASS_ON_TIME);
+
+  assign idle = (state_reg == STATE_IDLE);
+
+  // Drive the registered outputs
+  assign pl_valid = pl_valid_reg;
+  assign pl_data = pl_data_reg;
+  assign pl_poison = pl_poison_reg;
+  assign pl_galloc = pl_galloc_reg;
+  assign pl_first = pl_first_reg;
+  assign pl_last = pl_last_reg;
+  assign pl_close = pl_close_reg;
+
+endmodule

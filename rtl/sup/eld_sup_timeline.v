@@ -1,0 +1,308 @@
+// Supervisor timeline reader
+
+`include "eld_defs.vh"
+
+module eld_sup_timeline #(
+    parameter RECORD_DEPTH = 4,
+    parameter ALLOC_DEPTH  = 4
+) (
+    input  wire                    clk,
+    input  wire                    rst,
+    input  wire [             7:0] sup_margin,
+    input  wire [             7:0] sup_release,
+    input  wire                    s_tl_valid,
+    output wire                    s_tl_ready,
+    input  wire [            63:0] s_tl_data,
+    output wire                    m_rec_valid,
+    input  wire                    m_rec_ready,
+    output wire                    m_rec_header,
+    output wire                    m_rec_window,
+    output wire                    m_rec_burst,
+    output wire                    m_rec_quiet,
+    output wire                    m_rec_end,
+    output wire [`ELD_FRAME_W-1:0] m_rec_frame,
+    output wire [             1:0] m_rec_window_kind,
+    output wire [  `ELD_ONU_W-1:0] m_rec_onu,
+    output wire [  `ELD_EQD_W-1:0] m_rec_eqd,
+    output wire [    `ELD_POS_W:0] m_rec_start,
+    output wire [    `ELD_POS_W:0] m_rec_limit,
+    output wire [  `ELD_POS_W-1:0] m_rec_delim,
+    output wire [    `ELD_POS_W:0] m_rec_search_low,
+    output wire [    `ELD_POS_W:0] m_rec_search_high,
+    output wire [    `ELD_POS_W:0] m_rec_free,
+    output wire [    `ELD_POS_W:0] m_rec_close,
+    output wire                    m_rec_close_valid,
+    output wire                    m_alc_valid,
+    input  wire                    m_alc_ready,
+    output wire [`ELD_ALLOC_W-1:0] m_alc_alloc,
+    output wire [  `ELD_POS_W-1:0] m_alc_length,
+    output wire                    m_alc_last
+);
+
+  localparam POS_X_W = `ELD_POS_W + 1;
+
+  // Record kinds
+  localparam [2:0] KIND_HEADER = 3'd1;
+  localparam [2:0] KIND_WINDOW = 3'd2;
+  localparam [2:0] KIND_BURST = 3'd3;
+  localparam [2:0] KIND_QUIET = 3'd4;
+  localparam [2:0] KIND_END = 3'd5;
+
+  // Record fields (the frame number shares bits with the search bounds)
+  localparam KIND_LSB = 0;
+  localparam WKIND_LSB = 3;
+  localparam ONU_LSB = 5;
+  localparam EQD_LSB = ONU_LSB + `ELD_ONU_W;
+  localparam START_LSB = EQD_LSB + `ELD_EQD_W;
+  localparam LIMIT_LSB = START_LSB + POS_X_W;
+  localparam DELIM_LSB = LIMIT_LSB + POS_X_W;
+  localparam LOW_LSB = DELIM_LSB + `ELD_POS_W;
+  localparam HIGH_LSB = LOW_LSB + POS_X_W;
+  localparam FRAME_LSB = LOW_LSB;
+  localparam FREE_LSB = HIGH_LSB + POS_X_W;
+  localparam CLOSE_LSB = FREE_LSB + POS_X_W;
+  localparam CLOSE_VALID_BIT = CLOSE_LSB + POS_X_W;
+  localparam RECORD_W = CLOSE_VALID_BIT + 1;
+
+  // Allocation fields
+  localparam ALC_ALLOC_LSB = 0;
+  localparam ALC_LENGTH_LSB = `ELD_ALLOC_W;
+  localparam ALC_LAST_BIT = ALC_LENGTH_LSB + `ELD_POS_W;
+  localparam ALC_W = ALC_LAST_BIT + 1;
+
+  localparam [POS_X_W-1:0] ONE_POS = 1;
+  localparam [POS_X_W-1:0] TWO_POS = 2;
+
+  // Decoded descriptor stage
+  reg                     desc_valid_reg;
+  reg  [            63:0] desc_reg;
+  reg  [     POS_X_W-1:0] desc_delim_reg;
+  reg  [     POS_X_W-1:0] desc_end_reg;
+  wire                    desc_take;
+  wire                    desc_done;
+
+  // Frame cursor
+  reg  [     POS_X_W-1:0] prev_end_reg;
+  reg  [     POS_X_W-1:0] prev_end_next;
+  reg                     first_reg;
+  reg                     first_next;
+  reg                     held_valid_reg;
+  reg                     held_valid_next;
+  reg  [`ELD_ALLOC_W-1:0] held_alloc_reg;
+  reg  [  `ELD_POS_W-1:0] held_length_reg;
+
+  // Queue pushes
+  reg                     rec_push;
+  reg  [             2:0] rec_kind;
+  reg  [    RECORD_W-1:0] rec_data;
+  wire                    rec_s_ready;
+  reg                     alc_push;
+  reg                     alc_push_last;
+  wire [       ALC_W-1:0] alc_data;
+  wire                    alc_s_ready;
+  wire [    RECORD_W-1:0] rec_head;
+  wire [       ALC_W-1:0] alc_head;
+
+  // Descriptor fields
+  wire [             3:0] desc_type;
+  wire [             1:0] window_kind;
+  wire [     POS_X_W-1:0] window_start;
+  wire [     POS_X_W-1:0] window_length;
+  wire [     POS_X_W-1:0] burst_start;
+  wire [     POS_X_W-1:0] margin;
+  wire [     POS_X_W-1:0] release_words;
+  wire                    is_header;
+  wire                    is_window;
+  wire                    is_burst;
+  wire                    is_alloc;
+  wire                    is_trailer;
+  wire                    is_quiet;
+  wire                    needs_record;
+  wire                    needs_alloc;
+
+  assign desc_type = desc_reg[`ELD_DESC_TYPE_MSB:`ELD_DESC_TYPE_LSB];
+  assign window_kind = desc_reg[`ELD_WIN_KIND_MSB:`ELD_WIN_KIND_LSB];
+  assign window_start = {1'b0, desc_reg[`ELD_WIN_START_MSB:`ELD_WIN_START_LSB]};
+  assign window_length = {1'b0, desc_reg[`ELD_WIN_LEN_MSB:`ELD_WIN_LEN_LSB]};
+  assign burst_start = {1'b0, desc_reg[`ELD_BST_START_MSB:`ELD_BST_START_LSB]};
+  assign margin = {{(POS_X_W - 8) {1'b0}}, sup_margin};
+  assign release_words = {{(POS_X_W - 8) {1'b0}}, sup_release};
+
+  assign is_header = (desc_type == `ELD_DESC_HEADER);
+  assign is_window = (desc_type == `ELD_DESC_WINDOW);
+  assign is_burst = (desc_type == `ELD_DESC_BURST);
+  assign is_alloc = (desc_type == `ELD_DESC_ALLOC);
+  assign is_trailer = (desc_type == `ELD_DESC_TRAILER);
+  assign is_quiet = is_window && (window_kind == `ELD_WIN_QUIET);
+
+  // Every descriptor but an allocation becomes a record and releases the held allocation
+  assign needs_record = is_header || is_window || is_burst || is_trailer;
+  assign needs_alloc = held_valid_reg && (is_alloc || needs_record);
+  assign desc_done = desc_valid_reg && (!needs_record || rec_s_ready) && (!needs_alloc || alc_s_ready);
+  assign desc_take = s_tl_valid && s_tl_ready;
+  assign s_tl_ready = !desc_valid_reg || desc_done;
+
+  // Capture a descriptor with its sums
+  always @(posedge clk) begin
+    if (rst) begin
+      desc_valid_reg <= 1'b0;
+    end else if (desc_take) begin
+      desc_valid_reg <= 1'b1;
+    end else if (desc_done) begin
+      desc_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (desc_take) begin
+      desc_reg <= s_tl_data;
+      desc_delim_reg <= {1'b0, s_tl_data[`ELD_BST_START_MSB:`ELD_BST_START_LSB]}
+          + {{(POS_X_W - 6) {1'b0}}, s_tl_data[`ELD_BST_PRE_MSB:`ELD_BST_PRE_LSB]}
+          + {{(POS_X_W - 2) {1'b0}}, s_tl_data[`ELD_BST_DELIM_MSB:`ELD_BST_DELIM_LSB]};
+      desc_end_reg <= {1'b0, s_tl_data[`ELD_ALC_START_MSB:`ELD_ALC_START_LSB]}
+          + {1'b0, s_tl_data[`ELD_ALC_LEN_MSB:`ELD_ALC_LEN_LSB]} + TWO_POS;
+    end
+  end
+
+  // Build the record
+  always @(*) begin
+    rec_push = desc_done && needs_record;
+    rec_kind = KIND_END;
+    rec_data = {RECORD_W{1'b0}};
+    if (is_header) begin
+      rec_kind = KIND_HEADER;
+      rec_data[FRAME_LSB+:`ELD_FRAME_W] = desc_reg[`ELD_HDR_FRAME_MSB:`ELD_HDR_FRAME_LSB];
+    end else if (is_quiet) begin
+      rec_kind = KIND_QUIET;
+      rec_data[START_LSB+:POS_X_W] = window_start;
+      rec_data[LIMIT_LSB+:POS_X_W] = window_start + window_length;
+      rec_data[CLOSE_LSB+:POS_X_W] = prev_end_reg + margin + release_words - ONE_POS;
+      rec_data[CLOSE_VALID_BIT] = !first_reg;
+    end else if (is_window) begin
+      rec_kind = KIND_WINDOW;
+      rec_data[WKIND_LSB+:2] = window_kind;
+      rec_data[ONU_LSB+:`ELD_ONU_W] = desc_reg[`ELD_WIN_ONU_MSB:`ELD_WIN_ONU_LSB];
+      rec_data[START_LSB+:POS_X_W] = window_start;
+      rec_data[LIMIT_LSB+:POS_X_W] = window_start + window_length;
+    end else if (is_burst) begin
+      rec_kind = KIND_BURST;
+      rec_data[ONU_LSB+:`ELD_ONU_W] = desc_reg[`ELD_BST_ONU_MSB:`ELD_BST_ONU_LSB];
+      rec_data[EQD_LSB+:`ELD_EQD_W] = desc_reg[`ELD_BST_EQD_MSB:`ELD_BST_EQD_LSB];
+      rec_data[START_LSB+:POS_X_W] = (burst_start > margin) ? burst_start - margin : {POS_X_W{1'b0}};
+      rec_data[DELIM_LSB+:`ELD_POS_W] = desc_delim_reg[`ELD_POS_W-1:0];
+      rec_data[LOW_LSB+:POS_X_W] = (desc_delim_reg > margin) ? desc_delim_reg - margin : {POS_X_W{1'b0}};
+      rec_data[HIGH_LSB+:POS_X_W] = desc_delim_reg + margin;
+      rec_data[FREE_LSB+:POS_X_W] = first_reg ? prev_end_reg : prev_end_reg + release_words;
+      rec_data[CLOSE_LSB+:POS_X_W] = prev_end_reg + margin + release_words - ONE_POS;
+      rec_data[CLOSE_VALID_BIT] = !first_reg;
+    end
+    rec_data[KIND_LSB+:3] = rec_kind;
+  end
+
+  // Hold one allocation back until the next descriptor tells whether it ends its burst
+  always @(*) begin
+    alc_push = desc_done && needs_alloc;
+    alc_push_last = !is_alloc;
+    held_valid_next = held_valid_reg;
+    prev_end_next = prev_end_reg;
+    first_next = first_reg;
+    if (desc_done) begin
+      if (is_alloc) begin
+        held_valid_next = 1'b1;
+        prev_end_next   = desc_end_reg;
+      end else if (needs_record) begin
+        held_valid_next = 1'b0;
+      end
+      if (is_header) begin
+        prev_end_next = {POS_X_W{1'b0}};
+        first_next = 1'b1;
+      end else if (is_window && !is_quiet) begin
+        prev_end_next = window_start + window_length;
+      end else if (is_burst) begin
+        first_next = 1'b0;
+      end
+    end
+  end
+
+  assign alc_data = {alc_push_last, held_length_reg, held_alloc_reg};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      held_valid_reg <= 1'b0;
+      prev_end_reg <= {POS_X_W{1'b0}};
+      first_reg <= 1'b1;
+    end else begin
+      held_valid_reg <= held_valid_next;
+      prev_end_reg <= prev_end_next;
+      first_reg <= first_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (desc_done && is_alloc) begin
+      held_alloc_reg  <= desc_reg[`ELD_ALC_ALLOC_MSB:`ELD_ALC_ALLOC_LSB];
+      held_length_reg <= desc_reg[`ELD_ALC_LEN_MSB:`ELD_ALC_LEN_LSB];
+    end
+  end
+
+  // Record and allocation queues
+  eld_fifo #(
+      .WIDTH(RECORD_W),
+      .DEPTH(RECORD_DEPTH)
+  ) u_record_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(rec_push),
+      .s_ready(rec_s_ready),
+      .s_data (rec_data),
+      .m_valid(m_rec_valid),
+      .m_ready(m_rec_ready),
+      .m_data (rec_head),
+      // The occupancy is not needed
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  eld_fifo #(
+      .WIDTH(ALC_W),
+      .DEPTH(ALLOC_DEPTH)
+  ) u_alloc_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(alc_push),
+      .s_ready(alc_s_ready),
+      .s_data (alc_data),
+      .m_valid(m_alc_valid),
+      .m_ready(m_alc_ready),
+      .m_data (alc_head),
+      // The occupancy is not needed
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Unpack the queue heads
+  assign m_rec_header = (rec_head[KIND_LSB+:3] == KIND_HEADER);
+  assign m_rec_window = (rec_head[KIND_LSB+:3] == KIND_WINDOW);
+  assign m_rec_burst = (rec_head[KIND_LSB+:3] == KIND_BURST);
+  assign m_rec_quiet = (rec_head[KIND_LSB+:3] == KIND_QUIET);
+  assign m_rec_end = (rec_head[KIND_LSB+:3] == KIND_END);
+  assign m_rec_frame = rec_head[FRAME_LSB+:`ELD_FRAME_W];
+  assign m_rec_window_kind = rec_head[WKIND_LSB+:2];
+  assign m_rec_onu = rec_head[ONU_LSB+:`ELD_ONU_W];
+  assign m_rec_eqd = rec_head[EQD_LSB+:`ELD_EQD_W];
+  assign m_rec_start = rec_head[START_LSB+:POS_X_W];
+  assign m_rec_limit = rec_head[LIMIT_LSB+:POS_X_W];
+  assign m_rec_delim = rec_head[DELIM_LSB+:`ELD_POS_W];
+  assign m_rec_search_low = rec_head[LOW_LSB+:POS_X_W];
+  assign m_rec_search_high = rec_head[HIGH_LSB+:POS_X_W];
+  assign m_rec_free = rec_head[FREE_LSB+:POS_X_W];
+  assign m_rec_close = rec_head[CLOSE_LSB+:POS_X_W];
+  assign m_rec_close_valid = rec_head[CLOSE_VALID_BIT];
+
+  assign m_alc_alloc = alc_head[ALC_ALLOC_LSB+:`ELD_ALLOC_W];
+  assign m_alc_length = alc_head[ALC_LENGTH_LSB+:`ELD_POS_W];
+  assign m_alc_last = alc_head[ALC_LAST_BIT];
+
+endmodule

@@ -1,0 +1,408 @@
+// Supervisor frame and search tracker
+
+`include "eld_defs.vh"
+
+module eld_sup_track (
+    input  wire                    clk,
+    input  wire                    rst,
+    input  wire                    port_active,
+    input  wire                    line_up,
+    input  wire                    line_fall,
+    input  wire                    ent_live,
+    input  wire                    ent_boundary,
+    input  wire [  `ELD_POS_W-1:0] ent_pos,
+    input  wire [`ELD_FRAME_W-1:0] ent_port_frame,
+    input  wire                    ent_begun,
+    input  wire                    ent_signal,
+    input  wire                    ent_delim,
+    input  wire                    ent_word_valid,
+    input  wire [            31:0] ent_data,
+    input  wire                    rec_valid,
+    output reg                     rec_ready,
+    input  wire                    rec_header,
+    input  wire                    rec_window,
+    input  wire                    rec_burst,
+    input  wire                    rec_quiet,
+    input  wire                    rec_end,
+    input  wire [`ELD_FRAME_W-1:0] rec_frame,
+    input  wire [             1:0] rec_window_kind,
+    input  wire [  `ELD_ONU_W-1:0] rec_onu,
+    input  wire [  `ELD_EQD_W-1:0] rec_eqd,
+    input  wire [    `ELD_POS_W:0] rec_start,
+    input  wire [    `ELD_POS_W:0] rec_limit,
+    input  wire [  `ELD_POS_W-1:0] rec_delim,
+    input  wire [    `ELD_POS_W:0] rec_search_low,
+    input  wire [    `ELD_POS_W:0] rec_search_high,
+    input  wire [    `ELD_POS_W:0] rec_free,
+    input  wire [    `ELD_POS_W:0] rec_close,
+    input  wire                    rec_close_valid,
+    input  wire                    parse_idle,
+    output reg                     hand_walk,
+    output reg                     hand_drain,
+    output wire [             8:0] hand_offset,
+    output wire                    hand_overlap,
+    output wire [  `ELD_POS_W-1:0] hand_delim,
+    output wire [  `ELD_ONU_W-1:0] hand_onu,
+    output wire [  `ELD_EQD_W-1:0] hand_eqd,
+    output wire [`ELD_FRAME_W-1:0] frame,
+    output reg                     missing_valid,
+    output wire                    monitor_active,
+    output wire                    monitored,
+    output wire                    win_valid,
+    output wire [             1:0] win_kind,
+    output wire [  `ELD_ONU_W-1:0] win_onu,
+    output wire [`ELD_FRAME_W-1:0] win_frame,
+    output wire [  `ELD_POS_W-1:0] win_delim,
+    output wire [             3:0] win_index,
+    output wire [            31:0] win_data
+);
+
+  // Registered outputs
+  reg                    win_valid_reg;
+  reg [             1:0] win_kind_reg;
+  reg [  `ELD_ONU_W-1:0] win_onu_reg;
+  reg [`ELD_FRAME_W-1:0] win_frame_reg;
+  reg [  `ELD_POS_W-1:0] win_delim_reg;
+  reg [             3:0] win_index_reg;
+  reg [            31:0] win_data_reg;
+
+  localparam POS_X_W = `ELD_POS_W + 1;
+
+  // Sequencer states
+  localparam [2:0] STATE_IDLE = 3'd0;
+  localparam [2:0] STATE_HOLD = 3'd1;
+  localparam [2:0] STATE_RUN = 3'd2;
+  localparam [2:0] STATE_DISCARD = 3'd3;
+
+  localparam [3:0] LAST_INDEX = 4'hF;
+
+  reg  [             2:0] state_reg;
+  reg  [             2:0] state_next;
+  reg  [`ELD_FRAME_W-1:0] held_frame_reg;
+  reg  [`ELD_FRAME_W-1:0] frame_reg;
+  reg                     monitor_reg;
+  reg                     monitor_next;
+  reg                     start_run;
+  reg                     take_header;
+
+  // Frame windows
+  reg                     rd_valid_reg;
+  reg  [             1:0] rd_kind_reg;
+  reg  [  `ELD_ONU_W-1:0] rd_onu_reg;
+  reg  [     POS_X_W-1:0] rd_start_reg;
+  reg  [     POS_X_W-1:0] rd_limit_reg;
+  reg                     quiet_valid_reg;
+  reg  [     POS_X_W-1:0] quiet_start_reg;
+  reg  [     POS_X_W-1:0] quiet_limit_reg;
+  reg                     tail_valid_reg;
+  reg  [     POS_X_W-1:0] tail_close_reg;
+
+  // Latest sample with signal low
+  reg                     low_valid_reg;
+  reg  [  `ELD_POS_W-1:0] low_pos_reg;
+
+  // Window response capture
+  reg                     resp_active_reg;
+  reg  [  `ELD_POS_W-1:0] resp_delim_reg;
+  reg  [             3:0] resp_index_reg;
+
+  wire [     POS_X_W-1:0] pos;
+  wire [`ELD_FRAME_W-1:0] header_frame;
+  wire [`ELD_FRAME_W-1:0] ahead_at_boundary;
+  wire [`ELD_FRAME_W-1:0] ahead_now;
+  wire                    header_due;
+  wire                    header_stale_at_boundary;
+  wire                    header_stale_now;
+  wire                    in_search;
+  wire                    delim_found;
+  wire                    search_over;
+  wire                    low_seen;
+  reg                     in_span;
+  reg                     in_window;
+  reg                     in_quiet;
+  wire                    boundary;
+  wire                    run_burst;
+  wire                    in_rd_window;
+  wire                    use_head;
+
+  assign pos = {1'b0, ent_pos};
+  assign boundary = ent_live && ent_boundary;
+
+  // Compare a header with the port frame
+  assign header_frame = (state_reg == STATE_HOLD) ? held_frame_reg : rec_frame;
+  assign ahead_at_boundary = header_frame - ent_port_frame;
+  assign ahead_now = rec_frame - ent_port_frame;
+  assign header_due = (ahead_at_boundary == {`ELD_FRAME_W{1'b0}});
+  assign header_stale_at_boundary = ahead_at_boundary[`ELD_FRAME_W-1];
+  assign header_stale_now = ent_begun && (ahead_now[`ELD_FRAME_W-1] || (ahead_now == {`ELD_FRAME_W{1'b0}}));
+
+  // Search the current burst window
+  assign run_burst = (state_reg == STATE_RUN) && rec_valid && rec_burst;
+  assign in_search = (pos >= rec_search_low) && (pos <= rec_search_high);
+  assign delim_found = run_burst && ent_live && ent_delim && in_search;
+  assign search_over = run_burst && ent_live && !delim_found && (pos >= rec_search_high);
+  assign low_seen = (ent_live && !ent_signal) || (low_valid_reg && ({1'b0, low_pos_reg} >= rec_free));
+
+  assign hand_offset = pos[8:0] - rec_delim[8:0];
+  assign hand_overlap = !low_seen;
+  assign hand_delim = rec_delim;
+  assign hand_onu = rec_onu;
+  assign hand_eqd = rec_eqd;
+  assign frame = frame_reg;
+
+  // Step the sequencer
+  always @(*) begin
+    state_next = state_reg;
+    rec_ready = 1'b0;
+    hand_walk = 1'b0;
+    hand_drain = 1'b0;
+    missing_valid = 1'b0;
+    start_run = 1'b0;
+    take_header = 1'b0;
+    case (state_reg)
+      STATE_IDLE: begin
+        if (rec_valid && rec_header) begin
+          rec_ready   = 1'b1;
+          take_header = 1'b1;
+          if (boundary) begin
+            if (header_due && port_active) begin
+              start_run  = 1'b1;
+              state_next = STATE_RUN;
+            end else if (header_due || header_stale_at_boundary) begin
+              state_next = STATE_DISCARD;
+            end else begin
+              state_next = STATE_HOLD;
+            end
+          end else if (header_stale_now) begin
+            state_next = STATE_DISCARD;
+          end else begin
+            state_next = STATE_HOLD;
+          end
+        end else if (rec_valid && (!rec_burst || parse_idle)) begin
+          rec_ready  = 1'b1;
+          hand_drain = rec_burst;
+        end
+      end
+      STATE_HOLD: begin
+        if (boundary) begin
+          if (header_due && port_active) begin
+            start_run  = 1'b1;
+            state_next = STATE_RUN;
+          end else if (header_due || header_stale_at_boundary) begin
+            state_next = STATE_DISCARD;
+          end
+        end
+      end
+      STATE_RUN: begin
+        if (line_fall || boundary) begin
+          state_next = STATE_DISCARD;
+        end else if (rec_valid) begin
+          if (rec_header) begin
+            state_next = STATE_IDLE;
+          end else if (rec_burst) begin
+            if (delim_found) begin
+              rec_ready = 1'b1;
+              hand_walk = 1'b1;
+            end else if (search_over) begin
+              rec_ready = 1'b1;
+              hand_drain = 1'b1;
+              missing_valid = 1'b1;
+            end
+          end else begin
+            rec_ready = 1'b1;
+            if (rec_end) begin
+              state_next = STATE_IDLE;
+            end
+          end
+        end
+      end
+      STATE_DISCARD: begin
+        if (rec_valid) begin
+          if (rec_header) begin
+            state_next = STATE_IDLE;
+          end else if (!rec_burst || parse_idle) begin
+            rec_ready  = 1'b1;
+            hand_drain = rec_burst;
+            if (rec_end) begin
+              state_next = STATE_IDLE;
+            end
+          end
+        end
+      end
+      default: begin
+        state_next = STATE_IDLE;
+      end
+    endcase
+  end
+
+  // Keep the monitor on from the frame boundary to the next boundary
+  always @(*) begin
+    monitor_next = monitor_reg;
+    if (boundary) begin
+      monitor_next = start_run;
+    end
+    if (line_fall || !line_up) begin
+      monitor_next = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg   <= STATE_IDLE;
+      monitor_reg <= 1'b0;
+    end else begin
+      state_reg   <= state_next;
+      monitor_reg <= monitor_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take_header) begin
+      held_frame_reg <= rec_frame;
+    end
+    if (start_run) begin
+      frame_reg <= header_frame;
+    end
+  end
+
+  // Register the frame windows
+  always @(posedge clk) begin
+    if (rst) begin
+      rd_valid_reg <= 1'b0;
+      quiet_valid_reg <= 1'b0;
+      tail_valid_reg <= 1'b0;
+    end else if (start_run) begin
+      rd_valid_reg <= 1'b0;
+      quiet_valid_reg <= 1'b0;
+      tail_valid_reg <= 1'b0;
+    end else if ((state_reg == STATE_RUN) && rec_valid && rec_ready) begin
+      if (rec_window) begin
+        rd_valid_reg <= 1'b1;
+      end
+      if (rec_quiet) begin
+        quiet_valid_reg <= 1'b1;
+        tail_valid_reg  <= rec_close_valid;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if ((state_reg == STATE_RUN) && rec_valid && rec_ready) begin
+      if (rec_window) begin
+        rd_kind_reg  <= rec_window_kind;
+        rd_onu_reg   <= rec_onu;
+        rd_start_reg <= rec_start;
+        rd_limit_reg <= rec_limit;
+      end
+      if (rec_quiet) begin
+        quiet_start_reg <= rec_start;
+        quiet_limit_reg <= rec_limit;
+        tail_close_reg  <= rec_close;
+      end
+    end
+  end
+
+  // Track the latest low signal of the frame
+  always @(posedge clk) begin
+    if (rst) begin
+      low_valid_reg <= 1'b0;
+    end else if (ent_live && !ent_signal) begin
+      low_valid_reg <= 1'b1;
+    end else if (boundary || line_fall) begin
+      low_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ent_live && !ent_signal) begin
+      low_pos_reg <= ent_pos;
+    end
+  end
+
+  // Classify the position for the rogue monitor
+  assign use_head = (state_reg == STATE_RUN) || (start_run && (state_reg == STATE_HOLD));
+
+  always @(*) begin
+    in_window = 1'b0;
+    in_quiet  = 1'b0;
+    in_span   = 1'b0;
+    if (use_head && rec_valid) begin
+      if (rec_window) begin
+        in_window = (pos >= rec_start) && (pos < rec_limit);
+      end else if (rec_burst) begin
+        in_span = (rec_close_valid && (pos <= rec_close)) || (pos >= rec_start);
+      end else if (rec_quiet) begin
+        in_quiet = (pos >= rec_start) && (pos < rec_limit);
+        in_span  = rec_close_valid && (pos <= rec_close);
+      end
+    end else if (use_head || start_run) begin
+      in_span = 1'b1;
+    end else begin
+      in_quiet = quiet_valid_reg && (pos >= quiet_start_reg) && (pos < quiet_limit_reg);
+      in_span  = tail_valid_reg && (pos <= tail_close_reg);
+    end
+    if (!start_run && rd_valid_reg && (pos >= rd_start_reg) && (pos < rd_limit_reg)) begin
+      in_window = 1'b1;
+    end
+  end
+
+  assign monitor_active = ent_live && (boundary ? start_run : monitor_reg);
+  assign monitored = in_quiet || !(in_window || in_span);
+
+  // Capture window responses
+  assign in_rd_window = (state_reg == STATE_RUN) && rec_valid && rec_window
+      ? ((pos >= rec_start) && (pos < rec_limit))
+      : (rd_valid_reg && (pos >= rd_start_reg) && (pos < rd_limit_reg));
+
+  always @(posedge clk) begin
+    if (rst) begin
+      resp_active_reg <= 1'b0;
+      win_valid_reg   <= 1'b0;
+    end else begin
+      win_valid_reg <= 1'b0;
+      if (line_fall || boundary) begin
+        resp_active_reg <= 1'b0;
+      end else if (ent_live && monitor_reg) begin
+        if (ent_delim) begin
+          resp_active_reg <= in_rd_window;
+        end else if (resp_active_reg) begin
+          if (ent_word_valid) begin
+            win_valid_reg <= 1'b1;
+          end else begin
+            resp_active_reg <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ent_live && ent_delim) begin
+      resp_delim_reg <= ent_pos;
+      resp_index_reg <= 4'd0;
+    end else if (ent_live && resp_active_reg && ent_word_valid && (resp_index_reg != LAST_INDEX)) begin
+      resp_index_reg <= resp_index_reg + 4'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ent_live && resp_active_reg && ent_word_valid) begin
+      win_kind_reg  <= rd_kind_reg;
+      win_onu_reg   <= rd_onu_reg;
+      win_frame_reg <= frame_reg;
+      win_delim_reg <= resp_delim_reg;
+      win_index_reg <= resp_index_reg;
+      win_data_reg  <= ent_data;
+    end
+  end
+
+  // Drive the registered outputs
+  assign win_valid = win_valid_reg;
+  assign win_kind  = win_kind_reg;
+  assign win_onu   = win_onu_reg;
+  assign win_frame = win_frame_reg;
+  assign win_delim = win_delim_reg;
+  assign win_index = win_index_reg;
+  assign win_data  = win_data_reg;
+
+endmodule
