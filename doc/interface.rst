@@ -773,8 +773,8 @@ exactly one class, the first that applies:
 
 Signal present at the window start is not overlapping by itself, because an
 early burst's own preamble causes it. For the classes to be decided as
-specified, ``margin`` must be at most ``guard - release - 1``; software keeps
-this.
+specified, ``margin`` must be at most ``guard - release - 1`` and at most
+``pre + release + 18`` for every ONU; software keeps this.
 
 Every class except on time records a CE in the port's record with the code
 above and ``ADDR = {frame[15:0], X, ONU global index}`` (bits 63:48, 47:32 and
