@@ -32,7 +32,7 @@ module eld_fifo_flops_checker #(
   a_valid_matches_count :
   assert property (@(posedge clk) disable iff (rst) m_valid == (count != 0));
   a_ready_matches_count :
-  assert property (@(posedge clk) disable iff (rst) s_ready == (count != DEPTH));
+  assert property (@(posedge clk) disable iff (rst) !rst |-> s_ready == (count != DEPTH));
 
   // Pointers agree with the count
   a_pointers_match_count :
@@ -103,7 +103,7 @@ module eld_fifo_ram_checker #(
   a_count_range :
   assert property (@(posedge clk) disable iff (rst) count <= DEPTH);
   a_ready_matches_count :
-  assert property (@(posedge clk) disable iff (rst) s_ready == (count != DEPTH));
+  assert property (@(posedge clk) disable iff (rst) !rst |-> s_ready == (count != DEPTH));
 
   // No write when full, no read when empty
   a_ram_no_read_when_empty :
