@@ -130,7 +130,8 @@ module eld_up_buffer_checker #(
     input logic               push_ready,
     input logic               m_beat_valid,
     input logic               m_beat_ready,
-    input logic [COUNT_W-1:0] count
+    input logic [COUNT_W-1:0] count,
+    input logic               data_room
 );
 
   logic pop;
@@ -154,6 +155,10 @@ module eld_up_buffer_checker #(
   )) - int'($past(
       pop
   )));
+
+  // The kept room flag agrees with the count
+  a_room_matches_count :
+  assert property (@(posedge clk) disable iff (rst) data_room == (int'(count) < DEPTH - 1));
 
   // A closing beat or a whole drop never fails for lack of room
   a_close_fits :

@@ -64,7 +64,6 @@ module eld_map #(
 
   wire                          desc_valid;
   wire [`ELD_PORT_W-1:0]        desc_port;
-  wire [63:0]                   desc_data;
   wire                          desc_to_map;
   wire                          desc_to_timeline;
   wire                          frame_done;
@@ -74,6 +73,14 @@ module eld_map #(
   wire [NUM_PORTS*TL_COUNT_W-1:0]  tl_count;
   wire [8*MAP_COUNT_W-1:0]      map_count_all;
   wire [8*TL_COUNT_W-1:0]       tl_count_all;
+
+  // Only the bound checker reads the shared descriptor register, and small builds leave the
+  // copies of the missing ports unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [63:0]                   desc_data;
+  wire [8*64-1:0]               map_desc_all;
+  wire [8*64-1:0]               tl_desc_all;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Pad counts to eight ports
   generate
@@ -120,6 +127,8 @@ module eld_map #(
       .desc_data            (desc_data),
       .desc_to_map          (desc_to_map),
       .desc_to_timeline     (desc_to_timeline),
+      .map_desc             (map_desc_all),
+      .tl_desc              (tl_desc_all),
       .frame_done           (frame_done),
       .frame_done_port      (frame_done_port),
       .frame_done_withheld  (frame_done_withheld),
@@ -160,7 +169,7 @@ module eld_map #(
           .rst    (rst),
           .s_valid(map_write[port]),
           .s_ready(map_in_ready[port]),
-          .s_data (desc_data),
+          .s_data (map_desc_all[port*64+:64]),
           .m_valid(m_axis_map_tvalid[port]),
           .m_ready(m_axis_map_tready[port]),
           .m_data (map_out),
@@ -180,7 +189,7 @@ module eld_map #(
           .rst    (rst),
           .s_valid(tl_write[port]),
           .s_ready(tl_in_ready[port]),
-          .s_data (desc_data),
+          .s_data (tl_desc_all[port*64+:64]),
           .m_valid(tl_valid[port]),
           .m_ready(tl_ready[port]),
           .m_data (tl_data[port*64+:64]),

@@ -45,6 +45,10 @@ module eld_map_builder #(
     output reg                        desc_to_map,
     output reg                        desc_to_timeline,
 
+    // Descriptor copies for each port's map and timeline FIFOs
+    output reg  [NUM_PORTS*64-1:0]    map_desc,
+    output reg  [NUM_PORTS*64-1:0]    tl_desc,
+
     // Frame results
     output reg                        frame_done,
     output reg  [`ELD_PORT_W-1:0]     frame_done_port,
@@ -144,12 +148,17 @@ module eld_map_builder #(
 
   // Plan the captured grant
   wire                    plan_new = !prev_valid_reg || (grant_onu_reg != prev_onu_reg);
-  wire [`ELD_POS_W+1:0]   plan_cost = plan_new ? grant_cost_new_reg : grant_cost_old_reg;
-  wire [`ELD_POS_W+1:0]   plan_end = {1'b0, cursor_reg} + plan_cost;
+  wire [`ELD_POS_W+1:0]   plan_end_new = {1'b0, cursor_reg} + grant_cost_new_reg;
+  wire [`ELD_POS_W+1:0]   plan_end_old = {1'b0, cursor_reg} + grant_cost_old_reg;
+  wire [`ELD_POS_W:0]     plan_end = plan_new ? plan_end_new[`ELD_POS_W:0] :
+                                                plan_end_old[`ELD_POS_W:0];
   wire [`ELD_POS_W-1:0]   plan_burst_start = cursor_reg[`ELD_POS_W-1:0] + {8'd0, guard_reg};
   wire [`ELD_POS_W+1:0]   plan_alloc_start = {1'b0, cursor_reg} +
                                              (plan_new ? {1'b0, grant_overhead_reg} : {`ELD_POS_W+2{1'b0}});
-  wire                    plan_fits = plan_end <= {2'b00, usable_end_reg};
+  // Compare both burst cases at once and pick one late, since plan_new comes from an ONU compare
+  wire                    plan_fits_new = plan_end_new <= {2'b00, usable_end_reg};
+  wire                    plan_fits_old = plan_end_old <= {2'b00, usable_end_reg};
+  wire                    plan_fits = plan_new ? plan_fits_new : plan_fits_old;
   wire                    plan_limit = (alloc_count_reg == `ELD_MAX_ALLOCS_FRAME) ||
                                        (plan_new && (burst_count_reg == `ELD_MAX_BURSTS_FRAME));
 
@@ -343,7 +352,7 @@ module eld_map_builder #(
       end
 
       if (plan_go && !plan_skip && !plan_limit && plan_fits) begin
-        cursor_reg      <= plan_end[`ELD_POS_W:0];
+        cursor_reg      <= plan_end;
         prev_onu_reg    <= grant_onu_reg;
         prev_valid_reg  <= 1'b1;
         alloc_count_reg <= alloc_count_reg + 10'd1;
@@ -376,6 +385,57 @@ module eld_map_builder #(
     end
   end
 
+  // Choose the descriptor of this cycle
+  reg        desc_emit;
+  reg [63:0] desc_next;
+
+  always @* begin
+    desc_emit = 1'b0;
+    desc_next = 64'd0;
+    case (state_reg)
+      S_HEADER: begin
+        desc_emit = 1'b1;
+        desc_next = header_desc;
+      end
+      S_WINDOW: begin
+        desc_emit = 1'b1;
+        desc_next = window_desc(win_kind_reg, win_onu_reg, {`ELD_POS_W{1'b0}}, win_len_reg);
+      end
+      S_GRANTS: begin
+        desc_emit = alloc_pending_reg || (plan_go && !plan_skip && !plan_limit && plan_fits);
+        if (alloc_pending_reg) begin
+          desc_next = alloc_desc_reg;
+        end else if (plan_new) begin
+          desc_next = burst_desc(grant_onu_reg, plan_burst_start, grant_pre_reg,
+                                 grant_delim_reg, grant_eqd_reg);
+        end else begin
+          desc_next = alloc_desc(grant_alloc_reg, plan_alloc_start[`ELD_POS_W-1:0], grant_len_reg);
+        end
+      end
+      S_TRIM: begin
+        desc_emit = !event_busy && trim_keep;
+        if (trim_new_reg) begin
+          desc_next = burst_desc(grant_onu_reg, trim_burst_start_reg, grant_pre_reg,
+                                 grant_delim_reg, grant_eqd_reg);
+        end else begin
+          desc_next = alloc_desc(grant_alloc_reg, trim_alloc_start_reg[`ELD_POS_W-1:0],
+                                 trim_len[`ELD_RATE_W-1:0]);
+        end
+      end
+      S_QUIET: begin
+        desc_emit = 1'b1;
+        desc_next = window_desc(`ELD_WIN_QUIET, {`ELD_ONU_W{1'b0}}, quiet_start_reg, quiet_len_reg);
+      end
+      S_TRAILER: begin
+        desc_emit = 1'b1;
+        desc_next = trailer_desc;
+      end
+      default: begin
+        desc_emit = 1'b0;
+      end
+    endcase
+  end
+
   // Emit one descriptor per cycle
   always @(posedge clk) begin
     if (rst) begin
@@ -385,55 +445,34 @@ module eld_map_builder #(
       desc_to_map      <= 1'b0;
       desc_to_timeline <= 1'b0;
     end else begin
-      desc_valid       <= 1'b0;
+      desc_valid       <= desc_emit;
       desc_port        <= port_reg;
       desc_to_map      <= !withheld_reg;
       desc_to_timeline <= !withheld_reg || timeline_ok_reg;
-      case (state_reg)
-        S_HEADER: begin
-          desc_valid <= 1'b1;
-          desc_data  <= header_desc;
-        end
-        S_WINDOW: begin
-          desc_valid <= 1'b1;
-          desc_data  <= window_desc(win_kind_reg, win_onu_reg, {`ELD_POS_W{1'b0}}, win_len_reg);
-        end
-        S_GRANTS: begin
-          if (alloc_pending_reg) begin
-            desc_valid <= 1'b1;
-            desc_data  <= alloc_desc_reg;
-          end else if (plan_go && !plan_skip && !plan_limit && plan_fits) begin
-            desc_valid <= 1'b1;
-            desc_data  <= plan_new ?
-                burst_desc(grant_onu_reg, plan_burst_start, grant_pre_reg,
-                           grant_delim_reg, grant_eqd_reg) :
-                alloc_desc(grant_alloc_reg, plan_alloc_start[`ELD_POS_W-1:0], grant_len_reg);
-          end
-        end
-        S_TRIM: begin
-          if (!event_busy && trim_keep) begin
-            desc_valid <= 1'b1;
-            desc_data  <= trim_new_reg ?
-                burst_desc(grant_onu_reg, trim_burst_start_reg, grant_pre_reg,
-                           grant_delim_reg, grant_eqd_reg) :
-                alloc_desc(grant_alloc_reg, trim_alloc_start_reg[`ELD_POS_W-1:0],
-                           trim_len[`ELD_RATE_W-1:0]);
-          end
-        end
-        S_QUIET: begin
-          desc_valid <= 1'b1;
-          desc_data  <= window_desc(`ELD_WIN_QUIET, {`ELD_ONU_W{1'b0}}, quiet_start_reg, quiet_len_reg);
-        end
-        S_TRAILER: begin
-          desc_valid <= 1'b1;
-          desc_data  <= trailer_desc;
-        end
-        default: begin
-          desc_valid <= 1'b0;
-        end
-      endcase
+      if (desc_emit) begin
+        desc_data <= desc_next;
+      end
     end
   end
+
+  // Load the copies of the frame's port on every cycle of the frame, emitted or not, so
+  // that their enables come straight from registers. A copy is only read on the cycle after
+  // an emit, and one shared register could not drive the write data of every port's RAMs.
+  genvar copy_port;
+  generate
+    for (copy_port = 0; copy_port < NUM_PORTS; copy_port = copy_port + 1) begin : g_copy
+      localparam [`ELD_PORT_W-1:0] PORT_ID = copy_port;
+
+      always @(posedge clk) begin
+        if ((port_reg == PORT_ID) && !withheld_reg) begin
+          map_desc[copy_port*64+:64] <= desc_next;
+        end
+        if ((port_reg == PORT_ID) && (!withheld_reg || timeline_ok_reg)) begin
+          tl_desc[copy_port*64+:64] <= desc_next;
+        end
+      end
+    end
+  endgenerate
 
   // Report frame completion
   always @(posedge clk) begin

@@ -94,11 +94,11 @@ module eld_regs #(
     output reg                                     host_req_valid,
     input  wire                                    host_req_ready,
     output wire                                    host_req_write,
-    output wire [                             1:0] host_req_table,
-    output wire                                    host_req_active,
-    output wire [                 `ELD_PORT_W-1:0] host_req_port,
-    output wire [                `ELD_ALLOC_W-1:0] host_req_index,
-    output wire                                    host_req_word,
+    output reg  [                             1:0] host_req_table,
+    output reg                                     host_req_active,
+    output reg  [                 `ELD_PORT_W-1:0] host_req_port,
+    output reg  [                `ELD_ALLOC_W-1:0] host_req_index,
+    output reg                                     host_req_word,
     output wire [                            63:0] host_req_wdata,
     output wire [                             7:0] host_req_wstrb,
     input  wire                                    host_rsp_valid,
@@ -455,23 +455,31 @@ module eld_regs #(
 
   // Table request fields
   assign host_req_write = write_reg;
-  assign host_req_table  = (addr_reg[19:17] == WINDOW_SLA_SHADOW) ? `ELD_TBL_SLA :
-                           (addr_reg[19:17] == WINDOW_REPORT) ? `ELD_TBL_REPORT :
-                           (addr_reg[19:17] == WINDOW_STATE) ? `ELD_TBL_STATE :
-                           (addr_reg[19:17] == WINDOW_ONU) ? `ELD_TBL_ONU : `ELD_TBL_SLA;
-  assign host_req_active = (addr_reg[19:17] == WINDOW_SLA_ACTIVE);
-  assign host_req_port = (addr_reg[19:17] == WINDOW_ONU) ? addr_reg[13:11] : addr_reg[16:14];
-  assign host_req_index = (addr_reg[19:17] == WINDOW_ONU) ? {2'b00, addr_reg[10:3]} : addr_reg[13:4];
-  assign host_req_word = (addr_reg[19:17] == WINDOW_ONU) ? 1'b0 : addr_reg[3];
+
+  // Register the table fields in the decode cycle, ahead of host_req_valid, so that the
+  // tables and their arbiters start from flops
+  always @(posedge clk) begin
+    if (state_reg == STATE_DECODE) begin
+      host_req_table  <= (addr_reg[19:17] == WINDOW_SLA_SHADOW) ? `ELD_TBL_SLA :
+                         (addr_reg[19:17] == WINDOW_REPORT) ? `ELD_TBL_REPORT :
+                         (addr_reg[19:17] == WINDOW_STATE) ? `ELD_TBL_STATE :
+                         (addr_reg[19:17] == WINDOW_ONU) ? `ELD_TBL_ONU : `ELD_TBL_SLA;
+      host_req_active <= (addr_reg[19:17] == WINDOW_SLA_ACTIVE);
+      host_req_port <= (addr_reg[19:17] == WINDOW_ONU) ? addr_reg[13:11] : addr_reg[16:14];
+      host_req_index <= (addr_reg[19:17] == WINDOW_ONU) ? {2'b00, addr_reg[10:3]} : addr_reg[13:4];
+      host_req_word <= (addr_reg[19:17] == WINDOW_ONU) ? 1'b0 : addr_reg[3];
+    end
+  end
+
   assign host_req_wdata = wdata_reg;
   assign host_req_wstrb = wstrb_reg;
 
   // Record request fields
-  assign rec_req_write = write_reg;
+  assign rec_req_write  = write_reg;
   assign rec_req_record = addr_reg[9:6];
   assign rec_req_offset = addr_reg[5:3];
-  assign rec_req_wdata = wdata_reg;
-  assign rec_req_wstrb = wstrb_reg;
+  assign rec_req_wdata  = wdata_reg;
+  assign rec_req_wstrb  = wstrb_reg;
 
   // Expand the byte strobes
   genvar b;

@@ -162,7 +162,6 @@ module eld_table_ctrl #(
   wire [       CODE_W-1:0] write_code;
   wire [       CODE_W-1:0] zero_code;
   wire [       CODE_W-1:0] forced_code;
-  wire                     other_write;
   wire                     rmw_hit;
   wire                     rmw_cancel;
   wire                     rmw_cancel_done;
@@ -451,8 +450,14 @@ module eld_table_ctrl #(
   // entry in between cancels the write-back, which orders the update
   // before that write. Copy reads wait meanwhile, so that a copy-back never
   // reads an entry whose update is still pending.
-  assign rmw_hit = rmw_busy_reg && ram_we && !grant_rmw_wb && !grant_scrub_wb && !grant_init &&
-      (ram_addr == rmw_addr_reg);
+  //
+  // Each writer's address is compared beside the arbiter rather than after the
+  // address mux, because the hit reaches the host response in the same cycle.
+  // The grants are exclusive, so this matches a compare of ram_addr.
+  assign rmw_hit = rmw_busy_reg &&
+      ((grant_wa && (wa_addr == rmw_addr_reg)) || (grant_wb && (wb_addr == rmw_addr_reg)) ||
+       (grant_host_write && (host_addr == rmw_addr_reg)) ||
+       (grant_cw && (cw_addr == rmw_addr_reg)));
   assign rmw_cancel = rmw_cancel_reg || rmw_hit;
   assign rmw_cancel_done = (s3_rmw_read && !s3_double_reg && rmw_cancel) ||
       (rmw_wb_valid_reg && rmw_hit);
@@ -502,8 +507,11 @@ module eld_table_ctrl #(
   end
 
   // Watch for other writes to the entry under scrub
-  assign other_write = ram_we && !grant_scrub_wb && !grant_init;
-  assign scrub_hit = scrub_busy_reg && other_write && (ram_addr == scrub_target_reg);
+  assign scrub_hit = scrub_busy_reg &&
+      ((grant_wa && (wa_addr == scrub_target_reg)) || (grant_wb && (wb_addr == scrub_target_reg)) ||
+       (grant_rmw_wb && (rmw_addr_reg == scrub_target_reg)) ||
+       (grant_host_write && (host_addr == scrub_target_reg)) ||
+       (grant_cw && (cw_addr == scrub_target_reg)));
   assign scrub_cancel = scrub_cancel_reg || scrub_hit;
 
   // Scrub one entry per tick in idle cycles

@@ -46,7 +46,10 @@ module eld_up_buffer #(
   reg                dropping_reg;
   reg                dropping_next;
   wire [COUNT_W-1:0] count;
+  reg  [COUNT_W-1:0] count_next;
+  reg                data_room_reg;
   wire               data_room;
+  wire               pop;
   wire               write_beat;
   wire               write_close;
   wire               drop_whole;
@@ -58,8 +61,30 @@ module eld_up_buffer #(
   reg                dropped_valid_reg;
   reg  [ALLOC_W-1:0] event_alloc_reg;
 
-  // Data beats leave the last slot free, so a closing beat always fits
-  assign data_room   = (count < DATA_LIMIT);
+  // Data beats leave the last slot free, so a closing beat always fits. The room flag is
+  // kept from the next count rather than compared on the count, to keep the compare off
+  // the push path into the wide FIFO.
+  assign pop = m_beat_valid && m_beat_ready;
+
+  always @(*) begin
+    case ({
+      push && push_ready, pop
+    })
+      2'b10:   count_next = count + {{(COUNT_W - 1) {1'b0}}, 1'b1};
+      2'b01:   count_next = count - {{(COUNT_W - 1) {1'b0}}, 1'b1};
+      default: count_next = count;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      data_room_reg <= 1'b1;
+    end else begin
+      data_room_reg <= (count_next < DATA_LIMIT);
+    end
+  end
+
+  assign data_room   = data_room_reg;
   assign drop_whole  = s_beat_valid && s_beat_first && !data_room;
   assign write_beat  = s_beat_valid && data_room && (s_beat_first || !dropping_reg);
   assign write_close = s_beat_valid && !data_room && !s_beat_first && !dropping_reg;
@@ -94,11 +119,6 @@ module eld_up_buffer #(
   assign push_entry[LAST_BIT]           = write_close || s_beat_last;
   assign push_entry[CLOSE_BIT]          = write_close || s_beat_close;
   assign push_entry[ALLOC_LSB+:ALLOC_W] = s_beat_alloc;
-
-  // The FIFO never refuses a push, because the count is checked first
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_push_ready = push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   eld_fifo #(
       .WIDTH  (ENTRY_W),

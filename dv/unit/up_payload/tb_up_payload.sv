@@ -155,7 +155,8 @@ module tb_up_payload;
       .push_ready  (push_ready),
       .m_beat_valid(m_beat_valid),
       .m_beat_ready(m_beat_ready),
-      .count       (count)
+      .count       (count),
+      .data_room   (data_room)
   );
 
   bind eld_up_event eld_up_event_checker u_event_checker (
