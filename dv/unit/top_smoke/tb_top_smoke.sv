@@ -161,7 +161,11 @@ module tb_top_smoke;
     int timeout;
     int grant_maps;
 
-    repeat (10) @(posedge clk);
+    // Hold the checkers off until the reset synchronizers have reached every flop
+    $assertoff(0, dut);
+    repeat (5) @(posedge clk);
+    $asserton(0, dut);
+    repeat (5) @(posedge clk);
     rst <= 1'b0;
     line_rst <= 1'b0;
 
