@@ -296,16 +296,17 @@ $(COV)/harness/eld_harness: $(SOURCES)
 	$(call logged,$(dir $@)build.log,build the harness with coverage,\
 	$(VERILATOR) $(HARNESS_FLAGS) $(COV_FLAGS) --Mdir $(dir $@) $(HARNESS_SRCS))
 
-# Every module of rtl/ run for no time, so that code no test reaches counts as missed.
-# The modules that nothing instantiates all become tops, and their C++ is built without
-# optimization because it never runs.
+# Every point of every module in rtl/ with a count of zero, so that code no test reaches
+# counts as missed. The modules that nothing instantiates all become tops. The counts are
+# cleared because the run at time 0 settles the combinational blocks.
 $(COV)/reference.dat: $(SOURCES)
 	$(call logged,$(COV)/reference/build.log,build every RTL module with coverage,\
 	$(VERILATOR) --binary -Wno-fatal -Wno-MULTITOP $(COV_FLAGS) --build-jobs $(JOBS) \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" --Mdir $(COV)/reference -o reference \
 	+incdir+rtl/include +incdir+rtl/common $(shell find rtl -name '*.v'))
 	$(call logged,$(COV)/reference/run.log,write the reference points,\
-	$(COV)/reference/reference +verilator+coverage+file+$@)
+	$(COV)/reference/reference +verilator+coverage+file+$(COV)/reference/run.dat)
+	@sed -E "s/' [0-9]+$$/' 0/" $(COV)/reference/run.dat > $@
 
 # Formal proofs, one SymbiYosys task each
 

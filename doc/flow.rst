@@ -33,6 +33,10 @@ Targets
    * - ``make ci``
      - ``lint``, ``test`` and ``elab``
      - as above
+   * - ``make coverage``
+     - Line and branch coverage of the RTL over every unit and top-level test,
+       outside CI for now
+     - ``build/coverage/``
    * - ``make synth``
      - Synthesis of the full build at the ASAP7 slow corner, outside CI
      - ``build/synth/``
@@ -117,6 +121,92 @@ still runs and is reported as a known failure. Give each entry of
 ``KNOWN_FAILING`` its reason in a comment above it, as an id or as a pattern
 such as ``top-smoke.1-%``. A build that fails leaves no binary, so the tests
 that need it fail and the others still run.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL with Verilator.
+Every unit test, and every top-level test when ``TOP_TESTS`` has entries, is
+built again with ``--coverage-line --coverage-user`` and run with its own seed
+and the run options of ``make test``. The coverage files of the runs are merged
+with ``verilator_coverage``, and the figures are printed and written to
+``build/coverage/summary.txt``. The target is not yet part of ``make ci``.
+
+Only the files under ``rtl/`` are counted. Testbenches, checkers and the SRAM
+models of ``rtl/macro_models.f`` are left out. So that code which no test
+reaches counts as missed, every module under ``rtl/`` is also built with its
+default parameters, and its points are merged with a count of zero.
+
+Verilator places a coverage point on each block of statements and on each arm
+of a decision. A point is identified by its file, line, column and kind, and is
+hit when any instance of any parameter set reaches it. The two figures are
+counted as follows:
+
+* Lines: every point, blocks and arms alike.
+* Branches: the arms of decisions, which are the ``if``, ``else if`` and
+  ``else`` arms (an ``else`` that is not written has its own point), every
+  ``case`` item and both sides of ``?:``.
+
+Verilator labels some arms as line points, for example in combinational
+blocks, so the kind of a point decides whether it is a branch, not its label.
+A continuous assignment without ``?:`` has no point.
+
+The target fails in the following cases:
+
+* A build fails, or a run fails, times out or leaves no coverage file. Every
+  build and run is still tried first, and no figures are printed.
+* The total line or branch figure is below ``COV_MIN`` (90%).
+* An exclusion has no reason or matches no point, or the coverage file holds a
+  line or a point kind that the summary cannot read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File in ``build/coverage/``
+     - Contents
+   * - ``summary.txt``
+     - Figures per file and in total, user cover points, and every point of
+       the RTL and every user point that was never hit
+   * - ``annotated/``
+     - Sources annotated with the count of each point
+   * - ``merged.dat``
+     - Merged coverage of all runs
+   * - ``<id>.log``, ``<id>.dat``
+     - Log and coverage of each run (``unit-<entry>`` or ``top-<entry>``)
+   * - ``unit/<name>/build.log``, ``harness/build.log``, ``reference/build.log``
+     - Build logs
+
+A top-level run writes its coverage through the harness, which must call the
+coverage write of the Verilated context at the end of every run when it is
+built with coverage (``VM_COVERAGE``). The file is named by the
+``+verilator+coverage+file+`` option, which the target passes.
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions are listed in ``dv/coverage/exclusions``, one a line, as a file, a
+line or range of lines and an optional point kind (``block``, ``if``,
+``elsif``, ``else``, ``case``, ``cond_then`` or ``cond_else``), followed by the
+reason:
+
+.. code-block:: text
+
+   rtl/regs/eld_regs.v:360:case states 6 and 7 of the 3-bit state register are unused
+
+An excluded point counts neither as hit nor as missed. Only code that cannot be
+reached by design is excluded, such as a constant function that runs during
+elaboration or the default arm of a state machine whose unused encodings are
+never loaded. An exclusion that no longer matches a point, for example after
+the lines have moved, fails the target until it is corrected.
+
+User cover points
+~~~~~~~~~~~~~~~~~
+
+The ``cover property`` statements of the checkers and the bins of any
+covergroup are counted from the merged file, because ``get_coverage()``
+returns 0 under Verilator. The summary lists their hits per file, and those
+never hit. They do not fail the target. The cover points of the test plan are
+counted by the model in the top-level runs (see ``doc/verification.rst``).
 
 Synthesis
 ---------
