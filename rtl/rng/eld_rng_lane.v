@@ -71,9 +71,9 @@ module eld_rng_lane #(
   wire                    onu_match;
   wire                    disc_done;
   wire                    range_done;
-  wire [    `ELD_POS_W:0] round_trip_wide;
-  wire [  `ELD_EQD_W-1:0] round_trip;
+  wire                    head_only;
   wire [    `ELD_EQD_W:0] eqd_wide;
+  wire [  `ELD_EQD_W-1:0] eqd;
 
   // Advance the CRC by one bit, MSB first
   function [15:0] crc_bit;
@@ -182,11 +182,12 @@ module eld_rng_lane #(
     end
   end
 
-  // Saturate the equalization delay at zero, and the round trip too
-  assign round_trip_wide = {1'b0, s_win_delim} - {1'b0, RESPONSE_HEAD};
-  assign round_trip = round_trip_wide[`ELD_POS_W] ? {`ELD_EQD_W{1'b0}} :
-      {{(`ELD_EQD_W - `ELD_POS_W) {1'b0}}, round_trip_wide[`ELD_POS_W-1:0]};
-  assign eqd_wide = {1'b0, eqd_target} - {1'b0, round_trip};
+  // Saturate the equalization delay at zero, and the round trip too. Both
+  // subtractions are folded into one sum of three terms to fit the cycle.
+  assign head_only = (s_win_delim < RESPONSE_HEAD);
+  assign eqd_wide = {1'b0, eqd_target} + {{(`ELD_EQD_W + 1 - `ELD_POS_W) {1'b0}}, RESPONSE_HEAD}
+      - {{(`ELD_EQD_W + 1 - `ELD_POS_W) {1'b0}}, s_win_delim};
+  assign eqd = head_only ? eqd_target : (eqd_wide[`ELD_EQD_W] ? {`ELD_EQD_W{1'b0}} : eqd_wide[`ELD_EQD_W-1:0]);
 
   // Hold a ranging result until the writer takes it; a newer one replaces it
   always @(posedge clk) begin
@@ -202,7 +203,7 @@ module eld_rng_lane #(
   always @(posedge clk) begin
     if (range_done) begin
       range_onu_reg <= s_win_onu & ONU_MASK;
-      range_eqd_reg <= eqd_wide[`ELD_EQD_W] ? {`ELD_EQD_W{1'b0}} : eqd_wide[`ELD_EQD_W-1:0];
+      range_eqd_reg <= eqd;
     end
   end
 

@@ -26,43 +26,91 @@ module eld_sup_events #(
   localparam EVENT_W = 2 + 8 + 64;
   localparam [3:0] RECORD_INDEX = RECORD[3:0];
 
-  wire [        SOURCES-1:0] queue_s_ready;
-  wire [        SOURCES-1:0] queue_valid;
-  reg  [        SOURCES-1:0] queue_ready;
-  wire [EVENT_W*SOURCES-1:0] queue_data;
-  reg  [        EVENT_W-1:0] selected;
-  reg                        selected_valid;
-  wire                       load;
-  reg  [               31:0] lost;
+  localparam QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam integer QUEUE_FULL_VALUE = QUEUE_DEPTH;
+  localparam [QUEUE_COUNT_W:0] QUEUE_FULL = QUEUE_FULL_VALUE[QUEUE_COUNT_W:0];
 
-  reg                        m_ev_valid_reg;
-  reg  [                1:0] m_ev_sev_reg;
-  reg  [                7:0] m_ev_ierr_reg;
-  reg  [               63:0] m_ev_addr_reg;
-  reg  [               31:0] dropped_reg;
+  // Entry stage in front of each queue
+  wire [      EVENT_W*SOURCES-1:0] src_event;
+  reg  [              SOURCES-1:0] stage_valid_reg;
+  reg  [      EVENT_W*SOURCES-1:0] stage_data_reg;
+  wire [              SOURCES-1:0] accept;
+  wire [              SOURCES-1:0] direct;
 
+  // The stage checks room itself, so the queue's ready is not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [              SOURCES-1:0] queue_s_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [              SOURCES-1:0] queue_s_valid;
+  wire [              SOURCES-1:0] queue_valid;
+  wire [              SOURCES-1:0] queue_pop;
+  wire [      EVENT_W*SOURCES-1:0] queue_data;
+  wire [QUEUE_COUNT_W*SOURCES-1:0] queue_count;
+  wire [              SOURCES-1:0] head_valid;
+  wire [      EVENT_W*SOURCES-1:0] head_data;
+  reg  [              SOURCES-1:0] pop;
+  reg  [              EVENT_W-1:0] selected;
+  reg                              selected_valid;
+  wire                             load;
+  reg  [                     31:0] lost;
+
+  reg                              m_ev_valid_reg;
+  reg  [                      1:0] m_ev_sev_reg;
+  reg  [                      7:0] m_ev_ierr_reg;
+  reg  [                     63:0] m_ev_addr_reg;
+  reg  [                     31:0] dropped_reg;
+
+  // Register each event before its queue. The stage counts as the youngest
+  // queue entry, so room, order and head timing are those of the queue alone.
   genvar g;
   generate
     for (g = 0; g < SOURCES; g = g + 1) begin : g_source
+      // Count the staged event against the queue room
+      assign accept[g] = ({1'b0, queue_count[QUEUE_COUNT_W*g+:QUEUE_COUNT_W]}
+          + {{QUEUE_COUNT_W{1'b0}}, stage_valid_reg[g]}) != QUEUE_FULL;
+
+      assign src_event[EVENT_W*g+:EVENT_W] = {
+        src_sev[2*g+:2], src_ierr[8*g+:8], src_addr[64*g+:64]
+      };
+
+      // Hand the stage straight out when the queue is empty
+      assign direct[g] = pop[g] && !queue_valid[g];
+      assign queue_s_valid[g] = stage_valid_reg[g] && !direct[g];
+      assign queue_pop[g] = pop[g] && queue_valid[g];
+      assign head_valid[g] = queue_valid[g] || stage_valid_reg[g];
+      assign head_data[EVENT_W*g+:EVENT_W] = queue_valid[g]
+          ? queue_data[EVENT_W*g+:EVENT_W]
+          : stage_data_reg[EVENT_W*g+:EVENT_W];
+
       eld_fifo #(
           .WIDTH(EVENT_W),
           .DEPTH(QUEUE_DEPTH)
       ) u_queue (
           .clk    (clk),
           .rst    (rst),
-          .s_valid(src_valid[g]),
+          .s_valid(queue_s_valid[g]),
           .s_ready(queue_s_ready[g]),
-          .s_data ({src_sev[2*g+:2], src_ierr[8*g+:8], src_addr[64*g+:64]}),
+          .s_data (stage_data_reg[EVENT_W*g+:EVENT_W]),
           .m_valid(queue_valid[g]),
-          .m_ready(queue_ready[g]),
+          .m_ready(queue_pop[g]),
           .m_data (queue_data[EVENT_W*g+:EVENT_W]),
-          // The occupancy is not needed
-          /* verilator lint_off PINCONNECTEMPTY */
-          .count  ()
-          /* verilator lint_on PINCONNECTEMPTY */
+          .count  (queue_count[QUEUE_COUNT_W*g+:QUEUE_COUNT_W])
       );
     end
   endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stage_valid_reg <= {SOURCES{1'b0}};
+    end else begin
+      stage_valid_reg <= src_valid & accept;
+    end
+  end
+
+  // Capture every cycle, since only a valid stage is read
+  always @(posedge clk) begin
+    stage_data_reg <= src_event;
+  end
 
   // Pick the lowest-numbered waiting source
   assign load = !m_ev_valid_reg || m_ev_ready;
@@ -71,13 +119,13 @@ module eld_sup_events #(
   always @(*) begin
     selected = {EVENT_W{1'b0}};
     selected_valid = 1'b0;
-    queue_ready = {SOURCES{1'b0}};
+    pop = {SOURCES{1'b0}};
     for (i = SOURCES - 1; i >= 0; i = i - 1) begin
-      if (queue_valid[i]) begin
-        selected = queue_data[EVENT_W*i+:EVENT_W];
+      if (head_valid[i]) begin
+        selected = head_data[EVENT_W*i+:EVENT_W];
         selected_valid = 1'b1;
-        queue_ready = {SOURCES{1'b0}};
-        queue_ready[i] = load;
+        pop = {SOURCES{1'b0}};
+        pop[i] = load;
       end
     end
   end
@@ -104,7 +152,7 @@ module eld_sup_events #(
   always @(*) begin
     lost = 32'd0;
     for (j = 0; j < SOURCES; j = j + 1) begin
-      if (src_valid[j] && !queue_s_ready[j]) begin
+      if (src_valid[j] && !accept[j]) begin
         lost = lost + 32'd1;
       end
     end

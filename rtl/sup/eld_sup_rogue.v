@@ -33,6 +33,7 @@ module eld_sup_rogue (
   wire               boundary;
   wire               mark;
   wire               single;
+  wire               over_filter;
 
   assign boundary   = ent_live && ent_boundary;
 
@@ -55,7 +56,11 @@ module eld_sup_rogue (
   // Mark the frame and declare on the programmed run of marked frames
   assign marked_now = boundary ? 1'b0 : marked_reg;
   assign previous_now = boundary ? marked_reg : previous_reg;
-  assign mark = ent_live && monitor_active && !marked_now && (count_next > {1'b0, sup_filter});
+  // Compare the count before its increment, so the position class arrives last.
+  // A counted sample takes the count past the filter exactly when the base count
+  // has reached it, and every other sample leaves the count at zero.
+  assign over_filter = ({1'b0, sup_filter} <= count_base);
+  assign mark = ent_live && !line_fall && monitor_active && monitored && ent_signal && !marked_now && over_filter;
   assign single = (sup_rogue_count == 2'd1);
 
   assign rogue_valid = mark && (single || previous_now);

@@ -70,6 +70,12 @@ module eld_sup_timeline #(
   localparam ALC_LAST_BIT = ALC_LENGTH_LSB + `ELD_POS_W;
   localparam ALC_W = ALC_LAST_BIT + 1;
 
+  // Size the record queue to take a push while a freed slot refills from it
+  localparam REC_QUEUE_DEPTH = RECORD_DEPTH - 1;
+  localparam REC_COUNT_W = $clog2(REC_QUEUE_DEPTH + 1);
+  localparam integer RECORD_DEPTH_VALUE = RECORD_DEPTH;
+  localparam [REC_COUNT_W:0] REC_FULL = RECORD_DEPTH_VALUE[REC_COUNT_W:0];
+
   localparam [POS_X_W-1:0] ONE_POS = 1;
   localparam [POS_X_W-1:0] TWO_POS = 2;
 
@@ -96,12 +102,37 @@ module eld_sup_timeline #(
   reg  [             2:0] rec_kind;
   reg  [    RECORD_W-1:0] rec_data;
   wire                    rec_s_ready;
+
+  // The slots check room themselves, so the queue's ready is not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                    rec_queue_s_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                    rec_queue_valid;
+  wire                    rec_queue_push;
+  wire                    rec_queue_pop;
+  wire [    RECORD_W-1:0] rec_queue_head;
+  wire [ REC_COUNT_W-1:0] rec_queue_count;
+  wire [   REC_COUNT_W:0] rec_total;
+  wire                    rec_bypass;
+
+  // Two head slots, one of them the head
+  reg  [    RECORD_W-1:0] slot0_reg;
+  reg  [    RECORD_W-1:0] slot1_reg;
+  reg  [             1:0] slot_valid_reg;
+  reg  [             1:0] slot_valid_next;
+  reg                     head_sel_reg;
+  wire                    head_valid;
+  wire                    head_pop;
+  wire                    fill_sel;
+  wire                    fill_free;
+  wire                    fill;
+  wire [    RECORD_W-1:0] fill_data;
   reg                     alc_push;
   reg                     alc_push_last;
   wire [       ALC_W-1:0] alc_data;
   wire                    alc_s_ready;
-  wire [    RECORD_W-1:0] rec_head;
   wire [       ALC_W-1:0] alc_head;
+  wire [    RECORD_W-1:0] rec_head;
 
   // Descriptor fields
   wire [             3:0] desc_type;
@@ -245,25 +276,75 @@ module eld_sup_timeline #(
     end
   end
 
-  // Record and allocation queues
+  // Hold the record head in one of two slots and fill the free slot from
+  // registered state alone. The consumer's ready then only flips the head
+  // select, and a record still shows one cycle after its push.
+  assign head_valid = slot_valid_reg[head_sel_reg];
+  assign head_pop = head_valid && m_rec_ready;
+  assign fill_sel = head_valid ? !head_sel_reg : head_sel_reg;
+  assign fill_free = (slot_valid_reg != 2'b11);
+  assign fill = fill_free && (rec_queue_valid || rec_push);
+  assign fill_data = rec_queue_valid ? rec_queue_head : rec_data;
+  assign rec_bypass = rec_push && !rec_queue_valid && fill_free;
+  assign rec_queue_push = rec_push && !rec_bypass;
+  assign rec_queue_pop = rec_queue_valid && fill_free;
+
+  // Count the slots against the record depth
+  assign rec_total = {1'b0, rec_queue_count} + {{REC_COUNT_W{1'b0}}, slot_valid_reg[0]}
+      + {{REC_COUNT_W{1'b0}}, slot_valid_reg[1]};
+  assign rec_s_ready = (rec_total != REC_FULL);
+
   eld_fifo #(
       .WIDTH(RECORD_W),
-      .DEPTH(RECORD_DEPTH)
+      .DEPTH(REC_QUEUE_DEPTH)
   ) u_record_queue (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(rec_push),
-      .s_ready(rec_s_ready),
+      .s_valid(rec_queue_push),
+      .s_ready(rec_queue_s_ready),
       .s_data (rec_data),
-      .m_valid(m_rec_valid),
-      .m_ready(m_rec_ready),
-      .m_data (rec_head),
-      // The occupancy is not needed
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count  ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .m_valid(rec_queue_valid),
+      .m_ready(rec_queue_pop),
+      .m_data (rec_queue_head),
+      .count  (rec_queue_count)
   );
 
+  // Step the slots
+  always @(*) begin
+    slot_valid_next = slot_valid_reg;
+    if (head_pop) begin
+      slot_valid_next[head_sel_reg] = 1'b0;
+    end
+    if (fill) begin
+      slot_valid_next[fill_sel] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      slot_valid_reg <= 2'b00;
+      head_sel_reg   <= 1'b0;
+    end else begin
+      slot_valid_reg <= slot_valid_next;
+      if (head_pop) begin
+        head_sel_reg <= !head_sel_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fill && !fill_sel) begin
+      slot0_reg <= fill_data;
+    end
+    if (fill && fill_sel) begin
+      slot1_reg <= fill_data;
+    end
+  end
+
+  assign rec_head = head_sel_reg ? slot1_reg : slot0_reg;
+  assign m_rec_valid = head_valid;
+
+  // Allocation queue
   eld_fifo #(
       .WIDTH(ALC_W),
       .DEPTH(ALLOC_DEPTH)

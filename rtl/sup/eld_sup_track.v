@@ -108,8 +108,13 @@ module eld_sup_track (
 
   wire [     POS_X_W-1:0] pos;
   wire [`ELD_FRAME_W-1:0] header_frame;
-  wire [`ELD_FRAME_W-1:0] ahead_at_boundary;
+  // Only the sign of each frame difference is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`ELD_FRAME_W-1:0] ahead_held;
   wire [`ELD_FRAME_W-1:0] ahead_now;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                    due_held;
+  wire                    due_now;
   wire                    header_due;
   wire                    header_stale_at_boundary;
   wire                    header_stale_now;
@@ -128,13 +133,16 @@ module eld_sup_track (
   assign pos = {1'b0, ent_pos};
   assign boundary = ent_live && ent_boundary;
 
-  // Compare a header with the port frame
+  // Compare the held and the queued header with the port frame side by side,
+  // so the state only picks a result and does not lead into the subtraction
   assign header_frame = (state_reg == STATE_HOLD) ? held_frame_reg : rec_frame;
-  assign ahead_at_boundary = header_frame - ent_port_frame;
+  assign ahead_held = held_frame_reg - ent_port_frame;
   assign ahead_now = rec_frame - ent_port_frame;
-  assign header_due = (ahead_at_boundary == {`ELD_FRAME_W{1'b0}});
-  assign header_stale_at_boundary = ahead_at_boundary[`ELD_FRAME_W-1];
-  assign header_stale_now = ent_begun && (ahead_now[`ELD_FRAME_W-1] || (ahead_now == {`ELD_FRAME_W{1'b0}}));
+  assign due_held = (held_frame_reg == ent_port_frame);
+  assign due_now = (rec_frame == ent_port_frame);
+  assign header_due = (state_reg == STATE_HOLD) ? due_held : due_now;
+  assign header_stale_at_boundary = (state_reg == STATE_HOLD) ? ahead_held[`ELD_FRAME_W-1] : ahead_now[`ELD_FRAME_W-1];
+  assign header_stale_now = ent_begun && (ahead_now[`ELD_FRAME_W-1] || due_now);
 
   // Search the current burst window
   assign run_burst = (state_reg == STATE_RUN) && rec_valid && rec_burst;
