@@ -1,0 +1,177 @@
+#!/usr/bin/env python3
+"""Run the mutants of the committed table, each on a copy of the tree."""
+
+import argparse
+import concurrent.futures
+import csv
+import io
+import os
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+TABLE = "dv/mutants/table.csv"
+COPIED = ["rtl", "dv", "tools", "Makefile"]
+MAX_WAIVERS = 2
+
+
+def log(message):
+    print(message, flush=True)
+
+
+def git(*args):
+    return subprocess.run(["git", "-C", ROOT] + list(args), capture_output=True, text=True)
+
+
+def committed_rows():
+    """Rows of the table as committed; refuse a table with local changes."""
+    if git("ls-files", "--error-unmatch", TABLE).returncode != 0:
+        sys.exit(f"{TABLE} is not committed: commit the table before any mutant runs")
+    if git("diff", "--quiet", "HEAD", "--", TABLE).returncode != 0:
+        sys.exit(f"{TABLE} has uncommitted changes: commit the table before any mutant runs")
+    shown = git("show", "HEAD:" + TABLE)
+    if shown.returncode != 0:
+        sys.exit(f"cannot read {TABLE} from HEAD: {shown.stderr.strip()}")
+    return list(csv.DictReader(io.StringIO(shown.stdout)))
+
+
+def make_copy(folder):
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    for name in COPIED:
+        source = os.path.join(ROOT, name)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(folder, name))
+        else:
+            shutil.copy(source, folder)
+
+
+def apply(folder, row):
+    """Change the row's line in the copy; return a note, or None when the line is gone."""
+    path = os.path.join(folder, row["file"])
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    line = int(row["line"]) - 1
+    if not (0 <= line < len(lines) and lines[line].strip() == row["old"]):
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return None
+        line = matches[0]
+    indent = lines[line][:len(lines[line]) - len(lines[line].lstrip())]
+    lines[line] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return f"line {line + 1}"
+
+
+def run_test(folder, test, timeout):
+    """Run one unit test under Verilator with the project's own rule."""
+    name = test.split(".")[0]
+    command = ["make", "-C", folder, "--no-print-directory", f"test-unit-{test}-vl",
+               "BUILD=build", f"TEST_TIMEOUT={timeout}", "UNIT_BUILD_JOBS=2"]
+    with open(os.path.join(folder, "run.log"), "w") as handle:
+        subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
+    if not os.path.exists(os.path.join(folder, "build", "unit", name, "vl", "sim")):
+        return "no build"
+    result_file = os.path.join(folder, "build", "test", "results", f"unit-{test}-vl")
+    if not os.path.exists(result_file):
+        return "not run"
+    with open(result_file) as handle:
+        result = handle.read().strip()
+    if result == "PASS":
+        return "passed"
+    if "timed out" in result:
+        return "timed out"
+    if result.startswith("FAIL"):
+        return "failed"
+    return "unexpected: " + result
+
+
+def baseline(work, test, timeout):
+    folder = os.path.join(work, "baseline-" + test)
+    make_copy(folder)
+    return test, run_test(folder, test, timeout)
+
+
+def mutant(work, row, timeout):
+    folder = os.path.join(work, row["id"])
+    make_copy(folder)
+    where = apply(folder, row)
+    if where is None:
+        return row, "line gone", ""
+    outcome = run_test(folder, row["test"], timeout)
+    verdict = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
+    return row, verdict, where
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit of a test")
+    parser.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
+    args = parser.parse_args()
+
+    # A row is active, "removed: why" or "waived: reason"
+    rows = committed_rows()
+    waived = [row for row in rows if row["status"].startswith("waived")]
+    if len(waived) > MAX_WAIVERS:
+        sys.exit(f"{len(waived)} waivers in {TABLE}, at most {MAX_WAIVERS} are allowed")
+    for row in waived:
+        if not row["status"].partition(":")[2].strip():
+            sys.exit(f"{row['id']}: a waiver needs its reason")
+    active = [row for row in rows if row["status"] == "active" or row in waived]
+    unknown = [row for row in rows
+               if row not in active and not row["status"].startswith("removed:")]
+    if unknown:
+        sys.exit(f"{unknown[0]['id']}: unknown status '{unknown[0]['status']}'")
+    log(f"{len(active)} mutants to run of {len(rows)} rows, {args.jobs} at a time")
+
+    os.makedirs(args.work, exist_ok=True)
+    tests = sorted({row["test"] for row in active})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        log(f"Running the unchanged tests first: {' '.join(tests)}")
+        broken = []
+        for test, outcome in pool.map(lambda t: baseline(args.work, t, args.timeout), tests):
+            log(f"  {test:24} {outcome}")
+            if outcome != "passed":
+                broken.append(test)
+        if broken:
+            sys.exit(f"unchanged tests do not pass: {' '.join(broken)}")
+
+        failures = []
+        results = []
+        jobs = [pool.submit(mutant, args.work, row, args.timeout) for row in active]
+        for job in concurrent.futures.as_completed(jobs):
+            row, verdict, where = job.result()
+            waiver = row["status"].startswith("waived")
+            log(f"  {row['id']:5} {row['unit']:8} {row['file']}:{row['line']:5} {row['test']:18} "
+                f"{verdict}{' (waived)' if waiver else ''}")
+            results.append({"id": row["id"], "result": verdict, "applied at": where})
+            if verdict != "killed" and not (waiver and verdict == "survived"):
+                failures.append((row, verdict))
+
+    results.sort(key=lambda result: result["id"])
+    with open(os.path.join(args.work, "results.csv"), "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=["id", "result", "applied at"],
+                                lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(results)
+
+    killed = sum(1 for result in results if result["result"] == "killed")
+    log(f"Killed {killed} of {len(results)} mutants")
+    for row, verdict in sorted(failures, key=lambda item: item[0]["id"]):
+        advice = {"survived": "add a test or prove it equivalent",
+                  "no build": "mark the row removed, as it does not build",
+                  "line gone": "mark the row removed, as its line is gone",
+                  "timed out": "a time-out is no kill, the test needs a watchdog"}.get(verdict, "rerun")
+        log(f"  {row['id']} {verdict}: {row['file']}: {row['old']}  ->  {row['new']} ({advice})")
+    if failures:
+        sys.exit("make mutants: FAILED")
+    log("make mutants: passed")
+
+
+if __name__ == "__main__":
+    main()
