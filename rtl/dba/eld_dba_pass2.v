@@ -81,6 +81,8 @@ module eld_dba_pass2 #(
   localparam STATE_W = `ELD_STATE_DATA_W;
   localparam PRODUCT_W = RATE_W + WEIGHT_W;
   localparam HALF_W = WEIGHT_W / 2;
+  localparam DIGIT_W = 2;
+  localparam MULTIPLE_W = POS_W + DIGIT_W;
   localparam EXCESS_W = RATE_W + 1;
   localparam COST_W = 10;
   localparam SIZE_W = EXCESS_W + 1;
@@ -122,7 +124,8 @@ module eld_dba_pass2 #(
   reg  [          RATE_W-1:0] s_pg_reg;
   reg  [          RATE_W-1:0] s_na_reg;
   reg  [          RATE_W-1:0] s_be_reg;
-  reg  [        WEIGHT_W-1:0] s_weight_reg;
+  reg  [        WEIGHT_W-1:0] s_weight_na_reg;
+  reg  [        WEIGHT_W-1:0] s_weight_be_reg;
   reg  [      `ELD_ONU_W-1:0] s_onu_reg;
   reg  [                 5:0] s_pre_reg;
   reg  [                 1:0] s_delim_reg;
@@ -134,6 +137,14 @@ module eld_dba_pass2 #(
   reg  [           OCC_W-1:0] s_gsince_reg;
   reg  [         SINCE_W-1:0] s_since_reg;
   wire [          RATE_W-1:0] s_pg_used;
+  reg  [           POS_W-1:0] share_na_reg;
+  reg  [           POS_W-1:0] share_be_reg;
+  reg  [      MULTIPLE_W-1:0] triple_na_reg;
+  reg  [      MULTIPLE_W-1:0] triple_be_reg;
+  wire [PRODUCT_W-HALF_W-1:0] s_na_low;
+  wire [PRODUCT_W-HALF_W-1:0] s_na_high;
+  wire [PRODUCT_W-HALF_W-1:0] s_be_low;
+  wire [PRODUCT_W-HALF_W-1:0] s_be_high;
 
   // Stage T: partial products and fixed credit used
   reg                         t_valid_reg;
@@ -396,7 +407,8 @@ module eld_dba_pass2 #(
     s_pg_reg <= sc_pg;
     s_na_reg <= sc_na_demand;
     s_be_reg <= sc_be_demand;
-    s_weight_reg <= sc_weight;
+    s_weight_na_reg <= sc_weight;
+    s_weight_be_reg <= sc_weight;
     s_onu_reg <= sc_onu;
     s_pre_reg <= sc_preamble;
     s_delim_reg <= sc_delim;
@@ -410,10 +422,49 @@ module eld_dba_pass2 #(
   end
 
   // Look up the run's reserved flag
-  assign reserved_re = s_valid_reg;
+  assign reserved_re   = s_valid_reg;
   assign reserved_addr = s_run_reg;
 
-  // Form partial products on weight halves and the fixed credit used
+  // Take the shares and their triples at the start of the pass
+  always @(posedge clk) begin
+    if (start) begin
+      share_na_reg  <= share_na;
+      share_be_reg  <= share_be;
+      triple_na_reg <= {1'b0, share_na, 1'b0} + {2'b00, share_na};
+      triple_be_reg <= {1'b0, share_be, 1'b0} + {2'b00, share_be};
+    end
+  end
+
+  // Multiply a share by two radix-4 digits of a weight half
+  function [PRODUCT_W-HALF_W-1:0] digit_product;
+    input [POS_W-1:0] share;
+    input [MULTIPLE_W-1:0] triple;
+    input [HALF_W-1:0] digits;
+    reg [MULTIPLE_W-1:0] low;
+    reg [MULTIPLE_W-1:0] high;
+    begin
+      case (digits[DIGIT_W-1:0])
+        2'd0: low = {MULTIPLE_W{1'b0}};
+        2'd1: low = {2'b00, share};
+        2'd2: low = {1'b0, share, 1'b0};
+        default: low = triple;
+      endcase
+      case (digits[HALF_W-1:DIGIT_W])
+        2'd0: high = {MULTIPLE_W{1'b0}};
+        2'd1: high = {2'b00, share};
+        2'd2: high = {1'b0, share, 1'b0};
+        default: high = triple;
+      endcase
+      digit_product = {{DIGIT_W{1'b0}}, low} + {high, {DIGIT_W{1'b0}}};
+    end
+  endfunction
+
+  assign s_na_low = digit_product(share_na_reg, triple_na_reg, s_weight_na_reg[HALF_W-1:0]);
+  assign s_na_high = digit_product(share_na_reg, triple_na_reg, s_weight_na_reg[WEIGHT_W-1:HALF_W]);
+  assign s_be_low = digit_product(share_be_reg, triple_be_reg, s_weight_be_reg[HALF_W-1:0]);
+  assign s_be_high = digit_product(share_be_reg, triple_be_reg, s_weight_be_reg[WEIGHT_W-1:HALF_W]);
+
+  // Take the fixed credit used
   assign s_pg_used = withheld ? {RATE_W{1'b0}} : s_pg_reg;
 
   always @(posedge clk) begin
@@ -432,10 +483,10 @@ module eld_dba_pass2 #(
     t_pg_reg <= s_pg_used;
     t_na_reg <= s_na_reg;
     t_be_reg <= s_be_reg;
-    t_na_low_reg <= share_na * s_weight_reg[HALF_W-1:0];
-    t_na_high_reg <= share_na * s_weight_reg[WEIGHT_W-1:HALF_W];
-    t_be_low_reg <= share_be * s_weight_reg[HALF_W-1:0];
-    t_be_high_reg <= share_be * s_weight_reg[WEIGHT_W-1:HALF_W];
+    t_na_low_reg <= s_na_low;
+    t_na_high_reg <= s_na_high;
+    t_be_low_reg <= s_be_low;
+    t_be_high_reg <= s_be_high;
     t_onu_reg <= s_onu_reg;
     t_pre_reg <= s_pre_reg;
     t_delim_reg <= s_delim_reg;

@@ -148,16 +148,37 @@ module eld_map_builder #(
 
   // Plan the captured grant
   wire                    plan_new = !prev_valid_reg || (grant_onu_reg != prev_onu_reg);
-  wire [`ELD_POS_W+1:0]   plan_end_new = {1'b0, cursor_reg} + grant_cost_new_reg;
-  wire [`ELD_POS_W+1:0]   plan_end_old = {1'b0, cursor_reg} + grant_cost_old_reg;
-  wire [`ELD_POS_W:0]     plan_end = plan_new ? plan_end_new[`ELD_POS_W:0] :
-                                                plan_end_old[`ELD_POS_W:0];
+  wire [`ELD_POS_W:0]     plan_end_new = cursor_reg + grant_cost_new_reg[`ELD_POS_W:0];
+  wire [`ELD_POS_W:0]     plan_end_old = cursor_reg + grant_cost_old_reg[`ELD_POS_W:0];
+  wire [`ELD_POS_W:0]     plan_end = plan_new ? plan_end_new : plan_end_old;
   wire [`ELD_POS_W-1:0]   plan_burst_start = cursor_reg[`ELD_POS_W-1:0] + {8'd0, guard_reg};
   wire [`ELD_POS_W+1:0]   plan_alloc_start = {1'b0, cursor_reg} +
                                              (plan_new ? {1'b0, grant_overhead_reg} : {`ELD_POS_W+2{1'b0}});
+
+  // Test base + cost <= limit with one carry chain. The three operands are first reduced to a
+  // partial sum and a carry word, so the test does not wait for the cursor addition.
+  function fits_within;
+    input [`ELD_POS_W+1:0] base;
+    input [`ELD_POS_W+1:0] cost;
+    input [`ELD_POS_W+1:0] limit;
+    reg   [`ELD_POS_W+1:0] spare;
+    reg   [`ELD_POS_W+1:0] partial;
+    reg   [`ELD_POS_W+1:0] carry;
+    reg   [`ELD_POS_W+3:0] total;
+    begin
+      spare       = ~limit;
+      partial     = base ^ cost ^ spare;
+      carry       = (base & cost) | (base & spare) | (cost & spare);
+      total       = {2'b00, partial} + {1'b0, carry, 1'b0};
+      fits_within = (total < {2'b01, {(`ELD_POS_W + 2) {1'b0}}});
+    end
+  endfunction
+
   // Compare both burst cases at once and pick one late, since plan_new comes from an ONU compare
-  wire                    plan_fits_new = plan_end_new <= {2'b00, usable_end_reg};
-  wire                    plan_fits_old = plan_end_old <= {2'b00, usable_end_reg};
+  wire                    plan_fits_new = fits_within({1'b0, cursor_reg}, grant_cost_new_reg,
+                                                      {2'b00, usable_end_reg});
+  wire                    plan_fits_old = fits_within({1'b0, cursor_reg}, grant_cost_old_reg,
+                                                      {2'b00, usable_end_reg});
   wire                    plan_fits = plan_new ? plan_fits_new : plan_fits_old;
   wire                    plan_limit = (alloc_count_reg == `ELD_MAX_ALLOCS_FRAME) ||
                                        (plan_new && (burst_count_reg == `ELD_MAX_BURSTS_FRAME));

@@ -59,6 +59,7 @@ module eld_up_pack (
   wire                    packet_ends;
   wire                    packet_poison;
   wire                    beat_close;
+  wire                    fresh;
 
   // Beat register
   reg                     beat_valid_reg;
@@ -95,23 +96,33 @@ module eld_up_pack (
   assign packet_poison = restart ? poison_seen_reg :
                          ((!start && poison_seen_reg) || (accept && s_pay_poison));
 
-  // Build the lanes, zero above the fill
+  // Build the lanes, zero above the fill. The lane selects are decoded from
+  // the packet state first, so the input valid and first flags only gate them.
+  assign fresh = start && !open_reg;
+
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       localparam [FILL_W-1:0] LANE_ID = lane;
-      wire              lane_kept;
-      wire              lane_new;
-      wire [WORD_W-1:0] lane_word;
-      wire              lane_poison;
+      wire lane_next;
+      wire lane_opens;
+      wire lane_stored;
+      wire lane_take;
+      wire lane_hold;
 
-      assign lane_kept = (LANE_ID < fill);
-      assign lane_new = accept && !restart && (slot == LANE_ID[SLOT_W-1:0]);
-      assign lane_word = lane_new ? s_pay_word : data_reg[WORD_W*lane+:WORD_W];
-      assign lane_poison = lane_new ? s_pay_poison : poison_reg[lane];
+      // Decode the lane from the packet state
+      assign lane_next = open_reg && (count_reg == LANE_ID[SLOT_W-1:0]);
+      assign lane_opens = !open_reg && (LANE_ID == {FILL_W{1'b0}});
+      assign lane_stored = (LANE_ID < {1'b0, count_reg});
 
-      assign beat_data_next[WORD_W*lane+:WORD_W] = lane_kept ? lane_word : {WORD_W{1'b0}};
-      assign beat_user_next[lane] = beat_close || (lane_kept && lane_poison);
+      // Take the input word or the stored one
+      assign lane_take = s_pay_valid && (s_pay_first ? lane_opens : lane_next);
+      assign lane_hold = lane_stored && !fresh;
+
+      assign beat_data_next[WORD_W*lane+:WORD_W] = lane_take ? s_pay_word :
+                                                   lane_hold ? data_reg[WORD_W*lane+:WORD_W] :
+                                                   {WORD_W{1'b0}};
+      assign beat_user_next[lane] = beat_close || (lane_take && s_pay_poison) || (lane_hold && poison_reg[lane]);
     end
   endgenerate
 
@@ -189,9 +200,14 @@ module eld_up_pack (
     end
   end
 
+  // Load the beat data on every cycle. The buffer reads it only with a valid
+  // beat, and an enable would put the input valid on every data bit's mux.
+  always @(posedge clk) begin
+    beat_data_reg <= beat_data_next;
+  end
+
   always @(posedge clk) begin
     if (emit) begin
-      beat_data_reg  <= beat_data_next;
       beat_words_reg <= beat_words_next;
       beat_user_reg  <= beat_user_next;
       beat_first_reg <= restart ? first_pending_reg : (start || first_pending_reg);
