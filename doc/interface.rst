@@ -972,6 +972,9 @@ When ``CTLR.ED`` is set, an error of severity CE, DE, UE or CI is recorded:
   (CI above UE above DE above CE). UET becomes 0b00 if the new error is an
   uncovered UE.
 
+The ADDR of a table error is the entry's global index (``port * 1024 +
+local`` or ``port * 256 + onu``), with the bank in bit 16 for the SLA table.
+
 Every CE, whether or not ED is set, adds 1 to the CE counter in ``MISC0``; when
 it wraps from 255 to 0, OFO is set. Port records also count burst classes in
 ``MISC1``.
@@ -1039,8 +1042,7 @@ Sources by record
      - single-bit error corrected (DBA read, host read, copy-back, scrubber,
        read-modify-write)
      -
-     - double-bit error (ADDR is the entry index; a host read answered with
-       SLVERR is covered)
+     - double-bit error (a host read answered with SLVERR is covered)
      -
 
 Table errors
