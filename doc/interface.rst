@@ -206,6 +206,9 @@ Frame numbers
 
 The core keeps a 32-bit frame number that wraps from 0xFFFFFFFF to 0. The first
 global frame start seen after a core reset is frame 0 and each later one adds 1.
+The input FIFOs restart during the first 64 core cycles after a core reset ends,
+so a frame start in that time may or may not be seen. Either outcome is
+correct, and every later frame start is seen.
 A port's frame ``F`` begins at its own boundary after global frame start ``F``.
 The low 8 bits of the frame number are the frame stamp.
 
@@ -734,7 +737,7 @@ Burst supervisor
 Each enabled port's lane follows the port's timeline. It takes the next frame
 header; a header whose frame has already begun at the port is stale, and that
 frame's entries are discarded unchecked. Otherwise the lane checks that frame
-from its boundary.
+from its boundary, if the port is enabled at that boundary.
 
 Classification
 ~~~~~~~~~~~~~~
@@ -803,7 +806,8 @@ the frame: not in the ranging or discovery window and not in any burst's span
 monitored positions with ``phy_signal_detect`` high and restarts at 0 on any
 other position and at the port boundary. When it exceeds ``filter``, the frame is
 marked. A rogue is declared at the moment a frame is marked when the number of
-consecutive marked frames, this one included, reaches ``rogue_count`` (1 or 2).
+consecutive marked frames, this one included, is at least ``rogue_count`` (1
+or 2), so a laser that stays on is declared again in every frame it marks.
 Each declaration records a critical error (CI, code ``ROGUE``) in the port's
 record. Frames that the lane does not check are not marked.
 
@@ -853,7 +857,9 @@ An allocation that ends before its first payload word sends no packet. The
 or dropped in the second half.
 
 Every packet with at least one poisoned word records a DE (``POISONED``,
-``ADDR`` the global allocation index) in the port's record.
+``ADDR`` the global allocation index) in the port's record. The set ``tuser``
+bits of a closing beat mark the early end and are not poisoned words, because
+the burst's class already records it.
 
 Beats of different ports interleave in an order that is free; beats of one port
 keep their order. With every port at line rate and 20% random backpressure,
@@ -974,6 +980,25 @@ When ``CTLR.ED`` is set, an error of severity CE, DE, UE or CI is recorded:
 
 The ADDR of a table error is the entry's global index (``port * 1024 +
 local`` or ``port * 256 + onu``), with the bank in bit 16 for the SLA table.
+Port records take these addresses:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Error
+     - ADDR
+   * - burst class
+     - ``{frame[15:0], X, global ONU}`` (bits 63:48, 47:32, 31:0)
+   * - ``FEC_CORRECTED``
+     - ``{frame[15:0], position of the codeword, global ONU}``
+   * - ``ROGUE``
+     - ``{frame[15:0], position where the frame was marked, 0}``
+   * - report errors, ``POISONED``, ``BUF_OVERFLOW``, ``ALLOC_DROPPED``
+     - global allocation index
+   * - ``MAP_WITHHELD``, ``PASS_OVERRUN``
+     - frame number
+   * - ``IN_OVERFLOW``, ``INJECTED``
+     - 0
 
 Every CE, whether or not ED is set, adds 1 to the CE counter in ``MISC0``; when
 it wraps from 255 to 0, OFO is set. Port records also count burst classes in
@@ -1016,7 +1041,7 @@ Fault injection
 Writing PFGCTL with bit 0 set arms the record and loads its countdown from
 PFGCDN. The countdown decrements every core cycle; at zero, bit 0 clears and the
 error is injected. A port record records a synthetic error of the selected kind
-with code ``INJECTED`` and ADDR 0. A table record arms its table: the next read
+with code ``INJECTED`` and ADDR 0; an injected UE is not covered. A table record arms its table: the next read
 of that table by DBA pass 1 has data bit 0 (kind 1) or data bits 0 and 1 (kind
 2) flipped before the check, so the normal path records a CE or a UE against
 the real index. Kinds 3 and 4 on a table record do nothing.
