@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import csv
+import difflib
 import io
 import os
 import shutil
@@ -47,6 +48,40 @@ def make_copy(folder):
             shutil.copy(source, folder)
 
 
+def drawn_source(row):
+    """The row's file as committed with the row, or None when the history lacks it."""
+    key = ",".join([row["id"], row["unit"], row["file"], row["line"]]) + ","
+    found = git("log", "--reverse", "--format=%H", "-S", key, "--", TABLE)
+    commits = found.stdout.split()
+    if found.returncode != 0 or not commits:
+        return None
+    shown = git("show", f"{commits[0]}:{row['file']}")
+    if shown.returncode != 0:
+        return None
+    lines = shown.stdout.split("\n")
+    line = int(row["line"]) - 1
+    if not (0 <= line < len(lines) and lines[line].strip() == row["old"]):
+        return None
+    return lines
+
+
+def locate(lines, row):
+    """Index of the row's line in lines, or None when it is gone or ambiguous."""
+    line = int(row["line"]) - 1
+    # Follow the line through the edits since the draw, which also tells apart
+    # lines that have since gained a twin of the same text
+    drawn = drawn_source(row)
+    if drawn is not None:
+        matcher = difflib.SequenceMatcher(None, drawn, lines, autojunk=False)
+        for tag, old_start, old_end, new_start, _ in matcher.get_opcodes():
+            if tag == "equal" and old_start <= line < old_end:
+                moved = new_start + line - old_start
+                return moved if lines[moved].strip() == row["old"] else None
+    # Otherwise take the text only where it is unique
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
 def apply(folder, row):
     """Change the row's line in the copy; return a note, or None when the line is gone."""
     path = os.path.join(folder, row["file"])
@@ -54,12 +89,9 @@ def apply(folder, row):
         return None
     with open(path) as handle:
         lines = handle.read().split("\n")
-    line = int(row["line"]) - 1
-    if not (0 <= line < len(lines) and lines[line].strip() == row["old"]):
-        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return None
-        line = matches[0]
+    line = locate(lines, row)
+    if line is None:
+        return None
     indent = lines[line][:len(lines[line]) - len(lines[line].lstrip())]
     lines[line] = indent + row["new"]
     with open(path, "w") as handle:
@@ -107,6 +139,40 @@ def mutant(work, row, timeout):
     return row, verdict, where
 
 
+def proof_file(row):
+    """The eqy file named by an 'equivalent (eqy): file' status, or None."""
+    kind, _, name = row["status"].partition(":")
+    if kind.strip() != "equivalent (eqy)" or not name.strip():
+        return None
+    return os.path.join(ROOT, "dv", "mutants", name.strip())
+
+
+def prove(work, row):
+    """Run the row's equivalence proof of the original against the mutant."""
+    folder = os.path.join(work, row["id"] + "-proof")
+    shutil.rmtree(folder, ignore_errors=True)
+    for side in ("gold", "gate"):
+        os.makedirs(os.path.join(folder, side))
+        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(folder, side, "rtl"))
+    config = proof_file(row)
+    if config is None or not os.path.exists(config):
+        return row, "no proof file", ""
+    where = apply(os.path.join(folder, "gate"), row)
+    if where is None:
+        return row, "line gone", ""
+    with open(os.path.join(folder, "eqy.log"), "w") as handle:
+        finished = subprocess.run(["eqy", "-f", config, "-d", "eqy"], cwd=folder, stdout=handle,
+                                  stderr=subprocess.STDOUT)
+    # eqy leaves one file named after its verdict in its folder
+    verdicts = [name for name in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT")
+                if os.path.exists(os.path.join(folder, "eqy", name))]
+    if not verdicts:
+        return row, "proof did not run", where
+    if finished.returncode == 0 and verdicts == ["PASS"]:
+        return row, "proved", where
+    return row, "not proved: " + " ".join(verdicts), where
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
@@ -123,11 +189,16 @@ def main():
         if not row["status"].partition(":")[2].strip():
             sys.exit(f"{row['id']}: a waiver needs its reason")
     active = [row for row in rows if row["status"] == "active" or row in waived]
-    unknown = [row for row in rows
-               if row not in active and not row["status"].startswith("removed:")]
+    proved = [row for row in rows if row["status"].startswith("equivalent")]
+    for row in proved:
+        if proof_file(row) is None:
+            sys.exit(f"{row['id']}: an equivalence needs 'equivalent (eqy): file' as its status")
+    unknown = [row for row in rows if row not in active and row not in proved
+               and not row["status"].startswith("removed:")]
     if unknown:
         sys.exit(f"{unknown[0]['id']}: unknown status '{unknown[0]['status']}'")
-    log(f"{len(active)} mutants to run of {len(rows)} rows, {args.jobs} at a time")
+    log(f"{len(active)} mutants to run and {len(proved)} proofs of {len(rows)} rows, "
+        f"{args.jobs} at a time")
 
     os.makedirs(args.work, exist_ok=True)
     tests = sorted({row["test"] for row in active})
@@ -144,13 +215,15 @@ def main():
         failures = []
         results = []
         jobs = [pool.submit(mutant, args.work, row, args.timeout) for row in active]
+        jobs += [pool.submit(prove, args.work, row) for row in proved]
         for job in concurrent.futures.as_completed(jobs):
             row, verdict, where = job.result()
             waiver = row["status"].startswith("waived")
-            log(f"  {row['id']:5} {row['unit']:8} {row['file']}:{row['line']:5} {row['test']:18} "
+            test = "eqy" if row in proved else row["test"]
+            log(f"  {row['id']:5} {row['unit']:8} {row['file']}:{row['line']:5} {test:18} "
                 f"{verdict}{' (waived)' if waiver else ''}")
             results.append({"id": row["id"], "result": verdict, "applied at": where})
-            if verdict != "killed" and not (waiver and verdict == "survived"):
+            if verdict not in ("killed", "proved") and not (waiver and verdict == "survived"):
                 failures.append((row, verdict))
 
     results.sort(key=lambda result: result["id"])
@@ -161,7 +234,8 @@ def main():
         writer.writerows(results)
 
     killed = sum(1 for result in results if result["result"] == "killed")
-    log(f"Killed {killed} of {len(results)} mutants")
+    equal = sum(1 for result in results if result["result"] == "proved")
+    log(f"Killed {killed} and proved {equal} equivalent of {len(results)} mutants")
     for row, verdict in sorted(failures, key=lambda item: item[0]["id"]):
         advice = {"survived": "add a test or prove it equivalent",
                   "no build": "mark the row removed, as it does not build",

@@ -1050,6 +1050,44 @@ module tb_dba #(
   int          pass_cycles_seen;
   int          directed_mode;
 
+  // Measure each pass from the tick to the end of pass_running
+  int          pass_length;
+  int          pass_length_last;
+  int          pass_length_max;
+  bit          pass_measuring;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pass_measuring   <= 1'b0;
+      pass_length      <= 0;
+      pass_length_last <= 0;
+      pass_length_max  <= 0;
+    end else if (pass_start && !pass_running) begin
+      pass_measuring <= 1'b1;
+      pass_length    <= 0;
+    end else if (pass_measuring && pass_running) begin
+      pass_length <= pass_length + 1;
+    end else if (pass_measuring) begin
+      pass_measuring   <= 1'b0;
+      pass_length_last <= pass_length;
+      if (pass_length > pass_length_max) pass_length_max <= pass_length;
+    end
+  end
+
+  // Compare PASS_CYCLES with the measured pass
+  task automatic check_pass_cycles(int unsigned f);
+    if (int'(pass_cycles_last) != pass_length_last) begin
+      $error("frame %0d: PASS_CYCLES last %0d, measured %0d", f, pass_cycles_last,
+             pass_length_last);
+      errors++;
+    end
+    if (int'(pass_cycles_max) != pass_length_max) begin
+      $error("frame %0d: PASS_CYCLES largest %0d, measured %0d", f, pass_cycles_max,
+             pass_length_max);
+      errors++;
+    end
+  endtask
+
   function automatic logic [95:0] sla_entry(int fixed, int assured, int nonassured, int maxrate,
                                             int weight, int onu, int poll, bit be, bit enable);
     logic [95:0] s;
@@ -1785,6 +1823,7 @@ module tb_dba #(
     end
     if (pass_cycles_last > pass_cycles_seen) pass_cycles_seen = pass_cycles_last;
     repeat (4) @(negedge clk);
+    check_pass_cycles(f);
     check_pass(f);
 
     // Drain the queues by what was granted
@@ -1811,7 +1850,8 @@ module tb_dba #(
     rst = 1'b1;
     repeat (3) @(negedge clk);
     if (pass_running || map_frame_valid || map_grant_valid || sla_rd_valid || state_wr_valid || rpt_wr_valid
-        || ev_valid || pass_count != 0 || rotation != '0) begin
+        || ev_valid || pass_count != 0 || rotation != '0 || pass_cycles_last != 0
+        || pass_cycles_max != 0) begin
       $error("outputs not idle in reset");
       errors++;
     end
@@ -1839,6 +1879,7 @@ module tb_dba #(
     end
     wait_pass_end(f);
     repeat (4) @(negedge clk);
+    check_pass_cycles(f);
     check_pass(f);
     for (int i = 0; i < TOTAL; i++) queue_words[i] = sat0(queue_words[i] - granted_words[i]);
     frame++;

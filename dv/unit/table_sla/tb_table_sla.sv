@@ -124,6 +124,7 @@ module tb_table_sla;
   response_t              dba_expected          [        $];
 
   int                     cycle;
+  localparam int WATCHDOG_CYCLES = 100000;
   int                     errors;
   int                     dba_percent;
   int                     dba_port_only;
@@ -320,6 +321,11 @@ module tb_table_sla;
         end
       end
       cycle = cycle + 1;
+
+      // Stop a hung test here rather than at the wall-clock limit
+      if (cycle > WATCHDOG_CYCLES) begin
+        $fatal(1, "watchdog: test still running after %0d cycles", WATCHDOG_CYCLES);
+      end
     end
     dba_fire  <= dba_rd_valid && dba_rd_ready;
     host_fire <= host_req_valid && host_req_ready;
@@ -626,6 +632,7 @@ module tb_table_sla;
     end
     check_events("random");
 
+    $display("table_sla: finished after %0d cycles", cycle);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

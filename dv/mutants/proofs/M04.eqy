@@ -1,0 +1,16 @@
+# Builder descriptor register, reset to one, against its original
+
+# The FIFOs are the same on both sides, so they are compared at their pins
+[gold]
+read_verilog -lib -Igold/rtl/include gold/rtl/common/eld_fifo.v
+read_verilog -sv -Igold/rtl/include gold/rtl/map/eld_map_builder.v gold/rtl/map/eld_map.v
+prep -flatten -top eld_map
+
+[gate]
+read_verilog -lib -Igate/rtl/include gate/rtl/common/eld_fifo.v
+read_verilog -sv -Igate/rtl/include gate/rtl/map/eld_map_builder.v gate/rtl/map/eld_map.v
+prep -flatten -top eld_map
+
+[strategy sat]
+use sat
+depth 5
