@@ -1,0 +1,766 @@
+// Testbench engine: clocks, host port, streams and the PHY
+
+#include "eld_harness.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <sstream>
+#include <stdexcept>
+
+#include "signal_access.h"
+
+namespace eld {
+
+// Half periods in units of 1/162 of a core period: 480 MHz and 311.04 MHz are 81:125
+constexpr int64_t kCoreHalf = 81;
+constexpr int64_t kLineHalf = 125;
+constexpr int kHookPosition = 4096;
+
+static int g_argc = 0;
+static char** g_argv = nullptr;
+
+void Harness::command_args(int argc, char** argv) {
+  g_argc = argc;
+  g_argv = argv;
+}
+
+void Harness::write_coverage() {
+#if VM_COVERAGE
+  context_->coveragep()->write();
+#endif
+}
+
+Harness::Harness(const BuildParams& build, uint32_t seed_value, const std::string& test)
+    : params(build), model(build), onus(build, seed_value * 7919u + 13u), rng(seed_value),
+      test_name(test), seed(seed_value), context_(new VerilatedContext) {
+  context_->debug(0);
+  if (g_argv) context_->commandArgs(g_argc, g_argv);
+  context_->randReset(2);
+  context_->fatalOnError(false);
+  trace_axi = std::getenv("ELD_TRACE_AXI") != nullptr;
+  trace_frames = std::getenv("ELD_TRACE_FRAMES") != nullptr;
+  if (const char* skew = std::getenv("ELD_AXI_W_SKEW")) axi_w_skew_fixed_ = std::atoi(skew);
+  axi_prime_writes = std::getenv("ELD_AXI_PRIME_WRITES") != nullptr;
+  if (const char* delay = std::getenv("ELD_LINE_RELEASE_DELAY")) line_release_delay = std::atoll(delay);
+  if (axi_prime_writes) std::printf("NOTE: every write is preceded by an unmapped write of the same data\n");
+  top_.reset(new Veld_top(context_.get()));
+  for (int p = 0; p < kMaxPorts; ++p) map_ready_probability[p] = 0.75;
+  top_->clk = 0;
+  top_->line_clk = 0;
+  top_->rst = 1;
+  top_->line_rst = 1;
+  top_->m_axis_up_tready = 0;
+  top_->eval();
+}
+
+Harness::~Harness() { top_->final(); }
+
+void Harness::fail(const std::string& message) {
+  failures_++;
+  if (failures_ <= 40)
+    std::printf("ERROR [core %lld line %lld]: %s\n", static_cast<long long>(core_cycle),
+                static_cast<long long>(line_cycle), message.c_str());
+  if (failures_ == 40) std::printf("ERROR: further errors not printed\n");
+  std::fflush(stdout);
+}
+
+void Harness::note(const std::string& message) {
+  std::printf("[%s] frame %d: %s\n", test_name.c_str(), model.frame_valid() ? static_cast<int>(model.frame()) : -1,
+              message.c_str());
+  std::fflush(stdout);
+}
+
+bool Harness::in_safe_window() const {
+  if (!line_known) return true;
+  return line_position >= 900 && line_position <= 37500;
+}
+
+void Harness::step() {
+  if (next_core_edge_ <= next_line_edge_) {
+    clk_ = !clk_;
+    next_core_edge_ += kCoreHalf;
+    if (clk_) {
+      core_rise();
+    } else {
+      top_->clk = 0;
+      top_->eval();
+    }
+  } else {
+    line_clk_ = !line_clk_;
+    next_line_edge_ += kLineHalf;
+    if (line_clk_) {
+      line_rise();
+    } else {
+      top_->line_clk = 0;
+      top_->eval();
+    }
+  }
+}
+
+void Harness::run_core_cycles(int64_t cycles) {
+  int64_t target = core_cycle + cycles;
+  while (core_cycle < target) step();
+}
+
+void Harness::run_until(const std::function<bool()>& done, int64_t limit, const char* what) {
+  int64_t start = core_cycle;
+  while (!done()) {
+    step();
+    if (core_cycle - start > limit) {
+      fail(std::string("timed out waiting for ") + what);
+      throw std::runtime_error("watchdog");
+    }
+  }
+}
+
+void Harness::wait_frames(int frames) {
+  int64_t target = core_cycle + static_cast<int64_t>(frames) * kCoreCyclesPerFrame;
+  while (core_cycle < target) step();
+}
+
+void Harness::wait_line_position(int position) {
+  run_until([&] { return line_known && line_position == position; }, 3 * kCoreCyclesPerFrame,
+            "line position");
+}
+
+// Core clock edge: take handshakes seen before the edge, then drive new inputs
+void Harness::core_rise() {
+  Veld_top* t = top_.get();
+  bool aw_hs = t->s_axil_awvalid && t->s_axil_awready;
+  bool w_hs = t->s_axil_wvalid && t->s_axil_wready;
+  bool b_hs = t->s_axil_bvalid && t->s_axil_bready;
+  bool ar_hs = t->s_axil_arvalid && t->s_axil_arready;
+  bool r_hs = t->s_axil_rvalid && t->s_axil_rready;
+  uint64_t rdata = t->s_axil_rdata;
+  int rresp = t->s_axil_rresp;
+  int bresp = t->s_axil_bresp;
+
+  // Map streams before the edge
+  bool map_hs[kMaxPorts] = {};
+  uint64_t map_data[kMaxPorts] = {};
+  bool map_last[kMaxPorts] = {};
+  for (int p = 0; p < params.ports; ++p) {
+    bool valid = get_bits(t->m_axis_map_tvalid, p, 1);
+    bool ready = get_bits(t->m_axis_map_tready, p, 1);
+    uint64_t data = get_bits(t->m_axis_map_tdata, 64 * p, 64);
+    bool last = get_bits(t->m_axis_map_tlast, p, 1);
+    if (map_stall_[p] && core_cycle > reset_checks_from_) {
+      if (!valid || data != map_stall_data_[p] || last != map_stall_last_[p])
+        fail("map stream of port " + std::to_string(p) + " changed while stalled");
+    }
+    map_stall_[p] = valid && !ready;
+    map_stall_data_[p] = data;
+    map_stall_last_[p] = last;
+    map_hs[p] = valid && ready;
+    if (valid) map_valid_cycles++;
+    map_data[p] = data;
+    map_last[p] = last;
+  }
+
+  // Upstream payload before the edge
+  Beat up;
+  bool up_valid = t->m_axis_up_tvalid;
+  bool up_hs = up_valid && t->m_axis_up_tready;
+  for (int i = 0; i < 8; ++i) up.data[i] = static_cast<uint32_t>(get_bits(t->m_axis_up_tdata, 32 * i, 32));
+  up.keep = t->m_axis_up_tkeep;
+  up.last = t->m_axis_up_tlast;
+  up.dest = t->m_axis_up_tdest;
+  up.tid = t->m_axis_up_tid;
+  up.user = t->m_axis_up_tuser;
+  if (up_stall_ && core_cycle > reset_checks_from_) {
+    bool same = up_valid && up.keep == up_stall_beat_.keep && up.last == up_stall_beat_.last &&
+                up.dest == up_stall_beat_.dest && up.tid == up_stall_beat_.tid &&
+                up.user == up_stall_beat_.user;
+    for (int i = 0; i < 8 && same; ++i) same = up.data[i] == up_stall_beat_.data[i];
+    if (!same) fail("upstream payload changed while stalled");
+  }
+  up_stall_ = up_valid && !t->m_axis_up_tready;
+  if (up_stall_) up_stall_cycles++;
+  up_stall_beat_ = up;
+
+  // Reset rules: nothing accepted or offered while the core is in reset
+  if (core_in_reset && core_cycle >= reset_checks_from_) {
+    if (t->s_axil_awready || t->s_axil_wready || t->s_axil_arready)
+      fail("host port ready while core reset is asserted");
+    if (t->m_axis_up_tvalid || get_bits(t->m_axis_map_tvalid, 0, params.ports))
+      fail("stream valid while core reset is asserted");
+  }
+
+  t->clk = 1;
+  t->eval();
+  core_cycle++;
+  if (watchdog_cycles > 0 && core_cycle > watchdog_cycles) {
+    fail("cycle watchdog expired");
+    throw std::runtime_error("watchdog");
+  }
+
+  axi_engine(aw_hs, w_hs, b_hs, ar_hs, r_hs);
+  if (manual_axi) {
+    if (b_hs) {
+      manual_bresp = bresp;
+      manual_bcycle = core_cycle;
+      t->s_axil_bready = 0;
+    }
+    if (r_hs) {
+      manual_rresp = rresp;
+      manual_rdata = rdata;
+      manual_rcycle = core_cycle;
+      t->s_axil_rready = 0;
+    }
+  } else if ((b_hs || r_hs) && !axi_current_) {
+    if (core_cycle > reset_checks_from_)
+    fail("host port response with no request outstanding");
+  } else if (b_hs || r_hs) {
+    AxiOp& op = *axi_current_;
+    op.completed = core_cycle;
+    op.resp = op.write ? bresp : rresp;
+    if (op.write) {
+      int expected = model.write(op.addr, op.data, op.strb, core_cycle);
+      if (op.check && expected != op.resp)
+        fail("write " + hex64(op.addr) + " answered " + std::to_string(op.resp) + ", expected " +
+             std::to_string(expected));
+    } else {
+      op.result = rdata;
+      ReadResult expected = model.read(op.addr, core_cycle);
+      if (op.check && expected.resp != op.resp)
+        fail("read " + hex64(op.addr) + " answered " + std::to_string(op.resp) + ", expected " +
+             std::to_string(expected.resp));
+      else if (op.check && expected.exact && op.resp == kRespOkay && expected.data != rdata)
+        fail("read " + hex64(op.addr) + " returned " + hex64(rdata) + ", expected " +
+             hex64(expected.data));
+    }
+    op.done = true;
+    last_resp = op.resp;
+    if (trace_axi)
+      std::printf("AXI %s %s data %s resp %d issued %lld done %lld\n", op.write ? "write" : "read ",
+                  hex64(op.addr).c_str(), hex64(op.write ? op.data : op.result).c_str(), op.resp,
+                  static_cast<long long>(op.issued), static_cast<long long>(op.completed));
+    axi_current_.reset();
+  }
+
+  for (int p = 0; p < params.ports; ++p) {
+    if (!map_hs[p]) continue;
+    descriptors_seen++;
+    map_partial[p].push_back(map_data[p]);
+    map_partial_time[p].push_back(core_cycle);
+    if (map_last[p]) {
+      take_map(p, map_partial[p], map_partial_time[p]);
+      map_partial[p].clear();
+      map_partial_time[p].clear();
+    }
+  }
+
+  if (up_hs) {
+    if (up.dest >= params.ports) {
+      fail("upstream beat with tdest " + std::to_string(up.dest));
+    } else {
+      dut_beats[up.dest].push_back({up, core_cycle});
+      compare_beats(up.dest);
+    }
+  }
+
+  // Interrupt watch
+  bool cri = t->irq_cri;
+  if (cri && !irq_cri_level) irq_cri_rise = core_cycle;
+  irq_cri_level = cri;
+
+  // New ready values
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  for (int p = 0; p < params.ports; ++p) {
+    bool ready = !map_ready_forced_low[p] && unit(rng) < map_ready_probability[p];
+    set_bits(t->m_axis_map_tready, p, 1, ready);
+  }
+  t->m_axis_up_tready = !up_ready_forced_low && unit(rng) < up_ready_probability;
+  t->eval();
+}
+
+void Harness::axi_engine(bool aw_hs, bool w_hs, bool, bool ar_hs, bool) {
+  Veld_top* t = top_.get();
+  if (aw_hs) {
+    aw_pending_ = false;
+    t->s_axil_awvalid = 0;
+  }
+  if (w_hs) {
+    w_pending_ = false;
+    t->s_axil_wvalid = 0;
+  }
+  if (ar_hs) {
+    ar_pending_ = false;
+    t->s_axil_arvalid = 0;
+  }
+
+  // Address and data of a write may lead each other by a few cycles
+  if (axi_current_ && axi_current_->write) {
+    if (aw_delay_ > 0 && --aw_delay_ == 0) t->s_axil_awvalid = 1;
+    if (w_delay_ > 0 && --w_delay_ == 0) t->s_axil_wvalid = 1;
+  }
+
+  if (manual_axi || axi_current_ || axi_queue_.empty() || core_in_reset) return;
+  const auto& front = axi_queue_.front();
+  if (!front->any_time && axi_safe_window && !in_safe_window()) return;
+  axi_current_ = front;
+  axi_queue_.pop_front();
+  AxiOp& op = *axi_current_;
+  op.issued = core_cycle;
+  if (op.write) {
+    int skew = axi_w_skew_fixed_ >= -2 ? axi_w_skew_fixed_ : static_cast<int>(rng() % 5) - 2;
+    aw_delay_ = skew < 0 ? -skew : 0;
+    w_delay_ = skew > 0 ? skew : 0;
+    t->s_axil_awvalid = aw_delay_ == 0;
+    t->s_axil_awaddr = op.addr;
+    t->s_axil_awprot = 0;
+    t->s_axil_wvalid = w_delay_ == 0;
+    t->s_axil_wdata = op.data;
+    t->s_axil_wstrb = op.strb;
+    t->s_axil_bready = 1;
+    aw_pending_ = w_pending_ = true;
+  } else {
+    t->s_axil_arvalid = 1;
+    t->s_axil_araddr = op.addr;
+    t->s_axil_arprot = 0;
+    t->s_axil_rready = 1;
+    ar_pending_ = true;
+  }
+}
+
+std::shared_ptr<AxiOp> Harness::queue_write(uint32_t addr, uint64_t data, uint8_t strb,
+                                            bool check) {
+  // Known-issue workaround: a write to an unmapped address first carries the same data
+  if (axi_prime_writes) {
+    auto prime = std::make_shared<AxiOp>();
+    prime->write = true;
+    prime->addr = 0x070;
+    prime->data = data;
+    prime->strb = strb;
+    axi_queue_.push_back(prime);
+  }
+  auto op = std::make_shared<AxiOp>();
+  op->write = true;
+  op->addr = addr;
+  op->data = data;
+  op->strb = strb;
+  op->check = check;
+  axi_queue_.push_back(op);
+  return op;
+}
+
+std::shared_ptr<AxiOp> Harness::queue_read(uint32_t addr, bool check) {
+  auto op = std::make_shared<AxiOp>();
+  op->addr = addr;
+  op->check = check;
+  axi_queue_.push_back(op);
+  return op;
+}
+
+void Harness::write(uint32_t addr, uint64_t data, uint8_t strb, bool check) {
+  auto op = queue_write(addr, data, strb, check);
+  run_until([&] { return op->done; }, 4 * kCoreCyclesPerFrame, "register write");
+}
+
+uint64_t Harness::read(uint32_t addr, bool check) {
+  auto op = queue_read(addr, check);
+  run_until([&] { return op->done; }, 4 * kCoreCyclesPerFrame, "register read");
+  return op->result;
+}
+
+void Harness::drain_axi() {
+  run_until([&] { return axi_queue_.empty() && !axi_current_; },
+            static_cast<int64_t>(axi_queue_.size()) * 200 + 4 * kCoreCyclesPerFrame, "host queue");
+}
+
+// Line clock edge: follow the frame timer and drive the PHY
+void Harness::line_rise() {
+  Veld_top* t = top_.get();
+  t->line_clk = 1;
+  t->eval();
+  line_cycle++;
+
+  if (line_in_reset) {
+    line_known = false;
+    if (t->frame_start && line_cycle > 2) fail("frame_start during line reset");
+  } else if (t->frame_start) {
+    if (line_known && line_position != kFrameWords - 1)
+      fail("frame_start after " + std::to_string(line_position + 1) + " words");
+    line_known = true;
+    line_position = 0;
+    if (!core_in_reset) {
+      model.frame_start(line_cycle, core_cycle);
+      frame_start_time[model.frame()] = line_cycle;
+    }
+  } else if (line_known) {
+    line_position++;
+    if (line_position >= kFrameWords) {
+      fail("no frame_start after a whole frame");
+      line_position = 0;
+    }
+  }
+
+  if (line_known && line_position == kHookPosition && !core_in_reset && model.frame_valid())
+    frame_hook();
+  drive_phy();
+  t->eval();
+}
+
+void Harness::drive_phy() {
+  Veld_top* t = top_.get();
+  for (int p = 0; p < params.ports; ++p) {
+    PhySample sample;
+    int64_t frame = -1;
+    int position = 0;
+    if (line_known && model.frame_valid() && drive_enabled) {
+      if (line_position >= offset[p]) {
+        frame = model.frame();
+        position = line_position - offset[p];
+      } else {
+        frame = static_cast<int64_t>(model.frame()) - 1;
+        position = line_position + kFrameWords - offset[p];
+      }
+      if (frame >= 0) {
+        auto found = plans.find({p, static_cast<uint32_t>(frame)});
+        if (found != plans.end()) sample = found->second[position];
+      }
+    }
+    for (const auto& interval : rogue_intervals[p])
+      if (line_cycle >= interval.first && line_cycle < interval.second) sample.signal = true;
+
+    set_bits(t->phy_data, 32 * p, 32, sample.data);
+    set_bits(t->phy_valid, p, 1, sample.valid);
+    set_bits(t->phy_burst_start, p, 1, sample.burst_start);
+    set_bits(t->phy_delim_found, p, 1, sample.delim);
+    set_bits(t->phy_signal_detect, p, 1, sample.signal);
+    set_bits(t->phy_fec_valid, p, 1, sample.fec_valid);
+    set_bits(t->phy_fec_corrected, 4 * p, 4, sample.fec_corrected);
+    set_bits(t->phy_fec_uncorrectable, p, 1, sample.fec_uncorrectable);
+
+    if (frame >= 0 && !line_in_reset) {
+      auto& buffer = recorded[{p, static_cast<uint32_t>(frame)}];
+      if (buffer.empty()) buffer.resize(kFrameWords);
+      buffer[position] = sample;
+      if (position == kFrameWords - 1) plans.erase({p, static_cast<uint32_t>(frame)});
+    }
+  }
+}
+
+void Harness::take_map(int p, const std::vector<uint64_t>& descriptors,
+                       const std::vector<int64_t>& times) {
+  MapFrame map;
+  std::string error;
+  if (!parse_map(descriptors, map, error)) {
+    fail("port " + std::to_string(p) + " map: " + error);
+    return;
+  }
+  if (map.port != p) fail("map on stream " + std::to_string(p) + " says port " + std::to_string(map.port));
+  received_maps[p][map.frame] = descriptors;
+  map_done_time[p][map.frame] = core_cycle;
+
+  // The map must be complete before its frame begins at the port
+  if (line_known && model.frame_valid()) {
+    int64_t current = line_position >= offset[p] ? model.frame() : static_cast<int64_t>(model.frame()) - 1;
+    if (static_cast<int64_t>(map.frame) <= current) {
+      if ((late_maps_allowed >> p) & 1) return;
+      fail("port " + std::to_string(p) + " map for frame " + std::to_string(map.frame) +
+           " completed after its frame began");
+      return;
+    }
+  }
+  if (before_plan) before_plan(p, map);
+  plans[{p, map.frame}] = onus.plan_frame(map, model.sup, model.port[p].guard);
+  if (on_map) on_map(p, map, times);
+}
+
+void Harness::frame_hook() {
+  uint32_t g = model.frame();
+  if (g >= 1) {
+    for (int p = 0; p < params.ports; ++p) {
+      auto key = std::make_pair(p, g - 1);
+      auto found = recorded.find(key);
+      static const std::vector<PhySample> kEmpty;
+      int64_t boundary = frame_start_time.count(g - 1) ? frame_start_time[g - 1] + offset[p] : 0;
+      model.supervise(p, g - 1, found == recorded.end() ? kEmpty : found->second, boundary);
+      if (found != recorded.end()) recorded.erase(found);
+    }
+  }
+  if (before_passes) before_passes();
+  model.run_passes(line_cycle);
+
+  uint32_t limit = g + model.lead();
+  for (int p = 0; p < params.ports; ++p) {
+    auto& maps = received_maps[p];
+    for (auto it = maps.begin(); it != maps.end();) {
+      if (static_cast<int32_t>(it->first - limit) > 0 && !((late_maps_allowed >> p) & 1)) {
+        ++it;
+        continue;
+      }
+      std::string error = model.check_map(p, it->first, it->second);
+      if (!error.empty()) fail(error);
+      maps_compared++;
+      it = maps.erase(it);
+    }
+    for (auto it = model.expected_maps[p].begin(); it != model.expected_maps[p].end();) {
+      if (static_cast<int32_t>(it->first - limit) <= 0 && !((late_maps_allowed >> p) & 1)) {
+        fail("port " + std::to_string(p) + " map for frame " + std::to_string(it->first) +
+             " was expected and not received");
+        it = model.expected_maps[p].erase(it);
+      } else {
+        ++it;
+      }
+    }
+    compare_beats(p);
+  }
+  for (auto it = frame_start_time.begin(); it != frame_start_time.end();)
+    it = (it->first + 8 < g) ? frame_start_time.erase(it) : std::next(it);
+  if (trace_frames)
+    std::printf("TRACE frame %u: map valid cycles %llu, descriptors %llu, payload beats %llu\n", g,
+                static_cast<unsigned long long>(map_valid_cycles),
+                static_cast<unsigned long long>(descriptors_seen),
+                static_cast<unsigned long long>(beats_compared));
+  if (on_frame_hook) on_frame_hook();
+}
+
+void Harness::compare_beats(int p) {
+  if (relaxed_payload || ((ports_unchecked >> p) & 1)) return;
+  auto& seen = dut_beats[p];
+  auto& want = model.expected_beats[p];
+  while (!seen.empty() && !want.empty()) {
+    const Beat& s = seen.front().beat;
+    const Beat& w = want.front();
+    std::ostringstream out;
+    uint32_t keep_ok = s.keep;
+    bool keep_form = keep_ok != 0 && ((keep_ok & (keep_ok + 1)) == 0) &&
+                     (__builtin_popcount(keep_ok) % 4 == 0);
+    if (!keep_form) out << "tkeep " << hex64(s.keep) << " is not whole words; ";
+    if (s.tid != w.tid) out << "tid " << s.tid << " expected " << w.tid << "; ";
+    if (s.last != w.last) out << "tlast " << s.last << " expected " << w.last << "; ";
+    if (s.keep != w.keep) out << "tkeep " << hex64(s.keep) << " expected " << hex64(w.keep) << "; ";
+    int lanes = __builtin_popcount(w.keep) / 4;
+    uint8_t lane_mask = static_cast<uint8_t>((1u << lanes) - 1);
+    bool closing = w.last && w.user == 0xFF;
+    uint8_t user_mask = closing ? 0xFF : lane_mask;
+    if ((s.user & user_mask) != (w.user & user_mask))
+      out << "tuser " << hex64(s.user) << " expected " << hex64(w.user) << "; ";
+    for (int i = 0; i < lanes; ++i)
+      if (s.data[i] != w.data[i]) {
+        out << "word " << i << " " << hex64(s.data[i]) << " expected " << hex64(w.data[i]) << "; ";
+        break;
+      }
+    if (!out.str().empty())
+      fail("port " + std::to_string(p) + " payload beat " + std::to_string(beats_compared) + ": " +
+           out.str());
+    beats_compared++;
+    if (w.last) packets_compared++;
+    seen.pop_front();
+    want.pop_front();
+  }
+}
+
+void Harness::power_on() {
+  note("power on: both resets asserted");
+  core_reset_assert();
+  line_reset_assert();
+  reset_checks_from_ = core_cycle + 4;
+  run_core_cycles(16);
+  top_->rst = 0;
+  core_in_reset = false;
+
+  // Drop whatever the unreset start-up state put on the streams
+  for (int p = 0; p < kMaxPorts; ++p) {
+    map_partial[p].clear();
+    map_partial_time[p].clear();
+    dut_beats[p].clear();
+  }
+  descriptors_seen = 0;
+  map_valid_cycles = 0;
+  run_core_cycles(line_release_delay);
+  top_->line_rst = 0;
+  line_in_reset = false;
+  run_core_cycles(8);
+}
+
+void Harness::core_reset_pulse(int64_t cycles) {
+  core_reset_assert();
+  run_core_cycles(cycles);
+  core_reset_release();
+}
+
+void Harness::core_reset_release() {
+  top_->rst = 0;
+  core_in_reset = false;
+  axi_engine(false, false, false, false, false);
+  top_->eval();
+  note("core reset released");
+}
+
+void Harness::core_reset_assert() {
+  note("core reset asserted");
+  top_->rst = 1;
+  reset_checks_from_ = core_cycle + 3;
+  core_in_reset = true;
+  axi_queue_.clear();
+  axi_current_.reset();
+  top_->s_axil_awvalid = 0;
+  top_->s_axil_wvalid = 0;
+  top_->s_axil_arvalid = 0;
+  aw_pending_ = w_pending_ = ar_pending_ = false;
+  model.core_reset();
+  plans.clear();
+  recorded.clear();
+  for (int p = 0; p < kMaxPorts; ++p) {
+    received_maps[p].clear();
+    map_partial[p].clear();
+    map_partial_time[p].clear();
+    dut_beats[p].clear();
+    map_stall_[p] = false;
+  }
+  up_stall_ = false;
+}
+
+void Harness::line_reset_pulse(int64_t cycles) {
+  line_reset_assert();
+  run_core_cycles(cycles);
+  line_reset_release();
+}
+
+void Harness::line_reset_release() {
+  top_->line_rst = 0;
+  line_in_reset = false;
+  note("line reset released");
+}
+
+void Harness::line_reset_assert() {
+  note("line reset asserted");
+  top_->line_rst = 1;
+  line_in_reset = true;
+
+  // Bursts that ended before the reset were checked; the frame in progress is dropped after them
+  if (model.frame_valid()) {
+    uint32_t g = model.frame();
+    for (int p = 0; p < params.ports; ++p) {
+      auto found = recorded.find({p, g});
+      static const std::vector<PhySample> kEmpty;
+      int64_t boundary = frame_start_time.count(g) ? frame_start_time[g] + offset[p] : 0;
+      model.supervise(p, g, found == recorded.end() ? kEmpty : found->second, boundary);
+      if (found != recorded.end()) recorded.erase(found);
+      plans.erase({p, g});
+    }
+  }
+  model.line_reset(line_cycle);
+}
+
+void Harness::wait_init_done() {
+  int polls = 0;
+  while (!(read(kRegStatus, false) & 1)) {
+    run_core_cycles(500);
+    if (++polls > 400) {
+      fail("STATUS.INIT_DONE never set");
+      throw std::runtime_error("init");
+    }
+  }
+  model.set_init_done(true);
+  note("table initialization done");
+}
+
+void Harness::check_payload_drained() {
+  run_until(
+      [&] {
+        for (int p = 0; p < params.ports; ++p)
+          if (!((ports_unchecked >> p) & 1) &&
+              (!model.expected_beats[p].empty() || !dut_beats[p].empty()))
+            return false;
+        return true;
+      },
+      2 * kCoreCyclesPerFrame, "payload drain");
+  for (int p = 0; p < params.ports; ++p) compare_beats(p);
+}
+
+void Harness::check_records(bool exact_syndrome) {
+  for (int n = 0; n < kNumRecords; ++n) {
+    if (n < 8 && (ports_unchecked & (1u << n))) continue;
+    uint32_t base = kRecordBase + kRecordStride * n;
+    RecordReadback seen;
+    seen.status = read(base + kRregStatus, false);
+    seen.addr = read(base + kRregAddr, false);
+    seen.misc0 = read(base + kRregMisc0, false);
+    seen.misc1 = read(base + kRregMisc1, false);
+    std::string error = model.records.compare(n, seen, exact_syndrome ? 6000 : 1ll << 40);
+    if (!error.empty())
+      fail("record " + std::to_string(n) + ": " + error + " (model " + model.records.describe(n) + ")");
+  }
+  uint64_t irq = read(kRegIrq);
+  bool fhi = top_->irq_fhi, eri = top_->irq_eri, cri = top_->irq_cri;
+  if (static_cast<uint64_t>(fhi | (eri << 1) | (cri << 2)) != irq)
+    fail("IRQ register " + hex64(irq) + " differs from the interrupt outputs");
+  read(kRegErrGsr);
+}
+
+void Harness::check_counters() {
+  for (int p = 0; p < params.ports; ++p) {
+    if (ports_unchecked & (1u << p)) continue;
+    uint32_t base = kPortBase + kPortStride * p;
+    read(base + kPregBurstCount);
+    read(base + kPregReports);
+    read(base + kPregMaps);
+    read(base + kPregRotation);
+    uint64_t drift = read(base + kPregDrift, false);
+    uint64_t written = bits(drift, 31, 0), dropped = bits(drift, 63, 32);
+    if (written + dropped != model.port[p].drift_written)
+      fail("port " + std::to_string(p) + " DRIFT written " + std::to_string(written) + " dropped " +
+           std::to_string(dropped) + ", model samples " + std::to_string(model.port[p].drift_written));
+    if (dropped) note("port " + std::to_string(p) + " drift samples dropped: " + std::to_string(dropped));
+    if (model.stale_eqd[p])
+      note("port " + std::to_string(p) + " bursts sent with a delay older than the last sample: " +
+           std::to_string(model.stale_eqd[p]));
+    if (model.stale_eqd[p] && !dropped)
+      fail("port " + std::to_string(p) + " sent older equalization delays with no drift sample dropped");
+    uint64_t payload = read(base + kPregPayload, false);
+    uint64_t sent = bits(payload, 31, 0), closed = bits(payload, 63, 32);
+    uint64_t model_sent = model.port[p].packets_sent, model_closed = model.port[p].packets_closed;
+    if (closed != model_closed || (sent != model_sent && sent != model_sent + model_closed))
+      fail("port " + std::to_string(p) + " PAYLOAD sent " + std::to_string(sent) + " closed " +
+           std::to_string(closed) + ", model " + std::to_string(model_sent) + " and " +
+           std::to_string(model_closed));
+  }
+  uint64_t stats = read(kRegDbaStats, false);
+  if (bits(stats, 47, 32) != 0) fail("DBA_STATS reports " + std::to_string(bits(stats, 47, 32)) + " overruns");
+  if (!ports_unchecked && bits(stats, 31, 0) != (model.passes_run & 0xFFFFFFFF))
+    fail("DBA_STATS passes " + std::to_string(bits(stats, 31, 0)) + ", model " +
+         std::to_string(model.passes_run));
+  read(kRegFrame);
+}
+
+void Harness::check_tables(int samples) {
+  int total = params.ports * params.allocs;
+  std::vector<int> entries;
+  if (samples <= 0 || samples >= total) {
+    for (int e = 0; e < total; ++e) entries.push_back(e);
+  } else {
+    for (int i = 0; i < samples; ++i) entries.push_back(rng() % total);
+  }
+  for (int e : entries) {
+    int p = e / params.allocs, local = e % params.allocs;
+    uint32_t index = p * kAllocStride + local;
+    queue_read(kTblState + 16 * index);
+    queue_read(kTblState + 16 * index + 8);
+    queue_read(kTblReport + 16 * index);
+    queue_read(kTblReport + 16 * index + 8);
+    queue_read(kTblSlaActive + 16 * index);
+    queue_read(kTblSlaActive + 16 * index + 8);
+  }
+  drain_axi();
+  note("compared " + std::to_string(entries.size()) + " state, report and SLA entries");
+}
+
+// Stop the scheduler, let every map in flight play out, then check the totals
+void Harness::finish_traffic() {
+  note("stopping the scheduler and draining");
+  write(kRegCtrl, model.ctrl & ~1ull);
+  wait_frames(model.lead() + 3);
+  if (!relaxed_payload) check_payload_drained();
+  for (int p = 0; p < params.ports; ++p)
+    if (!(ports_unchecked & (1u << p)) && (!model.expected_maps[p].empty() || !received_maps[p].empty()))
+      fail("port " + std::to_string(p) + " has maps left unmatched");
+  check_records();
+  check_counters();
+}
+
+}  // namespace eld

@@ -1,0 +1,95 @@
+// Harness entry point: eld_harness +test=NAME +seed=N
+
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <map>
+#include <stdexcept>
+#include <string>
+
+#include "eld_harness.h"
+
+#ifndef ELD_NUM_PORTS
+#define ELD_NUM_PORTS 8
+#endif
+#ifndef ELD_ONUS_PER_PORT
+#define ELD_ONUS_PER_PORT 256
+#endif
+#ifndef ELD_ALLOCS_PER_PORT
+#define ELD_ALLOCS_PER_PORT 1024
+#endif
+
+namespace eld {
+using TestFunction = void (*)(Harness&);
+std::map<std::string, TestFunction> all_tests();
+}  // namespace eld
+
+int main(int argc, char** argv) {
+  std::string test = "one_port";
+  uint32_t seed = 1;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (arg.rfind("+test=", 0) == 0) test = arg.substr(6);
+    else if (arg.rfind("+seed=", 0) == 0) seed = std::strtoul(arg.c_str() + 6, nullptr, 0);
+    else if (arg.rfind("+", 0) != 0 && i == 1) test = arg;
+    else if (arg.rfind("+", 0) != 0 && i == 2) seed = std::strtoul(arg.c_str(), nullptr, 0);
+  }
+  auto tests = eld::all_tests();
+  if (test == "list") {
+    for (const auto& entry : tests) std::printf("%s\n", entry.first.c_str());
+    return 0;
+  }
+  auto found = tests.find(test);
+  if (found == tests.end()) {
+    std::printf("ERROR: unknown test %s\n", test.c_str());
+    return 2;
+  }
+
+  eld::BuildParams params;
+  params.ports = ELD_NUM_PORTS;
+  params.onus = ELD_ONUS_PER_PORT;
+  params.allocs = ELD_ALLOCS_PER_PORT;
+  std::printf("[%s] seed %u, %d ports, %d ONUs and %d allocations per port\n", test.c_str(),
+              seed, params.ports, params.onus, params.allocs);
+
+  eld::Harness::command_args(argc, argv);
+  eld::Harness harness(params, seed, test);
+  harness.watchdog_cycles = 400ll * eld::kCoreCyclesPerFrame;
+  if (const char* env = std::getenv("ELD_WATCHDOG_FRAMES"))
+    harness.watchdog_cycles = std::atoll(env) * eld::kCoreCyclesPerFrame;
+  try {
+    found->second(harness);
+  } catch (const std::exception& error) {
+    harness.fail(std::string("test stopped: ") + error.what());
+  }
+  std::printf("[%s] %llu core cycles, %llu maps, %llu packets, %llu beats compared\n",
+              test.c_str(), static_cast<unsigned long long>(harness.core_cycle),
+              static_cast<unsigned long long>(harness.maps_compared),
+              static_cast<unsigned long long>(harness.packets_compared),
+              static_cast<unsigned long long>(harness.beats_compared));
+  // Cover points seen by the model in this run
+  std::map<std::string, uint64_t> cover;
+  for (const auto& outcome : harness.model.outcomes) cover[std::string("class ") + eld::class_name(outcome.cls)]++;
+  for (const auto& event : harness.model.event_log) {
+    static const char* severity[] = {"-", "CE", "DE", "UE", "CI"};
+    char key[48];
+    std::snprintf(key, sizeof(key), "record %s code 0x%02x%s", severity[event.severity], event.code,
+                  event.record >= 8 ? " table" : "");
+    cover[key]++;
+  }
+  for (int p = 0; p < params.ports; ++p) {
+    cover["packets closed"] += harness.model.port[p].packets_closed;
+    cover["maps withheld"] += harness.model.port[p].maps_withheld;
+    cover["reports written"] += harness.model.port[p].reports_written;
+  }
+  for (const auto& entry : cover)
+    std::printf("COVER %s: %llu\n", entry.first.c_str(), static_cast<unsigned long long>(entry.second));
+
+  harness.write_coverage();
+  if (harness.failed()) {
+    std::printf("TEST FAILED\n");
+    return 1;
+  }
+  std::printf("TEST PASSED\n");
+  return 0;
+}

@@ -1,0 +1,589 @@
+// Top-level tests
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <map>
+#include <set>
+#include <stdexcept>
+#include <string>
+
+#include "eld_crc16.h"
+#include "eld_harness.h"
+
+namespace eld {
+
+struct Profile {
+  int onus = 16;
+  int allocs = 64;
+  uint32_t fixed = 40;
+  uint32_t assured = 60;
+  uint32_t nonassured = 200;
+  uint32_t max = 400;
+  uint32_t weight = 4;
+  uint32_t poll = 4;
+  bool be = true;
+  double load = 0.6;
+  int offset = 0;
+  uint32_t capacity = 38880;
+  uint32_t guard = 16;
+  uint32_t min_grant = 16;
+};
+
+static uint32_t port_block(int p) { return kPortBase + kPortStride * p; }
+static uint32_t sla_addr(int p, int a) { return kTblSlaShadow + 16 * (kAllocStride * p + a); }
+static uint32_t onu_addr(int p, int o) { return kTblOnu + 8 * (kOnuStride * p + o); }
+
+// Configure one port's ONUs, allocations and registers, without committing
+static void configure_port(Harness& h, int p, const Profile& profile) {
+  std::mt19937& rng = h.rng;
+  int onu_count = std::min(profile.onus, h.params.onus);
+  int alloc_count = std::min(profile.allocs, h.params.allocs);
+  h.onus.onus[p].assign(h.params.onus, OnuState());
+  h.onus.allocs[p].assign(h.params.allocs, AllocState());
+  for (int o = 0; o < onu_count; ++o) {
+    OnuState& onu = h.onus.onus[p][o];
+    onu.pre = 4 + rng() % 9;
+    onu.delim = rng() % 4;
+    onu.eqd = 200 + rng() % 20000;
+    onu.active = true;
+    OnuEntry entry;
+    entry.eqd = onu.eqd;
+    entry.pre = onu.pre;
+    entry.delim = onu.delim;
+    entry.active = true;
+    h.queue_write(onu_addr(p, o), entry.pack());
+  }
+  int budget = 38880 - 96;
+  for (int a = 0; a < alloc_count; ++a) {
+    AllocState& alloc = h.onus.allocs[p][a];
+    alloc.onu = static_cast<int>(static_cast<int64_t>(a) * onu_count / alloc_count);
+    SlaEntry& s = alloc.sla;
+    s.fixed = profile.fixed;
+    s.assured = profile.assured;
+    s.nonassured = profile.nonassured;
+    s.max = profile.max;
+    s.weight = profile.weight ? 1 + rng() % profile.weight : 0;
+    s.onu = alloc.onu;
+    s.poll = profile.poll;
+    s.be = profile.be;
+    s.enable = true;
+    alloc.rate = profile.load * budget / alloc_count * (0.5 + (rng() % 1000) / 1000.0);
+    alloc.queue = static_cast<int64_t>(alloc.rate);
+    h.queue_write(sla_addr(p, a), s.word0());
+    h.queue_write(sla_addr(p, a) + 8, s.word1());
+  }
+  h.queue_write(port_block(p) + kPregCapacity, profile.capacity);
+  h.queue_write(port_block(p) + kPregBurst, profile.guard | (profile.min_grant << 8) | (4u << 24));
+  h.queue_write(port_block(p) + kPregOffset, profile.offset);
+  h.queue_write(port_block(p) + kPregCtrl, 1);
+  h.offset[p] = profile.offset;
+}
+
+// Commit every configured port and start the scheduler
+static void start_traffic(Harness& h, uint32_t port_mask, int lead) {
+  h.drain_axi();
+  h.wait_frames(1);
+  h.write(kRegCommit, port_mask);
+  h.write(kRegCtrl, 1 | (lead << 1));
+  h.note("scheduler started, map lead " + std::to_string(lead));
+}
+
+static void bring_up(Harness& h) {
+  h.power_on();
+  h.wait_init_done();
+}
+
+static void check_static_registers(Harness& h) {
+  h.read(kRegId);
+  h.read(kRegCtrl);
+  h.read(kRegSupCfg);
+  h.read(kRegQuiet);
+  h.read(kRegScrub);
+  h.read(kRegErrDevId);
+  for (int n = 0; n < kNumRecords; ++n) {
+    h.read(kRecordBase + kRecordStride * n + kRregFr);
+    h.read(kRecordBase + kRecordStride * n + kRregCtlr);
+  }
+  for (int p = 0; p < h.params.ports; ++p) {
+    h.read(port_block(p) + kPregCapacity);
+    h.read(port_block(p) + kPregBurst);
+    h.read(port_block(p) + kPregOccMax);
+  }
+}
+
+static int ports_mask(const Harness& h) { return (1 << h.params.ports) - 1; }
+
+// One port end to end
+static void test_one_port(Harness& h) {
+  bring_up(h);
+  check_static_registers(h);
+  Profile profile;
+  profile.onus = 16;
+  profile.allocs = 64;
+  configure_port(h, 0, profile);
+  start_traffic(h, 1, 0);
+  for (int f = 0; f < 8; ++f) {
+    h.wait_frames(1);
+    h.note("maps compared " + std::to_string(h.maps_compared) + ", packets " +
+           std::to_string(h.packets_compared));
+  }
+  h.finish_traffic();
+  h.check_tables(h.params.allocs <= 256 ? 0 : 256);
+  if (h.maps_compared < 6 || h.packets_compared == 0) h.fail("too little traffic was checked");
+}
+
+// Every port at line rate with backpressure on the payload stream
+static void test_all_ports(Harness& h) {
+  bring_up(h);
+  Profile profile;
+  profile.onus = 64;
+  profile.allocs = 256;
+  profile.load = 1.5;
+  profile.fixed = 20;
+  profile.assured = 30;
+  profile.nonassured = 400;
+  profile.max = 2000;
+  h.up_ready_probability = 0.8;
+  for (int p = 0; p < h.params.ports; ++p) {
+    profile.offset = h.rng() % 4096;
+    configure_port(h, p, profile);
+  }
+  start_traffic(h, ports_mask(h), 1);
+  for (int f = 0; f < 6; ++f) {
+    h.wait_frames(1);
+    h.note("maps compared " + std::to_string(h.maps_compared) + ", packets " +
+           std::to_string(h.packets_compared) + ", beats " + std::to_string(h.beats_compared));
+  }
+  h.finish_traffic();
+  h.check_tables(512);
+  if (h.packets_compared == 0) h.fail("no payload was checked");
+}
+
+// Report-to-grant latency, worst on the last port
+static void test_latency(Harness& h) {
+  bring_up(h);
+  Profile profile;
+  profile.onus = 16;
+  profile.allocs = 32;
+  profile.load = 0.3;
+  profile.offset = 0;
+  for (int p = 0; p < h.params.ports; ++p) configure_port(h, p, profile);
+  int port = h.params.ports - 1;
+  int alloc = 0;
+
+  // The probe allocation polls every frame with an empty queue
+  AllocState& probe_alloc = h.onus.allocs[port][alloc];
+  probe_alloc.sla.fixed = 0;
+  probe_alloc.sla.assured = 4000;
+  probe_alloc.sla.poll = 1;
+  probe_alloc.sla.weight = 0;
+  probe_alloc.rate = 0;
+  probe_alloc.queue = 0;
+  h.queue_write(sla_addr(port, alloc), probe_alloc.sla.word0());
+  h.queue_write(sla_addr(port, alloc) + 8, probe_alloc.sla.word1());
+  start_traffic(h, ports_mask(h), 0);
+  h.wait_frames(4);
+
+  double worst = 0.0;
+  int samples = 0;
+  uint32_t fill_frame = 0;
+  bool armed = false;
+  LatencyProbe current;
+  h.before_plan = [&](int p, const MapFrame& map) {
+    if (p != port || !armed || map.frame != fill_frame) return;
+    h.onus.allocs[port][alloc].queue = 3000;
+    for (const auto& a : map.allocs)
+      if (a.alloc == alloc) {
+        current.report_frame = map.frame;
+        current.alloc = a.start;
+      }
+  };
+  h.on_map = [&](int p, const MapFrame& map, const std::vector<int64_t>& times) {
+    if (p != port || current.report_core_time < 0 || current.seen_core_time >= 0) return;
+    if (map.frame <= current.report_frame) return;
+    size_t index = 1;
+    for (const auto& burst : map.bursts) {
+      index++;
+      for (int i = 0; i < burst.num_allocs; ++i, ++index) {
+        const MapAlloc& a = map.allocs[burst.first_alloc + i];
+        if (a.alloc == alloc && a.len > 16) current.seen_core_time = times[index];
+      }
+    }
+  };
+  for (int round = 0; round < 4; ++round) {
+    current = LatencyProbe();
+    current.report_core_time = -1;
+    fill_frame = h.model.frame() + 2;
+    armed = true;
+    h.run_until([&] { return h.model.frame() > fill_frame; }, 4 * kCoreCyclesPerFrame, "fill frame");
+    armed = false;
+    if (h.frame_start_time.count(current.report_frame)) {
+      int64_t line = h.frame_start_time[current.report_frame] + h.offset[port] + current.alloc + 1;
+      current.report_core_time = h.core_time_of_line(line);
+    }
+    h.run_until([&] { return current.seen_core_time >= 0; }, 4 * kCoreCyclesPerFrame,
+                "a map reflecting the report");
+    double frames = double(current.seen_core_time - current.report_core_time) / kCoreCyclesPerFrame;
+    h.note("report at word " + std::to_string(current.alloc + 1) + " of frame " +
+           std::to_string(current.report_frame) + " reflected after " + std::to_string(frames) +
+           " frames");
+    worst = std::max(worst, frames);
+    samples++;
+
+    // Drain the queue again before the next round
+    h.onus.allocs[port][alloc].queue = 0;
+    h.wait_frames(4);
+  }
+  h.before_plan = nullptr;
+  h.on_map = nullptr;
+  std::printf("RESULT latency_frames %.3f (target 2)\n", worst);
+  if (worst > 2.0) h.fail("report-to-grant latency " + std::to_string(worst) + " frames exceeds 2");
+  h.finish_traffic();
+}
+
+// Full-size pass time
+static void test_pass_cycles(Harness& h) {
+  bring_up(h);
+  Profile profile;
+  profile.onus = h.params.onus;
+  profile.allocs = h.params.allocs;
+  profile.load = 1.2;
+  profile.fixed = 4;
+  profile.assured = 8;
+  profile.nonassured = 100;
+  profile.max = 200;
+  profile.poll = 2;
+  for (int p = 0; p < h.params.ports; ++p) configure_port(h, p, profile);
+  start_traffic(h, ports_mask(h), 1);
+  h.wait_frames(4);
+  uint64_t cycles = h.read(kRegPassCycles, false);
+  uint32_t latest = bits(cycles, 31, 0), largest = bits(cycles, 63, 32);
+  std::printf("RESULT pass_cycles latest %u largest %u (target 48000, %d ports x %d allocations)\n",
+              latest, largest, h.params.ports, h.params.allocs);
+  if (latest == 0 || largest == 0) h.fail("PASS_CYCLES reads zero after passes ran");
+  if (largest > 48000) h.fail("PASS_CYCLES " + std::to_string(largest) + " exceeds 48000");
+  h.finish_traffic();
+}
+
+// Core reset alone and line reset alone in mid-traffic
+static void test_resets(Harness& h) {
+  bring_up(h);
+  Profile profile;
+  profile.onus = 16;
+  profile.allocs = 64;
+  profile.load = 0.8;
+  for (int p = 0; p < h.params.ports; ++p) configure_port(h, p, profile);
+  start_traffic(h, ports_mask(h), 0);
+  h.wait_frames(3);
+
+  // Line reset in the quiet window, host reads during and right after it
+  h.wait_line_position(38880 - 60);
+  h.line_reset_assert();
+  h.run_core_cycles(40);
+  uint64_t status = h.read(kRegStatus, false);
+  if (status & 2) h.fail("STATUS.LINE_UP still set during line reset");
+  h.read(kRegId);
+  h.line_reset_release();
+  auto op = h.queue_read(kRegId);
+  op->any_time = true;
+  h.run_until([&] { return op->done; }, 1000, "read after line reset");
+  h.note("read in the first cycle after line reset answered after " +
+         std::to_string(op->completed - op->issued) + " cycles");
+  h.wait_frames(4);
+  status = h.read(kRegStatus, false);
+  if (!(status & 2)) h.fail("STATUS.LINE_UP not set after line reset");
+
+  // Core reset alone: the line keeps running
+  h.wait_line_position(20000);
+  h.core_reset_assert();
+  h.run_core_cycles(40);
+  auto first = h.queue_read(kRegId);
+  first->any_time = true;
+  h.core_reset_release();
+  int64_t released = h.core_cycle;
+  h.run_until([&] { return first->done; }, 1000, "read after core reset");
+  int64_t accepted = first->completed - released;
+  h.note("read presented at core reset release answered after " + std::to_string(accepted) +
+         " cycles");
+  if (accepted < 3 || accepted > 12)
+    h.fail("read presented at core reset release answered after " + std::to_string(accepted) +
+           " cycles, expected from the first cycle after the two-cycle synchronizer");
+  h.read(kRegCtrl);
+  h.read(kRegFrame);
+  h.read(kTblOnu + 8);
+  h.read(kTblState + 16);
+  h.wait_init_done();
+  for (int p = 0; p < h.params.ports; ++p) configure_port(h, p, profile);
+  start_traffic(h, ports_mask(h), 0);
+  h.wait_frames(4);
+  h.finish_traffic();
+
+  // Both resets, the line released right behind the core: the first frame start is frame 0
+  h.note("power cycle with the line released 8 cycles after the core");
+  int64_t delay = h.line_release_delay;
+  h.line_release_delay = 8;
+  h.power_on();
+  h.line_release_delay = delay;
+  h.run_until([&] { return h.model.frame_valid(); }, 2 * kCoreCyclesPerFrame, "first frame start");
+  h.wait_line_position(2000);
+
+  // A frame start within 64 core cycles of the core reset's end may be missed, so the
+  // frame number reads 0 (seen) or all ones (missed); nothing else is allowed
+  uint64_t frame = h.read(kRegFrame, false);
+  if (frame != 0 && frame != 0xFFFFFFFFull)
+    h.fail("FRAME reads " + std::to_string(frame) + " after the first frame start");
+  h.note(std::string("first frame start after the power cycle ") + (frame == 0 ? "seen" : "missed"));
+}
+
+// Guaranteed bandwidth over 64 frames at 150% load with bad and missing reports
+static void test_sla_64(Harness& h) {
+  bring_up(h);
+  Profile profile;
+  profile.onus = h.params.onus;
+  profile.allocs = h.params.allocs;
+  profile.load = 1.5;
+  int slots_per_frame = std::min(h.params.allocs, 512);
+  double serve_ratio = double(slots_per_frame) / h.params.allocs;
+  int bursts = std::min(slots_per_frame, h.params.onus);
+  double overhead = 2.0 * slots_per_frame + bursts * 40.0;
+  double per_alloc = (38880 - 96 - overhead) * 0.7 * serve_ratio / slots_per_frame;
+  profile.fixed = static_cast<uint32_t>(per_alloc * 0.4);
+  profile.assured = static_cast<uint32_t>(per_alloc * 0.6);
+  profile.nonassured = 200;
+  profile.max = 400;
+  profile.poll = 2;
+  h.onus.bad_report_rate = 0.05;
+  h.onus.missing_rate = 0.05;
+  for (int p = 0; p < h.params.ports; ++p) configure_port(h, p, profile);
+  h.model.grants.clear();
+  start_traffic(h, ports_mask(h), 1);
+  uint32_t first = h.model.frame() + 8;
+  uint32_t last = first + 64;
+  h.run_until([&] { return h.model.frame() > last + 2; }, 80ll * kCoreCyclesPerFrame, "64 frames");
+
+  // Sum the grants that the checked maps carried
+  std::map<std::pair<int, int>, uint64_t> granted;
+  for (const auto& g : h.model.grants) {
+    uint32_t map_frame = g.frame + 2;
+    if (map_frame < first || map_frame >= last) continue;
+    granted[{g.port, g.alloc}] += g.total;
+  }
+  double worst = 1e9;
+  int below = 0;
+  for (int p = 0; p < h.params.ports; ++p)
+    for (int a = 0; a < std::min(profile.allocs, h.params.allocs); ++a) {
+      const SlaEntry& s = h.onus.allocs[p][a].sla;
+      double need = 64.0 * (s.fixed + s.assured);
+      double ratio = need > 0 ? granted[{p, a}] / need : 1.0;
+      worst = std::min(worst, ratio);
+      if (ratio < 0.99) below++;
+    }
+  std::printf("RESULT sla_64 worst_ratio %.4f allocations_below_99pct %d reports_bad %llu silent %llu\n",
+              worst, below, static_cast<unsigned long long>(h.onus.reports_corrupted),
+              static_cast<unsigned long long>(h.onus.bursts_silenced));
+  if (below) h.fail(std::to_string(below) + " allocations below 99% of fixed plus assured");
+  h.finish_traffic();
+}
+
+// Burst fault campaign with per-frame class counts
+static void test_faults(Harness& h) {
+  bring_up(h);
+  Profile profile;
+  profile.onus = std::min(64, h.params.onus);
+  profile.allocs = std::min(128, h.params.allocs);
+  profile.load = 0.7;
+  profile.offset = 0;
+  for (int p = 0; p < h.params.ports; ++p) configure_port(h, p, profile);
+  start_traffic(h, ports_mask(h), 0);
+  h.wait_frames(3);
+
+  const int per_frame = 3;
+  int frames = std::min(120, (1100 + h.params.ports * per_frame - 1) / (h.params.ports * per_frame));
+  if (const char* env = std::getenv("ELD_FAULT_FRAMES")) frames = std::atoi(env);
+  const int kinds[] = {kFaultSilent, kFaultEarly, kFaultLate, kFaultTruncate, kFaultLaserOn,
+                       kFaultCollision};
+  int sweep = 0;
+  std::map<std::pair<int, int>, int> last_used;
+  uint64_t total = 0, correct = 0, model_agrees = 0;
+  size_t outcome_cursor = 0;
+  int mismatched_frames = 0;
+
+  // Faults are requested for bursts of the map about to be planned
+  h.before_plan = [&](int p, const MapFrame& map) {
+    std::vector<size_t> eligible;
+    for (size_t b = 0; b < map.bursts.size(); ++b) {
+      int x = map.bursts[b].delimiter_pos();
+      if (x < 8000 || x > 33000) continue;
+      // Skip bursts next to an ONU that may still be off its delay from an earlier fault
+      bool recent = false;
+      for (int n = -1; n <= 1; ++n) {
+        int index = static_cast<int>(b) + n;
+        if (index < 0 || index >= static_cast<int>(map.bursts.size())) continue;
+        auto key = std::make_pair(p, map.bursts[index].onu);
+        recent = recent || (last_used.count(key) && last_used[key] + 6 > static_cast<int>(map.frame));
+      }
+      if (recent) continue;
+      eligible.push_back(b);
+    }
+    std::shuffle(eligible.begin(), eligible.end(), h.rng);
+    std::vector<size_t> chosen;
+    for (size_t b : eligible) {
+      bool far = true;
+      for (size_t c : chosen) far = far && (b > c + 2 || c > b + 2);
+      if (far) chosen.push_back(b);
+      if (static_cast<int>(chosen.size()) == per_frame) break;
+    }
+    for (size_t b : chosen) {
+      FaultRequest request;
+      request.kind = kinds[sweep % 6];
+      int step = (sweep / 6) % (h.model.sup.margin + 2);
+      request.amount = request.kind == kFaultEarly || request.kind == kFaultLate ? 1 + step : 0;
+      if (request.kind == kFaultEarly || request.kind == kFaultLate) {
+        if (request.amount <= static_cast<int>(h.model.sup.tolerance)) request.amount += 3;
+      }
+      sweep++;
+      h.onus.faults[{p, map.frame}][map.bursts[b].onu] = request;
+      last_used[{p, map.bursts[b].onu}] = map.frame;
+    }
+  };
+
+  // At each frame hook, read and clear the class counters of the previous frame
+  uint32_t end_frame = h.model.frame() + frames;
+  size_t injected_cursor = 0;
+  h.on_frame_hook = [&] {};
+  while (h.model.frame() < end_frame) {
+    uint32_t g = h.model.frame();
+    h.run_until([&] { return h.model.frame() > g && h.line_position >= 4200; },
+                2 * kCoreCyclesPerFrame, "next frame");
+    uint32_t checked = h.model.frame() - 1;
+    for (int p = 0; p < h.params.ports; ++p) {
+      uint64_t misc1 = h.read(kRecordBase + kRecordStride * p + kRregMisc1, false);
+      h.write(kRecordBase + kRecordStride * p + kRregMisc1, 0);
+      int seen[kNumClasses] = {}, expected[kNumClasses] = {}, injected[kNumClasses] = {},
+          injected_model[kNumClasses] = {};
+      static const int lsb_of_class[kNumClasses] = {-1, 0, 8, 16, 24, 32};
+      for (int c = 1; c < kNumClasses; ++c) seen[c] = bits(misc1, lsb_of_class[c] + 7, lsb_of_class[c]);
+      std::set<int> injected_onus;
+      for (size_t i = injected_cursor; i < h.onus.injected.size(); ++i) {
+        const InjectedFault& f = h.onus.injected[i];
+        if (f.port != p || f.frame != checked) continue;
+        injected[f.expected_class]++;
+        injected_onus.insert(f.onu);
+      }
+      for (size_t i = outcome_cursor; i < h.model.outcomes.size(); ++i) {
+        const BurstOutcome& o = h.model.outcomes[i];
+        if (o.port != p || o.frame != checked) continue;
+        expected[o.cls]++;
+        if (injected_onus.count(o.onu)) injected_model[o.cls]++;
+      }
+      bool same = true;
+      for (int c = 1; c < kNumClasses; ++c) same = same && seen[c] == expected[c];
+      if (!same) {
+        mismatched_frames++;
+        std::string text = "port " + std::to_string(p) + " frame " + std::to_string(checked) + " classes seen/expected:";
+        for (int c = 1; c < kNumClasses; ++c)
+          text += std::string(" ") + class_name(c) + " " + std::to_string(seen[c]) + "/" + std::to_string(expected[c]);
+        h.fail(text);
+      }
+      for (int c = 1; c < kNumClasses; ++c)
+        if (injected_model[c] < injected[c]) {
+          std::string text = "port " + std::to_string(p) + " frame " + std::to_string(checked) +
+                             ": model differs from the intent of faults:";
+          for (size_t i = injected_cursor; i < h.onus.injected.size(); ++i) {
+            const InjectedFault& f = h.onus.injected[i];
+            if (f.port == p && f.frame == checked)
+              text += std::string(" ") + fault_name(f.kind) + " onu " + std::to_string(f.onu) +
+                      " x " + std::to_string(f.delimiter) + " intent " + class_name(f.expected_class);
+          }
+          for (size_t i = outcome_cursor; i < h.model.outcomes.size(); ++i) {
+            const BurstOutcome& o = h.model.outcomes[i];
+            if (o.port == p && o.frame == checked && injected_onus.count(o.onu))
+              text += std::string("; model onu ") + std::to_string(o.onu) + " " + class_name(o.cls) +
+                      " offset " + std::to_string(o.offset);
+          }
+          h.note(text);
+          break;
+        }
+      for (int c = 1; c < kNumClasses; ++c) {
+        int followups = expected[c] - injected_model[c];
+        total += injected[c];
+        correct += std::min(injected[c], std::max(0, seen[c] - followups));
+        model_agrees += std::min(injected[c], injected_model[c]);
+      }
+    }
+    for (size_t i = injected_cursor; i < h.onus.injected.size(); ++i)
+      if (h.onus.injected[i].frame <= checked) injected_cursor = i + 1;
+    outcome_cursor = h.model.outcomes.size();
+  }
+  h.before_plan = nullptr;
+  h.on_frame_hook = nullptr;
+  double fraction = total ? double(correct) / total : 0.0;
+  std::printf("RESULT faults injected %llu classified_correctly %llu fraction %.5f model_agrees %llu (target 0.999)\n",
+              static_cast<unsigned long long>(total), static_cast<unsigned long long>(correct),
+              fraction, static_cast<unsigned long long>(model_agrees));
+  if (total == 0) h.fail("no faults were injected");
+  if (fraction < 0.999) h.fail("classification fraction below 99.9%");
+  if (model_agrees != total) h.fail("the model disagrees with the intent of some injected faults");
+  h.finish_traffic();
+}
+
+// Stuck laser at swept points of the frame under full load
+static void test_rogue(Harness& h) {
+  bring_up(h);
+  Profile profile;
+  profile.onus = std::min(32, h.params.onus);
+  profile.allocs = std::min(64, h.params.allocs);
+  profile.load = 1.5;
+  profile.nonassured = 2000;
+  profile.max = 4000;
+  configure_port(h, 0, profile);
+  start_traffic(h, 1, 0);
+  h.wait_frames(2);
+  const int points[] = {100, 12000, 25000, 38880 - 200, 38880 - 20};
+  double worst = 0;
+  for (int count = 1; count <= 2; ++count) {
+    uint64_t cfg = h.model.sup.reg();
+    cfg = (cfg & ~(3ull << 32)) | (static_cast<uint64_t>(count) << 32);
+    h.write(kRegSupCfg, cfg);
+    for (int point : points) {
+      h.wait_line_position(point);
+      int64_t start = h.line_cycle + 1;
+      h.rogue_intervals[0].push_back({start, 1ll << 62});
+      h.irq_cri_rise = -1;
+      int64_t start_core = h.core_time_of_line(start);
+      h.run_until([&] { return h.irq_cri_rise >= 0; }, 3 * kCoreCyclesPerFrame, "CRI");
+      double frames = double(h.irq_cri_rise - start_core) / kCoreCyclesPerFrame;
+      worst = std::max(worst, frames);
+      h.note("rogue count " + std::to_string(count) + " from word " + std::to_string(point) +
+             ": CRI after " + std::to_string(frames) + " frames");
+      if (frames > 2.0) h.fail("CRI later than 2 frames");
+      h.rogue_intervals[0].back().second = h.line_cycle + 1;
+      h.wait_frames(3);
+      h.check_records();
+      uint64_t status = h.read(kRecordBase + kRregStatus, false);
+      h.write(kRecordBase + kRregStatus, status);
+      h.rogue_intervals[0].clear();
+    }
+  }
+  std::printf("RESULT rogue worst_frames %.3f (target 2)\n", worst);
+  h.finish_traffic();
+}
+
+using TestFunction = void (*)(Harness&);
+extern void register_extra_tests(std::map<std::string, TestFunction>& tests);
+
+std::map<std::string, TestFunction> all_tests() {
+  std::map<std::string, TestFunction> tests = {
+      {"one_port", test_one_port},       {"all_ports", test_all_ports},
+      {"latency", test_latency},         {"pass_cycles", test_pass_cycles},
+      {"resets", test_resets},           {"sla_64", test_sla_64},
+      {"faults", test_faults},           {"rogue", test_rogue},
+  };
+  register_extra_tests(tests);
+  return tests;
+}
+
+}  // namespace eld

@@ -1,0 +1,680 @@
+// Tests for the design-review cases, table errors and the register rules
+
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <set>
+#include <string>
+
+#include "eld_harness.h"
+
+namespace eld {
+
+using TestFunction = void (*)(Harness&);
+
+struct Population {
+  int onus = 16;
+  int allocs = 64;
+  int allocs_per_onu = 0;
+  uint32_t fixed = 40, assured = 60, nonassured = 200, max = 400, weight = 4, poll = 4;
+  bool be = true;
+  double load = 0.6;
+  int offset = 0;
+  uint32_t guard = 16;
+};
+
+static uint32_t port_block(int p) { return kPortBase + kPortStride * p; }
+static uint32_t record_reg(int n, uint32_t offset) { return kRecordBase + kRecordStride * n + offset; }
+static uint32_t sla_addr(int p, int a) { return kTblSlaShadow + 16 * (kAllocStride * p + a); }
+
+static void populate(Harness& h, int p, const Population& pop) {
+  int onu_count = std::min(pop.onus, h.params.onus);
+  int alloc_count = std::min(pop.allocs, h.params.allocs);
+  h.onus.onus[p].assign(h.params.onus, OnuState());
+  h.onus.allocs[p].assign(h.params.allocs, AllocState());
+  for (int o = 0; o < onu_count; ++o) {
+    OnuState& onu = h.onus.onus[p][o];
+    onu.pre = 4 + h.rng() % 9;
+    onu.delim = h.rng() % 4;
+    onu.eqd = 200 + h.rng() % 20000;
+    OnuEntry entry;
+    entry.eqd = onu.eqd;
+    entry.pre = onu.pre;
+    entry.delim = onu.delim;
+    entry.active = true;
+    h.queue_write(kTblOnu + 8 * (kOnuStride * p + o), entry.pack());
+  }
+  for (int a = 0; a < alloc_count; ++a) {
+    AllocState& alloc = h.onus.allocs[p][a];
+    alloc.onu = pop.allocs_per_onu ? std::min(onu_count - 1, a / pop.allocs_per_onu)
+                                   : static_cast<int>(static_cast<int64_t>(a) * onu_count / alloc_count);
+    SlaEntry& s = alloc.sla;
+    s.fixed = pop.fixed;
+    s.assured = pop.assured;
+    s.nonassured = pop.nonassured;
+    s.max = pop.max;
+    s.weight = pop.weight ? 1 + h.rng() % pop.weight : 0;
+    s.onu = alloc.onu;
+    s.poll = pop.poll;
+    s.be = pop.be;
+    s.enable = true;
+    alloc.rate = pop.load * 38784 / alloc_count;
+    alloc.queue = static_cast<int64_t>(alloc.rate);
+    h.queue_write(sla_addr(p, a), s.word0());
+    h.queue_write(sla_addr(p, a) + 8, s.word1());
+  }
+  h.queue_write(port_block(p) + kPregBurst, pop.guard | (16u << 8) | (4u << 24));
+  h.queue_write(port_block(p) + kPregOffset, pop.offset);
+  h.queue_write(port_block(p) + kPregCtrl, 1);
+  h.offset[p] = pop.offset;
+}
+
+static void start(Harness& h, uint32_t mask, int lead) {
+  h.drain_axi();
+  h.wait_frames(1);
+  h.write(kRegCommit, mask);
+  h.write(kRegCtrl, 1 | (lead << 1));
+  h.note("scheduler started, map lead " + std::to_string(lead));
+}
+
+static uint32_t all_ports(const Harness& h) { return (1u << h.params.ports) - 1; }
+
+// Frames in which an allocation was granted, from the checked maps
+struct GrantWatch {
+  std::map<std::pair<int, int>, std::vector<uint32_t>> frames;
+  void attach(Harness& h) {
+    h.on_map = [this](int p, const MapFrame& map, const std::vector<int64_t>&) {
+      for (const auto& a : map.allocs) frames[{p, a.alloc}].push_back(map.frame);
+    };
+  }
+  bool granted_between(int p, int a, uint32_t from, uint32_t to) const {
+    auto found = frames.find({p, a});
+    if (found == frames.end()) return false;
+    for (uint32_t f : found->second)
+      if (f >= from && f <= to) return true;
+    return false;
+  }
+};
+
+// Register access rules, W1C against a racing error, write before read
+static void test_axil_rules(Harness& h) {
+  h.power_on();
+  h.wait_init_done();
+  h.note("write then read back");
+  h.write(kRegQuiet, 0x111);
+  h.read(kRegQuiet);
+  h.write(kRegQuiet, 0x222);
+  h.read(kRegQuiet);
+  h.write(kRegEqdTarget, 0x333);
+  h.write(kRegQuiet, 0x444);
+  h.read(kRegQuiet);
+  h.read(kRegEqdTarget);
+  h.write(kRegQuiet, 96);
+  h.write(kRegEqdTarget, 0);
+  h.note("reset values and access rules");
+  h.read(kRegId);
+  h.read(kRegFrame);
+  h.read(kRegCommit);
+  h.read(kRegErrDevId);
+  h.read(kRegErrGsr);
+  for (int n = 0; n < kNumRecords; ++n)
+    for (uint32_t offset = 0; offset < kRecordStride; offset += 8) h.read(record_reg(n, offset));
+  for (int p = 0; p < h.params.ports; ++p)
+    for (uint32_t offset = 0; offset <= kPregPayload; offset += 8) h.read(port_block(p) + offset);
+
+  // Unmapped and out-of-build addresses
+  h.read(0x070);
+  h.read(0x0900);
+  h.read(record_reg(12, 0));
+  h.read(0x2000);
+  h.read(0x84000);
+  h.read(0xC0000);
+  if (h.params.ports < 8) {
+    h.read(port_block(h.params.ports));
+    h.read(kTblSlaShadow + 16 * (kAllocStride * h.params.ports));
+    h.read(kTblOnu + 8 * (kOnuStride * h.params.ports));
+  }
+  if (h.params.allocs < 1024) h.read(kTblState + 16 * h.params.allocs);
+  if (h.params.onus < 256) h.read(kTblOnu + 8 * h.params.onus);
+
+  // Writes: read-only registers, read-only tables, partial strobes
+  h.write(kRegId, 0x1234);
+  h.write(kRegFrame, 0x1234);
+  h.read(kRegId);
+  h.write(kTblState, 1);
+  h.write(kTblReport, 1);
+  h.write(kTblSlaActive, 1);
+  h.write(kTblSlaShadow, 1, 0x0F);
+  h.write(kTblOnu, 1, 0x01);
+  h.write(0x070, 5);
+
+  // RW registers hold their fields; address bits 2:0 are ignored
+  h.write(kRegQuiet + 4, 200);
+  h.read(kRegQuiet);
+  h.write(kRegEqdTarget, 12345);
+  h.read(kRegEqdTarget + 3);
+  h.write(port_block(0) + kPregOccMax, 0x12345);
+  h.read(port_block(0) + kPregOccMax);
+  h.write(record_reg(3, kRregAddr), 0xDEADBEEF12345678ull);
+  h.read(record_reg(3, kRregAddr));
+  h.write(record_reg(3, kRregCtlr), 0x30D);
+
+  // SLA staging: word 0 alone does nothing, word 1 of another entry is a read-modify-write
+  SlaEntry entry;
+  entry.fixed = 11;
+  entry.assured = 22;
+  entry.onu = 3;
+  entry.enable = true;
+  h.write(sla_addr(0, 5), entry.word0());
+  h.read(sla_addr(0, 5));
+  h.write(sla_addr(0, 6) + 8, entry.word1());
+  h.read(sla_addr(0, 6));
+  h.read(sla_addr(0, 6) + 8);
+  h.write(sla_addr(0, 5) + 8, entry.word1());
+  h.read(sla_addr(0, 5));
+  h.read(sla_addr(0, 5) + 8);
+  h.write(kTblOnu + 8 * 7, 0x04ABCDEF);
+  h.read(kTblOnu + 8 * 7);
+
+  // Injected CE, then a second error between the read and the write-back
+  h.note("write-back clear against a racing error");
+  h.write(record_reg(2, kRregPfgcdn), 10);
+  h.write(record_reg(2, kRregPfgctl), 1 | (1 << 1));
+  h.run_core_cycles(100);
+  uint64_t status = h.read(record_reg(2, kRregStatus), false);
+  if (!(status & kStV) || bits(status, 15, 8) != kCodeInjected)
+    h.fail("injected CE not recorded: " + hex64(status));
+  h.write(record_reg(2, kRregPfgcdn), 5);
+  h.write(record_reg(2, kRregPfgctl), 1 | (3 << 1));
+  h.run_core_cycles(50);
+  h.write(record_reg(2, kRregStatus), status);
+  uint64_t after = h.read(record_reg(2, kRregStatus), false);
+  if (!(after & kStV) || !(after & kStOf) || !(after & kStDe))
+    h.fail("stale write-back was not ignored: " + hex64(after));
+  h.check_records();
+  h.write(record_reg(2, kRregStatus), after);
+  after = h.read(record_reg(2, kRregStatus), false);
+  if (after & (kStV | kStOf | kStDe | kStCeMask)) h.fail("write-back of the current value left " + hex64(after));
+  h.check_records();
+
+  // Injection kinds on a port record and the interrupts they raise
+  h.note("injected UE and CI raise the interrupts");
+  h.write(record_reg(4, kRregPfgcdn), 3);
+  h.write(record_reg(4, kRregPfgctl), 1 | (2 << 1));
+  h.run_core_cycles(50);
+  if (!h.top()->irq_fhi) h.fail("FHI not raised by an injected UE");
+  h.write(record_reg(5, kRregPfgcdn), 3);
+  h.write(record_reg(5, kRregPfgctl), 1 | (4 << 1));
+  h.run_core_cycles(50);
+  if (!h.top()->irq_cri) h.fail("CRI not raised by an injected CI");
+  h.read(record_reg(4, kRregPfgctl));
+  h.check_records();
+  status = h.read(record_reg(5, kRregStatus), false);
+  h.write(record_reg(5, kRregStatus), status);
+  h.run_core_cycles(10);
+  if (h.top()->irq_cri) h.fail("CRI still high after clearing the record");
+
+  // A read and a write waiting in the same cycle: the write goes first
+  h.note("write and read presented together");
+  if (h.axi_prime_writes) h.write(0x070, 321);
+  h.drain_axi();
+  h.manual_axi = true;
+  Veld_top* t = h.top();
+  t->s_axil_awvalid = 1;
+  t->s_axil_awaddr = kRegQuiet;
+  t->s_axil_wvalid = 1;
+  t->s_axil_wdata = 321;
+  t->s_axil_wstrb = 0xFF;
+  t->s_axil_bready = 1;
+  t->s_axil_arvalid = 1;
+  t->s_axil_araddr = kRegQuiet;
+  t->s_axil_rready = 1;
+  h.manual_bresp = h.manual_rresp = -1;
+  h.run_until([&] { return h.manual_bresp >= 0 && h.manual_rresp >= 0; }, 2000, "both responses");
+  h.manual_axi = false;
+  h.model.write(kRegQuiet, 321, 0xFF, h.core_cycle);
+  if (h.manual_rdata != 321) h.fail("read presented with a write returned " + hex64(h.manual_rdata));
+  h.note("write answered at cycle " + std::to_string(h.manual_bcycle) + ", read at " +
+         std::to_string(h.manual_rcycle));
+  h.read(kRegQuiet);
+}
+
+// Single- and double-bit errors injected into each table's pass-1 read
+static void test_table_errors(Harness& h) {
+  h.power_on();
+  h.wait_init_done();
+  Population pop;
+  pop.onus = 8;
+  pop.allocs = 32;
+  pop.poll = 2;
+  for (int p = 0; p < h.params.ports; ++p) populate(h, p, pop);
+  start(h, all_ports(h), 0);
+  h.wait_frames(2);
+  for (int table = 0; table < 4; ++table)
+    for (int kind = 1; kind <= 2; ++kind) {
+      h.wait_line_position(36000);
+      h.note("injecting kind " + std::to_string(kind) + " into table record " + std::to_string(8 + table));
+      h.write(record_reg(8 + table, kRregPfgcdn), 50);
+      h.write(record_reg(8 + table, kRregPfgctl), 1 | (kind << 1));
+      h.wait_frames(2);
+      h.check_records();
+    }
+  h.finish_traffic();
+  h.check_tables(0);
+}
+
+// R1: allocations come back through polling
+static void test_poll_recovery(Harness& h) {
+  h.power_on();
+  h.wait_init_done();
+  Population pop;
+  pop.onus = 8;
+  pop.allocs = 32;
+  pop.fixed = 0;
+  pop.assured = 1000;
+  pop.poll = 3;
+  pop.load = 0.3;
+  populate(h, 0, pop);
+  GrantWatch watch;
+  watch.attach(h);
+  start(h, 1, 0);
+  h.wait_frames(4);
+  const uint32_t poll = pop.poll;
+
+  // Queue empties, then refills
+  int a = 4;
+  h.onus.allocs[0][a].arrivals_on = false;
+  h.onus.allocs[0][a].queue = 0;
+  h.wait_frames(5);
+  uint32_t refill = h.model.frame() + 1;
+  h.onus.allocs[0][a].queue = 3000;
+  h.wait_frames(poll + 4);
+  if (!watch.granted_between(0, a, refill, refill + poll + 2))
+    h.fail("allocation " + std::to_string(a) + " not granted within poll + 2 frames after refill");
+
+  // The only report after a grant fails its CRC
+  int b = 9;
+  h.onus.allocs[0][b].arrivals_on = false;
+  h.onus.allocs[0][b].queue = 0;
+  h.wait_frames(5);
+  uint32_t bad = h.model.frame() + 2;
+  h.onus.faults[{0, bad}][h.onus.allocs[0][b].onu] = FaultRequest{kFaultBadCrc, 0};
+  h.onus.allocs[0][b].queue = 2000;
+  h.wait_frames(poll + 5);
+  if (!watch.granted_between(0, b, bad + 1, bad + poll + 2))
+    h.fail("allocation " + std::to_string(b) + " not granted within poll + 2 frames after a bad report");
+
+  // A silent ONU returns
+  int c = 20;
+  int onu = h.onus.allocs[0][c].onu;
+  h.onus.onus[0][onu].silent = true;
+  h.wait_frames(6);
+  h.onus.onus[0][onu].silent = false;
+  uint32_t back = h.model.frame() + 1;
+  h.wait_frames(poll + 4);
+  if (!watch.granted_between(0, c, back, back + poll + 2))
+    h.fail("allocation " + std::to_string(c) + " not granted within poll + 2 frames after its ONU returned");
+
+  // A double-bit error in the report slot read
+  h.wait_line_position(36000);
+  h.write(record_reg(kRecReport, kRregPfgcdn), 20);
+  h.write(record_reg(kRecReport, kRregPfgctl), 1 | (2 << 1));
+  uint32_t hit = h.model.frame() + 1;
+  h.wait_frames(poll + 4);
+  int first = h.model.port[0].rotation;
+  (void)first;
+  bool any = false;
+  for (int k = 0; k < std::min(32, h.params.allocs); ++k)
+    any = any || watch.granted_between(0, k, hit + 1, hit + poll + 2);
+  if (!any) h.fail("no allocation granted after the report-slot error");
+  h.on_map = nullptr;
+  h.finish_traffic();
+}
+
+// R2: model-exact maps on every port with bad reports, bursts late on the last port
+static void test_stamped_reports(Harness& h) {
+  h.power_on();
+  h.wait_init_done();
+  Population pop;
+  pop.onus = 32;
+  pop.allocs = 128;
+  pop.load = 1.4;
+  pop.nonassured = 600;
+  pop.max = 1500;
+  h.onus.bad_report_rate = 0.1;
+  for (int p = 0; p < h.params.ports; ++p) {
+    pop.offset = p == h.params.ports - 1 ? 4095 : 0;
+    populate(h, p, pop);
+  }
+  start(h, all_ports(h), 0);
+  h.wait_frames(6);
+  h.finish_traffic();
+  h.check_tables(256);
+}
+
+// R3: drift steps up to 1.5 guard settle within 3 frames
+static void test_drift_tracking(Harness& h) {
+  h.power_on();
+  h.wait_init_done();
+  Population pop;
+  pop.onus = 8;
+  pop.allocs = 16;
+  pop.load = 0.9;
+  populate(h, 0, pop);
+  start(h, 1, 0);
+  h.wait_frames(3);
+  int onu = 6;
+  int step = static_cast<int>(h.model.sup.margin);
+  int total = 0;
+  int target = 3 * pop.guard / 2;
+  while (total < target) {
+    int amount = std::min(step, target - total);
+    uint32_t frame = h.model.frame() + 2;
+    h.onus.faults[{0, frame}][onu] = FaultRequest{kFaultLate, amount};
+    total += amount;
+    h.wait_frames(6);
+    int worst_after = 0;
+    for (const auto& o : h.model.outcomes)
+      if (o.port == 0 && o.onu == onu && o.frame >= frame + 3)
+        worst_after = std::max(worst_after, std::abs(o.offset));
+    h.note("step of " + std::to_string(amount) + " in frame " + std::to_string(frame) +
+           " (total " + std::to_string(total) + "): largest offset from frame +3 on is " +
+           std::to_string(worst_after));
+    if (worst_after > static_cast<int>(h.model.sup.tolerance))
+      h.fail("offset did not return within tolerance within 3 frames");
+  }
+  h.finish_traffic();
+}
+
+// R7: 512 minimum grants clustered at the frame start on every port
+static void test_min_grant_burst(Harness& h) {
+  h.power_on();
+  h.wait_init_done();
+  Population pop;
+  pop.onus = h.params.onus;
+  pop.allocs = std::min(512, h.params.allocs);
+  pop.allocs_per_onu = std::max(2, pop.allocs / std::min(256, h.params.onus));
+  pop.fixed = 16;
+  pop.assured = 0;
+  pop.nonassured = 0;
+  pop.max = 0;
+  pop.weight = 0;
+  pop.load = 0.3;
+  h.up_ready_probability = 0.8;
+  for (int p = 0; p < h.params.ports; ++p) populate(h, p, pop);
+  start(h, all_ports(h), 1);
+  h.wait_frames(5);
+  h.note("allocations per port " + std::to_string(pop.allocs));
+  h.finish_traffic();
+}
+
+// R8: drift on every ONU of every port at light load
+static void test_drift_all_onus(Harness& h) {
+  h.power_on();
+  h.wait_init_done();
+  Population pop;
+  pop.onus = h.params.onus;
+  pop.allocs = h.params.onus;
+  pop.allocs_per_onu = 1;
+  pop.load = 0.2;
+  pop.fixed = 16;
+  for (int p = 0; p < h.params.ports; ++p) populate(h, p, pop);
+  start(h, all_ports(h), 0);
+  h.wait_frames(3);
+  for (int f = 0; f < 6; ++f) {
+    uint32_t frame = h.model.frame() + 2;
+    for (int p = 0; p < h.params.ports; ++p)
+      for (int o = 0; o < h.params.onus; ++o)
+        if (h.rng() % 3 == 0)
+          h.onus.faults[{p, frame}][o] = FaultRequest{h.rng() % 2 ? kFaultEarly : kFaultLate, 1};
+    h.wait_frames(1);
+  }
+  h.wait_frames(3);
+  int outside = 0;
+  for (const auto& o : h.model.outcomes)
+    if (o.cls == kEarly || o.cls == kLate) outside++;
+  h.note("bursts outside tolerance: " + std::to_string(outside));
+  if (outside) h.fail("drift of one word left bursts outside tolerance");
+  h.finish_traffic();
+}
+
+// R9, the part reachable from the ports: a double-bit SLA read suppresses the allocation
+static void test_sla_uncorrectable(Harness& h) {
+  h.power_on();
+  h.wait_init_done();
+  Population pop;
+  pop.onus = 8;
+  pop.allocs = 32;
+  for (int p = 0; p < h.params.ports; ++p) populate(h, p, pop);
+  GrantWatch watch;
+  watch.attach(h);
+  start(h, all_ports(h), 0);
+  h.wait_frames(2);
+  h.wait_line_position(36000);
+  int first = h.model.port[0].rotation;
+  h.write(record_reg(kRecSla, kRregPfgcdn), 20);
+  h.write(record_reg(kRecSla, kRregPfgctl), 1 | (2 << 1));
+  uint32_t map_frame = h.model.frame() + 2;
+  h.wait_frames(3);
+  if (watch.granted_between(0, first, map_frame, map_frame))
+    h.fail("allocation with an uncorrectable SLA read was granted");
+  h.check_records();
+  h.on_map = nullptr;
+  h.finish_traffic();
+}
+
+// R10: disabling a port does not stall the others
+static void test_port_disable(Harness& h) {
+  if (h.params.ports < 2) {
+    h.note("needs two ports; checking disable and re-enable on port 0 alone");
+  }
+  h.power_on();
+  h.wait_init_done();
+  Population pop;
+  pop.onus = 8;
+  pop.allocs = 32;
+  for (int p = 0; p < h.params.ports; ++p) populate(h, p, pop);
+  start(h, all_ports(h), 0);
+  h.wait_frames(3);
+  int victim = h.params.ports > 1 ? 1 : 0;
+  h.ports_unchecked = 1u << victim;
+  h.write(port_block(victim) + kPregCtrl, 0);
+  h.wait_frames(4);
+  h.write(port_block(victim) + kPregCtrl, 1);
+  h.wait_frames(4);
+  h.finish_traffic();
+}
+
+// R11: output held off across several allocations
+static void test_buffer_overflow(Harness& h) {
+  h.power_on();
+  h.wait_init_done();
+  Population pop;
+  pop.onus = 16;
+  pop.allocs = 64;
+  pop.load = 1.3;
+  pop.nonassured = 1000;
+  pop.max = 2000;
+  int ports = std::min(2, h.params.ports);
+  for (int p = 0; p < ports; ++p) populate(h, p, pop);
+  h.relaxed_payload = true;
+  start(h, (1u << ports) - 1, 0);
+  h.wait_frames(6);
+  h.wait_line_position(1000);
+  h.up_ready_forced_low = true;
+  uint64_t stalled_before = h.up_stall_cycles;
+  uint64_t beats_before = h.dut_beats[0].size();
+  h.run_core_cycles(20000);
+  h.up_ready_forced_low = false;
+  h.note("output held for 20000 cycles, " + std::to_string(h.up_stall_cycles - stalled_before) +
+         " of them with a beat waiting; " + std::to_string(h.model.expected_beats[0].size()) +
+         " beats expected so far, " + std::to_string(h.dut_beats[0].size() - beats_before) + " delivered during the hold");
+  h.wait_frames(1);
+  h.write(kRegCtrl, 0);
+  h.wait_frames(3);
+  h.run_core_cycles(20000);
+
+  // Match per port: complete, closed with poison, or dropped whole
+  for (int p = 0; p < ports; ++p) {
+    std::vector<std::vector<Beat>> want, seen;
+    std::vector<Beat> packet;
+    for (const Beat& beat : h.model.expected_beats[p]) {
+      packet.push_back(beat);
+      if (beat.last) {
+        want.push_back(packet);
+        packet.clear();
+      }
+    }
+    for (const UpBeat& beat : h.dut_beats[p]) {
+      packet.push_back(beat.beat);
+      if (beat.beat.last) {
+        seen.push_back(packet);
+        packet.clear();
+      }
+    }
+    if (!packet.empty()) h.fail("port " + std::to_string(p) + " ends inside a packet");
+    size_t j = 0;
+    int complete = 0, closed = 0, dropped = 0;
+    auto same_beat = [](const Beat& x, const Beat& y) {
+      int lanes = __builtin_popcount(y.keep) / 4;
+      if (x.tid != y.tid || x.keep != y.keep) return false;
+      for (int i = 0; i < lanes; ++i)
+        if (x.data[i] != y.data[i]) return false;
+      return true;
+    };
+    for (size_t i = 0; i < want.size(); ++i) {
+      if (j < seen.size() && seen[j].size() == want[i].size() &&
+          std::equal(seen[j].begin(), seen[j].end(), want[i].begin(), same_beat)) {
+        complete++;
+        j++;
+        continue;
+      }
+      if (j < seen.size() && seen[j].front().tid == want[i].front().tid &&
+          seen[j].size() <= want[i].size() && seen[j].back().user == 0xFF) {
+        bool prefix = true;
+        for (size_t k = 0; k + 1 < seen[j].size(); ++k) prefix = prefix && same_beat(seen[j][k], want[i][k]);
+        if (prefix && seen[j].front().data[0] == want[i].front().data[0]) {
+          closed++;
+          j++;
+          continue;
+        }
+      }
+      dropped++;
+    }
+    if (j != seen.size())
+      h.fail("port " + std::to_string(p) + ": " + std::to_string(seen.size() - j) +
+             " delivered packets match no expected allocation");
+    h.note("port " + std::to_string(p) + ": complete " + std::to_string(complete) + ", closed " +
+           std::to_string(closed) + ", dropped " + std::to_string(dropped));
+    uint64_t status = h.read(record_reg(p, kRregStatus), false);
+    if ((closed || dropped) && !(status & kStUe)) h.fail("overflow without a UE in the port record");
+    if (closed + dropped == 0) h.fail("the output hold-off caused no overflow; the test did not reach its case");
+    h.model.expected_beats[p].clear();
+    h.dut_beats[p].clear();
+  }
+}
+
+// SLA commit under traffic
+static void test_sla_commit(Harness& h) {
+  h.power_on();
+  h.wait_init_done();
+  Population pop;
+  pop.onus = 16;
+  pop.allocs = 64;
+  pop.load = 1.2;
+  for (int p = 0; p < h.params.ports; ++p) populate(h, p, pop);
+  start(h, all_ports(h), 0);
+  h.wait_frames(2);
+  for (int round = 0; round < 3; ++round) {
+    for (int p = 0; p < h.params.ports; ++p)
+      for (int a = 0; a < std::min(64, h.params.allocs); a += 3) {
+        SlaEntry& s = h.onus.allocs[p][a].sla;
+        s.fixed = h.rng() % 100;
+        s.assured = h.rng() % 200;
+        s.enable = h.rng() % 5 != 0;
+        h.queue_write(sla_addr(p, a), s.word0());
+        h.queue_write(sla_addr(p, a) + 8, s.word1());
+      }
+    h.drain_axi();
+    h.write(kRegCommit, all_ports(h));
+    h.wait_frames(2);
+    for (int p = 0; p < h.params.ports; ++p) h.read(port_block(p) + kPregCommitStatus);
+  }
+  h.finish_traffic();
+}
+
+// Ranging and discovery windows in the layout
+static void test_windows(Harness& h) {
+  h.power_on();
+  h.wait_init_done();
+  Population pop;
+  pop.onus = 16;
+  pop.allocs = 64;
+  pop.load = 1.2;
+  populate(h, 0, pop);
+  start(h, 1, 0);
+  h.wait_frames(2);
+  h.write(port_block(0) + kPregWindow, 1 | (0u << 8) | (2000u << 16));
+  h.wait_frames(2);
+  h.read(port_block(0) + kPregWindow);
+  h.write(port_block(0) + kPregWindow, 2 | (5u << 8) | (300u << 16));
+  h.wait_frames(2);
+  h.wait_line_position(36000);
+  h.write(kRegQuiet, 500);
+  h.wait_frames(3);
+  h.finish_traffic();
+}
+
+// Map stream held off until the map FIFO lacks room and maps are withheld
+static void test_map_withheld(Harness& h) {
+  h.power_on();
+  h.wait_init_done();
+  Population pop;
+  pop.onus = std::min(32, h.params.onus);
+  pop.allocs = std::min(128, h.params.allocs);
+  pop.load = 0.5;
+  pop.poll = 1;
+  populate(h, 0, pop);
+  start(h, 1, 0);
+  h.wait_frames(3);
+  h.wait_line_position(30000);
+  h.note("holding the map stream of port 0");
+  h.map_ready_forced_low[0] = true;
+  h.late_maps_allowed = 1;
+  h.before_passes = [&] {
+    size_t outstanding = 0;
+    for (const auto& entry : h.model.expected_maps[0])
+      if (!h.received_maps[0].count(entry.first)) outstanding += entry.second.descriptors().size();
+    h.model.map_withheld_forced[0] = h.map_ready_forced_low[0] &&
+                                     kMapFifoDepth - static_cast<int>(outstanding) < kMapWorstEntries;
+    if (h.model.map_withheld_forced[0]) h.note("model withholds the next map, " + std::to_string(outstanding) + " descriptors queued");
+  };
+  h.wait_frames(5);
+  h.map_ready_forced_low[0] = false;
+  h.wait_frames(1);
+  h.before_passes = nullptr;
+  h.model.map_withheld_forced[0] = false;
+  uint64_t maps = h.read(port_block(0) + kPregMaps);
+  if (bits(maps, 63, 32) == 0) h.fail("no map was withheld");
+  h.wait_frames(3);
+  h.late_maps_allowed = 0;
+  h.finish_traffic();
+}
+
+void register_extra_tests(std::map<std::string, TestFunction>& tests) {
+  tests["map_withheld"] = test_map_withheld;
+  tests["axil_rules"] = test_axil_rules;
+  tests["table_errors"] = test_table_errors;
+  tests["poll_recovery"] = test_poll_recovery;
+  tests["stamped_reports"] = test_stamped_reports;
+  tests["drift_tracking"] = test_drift_tracking;
+  tests["min_grant_burst"] = test_min_grant_burst;
+  tests["drift_all_onus"] = test_drift_all_onus;
+  tests["sla_uncorrectable"] = test_sla_uncorrectable;
+  tests["port_disable"] = test_port_disable;
+  tests["buffer_overflow"] = test_buffer_overflow;
+  tests["sla_commit"] = test_sla_commit;
+  tests["windows"] = test_windows;
+}
+
+}  // namespace eld

@@ -1,0 +1,202 @@
+// ONU population model
+
+#include "onu_population.h"
+
+#include <algorithm>
+
+#include "eld_crc16.h"
+
+namespace eld {
+
+const char* fault_name(int kind) {
+  static const char* names[kNumFaultKinds] = {
+      "none", "silent", "early", "late", "truncate", "laser-on", "collision",
+      "bad-crc", "uncorrectable", "corrected", "wrong-alloc"};
+  return kind >= 0 && kind < kNumFaultKinds ? names[kind] : "?";
+}
+
+uint32_t OnuPopulation::payload_word(int port, uint32_t frame, int alloc, int index) {
+  uint64_t x = (static_cast<uint64_t>(port) << 56) ^ (static_cast<uint64_t>(frame) << 32) ^
+               (static_cast<uint64_t>(alloc) << 16) ^ static_cast<uint64_t>(index);
+  x ^= x >> 33;
+  x *= 0xff51afd7ed558ccdull;
+  x ^= x >> 33;
+  x *= 0xc4ceb3fe1a85ec53ull;
+  x ^= x >> 33;
+  return static_cast<uint32_t>(x);
+}
+
+void OnuPopulation::arrivals(int port, uint32_t frame) {
+  for (auto& alloc : allocs[port]) {
+    if (alloc.last_arrival_frame == frame + 1) continue;
+    alloc.last_arrival_frame = frame + 1;
+    if (!alloc.arrivals_on) continue;
+    alloc.carry += alloc.rate;
+    int64_t whole = static_cast<int64_t>(alloc.carry);
+    alloc.carry -= whole;
+    alloc.queue = std::min(alloc.queue + whole, queue_limit);
+  }
+}
+
+std::vector<PhySample> OnuPopulation::plan_frame(const MapFrame& map, const SupConfig& sup,
+                                                 int guard) {
+  std::vector<PhySample> samples(kFrameWords);
+  PhySample spill;
+  auto at = [&](int q) -> PhySample& {
+    if (q < 0 || q >= kFrameWords) {
+      spill = PhySample();
+      return spill;
+    }
+    return samples[q];
+  };
+  const int port = map.port;
+  arrivals(port, map.frame);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  std::map<int, FaultRequest> frame_faults;
+  auto found = faults.find({port, map.frame});
+  if (found != faults.end()) {
+    frame_faults = found->second;
+    faults.erase(found);
+  }
+
+  for (size_t b = 0; b < map.bursts.size(); ++b) {
+    const MapBurst& burst = map.bursts[b];
+    OnuState& onu = onus[port][burst.onu];
+    FaultRequest fault;
+    auto fault_found = frame_faults.find(burst.onu);
+    if (fault_found != frame_faults.end()) {
+      fault = fault_found->second;
+      frame_faults.erase(fault_found);
+    }
+    const int start = burst.start;
+    const int x = burst.delimiter_pos();
+    const int end = map.burst_end(b);
+
+    // Early and late within the window are equalization errors that drift tracking corrects;
+    // beyond the window the burst is found by no delimiter, so the shift is applied once.
+    int one_shot = 0;
+    bool shift = fault.kind == kFaultEarly || fault.kind == kFaultLate;
+    int signed_amount = fault.kind == kFaultEarly ? -fault.amount : fault.amount;
+    if (shift && fault.amount > static_cast<int>(sup.margin))
+      one_shot = signed_amount;
+    else if (shift)
+      onu.delay_error += signed_amount;
+    int offset = static_cast<int>(static_cast<int64_t>(burst.eqd) - onu.eqd + onu.delay_error) +
+                 one_shot;
+
+    InjectedFault log;
+    log.port = port;
+    log.frame = map.frame;
+    log.onu = burst.onu;
+    log.delimiter = x;
+    log.kind = fault.kind;
+
+    bool silent = onu.silent || fault.kind == kFaultSilent ||
+                  (fault.kind == kFaultNone && missing_rate > 0 && unit(rng_) < missing_rate);
+    if (silent) {
+      bursts_silenced++;
+      if (fault.kind != kFaultNone) {
+        log.expected_class = kMissing;
+        injected.push_back(log);
+      }
+      continue;
+    }
+
+    // Truncation and collision points inside the data words
+    int cut = -1;
+    if (fault.kind == kFaultTruncate || fault.kind == kFaultCollision) {
+      int span = end - (x + 1);
+      cut = x + 1 + std::max(1, std::min(span - 1, fault.amount > 0 ? fault.amount : span / 2));
+    }
+
+    // Preamble, delimiter and signal
+    std::uniform_int_distribution<int> release_pick(0, static_cast<int>(sup.release));
+    int last_word = (cut >= 0 && fault.kind == kFaultTruncate) ? cut - 1 : end - 1;
+    int signal_end = last_word + release_pick(rng_);
+    for (int q = start; q <= signal_end; ++q)
+      at(q + offset).signal = true;
+    at(start + offset).burst_start = true;
+    at(x + offset).delim = true;
+    if (fault.kind == kFaultLaserOn) {
+      int from = b == 0 ? map.window_kind ? map.window_len : 0 : map.burst_end(b - 1);
+      for (int q = std::max(0, from); q < start + offset; ++q) at(q).signal = true;
+    }
+
+    // Data words: report and payload per allocation
+    int codeword_start = x + 1;
+    for (int i = 0; i < burst.num_allocs; ++i) {
+      const MapAlloc& map_alloc = map.allocs[burst.first_alloc + i];
+      AllocState& alloc = allocs[port][map_alloc.alloc];
+      int64_t sent = std::min<int64_t>(alloc.queue, map_alloc.len);
+      alloc.queue -= sent;
+      uint32_t occupancy = static_cast<uint32_t>(std::min<int64_t>(alloc.queue, 0xFFFFFF));
+      uint32_t global_alloc = port * kAllocStride + map_alloc.alloc;
+      if (fault.kind == kFaultWrongAlloc && i == 0) global_alloc ^= 1;
+      uint32_t word0, word1;
+      make_report(global_alloc, occupancy, word0, word1);
+      reports_sent++;
+      bool corrupt = (fault.kind == kFaultBadCrc && i == 0) ||
+                     (fault.kind == kFaultNone && bad_report_rate > 0 && unit(rng_) < bad_report_rate);
+      if (corrupt) {
+        word1 ^= 1u << (rng_() % 16);
+        reports_corrupted++;
+      }
+      at(map_alloc.start + offset).data = word0;
+      at(map_alloc.start + 1 + offset).data = word1;
+      for (int k = 0; k < map_alloc.len; ++k)
+        at(map_alloc.start + 2 + k + offset).data =
+            payload_word(port, map.frame, map_alloc.alloc, k);
+    }
+    for (int q = x + 1; q < end; ++q) at(q + offset).valid = true;
+
+    // Codewords of 62 words, status on the first word
+    int codeword_index = 0;
+    int bad_codeword = fault.kind == kFaultUncorrectable ? 1 + fault.amount : -1;
+    for (int q = codeword_start; q < end; q += kCodewordWords, ++codeword_index) {
+      PhySample& first = at(q + offset);
+      first.fec_valid = true;
+      if (codeword_index + 1 == bad_codeword) first.fec_uncorrectable = true;
+      if ((fault.kind == kFaultCorrected && codeword_index == 0) ||
+          (corrected_rate > 0 && unit(rng_) < corrected_rate))
+        first.fec_corrected = static_cast<uint8_t>(1 + rng_() % 15);
+    }
+
+    // Cut the burst short or let a second delimiter through
+    if (cut >= 0) {
+      if (fault.kind == kFaultTruncate) {
+        for (int q = cut; q < end; ++q) {
+          at(q + offset).valid = false;
+          at(q + offset).fec_valid = false;
+        }
+      } else {
+        at(cut + offset).delim = true;
+        at(cut + offset).valid = false;
+        at(cut + offset).fec_valid = false;
+      }
+    }
+
+    if (fault.kind != kFaultNone) {
+      switch (fault.kind) {
+        case kFaultEarly:
+          log.expected_class = fault.amount > static_cast<int>(sup.margin) ? kMissing
+                               : fault.amount > static_cast<int>(sup.tolerance) ? kEarly
+                                                                                : kOnTime;
+          break;
+        case kFaultLate:
+          log.expected_class = fault.amount > static_cast<int>(sup.margin) ? kMissing
+                               : fault.amount > static_cast<int>(sup.tolerance) ? kLate
+                                                                                : kOnTime;
+          break;
+        case kFaultTruncate: log.expected_class = kTruncated; break;
+        case kFaultLaserOn: log.expected_class = kOverlap; break;
+        case kFaultCollision: log.expected_class = kOverlap; break;
+        default: log.expected_class = kOnTime; break;
+      }
+      injected.push_back(log);
+    }
+  }
+  (void)guard;
+  return samples;
+}
+
+}  // namespace eld

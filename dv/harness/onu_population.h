@@ -1,0 +1,99 @@
+// ONU population model
+#pragma once
+
+#include <cstdint>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "eld_model.h"
+
+namespace eld {
+
+// Fault kinds the population can inject into a burst
+enum FaultKind {
+  kFaultNone = 0,
+  kFaultSilent,
+  kFaultEarly,
+  kFaultLate,
+  kFaultTruncate,
+  kFaultLaserOn,
+  kFaultCollision,
+  kFaultBadCrc,
+  kFaultUncorrectable,
+  kFaultCorrected,
+  kFaultWrongAlloc,
+  kNumFaultKinds
+};
+const char* fault_name(int kind);
+
+struct InjectedFault {
+  int port = 0;
+  uint32_t frame = 0;
+  int onu = 0;
+  int delimiter = 0;
+  int kind = kFaultNone;
+  int expected_class = kOnTime;
+};
+
+struct OnuState {
+  int pre = 8;
+  int delim = 1;
+  bool active = true;
+  uint32_t eqd = 1000;
+  int64_t delay_error = 0;
+  bool silent = false;
+};
+
+struct AllocState {
+  int onu = 0;
+  SlaEntry sla;
+  double rate = 0.0;
+  double carry = 0.0;
+  int64_t queue = 0;
+  uint32_t last_arrival_frame = 0;
+  bool arrivals_on = true;
+};
+
+// Pending burst fault, consumed by the next burst of that ONU in the given frame
+struct FaultRequest {
+  int kind = kFaultNone;
+  int amount = 0;
+};
+
+class OnuPopulation {
+ public:
+  OnuPopulation(const BuildParams& params, uint32_t seed) : params_(params), rng_(seed) {
+    onus.resize(kMaxPorts);
+    allocs.resize(kMaxPorts);
+  }
+
+  // Build the samples that the ONUs send for one received map
+  std::vector<PhySample> plan_frame(const MapFrame& map, const SupConfig& sup, int guard);
+
+  // Payload word of an allocation, unique per position
+  static uint32_t payload_word(int port, uint32_t frame, int alloc, int index);
+
+  std::vector<std::vector<OnuState>> onus;
+  std::vector<std::vector<AllocState>> allocs;
+  std::map<std::pair<int, uint32_t>, std::map<int, FaultRequest>> faults;
+  std::vector<InjectedFault> injected;
+  double bad_report_rate = 0.0;
+  double missing_rate = 0.0;
+  double corrected_rate = 0.0;
+  int64_t queue_limit = 1 << 22;
+  std::mt19937& rng() { return rng_; }
+
+  // Statistics
+  uint64_t reports_sent = 0;
+  uint64_t reports_corrupted = 0;
+  uint64_t bursts_silenced = 0;
+
+ private:
+  void arrivals(int port, uint32_t frame);
+  BuildParams params_;
+  std::mt19937 rng_;
+};
+
+}  // namespace eld

@@ -1,0 +1,917 @@
+// Erlian-DBA reference model: registers, tables, frames and the DBA
+
+#include "eld_model.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <sstream>
+
+namespace eld {
+
+const char* class_name(int cls) {
+  static const char* names[kNumClasses] = {"on time", "missing", "overlapping",
+                                           "truncated", "early", "late"};
+  return cls >= 0 && cls < kNumClasses ? names[cls] : "?";
+}
+
+int class_code(int cls) {
+  static const int codes[kNumClasses] = {0, kCodeMissing, kCodeOverlap, kCodeTruncated,
+                                         kCodeEarly, kCodeLate};
+  return codes[cls];
+}
+
+std::string hex64(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof(text), "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+static int log2_of(int value) {
+  int result = 0;
+  while ((1 << result) < value) result++;
+  return result;
+}
+
+// Descriptor encoding
+std::vector<uint64_t> MapFrame::descriptors() const {
+  std::vector<uint64_t> out;
+  out.push_back((kDescHeader << 60) | field(port, 57, 3) | field(withheld, 56, 1) |
+                field(lead, 54, 2) | field(frame, 0, 32));
+  if (!withheld && window_kind != 0)
+    out.push_back((kDescWindow << 60) | field(window_kind, 58, 2) | field(window_onu, 50, 8) |
+                  field(0, 32, 16) | field(window_len, 0, 16));
+  if (!withheld) {
+    for (const auto& burst : bursts) {
+      out.push_back((kDescBurst << 60) | field(burst.onu, 52, 8) | field(burst.start, 36, 16) |
+                    field(burst.pre, 30, 6) | field(burst.delim, 28, 2) | field(burst.eqd, 0, 18));
+      for (int i = 0; i < burst.num_allocs; ++i) {
+        const MapAlloc& alloc = allocs[burst.first_alloc + i];
+        out.push_back((kDescAlloc << 60) | field(alloc.alloc, 48, 10) | field(alloc.start, 32, 16) |
+                      field(alloc.len, 0, 16));
+      }
+    }
+  }
+  out.push_back((kDescWindow << 60) | field(kWinQuiet, 58, 2) | field(quiet_start, 32, 16) |
+                field(quiet_len, 0, 16));
+  int alloc_count = withheld ? 0 : static_cast<int>(allocs.size());
+  int burst_count = withheld ? 0 : static_cast<int>(bursts.size());
+  out.push_back((kDescTrailer << 60) | field(alloc_count, 48, 10) | field(burst_count, 32, 9) |
+                field(end, 0, 16));
+  return out;
+}
+
+int MapFrame::burst_end(size_t index) const {
+  const MapBurst& burst = bursts[index];
+  const MapAlloc& last = allocs[burst.first_alloc + burst.num_allocs - 1];
+  return last.start + 2 + last.len;
+}
+
+bool parse_map(const std::vector<uint64_t>& descriptors, MapFrame& map, std::string& error) {
+  map = MapFrame();
+  if (descriptors.size() < 3) {
+    error = "map shorter than header, quiet window and trailer";
+    return false;
+  }
+  for (size_t i = 0; i < descriptors.size(); ++i) {
+    uint64_t d = descriptors[i];
+    uint64_t type = bits(d, 63, 60);
+    if (i == 0) {
+      if (type != kDescHeader) {
+        error = "map does not start with a header";
+        return false;
+      }
+      map.port = bits(d, 59, 57);
+      map.withheld = bits(d, 56, 56);
+      map.lead = bits(d, 55, 54);
+      map.frame = bits(d, 31, 0);
+    } else if (type == kDescWindow) {
+      int kind = bits(d, 59, 58);
+      if (kind == kWinQuiet) {
+        map.quiet_start = bits(d, 47, 32);
+        map.quiet_len = bits(d, 15, 0);
+      } else {
+        map.window_kind = kind;
+        map.window_onu = bits(d, 57, 50);
+        map.window_len = bits(d, 15, 0);
+      }
+    } else if (type == kDescBurst) {
+      MapBurst burst;
+      burst.onu = bits(d, 59, 52);
+      burst.start = bits(d, 51, 36);
+      burst.pre = bits(d, 35, 30);
+      burst.delim = bits(d, 29, 28);
+      burst.eqd = bits(d, 17, 0);
+      burst.first_alloc = static_cast<int>(map.allocs.size());
+      map.bursts.push_back(burst);
+    } else if (type == kDescAlloc) {
+      if (map.bursts.empty()) {
+        error = "allocation descriptor before any burst";
+        return false;
+      }
+      MapAlloc alloc;
+      alloc.alloc = bits(d, 57, 48);
+      alloc.start = bits(d, 47, 32);
+      alloc.len = bits(d, 15, 0);
+      alloc.onu = map.bursts.back().onu;
+      map.allocs.push_back(alloc);
+      map.bursts.back().num_allocs++;
+    } else if (type == kDescTrailer) {
+      if (i + 1 != descriptors.size()) {
+        error = "trailer before the end of the map";
+        return false;
+      }
+      map.end = bits(d, 15, 0);
+    } else {
+      error = "unknown descriptor type " + hex64(d);
+      return false;
+    }
+  }
+  return true;
+}
+
+Model::Model(const BuildParams& build) : params(build) { core_reset(); }
+
+void Model::core_reset() {
+  for (int p = 0; p < kMaxPorts; ++p) {
+    port[p] = PortRegs();
+    for (int bank = 0; bank < 2; ++bank) sla[bank][p].assign(params.allocs, SlaEntry());
+    slots[p].assign(params.allocs, {ReportSlot(), ReportSlot()});
+    state[p].assign(params.allocs, StateEntry());
+    onu[p].assign(params.onus, OnuEntry());
+    eqd_history[p].assign(params.onus, EqdHistory());
+    expected_maps[p].clear();
+    timeline[p].clear();
+    expected_beats[p].clear();
+    rogue_streak_[p] = 0;
+    map_withheld_forced[p] = false;
+    tick_window_kind_[p] = 0;
+  }
+  sup = SupConfig();
+  ctrl = 0;
+  quiet = 96;
+  scrub = 0x01000000;
+  eqd_target = 0;
+  commit_pending = 0;
+  passes_run = 0;
+  last_tick_frame = 0xFFFFFFFF;
+  records.reset();
+  for (auto& injection : table_injection) injection = TableInjection();
+  init_done_ = false;
+  frame_valid_ = false;
+  frame_ = 0xFFFFFFFF;
+  pass_pending_ = false;
+  sla_staged_ = false;
+}
+
+void Model::line_reset(int64_t) {
+  // Frames already begun are discarded by the lanes
+  for (int p = 0; p < kMaxPorts; ++p) {
+    if (frame_valid_) timeline[p].erase(frame_);
+    rogue_streak_[p] = 0;
+  }
+}
+
+int Model::quiet_interval() const {
+  int floor_value = static_cast<int>(2 * sup.filter + 2 * sup.margin);
+  return std::max(static_cast<int>(quiet), floor_value);
+}
+
+int Model::usable_end(int p) const {
+  return std::min(static_cast<int>(port[p].effective_capacity()), kFrameWords - quiet_interval());
+}
+
+void Model::record_error(const ErrorEvent& event, bool optional) {
+  records.record(event, optional);
+  event_log.push_back(event);
+}
+
+void Model::frame_start(int64_t now_line, int64_t now_core) {
+  advance_core(now_core);
+  frame_ = frame_valid_ ? frame_ + 1 : 0;
+  frame_valid_ = true;
+  last_tick_frame = frame_;
+  tick_line_time_ = now_line;
+  if (!(dba_enable() && init_done_)) return;
+
+  // Apply commits, then copy each new active bank back to its shadow
+  for (int p = 0; p < params.ports; ++p) {
+    if (!(commit_pending & (1u << p))) continue;
+    port[p].active_bank = !port[p].active_bank;
+    port[p].commit_frame = frame_;
+    sla[!port[p].active_bank][p] = sla[port[p].active_bank][p];
+  }
+  commit_pending = 0;
+
+  // Take window requests and the enables
+  tick_enabled_ports_ = 0;
+  for (int p = 0; p < params.ports; ++p) {
+    tick_window_kind_[p] = bits(port[p].window, 1, 0);
+    tick_window_onu_[p] = bits(port[p].window, 15, 8);
+    tick_window_len_[p] = bits(port[p].window, 31, 16);
+    if (tick_window_kind_[p] == 3) tick_window_kind_[p] = 0;
+    port[p].window &= ~3u;
+    if (port[p].enable) tick_enabled_ports_ |= 1u << p;
+  }
+  tick_lead_ = lead();
+  pass_pending_ = true;
+  pending_frame_ = frame_;
+  passes_run++;
+}
+
+void Model::advance_core(int64_t now_core) {
+  auto& primary = records.variants[0].records;
+  for (int n = 0; n < kNumRecords; ++n) {
+    Record& record = primary[n];
+    if (record.inject_at < 0 || now_core < record.inject_at) continue;
+    int kind = bits(record.pfgctl, 3, 1);
+    for (auto& variant : records.variants) {
+      variant.records[n].inject_at = -1;
+      variant.records[n].pfgctl &= ~1ull;
+    }
+    if (n < 8) {
+      static const Severity severity_of[5] = {kSevNone, kSevCe, kSevUe, kSevDe, kSevCi};
+      if (kind >= 1 && kind <= 4) {
+        ErrorEvent event;
+        event.record = n;
+        event.severity = severity_of[kind];
+        event.code = kCodeInjected;
+        event.source = kSerrPort;
+        event.addr = 0;
+        event.coverage_free = true;
+        event.addr_known = true;
+        event.time = now_core * 81 / 125;
+        record_error(event);
+      }
+    } else if (kind == 1 || kind == 2) {
+      table_injection[n - 8].kind = kind;
+      table_injection[n - 8].at = now_core;
+    }
+  }
+}
+
+// Host writes
+int Model::write(uint32_t addr, uint64_t data, uint8_t strb, int64_t now_core) {
+  advance_core(now_core);
+  uint32_t a = addr & 0xFFFF8;
+
+  if (a < kPortBase) {
+    switch (a) {
+      case kRegCtrl: ctrl = data & 7; return kRespOkay;
+      case kRegSupCfg:
+        sup.tolerance = bits(data, 3, 0);
+        sup.margin = bits(data, 11, 4);
+        sup.release = bits(data, 19, 12);
+        sup.filter = bits(data, 31, 20);
+        sup.rogue_count = bits(data, 33, 32);
+        return kRespOkay;
+      case kRegQuiet: quiet = data & 0xFFFF; return kRespOkay;
+      case kRegCommit: commit_pending |= data & ((1u << params.ports) - 1); return kRespOkay;
+      case kRegScrub: scrub = data & 0xFFFF0001; return kRespOkay;
+      case kRegEqdTarget: eqd_target = data & 0x3FFFF; return kRespOkay;
+      case kRegId: case kRegStatus: case kRegFrame: case kRegPassCycles: case kRegIrq:
+      case kRegDiscoverySn: case kRegDbaStats: case kRegDiscoveryInfo:
+        return kRespOkay;
+      default: return kRespDecerr;
+    }
+  }
+
+  if (a < 0x800) {
+    int p = (a - kPortBase) / kPortStride;
+    uint32_t offset = (a - kPortBase) % kPortStride;
+    if (p >= params.ports || offset > kPregPayload) return kRespDecerr;
+    PortRegs& r = port[p];
+    switch (offset) {
+      case kPregCtrl: r.enable = data & 1; break;
+      case kPregCapacity: r.capacity = data & 0xFFFF; break;
+      case kPregBurst:
+        r.guard = bits(data, 7, 0);
+        r.min_grant = bits(data, 23, 8);
+        r.age_limit = bits(data, 27, 24);
+        break;
+      case kPregOffset: r.offset = data & 0xFFF; break;
+      case kPregOccMax: r.occ_max = data & 0x3FFFFF; break;
+      case kPregWindow: r.window = data & 0xFFFFFF03u; break;
+      default: break;
+    }
+    return kRespOkay;
+  }
+
+  if (a >= kRecordBase && a < kRecordBase + kNumRecords * kRecordStride) {
+    int n = (a - kRecordBase) / kRecordStride;
+    uint32_t offset = (a - kRecordBase) % kRecordStride;
+    switch (offset) {
+      case kRregCtlr: records.write_ctlr(n, data); break;
+      case kRregStatus: records.write_status(n, data); break;
+      case kRregAddr: records.write_addr(n, data); break;
+      case kRregMisc0: records.write_misc(n, 0, data); break;
+      case kRregMisc1: records.write_misc(n, 1, data); break;
+      case kRregPfgctl:
+        for (auto& variant : records.variants) {
+          Record& record = variant.records[n];
+          record.pfgctl = data & 0xF;
+          record.inject_at = (data & 1) ? now_core + static_cast<int64_t>(record.pfgcdn) : -1;
+        }
+        break;
+      case kRregPfgcdn:
+        for (auto& variant : records.variants) variant.records[n].pfgcdn = data & 0xFFFFFFFFull;
+        break;
+      default: break;
+    }
+    advance_core(now_core);
+    return kRespOkay;
+  }
+  if (a == kRegErrGsr || a == kRegErrDevId) return kRespOkay;
+  if (a < kTblSlaShadow) return kRespDecerr;
+
+  // Table windows
+  bool alloc_table = (a >= kTblSlaShadow && a < kTblOnu) || (a >= kTblSlaActive && a < 0xC0000);
+  if (alloc_table) {
+    uint32_t base = a & 0xE0000;
+    uint32_t entry = (a - base) >> 4;
+    int word = (a >> 3) & 1;
+    int p = entry >> 10;
+    int local = entry & 1023;
+    if (p >= params.ports || local >= params.allocs) return kRespDecerr;
+    if (strb != 0xFF) return kRespSlverr;
+    if (base != kTblSlaShadow) return kRespSlverr;
+    std::vector<SlaEntry>& bank = sla[!port[p].active_bank][p];
+    if (word == 0) {
+      sla_staged_ = true;
+      sla_staged_entry_ = entry;
+      sla_staged_word0_ = data;
+    } else if (sla_staged_ && sla_staged_entry_ == entry) {
+      bank[local] = SlaEntry::unpack(sla_staged_word0_, data);
+      sla_staged_ = false;
+    } else {
+      bank[local] = SlaEntry::unpack(bank[local].word0(), data);
+    }
+    return kRespOkay;
+  }
+  if (a >= kTblOnu && a < kTblOnu + 8 * 2048) {
+    uint32_t entry = (a - kTblOnu) >> 3;
+    int p = entry >> 8;
+    int local = entry & 255;
+    if (p >= params.ports || local >= params.onus) return kRespDecerr;
+    if (strb != 0xFF) return kRespSlverr;
+    onu[p][local] = OnuEntry::unpack(data & 0x07FFFFFF);
+    eqd_history[p][local].base = onu[p][local].eqd;
+    eqd_history[p][local].corrections.clear();
+    return kRespOkay;
+  }
+  return kRespDecerr;
+}
+
+ReadResult Model::read(uint32_t addr, int64_t now_core) {
+  advance_core(now_core);
+  ReadResult result;
+  uint32_t a = addr & 0xFFFF8;
+
+  if (a < kPortBase) {
+    switch (a) {
+      case kRegId:
+        result.data = (0x454C4442ull << 32) | (1ull << 24) | field(params.ports, 20, 4) |
+                      field(log2_of(params.onus), 16, 4) | field(log2_of(params.allocs), 12, 4);
+        break;
+      case kRegCtrl: result.data = ctrl; break;
+      case kRegStatus: result.exact = false; break;
+      case kRegFrame: result.data = last_tick_frame; break;
+      case kRegPassCycles: result.exact = false; break;
+      case kRegSupCfg: result.data = sup.reg(); break;
+      case kRegQuiet: result.data = quiet; break;
+      case kRegCommit: result.data = commit_pending; break;
+      case kRegScrub: result.data = scrub; break;
+      case kRegIrq:
+        result.data = field(records.irq_fhi(), 0, 1) | field(records.irq_eri(), 1, 1) |
+                      field(records.irq_cri(), 2, 1);
+        break;
+      case kRegDiscoverySn: result.data = 0; break;
+      case kRegDbaStats: result.data = passes_run & 0xFFFFFFFF; result.exact = false; break;
+      case kRegDiscoveryInfo: result.data = 0; break;
+      case kRegEqdTarget: result.data = eqd_target; break;
+      default: result.resp = kRespDecerr; break;
+    }
+    return result;
+  }
+
+  if (a < 0x800) {
+    int p = (a - kPortBase) / kPortStride;
+    uint32_t offset = (a - kPortBase) % kPortStride;
+    if (p >= params.ports || offset > kPregPayload) {
+      result.resp = kRespDecerr;
+      return result;
+    }
+    const PortRegs& r = port[p];
+    switch (offset) {
+      case kPregCtrl: result.data = r.enable; break;
+      case kPregCapacity: result.data = r.capacity; break;
+      case kPregBurst: result.data = r.burst_reg(); break;
+      case kPregOffset: result.data = r.offset; break;
+      case kPregOccMax: result.data = r.occ_max; break;
+      case kPregWindow: result.data = r.window; break;
+      case kPregCommitStatus:
+        result.data = r.commit_frame | field((commit_pending >> p) & 1, 32, 1) |
+                      field(r.active_bank, 33, 1);
+        break;
+      case kPregRotation: result.data = r.rotation; break;
+      case kPregBurstCount: result.data = r.burst_count & 0xFFFFFFFF; break;
+      case kPregReports:
+        result.data = (r.reports_written & 0xFFFFFFFF) | (r.reports_discarded << 32);
+        break;
+      case kPregDrift: result.data = r.drift_written & 0xFFFFFFFF; result.exact = false; break;
+      case kPregMaps: result.data = (r.maps_sent & 0xFFFFFFFF) | (r.maps_withheld << 32); break;
+      case kPregPayload: result.exact = false; break;
+      default: break;
+    }
+    return result;
+  }
+
+  if (a >= kRecordBase && a < kRecordBase + kNumRecords * kRecordStride) {
+    int n = (a - kRecordBase) / kRecordStride;
+    uint32_t offset = (a - kRecordBase) % kRecordStride;
+    const Record& record = records.view(n);
+    switch (offset) {
+      case kRregFr: result.data = record.fr(); break;
+      case kRregCtlr: result.data = record.ctlr; break;
+      case kRregStatus: result.data = record.status; result.exact = false; break;
+      case kRregAddr: result.data = record.addr; result.exact = false; break;
+      case kRregMisc0: result.data = record.misc0; break;
+      case kRregMisc1: result.data = record.misc1; break;
+      case kRregPfgctl: result.data = record.pfgctl; result.exact = record.inject_at < 0; break;
+      case kRregPfgcdn: result.data = record.pfgcdn; result.exact = record.inject_at < 0; break;
+    }
+    return result;
+  }
+  if (a == kRegErrGsr) {
+    for (int n = 0; n < kNumRecords; ++n)
+      if (records.view(n).status & kStV) result.data |= 1ull << n;
+    return result;
+  }
+  if (a == kRegErrDevId) {
+    result.data = kNumRecords;
+    return result;
+  }
+  if (a < kTblSlaShadow) {
+    result.resp = kRespDecerr;
+    return result;
+  }
+
+  bool alloc_table = (a >= kTblSlaShadow && a < kTblOnu) || (a >= kTblSlaActive && a < 0xC0000);
+  if (alloc_table) {
+    uint32_t base = a & 0xE0000;
+    uint32_t entry = (a - base) >> 4;
+    int word = (a >> 3) & 1;
+    int p = entry >> 10;
+    int local = entry & 1023;
+    if (p >= params.ports || local >= params.allocs) {
+      result.resp = kRespDecerr;
+      return result;
+    }
+    if (base == kTblSlaShadow || base == kTblSlaActive) {
+      bool bank = base == kTblSlaActive ? port[p].active_bank : !port[p].active_bank;
+      const SlaEntry& entry_value = sla[bank][p][local];
+      result.data = word ? entry_value.word1() : entry_value.word0();
+    } else if (base == kTblReport) {
+      result.data = slots[p][local][word].pack();
+    } else {
+      const StateEntry& entry_value = state[p][local];
+      result.data = word ? entry_value.word1() : entry_value.word0();
+    }
+    return result;
+  }
+  if (a >= kTblOnu && a < kTblOnu + 8 * 2048) {
+    uint32_t entry = (a - kTblOnu) >> 3;
+    int p = entry >> 8;
+    int local = entry & 255;
+    if (p >= params.ports || local >= params.onus) {
+      result.resp = kRespDecerr;
+      return result;
+    }
+    result.data = onu[p][local].pack();
+    result.exact = false;
+    return result;
+  }
+  result.resp = kRespDecerr;
+  return result;
+}
+
+// Table reads by pass 1, with an armed injection flipping the first one
+bool Model::injected_read(int table, ReadCheck& check) {
+  TableInjection& injection = table_injection[table];
+  if (injection.kind == 0) return false;
+  check = injection.kind == 1 ? kReadCorrected : kReadUncorrectable;
+  injection.kind = 0;
+  return true;
+}
+
+void Model::record_table(int table, ReadCheck check, uint64_t index, int64_t time) {
+  if (check == kReadGood) return;
+  ErrorEvent event;
+  event.record = kRecSla + table;
+  event.severity = check == kReadCorrected ? kSevCe : kSevUe;
+  event.code = check == kReadCorrected ? kCodeSingleBit : kCodeDoubleBit;
+  event.source = kSerrSla + table;
+  event.addr = index;
+  event.time = time;
+  record_error(event);
+}
+
+uint32_t Model::eqd_now(int p, int onu_local) const {
+  const EqdHistory& history = eqd_history[p][onu_local];
+  return history.corrections.empty() ? history.base : history.corrections.back().second;
+}
+
+void Model::apply_drift(int p, int onu_local, uint32_t frame, uint32_t value) {
+  eqd_history[p][onu_local].corrections.push_back({frame, value});
+  onu[p][onu_local].eqd = value;
+}
+
+void Model::run_passes(int64_t now_line) {
+  if (!pass_pending_) return;
+  pass_pending_ = false;
+  bool first_read_done = false;
+  for (int p = 0; p < params.ports; ++p) {
+    if (!(tick_enabled_ports_ & (1u << p))) continue;
+    pass_port(p, pending_frame_, tick_window_kind_[p], tick_window_onu_[p], tick_window_len_[p],
+              map_withheld_forced[p], first_read_done);
+  }
+  (void)now_line;
+}
+
+struct PassItem {
+  int alloc = 0;
+  int run = -1;
+  bool active = false;
+  SlaEntry s;
+  StateEntry t;
+  bool state_bad = false;
+  int64_t occ = 0, gsince = 0, age = 0, demand = 0, fc = 0, ac = 0, want = 0;
+  int64_t pg = 0, na_dem = 0, be_dem = 0, xg = 0;
+  bool is_short = false;
+  bool refused = false;
+};
+
+struct PassRun {
+  int first_item = 0;
+  int onu = 0;
+  OnuEntry entry;
+  bool bad = false;
+  bool open = false;
+  bool paid = false;
+};
+
+void Model::pass_port(int p, uint32_t frame, int window_kind, int window_onu, int window_len,
+                      bool withheld, bool&) {
+  const PortRegs& r = port[p];
+  const int count = params.allocs;
+  const int64_t min_grant = r.effective_min_grant();
+  const int64_t guard = r.guard;
+  const int quiet_len = quiet_interval();
+  const int usable = usable_end(p);
+  const int window = window_kind ? window_len : 0;
+  const int64_t budget = sat0(static_cast<int64_t>(usable) - window);
+  const int parity = (frame - 1) & 1;
+  const uint32_t stamp_prev = (frame - 1) & 0xFF;
+  const int64_t time = tick_line_time_;
+  const int rotation = r.rotation % count;
+  const bool bank = r.active_bank;
+
+  std::vector<PassItem> items(count);
+  std::vector<PassRun> runs;
+  int previous_onu = -1;
+
+  // Pass 1 reads
+  for (int i = 0; i < count; ++i) {
+    PassItem& item = items[i];
+    int a = (rotation + i) % count;
+    item.alloc = a;
+    uint64_t index = static_cast<uint64_t>(p) * kAllocStride + a;
+
+    ReadCheck sla_check = kReadGood, slot_check = kReadGood, state_check = kReadGood;
+    injected_read(0, sla_check);
+    injected_read(1, slot_check);
+    injected_read(2, state_check);
+    record_table(0, sla_check, index | (bank ? 0x10000u : 0u), time);
+    record_table(1, slot_check, index, time);
+    record_table(2, state_check, index, time);
+
+    item.s = sla[bank][p][a];
+    item.t = state[p][a];
+    item.state_bad = state_check == kReadUncorrectable;
+    ReportSlot slot = slots[p][a][parity];
+
+    if (sla_check == kReadUncorrectable) {
+      previous_onu = -1;
+      item.run = -1;
+    } else {
+      int onu_local = item.s.onu % params.onus;
+      if (onu_local != previous_onu) {
+        PassRun run;
+        run.first_item = i;
+        run.onu = onu_local;
+        run.entry = onu[p][onu_local];
+        run.entry.eqd = eqd_now(p, onu_local);
+        ReadCheck onu_check = kReadGood;
+        injected_read(3, onu_check);
+        record_table(3, onu_check, static_cast<uint64_t>(p) * kOnuStride + onu_local, time);
+        run.bad = onu_check == kReadUncorrectable;
+        runs.push_back(run);
+        previous_onu = onu_local;
+      }
+      item.run = static_cast<int>(runs.size()) - 1;
+    }
+
+    bool suppressed = sla_check == kReadUncorrectable || slot_check == kReadUncorrectable ||
+                      state_check == kReadUncorrectable || (item.run >= 0 && runs[item.run].bad);
+    item.active = !suppressed && item.s.enable && runs[item.run].entry.active;
+    if (!item.active) continue;
+
+    const SlaEntry& s = item.s;
+    const StateEntry& t = item.t;
+    bool fresh = slot.valid && slot.stamp == stamp_prev;
+    item.occ = fresh ? slot.occupancy : t.occ;
+    item.gsince = fresh ? t.last : t.gsince;
+    item.age = fresh ? 0 : std::min<int64_t>(t.age + 1, 15);
+    item.demand = item.age > r.age_limit ? 0 : sat0(item.occ - item.gsince);
+    item.fc = std::min<int64_t>(static_cast<int64_t>(t.fc) + s.fixed, 3ll * s.fixed);
+    item.ac = std::min<int64_t>(static_cast<int64_t>(t.ac) + s.assured, 3ll * s.assured);
+    bool due = s.poll != 0 && static_cast<int64_t>(t.since) + 1 >= s.poll;
+    int64_t want = item.fc + std::min<int64_t>(item.ac, sat0(item.demand - item.fc));
+    item.want = want > 0 ? std::max(want, min_grant) : (due ? min_grant : 0);
+  }
+
+  // Pass 1: guaranteed grants
+  int64_t remaining = budget;
+  int allocs_placed = 0;
+  int bursts_placed = 0;
+  for (auto& item : items) {
+    if (!item.active || item.want == 0) continue;
+    PassRun& run = runs[item.run];
+    int64_t overhead = guard + run.entry.pre + run.entry.delim_words();
+    int64_t extra = 2 + (run.open ? 0 : overhead);
+    int64_t g = 0;
+    if (allocs_placed == kMaxAllocsFrame || (!run.open && bursts_placed == kMaxBurstsFrame))
+      g = 0;
+    else if (item.want + extra <= remaining)
+      g = item.want;
+    else if (remaining >= extra + min_grant)
+      g = remaining - extra;
+    if (g > 0) {
+      remaining -= g + extra;
+      allocs_placed++;
+      if (!run.open) bursts_placed++;
+      run.open = true;
+    }
+    item.pg = g;
+    item.is_short = g < item.want;
+  }
+
+  // Excess demands
+  int64_t weight_na = 0, weight_be = 0, demand_na = 0, demand_be = 0;
+  for (auto& item : items) {
+    if (!item.active || item.is_short) continue;
+    int64_t rem = sat0(item.demand - item.pg);
+    item.na_dem = item.s.weight > 0 ? std::min<int64_t>(rem, item.s.nonassured) : 0;
+    item.be_dem = (item.s.weight > 0 && item.s.be)
+                      ? std::min<int64_t>(sat0(rem - item.na_dem), item.s.max)
+                      : 0;
+    if (item.na_dem > 0) {
+      weight_na += item.s.weight;
+      demand_na += item.na_dem;
+    }
+    if (item.be_dem > 0) {
+      weight_be += item.s.weight;
+      demand_be += item.be_dem;
+    }
+  }
+
+  // Shares
+  int64_t excess = remaining;
+  bool na_all = false, be_all = false;
+  int64_t share_na = 0, share_be = 0, excess_be = excess;
+  if (weight_na == 0) {
+    excess_be = excess;
+  } else if (demand_na <= excess) {
+    na_all = true;
+    excess_be = excess - demand_na;
+  } else {
+    share_na = excess / weight_na;
+    excess_be = 0;
+  }
+  if (weight_be != 0) {
+    if (demand_be <= excess_be)
+      be_all = true;
+    else
+      share_be = excess_be / weight_be;
+  }
+
+  // Pass 2: excess grants
+  for (auto& item : items) {
+    if (!item.active || item.is_short) continue;
+    PassRun& run = runs[item.run];
+    int64_t weight = item.s.weight;
+    int64_t xna = na_all ? item.na_dem : std::min(item.na_dem, weight * share_na);
+    int64_t xbe = be_all ? item.be_dem : std::min(item.be_dem, weight * share_be);
+    int64_t x = xna + xbe;
+    if (x <= 0) continue;
+    bool is_new = item.pg == 0;
+    bool held = run.open || run.paid;
+    int64_t overhead = guard + run.entry.pre + run.entry.delim_words();
+    int64_t extra = is_new ? 2 + (held ? 0 : overhead) : 0;
+    int64_t least = is_new ? min_grant : 1;
+    if (is_new) x = std::max(x, min_grant);
+    int64_t xg = 0;
+    if (is_new && (allocs_placed == kMaxAllocsFrame || (!held && bursts_placed == kMaxBurstsFrame)))
+      xg = 0;
+    else if (x + extra <= remaining)
+      xg = x;
+    else if (remaining >= extra + least)
+      xg = remaining - extra;
+    if (xg > 0) {
+      remaining -= xg + extra;
+      if (is_new) allocs_placed++;
+      if (extra > 2) {
+        bursts_placed++;
+        run.paid = true;
+      }
+    }
+    item.xg = xg;
+    item.refused = xg < x;
+  }
+
+  // Withheld maps grant nothing
+  if (withheld)
+    for (auto& item : items) {
+      item.pg = 0;
+      item.xg = 0;
+      item.refused = false;
+    }
+
+  // State and report slot updates
+  for (auto& item : items) {
+    int a = item.alloc;
+    slots[p][a][parity] = ReportSlot();
+    if (!item.active) {
+      if (item.state_bad) state[p][a] = StateEntry();
+      continue;
+    }
+    int64_t total = item.pg + item.xg;
+    int64_t used_fixed = std::min(item.fc, item.pg);
+    int64_t used_assured = std::min(item.ac, item.pg - used_fixed);
+    StateEntry& t = state[p][a];
+    uint32_t since_before = t.since;
+    t.fc = static_cast<uint32_t>(item.fc - used_fixed);
+    t.ac = static_cast<uint32_t>(item.ac - used_assured);
+    t.occ = static_cast<uint32_t>(item.occ);
+    t.age = static_cast<uint32_t>(item.age);
+    t.gsince = static_cast<uint32_t>(std::min<int64_t>(item.gsince + total, kGsinceMax));
+    t.last = static_cast<uint32_t>(total);
+    t.since = total > 0 ? 0 : std::min<uint32_t>(since_before + 1, 255);
+    grants.push_back({frame, p, a, static_cast<uint32_t>(item.pg), static_cast<uint32_t>(total)});
+  }
+
+  // Rotation
+  int new_first = -1;
+  for (auto& item : items)
+    if (item.active && item.is_short) {
+      new_first = runs[item.run].first_item;
+      break;
+    }
+  if (new_first < 0)
+    for (auto& item : items)
+      if (item.active && item.refused) {
+        new_first = runs[item.run].first_item;
+        break;
+      }
+  if (new_first >= 0) port[p].rotation = (rotation + new_first) % count;
+
+  // Map layout
+  MapFrame map;
+  map.port = p;
+  map.frame = frame + 1 + tick_lead_;
+  map.lead = tick_lead_;
+  map.withheld = withheld;
+  map.window_kind = withheld ? 0 : window_kind;
+  map.window_onu = window_onu;
+  map.window_len = window_len;
+  map.quiet_start = kFrameWords - quiet_len;
+  map.quiet_len = quiet_len;
+  int cursor = window;
+  int previous = -1;
+  if (!withheld) {
+    for (auto& item : items) {
+      int64_t total = item.pg + item.xg;
+      if (!item.active || total == 0) continue;
+      const PassRun& run = runs[item.run];
+      if (previous != run.onu || map.bursts.empty()) {
+        cursor += static_cast<int>(guard);
+        MapBurst burst;
+        burst.onu = run.onu;
+        burst.start = cursor;
+        burst.pre = run.entry.pre;
+        burst.delim = run.entry.delim;
+        burst.eqd = run.entry.eqd;
+        burst.first_alloc = static_cast<int>(map.allocs.size());
+        map.bursts.push_back(burst);
+        cursor += run.entry.pre + run.entry.delim_words();
+        previous = run.onu;
+      }
+      MapAlloc alloc;
+      alloc.alloc = item.alloc;
+      alloc.onu = run.onu;
+      alloc.start = cursor;
+      alloc.len = static_cast<int>(total);
+      alloc.guaranteed = static_cast<uint32_t>(item.pg);
+      map.allocs.push_back(alloc);
+      map.bursts.back().num_allocs++;
+      cursor += 2 + static_cast<int>(total);
+    }
+  }
+  map.end = cursor;
+  if (cursor > usable || map.allocs.size() > kMaxAllocsFrame ||
+      map.bursts.size() > kMaxBurstsFrame) {
+    std::fprintf(stderr, "MODEL ERROR: port %d frame %u layout breaks its limits (end %d, U %d)\n",
+                 p, frame, cursor, usable);
+    std::abort();
+  }
+
+  if (withheld) {
+    port[p].maps_withheld++;
+    ErrorEvent event;
+    event.record = p;
+    event.severity = kSevUe;
+    event.code = kCodeMapWithheld;
+    event.addr_known = false;
+    event.time = time;
+    record_error(event);
+  } else {
+    port[p].maps_sent++;
+    expected_maps[p][map.frame] = map;
+  }
+  timeline[p][map.frame] = map;
+}
+
+// Compare a received map, accepting either delay a drift correction allows
+std::string Model::check_map(int p, uint32_t map_frame, const std::vector<uint64_t>& seen) {
+  auto found = expected_maps[p].find(map_frame);
+  if (found == expected_maps[p].end()) return "map for frame " + std::to_string(map_frame) +
+                                               " was not expected";
+  MapFrame expected = found->second;
+  expected_maps[p].erase(found);
+  std::vector<uint64_t> want = expected.descriptors();
+  std::ostringstream out;
+  if (seen.size() != want.size())
+    out << "port " << p << " frame " << map_frame << ": " << seen.size()
+        << " descriptors, expected " << want.size() << "; ";
+
+  uint32_t pass_frame = map_frame - 1 - expected.lead;
+  size_t burst_index = 0;
+  auto line_found = timeline[p].find(map_frame);
+  MapFrame empty;
+  MapFrame& line = line_found == timeline[p].end() ? empty : line_found->second;
+  for (size_t i = 0; i < std::min(seen.size(), want.size()); ++i) {
+    uint64_t mask = ~0ull;
+    bool is_burst = bits(want[i], 63, 60) == kDescBurst;
+    if (is_burst) mask = ~0x3FFFFull;
+    if ((seen[i] & mask) != (want[i] & mask)) {
+      out << "port " << p << " frame " << map_frame << " descriptor " << i << ": seen "
+          << hex64(seen[i]) << " expected " << hex64(want[i]) << "; ";
+      if (out.str().size() > 2000) break;
+      continue;
+    }
+    if (!is_burst) continue;
+
+    // Corrections measured before the pass frame must show, those of the pass frame may
+    int onu_local = bits(want[i], 59, 52);
+    const EqdHistory& history = eqd_history[p][onu_local];
+    uint32_t required = history.base;
+    std::vector<uint32_t> allowed;
+    for (const auto& correction : history.corrections) {
+      if (correction.first + 1 <= pass_frame) required = correction.second;
+      else if (correction.first == pass_frame) allowed.push_back(correction.second);
+    }
+    allowed.push_back(required);
+    uint32_t seen_eqd = bits(seen[i], 17, 0);
+
+    // An older value is legal only where a drift sample was dropped; counted and settled later
+    std::vector<uint32_t> older{history.base};
+    for (const auto& correction : history.corrections)
+      if (correction.first + 1 <= pass_frame) older.push_back(correction.second);
+    bool found = std::find(allowed.begin(), allowed.end(), seen_eqd) != allowed.end();
+    if (!found && std::find(older.begin(), older.end(), seen_eqd) != older.end()) {
+      stale_eqd[p]++;
+      found = true;
+    }
+    if (!found) {
+      out << "port " << p << " frame " << map_frame << " burst of ONU " << onu_local
+          << ": equalization delay " << seen_eqd << ", allowed";
+      for (uint32_t value : allowed) out << " " << value;
+      out << "; ";
+    }
+    if (burst_index < line.bursts.size()) line.bursts[burst_index].eqd = seen_eqd;
+    burst_index++;
+  }
+  return out.str();
+}
+
+}  // namespace eld

@@ -1,0 +1,253 @@
+// Erlian-DBA transaction-level reference model
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "eld_model_defs.h"
+#include "eld_records.h"
+#include "eld_tables.h"
+
+namespace eld {
+
+// One PHY sample of one port
+struct PhySample {
+  uint32_t data = 0;
+  bool valid = false;
+  bool burst_start = false;
+  bool delim = false;
+  bool signal = false;
+  bool fec_valid = false;
+  uint8_t fec_corrected = 0;
+  bool fec_uncorrectable = false;
+};
+
+struct MapBurst {
+  int onu = 0;
+  int start = 0;
+  int pre = 0;
+  int delim = 0;
+  uint32_t eqd = 0;
+  int first_alloc = 0;
+  int num_allocs = 0;
+  std::vector<uint32_t> eqd_allowed;
+
+  int delimiter_pos() const { return start + pre + delim; }
+};
+
+struct MapAlloc {
+  int alloc = 0;
+  int onu = 0;
+  int start = 0;
+  int len = 0;
+  uint32_t guaranteed = 0;
+};
+
+struct MapFrame {
+  int port = 0;
+  uint32_t frame = 0;
+  int lead = 0;
+  bool withheld = false;
+  int window_kind = 0;
+  int window_onu = 0;
+  int window_len = 0;
+  int quiet_start = 0;
+  int quiet_len = 0;
+  int end = 0;
+  std::vector<MapBurst> bursts;
+  std::vector<MapAlloc> allocs;
+
+  std::vector<uint64_t> descriptors() const;
+  int burst_end(size_t burst) const;
+};
+
+// Parsed form of a map received from the design
+bool parse_map(const std::vector<uint64_t>& descriptors, MapFrame& map, std::string& error);
+
+struct Beat {
+  uint32_t data[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  uint32_t keep = 0;
+  bool last = false;
+  int tid = 0;
+  int dest = 0;
+  uint8_t user = 0;
+};
+
+// Per-burst outcome of supervision, for tests
+struct BurstOutcome {
+  uint32_t frame = 0;
+  int port = 0;
+  int onu = 0;
+  int delimiter = 0;
+  int cls = kOnTime;
+  int offset = 0;
+};
+
+struct PortRegs {
+  bool enable = false;
+  uint32_t capacity = 38880;
+  uint32_t guard = 16;
+  uint32_t min_grant = 16;
+  uint32_t age_limit = 4;
+  uint32_t offset = 0;
+  uint32_t occ_max = 0x3FFFFF;
+  uint32_t window = 0;
+  uint32_t commit_frame = 0;
+  bool active_bank = false;
+  uint32_t rotation = 0;
+  uint64_t burst_count = 0;
+  uint64_t reports_written = 0;
+  uint64_t reports_discarded = 0;
+  uint64_t drift_written = 0;
+  uint64_t maps_sent = 0;
+  uint64_t maps_withheld = 0;
+  uint64_t packets_sent = 0;
+  uint64_t packets_closed = 0;
+
+  uint32_t burst_reg() const { return guard | (min_grant << 8) | (age_limit << 24); }
+  uint32_t effective_min_grant() const { return min_grant < 16 ? 16 : min_grant; }
+  uint32_t effective_capacity() const { return capacity > 38880 ? 38880 : capacity; }
+};
+
+struct SupConfig {
+  uint32_t tolerance = 2;
+  uint32_t margin = 8;
+  uint32_t release = 4;
+  uint32_t filter = 32;
+  uint32_t rogue_count = 2;
+
+  uint64_t reg() const {
+    return tolerance | (margin << 4) | (release << 12) | (uint64_t(filter) << 20) |
+           (uint64_t(rogue_count) << 32);
+  }
+  int count_needed() const { return rogue_count == 1 ? 1 : 2; }
+};
+
+// Table read fault armed by a table record's injection
+struct TableInjection {
+  int kind = 0;
+  int64_t at = -1;
+};
+
+// Drift correction history of one ONU
+struct EqdHistory {
+  uint32_t base = 0;
+  std::vector<std::pair<uint32_t, uint32_t>> corrections;
+};
+
+// Guaranteed and total grant of one allocation in one pass, for SLA measurement
+struct GrantRecord {
+  uint32_t frame = 0;
+  int port = 0;
+  int alloc = 0;
+  uint32_t guaranteed = 0;
+  uint32_t total = 0;
+};
+
+struct ReadResult {
+  uint64_t data = 0;
+  int resp = kRespOkay;
+  bool exact = true;
+};
+
+class Model {
+ public:
+  explicit Model(const BuildParams& params);
+
+  // Resets and frame timing
+  void core_reset();
+  void line_reset(int64_t now_line);
+  void frame_start(int64_t now_line, int64_t now_core);
+  void set_init_done(bool done) { init_done_ = done; }
+  uint32_t frame() const { return frame_; }
+  bool frame_valid() const { return frame_valid_; }
+
+  // Host port
+  int write(uint32_t addr, uint64_t data, uint8_t strb, int64_t now_core);
+  ReadResult read(uint32_t addr, int64_t now_core);
+  void advance_core(int64_t now_core);
+
+  // Supervision of one finished port frame, then the passes of the current frame
+  void supervise(int port, uint32_t frame, const std::vector<PhySample>& samples,
+                 int64_t boundary_time);
+  void run_passes(int64_t now_line);
+  bool pass_pending() const { return pass_pending_; }
+
+  // Expected maps, keyed by map frame, per port
+  std::map<uint32_t, MapFrame> expected_maps[kMaxPorts];
+  bool map_withheld_forced[kMaxPorts] = {};
+
+  // Compare a received map with the expected one, adopting its delays when allowed
+  std::string check_map(int port, uint32_t map_frame, const std::vector<uint64_t>& seen);
+
+  // Timelines for supervision, keyed by frame
+  std::map<uint32_t, MapFrame> timeline[kMaxPorts];
+
+  // Outputs
+  std::deque<Beat> expected_beats[kMaxPorts];
+  std::vector<BurstOutcome> outcomes;
+  std::vector<GrantRecord> grants;
+  RecordSet records;
+  std::vector<ErrorEvent> event_log;
+  std::vector<int64_t> rogue_declared_at;
+  uint64_t stale_eqd[kMaxPorts] = {};
+
+  // State visible for checks
+  BuildParams params;
+  PortRegs port[kMaxPorts];
+  SupConfig sup;
+  uint64_t ctrl = 0;
+  uint32_t quiet = 96;
+  uint32_t scrub = 0x01000000;
+  uint32_t eqd_target = 0;
+  uint32_t commit_pending = 0;
+  uint64_t passes_run = 0;
+  uint32_t last_tick_frame = 0xFFFFFFFF;
+
+  std::vector<SlaEntry> sla[2][kMaxPorts];
+  std::vector<std::array<ReportSlot, 2>> slots[kMaxPorts];
+  std::vector<StateEntry> state[kMaxPorts];
+  std::vector<OnuEntry> onu[kMaxPorts];
+  std::vector<EqdHistory> eqd_history[kMaxPorts];
+  TableInjection table_injection[4];
+
+  int quiet_interval() const;
+  int usable_end(int p) const;
+  int lead() const { return static_cast<int>(bits(ctrl, 2, 1)); }
+  bool dba_enable() const { return ctrl & 1; }
+
+  // Record an error and log it
+  void record_error(const ErrorEvent& event, bool optional = false);
+
+ private:
+  void pass_port(int p, uint32_t frame, int window_kind, int window_onu, int window_len,
+                 bool withheld, bool& first_read_done);
+  bool injected_read(int table, ReadCheck& check);
+  void record_table(int table, ReadCheck check, uint64_t index, int64_t time);
+  void apply_drift(int p, int onu_local, uint32_t frame, uint32_t value);
+  uint32_t eqd_now(int p, int onu_local) const;
+
+  bool init_done_ = false;
+  bool frame_valid_ = false;
+  uint32_t frame_ = 0xFFFFFFFF;
+  int64_t tick_line_time_ = 0;
+  bool pass_pending_ = false;
+  uint32_t pending_frame_ = 0;
+  uint32_t tick_enabled_ports_ = 0;
+  int tick_window_kind_[kMaxPorts] = {};
+  int tick_window_onu_[kMaxPorts] = {};
+  int tick_window_len_[kMaxPorts] = {};
+  int tick_lead_ = 0;
+  int rogue_streak_[kMaxPorts] = {};
+  uint32_t rogue_last_frame_[kMaxPorts] = {};
+  bool sla_staged_ = false;
+  uint32_t sla_staged_entry_ = 0;
+  uint64_t sla_staged_word0_ = 0;
+};
+
+}  // namespace eld

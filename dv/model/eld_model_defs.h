@@ -1,0 +1,175 @@
+// Erlian-DBA model constants
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+namespace eld {
+
+// Frame and format limits
+constexpr int kFrameWords = 38880;
+constexpr int kCoreCyclesPerFrame = 60000;
+constexpr int kMaxPorts = 8;
+constexpr int kAllocStride = 1024;
+constexpr int kOnuStride = 256;
+constexpr int kMaxAllocsFrame = 512;
+constexpr int kMaxBurstsFrame = 256;
+constexpr int kMinGrantFloor = 16;
+constexpr int kMapWorstEntries = 772;
+constexpr int kMapFifoDepth = 1024;
+constexpr int kNumRecords = 12;
+constexpr uint32_t kGsinceMax = 4194303;
+constexpr uint32_t kEqdMax = 262143;
+constexpr int kCodewordWords = 62;
+
+// Descriptor types
+constexpr uint64_t kDescHeader = 0x1;
+constexpr uint64_t kDescWindow = 0x2;
+constexpr uint64_t kDescBurst = 0x3;
+constexpr uint64_t kDescAlloc = 0x4;
+constexpr uint64_t kDescTrailer = 0xF;
+
+// Window kinds
+constexpr int kWinQuiet = 0;
+constexpr int kWinDiscovery = 1;
+constexpr int kWinRanging = 2;
+
+// Record numbers
+constexpr int kRecSla = 8;
+constexpr int kRecReport = 9;
+constexpr int kRecState = 10;
+constexpr int kRecOnu = 11;
+
+// Severities, ranked
+enum Severity { kSevNone = 0, kSevCe = 1, kSevDe = 2, kSevUe = 3, kSevCi = 4 };
+
+// Record sources
+constexpr int kSerrPort = 1;
+constexpr int kSerrSla = 2;
+constexpr int kSerrReport = 3;
+constexpr int kSerrState = 4;
+constexpr int kSerrOnu = 5;
+
+// Error codes
+constexpr int kCodeFecCorrected = 0x01;
+constexpr int kCodeRptCrc = 0x02;
+constexpr int kCodeRptClamp = 0x03;
+constexpr int kCodeRptAlloc = 0x04;
+constexpr int kCodeRptFec = 0x05;
+constexpr int kCodeRptTrunc = 0x06;
+constexpr int kCodeMissing = 0x10;
+constexpr int kCodeOverlap = 0x11;
+constexpr int kCodeTruncated = 0x12;
+constexpr int kCodeEarly = 0x13;
+constexpr int kCodeLate = 0x14;
+constexpr int kCodePoisoned = 0x20;
+constexpr int kCodeBufOverflow = 0x30;
+constexpr int kCodeAllocDropped = 0x31;
+constexpr int kCodeInOverflow = 0x32;
+constexpr int kCodeMapWithheld = 0x33;
+constexpr int kCodeRptDropped = 0x34;
+constexpr int kCodeMapTrimmed = 0x35;
+constexpr int kCodePassOverrun = 0x36;
+constexpr int kCodeRogue = 0x40;
+constexpr int kCodeInjected = 0x7F;
+constexpr int kCodeSingleBit = 0x01;
+constexpr int kCodeDoubleBit = 0x02;
+constexpr int kCodeRmwDropped = 0x03;
+constexpr int kCodeCopyForced = 0x04;
+constexpr int kCodeHostRead = 0x05;
+
+// Burst classes, in precedence order after missing
+enum BurstClass { kOnTime = 0, kMissing, kOverlap, kTruncated, kEarly, kLate, kNumClasses };
+const char* class_name(int cls);
+int class_code(int cls);
+
+// Register map
+constexpr uint32_t kRegId = 0x000;
+constexpr uint32_t kRegCtrl = 0x008;
+constexpr uint32_t kRegStatus = 0x010;
+constexpr uint32_t kRegFrame = 0x018;
+constexpr uint32_t kRegPassCycles = 0x020;
+constexpr uint32_t kRegSupCfg = 0x028;
+constexpr uint32_t kRegQuiet = 0x030;
+constexpr uint32_t kRegCommit = 0x038;
+constexpr uint32_t kRegScrub = 0x040;
+constexpr uint32_t kRegIrq = 0x048;
+constexpr uint32_t kRegDiscoverySn = 0x050;
+constexpr uint32_t kRegDbaStats = 0x058;
+constexpr uint32_t kRegDiscoveryInfo = 0x060;
+constexpr uint32_t kRegEqdTarget = 0x068;
+constexpr uint32_t kPortBase = 0x400;
+constexpr uint32_t kPortStride = 0x80;
+constexpr uint32_t kPregCtrl = 0x00;
+constexpr uint32_t kPregCapacity = 0x08;
+constexpr uint32_t kPregBurst = 0x10;
+constexpr uint32_t kPregOffset = 0x18;
+constexpr uint32_t kPregOccMax = 0x20;
+constexpr uint32_t kPregWindow = 0x28;
+constexpr uint32_t kPregCommitStatus = 0x30;
+constexpr uint32_t kPregRotation = 0x38;
+constexpr uint32_t kPregBurstCount = 0x40;
+constexpr uint32_t kPregReports = 0x48;
+constexpr uint32_t kPregDrift = 0x50;
+constexpr uint32_t kPregMaps = 0x58;
+constexpr uint32_t kPregPayload = 0x60;
+constexpr uint32_t kRecordBase = 0x1000;
+constexpr uint32_t kRecordStride = 0x40;
+constexpr uint32_t kRregFr = 0x00;
+constexpr uint32_t kRregCtlr = 0x08;
+constexpr uint32_t kRregStatus = 0x10;
+constexpr uint32_t kRregAddr = 0x18;
+constexpr uint32_t kRregMisc0 = 0x20;
+constexpr uint32_t kRregMisc1 = 0x28;
+constexpr uint32_t kRregPfgctl = 0x30;
+constexpr uint32_t kRregPfgcdn = 0x38;
+constexpr uint32_t kRegErrGsr = 0x1E00;
+constexpr uint32_t kRegErrDevId = 0x1FC8;
+constexpr uint32_t kTblSlaShadow = 0x20000;
+constexpr uint32_t kTblReport = 0x40000;
+constexpr uint32_t kTblState = 0x60000;
+constexpr uint32_t kTblOnu = 0x80000;
+constexpr uint32_t kTblSlaActive = 0xA0000;
+
+// AXI responses
+constexpr int kRespOkay = 0;
+constexpr int kRespSlverr = 2;
+constexpr int kRespDecerr = 3;
+
+// Record STATUS bits
+constexpr uint64_t kStAv = 1ull << 31;
+constexpr uint64_t kStV = 1ull << 30;
+constexpr uint64_t kStUe = 1ull << 29;
+constexpr uint64_t kStOf = 1ull << 27;
+constexpr uint64_t kStMv = 1ull << 26;
+constexpr uint64_t kStCe = 2ull << 24;
+constexpr uint64_t kStCeMask = 3ull << 24;
+constexpr uint64_t kStDe = 1ull << 23;
+constexpr uint64_t kStUetMask = 3ull << 20;
+constexpr uint64_t kStCi = 1ull << 19;
+
+// Bit field helpers
+inline uint64_t bits(uint64_t value, int msb, int lsb) {
+  int width = msb - lsb + 1;
+  uint64_t mask = width >= 64 ? ~0ull : ((1ull << width) - 1);
+  return (value >> lsb) & mask;
+}
+
+inline uint64_t field(uint64_t value, int lsb, int width) {
+  uint64_t mask = width >= 64 ? ~0ull : ((1ull << width) - 1);
+  return (value & mask) << lsb;
+}
+
+inline int64_t sat0(int64_t value) { return value < 0 ? 0 : value; }
+
+// Build parameters
+struct BuildParams {
+  int ports = 8;
+  int onus = 256;
+  int allocs = 1024;
+};
+
+std::string hex64(uint64_t value);
+
+}  // namespace eld

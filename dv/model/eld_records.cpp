@@ -1,0 +1,242 @@
+// Error record model
+
+#include "eld_records.h"
+
+#include <cstdio>
+#include <sstream>
+
+namespace eld {
+
+static uint64_t severity_bit(Severity severity) {
+  switch (severity) {
+    case kSevCe: return kStCe;
+    case kSevDe: return kStDe;
+    case kSevUe: return kStUe;
+    case kSevCi: return kStCi;
+    default: return 0;
+  }
+}
+
+Severity Record::max_severity() const {
+  if (status & kStCi) return kSevCi;
+  if (status & kStUe) return kSevUe;
+  if (status & kStDe) return kSevDe;
+  if (status & kStCeMask) return kSevCe;
+  return kSevNone;
+}
+
+void Record::reset(bool port) {
+  *this = Record();
+  is_port = port;
+}
+
+void Record::record(const ErrorEvent& event) {
+  // Count corrected errors whatever ED says
+  if (event.severity == kSevCe) {
+    uint64_t count = bits(misc0, 39, 32);
+    count = (count + 1) & 0xFF;
+    misc0 = (misc0 & ~(0xFFull << 32)) | (count << 32);
+    if (count == 0) misc0 |= 1ull << 47;
+  }
+
+  // Count burst classes
+  if (is_port && event.burst_class > 0) {
+    static const int lsb_of_class[kNumClasses] = {-1, 0, 8, 16, 24, 32};
+    int lsb = lsb_of_class[event.burst_class];
+    uint64_t count = bits(misc1, lsb + 7, lsb);
+    if (count < 255) count++;
+    misc1 = (misc1 & ~(0xFFull << lsb)) | (count << lsb);
+  }
+
+  if (!(ctlr & 1)) return;
+
+  Syndrome syndrome{event.severity, event.code, event.source, event.addr, event.addr_known,
+                    event.time};
+  if (!(status & kStV)) {
+    uint64_t uet = (event.severity == kSevUe && event.covered) ? (1ull << 20) : 0;
+    status = kStV | kStAv | kStMv | severity_bit(event.severity) | uet |
+             field(event.code, 8, 8) | field(event.source, 0, 8);
+    addr = event.addr;
+    recorded.clear();
+    recorded.push_back(syndrome);
+    any_uncovered_ue = event.severity == kSevUe && !event.covered;
+    uet_free = event.coverage_free;
+    first_severity = event.severity;
+    return;
+  }
+
+  Severity before = max_severity();
+  status |= kStOf | severity_bit(event.severity);
+  if (event.severity > before) {
+    status = (status & ~0xFFFFull) | field(event.code, 8, 8) | field(event.source, 0, 8);
+    addr = event.addr;
+    status |= kStAv;
+  }
+  if (event.severity == kSevUe && !event.covered) {
+    status &= ~kStUetMask;
+    any_uncovered_ue = true;
+  }
+  if (event.coverage_free) uet_free = true;
+  recorded.push_back(syndrome);
+}
+
+void Record::write_status(uint64_t value) {
+  uint64_t sticky = kStV | kStUe | kStDe | kStOf | kStCeMask;
+  uint64_t held = status & sticky;
+  if (held & ~value) return;
+  status &= ~(value & 0xFFFFFFFFull);
+  if (value & kStV) {
+    status &= ~(0xFFFFull | kStUetMask);
+    recorded.clear();
+    any_uncovered_ue = false;
+    uet_free = false;
+    first_severity = kSevNone;
+  }
+}
+
+bool Record::fhi() const {
+  bool valid = status & kStV;
+  bool severe = status & (kStUe | kStDe);
+  bool overflow = misc0 & (1ull << 47);
+  return (valid && severe && (ctlr & (1 << 3))) || (overflow && (ctlr & (1 << 8)));
+}
+
+bool Record::eri() const {
+  return (status & kStV) && (status & kStUe) && !(status & kStUetMask) && (ctlr & (1 << 2));
+}
+
+bool Record::cri() const { return (status & kStCi) && (ctlr & (1 << 9)); }
+
+void RecordFile::reset() {
+  for (int n = 0; n < kNumRecords; ++n) records[n].reset(n < 8);
+}
+
+void RecordFile::record(const ErrorEvent& event) { records[event.record].record(event); }
+
+void RecordSet::reset() {
+  for (auto& variant : variants) variant.reset();
+  alive[0] = alive[1] = true;
+}
+
+void RecordSet::record(const ErrorEvent& event, bool optional) {
+  if (!optional) variants[0].record(event);
+  variants[1].record(event);
+}
+
+void RecordSet::write_status(int record, uint64_t value) {
+  for (auto& variant : variants) variant.records[record].write_status(value);
+}
+
+void RecordSet::write_ctlr(int record, uint64_t value) {
+  for (auto& variant : variants) variant.records[record].ctlr = value & 0x30D;
+}
+
+void RecordSet::write_misc(int record, int which, uint64_t value) {
+  for (auto& variant : variants) {
+    if (which == 0)
+      variant.records[record].misc0 = value & ((0xFFull << 32) | (1ull << 47));
+    else
+      variant.records[record].misc1 = value & 0xFFFFFFFFFFull;
+  }
+}
+
+void RecordSet::write_addr(int record, uint64_t value) {
+  for (auto& variant : variants) variant.records[record].addr = value;
+}
+
+Record& RecordSet::primary() { return variants[alive[0] ? 0 : 1].records[0]; }
+
+const Record& RecordSet::view(int record) const {
+  return variants[alive[0] ? 0 : 1].records[record];
+}
+
+bool RecordSet::irq_fhi() const {
+  for (const auto& record : variants[alive[0] ? 0 : 1].records)
+    if (record.fhi()) return true;
+  return false;
+}
+
+bool RecordSet::irq_eri() const {
+  for (const auto& record : variants[alive[0] ? 0 : 1].records)
+    if (record.eri()) return true;
+  return false;
+}
+
+bool RecordSet::irq_cri() const {
+  for (const auto& record : variants[alive[0] ? 0 : 1].records)
+    if (record.cri()) return true;
+  return false;
+}
+
+std::string compare_record(const Record& expected, const RecordReadback& seen, int64_t slack) {
+  std::ostringstream out;
+  uint64_t flag_mask = kStAv | kStV | kStUe | kStOf | kStMv | kStCeMask | kStDe | kStCi;
+  if ((seen.status & flag_mask) != (expected.status & flag_mask))
+    out << "status flags " << hex64(seen.status & flag_mask) << " expected "
+        << hex64(expected.status & flag_mask) << "; ";
+  if (bits(seen.misc0, 47, 32) != bits(expected.misc0, 47, 32))
+    out << "MISC0 " << hex64(seen.misc0) << " expected " << hex64(expected.misc0) << "; ";
+  if (expected.is_port && bits(seen.misc1, 39, 0) != bits(expected.misc1, 39, 0))
+    out << "MISC1 " << hex64(seen.misc1) << " expected " << hex64(expected.misc1) << "; ";
+
+  // UET: exact when an uncovered UE was recorded, otherwise either reading of the rule
+  if ((expected.status & kStUe) && !expected.uet_free) {
+    uint64_t uet = bits(seen.status, 21, 20);
+    bool ok = expected.any_uncovered_ue ? uet == 0
+                                        : (uet == 1 || (uet == 0 && expected.first_severity != kSevUe));
+    if (!ok) out << "UET " << uet << " unexpected; ";
+  }
+
+  // Syndrome from the first errors of the highest severity recorded
+  if (expected.status & kStV) {
+    Severity top = expected.max_severity();
+    int64_t first_time = -1;
+    for (const auto& s : expected.recorded)
+      if (s.severity == top) {
+        first_time = s.time;
+        break;
+      }
+    bool matched = false;
+    std::ostringstream candidates;
+    for (const auto& s : expected.recorded) {
+      if (s.severity != top || s.time > first_time + slack) continue;
+      candidates << " {code " << s.code << " src " << s.source << " addr " << hex64(s.addr) << "}";
+      if (bits(seen.status, 15, 8) != static_cast<uint64_t>(s.code)) continue;
+      if (bits(seen.status, 7, 0) != static_cast<uint64_t>(s.source)) continue;
+      if (s.addr_known && seen.addr != s.addr) continue;
+      matched = true;
+    }
+    if (!matched)
+      out << "syndrome IERR " << bits(seen.status, 15, 8) << " SERR " << bits(seen.status, 7, 0)
+          << " ADDR " << hex64(seen.addr) << " not among" << candidates.str() << "; ";
+  }
+  return out.str();
+}
+
+std::string RecordSet::compare(int record, const RecordReadback& seen, int64_t slack) {
+  std::string first_error;
+  bool any = false;
+  for (int v = 0; v < 2; ++v) {
+    if (!alive[v]) continue;
+    std::string error = compare_record(variants[v].records[record], seen, slack);
+    if (error.empty())
+      any = true;
+    else {
+      if (first_error.empty()) first_error = error;
+      alive[v] = false;
+    }
+  }
+  if (any) return "";
+  alive[0] = alive[1] = true;
+  return first_error.empty() ? "no live record variant" : first_error;
+}
+
+std::string RecordSet::describe(int record) const {
+  const Record& r = view(record);
+  std::ostringstream out;
+  out << "status " << hex64(r.status) << " addr " << hex64(r.addr) << " misc0 " << hex64(r.misc0)
+      << " misc1 " << hex64(r.misc1) << " errors " << r.recorded.size();
+  return out.str();
+}
+
+}  // namespace eld

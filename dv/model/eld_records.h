@@ -1,0 +1,102 @@
+// Error record model
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "eld_model_defs.h"
+
+namespace eld {
+
+// One error offered to a record
+struct ErrorEvent {
+  int record = 0;
+  Severity severity = kSevCe;
+  int code = 0;
+  int source = kSerrPort;
+  uint64_t addr = 0;
+  bool addr_known = true;
+  bool covered = false;
+  bool coverage_free = false;
+  int burst_class = -1;
+  int64_t time = 0;
+};
+
+// Syndrome that may be held by a record
+struct Syndrome {
+  Severity severity;
+  int code;
+  int source;
+  uint64_t addr;
+  bool addr_known;
+  int64_t time;
+};
+
+struct Record {
+  bool is_port = false;
+  uint64_t ctlr = 0x30D;
+  uint64_t status = 0;
+  uint64_t addr = 0;
+  uint64_t misc0 = 0;
+  uint64_t misc1 = 0;
+  uint64_t pfgctl = 0;
+  uint64_t pfgcdn = 0;
+  int64_t inject_at = -1;
+  bool any_uncovered_ue = false;
+  bool uet_free = false;
+  Severity first_severity = kSevNone;
+  std::vector<Syndrome> recorded;
+
+  uint64_t fr() const { return is_port ? 0x3AD : 0x1AD; }
+  Severity max_severity() const;
+  void reset(bool port);
+  void record(const ErrorEvent& event);
+  void write_status(uint64_t value);
+  bool fhi() const;
+  bool eri() const;
+  bool cri() const;
+};
+
+// Record file, one copy per permitted reading of the specification
+class RecordFile {
+ public:
+  void reset();
+  void record(const ErrorEvent& event);
+  std::vector<Record> records = std::vector<Record>(kNumRecords);
+};
+
+struct RecordReadback {
+  uint64_t status;
+  uint64_t addr;
+  uint64_t misc0;
+  uint64_t misc1;
+};
+
+class RecordSet {
+ public:
+  // Variant 1 also records the optional errors
+  RecordSet() : variants(2), alive{true, true} {}
+  void reset();
+  void record(const ErrorEvent& event, bool optional = false);
+  void write_status(int record, uint64_t value);
+  void write_ctlr(int record, uint64_t value);
+  void write_misc(int record, int which, uint64_t value);
+  void write_addr(int record, uint64_t value);
+  Record& primary();
+  const Record& view(int record) const;
+  bool irq_fhi() const;
+  bool irq_eri() const;
+  bool irq_cri() const;
+
+  // Compare one record read from the design; returns an empty string on a match
+  std::string compare(int record, const RecordReadback& seen, int64_t slack);
+  std::string describe(int record) const;
+
+  std::vector<RecordFile> variants;
+  bool alive[2];
+};
+
+std::string compare_record(const Record& expected, const RecordReadback& seen, int64_t slack);
+
+}  // namespace eld

@@ -1,0 +1,291 @@
+// Reference model: burst supervision, report ingest and payload
+
+#include <algorithm>
+#include <cstdio>
+
+#include "eld_crc16.h"
+#include "eld_model.h"
+
+namespace eld {
+
+namespace {
+
+const PhySample kIdle;
+
+const PhySample& sample_at(const std::vector<PhySample>& samples, int position) {
+  if (position < 0 || position >= static_cast<int>(samples.size())) return kIdle;
+  return samples[position];
+}
+
+}  // namespace
+
+void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& samples,
+                      int64_t boundary_time) {
+  auto found = timeline[p].find(frame);
+  if (found == timeline[p].end()) {
+    rogue_streak_[p] = 0;
+    return;
+  }
+  MapFrame line = found->second;
+  timeline[p].erase(found);
+
+  const int tolerance = sup.tolerance;
+  const int margin = sup.margin;
+  const int release = sup.release;
+  const int filter = sup.filter;
+  const int window = line.window_kind ? line.window_len : 0;
+  PortRegs& r = port[p];
+
+  // Monitored positions for rogue detection
+  std::vector<char> monitored(kFrameWords, 1);
+  for (int q = 0; q < std::min(window, kFrameWords); ++q) monitored[q] = 0;
+  for (size_t b = 0; b < line.bursts.size(); ++b) {
+    int from = std::max(0, line.bursts[b].start - margin);
+    int to = std::min(kFrameWords - 1, line.burst_end(b) + margin + release - 1);
+    for (int q = from; q <= to; ++q) monitored[q] = 0;
+  }
+  for (int q = line.quiet_start; q < std::min(kFrameWords, line.quiet_start + line.quiet_len); ++q)
+    monitored[q] = 1;
+
+  int previous_end = -1;
+  for (size_t b = 0; b < line.bursts.size(); ++b) {
+    const MapBurst& burst = line.bursts[b];
+    const int x = burst.delimiter_pos();
+    const int end = line.burst_end(b);
+    const int onu_global = p * kOnuStride + burst.onu;
+    BurstOutcome outcome;
+    outcome.frame = frame;
+    outcome.port = p;
+    outcome.onu = burst.onu;
+    outcome.delimiter = x;
+
+    ErrorEvent class_event;
+    class_event.record = p;
+    class_event.severity = kSevCe;
+    class_event.source = kSerrPort;
+    class_event.addr = (static_cast<uint64_t>(frame & 0xFFFF) << 48) |
+                       (static_cast<uint64_t>(x) << 32) | static_cast<uint64_t>(onu_global);
+
+    // Delimiter search
+    int offset = 0;
+    bool found_delim = false;
+    for (int q = x - margin; q <= x + margin; ++q)
+      if (sample_at(samples, q).delim) {
+        offset = q - x;
+        found_delim = true;
+        break;
+      }
+    if (!found_delim) {
+      outcome.cls = kMissing;
+      outcomes.push_back(outcome);
+      class_event.code = kCodeMissing;
+      class_event.burst_class = kMissing;
+      class_event.time = boundary_time + x + margin;
+      record_error(class_event);
+      previous_end = end;
+      continue;
+    }
+    outcome.offset = offset;
+
+    // Overlap: no signal gap before the delimiter, or a second delimiter
+    int gap_from = b == 0 ? window : previous_end + release;
+    bool gap_seen = false;
+    for (int q = gap_from; q <= x + offset; ++q)
+      if (!sample_at(samples, q).signal) {
+        gap_seen = true;
+        break;
+      }
+    bool overlap = !gap_seen;
+    for (int q = x + offset + 1; q <= end + offset - 1; ++q)
+      if (sample_at(samples, q).delim) {
+        overlap = true;
+        break;
+      }
+
+    // Truncation
+    bool truncated = false;
+    for (int q = x + 1 + offset; q <= end - 1 + offset; ++q)
+      if (!sample_at(samples, q).valid) {
+        truncated = true;
+        break;
+      }
+
+    // Parsing
+    int parse_end = end;
+    for (int position = x + 1; position < end; ++position) {
+      const PhySample& s = sample_at(samples, position + offset);
+      if (s.delim || !s.valid) {
+        parse_end = position;
+        break;
+      }
+    }
+
+    // Codewords and poison over the parsed words
+    std::vector<char> poison(end - x, 0);
+    bool codeword_bad = false;
+    for (int position = x + 1; position < parse_end; ++position) {
+      const PhySample& s = sample_at(samples, position + offset);
+      if (s.fec_valid || position == x + 1) {
+        codeword_bad = s.fec_valid && s.fec_uncorrectable;
+        if (s.fec_valid && s.fec_corrected != 0) {
+          ErrorEvent event;
+          event.record = p;
+          event.severity = kSevCe;
+          event.code = kCodeFecCorrected;
+          event.addr_known = false;
+          event.time = boundary_time + position + offset;
+          record_error(event);
+        }
+      }
+      poison[position - x] = codeword_bad;
+    }
+
+    int cls = overlap ? kOverlap
+                      : truncated ? kTruncated
+                                  : offset < -tolerance ? kEarly
+                                                        : offset > tolerance ? kLate : kOnTime;
+    outcome.cls = cls;
+    outcomes.push_back(outcome);
+
+    // Allocations: report then payload
+    for (int i = 0; i < burst.num_allocs; ++i) {
+      const MapAlloc& alloc = line.allocs[burst.first_alloc + i];
+      const int a_start = alloc.start;
+      const uint32_t global_alloc = p * kAllocStride + alloc.alloc;
+      ErrorEvent report_event;
+      report_event.record = p;
+      report_event.severity = kSevCe;
+      report_event.addr_known = false;
+      report_event.time = boundary_time + a_start + 1 + offset;
+
+      uint32_t word0 = sample_at(samples, a_start + offset).data;
+      uint32_t word1 = sample_at(samples, a_start + 1 + offset).data;
+      int code = 0;
+      if (a_start + 1 >= parse_end)
+        code = kCodeRptTrunc;
+      else if (poison[a_start - x] || poison[a_start + 1 - x])
+        code = kCodeRptFec;
+      else if (report_crc(word0, word1 >> 16) != (word1 & 0xFFFF))
+        code = kCodeRptCrc;
+      else if (bits(word0, 28, 16) != global_alloc)
+        code = kCodeRptAlloc;
+      if (code != 0) {
+        report_event.code = code;
+        record_error(report_event);
+        r.reports_discarded++;
+      } else {
+        uint32_t occupancy = (bits(word0, 15, 0) << 8) | bits(word1, 31, 24);
+        if (occupancy > r.occ_max) {
+          occupancy = r.occ_max;
+          report_event.code = kCodeRptClamp;
+          record_error(report_event);
+        }
+        ReportSlot slot;
+        slot.occupancy = occupancy;
+        slot.stamp = frame & 0xFF;
+        slot.valid = true;
+        slots[p][alloc.alloc][frame & 1] = slot;
+        r.reports_written++;
+      }
+
+      // Payload words received in order
+      const int first = a_start + 2;
+      int received = 0;
+      while (received < alloc.len && first + received < parse_end) received++;
+      if (received == 0) continue;
+      bool complete = received == alloc.len;
+      bool any_poison = false;
+      Beat beat;
+      beat.tid = global_alloc;
+      beat.dest = p;
+      int lane = 0;
+      for (int k = 0; k < received; ++k) {
+        int position = first + k;
+        beat.data[lane] = sample_at(samples, position + offset).data;
+        if (poison[position - x]) {
+          beat.user |= 1 << lane;
+          any_poison = true;
+        }
+        lane++;
+        bool closes = complete && k == received - 1;
+        if (lane == 8 || closes) {
+          beat.keep = lane == 8 ? 0xFFFFFFFFu : ((1u << (4 * lane)) - 1);
+          beat.last = closes;
+          expected_beats[p].push_back(beat);
+          beat = Beat();
+          beat.tid = global_alloc;
+          beat.dest = p;
+          lane = 0;
+        }
+      }
+      if (!complete) {
+        if (lane == 0) {
+          beat.data[0] = 0;
+          lane = 1;
+        }
+        beat.keep = (1u << (4 * lane)) - 1;
+        beat.user = 0xFF;
+        beat.last = true;
+        expected_beats[p].push_back(beat);
+        r.packets_closed++;
+      } else {
+        r.packets_sent++;
+      }
+      if (any_poison || !complete) {
+        ErrorEvent event;
+        event.record = p;
+        event.severity = kSevDe;
+        event.code = kCodePoisoned;
+        event.addr = global_alloc;
+        event.time = boundary_time + first + received + offset;
+        record_error(event, !any_poison);
+      }
+    }
+
+    // Class record and drift sample
+    if (cls != kOnTime) {
+      class_event.code = class_code(cls);
+      class_event.burst_class = cls;
+      class_event.time = boundary_time + end + offset;
+      record_error(class_event);
+    } else {
+      r.burst_count++;
+    }
+    if (cls == kOnTime || cls == kEarly || cls == kLate) {
+      int64_t value = sat0(static_cast<int64_t>(burst.eqd) - offset);
+      if (value > kEqdMax) value = kEqdMax;
+      apply_drift(p, burst.onu, frame, static_cast<uint32_t>(value));
+      r.drift_written++;
+    }
+    previous_end = end;
+  }
+
+  // Rogue detection over the monitored positions
+  int run_length = 0;
+  int marked_at = -1;
+  for (int q = 0; q < kFrameWords; ++q) {
+    if (monitored[q] && sample_at(samples, q).signal) {
+      run_length++;
+      if (run_length > filter && marked_at < 0) marked_at = q;
+    } else {
+      run_length = 0;
+    }
+  }
+  if (marked_at < 0) {
+    rogue_streak_[p] = 0;
+    return;
+  }
+  rogue_streak_[p]++;
+  if (rogue_streak_[p] == sup.count_needed()) {
+    ErrorEvent event;
+    event.record = p;
+    event.severity = kSevCi;
+    event.code = kCodeRogue;
+    event.addr_known = false;
+    event.time = boundary_time + marked_at;
+    record_error(event);
+    rogue_declared_at.push_back(boundary_time + marked_at);
+  }
+}
+
+}  // namespace eld

@@ -1,0 +1,106 @@
+// Table entry formats
+#pragma once
+
+#include <cstdint>
+
+#include "eld_model_defs.h"
+
+namespace eld {
+
+// Outcome of a checked read
+enum ReadCheck { kReadGood = 0, kReadCorrected = 1, kReadUncorrectable = 2 };
+
+struct SlaEntry {
+  uint32_t fixed = 0;
+  uint32_t assured = 0;
+  uint32_t nonassured = 0;
+  uint32_t max = 0;
+  uint32_t weight = 0;
+  uint32_t onu = 0;
+  uint32_t poll = 0;
+  bool be = false;
+  bool enable = false;
+
+  uint64_t word0() const {
+    return field(fixed, 0, 16) | field(assured, 16, 16) | field(nonassured, 32, 16) |
+           field(max, 48, 16);
+  }
+  uint64_t word1() const {
+    return field(weight, 0, 8) | field(onu, 8, 8) | field(poll, 16, 8) | field(be, 24, 1) |
+           field(enable, 25, 1);
+  }
+  static SlaEntry unpack(uint64_t word0, uint64_t word1) {
+    SlaEntry entry;
+    entry.fixed = bits(word0, 15, 0);
+    entry.assured = bits(word0, 31, 16);
+    entry.nonassured = bits(word0, 47, 32);
+    entry.max = bits(word0, 63, 48);
+    entry.weight = bits(word1, 7, 0);
+    entry.onu = bits(word1, 15, 8);
+    entry.poll = bits(word1, 23, 16);
+    entry.be = bits(word1, 24, 24);
+    entry.enable = bits(word1, 25, 25);
+    return entry;
+  }
+};
+
+struct ReportSlot {
+  uint32_t occupancy = 0;
+  uint32_t stamp = 0;
+  bool valid = false;
+
+  uint32_t pack() const {
+    return field(occupancy, 0, 22) | field(stamp, 23, 8) | field(valid, 31, 1);
+  }
+  static ReportSlot unpack(uint32_t value) {
+    ReportSlot slot;
+    slot.occupancy = bits(value, 21, 0);
+    slot.stamp = bits(value, 30, 23);
+    slot.valid = bits(value, 31, 31);
+    return slot;
+  }
+};
+
+struct StateEntry {
+  uint32_t fc = 0;
+  uint32_t ac = 0;
+  uint32_t occ = 0;
+  uint32_t age = 0;
+  uint32_t gsince = 0;
+  uint32_t last = 0;
+  uint32_t since = 0;
+
+  uint64_t word0() const {
+    return field(fc, 0, 18) | field(ac, 18, 18) | field(occ, 36, 22) | field(age, 58, 4) |
+           field(gsince, 62, 2);
+  }
+  uint64_t word1() const {
+    return field(gsince >> 2, 0, 20) | field(last, 20, 16) | field(since, 36, 8);
+  }
+  bool operator==(const StateEntry& other) const {
+    return fc == other.fc && ac == other.ac && occ == other.occ && age == other.age &&
+           gsince == other.gsince && last == other.last && since == other.since;
+  }
+};
+
+struct OnuEntry {
+  uint32_t eqd = 0;
+  uint32_t pre = 0;
+  uint32_t delim = 0;
+  bool active = false;
+
+  uint32_t pack() const {
+    return field(eqd, 0, 18) | field(pre, 18, 6) | field(delim, 24, 2) | field(active, 26, 1);
+  }
+  static OnuEntry unpack(uint32_t value) {
+    OnuEntry entry;
+    entry.eqd = bits(value, 17, 0);
+    entry.pre = bits(value, 23, 18);
+    entry.delim = bits(value, 25, 24);
+    entry.active = bits(value, 26, 26);
+    return entry;
+  }
+  uint32_t delim_words() const { return delim + 1; }
+};
+
+}  // namespace eld
