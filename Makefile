@@ -49,7 +49,61 @@ UNIT_TESTS += sup_lane
 UNIT_TESTS += ingest
 
 # Top-level tests of the harness, one a line, as test.seed
-TOP_TESTS :=
+# Top-level harness runs, one a line, as test@set.seed, on the parameter sets below.
+# Every run goes under Verilator; those also in TOP_TESTS_SIM go under the simulator too.
+HARNESS_SETS := min mid max
+HARNESS_PARAMS_min := 1 32 64
+HARNESS_PARAMS_mid := 4 128 256
+HARNESS_PARAMS_max := 8 256 1024
+TOP_TESTS += one_port@min.1
+TOP_TESTS += all_ports@min.1
+TOP_TESTS += latency@min.1
+TOP_TESTS += pass_cycles@min.1
+TOP_TESTS += resets@min.1
+TOP_TESTS += sla_64@min.1
+TOP_TESTS += faults@min.1
+TOP_TESTS += rogue@min.1
+TOP_TESTS += map_withheld@min.1
+TOP_TESTS += axil_rules@min.1
+TOP_TESTS += table_errors@min.1
+TOP_TESTS += poll_recovery@min.1
+TOP_TESTS += stamped_reports@min.1
+TOP_TESTS += drift_tracking@min.1
+TOP_TESTS += min_grant_burst@min.1
+TOP_TESTS += drift_all_onus@min.1
+TOP_TESTS += sla_uncorrectable@min.1
+TOP_TESTS += port_disable@min.1
+TOP_TESTS += buffer_overflow@min.1
+TOP_TESTS += sla_commit@min.1
+TOP_TESTS += windows@min.1
+TOP_TESTS += one_port@mid.1
+TOP_TESTS += all_ports@mid.1
+TOP_TESTS += latency@mid.1
+TOP_TESTS += pass_cycles@mid.1
+TOP_TESTS += resets@mid.1
+TOP_TESTS += stamped_reports@mid.1
+TOP_TESTS += port_disable@mid.1
+TOP_TESTS += table_errors@mid.1
+TOP_TESTS += one_port@max.1
+TOP_TESTS += all_ports@max.1
+TOP_TESTS += latency@max.1
+TOP_TESTS += pass_cycles@max.1
+TOP_TESTS += resets@max.1
+TOP_TESTS += sla_64@max.1
+TOP_TESTS += faults@max.1
+TOP_TESTS += rogue@max.1
+TOP_TESTS += stamped_reports@max.1
+TOP_TESTS += min_grant_burst@max.1
+TOP_TESTS += drift_all_onus@max.1
+TOP_TESTS += port_disable@max.1
+TOP_TESTS += table_errors@max.1
+TOP_TESTS += sla_uncorrectable@max.1
+TOP_TESTS_SIM += one_port@min.1
+TOP_TESTS_SIM += resets@min.1
+TOP_TESTS_SIM += axil_rules@min.1
+
+# Programs that test the reference model alone
+MODEL_TESTS := model_tests model_loop
 
 # Tests that are known to fail, one a line with its reason in a comment above,
 # as a test id (unit-common_fifo.3-vl) or a pattern (unit-common_fifo.3-%)
@@ -84,7 +138,13 @@ UNIT_NAMES := $(sort $(call test_name,$(UNIT_TESTS)))
 MACRO_MODELS := $(addprefix $(dir $(MACRO_F)),$(shell grep -v '^[-+/]' $(MACRO_F)))
 MACROS := $(basename $(notdir $(MACRO_MODELS)))
 SOURCES := $(shell find rtl dv -type f) Makefile tools/tools.mk
-HARNESS_SRCS := $(wildcard dv/harness/*.cpp dv/model/*.cpp)
+MODEL_SRCS := $(addprefix dv/model/,eld_crc16.cpp eld_records.cpp eld_model.cpp eld_supervisor.cpp)
+HARNESS_SRCS := $(MODEL_SRCS) $(addprefix dv/harness/,eld_main.cpp eld_harness.cpp eld_tests.cpp \
+	eld_tests_review.cpp onu_population.cpp)
+
+# Parts of a top-level entry test@set.seed
+top_name = $(word 1,$(subst @, ,$(basename $(1))))
+top_set = $(word 2,$(subst @, ,$(basename $(1))))
 
 .DEFAULT_GOAL := help
 .SECONDEXPANSION:
@@ -165,8 +225,9 @@ $(BUILD)/elab/macro_boxes.v: $(MACRO_F) $(MACRO_MODELS)
 # Tests
 
 UNIT_IDS := $(foreach t,$(UNIT_TESTS),unit-$(t)-sim unit-$(t)-vl)
-TOP_IDS := $(foreach t,$(TOP_TESTS),top-$(t)-sim top-$(t)-vl)
-TEST_IDS := $(UNIT_IDS) $(TOP_IDS)
+TOP_IDS := $(foreach t,$(TOP_TESTS),top-$(t)-vl) $(foreach t,$(TOP_TESTS_SIM),top-$(t)-sim)
+MODEL_IDS := $(addprefix model-,$(MODEL_TESTS))
+TEST_IDS := $(MODEL_IDS) $(UNIT_IDS) $(TOP_IDS)
 RESULTS := $(BUILD)/test/results
 
 # Run one test, then record and print its result; only an unlisted failure fails
@@ -206,7 +267,7 @@ test-all: $(addprefix test-,$(TEST_IDS))
 
 UNIT_SIM := $(patsubst %,test-unit-%-sim,$(UNIT_TESTS))
 UNIT_VL := $(patsubst %,test-unit-%-vl,$(UNIT_TESTS))
-TOP_SIM := $(patsubst %,test-top-%-sim,$(TOP_TESTS))
+TOP_SIM := $(patsubst %,test-top-%-sim,$(TOP_TESTS_SIM))
 TOP_VL := $(patsubst %,test-top-%-vl,$(TOP_TESTS))
 .PHONY: $(UNIT_SIM) $(UNIT_VL) $(TOP_SIM) $(TOP_VL)
 
@@ -216,11 +277,31 @@ $(UNIT_SIM): test-unit-%-sim:
 $(UNIT_VL): test-unit-%-vl: $$(BUILD)/unit/$$(call test_name,$$*)/vl/sim
 	$(call run_test,unit-$*-vl,$< $(call VL_RUN_ARGS,$(call test_seed,$*)))
 
-$(TOP_SIM): test-top-%-sim: $(BUILD)/harness/sim/eld_harness
-	$(call run_test,top-$*-sim,$< +test=$(call test_name,$*) +seed=$(call test_seed,$*) $(call VL_RUN_ARGS,$(call test_seed,$*)))
+$(TOP_SIM): test-top-%-sim: $$(BUILD)/harness/$$(call top_set,$$*)-sim/eld_harness
+	$(call run_test,top-$*-sim,$< +test=$(call top_name,$*) +seed=$(call test_seed,$*) $(call VL_RUN_ARGS,$(call test_seed,$*)))
 
-$(TOP_VL): test-top-%-vl: $(BUILD)/harness/vl/eld_harness
-	$(call run_test,top-$*-vl,$< +test=$(call test_name,$*) +seed=$(call test_seed,$*) $(call VL_RUN_ARGS,$(call test_seed,$*)))
+$(TOP_VL): test-top-%-vl: $$(BUILD)/harness/$$(call top_set,$$*)-vl/eld_harness
+	$(call run_test,top-$*-vl,$< +test=$(call top_name,$*) +seed=$(call test_seed,$*) $(call VL_RUN_ARGS,$(call test_seed,$*)))
+
+.PHONY: $(addprefix test-,$(MODEL_IDS))
+test-model-model_tests: $(BUILD)/model/model_tests
+	$(call run_test,model-model_tests,$<)
+
+# The closed loop of model and ONU population runs with 10% of reports bad
+test-model-model_loop: $(BUILD)/model/model_loop
+	$(call run_test,model-model_loop,$< 0.1)
+
+$(BUILD)/model/model_tests: $(MODEL_SRCS) dv/model/model_tests.cpp $(wildcard dv/model/*.h)
+	@mkdir -p $(dir $@)
+	@echo "  build the model tests"
+	@$(CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SRCS) dv/model/model_tests.cpp > $@.log 2>&1 || { cat $@.log; rm -f $@; }
+
+$(BUILD)/model/model_loop: $(MODEL_SRCS) dv/harness/model_loop.cpp dv/harness/onu_population.cpp \
+	$(wildcard dv/model/*.h dv/harness/*.h)
+	@mkdir -p $(dir $@)
+	@echo "  build the model loop"
+	@$(CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SRCS) dv/harness/model_loop.cpp dv/harness/onu_population.cpp \
+	  > $@.log 2>&1 || { cat $@.log; rm -f $@; }
 
 # A build that fails leaves no binary, so its tests fail and the others still run
 UNIT_BINS := $(foreach n,$(UNIT_NAMES),$(BUILD)/unit/$(n)/vl/sim)
@@ -232,22 +313,33 @@ $(UNIT_BINS): $(BUILD)/unit/%/vl/sim: $(SOURCES)
 	  -F dv/unit/$*/tb.f --top-module tb_$* > $(dir $@)build.log 2>&1 \
 	  || echo "  build of tb_$* failed, see $(dir $@)build.log"
 
-HARNESS_FLAGS = --cc --exe --build $(VL_FLAGS) --build-jobs $(HARNESS_BUILD_JOBS) --top-module $(TOP) \
-	-F $(TOP_F) -F $(MACRO_F) -F $(CHECKERS_F) \
-	-CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/dv/harness -o eld_harness
+MODEL_CXXFLAGS := -O2 -std=c++17 -Wall -Idv/model -Idv/harness
 
-$(BUILD)/harness/vl/eld_harness: $(SOURCES)
+# Verilator options of one parameter set
+# $(call harness_flags,set)
+harness_flags = --cc --exe --build $(VL_FLAGS) --build-jobs $(HARNESS_BUILD_JOBS) --top-module $(TOP) \
+	-F $(TOP_F) -F $(MACRO_F) -F $(CHECKERS_F) -o eld_harness \
+	-GNUM_PORTS=$(word 1,$(HARNESS_PARAMS_$(1))) -GONUS_PER_PORT=$(word 2,$(HARNESS_PARAMS_$(1))) \
+	-GALLOCS_PER_PORT=$(word 3,$(HARNESS_PARAMS_$(1))) \
+	-CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness \
+	-DELD_NUM_PORTS=$(word 1,$(HARNESS_PARAMS_$(1))) -DELD_ONUS_PER_PORT=$(word 2,$(HARNESS_PARAMS_$(1))) \
+	-DELD_ALLOCS_PER_PORT=$(word 3,$(HARNESS_PARAMS_$(1)))"
+
+HARNESS_VL := $(foreach s,$(HARNESS_SETS),$(BUILD)/harness/$(s)-vl/eld_harness)
+HARNESS_SIM := $(foreach s,$(HARNESS_SETS),$(BUILD)/harness/$(s)-sim/eld_harness)
+
+$(HARNESS_VL): $(BUILD)/harness/%-vl/eld_harness: $(SOURCES)
 	@mkdir -p $(dir $@)
-	@echo "  build the harness with Verilator"
+	@echo "  build the $* harness with Verilator"
 	@rm -f $@
-	@$(VERILATOR) $(HARNESS_FLAGS) --Mdir $(dir $@) $(HARNESS_SRCS) > $(dir $@)build.log 2>&1 \
+	@$(VERILATOR) $(call harness_flags,$*) --Mdir $(dir $@) $(HARNESS_SRCS) > $(dir $@)build.log 2>&1 \
 	  || echo "  harness build failed, see $(dir $@)build.log"
 
-$(BUILD)/harness/sim/eld_harness: $(SOURCES)
+$(HARNESS_SIM): $(BUILD)/harness/%-sim/eld_harness: $(SOURCES)
 	@mkdir -p $(dir $@)
-	@echo "  build the harness with the simulator"
+	@echo "  build the $* harness with the simulator"
 	@rm -f $@
-	@$(SIM_VERILATE) $(HARNESS_FLAGS) --Mdir $(dir $@) $(HARNESS_SRCS) > $(dir $@)build.log 2>&1 \
+	@$(SIM_VERILATE) $(call harness_flags,$*) --Mdir $(dir $@) $(HARNESS_SRCS) > $(dir $@)build.log 2>&1 \
 	  || echo "  harness build failed, see $(dir $@)build.log"
 
 # Coverage
@@ -284,17 +376,17 @@ endef
 $(COV)/unit-%.dat: $$(COV)/unit/$$(call test_name,$$*)/sim
 	$(call cov_run,unit-$*,$< $(call VL_RUN_ARGS,$(call test_seed,$*)))
 
-$(COV)/top-%.dat: $(COV)/harness/eld_harness
-	$(call cov_run,top-$*,$< +test=$(call test_name,$*) +seed=$(call test_seed,$*) $(call VL_RUN_ARGS,$(call test_seed,$*)))
+$(COV)/top-%.dat: $$(COV)/harness/$$(call top_set,$$*)/eld_harness
+	$(call cov_run,top-$*,$< +test=$(call top_name,$*) +seed=$(call test_seed,$*) $(call VL_RUN_ARGS,$(call test_seed,$*)))
 
 $(COV)/unit/%/sim: $(SOURCES)
 	$(call logged,$(dir $@)build.log,build tb_$* with coverage,\
 	$(VERILATOR) --binary --timing $(VL_FLAGS) $(COV_FLAGS) --build-jobs $(UNIT_BUILD_JOBS) \
 	--Mdir $(dir $@) -o sim -F dv/unit/$*/tb.f --top-module tb_$*)
 
-$(COV)/harness/eld_harness: $(SOURCES)
-	$(call logged,$(dir $@)build.log,build the harness with coverage,\
-	$(VERILATOR) $(HARNESS_FLAGS) $(COV_FLAGS) --Mdir $(dir $@) $(HARNESS_SRCS))
+$(foreach s,$(HARNESS_SETS),$(COV)/harness/$(s)/eld_harness): $(COV)/harness/%/eld_harness: $(SOURCES)
+	$(call logged,$(dir $@)build.log,build the $* harness with coverage,\
+	$(VERILATOR) $(call harness_flags,$*) $(COV_FLAGS) --Mdir $(dir $@) $(HARNESS_SRCS))
 
 # Every point of every module in rtl/ with a count of zero, so that code no test reaches
 # counts as missed. The modules that nothing instantiates all become tops. The counts are
@@ -340,6 +432,9 @@ MUTANT_UNITS += up
 MUTANT_UNITS += frame
 MUTANT_UNITS += dba
 MUTANT_UNITS += table
+MUTANT_UNITS += sup
+MUTANT_UNITS += ingest
+MUTANT_UNITS += rng
 MUTANT_TIMEOUT ?= 600
 .PHONY: mutants mutants-table
 
