@@ -196,5 +196,9 @@ Each lane drives:
 * window-response channel to ranging and discovery;
 * error events for burst classes, FEC corrections and rogue declarations.
 
+The words of a report flagged missing, which ingest ignores, are the line data
+at their positions, received or not, except that a word at or after the position
+where the line went down is zero.
+
 The payload channel cannot be stalled. The upstream unit must take one word per
 cycle per port.

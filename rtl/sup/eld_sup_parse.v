@@ -335,7 +335,9 @@ module eld_sup_parse #(
   end
 
   assign rpt_can_wait = (state_reg == STATE_DRAIN);
-  assign rpt_word0 = (state_reg == STATE_DRAIN) ? 32'd0 : word0_reg;
+  // Zero a first word the walk never reached, so it does not repeat the previous allocation's
+  assign rpt_word0 = ((state_reg == STATE_DRAIN) || (report_missing_now && (word_reg == {POS_X_W{1'b0}})))
+      ? 32'd0 : word0_reg;
   assign rpt_word1 = report_word ? ent_data : 32'd0;
   assign rpt_frame = frame_reg;
   assign rpt_galloc = {PORT_INDEX, alc_alloc & ALLOC_MASK};

@@ -128,6 +128,48 @@ module tb_ingest;
       .barrier_frame(barrier_frame)
   );
 
+  // Grant order and fairness on the eight-port instance
+  int order_errors;
+  int order_grants;
+  int order_full_grants;
+  int order_wraps;
+
+  tb_ingest_order #(
+      .NUM_PORTS(P)
+  ) u_order (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (s_rpt_valid | s_bnd_valid),
+      .grant      (s_rpt_ready | s_bnd_ready),
+      .errors     (order_errors),
+      .grants     (order_grants),
+      .full_grants(order_full_grants),
+      .wraps      (order_wraps)
+  );
+
+  // Instances whose port counts are not a power of two or are the small build's
+  logic rotation_start;
+  logic rotation_done [2];
+  int   rotation_errors [2];
+
+  tb_ingest_rotation #(
+      .NUM_PORTS(2)
+  ) u_rotation_2 (
+      .clk   (clk),
+      .start (rotation_start),
+      .done  (rotation_done[0]),
+      .errors(rotation_errors[0])
+  );
+
+  tb_ingest_rotation #(
+      .NUM_PORTS(3)
+  ) u_rotation_3 (
+      .clk   (clk),
+      .start (rotation_start),
+      .done  (rotation_done[1]),
+      .errors(rotation_errors[1])
+  );
+
   item_t          inputs        [    P] [$];
   expect_t        expected      [    P] [$];
   int             written       [    P];
@@ -353,6 +395,7 @@ module tb_ingest;
     int items;
     errors = 0;
     rst = 1'b1;
+    rotation_start = 1'b0;
     write_percent = 100;
     event_percent = 100;
     valid_percent = 100;
@@ -431,6 +474,15 @@ module tb_ingest;
       end
     end
     for (int k = 0; k < KINDS; k++) $display("  kind %0d: %0d reports", k, kind_count[k]);
+    $display("[%0t] eight ports: %0d grants, %0d with every port asking, %0d wraps, %0d order errors",
+             $time, order_grants, order_full_grants, order_wraps, order_errors);
+    errors += order_errors;
+
+    // Run the other port counts over many rounds
+    $display("[%0t] rotation over two and three ports", $time);
+    rotation_start = 1'b1;
+    wait (rotation_done[0] && rotation_done[1]);
+    errors += rotation_errors[0] + rotation_errors[1];
 
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED");

@@ -284,6 +284,8 @@ module tb_sup_lane;
   int expected_on_time;
   int errors;
   int seen_reports;
+  int seen_missing;
+  int cut_reports;
   int seen_payload;
   int seen_events;
   int seen_window;
@@ -553,6 +555,7 @@ module tb_sup_lane;
       bit line_end;
       int parse_end;
       int end_line;
+      int walk_end;
       int cls;
       logic [63:0] class_addr;
       b = fr.bursts[k];
@@ -601,6 +604,7 @@ module tb_sup_lane;
         end
       end
       if (line_end && fr.cut < parse_end) parse_end = fr.cut;
+      walk_end = line_end ? fr.cut : end_line;
       cls = (overlap || second) ?
       `ELD_CLASS_OVERLAP
       : (truncated || line_end) ?
@@ -656,8 +660,10 @@ module tb_sup_lane;
           w1 = w0 + 1;
           got0 = (w0 < parse_end);
           got1 = (w1 < parse_end);
-          r.word0 = got0 ? fr.entries[w0][31:0] : 'x;
-          r.word1 = got1 ? fr.entries[w1][31:0] : 'x;
+          // Take each word from the line, received or not, and zero from where the line went down
+          r.word0 = (w0 < walk_end) ? fr.entries[w0][31:0] : 32'd0;
+          r.word1 = (w1 < walk_end) ? fr.entries[w1][31:0] : 32'd0;
+          if (w1 >= walk_end) cut_reports++;
           r.frame = fr.number;
           r.galloc = galloc_of(b.alloc_id[a]);
           r.missing = !(got0 && got1);
@@ -772,13 +778,14 @@ module tb_sup_lane;
       if (m_rpt_valid && m_rpt_ready) begin
         report_item_t r;
         seen_reports++;
+        if (m_rpt_missing) seen_missing++;
         if (expected_reports.size() == 0) begin
           $error("unexpected report galloc %0d frame %0d", m_rpt_galloc, m_rpt_frame);
           errors++;
         end else begin
           r = expected_reports.pop_front();
           if (r.boundary || r.galloc !== m_rpt_galloc || r.frame !== m_rpt_frame || r.missing !== m_rpt_missing
-              || (!r.missing && (r.word0 !== m_rpt_word0 || r.word1 !== m_rpt_word1 || r.fec !== m_rpt_fec))) begin
+              || r.word0 !== m_rpt_word0 || r.word1 !== m_rpt_word1 || (!r.missing && r.fec !== m_rpt_fec)) begin
             $error(
                 "report mismatch: got galloc %0d frame %0d missing %0d fec %0d words %h %h, expected %s galloc %0d frame %0d missing %0d fec %0d words %h %h",
                 m_rpt_galloc, m_rpt_frame, m_rpt_missing, m_rpt_fec, m_rpt_word0, m_rpt_word1,
@@ -995,8 +1002,9 @@ module tb_sup_lane;
       errors++;
     end
     $display(
-        "[%0t] %s done: %0d reports, %0d payload items, %0d events, %0d window words, %0d on time, errors %0d",
-        $time, name, seen_reports, seen_payload, seen_events, seen_window, burst_count, errors);
+        "[%0t] %s done: %0d reports (%0d missing), %0d payload items, %0d events, %0d window words, %0d on time, errors %0d",
+        $time, name, seen_reports, seen_missing, seen_payload, seen_events, seen_window, burst_count,
+        errors);
     foreach (class_seen[code]) $display("  class %h: %0d bursts", code, class_seen[code]);
     class_seen.delete();
     if (on_time_before < 0) expected_on_time = 0;
@@ -1281,13 +1289,33 @@ module tb_sup_lane;
     fr.cut = b.alloc_start[0] + b.offset + 9;
     b.intent = `ELD_IERR_TRUNCATED;
     frames.push_back(fr);
+
+    // Drop the line in a payload, between report words and at a report's first word
+    for (int c = 0; c < 3; c++) begin
+      fr = new_frame(0, 0);
+      offsets = '{0, 0};
+      fill_offsets(fr, offsets, 8);
+      b = add_burst(fr, 8, 1, 3, (c == 0) ? 2 : -2);
+      fr.cut = (c == 0) ? b.alloc_start[0] + b.offset + 9
+             : (c == 1) ? b.alloc_start[1] + b.offset + 1 : b.alloc_start[1] + b.offset;
+      b.intent = `ELD_IERR_TRUNCATED;
+      frames.push_back(fr);
+    end
     for (int r = 0; r < 2; r++) begin
       fr = new_frame(0, 0);
       fill_random(fr);
       frames.push_back(fr);
     end
 
+    cut_reports = 0;
     evaluate_all();
+
+    // The line drops must leave reports with words never reached
+    $display("phase B: %0d reports lie past a line drop", cut_reports);
+    if (cut_reports < 4) begin
+      $error("phase B: only %0d reports lie past a line drop", cut_reports);
+      errors++;
+    end
 
     // Every stuck laser must be declared within two frames of its start
     for (int f = 0; f + 2 < frames.size(); f++) begin
