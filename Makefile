@@ -403,7 +403,7 @@ $(COV)/reference.dat: $(SOURCES)
 # Formal proofs, one SymbiYosys task each
 
 SBY ?= sby
-FORMAL_TASKS := map_builder.prove map_builder.cover err_record.prove err_record.cover
+FORMAL_TASKS := map_builder.prove map_builder.cover err_record.prove err_record.cover async_fifo.prove async_fifo.cover
 FORMAL_TIMEOUT ?= 1200
 FORMAL_IDS := $(addprefix formal-,$(FORMAL_TASKS))
 .PHONY: formal $(FORMAL_IDS)

@@ -22,7 +22,7 @@ setundef -anyseq
 [files]
 ../../rtl/include/eld_defs.vh
 eld_err_formal.sv
-eld_err_clear_checker.sv
+../checkers/eld_err_clear_checker.sv
 ../../rtl/err/eld_err_records.v
 ../../rtl/err/eld_err_merge.v
 ../../rtl/err/eld_err_record.v

@@ -17,7 +17,7 @@ cover: depth 40
 smtbmc yices
 
 [script]
-read_slang --std 1800-2017 eld_map_formal.sv eld_map_builder.v
+read_slang --std 1800-2017 -D FORMAL eld_map_formal.sv eld_map_layout_checker.sv eld_map_builder.v
 prep -top eld_map_formal
 flatten
 techmap t:$shiftx
@@ -28,4 +28,5 @@ prove: ../../rtl/include/eld_defs.vh
 cover: eld_defs.vh eld_defs_small.vh
 cover: eld_defs_product.vh ../../rtl/include/eld_defs.vh
 eld_map_formal.sv
+../checkers/eld_map_layout_checker.sv
 ../../rtl/map/eld_map_builder.v

@@ -2,5 +2,5 @@
 -F ../../../rtl/err.f
 +incdir+../../../rtl/include
 ../../checkers/eld_err_checker.sv
-../../formal/eld_err_clear_checker.sv
+../../checkers/eld_err_clear_checker.sv
 tb_err.sv

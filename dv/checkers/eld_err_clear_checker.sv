@@ -170,6 +170,23 @@ module eld_err_clear_checker (
       addr_reg
   ));
 
+  // An empty record holds no syndrome
+  a_empty_syndrome :
+  assert property (@(posedge clk) disable iff (rst)
+      !status_image[`ELD_ST_V] |-> status_image[`ELD_ST_IERR_MSB:`ELD_ST_SERR_LSB] == 16'd0);
+  a_empty_type :
+  assert property (@(posedge clk) disable iff (rst)
+      !status_image[`ELD_ST_V] |-> status_image[`ELD_ST_UET_MSB:`ELD_ST_UET_LSB] == 2'b00);
+
+  // STATUS keeps the value read until an error is recorded, then shows V and OF
+  a_read_unchanged :
+  assert property (@(posedge clk) disable iff (rst)
+      read_valid_reg && !recorded_since_reg |-> status_image == read_value_reg);
+  a_read_then_error :
+  assert property (@(posedge clk) disable iff (rst)
+      read_valid_reg && recorded_since_reg && read_v |->
+      status_image[`ELD_ST_V] && status_image[`ELD_ST_OF]);
+
   // Count the checked cases for the test log
   int unsigned clean_count = 0;
   int unsigned late_count = 0;
