@@ -202,3 +202,25 @@ where the line went down is zero.
 
 The payload channel cannot be stalled. The upstream unit must take one word per
 cycle per port.
+
+Drift tracking
+~~~~~~~~~~~~~~
+
+Drift tracking takes one sample a cycle from the lanes in round-robin order and
+turns it into the absolute delay. It keeps the latest delay of every ONU in a
+RAM of ``NUM_PORTS * ONUS_PER_PORT`` words with a waiting flag per ONU, and
+queues the ONU's index only when its flag is clear. A newer sample for a waiting
+ONU replaces the older value in the RAM and is counted as written, because the
+write is absolute. The head of the queue reads its value in a cycle without a
+sample write, and the lanes are held off for one cycle when a sample write took
+that cycle.
+
+The ONU table takes one read-modify-write every 5 cycles, and none while pass 1
+reads it every cycle. A burst ends at least 20 words (31 cycles) after the one
+before it: 16 payload words, two report words, one delimiter word and one word
+without signal. Eight ports with 511 such bursts in a row across a frame
+boundary therefore bring 4,088 samples in 15,741 cycles, against 3,148 writes
+that the table can take, and each port's pass 1 can take away 205 more. The
+queue holds each ONU at most once, so it never exceeds ``NUM_PORTS *
+ONUS_PER_PORT`` entries (2,048), a sample is never refused, and ``PORT_DRIFT``
+counts no dropped sample.

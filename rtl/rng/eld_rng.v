@@ -130,7 +130,8 @@ module eld_rng #(
 
   // Drift tracking
   eld_rng_drift #(
-      .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS    (NUM_PORTS),
+      .ONUS_PER_PORT(ONUS_PER_PORT)
   ) u_drift (
       .clk           (clk),
       .rst           (rst),

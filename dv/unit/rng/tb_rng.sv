@@ -143,7 +143,11 @@ module tb_rng;
   write_t range_expected[NUM_PORTS][$];
   longint range_time[NUM_PORTS][$];
   int range_passed[NUM_PORTS][$];
-  write_t drift_expected[NUM_PORTS][$];
+  // Drift values taken per ONU, the first not yet covered by a write, and
+  // the value of the last drift write
+  int unsigned drift_values[NUM_PORTS*ONUS_PER_PORT][$];
+  int drift_next[NUM_PORTS*ONUS_PER_PORT];
+  int drift_table[NUM_PORTS*ONUS_PER_PORT];
   int drift_taken[NUM_PORTS];
   disc_t disc_log[$];
   int write_log[$];
@@ -332,11 +336,31 @@ module tb_rng;
     return total;
   endfunction
 
+  // An ONU waits until the table holds its last drift value
+  function automatic int drift_waiting(input int port);
+    int total = 0;
+    for (int s = port * ONUS_PER_PORT; s < (port + 1) * ONUS_PER_PORT; s++) begin
+      if (drift_values[s].size() != 0 && drift_table[s] != int'(drift_values[s][$])) total++;
+    end
+    return total;
+  endfunction
+
   function automatic int writes_pending();
     int total = 0;
-    for (int l = 0; l < NUM_PORTS; l++)
-    total += range_expected[l].size() + drift_expected[l].size();
+    for (int l = 0; l < NUM_PORTS; l++) total += range_expected[l].size() + drift_waiting(l);
     return total;
+  endfunction
+
+  // A drift write carries a value taken for its ONU since the value of the
+  // previous drift write, never an older one
+  function automatic int drift_match(input write_t write);
+    int slot;
+    slot = int'(write.port) * ONUS_PER_PORT + int'(write.onu);
+    if (int'(write.onu) >= ONUS_PER_PORT) return -1;
+    for (int i = drift_next[slot]; i < drift_values[slot].size(); i++) begin
+      if (drift_values[slot][i] == write.eqd) return i;
+    end
+    return -1;
   endfunction
 
   // Match a popped discovery entry; earlier ones of its port were dropped
@@ -366,6 +390,7 @@ module tb_rng;
   // Match a table write against the ranging and drift scoreboards
   task automatic check_write(input write_t write);
     int p;
+    int slot;
     p = int'(write.port);
     if (range_expected[p].size() != 0 && range_expected[p][0] == write) begin
       if (range_passed[p][0] > 1) begin
@@ -378,8 +403,10 @@ module tb_rng;
       void'(range_passed[p].pop_front());
       range_checked++;
       if (log_writes) write_log.push_back(OUT_RANGE);
-    end else if (drift_expected[p].size() != 0 && drift_expected[p][0] == write) begin
-      void'(drift_expected[p].pop_front());
+    end else if (drift_match(write) >= 0) begin
+      slot = p * ONUS_PER_PORT + int'(write.onu);
+      drift_next[slot] = drift_match(write) + 1;
+      drift_table[slot] = int'(write.eqd);
       for (int l = 0; l < NUM_PORTS; l++) begin
         for (int i = 0; i < range_time[l].size(); i++) begin
           if (range_time[l][i] < cycle) range_passed[l][i]++;
@@ -390,7 +417,7 @@ module tb_rng;
     end else begin
       $error(
           "unexpected write: port %0d onu %0d eqd %0d (%0d ranging and %0d drift writes waiting)",
-          p, write.onu, write.eqd, range_expected[p].size(), drift_expected[p].size());
+          p, write.onu, write.eqd, range_expected[p].size(), drift_waiting(p));
       errors++;
     end
   endtask
@@ -403,8 +430,12 @@ module tb_rng;
       range_expected[l].delete();
       range_time[l].delete();
       range_passed[l].delete();
-      drift_expected[l].delete();
       drift_taken[l] = 0;
+    end
+    for (int s = 0; s < NUM_PORTS * ONUS_PER_PORT; s++) begin
+      drift_values[s].delete();
+      drift_next[s] = 0;
+      drift_table[s] = -1;
     end
     disc_skipped = 0;
   endtask
@@ -421,13 +452,8 @@ module tb_rng;
       if (disc_pop && disc_valid) check_pop({disc_sn, disc_port, disc_position, disc_frame});
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (drift_valid[p] && drift_ready[p]) begin
-          drift_expected[p].push_back({
-                                      3'(p),
-                                      drift_onu[p*11+:8],
-                                      18'(drift_abs(
-                                          drift_eqd[p*18+:18], $signed(drift_offset[p*9+:9])
-                                      ))
-                                      });
+          drift_values[p*ONUS_PER_PORT+int'(drift_onu[p*11+:8])].push_back(
+              drift_abs(drift_eqd[p*18+:18], $signed(drift_offset[p*9+:9])));
           drift_taken[p]++;
         end
       end
@@ -535,6 +561,7 @@ module tb_rng;
 
   initial begin
     $display("tb_rng: %0d lanes, %0d ONUs per port", NUM_PORTS, ONUS_PER_PORT);
+    foreach (drift_table[s]) drift_table[s] = -1;
 
     // Check the scoreboard CRC against the published check value
     if (crc16(96'("123456789"), 72) != 16'h29B1) begin
@@ -695,10 +722,14 @@ module tb_rng;
     wait_quiet(200);
     check_dropped("back-to-back phase");
 
-    // Drain and close the books
+    // Drain and close the books; up to every ONU can be waiting
     drift_on   = 1'b0;
     ready_mode = READY_HIGH;
-    repeat (200) @(posedge clk);
+    base = 0;
+    while (base < 200) begin
+      @(posedge clk);
+      base = rmw_valid ? 0 : base + 1;
+    end
     if (!lanes_idle()) begin
       $error("lanes still hold words");
       errors++;
