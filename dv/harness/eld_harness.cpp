@@ -77,6 +77,7 @@ bool Harness::in_safe_window() const {
 }
 
 void Harness::step() {
+  context_->time(static_cast<uint64_t>(std::min(next_core_edge_, next_line_edge_)));
   if (next_core_edge_ <= next_line_edge_) {
     clk_ = !clk_;
     next_core_edge_ += kCoreHalf;
@@ -95,6 +96,14 @@ void Harness::step() {
       top_->line_clk = 0;
       top_->eval();
     }
+  }
+
+  // Fail on every assertion that fired, since errors do not stop the run
+  if (context_->assertOn() && (context_->gotError() || context_->errorCount() > 0)) {
+    context_->gotError(false);
+    context_->gotFinish(false);
+    context_->errorCount(0);
+    fail("a bound assertion failed, see the %Error line above");
   }
 }
 
@@ -248,6 +257,20 @@ void Harness::core_rise() {
       take_map(p, map_partial[p], map_partial_time[p]);
       map_partial[p].clear();
       map_partial_time[p].clear();
+    }
+  }
+
+  // Drop transfers taken while the core reset is asserted. They carry traffic from before
+  // the reset, which the reset discards and the model no longer expects.
+  if (core_in_reset) {
+    for (int p = 0; p < params.ports; ++p)
+      if (map_hs[p]) {
+        map_hs[p] = false;
+        reset_descriptors_dropped_++;
+      }
+    if (up_hs) {
+      up_hs = false;
+      reset_beats_dropped_++;
     }
   }
 
@@ -465,7 +488,13 @@ void Harness::take_map(int p, const std::vector<uint64_t>& descriptors,
     }
   }
   if (before_plan) before_plan(p, map);
-  plans[{p, map.frame}] = onus.plan_frame(map, model.sup, model.port[p].guard);
+
+  // Line words from now to the port boundary of the map's frame, for the fibre delay
+  int64_t map_ahead = -1;
+  if (line_known && model.frame_valid() && frame_start_time.count(model.frame()))
+    map_ahead = frame_start_time[model.frame()] + offset[p] - line_cycle +
+                static_cast<int64_t>(static_cast<int32_t>(map.frame - model.frame())) * kFrameWords;
+  plans[{p, map.frame}] = onus.plan_frame(map, model.sup, model.port[p].guard, map_ahead);
   if (on_map) on_map(p, map, times);
 }
 
@@ -559,7 +588,14 @@ void Harness::power_on() {
   core_reset_assert();
   line_reset_assert();
   reset_checks_from_ = core_cycle + 4;
+
+  // Hold assertions off until the reset has reached every flop from the random start state
+  context_->assertOn(false);
   run_core_cycles(16);
+  context_->assertOn(true);
+  context_->gotError(false);
+  context_->gotFinish(false);
+  context_->errorCount(0);
   top_->rst = 0;
   core_in_reset = false;
 
@@ -589,6 +625,9 @@ void Harness::core_reset_release() {
   axi_engine(false, false, false, false, false);
   top_->eval();
   note("core reset released");
+  if (reset_beats_dropped_ || reset_descriptors_dropped_)
+    note("dropped " + std::to_string(reset_beats_dropped_) + " payload beats and " +
+         std::to_string(reset_descriptors_dropped_) + " map descriptors taken during the reset");
 }
 
 void Harness::core_reset_assert() {
@@ -596,6 +635,8 @@ void Harness::core_reset_assert() {
   top_->rst = 1;
   reset_checks_from_ = core_cycle + 3;
   core_in_reset = true;
+  reset_beats_dropped_ = 0;
+  reset_descriptors_dropped_ = 0;
   axi_queue_.clear();
   axi_current_.reset();
   top_->s_axil_awvalid = 0;

@@ -184,6 +184,8 @@ class Harness {
   bool ar_pending_ = false;
   int failures_ = 0;
   int64_t reset_checks_from_ = 0;
+  int reset_beats_dropped_ = 0;
+  int reset_descriptors_dropped_ = 0;
   int aw_delay_ = 0;
   int w_delay_ = 0;
   int axi_w_skew_fixed_ = -100;

@@ -661,7 +661,146 @@ static void test_map_withheld(Harness& h) {
   h.finish_traffic();
 }
 
+// Map lead 2 with ONUs out to 20 km, then leads 1, 0 and the field value 3
+static void test_map_lead(Harness& h) {
+  h.power_on();
+  h.wait_init_done();
+
+  // Put the equalized delay one frame beyond the 200 us round trip of 20 km of fibre
+  const int64_t far_round_trip = 62208;
+  const uint32_t eqd_target = static_cast<uint32_t>(far_round_trip) + kFrameWords;
+  auto reach = [](int lead) { return static_cast<int64_t>((125 * lead + 67) * 31104ll / 100); };
+  h.write(kRegEqdTarget, eqd_target);
+
+  // Spread every port's ONUs evenly from 0 to 20 km, each equalized to the target
+  Population pop;
+  pop.onus = std::min(32, h.params.onus);
+  pop.allocs = std::min(128, h.params.allocs);
+  pop.load = 0.9;
+  for (int p = 0; p < h.params.ports; ++p) {
+    pop.offset = p == 0 ? 0 : p == h.params.ports - 1 ? 4095 : static_cast<int>(h.rng() % 4096);
+    populate(h, p, pop);
+    for (int o = 0; o < pop.onus; ++o) {
+      OnuState& onu = h.onus.onus[p][o];
+      onu.round_trip = far_round_trip * o / (pop.onus - 1);
+      onu.eqd = eqd_target - static_cast<uint32_t>(onu.round_trip);
+    }
+  }
+
+  // The lead guarantee is stated for a map stream that takes the map, so it is never held here
+  for (int p = 0; p < h.params.ports; ++p) h.map_ready_probability[p] = 1.0;
+  h.up_ready_probability = 0.8;
+
+  // Watch when every map leaves against the first burst it places
+  int phase_lead = 0;
+  uint64_t phase_maps = 0;
+  int64_t least_ahead = INT64_MAX;
+  h.on_map = [&](int p, const MapFrame& map, const std::vector<int64_t>&) {
+    phase_maps++;
+    if (map.lead != phase_lead)
+      h.fail("port " + std::to_string(p) + " map for frame " + std::to_string(map.frame) +
+             " has lead " + std::to_string(map.lead) + ", expected " + std::to_string(phase_lead));
+    if (map.bursts.empty()) return;
+    int64_t boundary = h.frame_start_time.at(h.model.frame()) + h.offset[p] +
+                       static_cast<int64_t>(static_cast<int32_t>(map.frame - h.model.frame())) * kFrameWords;
+    int64_t ahead = boundary + map.bursts.front().start - h.line_cycle;
+    least_ahead = std::min(least_ahead, ahead);
+    if (ahead < reach(phase_lead))
+      h.fail("port " + std::to_string(p) + " map for frame " + std::to_string(map.frame) + " left " +
+             std::to_string(ahead) + " words ahead of its first burst, less than " +
+             std::to_string(reach(phase_lead)) + " for lead " + std::to_string(phase_lead));
+  };
+
+  const int fields[] = {2, 1, 0, 3};
+  const int frames[] = {8, 5, 5, 5};
+  for (int step = 0; step < 4; ++step) {
+    int field = fields[step];
+    phase_lead = field == 3 ? 2 : field;
+
+    // Activate the ONUs within the lead's reach, enable every port and start
+    int active = 0;
+    for (int p = 0; p < h.params.ports; ++p)
+      for (int o = 0; o < pop.onus; ++o) {
+        OnuState& onu = h.onus.onus[p][o];
+        onu.active = onu.round_trip <= reach(phase_lead);
+        if (onu.active && p == 0) active++;
+        OnuEntry entry;
+        entry.eqd = onu.eqd;
+        entry.pre = onu.pre;
+        entry.delim = onu.delim;
+        entry.active = onu.active;
+        h.queue_write(kTblOnu + 8 * (kOnuStride * p + o), entry.pack());
+      }
+    h.drain_axi();
+    if (step == 0) {
+      h.wait_frames(1);
+      h.write(kRegCommit, all_ports(h));
+    } else {
+      h.write(kRegCtrl, field << 1);
+      h.read(kRegCtrl);
+      for (int p = 0; p < h.params.ports; ++p) h.write(port_block(p) + kPregCtrl, 1);
+    }
+    size_t first_outcome = h.model.outcomes.size();
+    uint64_t late_before = h.onus.bursts_map_late;
+    phase_maps = 0;
+    least_ahead = INT64_MAX;
+    h.onus.least_map_slack = INT64_MAX;
+    h.write(kRegCtrl, 1 | (field << 1));
+    h.note("scheduler started with lead field " + std::to_string(field) + ", " + std::to_string(active) +
+           " ONUs per port active out to " + std::to_string(h.onus.onus[0][active - 1].round_trip) +
+           " words of round trip");
+    for (int f = 0; f < frames[step]; ++f) {
+      h.wait_frames(1);
+      h.note("maps compared " + std::to_string(h.maps_compared) + ", packets " +
+             std::to_string(h.packets_compared) + ", beats " + std::to_string(h.beats_compared));
+    }
+    h.finish_traffic();
+
+    // Every burst on time, none lost to a late map, the farthest active ONU among them
+    uint64_t late = h.onus.bursts_map_late - late_before;
+    if (late) h.fail(std::to_string(late) + " bursts were not sent because their map reached the ONU too late");
+    int on_time = 0, far_on_time = 0, beyond_frame = 0, other = 0;
+    for (size_t i = first_outcome; i < h.model.outcomes.size(); ++i) {
+      const BurstOutcome& o = h.model.outcomes[i];
+      int64_t round_trip = h.onus.onus[o.port][o.onu].round_trip;
+      if (o.cls != kOnTime) {
+        if (++other <= 8)
+          h.note("port " + std::to_string(o.port) + " frame " + std::to_string(o.frame) + " ONU " +
+                 std::to_string(o.onu) + " at round trip " + std::to_string(round_trip) + " classed " +
+                 class_name(o.cls));
+        continue;
+      }
+      on_time++;
+      if (o.onu == active - 1) far_on_time++;
+      if (round_trip > kFrameWords) beyond_frame++;
+    }
+    if (other) h.fail(std::to_string(other) + " bursts were not on time");
+    h.note("lead " + std::to_string(phase_lead) + ": " + std::to_string(phase_maps) + " maps, " +
+           std::to_string(on_time) + " bursts on time, " + std::to_string(beyond_frame) +
+           " of them beyond a frame of round trip, " + std::to_string(far_on_time) +
+           " from the farthest ONU; least lead " + std::to_string(least_ahead) + " words (spec " +
+           std::to_string(reach(phase_lead)) + "), least fibre slack " +
+           std::to_string(h.onus.least_map_slack) + " words");
+    if (phase_maps == 0 || on_time == 0 || far_on_time == 0)
+      h.fail("lead " + std::to_string(phase_lead) + " phase checked no burst of its farthest ONU");
+    if (phase_lead > 0 && beyond_frame == 0) h.fail("no burst came from beyond a frame of round trip");
+
+    // Let ticks take every port disabled, then stop, so that the lead changes with all ports off
+    if (step == 3) break;
+    for (int p = 0; p < h.params.ports; ++p) h.write(port_block(p) + kPregCtrl, 0);
+    h.write(kRegCtrl, 1 | (field << 1));
+    uint64_t maps_before = phase_maps;
+    h.wait_frames(2);
+    if (phase_maps != maps_before) h.fail("a map was sent while every port was disabled");
+    h.write(kRegCtrl, field << 1);
+    h.wait_frames(1);
+  }
+  h.on_map = nullptr;
+  h.check_tables(256);
+}
+
 void register_extra_tests(std::map<std::string, TestFunction>& tests) {
+  tests["map_lead"] = test_map_lead;
   tests["map_withheld"] = test_map_withheld;
   tests["axil_rules"] = test_axil_rules;
   tests["table_errors"] = test_table_errors;

@@ -39,7 +39,7 @@ void OnuPopulation::arrivals(int port, uint32_t frame) {
 }
 
 std::vector<PhySample> OnuPopulation::plan_frame(const MapFrame& map, const SupConfig& sup,
-                                                 int guard) {
+                                                 int guard, int64_t map_ahead) {
   std::vector<PhySample> samples(kFrameWords);
   PhySample spill;
   auto at = [&](int q) -> PhySample& {
@@ -91,7 +91,16 @@ std::vector<PhySample> OnuPopulation::plan_frame(const MapFrame& map, const SupC
     log.delimiter = x;
     log.kind = fault.kind;
 
-    bool silent = onu.silent || fault.kind == kFaultSilent ||
+    // An ONU sends only if the map reached it a round trip before the burst arrives
+    bool map_late = false;
+    if (map_ahead >= 0) {
+      int64_t slack = map_ahead + start + offset - onu.round_trip;
+      least_map_slack = std::min(least_map_slack, slack);
+      map_late = slack < 0;
+      if (map_late) bursts_map_late++;
+    }
+
+    bool silent = onu.silent || map_late || fault.kind == kFaultSilent ||
                   (fault.kind == kFaultNone && missing_rate > 0 && unit(rng_) < missing_rate);
     if (silent) {
       bursts_silenced++;

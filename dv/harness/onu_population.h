@@ -42,6 +42,7 @@ struct OnuState {
   int delim = 1;
   bool active = true;
   uint32_t eqd = 1000;
+  int64_t round_trip = 0;
   int64_t delay_error = 0;
   bool silent = false;
 };
@@ -69,8 +70,10 @@ class OnuPopulation {
     allocs.resize(kMaxPorts);
   }
 
-  // Build the samples that the ONUs send for one received map
-  std::vector<PhySample> plan_frame(const MapFrame& map, const SupConfig& sup, int guard);
+  // Build the samples that the ONUs send for one received map. map_ahead is the number of
+  // line words from the map leaving to its frame's port boundary, negative when not known.
+  std::vector<PhySample> plan_frame(const MapFrame& map, const SupConfig& sup, int guard,
+                                    int64_t map_ahead = -1);
 
   // Payload word of an allocation, unique per position
   static uint32_t payload_word(int port, uint32_t frame, int alloc, int index);
@@ -89,6 +92,8 @@ class OnuPopulation {
   uint64_t reports_sent = 0;
   uint64_t reports_corrupted = 0;
   uint64_t bursts_silenced = 0;
+  uint64_t bursts_map_late = 0;
+  int64_t least_map_slack = INT64_MAX;
 
  private:
   void arrivals(int port, uint32_t frame);

@@ -218,7 +218,7 @@ class Model {
 
   int quiet_interval() const;
   int usable_end(int p) const;
-  int lead() const { return static_cast<int>(bits(ctrl, 2, 1)); }
+  int lead() const { return bits(ctrl, 2, 1) == 3 ? 2 : static_cast<int>(bits(ctrl, 2, 1)); }
   bool dba_enable() const { return ctrl & 1; }
 
   // Record an error and log it
