@@ -8,6 +8,7 @@ common/eld_ram_1rw.v
 common/eld_ram_1r1w.v
 common/eld_async_fifo.v
 common/eld_fifo_flops.v
+common/eld_reg_slice.v
 common/eld_fifo_ram.v
 common/eld_fifo.v
 common/eld_secded_enc.v

@@ -195,3 +195,51 @@ module eld_async_fifo_checker #(
   ));
 
 endmodule
+
+module eld_reg_slice_checker #(
+    parameter int WIDTH = 32
+) (
+    input logic             clk,
+    input logic             rst,
+    input logic             s_valid,
+    input logic             s_ready,
+    input logic [WIDTH-1:0] s_data,
+    input logic             m_valid,
+    input logic             m_ready,
+    input logic [WIDTH-1:0] m_data,
+    input logic             out_valid_reg,
+    input logic             skid_valid_reg
+);
+
+  logic [1:0] count;
+  assign count = 2'(out_valid_reg) + 2'(skid_valid_reg);
+
+  // The skid entry is used only behind a full output
+  a_skid_behind_output :
+  assert property (@(posedge clk) disable iff (rst) skid_valid_reg |-> out_valid_reg);
+
+  // Count follows the transfers
+  a_count_step :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> int'(count) == int'($past(
+      count
+  )) + int'($past(
+      s_valid && s_ready
+  )) - int'($past(
+      m_valid && m_ready
+  )));
+
+  // Output holds until taken
+  a_output_hold :
+  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(
+      m_data
+  ));
+
+  // An input word taken into an empty slice shows next
+  a_empty_passes :
+  assert property (@(posedge clk) disable iff (rst) s_valid && s_ready && !m_valid |=> m_valid && m_data == $past(
+      s_data
+  ));
+
+endmodule

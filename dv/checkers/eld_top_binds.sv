@@ -24,6 +24,8 @@ bind eld_async_fifo eld_async_fifo_checker #(
     .rd_ptr_gray_reg(rd_ptr_gray_reg)
 );
 
+bind eld_reg_slice eld_reg_slice_checker #(.WIDTH(WIDTH)) u_checker (.*);
+
 bind eld_fifo_flops eld_fifo_flops_checker #(
     .WIDTH  (WIDTH),
     .DEPTH  (DEPTH),

@@ -763,6 +763,16 @@ module eld_top #(
   wire [`ELD_EQD_W-1:0]     map_grant_eqd;
   wire                      map_grant_last;
   wire [`ELD_FRAME_W*P-1:0] barrier_frame;
+  wire                      dba_grant_valid;
+  wire                      dba_grant_ready;
+  wire [`ELD_ALLOC_W-1:0]   dba_grant_alloc;
+  wire [`ELD_ONU_W-1:0]     dba_grant_onu;
+  wire [`ELD_RATE_W-1:0]    dba_grant_len;
+  wire [5:0]                dba_grant_preamble;
+  wire [1:0]                dba_grant_delim;
+  wire [`ELD_EQD_W-1:0]     dba_grant_eqd;
+  wire                      dba_grant_last;
+  localparam GRANT_W = `ELD_ALLOC_W + `ELD_ONU_W + `ELD_RATE_W + 6 + 2 + `ELD_EQD_W + 1;
 
   eld_dba #(
       .NUM_PORTS      (NUM_PORTS),
@@ -837,15 +847,15 @@ module eld_top #(
       .map_frame_quiet_length (map_frame_quiet_length),
       .map_frame_guard        (map_frame_guard),
       .map_frame_withhold     (map_frame_withhold),
-      .map_grant_valid        (map_grant_valid),
-      .map_grant_ready        (map_grant_ready),
-      .map_grant_alloc        (map_grant_alloc),
-      .map_grant_onu          (map_grant_onu),
-      .map_grant_len          (map_grant_len),
-      .map_grant_preamble     (map_grant_preamble),
-      .map_grant_delim        (map_grant_delim),
-      .map_grant_eqd          (map_grant_eqd),
-      .map_grant_last         (map_grant_last),
+      .map_grant_valid        (dba_grant_valid),
+      .map_grant_ready        (dba_grant_ready),
+      .map_grant_alloc        (dba_grant_alloc),
+      .map_grant_onu          (dba_grant_onu),
+      .map_grant_len          (dba_grant_len),
+      .map_grant_preamble     (dba_grant_preamble),
+      .map_grant_delim        (dba_grant_delim),
+      .map_grant_eqd          (dba_grant_eqd),
+      .map_grant_last         (dba_grant_last),
       .pass_running           (pass_running),
       .pass_cycles_last       (pass_cycles_last),
       .pass_cycles_max        (pass_cycles_max),
@@ -859,6 +869,22 @@ module eld_top #(
       .ev_ierr                (ev_ierr[8*CH_DBA+:8]),
       .ev_addr                (ev_addr[64*CH_DBA+:64]),
       .ev_covered             (ev_covered[CH_DBA])
+  );
+
+  // Register the grants, so that the map builder's cost adders start from flops
+  eld_reg_slice #(
+      .WIDTH(GRANT_W)
+  ) u_grant_slice (
+      .clk    (clk),
+      .rst    (core_rst),
+      .s_valid(dba_grant_valid),
+      .s_ready(dba_grant_ready),
+      .s_data ({dba_grant_alloc, dba_grant_onu, dba_grant_len, dba_grant_preamble, dba_grant_delim,
+                dba_grant_eqd, dba_grant_last}),
+      .m_valid(map_grant_valid),
+      .m_ready(map_grant_ready),
+      .m_data ({map_grant_alloc, map_grant_onu, map_grant_len, map_grant_preamble, map_grant_delim,
+                map_grant_eqd, map_grant_last})
   );
 
   wire [P-1:0]    tl_valid;
