@@ -90,6 +90,10 @@ module eld_ingest #(
   // Per-port counters and barriers
   reg  [          32*NUM_PORTS-1:0] written_reg;
   reg  [          32*NUM_PORTS-1:0] discarded_reg;
+  reg  [             NUM_PORTS-1:0] written_step_reg;
+  reg  [             NUM_PORTS-1:0] discarded_step_reg;
+  wire [             NUM_PORTS-1:0] count_port;
+  localparam [NUM_PORTS-1:0] PORT_ONE = 1;
   reg  [`ELD_FRAME_W*NUM_PORTS-1:0] barrier_reg;
 
   function [15:0] crc16_48;
@@ -266,22 +270,47 @@ module eld_ingest #(
   assign m_ev_addr = {{(64 - `ELD_GALLOC_W) {1'b0}}, b_galloc_reg};
   assign m_ev_covered = 1'b0;
 
-  // Count reports and move the barrier once earlier reports are written
+  // Move the barrier once earlier reports are written
   always @(posedge clk) begin
     if (rst) begin
-      written_reg   <= {(32 * NUM_PORTS) {1'b0}};
-      discarded_reg <= {(32 * NUM_PORTS) {1'b0}};
-      barrier_reg   <= {(`ELD_FRAME_W * NUM_PORTS) {1'b1}};
-    end else if (b_done) begin
-      if (b_boundary_reg) begin
-        barrier_reg[`ELD_FRAME_W*b_port_reg+:`ELD_FRAME_W] <= b_frame_reg;
-      end else if (b_good_reg) begin
-        written_reg[32*b_port_reg+:32] <= written_reg[32*b_port_reg+:32] + 32'd1;
-      end else begin
-        discarded_reg[32*b_port_reg+:32] <= discarded_reg[32*b_port_reg+:32] + 32'd1;
-      end
+      barrier_reg <= {(`ELD_FRAME_W * NUM_PORTS) {1'b1}};
+    end else if (b_done && b_boundary_reg) begin
+      barrier_reg[`ELD_FRAME_W*b_port_reg+:`ELD_FRAME_W] <= b_frame_reg;
     end
   end
+
+  // Count reports a cycle later with one incrementer per port, to keep the port
+  // decode out of the counters' carry
+  assign count_port = PORT_ONE << b_port_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      written_step_reg   <= {NUM_PORTS{1'b0}};
+      discarded_step_reg <= {NUM_PORTS{1'b0}};
+    end else begin
+      written_step_reg   <= (b_done && !b_boundary_reg && b_good_reg) ? count_port : {NUM_PORTS{1'b0}};
+      discarded_step_reg <= (b_done && !b_boundary_reg && !b_good_reg) ? count_port : {NUM_PORTS{1'b0}};
+    end
+  end
+
+  genvar count_index;
+  generate
+    for (count_index = 0; count_index < NUM_PORTS; count_index = count_index + 1) begin : g_count
+      always @(posedge clk) begin
+        if (rst) begin
+          written_reg[32*count_index+:32]   <= 32'd0;
+          discarded_reg[32*count_index+:32] <= 32'd0;
+        end else begin
+          if (written_step_reg[count_index]) begin
+            written_reg[32*count_index+:32] <= written_reg[32*count_index+:32] + 32'd1;
+          end
+          if (discarded_step_reg[count_index]) begin
+            discarded_reg[32*count_index+:32] <= discarded_reg[32*count_index+:32] + 32'd1;
+          end
+        end
+      end
+    end
+  endgenerate
 
   assign reports_written = written_reg;
   assign reports_discarded = discarded_reg;

@@ -185,6 +185,7 @@ module eld_sup_lane #(
   reg  [       `ELD_EQD_W-1:0] drift_eqd_reg;
   reg  [                 31:0] drift_dropped_reg;
   reg  [                 31:0] burst_count_reg;
+  reg                          on_time_reg;
   wire                         drift_load;
 
   // Count frames and positions from the entry flags
@@ -457,11 +458,19 @@ module eld_sup_lane #(
   assign m_drift_eqd = drift_eqd_reg;
   assign drift_dropped = drift_dropped_reg;
 
-  // Count on-time bursts
+  // Count on-time bursts a cycle late, to keep the class logic out of the counter's carry
+  always @(posedge clk) begin
+    if (rst) begin
+      on_time_reg <= 1'b0;
+    end else begin
+      on_time_reg <= on_time;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       burst_count_reg <= 32'd0;
-    end else if (on_time) begin
+    end else if (on_time_reg) begin
       burst_count_reg <= burst_count_reg + 32'd1;
     end
   end

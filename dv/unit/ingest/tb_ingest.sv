@@ -461,7 +461,8 @@ module tb_ingest;
       errors++;
     end
 
-    // Counters
+    // Counters, once the last count has landed
+    repeat (4) @(posedge clk);
     for (int p = 0; p < P; p++) begin
       if (int'(reports_written[32*p+:32]) != written[p] || int'(reports_discarded[32*p+:32]) != discarded[p]) begin
         $error("port %0d: counters %0d written %0d discarded, expected %0d %0d", p,

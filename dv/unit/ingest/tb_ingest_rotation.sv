@@ -357,7 +357,8 @@ module tb_ingest_rotation #(
     end
     wait_drain("gaps and stalls", 40 * N * ROUNDS);
 
-    // Counters against the testbench's own counts
+    // Counters against the testbench's own counts, once the last count has landed
+    repeat (4) @(posedge clk);
     for (int p = 0; p < N; p++) begin
       if (int'(reports_written[32*p+:32]) != reports[p] || written[p] != reports[p]
           || reports_discarded[32*p+:32] != 0) begin
