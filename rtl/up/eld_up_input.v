@@ -53,6 +53,10 @@ module eld_up_input #(
   wire [   NUM_PORTS-1:0] overflow_pulse;
   reg  [   NUM_PORTS-1:0] overflow_pending_reg;
   reg  [   NUM_PORTS-1:0] overflow_pending_next;
+  reg  [   NUM_PORTS-1:0] overflow_second_reg;
+  reg  [   NUM_PORTS-1:0] overflow_second_next;
+  wire [   NUM_PORTS-1:0] pending_kept;
+  wire [   NUM_PORTS-1:0] second_kept;
   reg  [   NUM_PORTS-1:0] last_port_reg;
   wire [   NUM_PORTS-1:0] pick;
   reg  [PORT_INDEX_W-1:0] pick_index;
@@ -224,16 +228,17 @@ module eld_up_input #(
     end
   endgenerate
 
-  // Keep one overflow event pending per port
+  // Keep up to two overflow events pending per port. A record shows nothing
+  // more after its second error, which sets OF, so further drops can merge.
   assign pick    = round_robin(overflow_pending_reg, last_port_reg);
   assign ev_load = (overflow_pending_reg != {NUM_PORTS{1'b0}}) && (!ev_valid_reg || ev_ready);
+  assign pending_kept = ev_load ? (overflow_pending_reg & ~(pick & ~overflow_second_reg))
+                                : overflow_pending_reg;
+  assign second_kept = ev_load ? (overflow_second_reg & ~pick) : overflow_second_reg;
 
   always @(*) begin
-    overflow_pending_next = overflow_pending_reg;
-    if (ev_load) begin
-      overflow_pending_next = overflow_pending_next & ~pick;
-    end
-    overflow_pending_next = overflow_pending_next | overflow_pulse;
+    overflow_pending_next = pending_kept | overflow_pulse;
+    overflow_second_next  = second_kept | (pending_kept & overflow_pulse);
   end
 
   integer i;
@@ -249,11 +254,13 @@ module eld_up_input #(
   always @(posedge clk) begin
     if (rst) begin
       overflow_pending_reg <= {NUM_PORTS{1'b0}};
+      overflow_second_reg  <= {NUM_PORTS{1'b0}};
       last_port_reg        <= {NUM_PORTS{1'b0}};
       ev_valid_reg         <= 1'b0;
       ev_port_reg          <= {PORT_INDEX_W{1'b0}};
     end else begin
       overflow_pending_reg <= overflow_pending_next;
+      overflow_second_reg  <= overflow_second_next;
       if (ev_load) begin
         last_port_reg <= pick;
         ev_valid_reg  <= 1'b1;

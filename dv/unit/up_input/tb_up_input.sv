@@ -13,6 +13,13 @@ module tb_up_input;
   localparam int LINE_HALF_PS = 1607;
   localparam int SLOW_CORE_HALF_PS = 4000;
 
+  // A core clock just below the line rate fills the FIFOs slowly, so each
+  // port drops an occasional sample rather than a run of them
+  localparam int CREEP_CORE_HALF_PS = 1650;
+
+  // Core cycles after a core reset in which the input FIFOs may still restart
+  localparam int RESTART_CYCLES = 64;
+
   // Samples that may be missing: after a core reset the first ones are lost
   // up to a point and then every one arrives; while the FIFO overflows any
   // of them may be dropped
@@ -24,6 +31,8 @@ module tb_up_input;
     logic [ENTRY_W-1:0] entry;
     int                 kind;
   } sample_t;
+
+  typedef logic [12*NUM_PORTS-1:0] bundle_t;
 
   logic                         clk;
   logic                         line_clk;
@@ -191,6 +200,24 @@ module tb_up_input;
   longint unsigned line_cycle;
   int              sequence_number    [NUM_PORTS];
 
+  // A write that a line reset may hold back by one frame: the first frame
+  // after the release may use either set, and the next one uses the new set
+  bit              change_late_ok;
+  bit              either_frame;
+  int              either_offset      [NUM_PORTS];
+  bit              old_fits;
+  bit              new_fits;
+  bit              either_reported;
+
+  // Offset bundles seen by the line side
+  int              bundles_seen;
+  bundle_t         last_bundle;
+
+  // Port records kept by the error-record rules from the events taken
+  bit              ev_hold_low;
+  bit              record_valid       [NUM_PORTS];
+  bit              record_overflow    [NUM_PORTS];
+
   // Scoreboard
   sample_t         expected           [NUM_PORTS] [$];
   bit              resynced           [NUM_PORTS];
@@ -232,7 +259,20 @@ module tb_up_input;
         errors++;
       end
       if (expect_start) frames_seen++;
-      if (!boundary_check_off) begin
+      if (!boundary_check_off && either_frame) begin
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          if (line_boundary[port] !== (model_running && model_word == model_offset[port]))
+            old_fits = 1'b0;
+          if (line_boundary[port] !== (model_running && model_word == either_offset[port]))
+            new_fits = 1'b0;
+        end
+        if (!old_fits && !new_fits && !either_reported) begin
+          $error("line cycle %0d: boundaries %b at word %0d fit neither offset set", line_cycle,
+                 line_boundary, model_word);
+          errors++;
+          either_reported = 1'b1;
+        end
+      end else if (!boundary_check_off) begin
         for (int port = 0; port < NUM_PORTS; port++) begin
           bit expect_boundary;
           expect_boundary = model_running && (model_word == model_offset[port]);
@@ -256,7 +296,8 @@ module tb_up_input;
           sample.entry[`ELD_LINE_FEC_VALID] = phy_fec_valid[port];
           sample.entry[`ELD_LINE_FEC_CORR_LSB+:4] = phy_fec_corrected[4*port+:4];
           sample.entry[`ELD_LINE_FEC_UNCORR] = phy_fec_uncorrectable[port];
-          sample.entry[`ELD_LINE_BOUNDARY] = model_word == model_offset[port];
+          sample.entry[`ELD_LINE_BOUNDARY] = model_word == ((either_frame && !old_fits) ?
+              either_offset[port] : model_offset[port]);
           sample.entry[`ELD_LINE_FRAME_START] = model_word == 0;
           sample.kind = overflow_window ? DROPPABLE : core_window ? RESTART : SURE;
           expected[port].push_back(sample);
@@ -272,7 +313,21 @@ module tb_up_input;
         model_running = 1'b1;
       end
       if (model_running && model_word == 0) begin
-        if (offset_change_due) begin
+        if (either_frame) begin
+          string used;
+          used = !old_fits ? "new" : new_fits ? "old and new" : "old";
+          $display("line cycle %0d: the frame after the line reset fits the %s offsets",
+                   line_cycle, used);
+          either_frame = 1'b0;
+        end
+        if (offset_change_due && change_late_ok) begin
+          either_frame    = 1'b1;
+          either_offset   = next_offset;
+          old_fits        = 1'b1;
+          new_fits        = 1'b1;
+          either_reported = 1'b0;
+          change_late_ok  = 1'b0;
+        end else if (offset_change_due) begin
           model_offset      = next_offset;
           offset_change_due = 1'b0;
         end
@@ -283,7 +338,7 @@ module tb_up_input;
 
   // Take every entry the core presents and match it in order
   always @(posedge clk) begin
-    ev_ready <= ($urandom_range(99, 0) < 85);
+    ev_ready <= !ev_hold_low && ($urandom_range(99, 0) < 85);
     if (checking && !rst) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (line_valid[port]) begin
@@ -316,6 +371,8 @@ module tb_up_input;
       if (ev_valid && ev_ready) begin
         if (ev_sev == `ELD_SEV_UE && ev_ierr == `ELD_IERR_IN_OVERFLOW && ev_addr == 64'd0 && !ev_covered && ev_record < 4'(NUM_PORTS) && overflow_window) begin
           overflow_events[int'(ev_record)]++;
+          if (record_valid[int'(ev_record)]) record_overflow[int'(ev_record)] = 1'b1;
+          record_valid[int'(ev_record)] = 1'b1;
         end else begin
           $error("unexpected event record %0d sev %0d code %h addr %h covered %0d", ev_record,
                  ev_sev, ev_ierr, ev_addr, ev_covered);
@@ -323,6 +380,14 @@ module tb_up_input;
           errors++;
         end
       end
+    end
+  end
+
+  // Watch the offset bundles arriving on the line side
+  always @(posedge line_clk) begin
+    if (u_frame.bundle_valid) begin
+      bundles_seen++;
+      last_bundle = u_frame.bundle_data;
     end
   end
 
@@ -334,6 +399,11 @@ module tb_up_input;
   // Write new offsets in mid-frame; they apply at the next word 0
   task automatic write_offsets(input string label);
     @(negedge clk);
+    set_offsets(label);
+  endtask
+
+  // Drive new offsets at once; they apply at the next word 0
+  function automatic void set_offsets(input string label);
     for (int port = 0; port < NUM_PORTS; port++) begin
       case ($urandom_range(
           5, 0
@@ -346,7 +416,14 @@ module tb_up_input;
     end
     offset_change_due = 1'b1;
     $display("%s: offsets %p from the next frame", label, next_offset);
-  endtask
+  endfunction
+
+  // Offsets as programmed, in the layout of the bundle
+  function automatic bundle_t programmed_bundle();
+    bundle_t bundle;
+    for (int port = 0; port < NUM_PORTS; port++) bundle[12*port+:12] = 12'(next_offset[port]);
+    return bundle;
+  endfunction
 
   // Check that every expected sample has arrived
   task automatic check_drained(input string label);
@@ -373,6 +450,193 @@ module tb_up_input;
     end
   endfunction
 
+  // Close the restart window 64 core cycles after the core reset ends
+  task automatic end_restart_window();
+    wait (!rst);
+    repeat (RESTART_CYCLES) @(posedge clk);
+    core_window = 1'b0;
+  endtask
+
+  // Wait until the new offsets are in force and a whole frame's boundaries
+  // have been checked against them
+  task automatic wait_offsets_in_force();
+    while (offset_change_due || either_frame) wait_word(0);
+    wait_word(4100);
+  endtask
+
+  // Check that the line side was sent the programmed offsets again
+  task automatic check_resent(input string label, input int bundles_before);
+    if (bundles_seen == bundles_before) begin
+      $error("%s: no offset bundle reached the line side after the reset", label);
+      errors++;
+    end else if (last_bundle !== programmed_bundle()) begin
+      $error("%s: last bundle %h, programmed offsets %h", label, last_bundle, programmed_bundle());
+      errors++;
+    end
+    $display("%s: %0d bundles after the reset, offsets in force %p", label,
+             bundles_seen - bundles_before, model_offset);
+  endtask
+
+  // Reset the line alone around an offset write. A negative write_ps writes
+  // that long before the reset, so the write may still be crossing.
+  task automatic line_reset_case(input int write_ps, input int reset_ps);
+    string label;
+    int    bundles_before;
+    int    errors_before;
+    label = $sformatf("line reset %0d ps long, write at %0d ps", reset_ps, write_ps);
+    errors_before = errors;
+    wait_word(5000);
+    $display("%s: start at word %0d", label, model_word);
+    if (write_ps < 0) begin
+      @(negedge clk);
+      set_offsets(label);
+      change_late_ok = 1'b1;
+      #((-write_ps) * 1ps);
+    end
+    @(negedge line_clk);
+    line_rst_in = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int i = 0; i < expected[port].size(); i++) expected[port][i].kind = DROPPABLE;
+    end
+    fork
+      if (write_ps >= 0) begin
+        #(write_ps * 1ps);
+        @(negedge clk);
+        set_offsets(label);
+        change_late_ok = 1'b1;
+      end
+      begin
+        #(reset_ps * 1ps);
+        wait (line_rst);
+        bundles_before = bundles_seen;
+        line_rst_in = 1'b0;
+      end
+    join
+    wait_offsets_in_force();
+    check_resent(label, bundles_before);
+    check_drained(label);
+    if (errors != errors_before) $display("%s: %0d errors", label, errors - errors_before);
+  endtask
+
+  // Reset the core alone and write new offsets write_cycle cycles after the
+  // release, or leave them at zero when write_cycle is negative
+  task automatic core_reset_case(input int write_cycle, input int reset_ps);
+    string label;
+    int    bundles_before;
+    int    errors_before;
+    label = $sformatf("core reset %0d ps long, write in cycle %0d", reset_ps, write_cycle);
+    errors_before = errors;
+    wait_word(5000);
+    $display("%s: start at word %0d", label, model_word);
+    @(negedge clk);
+    core_rst_in        = 1'b1;
+    core_window        = 1'b1;
+    boundary_check_off = 1'b1;
+    mark_restart();
+    port_offset = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      next_offset[port]  = 0;
+      model_offset[port] = 0;
+    end
+    offset_change_due = 1'b0;
+    change_late_ok    = 1'b0;
+    #(reset_ps * 1ps);
+    core_rst_in = 1'b0;
+    fork
+      end_restart_window();
+      begin
+        wait (!rst);
+        bundles_before = bundles_seen;
+        if (write_cycle >= 0) begin
+          repeat (write_cycle) @(posedge clk);
+          @(negedge clk);
+          set_offsets(label);
+        end
+      end
+    join
+    wait_offsets_in_force();
+    check_resent(label, bundles_before);
+    check_drained(label);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (!resynced[port]) begin
+        $error("%s: port %0d: no entry arrived after the core reset", label, port);
+        errors++;
+      end
+    end
+    if (errors != errors_before) $display("%s: %0d errors", label, errors - errors_before);
+  endtask
+
+  // Make the FIFOs overflow and compare each port record, as the events
+  // taken leave it, with the record that one UE per dropped sample gives
+  task automatic overflow_episode(input string label, input int half_ps, input int line_cycles,
+                                  input bit hold_events, input bit every_event);
+    int dropped_before[NUM_PORTS];
+    int events_before [NUM_PORTS];
+    int errors_before;
+    errors_before  = errors;
+    dropped_before = skipped;
+    events_before  = overflow_events;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      record_valid[port]    = 1'b0;
+      record_overflow[port] = 1'b0;
+    end
+    $display("%s: core half period %0d ps for %0d line cycles at word %0d%s", label, half_ps,
+             line_cycles, model_word, hold_events ? ", events held back" : "");
+    overflow_window = 1'b1;
+    ev_hold_low     = hold_events;
+    core_half_ps    = half_ps;
+    repeat (line_cycles) @(posedge line_clk);
+    core_half_ps = CORE_HALF_PS;
+    repeat (200) @(posedge line_clk);
+    ev_hold_low = 1'b0;
+    repeat (200) @(posedge line_clk);
+    overflow_window = 1'b0;
+    repeat (60) @(posedge line_clk);
+    check_drained(label);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      int dropped;
+      int taken;
+      dropped = skipped[port] - dropped_before[port];
+      taken   = overflow_events[port] - events_before[port];
+      $display("%s: port %0d: %0d samples dropped, %0d events, record V %0d OF %0d", label, port,
+               dropped, taken, record_valid[port], record_overflow[port]);
+      if (dropped < 2) begin
+        $error("%s: port %0d dropped %0d samples, too few to test the record", label, port,
+               dropped);
+        errors++;
+      end
+      if (record_valid[port] != (dropped >= 1) || record_overflow[port] != (dropped >= 2)) begin
+        $error("%s: port %0d record V %0d OF %0d after %0d drops, expected V %0d OF %0d", label,
+               port, record_valid[port], record_overflow[port], dropped, dropped >= 1,
+               dropped >= 2);
+        errors++;
+      end
+      if (every_event && taken != dropped) begin
+        $error("%s: port %0d: %0d events for %0d dropped samples", label, port, taken, dropped);
+        errors++;
+      end
+    end
+    if (errors != errors_before) $display("%s: %0d errors", label, errors - errors_before);
+  endtask
+
+  // Writes relative to the start of a 40 ns line reset, from crossing
+  // before it to just after its release
+  localparam int LINE_WRITE_PS[12] = '{
+      -30000,
+      -12000,
+      -8000,
+      -6000,
+      -4000,
+      -2000,
+      0,
+      20000,
+      38000,
+      41000,
+      43000,
+      46000
+  };
+  localparam int CORE_WRITE_CYCLES[6] = '{0, 1, 2, 3, 5, 8};
+
   initial begin
     int dropped_before[NUM_PORTS];
 
@@ -389,6 +653,14 @@ module tb_up_input;
     line_cycle         = 0;
     port_offset        = '0;
     ev_ready           = 1'b1;
+    ev_hold_low        = 1'b0;
+    change_late_ok     = 1'b0;
+    either_frame       = 1'b0;
+    old_fits           = 1'b1;
+    new_fits           = 1'b1;
+    either_reported    = 1'b0;
+    bundles_seen       = 0;
+    last_bundle        = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       model_offset[port]    = 0;
       next_offset[port]     = 0;
@@ -397,6 +669,8 @@ module tb_up_input;
       delivered[port]       = 0;
       skipped[port]         = 0;
       overflow_events[port] = 0;
+      record_valid[port]    = 1'b0;
+      record_overflow[port] = 1'b0;
     end
 
     // Power up with both resets, line released first. State is undefined
@@ -414,8 +688,7 @@ module tb_up_input;
     line_rst_in = 1'b0;
     #(300ns);
     core_rst_in = 1'b0;
-    #(200ns);
-    core_window = 1'b0;
+    end_restart_window();
     wait (line_up);
     $display("power-up: line up after %0d line cycles", line_cycle);
 
@@ -469,8 +742,7 @@ module tb_up_input;
     offset_change_due = 1'b0;
     #(60ns);
     core_rst_in = 1'b0;
-    #(200ns);
-    core_window = 1'b0;
+    end_restart_window();
     wait_word(20000);
     write_offsets("after core reset");
     wait_word(5000);
@@ -499,8 +771,7 @@ module tb_up_input;
     offset_change_due = 1'b0;
     #(1ns);
     core_rst_in = 1'b0;
-    #(200ns);
-    core_window = 1'b0;
+    end_restart_window();
     wait_word(14000);
     check_drained("short core reset");
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -537,12 +808,32 @@ module tb_up_input;
                skipped[port] - dropped_before[port]);
     end
 
+    // Line reset alone with a write before, during and just after it
+    write_offsets("before the line resets");
+    wait_offsets_in_force();
+    foreach (LINE_WRITE_PS[i]) line_reset_case(LINE_WRITE_PS[i], 40000);
+    line_reset_case(-4000, 1000);
+    line_reset_case(0, 1000);
+
+    // Core reset alone with the line up, offsets written from the first
+    // cycle after it or left at zero
+    foreach (CORE_WRITE_CYCLES[i]) core_reset_case(CORE_WRITE_CYCLES[i], 60000);
+    core_reset_case(0, 1000);
+    core_reset_case(-1, 60000);
+
     // One more frame start with the offsets in force
     wait_word(200);
     write_offsets("last write");
     wait_word(100);
     wait_word(4100);
     check_drained("final");
+
+    // Drops with every event taken, then with the events held back. This
+    // goes last because Verilator stops at the first error.
+    wait_word(20000);
+    overflow_episode("sparse drops", CREEP_CORE_HALF_PS, 900, 1'b0, 1'b1);
+    wait_word(30000);
+    overflow_episode("events held back", CREEP_CORE_HALF_PS, 900, 1'b1, 1'b0);
 
     $display("%0d frames, %0d line cycles, %0d entries on port 0", frames_seen, line_cycle,
              delivered[0]);
@@ -554,7 +845,7 @@ module tb_up_input;
   end
 
   initial begin
-    #(5ms);
+    #(20ms);
     $fatal(1, "TEST FAILED: time-out");
   end
 
