@@ -132,6 +132,9 @@ module eld_sup_timeline #(
   wire [       ALC_W-1:0] alc_data;
   wire                    alc_s_ready;
   wire [       ALC_W-1:0] alc_head;
+  wire                    alc_queue_valid;
+  wire                    alc_queue_ready;
+  wire [       ALC_W-1:0] alc_queue_head;
   wire [    RECORD_W-1:0] rec_head;
 
   // Descriptor fields
@@ -354,13 +357,27 @@ module eld_sup_timeline #(
       .s_valid(alc_push),
       .s_ready(alc_s_ready),
       .s_data (alc_data),
-      .m_valid(m_alc_valid),
-      .m_ready(m_alc_ready),
-      .m_data (alc_head),
+      .m_valid(alc_queue_valid),
+      .m_ready(alc_queue_ready),
+      .m_data (alc_queue_head),
       // The occupancy is not needed
       /* verilator lint_off PINCONNECTEMPTY */
       .count  ()
       /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Register the head, so that the walk's compares start from flops
+  eld_reg_slice #(
+      .WIDTH(ALC_W)
+  ) u_alloc_slice (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(alc_queue_valid),
+      .s_ready(alc_queue_ready),
+      .s_data (alc_queue_head),
+      .m_valid(m_alc_valid),
+      .m_ready(m_alc_ready),
+      .m_data (alc_head)
   );
 
   // Unpack the queue heads
