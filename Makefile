@@ -11,6 +11,7 @@ endif
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
+SBY ?= sby
 
 TOP := eld_top
 TOP_F := rtl/eld_top.f
@@ -76,6 +77,7 @@ TOP_TESTS += port_disable@min.1
 TOP_TESTS += buffer_overflow@min.1
 TOP_TESTS += sla_commit@min.1
 TOP_TESTS += windows@min.1
+TOP_TESTS += map_lead@min.1
 TOP_TESTS += one_port@mid.1
 TOP_TESTS += all_ports@mid.1
 TOP_TESTS += latency@mid.1
@@ -98,6 +100,7 @@ TOP_TESTS += drift_all_onus@max.1
 TOP_TESTS += port_disable@max.1
 TOP_TESTS += table_errors@max.1
 TOP_TESTS += sla_uncorrectable@max.1
+TOP_TESTS += map_lead@max.1
 TOP_TESTS_SIM += one_port@min.1
 TOP_TESTS_SIM += resets@min.1
 TOP_TESTS_SIM += axil_rules@min.1
@@ -156,7 +159,7 @@ help:
 	@echo "  lint         Verilator -Wall and slang on each build, slang on the testbenches"
 	@echo "  elab         synthesis tool's elaboration check of the full build"
 	@echo "  test         unit and top-level tests under both simulators"
-	@echo "  ci           lint, test and elab"
+	@echo "  ci           lint, test, elab, coverage, formal and mutants"
 	@echo "  coverage     line and branch coverage of the RTL over the unit and top-level tests"
 	@echo "  formal       SymbiYosys proofs and covers in dv/formal"
 	@echo "  mutants      the committed mutant table, each mutant against its unit test"
@@ -166,13 +169,13 @@ help:
 	@echo "  clean        remove $(BUILD)/"
 	@echo "Single tests: test-unit-<entry>-sim, test-unit-<entry>-vl, test-top-<entry>-sim, test-top-<entry>-vl"
 
-ci: lint test elab
+ci: lint test elab coverage formal mutants
 
 clean:
 	rm -rf $(BUILD)
 
 check-tools:
-	@for tool in $(VERILATOR) $(SLANG) $(YOSYS) g++ $(TEAM_TOOLS); do \
+	@for tool in $(VERILATOR) $(SLANG) $(YOSYS) $(SBY) eqy g++ python3 $(TEAM_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; \
 	done
 	$(TOOL_VERSIONS)
@@ -235,8 +238,9 @@ RESULTS := $(BUILD)/test/results
 define run_test
 	@mkdir -p $(RESULTS)
 	@echo "  run   $(1)"
-	@log=$(BUILD)/test/$(1).log; \
+	@log=$(BUILD)/test/$(1).log; start=$$(date +%s); \
 	timeout $(TEST_TIMEOUT) $(2) > $$log 2>&1; status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
 	known=$(if $(filter $(KNOWN_FAILING),$(1)),yes,no); \
 	if [ $$status -eq 0 ] && grep -q "TEST PASSED" $$log; then \
 	  result=PASS; [ $$known = no ] || result="PASS, listed in KNOWN_FAILING"; \
@@ -248,7 +252,7 @@ define run_test
 	echo "$$result" > $(RESULTS)/$(1); \
 	case $$result in \
 	  FAIL*) tail -n 20 $$log; echo "  $$result  $(1), see $$log"; exit 1;; \
-	  *) echo "  $$result  $(1)";; \
+	  *) echo "  $$result  $(1) ($$seconds s)";; \
 	esac
 endef
 
@@ -348,16 +352,36 @@ COV := $(BUILD)/coverage
 COV_FLAGS := --coverage-line --coverage-user
 COV_MIN := 90
 COV_EXCLUSIONS := dv/coverage/exclusions
-COV_DATS := $(patsubst %,$(COV)/unit-%.dat,$(UNIT_TESTS)) $(patsubst %,$(COV)/top-%.dat,$(TOP_TESTS))
 VERILATOR_COVERAGE ?= verilator_coverage
 
-# Every build and run is tried, and any that fails fails the target before the summary
+# Top-level entries run with coverage: the min ones, because a mid or max harness built
+# with coverage added one branch and no cover point for a build longer than the runs
+COV_TOP_TESTS := $(foreach t,$(TOP_TESTS),$(if $(filter min,$(call top_set,$(t))),$(t)))
+
+COV_DATS := $(patsubst %,$(COV)/unit-%.dat,$(UNIT_TESTS)) $(patsubst %,$(COV)/top-%.dat,$(COV_TOP_TESTS))
+
+# The coverage scripts do not go into any build
+COV_SOURCES := $(filter-out dv/coverage/%,$(SOURCES))
+
+# Every build and run is tried, and any that fails fails the target before the summary.
+# Both checks run, so that one failing still shows the other's figures.
 coverage: $(COV_EXCLUSIONS)
-	@rm -f $(COV)/summary.txt
+	@mkdir -p $(COV)
+	@rm -f $(COV)/summary.txt $(COV)/cover_points.txt
+	@touch $(COV)/started
 	@$(MAKE) --no-print-directory -k $(COV)/merged.dat || { echo "make coverage: FAILED"; exit 1; }
+	@# Refuse figures merged from builds of different RTL
+	@changed="$$(find $(filter rtl/%,$(COV_SOURCES)) -newer $(COV)/started 2> /dev/null)"; \
+	if [ -n "$$changed" ]; then echo "RTL changed during the run:" $$changed; \
+	  echo "make coverage: FAILED"; exit 1; fi
 	@$(VERILATOR_COVERAGE) --annotate $(COV)/annotated --annotate-min 1 $(COV)/merged.dat > /dev/null
-	@python3 dv/coverage/summary.py $(COV)/merged.dat --exclusions $(COV_EXCLUSIONS) --macros $(MACRO_F) \
-	  --minimum $(COV_MIN) --out $(COV)/summary.txt
+	@status=0; \
+	python3 dv/coverage/summary.py $(COV)/merged.dat --exclusions $(COV_EXCLUSIONS) --macros $(MACRO_F) \
+	  --minimum $(COV_MIN) --out $(COV)/summary.txt || status=1; \
+	python3 dv/coverage/cover_points.py --specification doc/interface.rst --out $(COV)/cover_points.txt \
+	  $(patsubst %,$(COV)/top-%.log,$(COV_TOP_TESTS)) || status=1; \
+	if [ $$status -ne 0 ]; then echo "make coverage: FAILED"; exit 1; fi; \
+	echo "make coverage: passed"
 
 .PHONY: $(COV)/merged.dat
 $(COV)/merged.dat: $(COV)/reference.dat $(COV_DATS)
@@ -379,19 +403,19 @@ $(COV)/unit-%.dat: $$(COV)/unit/$$(call test_name,$$*)/sim
 $(COV)/top-%.dat: $$(COV)/harness/$$(call top_set,$$*)/eld_harness
 	$(call cov_run,top-$*,$< +test=$(call top_name,$*) +seed=$(call test_seed,$*) $(call VL_RUN_ARGS,$(call test_seed,$*)))
 
-$(COV)/unit/%/sim: $(SOURCES)
+$(COV)/unit/%/sim: $(COV_SOURCES)
 	$(call logged,$(dir $@)build.log,build tb_$* with coverage,\
 	$(VERILATOR) --binary --timing $(VL_FLAGS) $(COV_FLAGS) --build-jobs $(UNIT_BUILD_JOBS) \
 	--Mdir $(dir $@) -o sim -F dv/unit/$*/tb.f --top-module tb_$*)
 
-$(foreach s,$(HARNESS_SETS),$(COV)/harness/$(s)/eld_harness): $(COV)/harness/%/eld_harness: $(SOURCES)
+$(foreach s,$(HARNESS_SETS),$(COV)/harness/$(s)/eld_harness): $(COV)/harness/%/eld_harness: $(COV_SOURCES)
 	$(call logged,$(dir $@)build.log,build the $* harness with coverage,\
 	$(VERILATOR) $(call harness_flags,$*) $(COV_FLAGS) --Mdir $(dir $@) $(HARNESS_SRCS))
 
 # Every point of every module in rtl/ with a count of zero, so that code no test reaches
 # counts as missed. The modules that nothing instantiates all become tops. The counts are
 # cleared because the run at time 0 settles the combinational blocks.
-$(COV)/reference.dat: $(SOURCES)
+$(COV)/reference.dat: $(COV_SOURCES)
 	$(call logged,$(COV)/reference/build.log,build every RTL module with coverage,\
 	$(VERILATOR) --binary -Wno-fatal -Wno-MULTITOP $(COV_FLAGS) --build-jobs $(JOBS) \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" --Mdir $(COV)/reference -o reference \
@@ -402,7 +426,6 @@ $(COV)/reference.dat: $(SOURCES)
 
 # Formal proofs, one SymbiYosys task each
 
-SBY ?= sby
 FORMAL_TASKS := map_builder.prove map_builder.cover err_record.prove err_record.cover async_fifo.prove async_fifo.cover
 FORMAL_TIMEOUT ?= 1200
 FORMAL_IDS := $(addprefix formal-,$(FORMAL_TASKS))

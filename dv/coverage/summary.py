@@ -47,11 +47,21 @@ def read_exclusions(path):
             text = text.strip()
             if not text or text.startswith("#"):
                 continue
-            match = re.fullmatch(r"(\S+):(\d+)(?:-(\d+))?(?::(\w+))?\s+(\S.*)", text)
+            match = re.fullmatch(r'(\S+):(\d+)(?:-(\d+))?(?::(\w+))?\s+"([^"]+)"\s+(\S.*)', text)
             if not match or (match.group(4) and match.group(4) not in ARMS):
-                fail(f"{path}:{number}: expected FILE:FIRST[-LAST][:ARM] and a reason")
+                fail(f'{path}:{number}: expected FILE:FIRST[-LAST][:ARM] "TEXT" and a reason')
             first = int(match.group(2))
             last = int(match.group(3) or first)
+
+            # Hold the exclusion to its source line, so that moved code makes it stale
+            try:
+                with open(match.group(1)) as source:
+                    source_lines = source.read().splitlines()
+            except OSError as error:
+                fail(f"{path}:{number}: cannot read {match.group(1)}: {error.strerror}")
+            if not 1 <= first <= last <= len(source_lines) or match.group(5) not in source_lines[first - 1]:
+                fail(f"{path}:{number}: line {first} of {match.group(1)} no longer holds "
+                     f"{match.group(5)!r}")
             exclusions.append([f"{path}:{number}", match.group(1), first, last, match.group(4), 0])
     return exclusions
 
