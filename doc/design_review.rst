@@ -1,11 +1,10 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and
-who worked concrete cases through it. A second review of the plan added five
-more cases. Each row gives the failing case, its severity, the fix or the reason
-for none, and the test or run that covers it. A test marked "planned" does not
-exist yet; the known-issues list in the README says so too.
+The rows below are the findings of the plan's design review (R1 to R11) and the
+cases of a second reading of the plan (S1 to S6). Each row gives the failing
+case, its severity, the fix or the reason for none, and the test or run that
+covers it.
 
 .. list-table::
    :header-rows: 1
@@ -24,7 +23,6 @@ exist yet; the known-issues list in the README says so too.
      - Every allocation with no grant for its poll interval gets a poll grant
        of the minimum size, reserved in pass 1.
      - ``dba`` unit test (polling cases); top test ``poll_recovery``
-       (planned)
    * - R2
      - Report slots without a frame stamp are overwritten while the pass reads
        them, so a good report is lost and the map depends on pass timing.
@@ -38,7 +36,9 @@ exist yet; the known-issues list in the README says so too.
      - high
      - Timeline bursts carry the delay their map sent, and drift tracking
        writes the absolute value ``sent - offset``.
-     - top test ``drift_step`` (planned, drift tracking not built)
+     - ``rng_drift`` unit test; top test ``drift_tracking``, which applies
+       the step in parts no larger than the search margin (see the README's
+       known issues)
    * - R4
      - With 1,024 guaranteed allocations on 512 slots, deferred frames lose
        their fixed words and each allocation gets about half its SLA.
@@ -72,21 +72,24 @@ exist yet; the known-issues list in the README says so too.
      - medium
      - The ONU entry is read once per run in pass 1 and carried in the
        scratch.
-     - ``dba`` unit test (ONU reads counted per run)
+     - ``dba`` unit test (ONU reads counted per run); top test
+       ``drift_all_onus``
    * - R9
      - A double-bit error read by the copy-back is re-encoded and later
        granted as garbage.
      - high
      - Failed data is never re-encoded: the copy engine writes a
        forced-uncorrectable pattern, a failing read-modify-write is dropped.
-     - ``table_sla`` unit test (copy-back of a bad entry, then commit)
+     - ``table_sla`` unit test (copy-back of a bad entry, then commit); top
+       tests ``table_errors`` and ``sla_uncorrectable`` reach the pass-1 read
+       only
    * - R10
      - A disabled port sends no boundary marker and the report barrier waits
        for ever.
      - medium
      - Boundary markers flow for every port and the barrier waits only for
        enabled ports.
-     - top test ``port_disable`` (planned)
+     - top test ``port_disable``
    * - R11
      - The buffer's reserved closing slot cannot close a second allocation
        that starts while the buffer is full.
@@ -123,7 +126,7 @@ exist yet; the known-issues list in the README says so too.
      - high
      - A programmable map lead of 0 to 2 frames; the timeline FIFO holds four
        frames.
-     - top test ``map_lead`` (planned)
+     - top test ``map_lead`` (leads 2, 1 and 0 with ONUs up to 20 km)
    * - S5
      - With no deferred guaranteed allocation, the rotation point never moves
        and best-effort allocations past the slot limit are starved.

@@ -31,12 +31,19 @@ Targets
        Verilator
      - ``build/test/``, ``build/unit/``, ``build/harness/``
    * - ``make ci``
-     - ``lint``, ``test`` and ``elab``
+     - ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants``
      - as above
    * - ``make coverage``
-     - Line and branch coverage of the RTL over every unit and top-level test,
-       outside CI for now
+     - Line and branch coverage of the RTL over the unit tests and a chosen
+       set of top-level tests, and the test plan's cover points
      - ``build/coverage/``
+   * - ``make formal``
+     - The SymbiYosys proofs and covers of ``dv/formal``
+     - ``build/formal/``
+   * - ``make mutants``
+     - Every mutant of ``dv/mutants/table.csv`` against its test, and the
+       equivalence proofs of the rows that have one
+     - ``build/mutants/``
    * - ``make synth``
      - Synthesis of the full build at the ASAP7 slow corner, outside CI
      - ``build/synth/``
@@ -101,13 +108,16 @@ started as follows, where ``NAME`` and ``SEED`` come from the test's entry::
 
 Tests are listed in the Makefile, one a line. A unit test is entered in
 ``UNIT_TESTS`` as ``name`` or ``name.seed``, and a top-level test in
-``TOP_TESTS`` as ``test.seed``. The seed is 1 where none is given, and must not
-be 0. To add a test, you add one line:
+``TOP_TESTS`` as ``test@set.seed``, where the set is ``min``, ``mid`` or
+``max`` (see ``doc/verification.rst``). Top-level tests run under Verilator,
+and those also entered in ``TOP_TESTS_SIM`` run under the simulator too. The
+seed is 1 where none is given, and must not be 0. To add a test, you add one
+line:
 
 .. code-block:: make
 
    UNIT_TESTS += common_fifo.7
-   TOP_TESTS += smoke.1
+   TOP_TESTS += one_port@mid.3
 
 A test passes when it exits with 0 and its log contains ``TEST PASSED``. A run
 that takes longer than ``TEST_TIMEOUT`` seconds (900 by default) fails. Every
@@ -207,6 +217,49 @@ covergroup are counted from the merged file, because ``get_coverage()``
 returns 0 under Verilator. The summary lists their hits per file, and those
 never hit. They do not fail the target. The cover points of the test plan are
 counted by the model in the top-level runs (see ``doc/verification.rst``).
+
+Formal proofs
+-------------
+
+``make formal`` runs each task of ``FORMAL_TASKS`` with SymbiYosys from
+``dv/formal`` and fails unless every task ends in PASS. A task that times out
+(``FORMAL_TIMEOUT``) or ends undecided fails. Each proof is run at a small size
+that the ``.sby`` file names, and its properties are also bound as concurrent
+assertions in the unit and top-level tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Design and size
+     - Properties
+   * - ``map_builder.prove``, ``.cover``
+     - map builder, 2 ports, k-induction (unbounded)
+     - layout of every map: order, guard, no overlap, capacity, slot limits,
+       trailer last
+   * - ``err_record.prove``, ``.cover``
+     - one error record, k-induction (unbounded)
+     - recording, replacement by severity, write-one-to-clear racing a new
+       error, group status
+   * - ``async_fifo.prove``, ``.cover``
+     - asynchronous FIFO of depth 4 with two free clocks, PDR (unbounded)
+     - nothing lost, duplicated or reordered, no overflow or underflow,
+       progress within the synchronizer depth
+
+Mutants
+-------
+
+``dv/mutants/table.csv`` holds 30 one-line faults drawn across the units by
+``dv/mutants/draw.py`` (``make mutants-table``), which picks the lines with
+``shuf`` and each fault from a fixed list of operators. A row gives the file and
+line, the old and new text and the unit test that must catch it. ``make
+mutants`` runs ``dv/mutants/run.py``, which first runs every named test
+unchanged, then applies each mutant to a copy of the tree and runs its test
+there. A row passes when the test fails on the mutant. A build error or a
+wall-clock time-out is not a kill. A row whose status is ``equivalent (eqy):
+FILE`` is instead proved equal to the original by eqy with the file in
+``dv/mutants/proofs``. At most two rows may be waived, each with its reason.
+The table must be committed before a run.
 
 Synthesis
 ---------

@@ -1,0 +1,353 @@
+Erlian-DBA top-level verification
+=================================
+
+The top-level testbench is a C++ harness around the Verilated ``eld_top``. It
+drives both clocks at their true ratio, plays an ONU population on the PHY
+inputs, and checks every map, every payload beat, the error records and the
+tables against a transaction-level reference model. The model and the tests are
+written from the interface specification (``doc/interface.rst``) and the top's
+ports only. Where the two disagree, the specification decides.
+
+Testbench structure
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Files
+     - Job
+   * - Reference model
+     - ``dv/model/eld_model.*``, ``eld_supervisor.cpp``, ``eld_records.*``,
+       ``eld_tables.h``, ``eld_crc16.*``
+     - register file, SECDED tables as good, correctable or uncorrectable
+       reads, frame numbering, DBA passes, map layout, supervision, report
+       ingest, payload packets, error records and interrupts
+   * - ONU population
+     - ``dv/harness/onu_population.*``
+     - per-port ONUs and allocations from a seed, queues with offered load,
+       bursts at the mapped positions, reports with the real occupancy, logged
+       burst faults
+   * - Harness
+     - ``dv/harness/eld_harness.*``
+     - clocks, resets, AXI4-Lite master, map and payload receivers with random
+       ``tready``, stream rule checks, cycle watchdog, and a failure for every
+       bound assertion that fires after the power-on reset has reached the
+       flops
+   * - Tests
+     - ``dv/harness/eld_tests.cpp``, ``eld_tests_review.cpp``
+     - named scenarios with fixed seeds
+
+The core clock (480 MHz) and the line clock (311.04 MHz) are generated from one
+time base with half periods of 81 and 125 units, which is their exact ratio, so
+a frame is exactly 60,000 core cycles. The line clock starts at an odd phase so
+that the two rising edges never coincide.
+
+How comparisons are made
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model follows the design at frame granularity. At line word 4,096 of every
+global frame, after every port boundary of that frame, the harness hands each
+port's recorded PHY samples of the previous frame to the model, which
+supervises that frame (classes, reports into the report table, payload packets,
+drift samples and records). The model then runs the passes of the current
+frame and the harness compares every map that the design sent for frames up to
+``frame + LEAD`` descriptor by descriptor.
+
+Some outcomes are left free by the specification, and the comparison accepts
+exactly the allowed ones:
+
+* The equalization delay of a burst descriptor may show a drift correction
+  measured in the pass frame, and must show every correction measured
+  earlier. The accepted value is then used for the timeline that supervision
+  checks.
+* Payload beats are compared per port in order, so ports may interleave.
+* A record's IERR, SERR and ADDR must match one of the errors of the highest
+  severity recorded, taken among those within 6,000 line words of the first
+  one, because the relative delay of different sources is not specified.
+  ADDR is compared only where the specification defines it.
+* Where the specification can be read two ways (see Open questions), the
+  record model keeps one copy per reading and accepts the design if it matches
+  either.
+
+Host writes that change pass inputs are made only while the scheduler is
+stopped, or for tick-sampled registers (``COMMIT``, ``CTRL``, port ``CTRL``,
+``WINDOW``) away from frame starts. The host master holds every access between
+line word 37,500 and word 900 of the next frame for this reason.
+
+Building and running
+--------------------
+
+The harness is built once per parameter set, with Verilator and with the
+simulator's Verilator front end, by the Makefile. The sets are the ends and the
+middle of each parameter range:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - NUM_PORTS
+     - ONUS_PER_PORT
+     - ALLOCS_PER_PORT
+   * - ``min``
+     - 1
+     - 32
+     - 64
+   * - ``mid``
+     - 4
+     - 128
+     - 256
+   * - ``max``
+     - 8
+     - 256
+     - 1024
+
+``make test`` runs every entry of ``TOP_TESTS`` (``test@set.seed``) under
+Verilator and those of ``TOP_TESTS_SIM`` under the simulator as well, together
+with the model's own programs ``model_tests`` and ``model_loop``. One run by
+hand looks like this:
+
+.. code-block:: sh
+
+   make build/harness/max-vl/eld_harness
+   build/harness/max-vl/eld_harness +test=one_port +seed=1
+
+Every run prints its progress and ends with ``TEST PASSED`` (exit 0) or
+``TEST FAILED`` (exit 1). A run stops with an error when the cycle watchdog
+(400 frames, ``ELD_WATCHDOG_FRAMES`` overrides it) or a wait limit expires.
+
+Debug options
+~~~~~~~~~~~~~
+
+These environment variables change the stimulus within the specification or
+add output. A run with a stimulus option prints a note. CI uses none of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Effect
+   * - ``ELD_AXI_PRIME_WRITES=1``
+     - every write is preceded by a write of the same data to the unmapped
+       address 0x070 (answered DECERR)
+   * - ``ELD_AXI_W_SKEW=N``
+     - the write data leads (N < 0) or trails (N > 0) the write address by N
+       cycles instead of a random skew from -2 to 2
+   * - ``ELD_LINE_RELEASE_DELAY=N``
+     - power-on releases the line reset N core cycles after the core reset
+       (2,000 by default; ``resets`` also checks a release after 8 cycles)
+   * - ``ELD_TRACE_AXI``, ``ELD_TRACE_FRAMES``
+     - print every host transaction, or stream counts at every frame
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``model_tests``
+     - CRC-16 against the published check value of ``123456789`` and a second
+       byte-wise implementation, report word packing, two hand-worked DBA
+       cases (guaranteed, excess share, layout, partial grant, deferral,
+       rotation), record recording, replacement, write-back clear and CE
+       counter wrap, supervision of a hand-built frame
+     - model
+   * - ``model_loop``
+     - the model and the ONU population in a closed loop without RTL, 10% bad
+       reports, every burst on time and every good report written
+     - model
+   * - ``one_port``
+     - register reset values, configuration over AXI4-Lite, commit, maps with
+       lead 0, bursts back, reports into the next map, payload out, records,
+       counters and every table entry at the end
+     - build order step 1
+   * - ``all_ports``
+     - every port at 150% offered load, random port offsets, lead 1, 20%
+       random backpressure on the payload stream, nothing lost, per-port
+       order, poison exact
+     - line-rate target
+   * - ``latency``
+     - report-to-grant latency on the last port, from the report's last word
+       at the PHY to the first map descriptor with a grant above the poll size
+     - 2-frame target
+   * - ``pass_cycles``
+     - ``PASS_CYCLES`` with every allocation of every port enabled, fails above
+       48,000
+     - pass-time target
+   * - ``resets``
+     - line reset alone in the quiet window, ``LINE_UP`` clear during it and a
+       read right after it; core reset alone in mid-traffic with ready and
+       ``tvalid`` low while it is asserted and a read presented at its release;
+       traffic checked again afterwards
+     - reset requirement
+   * - ``sla_64``
+     - 64 frames at 150% load with 5% corrupted and 5% missing reports, every
+       allocation granted at least 99% of fixed plus assured
+     - SLA target, R4
+   * - ``faults``
+     - burst fault campaign (missing, early and late swept across the window,
+       truncated, laser on through the guard, second delimiter); class counts
+       per port and frame compared exactly with the model, fraction of
+       injected faults in the right class printed and held to 99.9%
+     - classification target, R5
+   * - ``rogue``
+     - laser stuck at five points of the frame under full load, count 1 and 2,
+       ``irq_cri`` within 2 frames of the start every time
+     - rogue target, R6
+   * - ``poll_recovery``
+     - queue empties then refills, the only report fails CRC, a silent ONU
+       returns, a report-slot double-bit error: each allocation granted again
+       within its poll interval plus 2 frames
+     - R1
+   * - ``stamped_reports``
+     - model-exact maps on every port with 10% bad reports and the last port's
+       boundary at offset 4,095, so its bursts arrive late in the global frame
+     - R2
+   * - ``drift_tracking``
+     - delay steps on one ONU adding up to 1.5 guard, each within the window:
+       the offset returns within tolerance within 3 frames and stays
+     - R3
+   * - ``min_grant_burst``
+     - 512 minimum grants per port clustered at the frame start on every port
+       with 20% backpressure: no drop, order kept
+     - R7
+   * - ``drift_all_onus``
+     - one-word drift on a third of all ONUs of every port each frame at light
+       load: no burst leaves the tolerance; dropped drift samples printed
+     - R8
+   * - ``sla_uncorrectable``
+     - a double-bit error on a pass-1 SLA read: the allocation is not granted
+       and a UE with its index is recorded
+     - R9, in part
+   * - ``port_disable``
+     - a port disabled and re-enabled in mid-traffic, every other port's maps
+       arrive every frame
+     - R10
+   * - ``buffer_overflow``
+     - payload output held off across several allocations: each allocation is
+       complete, closed with poison, or dropped whole, with a UE in the port
+       record
+     - R11
+   * - ``axil_rules``
+     - DECERR, SLVERR, read-only writes, ignored address bits, SLA staging,
+       write-back clear racing an injected error, injected UE and CI raising
+       FHI and CRI, a write and a read presented in the same cycle
+     - records and register map
+   * - ``table_errors``
+     - single- and double-bit injections into each table's pass-1 read: CE or
+       UE with the entry index, suppression, state zeroed
+     - table errors
+   * - ``sla_commit``
+     - SLA rewrites and commits on every port under traffic, model-exact maps
+     - commit corner case
+   * - ``windows``
+     - discovery and ranging windows and a larger quiet interval in the layout
+     - frame layout
+   * - ``map_lead``
+     - map lead 2, 1, 0 and a lead field of 3, with ONUs from 0 to 20 km of
+       fibre (round trip up to 62,208 words): every burst on time, every map
+       sent at least the specified time before its first burst
+     - S4
+   * - ``map_withheld``
+     - port 0's map stream held off until its FIFO cannot take a frame: maps
+       withheld and recorded as the model gives, maps again after release
+     - map withholding
+
+Cover points
+~~~~~~~~~~~~
+
+Every run ends with ``COVER`` lines counted by the model: each burst class,
+each error code by severity and record kind (which includes the report
+outcomes, FEC-corrected codewords, poisoned packets, withheld maps, rogue
+declarations, injected errors and table errors), packets closed with poison,
+maps withheld and reports written. The plan expects, over the suite, a nonzero
+count for every burst class, every report code, ``POISONED``, ``MAP_WITHHELD``,
+``ROGUE``, ``INJECTED`` of each kind, and ``SINGLE_BIT`` and ``DOUBLE_BIT`` on
+each table. Partial grants, deferrals and rotation moves are covered by the
+exact map comparison in ``sla_64`` and ``all_ports``, and are not counted
+separately.
+
+Results
+-------
+
+The figures below are from the runs of ``make test`` on seed 1 under
+Verilator, on the ``max`` set. Each is printed by the run on a line that starts
+with ``RESULT``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Run
+     - Result
+     - Target
+   * - report-to-grant latency
+     - ``latency@max.1``
+     - 1.262 frames
+     - 2 frames
+   * - ``PASS_CYCLES``
+     - ``pass_cycles@max.1``
+     - 17,697
+     - 48,000
+   * - burst faults in the class the model gives and the injection intended
+     - ``faults@max.1``
+     - 1,055 of 1,055
+     - 99.9%
+   * - CRI after a stuck laser, worst of 10
+     - ``rogue@max.1``
+     - 1.931 frames
+     - 2 frames
+   * - grants over 64 frames, worst allocation, as a share of fixed plus
+       assured
+     - ``sla_64@max.1``
+     - 121.5%
+     - at least 99%
+   * - payload at 150% load with 20% backpressure
+     - ``all_ports@max.1``
+     - 12,288 packets and 129,727 beats compared, none lost or reordered
+     - nothing lost, order kept per port
+
+Known issues
+~~~~~~~~~~~~
+
+No top-level test fails. The weaknesses below are known and not yet covered.
+
+* Fault injection into a table record reaches only the next pass-1 read, so
+  the copy-back, read-modify-write and host-read uncorrectable paths cannot be
+  reached from the ports. They are tested in the ``table_sla`` and
+  ``table_ctrl`` unit tests only.
+* A drift step of 1.5 guard cannot be found in one step, because the search
+  margin must stay below the guard. ``drift_tracking`` applies it in steps no
+  larger than the margin.
+* The map stream is never held off in ``map_lead``, so the lead guarantee is
+  not tested under map backpressure. ONUs beyond the reach of leads 1 and 0
+  are inactive in those phases.
+* An ONU with a round trip above about 38,800 words (12 km) cannot be ranged
+  through the ranging window as specified, because the window starts at
+  position 0 of the frame. ``map_lead`` writes its equalization delays directly.
+* ``drift_all_onus`` runs at light load. With minimum bursts on every port at
+  the end of a frame, several hundred ONUs can still wait for their drift
+  write at the next pass, so a correction may show later than map
+  ``F + 2 + LEAD``. This was found by reasoning and is not tested.
+* The closing beat of a cut packet, ``BUF_OVERFLOW`` and ``ALLOC_DROPPED`` are
+  compared by ``buffer_overflow`` but not counted in its ``COVER`` lines.
+
+Open questions
+--------------
+
+These readings of the specification are not settled. The model accepts either
+where noted.
+
+* UET of a record whose first error was not a UE is not stated when no UE was
+  recorded. Both 0b00 and 0b01 are accepted.
+* The model compares ADDR for table errors only. The addresses that the
+  specification gives for the other port-record errors are not compared.
+* Whether a packet that is not full at the time the output is held counts
+  toward the 128 beats is not checked. ``buffer_overflow`` checks only that
+  every allocation is complete, closed with poison, or dropped whole, with a
+  UE.
+* The harness allows ``tvalid`` for three core edges after the core reset
+  input rises, because the specification gives no cycle count for it.
