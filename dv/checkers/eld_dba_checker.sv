@@ -269,8 +269,30 @@ module eld_dba_pass1_checker #(
     input logic [`ELD_POS_W-1:0] budget_next,
     input logic [    COST_W-1:0] f_cost_reg,
     input logic [           9:0] alloc_count_reg,
-    input logic [           8:0] burst_count_reg
+    input logic [           8:0] burst_count_reg,
+    input logic                  rec_valid,
+    input logic                  scratch_we
 );
+
+  int unsigned records_taken;
+  int unsigned scratch_written;
+
+  // Count records in and scratch entries out
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      records_taken   <= 0;
+      scratch_written <= 0;
+    end else begin
+      records_taken   <= records_taken + int'(rec_valid);
+      scratch_written <= scratch_written + int'(scratch_we);
+    end
+  end
+
+  // Every scratch entry comes from a record read, a few stages behind it
+  a_scratch_from_record :
+  assert property (@(posedge clk) disable iff (rst) scratch_written + int'(scratch_we) <= records_taken);
+  a_scratch_follows :
+  assert property (@(posedge clk) disable iff (rst) records_taken - scratch_written <= 16);
 
   logic [`ELD_POS_W+1:0] charged;
 

@@ -142,7 +142,9 @@ bind eld_dba_pass1 eld_dba_pass1_checker #(
     .budget_next    (budget_next),
     .f_cost_reg     (f_cost_reg),
     .alloc_count_reg(alloc_count_reg),
-    .burst_count_reg(burst_count_reg)
+    .burst_count_reg(burst_count_reg),
+    .rec_valid      (rec_valid),
+    .scratch_we     (scratch_we)
 );
 
 bind eld_dba_pass2 eld_dba_pass2_checker #(

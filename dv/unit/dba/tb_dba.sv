@@ -291,7 +291,9 @@ module tb_dba #(
       .budget_next    (budget_next),
       .f_cost_reg     (f_cost_reg),
       .alloc_count_reg(alloc_count_reg),
-      .burst_count_reg(burst_count_reg)
+      .burst_count_reg(burst_count_reg),
+      .rec_valid      (rec_valid),
+      .scratch_we     (scratch_we)
   );
 
   bind eld_dba_pass2 eld_dba_pass2_checker #(
