@@ -178,6 +178,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit of a test")
     parser.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
+    parser.add_argument("--rows", help="comma-separated ids of the rows to run, all when absent")
     args = parser.parse_args()
 
     # A row is active, "removed: why" or "waived: reason"
@@ -197,6 +198,15 @@ def main():
                and not row["status"].startswith("removed:")]
     if unknown:
         sys.exit(f"{unknown[0]['id']}: unknown status '{unknown[0]['status']}'")
+
+    # Keep only the selected rows, once the whole table has been checked
+    if args.rows:
+        selected = [name.strip() for name in args.rows.split(",") if name.strip()]
+        missing = sorted(set(selected) - {row["id"] for row in rows})
+        if missing:
+            sys.exit(f"no such rows in {TABLE}: {' '.join(missing)}")
+        active = [row for row in active if row["id"] in selected]
+        proved = [row for row in proved if row["id"] in selected]
     log(f"{len(active)} mutants to run and {len(proved)} proofs of {len(rows)} rows, "
         f"{args.jobs} at a time")
 

@@ -11,6 +11,7 @@ read_verilog -lib -Igate/rtl/include gate/rtl/common/eld_fifo.v
 read_verilog -sv -Igate/rtl/include gate/rtl/map/eld_map_builder.v gate/rtl/map/eld_map.v
 prep -flatten -top eld_map
 
-[strategy sat]
-use sat
-depth 5
+# No sat strategy: it passes a register whose reset value alone differs
+[strategy pdr]
+use sby
+engine abc pdr
