@@ -1089,7 +1089,9 @@ A DBA read of a bad entry suppresses the allocation (see DBA).
 
 The scrubber walks every entry of every table, one table read every
 ``SCRUB.INTERVAL`` core cycles when enabled, in cycles that no other client
-uses. It writes back corrected data for a single-bit error (CE) and records a UE
+uses. This rate holds for an interval of 5 or more. A scrub read and its
+write-back hold the scrubber for up to 5 cycles, so a smaller interval gives
+reads as fast as that allows, with no rate given. It writes back corrected data for a single-bit error (CE) and records a UE
 for a double-bit error, leaving the entry. Its write-back is cancelled when any
 other write hit the same entry between its read and its write.
 

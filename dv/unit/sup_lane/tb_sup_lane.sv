@@ -1342,6 +1342,65 @@ module tb_sup_lane;
     finish_phase("phase B", 0);
   endtask
 
+  // Phase C: the widest window the margin rule allows, guard 13, release 0, margin 12.
+  // A late burst is followed by an early one whose delimiter falls in the late burst's
+  // last allocation or on its last word, so the next walk starts as the late one ends.
+  task automatic phase_c();
+    frame_t fr;
+    burst_t late;
+    burst_t early;
+    burst_t b;
+    guard = 13;
+    release_words = 0;
+    margin = 12;
+    tolerance = 2;
+    filter = 16;
+    rogue_count = 1;
+    quiet = 2 * filter + 2 * margin + 8;
+    reset_lane();
+    expected_on_time = 0;
+
+    // Sweep the early burst's delimiter over the late burst's last allocation
+    for (int round = 0; round < 2; round++) begin
+      fr = new_frame(0, 0);
+      for (int d = -margin; d <= -6; d++) begin
+        b = add_burst(fr, 4, 0, 1, 0);
+        b.intent = 0;
+        late = add_burst(fr, 4, 0, 2 + round, margin);
+        late.release_words = 0;
+        late.intent = `ELD_IERR_OVERLAP;
+        early = add_burst(fr, 4, 0, 1 + round, d);
+        early.intent = `ELD_IERR_OVERLAP;
+        // The early delimiter lands on the late burst's last word when d is -6
+        if (early.x + early.offset >= late.e + late.offset ||
+            early.x + early.offset < late.alloc_start[late.alloc_id.size()-1] + late.offset) begin
+          $error("phase C: delimiter at %0d is outside the last allocation %0d to %0d",
+                 early.x + early.offset, late.alloc_start[late.alloc_id.size()-1] + late.offset,
+                 late.e + late.offset - 1);
+          errors++;
+        end
+      end
+      b = add_burst(fr, 4, 0, 1, 0);
+      b.intent = 0;
+      frames.push_back(fr);
+    end
+
+    // The line drops in the last allocation of a burst
+    fr = new_frame(0, 0);
+    b = add_burst(fr, 4, 0, 1, 0);
+    b = add_burst(fr, 4, 0, 2, 1);
+    fr.cut = b.alloc_start[1] + b.offset + 9;
+    b.intent = `ELD_IERR_TRUNCATED;
+    frames.push_back(fr);
+    fr = new_frame(0, 0);
+    fill_random(fr);
+    frames.push_back(fr);
+
+    evaluate_all();
+    run_frames(0);
+    finish_phase("phase C", 0);
+  endtask
+
   initial begin
     errors = 0;
     next_onu = 1;
@@ -1349,6 +1408,7 @@ module tb_sup_lane;
     rst = 1'b1;
     phase_a();
     phase_b();
+    phase_c();
     if (errors != 0) begin
       $fatal(1, "TEST FAILED: %0d errors", errors);
     end
