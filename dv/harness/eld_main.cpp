@@ -22,6 +22,7 @@
 namespace eld {
 using TestFunction = void (*)(Harness&);
 std::map<std::string, TestFunction> all_tests();
+void register_report_tests(std::map<std::string, TestFunction>& tests);
 }  // namespace eld
 
 int main(int argc, char** argv) {
@@ -35,6 +36,7 @@ int main(int argc, char** argv) {
     else if (arg.rfind("+", 0) != 0 && i == 2) seed = std::strtoul(arg.c_str(), nullptr, 0);
   }
   auto tests = eld::all_tests();
+  eld::register_report_tests(tests);
   if (test == "list") {
     for (const auto& entry : tests) std::printf("%s\n", entry.first.c_str());
     return 0;
@@ -73,8 +75,11 @@ int main(int argc, char** argv) {
   for (const auto& event : harness.model.event_log) {
     static const char* severity[] = {"-", "CE", "DE", "UE", "CI"};
     char key[48];
-    std::snprintf(key, sizeof(key), "record %s code 0x%02x%s", severity[event.severity], event.code,
-                  event.record >= 8 ? " table" : "");
+    if (event.record >= 8)
+      std::snprintf(key, sizeof(key), "record %s code 0x%02x table %d", severity[event.severity],
+                    event.code, event.record);
+    else
+      std::snprintf(key, sizeof(key), "record %s code 0x%02x", severity[event.severity], event.code);
     cover[key]++;
   }
   for (int p = 0; p < params.ports; ++p) {

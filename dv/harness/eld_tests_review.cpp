@@ -555,11 +555,13 @@ static void test_buffer_overflow(Harness& h) {
         for (size_t k = 0; k + 1 < seen[j].size(); ++k) prefix = prefix && same_beat(seen[j][k], want[i][k]);
         if (prefix && seen[j].front().data[0] == want[i].front().data[0]) {
           closed++;
+          h.model.payload_overflow(p, want[i].front().tid, false, want[i].back().user != 0xFF, h.line_cycle);
           j++;
           continue;
         }
       }
       dropped++;
+      h.model.payload_overflow(p, want[i].front().tid, true, want[i].back().user != 0xFF, h.line_cycle);
     }
     if (j != seen.size())
       h.fail("port " + std::to_string(p) + ": " + std::to_string(seen.size() - j) +

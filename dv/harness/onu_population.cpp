@@ -11,8 +11,14 @@ namespace eld {
 const char* fault_name(int kind) {
   static const char* names[kNumFaultKinds] = {
       "none", "silent", "early", "late", "truncate", "laser-on", "collision",
-      "bad-crc", "uncorrectable", "corrected", "wrong-alloc"};
+      "bad-crc", "uncorrectable", "corrected", "wrong-alloc", "occupancy", "report-codeword"};
   return kind >= 0 && kind < kNumFaultKinds ? names[kind] : "?";
+}
+
+const char* report_fault_name(int kind) {
+  static const char* names[kNumReportFaultKinds] = {"occupancy above OCC_MAX", "wrong allocation",
+                                                    "uncorrectable codeword"};
+  return kind >= 0 && kind < kNumReportFaultKinds ? names[kind] : "?";
 }
 
 uint32_t OnuPopulation::payload_word(int port, uint32_t frame, int alloc, int index) {
@@ -133,14 +139,28 @@ std::vector<PhySample> OnuPopulation::plan_frame(const MapFrame& map, const SupC
 
     // Data words: report and payload per allocation
     int codeword_start = x + 1;
+    int target = std::min(fault.index, burst.num_allocs - 1);
+    std::vector<ReportFault> burst_reports;
+    std::vector<char> crc_bad(burst.num_allocs, 0);
     for (int i = 0; i < burst.num_allocs; ++i) {
       const MapAlloc& map_alloc = map.allocs[burst.first_alloc + i];
       AllocState& alloc = allocs[port][map_alloc.alloc];
       int64_t sent = std::min<int64_t>(alloc.queue, map_alloc.len);
       alloc.queue -= sent;
       uint32_t occupancy = static_cast<uint32_t>(std::min<int64_t>(alloc.queue, 0xFFFFFF));
+      if (fault.kind == kFaultOccupancy && i == target) occupancy = fault.amount & 0xFFFFFF;
       uint32_t global_alloc = port * kAllocStride + map_alloc.alloc;
-      if (fault.kind == kFaultWrongAlloc && i == 0) global_alloc ^= 1;
+      bool wrong_alloc = fault.kind == kFaultWrongAlloc && i == target;
+      if (wrong_alloc) global_alloc ^= fault.amount ? fault.amount & 0x1FFF : 1;
+
+      // Keep what the report carries for the log
+      ReportFault report;
+      report.port = port;
+      report.frame = map.frame;
+      report.alloc = map_alloc.alloc;
+      report.occupancy = occupancy;
+      report.kind = wrong_alloc ? kReportWrongAlloc : kReportOverMax;
+      burst_reports.push_back(report);
       uint32_t word0, word1;
       make_report(global_alloc, occupancy, word0, word1);
       reports_sent++;
@@ -149,6 +169,7 @@ std::vector<PhySample> OnuPopulation::plan_frame(const MapFrame& map, const SupC
       if (corrupt) {
         word1 ^= 1u << (rng_() % 16);
         reports_corrupted++;
+        crc_bad[i] = 1;
       }
       at(map_alloc.start + offset).data = word0;
       at(map_alloc.start + 1 + offset).data = word1;
@@ -161,13 +182,50 @@ std::vector<PhySample> OnuPopulation::plan_frame(const MapFrame& map, const SupC
     // Codewords of 62 words, status on the first word
     int codeword_index = 0;
     int bad_codeword = fault.kind == kFaultUncorrectable ? 1 + fault.amount : -1;
+    int bad_from = -1, bad_to = -1;
     for (int q = codeword_start; q < end; q += kCodewordWords, ++codeword_index) {
       PhySample& first = at(q + offset);
       first.fec_valid = true;
-      if (codeword_index + 1 == bad_codeword) first.fec_uncorrectable = true;
+      if (codeword_index + 1 == bad_codeword) {
+        first.fec_uncorrectable = true;
+        bad_from = q;
+        bad_to = std::min(q + kCodewordWords, end);
+      }
       if ((fault.kind == kFaultCorrected && codeword_index == 0) ||
           (corrected_rate > 0 && unit(rng_) < corrected_rate))
         first.fec_corrected = static_cast<uint8_t>(1 + rng_() % 15);
+    }
+
+    // A codeword of just the two report words of one allocation, flagged uncorrectable
+    if (fault.kind == kFaultReportCodeword) {
+      int report_at = map.allocs[burst.first_alloc + target].start;
+      PhySample& first = at(report_at + offset);
+      first.fec_valid = true;
+      first.fec_uncorrectable = true;
+      first.fec_corrected = 0;
+      bad_from = report_at;
+      bad_to = report_at + 2;
+      if (report_at + 2 < end && !at(report_at + 2 + offset).fec_valid) {
+        PhySample& next = at(report_at + 2 + offset);
+        next.fec_valid = true;
+        next.fec_uncorrectable = false;
+        next.fec_corrected = 0;
+      }
+    }
+
+    // Log the reports sent with a fault; a bad codeword hides every other fault of its reports
+    if (fault.kind == kFaultNone || fault.kind == kFaultWrongAlloc || fault.kind == kFaultOccupancy ||
+        fault.kind == kFaultUncorrectable || fault.kind == kFaultReportCodeword ||
+        fault.kind == kFaultCorrected) {
+      for (int i = 0; i < burst.num_allocs; ++i) {
+        ReportFault& report = burst_reports[i];
+        int report_at = map.allocs[burst.first_alloc + i].start;
+        if (report_at < bad_to && report_at + 1 >= bad_from)
+          report.kind = kReportBadCodeword;
+        else if (crc_bad[i] || (report.kind == kReportOverMax && report.occupancy <= occ_max[port]))
+          continue;
+        report_faults.push_back(report);
+      }
     }
 
     // Cut the burst short or let a second delimiter through

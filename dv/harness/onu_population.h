@@ -24,6 +24,8 @@ enum FaultKind {
   kFaultUncorrectable,
   kFaultCorrected,
   kFaultWrongAlloc,
+  kFaultOccupancy,
+  kFaultReportCodeword,
   kNumFaultKinds
 };
 const char* fault_name(int kind);
@@ -57,10 +59,25 @@ struct AllocState {
   bool arrivals_on = true;
 };
 
-// Pending burst fault, consumed by the next burst of that ONU in the given frame
+// Pending burst fault, consumed by the next burst of that ONU in the given frame. Report
+// faults hit the allocation numbered index within the burst, or its last one.
 struct FaultRequest {
   int kind = kFaultNone;
   int amount = 0;
+  int index = 0;
+};
+
+// Report sent with a fault: occupancy above the port's OCC_MAX, a wrong allocation field, or
+// a word in an uncorrectable codeword
+enum ReportFaultKind { kReportOverMax = 0, kReportWrongAlloc, kReportBadCodeword, kNumReportFaultKinds };
+const char* report_fault_name(int kind);
+
+struct ReportFault {
+  int port = 0;
+  uint32_t frame = 0;
+  int alloc = 0;
+  int kind = kReportOverMax;
+  uint32_t occupancy = 0;
 };
 
 class OnuPopulation {
@@ -82,6 +99,11 @@ class OnuPopulation {
   std::vector<std::vector<AllocState>> allocs;
   std::map<std::pair<int, uint32_t>, std::map<int, FaultRequest>> faults;
   std::vector<InjectedFault> injected;
+  std::vector<ReportFault> report_faults;
+
+  // OCC_MAX of each port as the test wrote it, for the report log
+  uint32_t occ_max[kMaxPorts] = {0x3FFFFF, 0x3FFFFF, 0x3FFFFF, 0x3FFFFF,
+                                 0x3FFFFF, 0x3FFFFF, 0x3FFFFF, 0x3FFFFF};
   double bad_report_rate = 0.0;
   double missing_rate = 0.0;
   double corrected_rate = 0.0;

@@ -186,6 +186,24 @@ void Model::record_error(const ErrorEvent& event, bool optional) {
   event_log.push_back(event);
 }
 
+void Model::payload_overflow(int p, uint32_t global_alloc, bool dropped_whole, bool expected_complete,
+                             int64_t now_line) {
+  ErrorEvent event;
+  event.record = p;
+  event.severity = kSevUe;
+  event.code = dropped_whole ? kCodeAllocDropped : kCodeBufOverflow;
+  event.addr = global_alloc;
+  event.covered = !dropped_whole;
+  event.time = now_line;
+  record_error(event);
+
+  // Move a packet counted as sent to closed or dropped
+  if (expected_complete) {
+    port[p].packets_sent--;
+    port[p].packets_closed++;
+  }
+}
+
 void Model::frame_start(int64_t now_line, int64_t now_core) {
   advance_core(now_core);
   frame_ = frame_valid_ ? frame_ + 1 : 0;
@@ -841,7 +859,7 @@ void Model::pass_port(int p, uint32_t frame, int window_kind, int window_onu, in
     event.record = p;
     event.severity = kSevUe;
     event.code = kCodeMapWithheld;
-    event.addr_known = false;
+    event.addr = map.frame;
     event.time = time;
     record_error(event);
   } else {

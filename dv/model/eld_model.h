@@ -224,6 +224,11 @@ class Model {
   // Record an error and log it
   void record_error(const ErrorEvent& event, bool optional = false);
 
+  // An allocation that the port's payload buffer could not take, as the output showed it:
+  // closed early (BUF_OVERFLOW) or dropped whole (ALLOC_DROPPED)
+  void payload_overflow(int port, uint32_t global_alloc, bool dropped_whole, bool expected_complete,
+                        int64_t now_line);
+
  private:
   void pass_port(int p, uint32_t frame, int window_kind, int window_onu, int window_len,
                  bool withheld, bool& first_read_done);

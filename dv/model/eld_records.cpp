@@ -141,7 +141,14 @@ void RecordSet::write_misc(int record, int which, uint64_t value) {
 }
 
 void RecordSet::write_addr(int record, uint64_t value) {
-  for (auto& variant : variants) variant.records[record].addr = value;
+  // Hold the written value as the address of every syndrome kept so far
+  for (auto& variant : variants) {
+    variant.records[record].addr = value;
+    for (auto& syndrome : variant.records[record].recorded) {
+      syndrome.addr = value;
+      syndrome.addr_known = true;
+    }
+  }
 }
 
 Record& RecordSet::primary() { return variants[alive[0] ? 0 : 1].records[0]; }

@@ -132,7 +132,8 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& sampl
           event.record = p;
           event.severity = kSevCe;
           event.code = kCodeFecCorrected;
-          event.addr_known = false;
+          event.addr = (static_cast<uint64_t>(frame & 0xFFFF) << 48) |
+                       (static_cast<uint64_t>(position) << 32) | static_cast<uint64_t>(onu_global);
           event.time = boundary_time + position + offset;
           record_error(event);
         }
@@ -155,7 +156,7 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& sampl
       ErrorEvent report_event;
       report_event.record = p;
       report_event.severity = kSevCe;
-      report_event.addr_known = false;
+      report_event.addr = global_alloc;
       report_event.time = boundary_time + a_start + 1 + offset;
 
       uint32_t word0 = sample_at(samples, a_start + offset).data;
@@ -276,12 +277,13 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& sampl
     return;
   }
   rogue_streak_[p]++;
-  if (rogue_streak_[p] == sup.count_needed()) {
+  if (rogue_streak_[p] >= sup.count_needed()) {
     ErrorEvent event;
     event.record = p;
     event.severity = kSevCi;
     event.code = kCodeRogue;
-    event.addr_known = false;
+    event.addr = (static_cast<uint64_t>(frame & 0xFFFF) << 48) |
+                 (static_cast<uint64_t>(marked_at) << 32);
     event.time = boundary_time + marked_at;
     record_error(event);
     rogue_declared_at.push_back(boundary_time + marked_at);
