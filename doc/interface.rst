@@ -995,7 +995,9 @@ Port records take these addresses:
      - ``{frame[15:0], position where the frame was marked, 0}``
    * - report errors, ``POISONED``, ``BUF_OVERFLOW``, ``ALLOC_DROPPED``
      - global allocation index
-   * - ``MAP_WITHHELD``, ``PASS_OVERRUN``
+   * - ``MAP_WITHHELD``
+     - frame number of the withheld map (``F + 1 + LEAD`` for pass ``F``)
+   * - ``PASS_OVERRUN``
      - frame number
    * - ``IN_OVERFLOW``, ``INJECTED``
      - 0

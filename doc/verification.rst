@@ -35,7 +35,8 @@ Testbench structure
        bound assertion that fires after the power-on reset has reached the
        flops
    * - Tests
-     - ``dv/harness/eld_tests.cpp``, ``eld_tests_review.cpp``
+     - ``dv/harness/eld_tests.cpp``, ``eld_tests_review.cpp``,
+       ``eld_tests_reports.cpp``
      - named scenarios with fixed seeds
 
 The core clock (480 MHz) and the line clock (311.04 MHz) are generated from one
@@ -251,6 +252,13 @@ Tests
        fibre (round trip up to 62,208 words): every burst on time, every map
        sent at least the specified time before its first burst
      - S4
+   * - ``report_faults``
+     - reports with occupancy above ``OCC_MAX``, with a wrong allocation field,
+       and inside uncorrectable codewords on every port: each fault recorded
+       with the code the model gives, the CE counter and discarded-report
+       count raised by exactly the injected number, clamped entries in the
+       report table
+     - report ingest, cover points
    * - ``map_withheld``
      - port 0's map stream held off until its FIFO cannot take a frame: maps
        withheld and recorded as the model gives, maps again after release
@@ -268,7 +276,9 @@ count for every burst class, every report code, ``POISONED``, ``MAP_WITHHELD``,
 ``ROGUE``, ``INJECTED`` of each kind, and ``SINGLE_BIT`` and ``DOUBLE_BIT`` on
 each table. Partial grants, deferrals and rotation moves are covered by the
 exact map comparison in ``sla_64`` and ``all_ports``, and are not counted
-separately.
+separately. ``make coverage`` runs the top-level tests of ``COV_TOP_TESTS``
+(every ``@min`` entry), and ``dv/coverage/cover_points.py`` fails it when an
+expected point, taken from the encodings of the specification, has no count.
 
 Results
 -------
@@ -332,8 +342,10 @@ No top-level test fails. The weaknesses below are known and not yet covered.
   the end of a frame, several hundred ONUs can still wait for their drift
   write at the next pass, so a correction may show later than map
   ``F + 2 + LEAD``. This was found by reasoning and is not tested.
-* The closing beat of a cut packet, ``BUF_OVERFLOW`` and ``ALLOC_DROPPED`` are
-  compared by ``buffer_overflow`` but not counted in its ``COVER`` lines.
+* The model has no buffer. ``buffer_overflow`` tells it which allocations the
+  design closed with poison or dropped, and the model then expects the
+  matching ``BUF_OVERFLOW`` or ``ALLOC_DROPPED`` record, so the choice between
+  the two is checked only for consistency with the records.
 
 Open questions
 --------------
@@ -343,8 +355,15 @@ where noted.
 
 * UET of a record whose first error was not a UE is not stated when no UE was
   recorded. Both 0b00 and 0b01 are accepted.
-* The model compares ADDR for table errors only. The addresses that the
-  specification gives for the other port-record errors are not compared.
+* The model compares ADDR for every error it models. ``IN_OVERFLOW``,
+  ``PASS_OVERRUN``, ``RPT_DROPPED`` and ``MAP_TRIMMED`` are not modelled, and
+  the address table of the specification has no row for ``MAP_TRIMMED``.
+* A record keeps the first error of its highest severity, but the harness
+  reads records up to 6,000 line words after the errors, so it accepts any
+  error of that severity recorded in that time as the held one.
+* No test in the suite produces ``FEC_CORRECTED``, and ``rogue`` turns the
+  laser off at the first CRI, so neither the codeword address nor repeated
+  rogue declarations are checked by a listed test.
 * Whether a packet that is not full at the time the output is held counts
   toward the 128 beats is not checked. ``buffer_overflow`` checks only that
   every allocation is complete, closed with poison, or dropped whole, with a
