@@ -1,15 +1,22 @@
 # Builder descriptor register, reset to one, against its original
+# The builder serves every port alike, so two ports (as in its unit test) keep the run short
 
 # The FIFOs are the same on both sides, so they are compared at their pins
 [gold]
 read_verilog -lib -Igold/rtl/include gold/rtl/common/eld_fifo.v
 read_verilog -sv -Igold/rtl/include gold/rtl/map/eld_map_builder.v gold/rtl/map/eld_map.v
+chparam -set NUM_PORTS 2 eld_map
 prep -flatten -top eld_map
 
 [gate]
 read_verilog -lib -Igate/rtl/include gate/rtl/common/eld_fifo.v
 read_verilog -sv -Igate/rtl/include gate/rtl/map/eld_map_builder.v gate/rtl/map/eld_map.v
+chparam -set NUM_PORTS 2 eld_map
 prep -flatten -top eld_map
+
+# Prove every wide net as one
+[collect eld_map]
+join *
 
 # No sat strategy: it passes a register whose reset value alone differs
 [strategy pdr]

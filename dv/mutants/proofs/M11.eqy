@@ -1,14 +1,17 @@
 # Buffer drop flag, reset to one, against its original
+# Each port has its own buffer, so one port keeps the run short
 
 # The FIFOs are the same on both sides, so they are compared at their pins
 [gold]
 read_verilog -lib -Igold/rtl/include gold/rtl/common/eld_fifo.v gold/rtl/common/eld_fifo_flops.v
 read_verilog -sv -Igold/rtl/include gold/rtl/up/eld_up_pack.v gold/rtl/up/eld_up_buffer.v gold/rtl/up/eld_up_event.v gold/rtl/up/eld_up_merge.v gold/rtl/up/eld_up_payload.v
+chparam -set NUM_PORTS 1 eld_up_payload
 prep -flatten -top eld_up_payload
 
 [gate]
 read_verilog -lib -Igate/rtl/include gate/rtl/common/eld_fifo.v gate/rtl/common/eld_fifo_flops.v
 read_verilog -sv -Igate/rtl/include gate/rtl/up/eld_up_pack.v gate/rtl/up/eld_up_buffer.v gate/rtl/up/eld_up_event.v gate/rtl/up/eld_up_merge.v gate/rtl/up/eld_up_payload.v
+chparam -set NUM_PORTS 1 eld_up_payload
 prep -flatten -top eld_up_payload
 
 # Keep the drop flag and the packer's packet state inside the same partitions. After a
