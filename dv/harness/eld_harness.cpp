@@ -387,6 +387,15 @@ uint64_t Harness::read(uint32_t addr, bool check) {
   return op->result;
 }
 
+// Commit every configured port and start the scheduler
+void Harness::start_scheduler(uint32_t port_mask, int lead) {
+  drain_axi();
+  wait_frames(1);
+  write(kRegCommit, port_mask);
+  write(kRegCtrl, 1 | (lead << 1));
+  note("scheduler started, map lead " + std::to_string(lead));
+}
+
 void Harness::drain_axi() {
   run_until([&] { return axi_queue_.empty() && !axi_current_; },
             static_cast<int64_t>(axi_queue_.size()) * 200 + 4 * kCoreCyclesPerFrame, "host queue");

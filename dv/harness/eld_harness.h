@@ -70,6 +70,7 @@ class Harness {
   uint64_t read(uint32_t addr, bool check = true);
   int last_resp = 0;
   void drain_axi();
+  void start_scheduler(uint32_t port_mask, int lead);
 
   // Resets and bring-up
   void power_on();

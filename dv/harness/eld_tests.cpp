@@ -82,14 +82,6 @@ static void configure_port(Harness& h, int p, const Profile& profile) {
   h.offset[p] = profile.offset;
 }
 
-// Commit every configured port and start the scheduler
-static void start_traffic(Harness& h, uint32_t port_mask, int lead) {
-  h.drain_axi();
-  h.wait_frames(1);
-  h.write(kRegCommit, port_mask);
-  h.write(kRegCtrl, 1 | (lead << 1));
-  h.note("scheduler started, map lead " + std::to_string(lead));
-}
 
 static void bring_up(Harness& h) {
   h.power_on();
@@ -124,7 +116,7 @@ static void test_one_port(Harness& h) {
   profile.onus = 16;
   profile.allocs = 64;
   configure_port(h, 0, profile);
-  start_traffic(h, 1, 0);
+  h.start_scheduler(1, 0);
   for (int f = 0; f < 8; ++f) {
     h.wait_frames(1);
     h.note("maps compared " + std::to_string(h.maps_compared) + ", packets " +
@@ -151,7 +143,7 @@ static void test_all_ports(Harness& h) {
     profile.offset = h.rng() % 4096;
     configure_port(h, p, profile);
   }
-  start_traffic(h, ports_mask(h), 1);
+  h.start_scheduler(ports_mask(h), 1);
   for (int f = 0; f < 6; ++f) {
     h.wait_frames(1);
     h.note("maps compared " + std::to_string(h.maps_compared) + ", packets " +
@@ -184,7 +176,7 @@ static void test_latency(Harness& h) {
   probe_alloc.queue = 0;
   h.queue_write(sla_addr(port, alloc), probe_alloc.sla.word0());
   h.queue_write(sla_addr(port, alloc) + 8, probe_alloc.sla.word1());
-  start_traffic(h, ports_mask(h), 0);
+  h.start_scheduler(ports_mask(h), 0);
   h.wait_frames(4);
 
   double worst = 0.0;
@@ -257,7 +249,7 @@ static void test_pass_cycles(Harness& h) {
   profile.max = 200;
   profile.poll = 2;
   for (int p = 0; p < h.params.ports; ++p) configure_port(h, p, profile);
-  start_traffic(h, ports_mask(h), 1);
+  h.start_scheduler(ports_mask(h), 1);
   h.wait_frames(4);
   uint64_t cycles = h.read(kRegPassCycles, false);
   uint32_t latest = bits(cycles, 31, 0), largest = bits(cycles, 63, 32);
@@ -276,7 +268,7 @@ static void test_resets(Harness& h) {
   profile.allocs = 64;
   profile.load = 0.8;
   for (int p = 0; p < h.params.ports; ++p) configure_port(h, p, profile);
-  start_traffic(h, ports_mask(h), 0);
+  h.start_scheduler(ports_mask(h), 0);
   h.wait_frames(3);
 
   // Line reset in the quiet window, host reads during and right after it
@@ -317,7 +309,7 @@ static void test_resets(Harness& h) {
   h.read(kTblState + 16);
   h.wait_init_done();
   for (int p = 0; p < h.params.ports; ++p) configure_port(h, p, profile);
-  start_traffic(h, ports_mask(h), 0);
+  h.start_scheduler(ports_mask(h), 0);
   h.wait_frames(4);
   h.finish_traffic();
 
@@ -359,7 +351,7 @@ static void test_sla_64(Harness& h) {
   h.onus.missing_rate = 0.05;
   for (int p = 0; p < h.params.ports; ++p) configure_port(h, p, profile);
   h.model.grants.clear();
-  start_traffic(h, ports_mask(h), 1);
+  h.start_scheduler(ports_mask(h), 1);
   uint32_t first = h.model.frame() + 8;
   uint32_t last = first + 64;
   h.run_until([&] { return h.model.frame() > last + 2; }, 80ll * kCoreCyclesPerFrame, "64 frames");
@@ -397,7 +389,7 @@ static void test_faults(Harness& h) {
   profile.load = 0.7;
   profile.offset = 0;
   for (int p = 0; p < h.params.ports; ++p) configure_port(h, p, profile);
-  start_traffic(h, ports_mask(h), 0);
+  h.start_scheduler(ports_mask(h), 0);
   h.wait_frames(3);
 
   const int per_frame = 3;
@@ -540,7 +532,7 @@ static void test_rogue(Harness& h) {
   profile.nonassured = 2000;
   profile.max = 4000;
   configure_port(h, 0, profile);
-  start_traffic(h, 1, 0);
+  h.start_scheduler(1, 0);
   h.wait_frames(2);
   const int points[] = {100, 12000, 25000, 38880 - 200, 38880 - 20};
   double worst = 0;

@@ -69,13 +69,6 @@ static void populate(Harness& h, int p, const Population& pop) {
   h.offset[p] = pop.offset;
 }
 
-static void start(Harness& h, uint32_t mask, int lead) {
-  h.drain_axi();
-  h.wait_frames(1);
-  h.write(kRegCommit, mask);
-  h.write(kRegCtrl, 1 | (lead << 1));
-  h.note("scheduler started, map lead " + std::to_string(lead));
-}
 
 static uint32_t all_ports(const Harness& h) { return (1u << h.params.ports) - 1; }
 
@@ -248,7 +241,7 @@ static void test_table_errors(Harness& h) {
   pop.allocs = 32;
   pop.poll = 2;
   for (int p = 0; p < h.params.ports; ++p) populate(h, p, pop);
-  start(h, all_ports(h), 0);
+  h.start_scheduler(all_ports(h), 0);
   h.wait_frames(2);
   for (int table = 0; table < 4; ++table)
     for (int kind = 1; kind <= 2; ++kind) {
@@ -277,7 +270,7 @@ static void test_poll_recovery(Harness& h) {
   populate(h, 0, pop);
   GrantWatch watch;
   watch.attach(h);
-  start(h, 1, 0);
+  h.start_scheduler(1, 0);
   h.wait_frames(4);
   const uint32_t poll = pop.poll;
 
@@ -346,7 +339,7 @@ static void test_stamped_reports(Harness& h) {
     pop.offset = p == h.params.ports - 1 ? 4095 : 0;
     populate(h, p, pop);
   }
-  start(h, all_ports(h), 0);
+  h.start_scheduler(all_ports(h), 0);
   h.wait_frames(6);
   h.finish_traffic();
   h.check_tables(256);
@@ -361,7 +354,7 @@ static void test_drift_tracking(Harness& h) {
   pop.allocs = 16;
   pop.load = 0.9;
   populate(h, 0, pop);
-  start(h, 1, 0);
+  h.start_scheduler(1, 0);
   h.wait_frames(3);
   int onu = 6;
   int step = static_cast<int>(h.model.sup.margin);
@@ -402,7 +395,7 @@ static void test_min_grant_burst(Harness& h) {
   pop.load = 0.3;
   h.up_ready_probability = 0.8;
   for (int p = 0; p < h.params.ports; ++p) populate(h, p, pop);
-  start(h, all_ports(h), 1);
+  h.start_scheduler(all_ports(h), 1);
   h.wait_frames(5);
   h.note("allocations per port " + std::to_string(pop.allocs));
   h.finish_traffic();
@@ -419,7 +412,7 @@ static void test_drift_all_onus(Harness& h) {
   pop.load = 0.2;
   pop.fixed = 16;
   for (int p = 0; p < h.params.ports; ++p) populate(h, p, pop);
-  start(h, all_ports(h), 0);
+  h.start_scheduler(all_ports(h), 0);
   h.wait_frames(3);
   for (int f = 0; f < 6; ++f) {
     uint32_t frame = h.model.frame() + 2;
@@ -448,7 +441,7 @@ static void test_sla_uncorrectable(Harness& h) {
   for (int p = 0; p < h.params.ports; ++p) populate(h, p, pop);
   GrantWatch watch;
   watch.attach(h);
-  start(h, all_ports(h), 0);
+  h.start_scheduler(all_ports(h), 0);
   h.wait_frames(2);
   h.wait_line_position(36000);
   int first = h.model.port[0].rotation;
@@ -474,7 +467,7 @@ static void test_port_disable(Harness& h) {
   pop.onus = 8;
   pop.allocs = 32;
   for (int p = 0; p < h.params.ports; ++p) populate(h, p, pop);
-  start(h, all_ports(h), 0);
+  h.start_scheduler(all_ports(h), 0);
   h.wait_frames(3);
   int victim = h.params.ports > 1 ? 1 : 0;
   h.ports_unchecked = 1u << victim;
@@ -498,7 +491,7 @@ static void test_buffer_overflow(Harness& h) {
   int ports = std::min(2, h.params.ports);
   for (int p = 0; p < ports; ++p) populate(h, p, pop);
   h.relaxed_payload = true;
-  start(h, (1u << ports) - 1, 0);
+  h.start_scheduler((1u << ports) - 1, 0);
   h.wait_frames(6);
   h.wait_line_position(1000);
   h.up_ready_forced_low = true;
@@ -585,7 +578,7 @@ static void test_sla_commit(Harness& h) {
   pop.allocs = 64;
   pop.load = 1.2;
   for (int p = 0; p < h.params.ports; ++p) populate(h, p, pop);
-  start(h, all_ports(h), 0);
+  h.start_scheduler(all_ports(h), 0);
   h.wait_frames(2);
   for (int round = 0; round < 3; ++round) {
     for (int p = 0; p < h.params.ports; ++p)
@@ -614,7 +607,7 @@ static void test_windows(Harness& h) {
   pop.allocs = 64;
   pop.load = 1.2;
   populate(h, 0, pop);
-  start(h, 1, 0);
+  h.start_scheduler(1, 0);
   h.wait_frames(2);
   h.write(port_block(0) + kPregWindow, 1 | (0u << 8) | (2000u << 16));
   h.wait_frames(2);
@@ -637,7 +630,7 @@ static void test_map_withheld(Harness& h) {
   pop.load = 0.5;
   pop.poll = 1;
   populate(h, 0, pop);
-  start(h, 1, 0);
+  h.start_scheduler(1, 0);
   h.wait_frames(3);
   h.wait_line_position(30000);
   h.note("holding the map stream of port 0");
