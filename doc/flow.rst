@@ -136,11 +136,14 @@ Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of the RTL with Verilator.
-Every unit test, and every top-level test when ``TOP_TESTS`` has entries, is
-built again with ``--coverage-line --coverage-user`` and run with its own seed
-and the run options of ``make test``. The coverage files of the runs are merged
-with ``verilator_coverage``, and the figures are printed and written to
-``build/coverage/summary.txt``. The target is not yet part of ``make ci``.
+Every unit test, and every top-level test of ``COV_TOP_TESTS`` (the entries of
+the ``min`` set, to keep CI short), is built again with ``--coverage-line
+--coverage-user`` and run with its own seed and the run options of ``make
+test``. The coverage files of the runs are merged with ``verilator_coverage``,
+and the figures are printed and written to ``build/coverage/summary.txt``.
+``dv/coverage/cover_points.py`` then checks the test plan's cover points in the
+logs of the top-level runs (see ``doc/verification.rst``) and writes
+``build/coverage/cover_points.txt``.
 
 Only the files under ``rtl/`` are counted. Testbenches, checkers and the SRAM
 models of ``rtl/macro_models.f`` are left out. So that code which no test
@@ -166,6 +169,8 @@ The target fails in the following cases:
 * A build fails, or a run fails, times out or leaves no coverage file. Every
   build and run is still tried first, and no figures are printed.
 * The total line or branch figure is below ``COV_MIN`` (90%).
+* A cover point of the test plan has no count, or a top-level log has no
+  ``COVER`` lines.
 * An exclusion has no reason or matches no point, or the coverage file holds a
   line or a point kind that the summary cannot read.
 
