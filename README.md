@@ -46,22 +46,85 @@ The ports, formats, arithmetic and registers are specified in
 ## Running
 
 ```
-make ci          # lint, unit and top-level tests, elaboration check
+make ci          # lint, test, elab, coverage, formal and mutants
 make lint
 make test
 make elab
+make coverage
+make formal
+make mutants
 make synth       # full-size synthesis at the slow corner (outside CI)
 ```
 
-CI runs `.ci/run`, which installs what it needs and calls `make ci`. Which tool
-runs each step, and the tool versions, are listed in
-[tools/README.rst](tools/README.rst). [doc/flow.rst](doc/flow.rst) describes
-every target and where its outputs go.
+CI runs `.ci/run`, which installs what it needs and calls `make ci`. A single
+test runs as `make test-unit-<name>-vl` or `make test-top-<test>@<set>.1-vl`
+(`-sim` for the simulator). Which tool runs each step, and the tool versions,
+are listed in [tools/README.rst](tools/README.rst).
+[doc/flow.rst](doc/flow.rst) describes every target and where its outputs go.
 
 ## Measured results
 
-Results are filled in from the targets that measure them.
+Each figure below was printed by the make target in its row. The test figures
+are from the largest parameter set (8 ports, 256 ONUs and 1,024 allocations per
+port) on seed 1, and the synthesis figures from the full build. The targets
+are those of the requirements. The SLA figure counts every grant, excess
+included, against fixed plus assured words, because a map does not tell the
+guaranteed part of a grant from the excess.
+
+| Measure | Target | Result | Make target |
+|---|---|---|---|
+| DBA pass over 8,192 allocations | at most 48,000 cycles | 17,697 cycles | `make test-top-pass_cycles@max.1-vl` |
+| New report reflected in grants | within 2 frames | 1.262 frames | `make test-top-latency@max.1-vl` |
+| Grants over 64 frames at 150% load, 10% of reports corrupted or missing, worst allocation, as a share of fixed plus assured | at least 99% | 121.5% | `make test-top-sla_64@max.1-vl` |
+| All ports at line rate, 20% random output backpressure | nothing lost, order kept per port | 0 beats lost or reordered, 12,288 packets compared | `make test-top-all_ports@max.1-vl` |
+| Injected burst faults in the right record class | at least 99.9% | 1,055 of 1,055 | `make test-top-faults@max.1-vl` |
+| Rogue transmitter flagged (CRI), worst of 10 | within 2 frames | 1.931 frames | `make test-top-rogue@max.1-vl` |
+| Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | +83.1 ps over both clocks | `make synth` |
+| Cell area, full build | none given | 316,556 µm², 320,639 cells | `make synth` |
+| Line and branch coverage of the RTL | at least 90% each | 98.3% of 1,973 line points, 98.0% of 1,652 branch points; all 26 cover points of the test plan hit | `make coverage` |
+| Mutants killed or proved equivalent | 30, at most 2 waived | 25 killed, 4 proved equivalent, 1 waived | `make mutants` |
+| Formal proofs (map layout, error record, asynchronous FIFO), unbounded | pass | 3 of 3 proved, 3 of 3 cover tasks reached | `make formal` |
+
+The synthesis figures are estimates from the synthesis tool's own timing, not
+from a placed and routed layout (see the known issues).
 
 ## Known issues
 
-The list below is kept current with the test lists in the Makefile.
+This list is kept current with the test lists in the Makefile. Tests listed in
+`KNOWN_FAILING` run in every CI pass and are reported, but do not fail it.
+
+No test is listed in `KNOWN_FAILING` today. These weaknesses are known:
+
+- **Layout and sign-off not run.** `make pnr` (placement and routing of each
+  block, equivalence of the routed netlist, a top-level test of the
+  synthesized netlist, and the netlist's reset from unknown state) does not
+  exist yet. The timing figures are synthesis estimates only. The worst paths
+  (DBA state writes into the table RAMs, the map builder's cursor) keep under
+  100 ps of margin, and the estimate moves by tens of picoseconds between runs.
+- **Area.** The timeline FIFO of every port stores whole 64-bit descriptors,
+  4,096 deep, in register-file macros, and the drift queue takes 16 more. A
+  compact timeline entry would save most of that area.
+- **Table fault injection reaches only pass-1 reads.** The copy-back,
+  read-modify-write and host-read uncorrectable paths are tested in the
+  `table_sla` and `table_ctrl` unit tests only.
+- **Drift.** A drift step of 1.5 guard is tested only in steps no larger than
+  the search margin (`drift_tracking`). With minimum bursts on every port at
+  the end of a frame, a drift correction can show later than map
+  `F + 2 + LEAD`; this was found by reasoning and is not tested. The drift drop
+  counter can no longer count in operation, so it has no test.
+- **Long fibre.** `map_lead` never holds the map stream off, and an ONU beyond
+  about 12 km cannot be ranged through the ranging window as specified,
+  because the window starts at position 0 of the frame.
+- **Ranging records.** The specification gives no record or count for a
+  ranging window whose response is missing or fails its check, so none is
+  kept, and the host sees only the unchanged equalization delay.
+- **Supervisor walk outside the margin rule.** The lane's pending-walk path
+  is reached only with a search margin larger than the specification allows.
+  A probe there found a missing report's words returned as zero and a bound
+  check firing. The specification leaves that case open, and no test runs it.
+- **Scrubber.** The rate is given and tested from an interval of 5 cycles.
+  The unit test runs the ONU and report tables. The SLA and DBA state tables
+  use the same scrubber and are not tested with it.
+- **Mutants.** One mutant is waived (see `dv/mutants/table.csv`).
+- **Open readings of the specification** are listed in
+  [doc/verification.rst](doc/verification.rst).
