@@ -220,6 +220,8 @@ initialization has finished:
 
 1. pending SLA commits are applied (each such port's active bank flips),
 2. the window request of each port is taken (and its request register cleared),
+   unless the port carries the remainder of a window into this pass (see Ranging
+   and discovery windows), in which case the request stays pending,
 3. the DBA runs pass ``F``, port 0 first, and builds each enabled port's map for
    frame ``F + 1 + LEAD``, where ``LEAD`` is ``CTRL.MAP_LEAD`` (0, 1 or 2).
 
@@ -384,8 +386,8 @@ asserted. Bits 63 to 60 hold the type. Unlisted bits are zero.
      - port [59:57], withheld [56], lead [55:54], frame number [31:0]
    * - 0x2
      - window
-     - kind [59:58] (0 quiet, 1 discovery, 2 ranging), ONU [57:50], start
-       [47:32], length [15:0]
+     - kind [59:58] (0 quiet, 1 discovery, 2 ranging), ONU [57:50],
+       continued [49], start [47:32], length [15:0]
    * - 0x3
      - burst
      - ONU [59:52], start ``S`` [51:36], preamble words [35:30], delimiter
@@ -398,15 +400,18 @@ asserted. Bits 63 to 60 hold the type. Unlisted bits are zero.
      - allocations [57:48], bursts [40:32], end cursor [15:0]
 
 A map is, in order: the frame header; the ranging or discovery window if one
-was requested; for each burst its burst descriptor followed by its allocation
-descriptors; the quiet window; the trailer. Bursts and allocations are in
-increasing position. The end cursor is one past the last payload word of the
-frame, or the window end when nothing was granted.
+was requested, or the remainder of one begun in the previous frame; for each
+burst its burst descriptor followed by its allocation descriptors; the quiet
+window; the trailer. Bursts and allocations are in increasing position. The end
+cursor is one past the last payload word of the frame, or, when nothing was
+granted, the end of the window's part in the frame (``min(W, 38880)``, 0 without
+a window).
 
 The same descriptors, frame by frame, form the port's timeline, which the burst
 supervisor follows. When a port's map FIFO lacks room for 772 descriptors at the
 start of its pass 2, the map is withheld: nothing is sent on the stream, the
-timeline receives a frame header with the withheld bit, the quiet window and a
+timeline receives a frame header with the withheld bit, the remainder of a
+window begun in the previous frame if there is one, the quiet window and a
 trailer, the pass grants nothing on that port (see DBA), and a UE
 (``MAP_WITHHELD``, not covered) is recorded in the port's record.
 
@@ -416,9 +421,11 @@ Frame layout
 Let ``Q`` be the effective quiet interval, ``max(QUIET, 2 * filter + 2 *
 margin)``. The quiet window is placed at ``38880 - Q`` with length ``Q``. The
 usable end of port ``p`` is ``U = min(CAPACITY_p, 38880 - Q)``. A ranging or
-discovery window of length ``W`` is placed at position 0; otherwise ``W`` is 0.
-The map builder places granted allocations in the DBA's order with a cursor that
-starts at ``W``:
+discovery window is placed at position 0 and ``W`` is the length of its part in
+this frame: the window's length for a window that starts in this frame, its
+remainder for a continued window (see Ranging and discovery windows), and 0
+when the frame has no window. The map builder places granted allocations in the
+DBA's order with a cursor that starts at ``W``:
 
 * An allocation whose ONU differs from the previous placed allocation's ONU, or
   the first allocation, opens a burst: the cursor advances by ``guard``, the
@@ -575,7 +582,9 @@ For an active allocation, pass 1 computes (all values unsigned, ``sat0(x)`` is
    want   = (want > 0) ? max(want, MIN_GRANT) : (due ? MIN_GRANT : 0)
 
 ``MIN_GRANT`` is the port's minimum grant, never less than 16. The budget of a
-port is ``B = max(U - W, 0)``, and a window kind of 3 counts as no window.
+port is ``B = max(U - W, 0)``, with ``W`` as in Frame layout, so a window that
+covers the frame's usable part leaves no budget. A window kind of 3 counts as no
+window.
 
 Pass 1: guaranteed grants
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -801,8 +810,12 @@ Rogue detection
 ~~~~~~~~~~~~~~~
 
 A position is monitored when it lies in the quiet window or in no other part of
-the frame: not in the ranging or discovery window and not in any burst's span
-``S - margin`` to ``E + margin + release - 1``. A counter counts consecutive
+the frame: not in a ranging or discovery window (its part in this frame, or the
+remainder of a continued window) and not in any burst's span ``S - margin`` to
+``E + margin + release - 1``. The quiet window stays monitored where a window
+runs through it. A window response lasts at most 21 words plus ``release`` and
+the effective ``filter`` is never less than that, so one response in the quiet
+window never marks the frame. A counter counts consecutive
 monitored positions with ``phy_signal_detect`` high and restarts at 0 on any
 other position and at the port boundary. When it exceeds ``filter``, the frame is
 marked. A rogue is declared at the moment a frame is marked when the number of
@@ -811,25 +824,109 @@ or 2), so a laser that stays on is declared again in every frame it marks.
 Each declaration records a critical error (CI, code ``ROGUE``) in the port's
 record. Frames that the lane does not check are not marked.
 
-Because the quiet window is at least twice the filter plus both margins, a laser
-that sticks on at any moment is declared within 2 frames even with a count of 2.
+Because the quiet window is at least twice the filter plus both margins, and
+stays monitored in every checked frame, a laser that sticks on at any moment is
+declared within 2 frames even with a count of 2. Two discovery responses that
+meet inside a quiet window can exceed the filter together and mark that frame.
 
-Ranging and discovery
-~~~~~~~~~~~~~~~~~~~~~
+Ranging and discovery windows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A discovery response found in a discovery window with a good CRC is pushed into
-the discovery FIFO (16 entries) with its serial number, port, delimiter position
-and frame. A full FIFO drops the response and counts it in ``DBA_STATS``.
+A window is requested through the port's ``WINDOW`` register and taken at a
+tick. It starts at position 0 of the frame whose map the pass builds
+(``F + 1 + LEAD`` for pass ``F``) and lasts ``L`` words, the register's length,
+up to 65,535. A window longer than the frame runs on into the port's next frame
+for ``L - 38880`` words, its remainder. Every window position is measured from
+the window's start: position ``x`` of the next frame is window position
+``38880 + x``. A window of 65,535 words covers a response to a ranging window
+from 20 km of fibre (a round trip of 62,208 words), or a discovery response from
+that far with up to 3,300 words of the ONU's own delay.
 
-A ranging response from the target ONU gives its round-trip delay ``rtd = Xr -
-17``, where ``Xr`` is its delimiter position (the window starts at 0). The
-ranging unit writes ``sat0(EQD_TARGET - rtd)`` into the ONU entry's
-equalization delay. An ONU that holds ``EQD_TARGET - rtd`` arrives exactly where
-its maps place it, and one whose delay is ``k`` words too large arrives ``k``
-words late.
+The window's own map carries a window descriptor with start 0 and length ``L``.
+When ``L`` exceeds 38,880, the port's next pass carries the remainder: its map
+(for the frame right after the window's frame) holds a window descriptor with
+the same kind and ONU, ``continued`` set, start 0 and length ``L - 38880``, and
+that pass lays out its grants after the remainder (``W = L - 38880``). A pass
+that carries a remainder leaves the port's window request pending for the next
+tick. Grants never fall in any part of a window. The quiet window of the
+window's own frame stays in place and is monitored (see Rogue detection).
 
+A remainder is carried only by the port's next pass, and only when that pass
+builds the map of the frame right after the window's frame. The cases below
+follow from that and from the rules of the timeline:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect on the window
+   * - SLA commit at either tick
+     - none
+   * - the window's own map is withheld
+     - no window is placed and no remainder follows. The request has been
+       taken, and no ranging outcome is recorded.
+   * - the next map is withheld
+     - the remainder is still placed in that frame's timeline, so responses in
+       it are taken, and nothing is granted in that frame
+   * - the port is disabled at the next tick, or the next pass does not run
+       (overrun, ``DBA_ENABLE`` cleared)
+     - the remainder is dropped. Responses in it are not taken, and no ranging
+       outcome is recorded.
+   * - line reset during the window
+     - the lane discards the frames that have begun, including the window's
+       own frame. A remainder in a later frame is still kept clear of grants,
+       but the lane takes no response from it and records no outcome, because
+       it takes responses from a continued window only after checking the
+       window's own frame.
+
+Window responses are taken by the lane from the PHY inputs. A response belongs
+to the window when its delimiter (``phy_delim_found``) lies at a window
+position ``Xr`` inside the window, and its data words are the ``phy_valid``
+words that follow, which may lie across the port boundary. A response whose data
+words end before it has all of them (signal lost, ``phy_valid`` low, or the
+window's end reached) is incomplete.
+
+Discovery
+~~~~~~~~~
+
+Every complete discovery response with a good CRC is pushed into the discovery
+FIFO (16 entries) with its serial number, port, ``Xr`` and the frame number of
+the window's own frame. A full FIFO drops the response and counts it in
+``DBA_STATS``. Incomplete responses and responses with a bad CRC are ignored.
+
+Ranging
+~~~~~~~
+
+A ranging window has exactly one outcome, decided by the first response in it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - First response
+     - Outcome
+   * - complete, good CRC, ONU field (data word 0 bits 7:0, modulo
+       ``ONUS_PER_PORT``) equal to the window's ONU
+     - ranged: the round-trip delay is ``rtd = Xr - 17``, the ranging unit
+       writes ``sat0(EQD_TARGET - rtd)`` into the ONU entry's equalization
+       delay, and ``RANGING`` counts it
+   * - none in the window
+     - CE ``RNG_NONE`` in the port's record
+   * - complete with a good CRC, for another ONU
+     - CE ``RNG_ONU``
+   * - incomplete, or a bad CRC
+     - CE ``RNG_CRC``
+
+Every failed outcome adds 1 to the failed count in ``RANGING``, and the
+equalization delay is left unchanged. Responses after the first are ignored. The
+outcome is decided when the first response ends, or at the window's end when
+there is none. An ONU that holds ``EQD_TARGET - rtd`` arrives exactly where its
+maps place it, and one whose delay is ``k`` words too large arrives ``k`` words
+late.
 A ranging write and a drift write queued earlier for the same ONU may reach the
 table in either order.
+
+Drift tracking
+~~~~~~~~~~~~~~
 
 Drift tracking writes ``sat0(eqd_sent - d)``, capped at 262,143, into the ONU
 entry's equalization delay with a read-modify-write. The write is absolute,
@@ -993,6 +1090,9 @@ Port records take these addresses:
      - ``{frame[15:0], position of the codeword, global ONU}``
    * - ``ROGUE``
      - ``{frame[15:0], position where the frame was marked, 0}``
+   * - ``RNG_NONE``, ``RNG_ONU``, ``RNG_CRC``
+     - ``{frame[15:0] of the window's own frame, Xr of the first response (0
+       for RNG_NONE), global index of the window's ONU}``
    * - report errors, ``POISONED``, ``BUF_OVERFLOW``, ``ALLOC_DROPPED``
      - global allocation index
    * - ``MAP_WITHHELD``
@@ -1060,7 +1160,8 @@ Sources by record
      - UE
      - CI
    * - port
-     - FEC corrected codeword, bad or clamped report, burst class
+     - FEC corrected codeword, bad or clamped report, burst class, failed
+       ranging window
      - payload forwarded poisoned
      - buffer overflow (covered), allocation dropped, input FIFO overflow,
        map withheld, map trimmed, report dropped, pass overrun (port 0)
@@ -1187,7 +1288,8 @@ Global registers
      - DISCOVERY_INFO
      - RO, pops
      - 0
-     - [63] valid, [50:48] port, [47:32] delimiter position, [31:0] frame;
+     - [63] valid, [50:48] port, [47:32] delimiter position ``Xr`` in the
+       window, [31:0] frame of the window's own frame;
        a read with valid set pops the head entry
    * - 0x068
      - EQD_TARGET
@@ -1240,7 +1342,8 @@ Port ``p`` has its block at ``0x00400 + 0x80 * p``. Blocks of ports at or above
      - RW
      - 0
      - [1:0] kind (0 none, 1 discovery, 2 ranging), [15:8] ranging ONU,
-       [31:16] length; kind clears when the tick takes it
+       [31:16] length ``L``; kind clears when the tick takes it, which it does
+       not while the port carries a window's remainder
    * - 0x30
      - COMMIT_STATUS
      - RO
@@ -1277,6 +1380,11 @@ Port ``p`` has its block at ``0x00400 + 0x80 * p``. Blocks of ports at or above
      - RO
      - 0
      - [31:0] packets sent, [63:32] packets closed or dropped
+   * - 0x68
+     - RANGING
+     - RO
+     - 0
+     - [31:0] ranging windows ranged, [63:32] ranging windows failed
 
 Table windows
 ~~~~~~~~~~~~~
@@ -1364,6 +1472,9 @@ Error codes
      - port CE
    * - 0x10 to 0x14
      - ``MISSING``, ``OVERLAP``, ``TRUNCATED``, ``EARLY``, ``LATE``
+     - port CE
+   * - 0x18 to 0x1A
+     - ``RNG_NONE``, ``RNG_ONU``, ``RNG_CRC``
      - port CE
    * - 0x20
      - ``POISONED``
