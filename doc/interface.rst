@@ -219,9 +219,11 @@ At the core frame tick of frame ``F``, if ``CTRL.DBA_ENABLE`` is set and table
 initialization has finished:
 
 1. pending SLA commits are applied (each such port's active bank flips),
-2. the window request of each port is taken (and its request register cleared),
-   unless the port carries the remainder of a window into this pass (see Ranging
-   and discovery windows), in which case the request stays pending,
+2. the window request of each port that is enabled for this pass is taken
+   (and its request register cleared), unless the port carries the remainder of
+   a window into this pass (see Ranging and discovery windows). A request that
+   is not taken stays pending, and a request written in the cycle that a tick
+   takes the previous one stays pending for the next tick,
 3. the DBA runs pass ``F``, port 0 first, and builds each enabled port's map for
    frame ``F + 1 + LEAD``, where ``LEAD`` is ``CTRL.MAP_LEAD`` (0, 1 or 2).
 
@@ -358,15 +360,18 @@ otherwise checked.
 Window responses
 ~~~~~~~~~~~~~~~~
 
-A discovery window is answered by ONUs that have no ONU index yet, each at a
-delay of its own choosing inside the window. A response is a preamble of 16
+A discovery window is answered by ONUs that have no ONU index yet, each at its
+round-trip delay plus a delay of its own choosing from 0 to 3,300 words. A
+response is a preamble of 16
 words, a delimiter of 2 words and three data words: ``SN[63:32]``, ``SN[31:0]``
 and ``{16'h0000, crc}``, where ``crc`` is the CRC-16 above over the first two
 words and the upper half of the third. A ranging window is answered by one
 ONU, whose preamble arrives at the window start plus its round-trip delay
 relative to a zero-length fibre. Its response is a preamble of 16 words, a
 delimiter of 2 words and two data words: ``{24'h000000, onu}`` and
-``{16'h0000, crc}``.
+``{16'h0000, crc}``. ONUs answer only a window descriptor whose ``continued``
+bit is clear. The zero fields of a response are covered by the CRC and not
+otherwise checked, and its FEC status is ignored.
 
 Map
 ---
@@ -589,7 +594,7 @@ window.
 Pass 1: guaranteed grants
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Pass 1 keeps, per port, the remaining budget ``R`` (initially ``B = U - W``), the
+Pass 1 keeps, per port, the remaining budget ``R`` (initially ``B``), the
 allocation count ``n`` and the burst count ``m`` (both initially 0), and for the
 current run whether it has been opened (``open``, cleared at each run start).
 For each active allocation with ``want > 0``, in rotation order:
@@ -813,12 +818,15 @@ A position is monitored when it lies in the quiet window or in no other part of
 the frame: not in a ranging or discovery window (its part in this frame, or the
 remainder of a continued window) and not in any burst's span ``S - margin`` to
 ``E + margin + release - 1``. The quiet window stays monitored where a window
-runs through it. A window response lasts at most 21 words plus ``release`` and
-the effective ``filter`` is never less than that, so one response in the quiet
-window never marks the frame. A counter counts consecutive
+runs through it. A counter counts consecutive
 monitored positions with ``phy_signal_detect`` high and restarts at 0 on any
 other position and at the port boundary. When it exceeds ``filter``, the frame is
-marked. A rogue is declared at the moment a frame is marked when the number of
+marked, except in a quiet window that a window runs through: there the frame is
+marked only when the counter exceeds ``filter`` at the quiet window's last
+position. Window responses therefore mark a frame only when several of them meet
+at the end of the frame. Here and wherever this document uses ``filter`` (in
+``Q`` too), it means the effective filter, ``max(filter, release + 21)``,
+because one window response lasts at most 21 words plus ``release``. A rogue is declared at the moment a frame is marked when the number of
 consecutive marked frames, this one included, is at least ``rogue_count`` (1
 or 2), so a laser that stays on is declared again in every frame it marks.
 Each declaration records a critical error (CI, code ``ROGUE``) in the port's
@@ -826,8 +834,7 @@ record. Frames that the lane does not check are not marked.
 
 Because the quiet window is at least twice the filter plus both margins, and
 stays monitored in every checked frame, a laser that sticks on at any moment is
-declared within 2 frames even with a count of 2. Two discovery responses that
-meet inside a quiet window can exceed the filter together and mark that frame.
+declared within 2 frames even with a count of 2.
 
 Ranging and discovery windows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -842,18 +849,29 @@ the window's start: position ``x`` of the next frame is window position
 from 20 km of fibre (a round trip of 62,208 words), or a discovery response from
 that far with up to 3,300 words of the ONU's own delay.
 
-The window's own map carries a window descriptor with start 0 and length ``L``.
-When ``L`` exceeds 38,880, the port's next pass carries the remainder: its map
-(for the frame right after the window's frame) holds a window descriptor with
-the same kind and ONU, ``continued`` set, start 0 and length ``L - 38880``, and
-that pass lays out its grants after the remainder (``W = L - 38880``). A pass
-that carries a remainder leaves the port's window request pending for the next
-tick. Grants never fall in any part of a window. The quiet window of the
-window's own frame stays in place and is monitored (see Rogue detection).
+A request with ``L`` below 21 is taken and places no window. A window reaches
+an ONU when its response ends inside it: ``rtd + 20 < L`` for ranging, and
+``rtd + delay + 21 <= L`` for discovery, where ``rtd`` is the ONU's round trip.
+Software sizes ``L`` for the farthest ONU it looks for, because a response
+beyond the window's end meets the grants that follow.
 
-A remainder is carried only by the port's next pass, and only when that pass
-builds the map of the frame right after the window's frame. The cases below
-follow from that and from the rules of the timeline:
+The window's own map carries a window descriptor with start 0 and length ``L``.
+When ``L`` exceeds 38,880, the frame right after the window's frame holds the
+remainder: that frame's map, whichever pass builds it, carries a window
+descriptor with the same kind and ONU, ``continued`` set, start 0 and length
+``L - 38880``, and lays out its grants after the remainder (``W = L - 38880``).
+The kind, ONU and length are those latched when the request was taken. A pass
+that carries a remainder for a port leaves the port's window request pending.
+Grants never fall in any part of a window. The quiet window of the window's own
+frame stays in place and is monitored (see Rogue detection).
+
+A pass never builds a port's map for a frame at or before one that it has
+already mapped for that port, comparing frame numbers modulo 2^32. Such a port
+is skipped in that pass as if disabled. This keeps a lowered ``MAP_LEAD`` from
+mapping a frame, or a window's remainder, a second time.
+
+A ranging window that ends with no outcome records ``RNG_LOST`` (see Ranging).
+The cases below follow from the rules above and from those of the timeline:
 
 .. list-table::
    :header-rows: 1
@@ -863,28 +881,38 @@ follow from that and from the rules of the timeline:
    * - SLA commit at either tick
      - none
    * - the window's own map is withheld
-     - no window is placed and no remainder follows. The request has been
-       taken, and no ranging outcome is recorded.
+     - nothing is sent, so no window is placed and no remainder follows. The
+       timeline of the withheld map still holds the window descriptor, and the
+       lane records ``RNG_LOST`` for a ranging window.
    * - the next map is withheld
      - the remainder is still placed in that frame's timeline, so responses in
        it are taken, and nothing is granted in that frame
-   * - the port is disabled at the next tick, or the next pass does not run
-       (overrun, ``DBA_ENABLE`` cleared)
-     - the remainder is dropped. Responses in it are not taken, and no ranging
-       outcome is recorded.
+   * - no map is built for the next frame (the port disabled at that tick, an
+       overrun, ``DBA_ENABLE`` cleared)
+     - the remainder is dropped and no response in it is taken. The lane
+       records ``RNG_LOST`` for an undecided ranging window when it takes the
+       next header after the window's own frame.
+   * - the lane does not check the window's own frame (the port disabled at
+       its boundary, a stale header)
+     - ``RNG_LOST`` for a ranging window, when the lane discards the frame
    * - line reset during the window
-     - the lane discards the frames that have begun, including the window's
-       own frame. A remainder in a later frame is still kept clear of grants,
-       but the lane takes no response from it and records no outcome, because
+     - the lane discards the frames that have begun. ``RNG_LOST`` is recorded
+       for a ranging window still undecided. A remainder in a later frame is
+       kept clear of grants, and the lane takes no response from it, because
        it takes responses from a continued window only after checking the
        window's own frame.
+   * - ``PORT_OFFSET`` changed during the window
+     - window positions in the next frame are still ``38880 + x``, so a round
+       trip measured there is wrong by the change. Software changes an offset
+       only while its port is disabled.
 
 Window responses are taken by the lane from the PHY inputs. A response belongs
 to the window when its delimiter (``phy_delim_found``) lies at a window
 position ``Xr`` inside the window, and its data words are the ``phy_valid``
 words that follow, which may lie across the port boundary. A response whose data
-words end before it has all of them (signal lost, ``phy_valid`` low, or the
-window's end reached) is incomplete.
+words end before it has all of them (``phy_valid`` low, a second delimiter, or
+the end of the window's last checked part) is incomplete, and a second delimiter
+starts a new response.
 
 Discovery
 ~~~~~~~~~
@@ -906,7 +934,7 @@ A ranging window has exactly one outcome, decided by the first response in it:
      - Outcome
    * - complete, good CRC, ONU field (data word 0 bits 7:0, modulo
        ``ONUS_PER_PORT``) equal to the window's ONU
-     - ranged: the round-trip delay is ``rtd = Xr - 17``, the ranging unit
+     - ranged: the round-trip delay is ``rtd = sat0(Xr - 17)``, the ranging unit
        writes ``sat0(EQD_TARGET - rtd)`` into the ONU entry's equalization
        delay, and ``RANGING`` counts it
    * - none in the window
@@ -915,15 +943,20 @@ A ranging window has exactly one outcome, decided by the first response in it:
      - CE ``RNG_ONU``
    * - incomplete, or a bad CRC
      - CE ``RNG_CRC``
+   * - none decided, because part of the window was not checked (see the
+       events above)
+     - CE ``RNG_LOST``
 
 Every failed outcome adds 1 to the failed count in ``RANGING``, and the
 equalization delay is left unchanged. Responses after the first are ignored. The
 outcome is decided when the first response ends, or at the window's end when
-there is none. An ONU that holds ``EQD_TARGET - rtd`` arrives exactly where its
-maps place it, and one whose delay is ``k`` words too large arrives ``k`` words
-late.
-A ranging write and a drift write queued earlier for the same ONU may reach the
-table in either order.
+there is none, and an outcome decided in the window's own frame stands whatever
+happens to the remainder.
+
+An ONU that holds ``EQD_TARGET - rtd`` arrives exactly where its maps place it,
+and one whose delay is ``k`` words too large arrives ``k`` words late. A ranging
+write and a drift write queued earlier for the same ONU may reach the table in
+either order.
 
 Drift tracking
 ~~~~~~~~~~~~~~
@@ -1090,9 +1123,9 @@ Port records take these addresses:
      - ``{frame[15:0], position of the codeword, global ONU}``
    * - ``ROGUE``
      - ``{frame[15:0], position where the frame was marked, 0}``
-   * - ``RNG_NONE``, ``RNG_ONU``, ``RNG_CRC``
+   * - ``RNG_NONE``, ``RNG_ONU``, ``RNG_CRC``, ``RNG_LOST``
      - ``{frame[15:0] of the window's own frame, Xr of the first response (0
-       for RNG_NONE), global index of the window's ONU}``
+       when there is none), global index of the window's ONU}``
    * - report errors, ``POISONED``, ``BUF_OVERFLOW``, ``ALLOC_DROPPED``
      - global allocation index
    * - ``MAP_WITHHELD``
@@ -1473,8 +1506,8 @@ Error codes
    * - 0x10 to 0x14
      - ``MISSING``, ``OVERLAP``, ``TRUNCATED``, ``EARLY``, ``LATE``
      - port CE
-   * - 0x18 to 0x1A
-     - ``RNG_NONE``, ``RNG_ONU``, ``RNG_CRC``
+   * - 0x18 to 0x1B
+     - ``RNG_NONE``, ``RNG_ONU``, ``RNG_CRC``, ``RNG_LOST``
      - port CE
    * - 0x20
      - ``POISONED``
