@@ -1,8 +1,9 @@
 Design review
 =============
 
-The rows below are the findings of the plan's design review (R1 to R11) and the
-cases of a second reading of the plan (S1 to S6). Each row gives the failing
+The rows below are the findings of the plan's design review (R1 to R11), the
+cases of a second reading of the plan (S1 to S6), and the review of windows that
+run on into the next frame (W1 to W9). Each row gives the failing
 case, its severity, the fix or the reason for none, and the test or run that
 covers it.
 
@@ -142,3 +143,68 @@ covers it.
      - The global frame start travels in-band through every input FIFO, and
        each lane counts frames from its own entries.
      - top test ``one_port`` with offset 0
+   * - W1
+     - Two discovery responses that meet in a quiet window that the window runs
+       through exceed the filter together, so the frame is marked and, at a
+       rogue count of 1, a rogue is declared.
+     - medium
+     - In a quiet window that a window runs through, the frame is marked only
+       when the counter exceeds the filter at the quiet window's last position.
+       Responses then mark a frame only when several meet at the frame's end.
+     - ``sup_lane`` unit test; top test ``ranging``
+   * - W2
+     - With a filter below 21 words plus ``release``, one ranging response in
+       the quiet window marks the frame.
+     - medium
+     - The effective filter is ``max(filter, release + 21)``, for the mark test
+       and for the quiet interval.
+     - top test ``axil_rules`` (register limits); top test ``ranging``
+   * - W3
+     - ONUs would answer the descriptor that carries a window's remainder as a
+       new window, so a response lands in the grants of the frame after.
+     - medium
+     - A window descriptor with ``continued`` set asks for no response.
+     - top test ``ranging`` (the ONU population answers only new windows)
+   * - W4
+     - "A delay of its own choosing inside the window" lets a distant ONU pick
+       a delay that puts its response beyond the window.
+     - medium
+     - The discovery delay is 0 to 3,300 words, and the specification states
+       when a window reaches an ONU.
+     - top test ``ranging``
+   * - W5
+     - A ranging window whose map is withheld, whose frame is not checked, or
+       whose remainder is dropped ends with no outcome, and software waiting on
+       the count waits for ever.
+     - medium
+     - Such a window records ``RNG_LOST`` and counts as failed. An outcome
+       decided in the window's own frame stands.
+     - top test ``ranging`` (outcome cases)
+   * - W6
+     - Lowering ``MAP_LEAD`` after all ports were disabled for one tick maps a
+       frame a second time, with grants over a window the ONUs already saw.
+     - medium
+     - A pass never builds a map for a frame at or before one it has mapped
+       for that port, and a remainder belongs to its frame, whichever pass
+       builds that frame.
+     - ``dba`` unit test
+   * - W7
+     - A window of length 0 or shorter than a response is placed and the
+       response meets the first burst.
+     - low
+     - A length below 21 places no window, and the specification states the
+       length a window needs for an ONU's round trip.
+     - top test ``axil_rules`` (register limits)
+   * - W8
+     - Pass 1 started from ``U - W`` unclipped, which a window longer than the
+       frame makes negative.
+     - low
+     - Pass 1 starts from ``B = max(U - W, 0)``.
+     - top test ``ranging`` (window of 65,535 words)
+   * - W9
+     - A port offset changed during a window shifts the remainder, so the round
+       trip is measured wrong by the change.
+     - low
+     - None in hardware. The specification states the effect and that
+       software changes an offset only while its port is disabled.
+     - none
