@@ -199,7 +199,11 @@ The PHY inputs are sampled on every line cycle. Each sample of each port, with a
 port-boundary flag and a global frame-start flag, enters the port's input FIFO,
 whether the port is enabled or not. The core takes one entry per core cycle, so
 a FIFO never fills in operation. A full FIFO drops the sample and records a UE
-(``IN_OVERFLOW``) in the port's record.
+(``IN_OVERFLOW``, not covered, ``ADDR`` 0) in the record of that port. Each
+dropped sample is one error, except that a drop that arrives while two
+``IN_OVERFLOW`` errors of the port are still waiting to be recorded merges
+with them. One drop therefore records one error, and two or more drops record
+at least two (the record shows OF).
 
 Frame numbers
 ~~~~~~~~~~~~~
@@ -229,7 +233,9 @@ A port's pass starts only after every report that arrived on that port before
 its own boundary of frame ``F`` has been written to the report table. Disabled
 ports are skipped and never waited for. A tick that arrives while a pass is
 still running is an overrun: the pass continues, no new pass starts for the
-frame, and a UE (``PASS_OVERRUN``, not covered) is recorded in port 0's record.
+frame, ``DBA_STATS`` counts it, and a UE (``PASS_OVERRUN``, not covered) is
+recorded in port 0's record with ``ADDR`` the frame number ``F`` of the tick that
+found the pass running. Every overrun records one error.
 ``MAP_LEAD`` must be changed only while every port is disabled.
 
 ``LEAD`` lets the map travel to distant ONUs. A map for frame ``F + 1 + LEAD``
@@ -248,10 +254,14 @@ synchronizer, two cycles of its own clock after the input falls.
    * - Event
      - Behaviour
    * - core reset asserted
-     - All core state returns to its reset value. ``s_axil_awready``,
-       ``wready`` and ``arready`` are low, and every stream ``tvalid`` is low.
-       The line side discards PHY samples and holds its input FIFOs empty
-       until the core has left reset.
+     - All core state returns to its reset value at the first rising edge of
+       ``clk`` after ``rst`` rises. From that edge on ``s_axil_awready``,
+       ``wready`` and ``arready`` are low and every stream ``tvalid`` is low,
+       so a ``tvalid`` stays high for at most one core cycle after ``rst``
+       rises. The synchronizer asserts its output as soon as ``rst`` rises and
+       adds no cycle. A rise of ``rst`` at the same instant as a rising edge of
+       ``clk`` counts as a rise after that edge. The line side discards PHY
+       samples and holds its input FIFOs empty until the core has left reset.
    * - core reset released
      - Register accesses are accepted from the first cycle after release and
        return reset values. The table controllers write every entry of every
@@ -433,10 +443,14 @@ DBA's order with a cursor that starts at ``W``:
 * The allocation starts at the cursor, which then advances by ``2 + len``.
 
 Every placed allocation ends at or before ``U``. At most 512 allocations and 256
-bursts are placed per port frame. A grant that would break either rule is trimmed
-to fit (if at least the minimum grant remains) or dropped, and a UE
-(``MAP_TRIMMED``, not covered) is recorded. The DBA never produces such a grant,
-so this is defence in depth.
+bursts are placed per port frame. The DBA never produces a grant that breaks
+either rule, so the following is defence in depth. A grant that would end
+after ``U`` is trimmed to end at ``U`` when at least 16 payload words remain
+(its burst, if it opens one, is placed as usual), and is dropped otherwise. A
+grant that would be the 513th allocation, or open the 257th burst, is dropped.
+Each trimmed or dropped grant records one UE (``MAP_TRIMMED``, not covered) in
+the port's record with ``ADDR`` the global allocation index. The grants of a
+withheld map are not laid out and record nothing.
 
 DBA
 ---
@@ -737,8 +751,10 @@ match):
 A good report whose occupancy exceeds the port's ``OCC_MAX`` is clamped to
 ``OCC_MAX`` and records a CE (``RPT_CLAMP``). A good report is written to the
 report slot of parity ``stamp mod 2`` of its allocation as ``{valid = 1, stamp,
-occupancy}``. A report that cannot be queued for writing is dropped with a UE
-(``RPT_DROPPED``, not covered); this does not happen in operation.
+occupancy}``. A report that the lane cannot queue for ingest is dropped with a
+UE (``RPT_DROPPED``, not covered) in the port's record, with ``ADDR`` the
+expected global allocation index. A dropped report is not checked, not written
+and counted in neither ``REPORTS`` field. This does not happen in operation.
 
 Burst supervisor
 ----------------
@@ -962,13 +978,34 @@ Beats of different ports interleave in an order that is free; beats of one port
 keep their order. With every port at line rate and 20% random backpressure,
 nothing is lost.
 
-Each port buffers 128 beats. When a beat of an allocation cannot be written, the
-rest of that allocation is dropped and the packet is closed by a last beat with
-every ``tuser`` bit set from a slot that data never uses, and a UE
-(``BUF_OVERFLOW``, covered) is recorded. An allocation whose first beat cannot be
-written is dropped whole and a UE (``ALLOC_DROPPED``, not covered) is recorded.
-Every allocation is thus delivered complete, delivered closed with poison and a
-UE, or dropped whole with a UE.
+Each port has a packer and a buffer of 128 beats, and an output stage shared by
+every port holds two more beats on their way to ``m_axis_up``. The packer
+collects an allocation's words into a beat. A beat is complete at its eighth
+word, at the allocation's last payload word or at an early end, and it reaches
+the buffer in the core cycle after the word (or the early end) that completes
+it. A partly filled beat stays in the packer and takes no buffer slot. Beats
+leave a port's buffer for the output stage whenever the stage has a free slot,
+ports taking turns in round-robin order, and the stage frees a slot at every
+transfer on ``m_axis_up``.
+
+The buffer keeps its last slot for a closing beat. A beat cannot be written
+when the buffer holds 127 or more beats at the start of the core cycle in which
+the beat reaches it. A beat that leaves the buffer in that same cycle does not
+make room. When a beat cannot be written:
+
+* If it is the allocation's first beat, the allocation is dropped whole: none
+  of its beats is written, and a UE (``ALLOC_DROPPED``, not covered) is
+  recorded.
+* Otherwise a closing beat (one zero word, ``tkeep = 0x0000000F``, every
+  ``tuser`` bit set, ``tlast``) is written in its place, the rest of the
+  allocation is discarded, and a UE (``BUF_OVERFLOW``, covered) is recorded.
+
+Both errors have ``ADDR`` the global allocation index. While ``m_axis_up_tready``
+is held low from a time when every buffer and the output stage are empty, a
+single receiving port thus has its first 129 beats written (two of them in the
+output stage), and its 130th beat is the first that cannot be written. Every
+allocation is thus delivered complete, delivered closed with poison and a UE,
+or dropped whole with a UE.
 
 Error records
 -------------
@@ -1051,8 +1088,9 @@ Registers of record ``n`` at ``0x01000 + 0x40 * n``:
    * - 23
      - DE
    * - 21:20
-     - UET: 0b01 when every recorded UE was covered by poison or an in-band
-       error response, 0b00 otherwise
+     - UET: 0b01 while V is set and no uncovered UE has been recorded since V
+       was set (also when no UE was recorded at all), 0b00 when an uncovered
+       UE has been recorded or V is clear
    * - 19
      - CI, critical
    * - 15:8
@@ -1095,10 +1133,12 @@ Port records take these addresses:
        for RNG_NONE), global index of the window's ONU}``
    * - report errors, ``POISONED``, ``BUF_OVERFLOW``, ``ALLOC_DROPPED``
      - global allocation index
+   * - ``RPT_DROPPED``, ``MAP_TRIMMED``
+     - global allocation index
    * - ``MAP_WITHHELD``
      - frame number of the withheld map (``F + 1 + LEAD`` for pass ``F``)
    * - ``PASS_OVERRUN``
-     - frame number
+     - frame number ``F`` of the tick that found the pass running
    * - ``IN_OVERFLOW``, ``INJECTED``
      - 0
 
@@ -1119,8 +1159,64 @@ survives with OF set.
 An error that arrives in the same cycle as a STATUS write is recorded after the
 write: if the write is applied, the error is recorded into the cleared record
 (V set, OF clear); if the write is ignored, it is recorded as usual (OF set).
-Two errors recorded into one record in the same cycle are both counted, and
-which one's syndrome is kept is free within the replacement rule above.
+
+Order of recording
+~~~~~~~~~~~~~~~~~~
+
+A record holds the first error of its highest severity in the order in which
+errors are recorded. Errors of different severities therefore never compete,
+and the order matters only between errors of one severity in one record. It is
+fixed as follows, and free where this section says so.
+
+Two errors that reach one record in the same core cycle are both counted. The
+more severe one is held, and between equal severities the one from the earlier
+source in this list: input FIFOs, ingest, DBA, map builder, SLA, report, state
+and ONU tables, payload path of port 0 to 7, lane of port 0 to 7, fault
+injection.
+
+The errors that a port's lane records are ordered by the position in the
+port's frame at which each is decided. Errors decided at one position are
+recorded in the order ``ROGUE``, ``MISSING``, burst class, ``RPT_DROPPED``,
+``FEC_CORRECTED``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Error
+     - Position at which it is decided
+   * - ``MISSING``
+     - ``X + margin``
+   * - burst class (``OVERLAP``, ``TRUNCATED``, ``EARLY``, ``LATE``)
+     - the end of the burst's parse: ``E - 1 + d``, or earlier the position
+       of the next burst's delimiter or the last position before the line
+       went down
+   * - ``FEC_CORRECTED``
+     - the codeword's first data word
+   * - ``ROGUE``
+     - the position where the frame is marked
+   * - ``RPT_DROPPED``
+     - the report's handover (below)
+
+A report is handed to ingest at its second word ``A + 1 + d``, or, for an
+allocation whose words the parse did not reach, at the end of the burst's
+parse, in allocation order. A report error (``RPT_TRUNC``, ``RPT_FEC``,
+``RPT_CRC``, ``RPT_ALLOC``, ``RPT_CLAMP``) is recorded after every lane error
+of its port decided at or before its handover and before every lane error
+decided 16 or more words after it. Against lane errors decided in between the
+order is free. Report errors of one port are recorded in handover order.
+
+``POISONED`` errors of one port are recorded in the order in which the packets
+end. ``BUF_OVERFLOW`` and ``ALLOC_DROPPED`` errors of one port are recorded in
+the order in which their beats reach the buffer. ``MAP_WITHHELD`` and
+``MAP_TRIMMED`` errors are recorded in the order in which the map builder lays
+out its frames and grants. The order within a table record is given under
+Table errors.
+
+Between errors of one severity from different units (the input FIFOs, the map
+builder, the DBA, the payload path, the lane as a whole against the payload
+path, and fault injection) the order is that of the core cycles in which they
+occur, and it is free for two that occur within 64 core cycles of each other.
+A line event occurs when the sample of its position reaches the core.
 
 Interrupts
 ~~~~~~~~~~
@@ -1189,6 +1285,12 @@ the check is never written back with fresh check bits:
   covered).
 
 A DBA read of a bad entry suppresses the allocation (see DBA).
+
+The errors of one table are recorded in the order in which the table reads the
+entries, except that two errors found within 4 core cycles of each other may be
+recorded in either order. Pass 1 reads a port's allocations in rotation order.
+The order between the clients of one table (DBA, host, copy engine, scrubber,
+read-modify-write) is that of the arbiter, which is free.
 
 The scrubber walks every entry of every table, one table read every
 ``SCRUB.INTERVAL`` core cycles when enabled, in cycles that no other client

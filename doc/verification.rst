@@ -353,20 +353,6 @@ Open questions
 These readings of the specification are not settled. The model accepts either
 where noted.
 
-* UET of a record whose first error was not a UE is not stated when no UE was
-  recorded. Both 0b00 and 0b01 are accepted.
-* The model compares ADDR for every error it models. ``IN_OVERFLOW``,
-  ``PASS_OVERRUN``, ``RPT_DROPPED`` and ``MAP_TRIMMED`` are not modelled, and
-  the address table of the specification has no row for ``MAP_TRIMMED``.
-* A record keeps the first error of its highest severity, but the harness
-  reads records up to 6,000 line words after the errors, so it accepts any
-  error of that severity recorded in that time as the held one.
 * No test in the suite produces ``FEC_CORRECTED``, and ``rogue`` turns the
   laser off at the first CRI, so neither the codeword address nor repeated
   rogue declarations are checked by a listed test.
-* Whether a packet that is not full at the time the output is held counts
-  toward the 128 beats is not checked. ``buffer_overflow`` checks only that
-  every allocation is complete, closed with poison, or dropped whole, with a
-  UE.
-* The harness allows ``tvalid`` for three core edges after the core reset
-  input rises, because the specification gives no cycle count for it.
