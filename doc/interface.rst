@@ -1238,10 +1238,10 @@ of its port decided at or before its handover and before every lane error
 decided 16 or more words after it. Against lane errors decided in between the
 order is free. Report errors of one port are recorded in handover order.
 
-A ranging outcome (``RNG_NONE``, ``RNG_ONU``, ``RNG_CRC``) is decided when the
-first response ends, or at the window's end when there is none. It is recorded
-in that order against the port's other errors of the same severity, and the
-order is free against those decided less than 64 words from it.
+A ranging outcome (``RNG_NONE``, ``RNG_ONU``, ``RNG_CRC``, ``RNG_LOST``) is
+recorded when it is decided (see Ranging), in that order against the port's
+other errors of the same severity, and the order is free against those decided
+less than 64 words from it.
 
 ``POISONED`` errors of one port are recorded in the order in which the packets
 end. ``BUF_OVERFLOW`` and ``ALLOC_DROPPED`` errors of one port are recorded in
