@@ -34,6 +34,11 @@ Testbench structure
        ``tready``, stream rule checks, cycle watchdog, and a failure for every
        bound assertion that fires after the power-on reset has reached the
        flops
+   * - Port setup
+     - ``dv/harness/eld_setup.*``
+     - one description of a port's ONUs, allocations (a shared SLA class or
+       one given per allocation, offered rates, owners) and port registers,
+       written by one function that every test calls
    * - Tests
      - ``dv/harness/eld_tests.cpp``, ``eld_tests_review.cpp``,
        ``eld_tests_reports.cpp``

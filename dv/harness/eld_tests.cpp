@@ -12,76 +12,17 @@
 
 #include "eld_crc16.h"
 #include "eld_harness.h"
+#include "eld_setup.h"
 
 namespace eld {
 
-struct Profile {
-  int onus = 16;
-  int allocs = 64;
-  uint32_t fixed = 40;
-  uint32_t assured = 60;
-  uint32_t nonassured = 200;
-  uint32_t max = 400;
-  uint32_t weight = 4;
-  uint32_t poll = 4;
-  bool be = true;
-  double load = 0.6;
-  int offset = 0;
-  uint32_t capacity = 38880;
-  uint32_t guard = 16;
-  uint32_t min_grant = 16;
-};
-
-static uint32_t port_block(int p) { return kPortBase + kPortStride * p; }
-static uint32_t sla_addr(int p, int a) { return kTblSlaShadow + 16 * (kAllocStride * p + a); }
-static uint32_t onu_addr(int p, int o) { return kTblOnu + 8 * (kOnuStride * p + o); }
-
-// Configure one port's ONUs, allocations and registers, without committing
-static void configure_port(Harness& h, int p, const Profile& profile) {
-  std::mt19937& rng = h.rng;
-  int onu_count = std::min(profile.onus, h.params.onus);
-  int alloc_count = std::min(profile.allocs, h.params.allocs);
-  h.onus.onus[p].assign(h.params.onus, OnuState());
-  h.onus.allocs[p].assign(h.params.allocs, AllocState());
-  for (int o = 0; o < onu_count; ++o) {
-    OnuState& onu = h.onus.onus[p][o];
-    onu.pre = 4 + rng() % 9;
-    onu.delim = rng() % 4;
-    onu.eqd = 200 + rng() % 20000;
-    onu.active = true;
-    OnuEntry entry;
-    entry.eqd = onu.eqd;
-    entry.pre = onu.pre;
-    entry.delim = onu.delim;
-    entry.active = true;
-    h.queue_write(onu_addr(p, o), entry.pack());
-  }
-  int budget = 38880 - 96;
-  for (int a = 0; a < alloc_count; ++a) {
-    AllocState& alloc = h.onus.allocs[p][a];
-    alloc.onu = static_cast<int>(static_cast<int64_t>(a) * onu_count / alloc_count);
-    SlaEntry& s = alloc.sla;
-    s.fixed = profile.fixed;
-    s.assured = profile.assured;
-    s.nonassured = profile.nonassured;
-    s.max = profile.max;
-    s.weight = profile.weight ? 1 + rng() % profile.weight : 0;
-    s.onu = alloc.onu;
-    s.poll = profile.poll;
-    s.be = profile.be;
-    s.enable = true;
-    alloc.rate = profile.load * budget / alloc_count * (0.5 + (rng() % 1000) / 1000.0);
-    alloc.queue = static_cast<int64_t>(alloc.rate);
-    h.queue_write(sla_addr(p, a), s.word0());
-    h.queue_write(sla_addr(p, a) + 8, s.word1());
-  }
-  h.queue_write(port_block(p) + kPregCapacity, profile.capacity);
-  h.queue_write(port_block(p) + kPregBurst, profile.guard | (profile.min_grant << 8) | (4u << 24));
-  h.queue_write(port_block(p) + kPregOffset, profile.offset);
-  h.queue_write(port_block(p) + kPregCtrl, 1);
-  h.offset[p] = profile.offset;
+// Configurations of this file spread the rates and write CAPACITY
+static PortSetup spread_setup() {
+  PortSetup setup;
+  setup.rate_spread = true;
+  setup.capacity = kFrameWords;
+  return setup;
 }
-
 
 static void bring_up(Harness& h) {
   h.power_on();
@@ -112,10 +53,10 @@ static int ports_mask(const Harness& h) { return (1 << h.params.ports) - 1; }
 static void test_one_port(Harness& h) {
   bring_up(h);
   check_static_registers(h);
-  Profile profile;
-  profile.onus = 16;
-  profile.allocs = 64;
-  configure_port(h, 0, profile);
+  PortSetup setup = spread_setup();
+  setup.onus = 16;
+  setup.allocs = 64;
+  setup_port(h, 0, setup);
   h.start_scheduler(1, 0);
   for (int f = 0; f < 8; ++f) {
     h.wait_frames(1);
@@ -130,18 +71,18 @@ static void test_one_port(Harness& h) {
 // Every port at line rate with backpressure on the payload stream
 static void test_all_ports(Harness& h) {
   bring_up(h);
-  Profile profile;
-  profile.onus = 64;
-  profile.allocs = 256;
-  profile.load = 1.5;
-  profile.fixed = 20;
-  profile.assured = 30;
-  profile.nonassured = 400;
-  profile.max = 2000;
+  PortSetup setup = spread_setup();
+  setup.onus = 64;
+  setup.allocs = 256;
+  setup.load = 1.5;
+  setup.fixed = 20;
+  setup.assured = 30;
+  setup.nonassured = 400;
+  setup.max = 2000;
   h.up_ready_probability = 0.8;
   for (int p = 0; p < h.params.ports; ++p) {
-    profile.offset = h.rng() % 4096;
-    configure_port(h, p, profile);
+    setup.offset = h.rng() % 4096;
+    setup_port(h, p, setup);
   }
   h.start_scheduler(ports_mask(h), 1);
   for (int f = 0; f < 6; ++f) {
@@ -157,12 +98,12 @@ static void test_all_ports(Harness& h) {
 // Report-to-grant latency, worst on the last port
 static void test_latency(Harness& h) {
   bring_up(h);
-  Profile profile;
-  profile.onus = 16;
-  profile.allocs = 32;
-  profile.load = 0.3;
-  profile.offset = 0;
-  for (int p = 0; p < h.params.ports; ++p) configure_port(h, p, profile);
+  PortSetup setup = spread_setup();
+  setup.onus = 16;
+  setup.allocs = 32;
+  setup.load = 0.3;
+  setup.offset = 0;
+  for (int p = 0; p < h.params.ports; ++p) setup_port(h, p, setup);
   int port = h.params.ports - 1;
   int alloc = 0;
 
@@ -239,16 +180,16 @@ static void test_latency(Harness& h) {
 // Full-size pass time
 static void test_pass_cycles(Harness& h) {
   bring_up(h);
-  Profile profile;
-  profile.onus = h.params.onus;
-  profile.allocs = h.params.allocs;
-  profile.load = 1.2;
-  profile.fixed = 4;
-  profile.assured = 8;
-  profile.nonassured = 100;
-  profile.max = 200;
-  profile.poll = 2;
-  for (int p = 0; p < h.params.ports; ++p) configure_port(h, p, profile);
+  PortSetup setup = spread_setup();
+  setup.onus = h.params.onus;
+  setup.allocs = h.params.allocs;
+  setup.load = 1.2;
+  setup.fixed = 4;
+  setup.assured = 8;
+  setup.nonassured = 100;
+  setup.max = 200;
+  setup.poll = 2;
+  for (int p = 0; p < h.params.ports; ++p) setup_port(h, p, setup);
   h.start_scheduler(ports_mask(h), 1);
   h.wait_frames(4);
   uint64_t cycles = h.read(kRegPassCycles, false);
@@ -263,11 +204,11 @@ static void test_pass_cycles(Harness& h) {
 // Core reset alone and line reset alone in mid-traffic
 static void test_resets(Harness& h) {
   bring_up(h);
-  Profile profile;
-  profile.onus = 16;
-  profile.allocs = 64;
-  profile.load = 0.8;
-  for (int p = 0; p < h.params.ports; ++p) configure_port(h, p, profile);
+  PortSetup setup = spread_setup();
+  setup.onus = 16;
+  setup.allocs = 64;
+  setup.load = 0.8;
+  for (int p = 0; p < h.params.ports; ++p) setup_port(h, p, setup);
   h.start_scheduler(ports_mask(h), 0);
   h.wait_frames(3);
 
@@ -308,7 +249,7 @@ static void test_resets(Harness& h) {
   h.read(kTblOnu + 8);
   h.read(kTblState + 16);
   h.wait_init_done();
-  for (int p = 0; p < h.params.ports; ++p) configure_port(h, p, profile);
+  for (int p = 0; p < h.params.ports; ++p) setup_port(h, p, setup);
   h.start_scheduler(ports_mask(h), 0);
   h.wait_frames(4);
   h.finish_traffic();
@@ -333,23 +274,23 @@ static void test_resets(Harness& h) {
 // Guaranteed bandwidth over 64 frames at 150% load with bad and missing reports
 static void test_sla_64(Harness& h) {
   bring_up(h);
-  Profile profile;
-  profile.onus = h.params.onus;
-  profile.allocs = h.params.allocs;
-  profile.load = 1.5;
+  PortSetup setup = spread_setup();
+  setup.onus = h.params.onus;
+  setup.allocs = h.params.allocs;
+  setup.load = 1.5;
   int slots_per_frame = std::min(h.params.allocs, 512);
   double serve_ratio = double(slots_per_frame) / h.params.allocs;
   int bursts = std::min(slots_per_frame, h.params.onus);
   double overhead = 2.0 * slots_per_frame + bursts * 40.0;
   double per_alloc = (38880 - 96 - overhead) * 0.7 * serve_ratio / slots_per_frame;
-  profile.fixed = static_cast<uint32_t>(per_alloc * 0.4);
-  profile.assured = static_cast<uint32_t>(per_alloc * 0.6);
-  profile.nonassured = 200;
-  profile.max = 400;
-  profile.poll = 2;
+  setup.fixed = static_cast<uint32_t>(per_alloc * 0.4);
+  setup.assured = static_cast<uint32_t>(per_alloc * 0.6);
+  setup.nonassured = 200;
+  setup.max = 400;
+  setup.poll = 2;
   h.onus.bad_report_rate = 0.05;
   h.onus.missing_rate = 0.05;
-  for (int p = 0; p < h.params.ports; ++p) configure_port(h, p, profile);
+  for (int p = 0; p < h.params.ports; ++p) setup_port(h, p, setup);
   h.model.grants.clear();
   h.start_scheduler(ports_mask(h), 1);
   uint32_t first = h.model.frame() + 8;
@@ -366,7 +307,7 @@ static void test_sla_64(Harness& h) {
   double worst = 1e9;
   int below = 0;
   for (int p = 0; p < h.params.ports; ++p)
-    for (int a = 0; a < std::min(profile.allocs, h.params.allocs); ++a) {
+    for (int a = 0; a < std::min(setup.allocs, h.params.allocs); ++a) {
       const SlaEntry& s = h.onus.allocs[p][a].sla;
       double need = 64.0 * (s.fixed + s.assured);
       double ratio = need > 0 ? granted[{p, a}] / need : 1.0;
@@ -383,12 +324,12 @@ static void test_sla_64(Harness& h) {
 // Burst fault campaign with per-frame class counts
 static void test_faults(Harness& h) {
   bring_up(h);
-  Profile profile;
-  profile.onus = std::min(64, h.params.onus);
-  profile.allocs = std::min(128, h.params.allocs);
-  profile.load = 0.7;
-  profile.offset = 0;
-  for (int p = 0; p < h.params.ports; ++p) configure_port(h, p, profile);
+  PortSetup setup = spread_setup();
+  setup.onus = std::min(64, h.params.onus);
+  setup.allocs = std::min(128, h.params.allocs);
+  setup.load = 0.7;
+  setup.offset = 0;
+  for (int p = 0; p < h.params.ports; ++p) setup_port(h, p, setup);
   h.start_scheduler(ports_mask(h), 0);
   h.wait_frames(3);
 
@@ -525,13 +466,13 @@ static void test_faults(Harness& h) {
 // Stuck laser at swept points of the frame under full load
 static void test_rogue(Harness& h) {
   bring_up(h);
-  Profile profile;
-  profile.onus = std::min(32, h.params.onus);
-  profile.allocs = std::min(64, h.params.allocs);
-  profile.load = 1.5;
-  profile.nonassured = 2000;
-  profile.max = 4000;
-  configure_port(h, 0, profile);
+  PortSetup setup = spread_setup();
+  setup.onus = std::min(32, h.params.onus);
+  setup.allocs = std::min(64, h.params.allocs);
+  setup.load = 1.5;
+  setup.nonassured = 2000;
+  setup.max = 4000;
+  setup_port(h, 0, setup);
   h.start_scheduler(1, 0);
   h.wait_frames(2);
   const int points[] = {100, 12000, 25000, 38880 - 200, 38880 - 20};

@@ -9,15 +9,13 @@
 #include <vector>
 
 #include "eld_harness.h"
+#include "eld_setup.h"
 
 namespace eld {
 
 using TestFunction = void (*)(Harness&);
 
 namespace {
-
-uint32_t port_block(int p) { return kPortBase + kPortStride * p; }
-uint32_t record_reg(int n, uint32_t offset) { return kRecordBase + kRecordStride * n + offset; }
 
 const int kReportCode[kNumReportFaultKinds] = {kCodeRptClamp, kCodeRptAlloc, kCodeRptFec};
 
@@ -27,47 +25,13 @@ bool is_report_code(int code) {
 }
 
 // Set up one port: ONUs with four allocations each, every allocation due every frame
-void setup_port(Harness& h, int p, uint32_t occ_max) {
-  const int onu_count = std::min(16, h.params.onus);
-  const int alloc_count = std::min(4 * onu_count, h.params.allocs);
-  h.onus.onus[p].assign(h.params.onus, OnuState());
-  h.onus.allocs[p].assign(h.params.allocs, AllocState());
-  for (int o = 0; o < onu_count; ++o) {
-    OnuState& onu = h.onus.onus[p][o];
-    onu.pre = 4 + h.rng() % 9;
-    onu.delim = h.rng() % 4;
-    onu.eqd = 200 + h.rng() % 20000;
-    OnuEntry entry;
-    entry.eqd = onu.eqd;
-    entry.pre = onu.pre;
-    entry.delim = onu.delim;
-    entry.active = true;
-    h.queue_write(kTblOnu + 8 * (kOnuStride * p + o), entry.pack());
-  }
-  for (int a = 0; a < alloc_count; ++a) {
-    AllocState& alloc = h.onus.allocs[p][a];
-    alloc.onu = a * onu_count / alloc_count;
-    SlaEntry& s = alloc.sla;
-    s.fixed = 40;
-    s.assured = 60;
-    s.nonassured = 200;
-    s.max = 400;
-    s.weight = 1 + h.rng() % 4;
-    s.onu = alloc.onu;
-    s.poll = 1;
-    s.be = true;
-    s.enable = true;
-    alloc.rate = 0.6 * 38784 / alloc_count;
-    alloc.queue = static_cast<int64_t>(alloc.rate);
-    uint32_t address = kTblSlaShadow + 16 * (kAllocStride * p + a);
-    h.queue_write(address, s.word0());
-    h.queue_write(address + 8, s.word1());
-  }
-  h.queue_write(port_block(p) + kPregBurst, 16u | (16u << 8) | (4u << 24));
-  h.queue_write(port_block(p) + kPregOccMax, occ_max);
-  h.queue_write(port_block(p) + kPregCtrl, 1);
-  h.onus.occ_max[p] = occ_max;
-  h.offset[p] = 0;
+void setup_reporting_port(Harness& h, int p, uint32_t occ_max) {
+  PortSetup setup;
+  setup.onus = 16;
+  setup.allocs = 4 * std::min(16, h.params.onus);
+  setup.poll = 1;
+  setup.occ_max = occ_max;
+  setup_port(h, p, setup);
 }
 
 // Report errors of the port records as (port, ADDR, code), sorted
@@ -113,7 +77,7 @@ static void test_report_faults(Harness& h) {
 
   // Port 0 keeps the reset OCC_MAX, the others take a lower one
   for (int p = 0; p < h.params.ports; ++p)
-    setup_port(h, p, p == 0 ? 0x3FFFFF : 0x10000 + h.rng() % 0x1000);
+    setup_reporting_port(h, p, p == 0 ? 0x3FFFFF : 0x10000 + h.rng() % 0x1000);
   h.drain_axi();
   h.wait_frames(1);
   h.write(kRegCommit, all);

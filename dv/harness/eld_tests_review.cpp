@@ -7,68 +7,11 @@
 #include <string>
 
 #include "eld_harness.h"
+#include "eld_setup.h"
 
 namespace eld {
 
 using TestFunction = void (*)(Harness&);
-
-struct Population {
-  int onus = 16;
-  int allocs = 64;
-  int allocs_per_onu = 0;
-  uint32_t fixed = 40, assured = 60, nonassured = 200, max = 400, weight = 4, poll = 4;
-  bool be = true;
-  double load = 0.6;
-  int offset = 0;
-  uint32_t guard = 16;
-};
-
-static uint32_t port_block(int p) { return kPortBase + kPortStride * p; }
-static uint32_t record_reg(int n, uint32_t offset) { return kRecordBase + kRecordStride * n + offset; }
-static uint32_t sla_addr(int p, int a) { return kTblSlaShadow + 16 * (kAllocStride * p + a); }
-
-static void populate(Harness& h, int p, const Population& pop) {
-  int onu_count = std::min(pop.onus, h.params.onus);
-  int alloc_count = std::min(pop.allocs, h.params.allocs);
-  h.onus.onus[p].assign(h.params.onus, OnuState());
-  h.onus.allocs[p].assign(h.params.allocs, AllocState());
-  for (int o = 0; o < onu_count; ++o) {
-    OnuState& onu = h.onus.onus[p][o];
-    onu.pre = 4 + h.rng() % 9;
-    onu.delim = h.rng() % 4;
-    onu.eqd = 200 + h.rng() % 20000;
-    OnuEntry entry;
-    entry.eqd = onu.eqd;
-    entry.pre = onu.pre;
-    entry.delim = onu.delim;
-    entry.active = true;
-    h.queue_write(kTblOnu + 8 * (kOnuStride * p + o), entry.pack());
-  }
-  for (int a = 0; a < alloc_count; ++a) {
-    AllocState& alloc = h.onus.allocs[p][a];
-    alloc.onu = pop.allocs_per_onu ? std::min(onu_count - 1, a / pop.allocs_per_onu)
-                                   : static_cast<int>(static_cast<int64_t>(a) * onu_count / alloc_count);
-    SlaEntry& s = alloc.sla;
-    s.fixed = pop.fixed;
-    s.assured = pop.assured;
-    s.nonassured = pop.nonassured;
-    s.max = pop.max;
-    s.weight = pop.weight ? 1 + h.rng() % pop.weight : 0;
-    s.onu = alloc.onu;
-    s.poll = pop.poll;
-    s.be = pop.be;
-    s.enable = true;
-    alloc.rate = pop.load * 38784 / alloc_count;
-    alloc.queue = static_cast<int64_t>(alloc.rate);
-    h.queue_write(sla_addr(p, a), s.word0());
-    h.queue_write(sla_addr(p, a) + 8, s.word1());
-  }
-  h.queue_write(port_block(p) + kPregBurst, pop.guard | (16u << 8) | (4u << 24));
-  h.queue_write(port_block(p) + kPregOffset, pop.offset);
-  h.queue_write(port_block(p) + kPregCtrl, 1);
-  h.offset[p] = pop.offset;
-}
-
 
 static uint32_t all_ports(const Harness& h) { return (1u << h.params.ports) - 1; }
 
@@ -236,11 +179,11 @@ static void test_axil_rules(Harness& h) {
 static void test_table_errors(Harness& h) {
   h.power_on();
   h.wait_init_done();
-  Population pop;
-  pop.onus = 8;
-  pop.allocs = 32;
-  pop.poll = 2;
-  for (int p = 0; p < h.params.ports; ++p) populate(h, p, pop);
+  PortSetup setup;
+  setup.onus = 8;
+  setup.allocs = 32;
+  setup.poll = 2;
+  for (int p = 0; p < h.params.ports; ++p) setup_port(h, p, setup);
   h.start_scheduler(all_ports(h), 0);
   h.wait_frames(2);
   for (int table = 0; table < 4; ++table)
@@ -260,19 +203,19 @@ static void test_table_errors(Harness& h) {
 static void test_poll_recovery(Harness& h) {
   h.power_on();
   h.wait_init_done();
-  Population pop;
-  pop.onus = 8;
-  pop.allocs = 32;
-  pop.fixed = 0;
-  pop.assured = 1000;
-  pop.poll = 3;
-  pop.load = 0.3;
-  populate(h, 0, pop);
+  PortSetup setup;
+  setup.onus = 8;
+  setup.allocs = 32;
+  setup.fixed = 0;
+  setup.assured = 1000;
+  setup.poll = 3;
+  setup.load = 0.3;
+  setup_port(h, 0, setup);
   GrantWatch watch;
   watch.attach(h);
   h.start_scheduler(1, 0);
   h.wait_frames(4);
-  const uint32_t poll = pop.poll;
+  const uint32_t poll = setup.poll;
 
   // Queue empties, then refills
   int a = 4;
@@ -328,16 +271,16 @@ static void test_poll_recovery(Harness& h) {
 static void test_stamped_reports(Harness& h) {
   h.power_on();
   h.wait_init_done();
-  Population pop;
-  pop.onus = 32;
-  pop.allocs = 128;
-  pop.load = 1.4;
-  pop.nonassured = 600;
-  pop.max = 1500;
+  PortSetup setup;
+  setup.onus = 32;
+  setup.allocs = 128;
+  setup.load = 1.4;
+  setup.nonassured = 600;
+  setup.max = 1500;
   h.onus.bad_report_rate = 0.1;
   for (int p = 0; p < h.params.ports; ++p) {
-    pop.offset = p == h.params.ports - 1 ? 4095 : 0;
-    populate(h, p, pop);
+    setup.offset = p == h.params.ports - 1 ? 4095 : 0;
+    setup_port(h, p, setup);
   }
   h.start_scheduler(all_ports(h), 0);
   h.wait_frames(6);
@@ -349,17 +292,17 @@ static void test_stamped_reports(Harness& h) {
 static void test_drift_tracking(Harness& h) {
   h.power_on();
   h.wait_init_done();
-  Population pop;
-  pop.onus = 8;
-  pop.allocs = 16;
-  pop.load = 0.9;
-  populate(h, 0, pop);
+  PortSetup setup;
+  setup.onus = 8;
+  setup.allocs = 16;
+  setup.load = 0.9;
+  setup_port(h, 0, setup);
   h.start_scheduler(1, 0);
   h.wait_frames(3);
   int onu = 6;
   int step = static_cast<int>(h.model.sup.margin);
   int total = 0;
-  int target = 3 * pop.guard / 2;
+  int target = 3 * setup.guard / 2;
   while (total < target) {
     int amount = std::min(step, target - total);
     uint32_t frame = h.model.frame() + 2;
@@ -383,21 +326,21 @@ static void test_drift_tracking(Harness& h) {
 static void test_min_grant_burst(Harness& h) {
   h.power_on();
   h.wait_init_done();
-  Population pop;
-  pop.onus = h.params.onus;
-  pop.allocs = std::min(512, h.params.allocs);
-  pop.allocs_per_onu = std::max(2, pop.allocs / std::min(256, h.params.onus));
-  pop.fixed = 16;
-  pop.assured = 0;
-  pop.nonassured = 0;
-  pop.max = 0;
-  pop.weight = 0;
-  pop.load = 0.3;
+  PortSetup setup;
+  setup.onus = h.params.onus;
+  setup.allocs = std::min(512, h.params.allocs);
+  setup.allocs_per_onu = std::max(2, setup.allocs / std::min(256, h.params.onus));
+  setup.fixed = 16;
+  setup.assured = 0;
+  setup.nonassured = 0;
+  setup.max = 0;
+  setup.weight = 0;
+  setup.load = 0.3;
   h.up_ready_probability = 0.8;
-  for (int p = 0; p < h.params.ports; ++p) populate(h, p, pop);
+  for (int p = 0; p < h.params.ports; ++p) setup_port(h, p, setup);
   h.start_scheduler(all_ports(h), 1);
   h.wait_frames(5);
-  h.note("allocations per port " + std::to_string(pop.allocs));
+  h.note("allocations per port " + std::to_string(setup.allocs));
   h.finish_traffic();
 }
 
@@ -405,13 +348,13 @@ static void test_min_grant_burst(Harness& h) {
 static void test_drift_all_onus(Harness& h) {
   h.power_on();
   h.wait_init_done();
-  Population pop;
-  pop.onus = h.params.onus;
-  pop.allocs = h.params.onus;
-  pop.allocs_per_onu = 1;
-  pop.load = 0.2;
-  pop.fixed = 16;
-  for (int p = 0; p < h.params.ports; ++p) populate(h, p, pop);
+  PortSetup setup;
+  setup.onus = h.params.onus;
+  setup.allocs = h.params.onus;
+  setup.allocs_per_onu = 1;
+  setup.load = 0.2;
+  setup.fixed = 16;
+  for (int p = 0; p < h.params.ports; ++p) setup_port(h, p, setup);
   h.start_scheduler(all_ports(h), 0);
   h.wait_frames(3);
   for (int f = 0; f < 6; ++f) {
@@ -435,10 +378,10 @@ static void test_drift_all_onus(Harness& h) {
 static void test_sla_uncorrectable(Harness& h) {
   h.power_on();
   h.wait_init_done();
-  Population pop;
-  pop.onus = 8;
-  pop.allocs = 32;
-  for (int p = 0; p < h.params.ports; ++p) populate(h, p, pop);
+  PortSetup setup;
+  setup.onus = 8;
+  setup.allocs = 32;
+  for (int p = 0; p < h.params.ports; ++p) setup_port(h, p, setup);
   GrantWatch watch;
   watch.attach(h);
   h.start_scheduler(all_ports(h), 0);
@@ -463,10 +406,10 @@ static void test_port_disable(Harness& h) {
   }
   h.power_on();
   h.wait_init_done();
-  Population pop;
-  pop.onus = 8;
-  pop.allocs = 32;
-  for (int p = 0; p < h.params.ports; ++p) populate(h, p, pop);
+  PortSetup setup;
+  setup.onus = 8;
+  setup.allocs = 32;
+  for (int p = 0; p < h.params.ports; ++p) setup_port(h, p, setup);
   h.start_scheduler(all_ports(h), 0);
   h.wait_frames(3);
   int victim = h.params.ports > 1 ? 1 : 0;
@@ -482,14 +425,14 @@ static void test_port_disable(Harness& h) {
 static void test_buffer_overflow(Harness& h) {
   h.power_on();
   h.wait_init_done();
-  Population pop;
-  pop.onus = 16;
-  pop.allocs = 64;
-  pop.load = 1.3;
-  pop.nonassured = 1000;
-  pop.max = 2000;
+  PortSetup setup;
+  setup.onus = 16;
+  setup.allocs = 64;
+  setup.load = 1.3;
+  setup.nonassured = 1000;
+  setup.max = 2000;
   int ports = std::min(2, h.params.ports);
-  for (int p = 0; p < ports; ++p) populate(h, p, pop);
+  for (int p = 0; p < ports; ++p) setup_port(h, p, setup);
   h.relaxed_payload = true;
   h.start_scheduler((1u << ports) - 1, 0);
   h.wait_frames(6);
@@ -573,11 +516,11 @@ static void test_buffer_overflow(Harness& h) {
 static void test_sla_commit(Harness& h) {
   h.power_on();
   h.wait_init_done();
-  Population pop;
-  pop.onus = 16;
-  pop.allocs = 64;
-  pop.load = 1.2;
-  for (int p = 0; p < h.params.ports; ++p) populate(h, p, pop);
+  PortSetup setup;
+  setup.onus = 16;
+  setup.allocs = 64;
+  setup.load = 1.2;
+  for (int p = 0; p < h.params.ports; ++p) setup_port(h, p, setup);
   h.start_scheduler(all_ports(h), 0);
   h.wait_frames(2);
   for (int round = 0; round < 3; ++round) {
@@ -602,11 +545,11 @@ static void test_sla_commit(Harness& h) {
 static void test_windows(Harness& h) {
   h.power_on();
   h.wait_init_done();
-  Population pop;
-  pop.onus = 16;
-  pop.allocs = 64;
-  pop.load = 1.2;
-  populate(h, 0, pop);
+  PortSetup setup;
+  setup.onus = 16;
+  setup.allocs = 64;
+  setup.load = 1.2;
+  setup_port(h, 0, setup);
   h.start_scheduler(1, 0);
   h.wait_frames(2);
   h.write(port_block(0) + kPregWindow, 1 | (0u << 8) | (2000u << 16));
@@ -624,12 +567,12 @@ static void test_windows(Harness& h) {
 static void test_map_withheld(Harness& h) {
   h.power_on();
   h.wait_init_done();
-  Population pop;
-  pop.onus = std::min(32, h.params.onus);
-  pop.allocs = std::min(128, h.params.allocs);
-  pop.load = 0.5;
-  pop.poll = 1;
-  populate(h, 0, pop);
+  PortSetup setup;
+  setup.onus = std::min(32, h.params.onus);
+  setup.allocs = std::min(128, h.params.allocs);
+  setup.load = 0.5;
+  setup.poll = 1;
+  setup_port(h, 0, setup);
   h.start_scheduler(1, 0);
   h.wait_frames(3);
   h.wait_line_position(30000);
@@ -668,16 +611,16 @@ static void test_map_lead(Harness& h) {
   h.write(kRegEqdTarget, eqd_target);
 
   // Spread every port's ONUs evenly from 0 to 20 km, each equalized to the target
-  Population pop;
-  pop.onus = std::min(32, h.params.onus);
-  pop.allocs = std::min(128, h.params.allocs);
-  pop.load = 0.9;
+  PortSetup setup;
+  setup.onus = std::min(32, h.params.onus);
+  setup.allocs = std::min(128, h.params.allocs);
+  setup.load = 0.9;
   for (int p = 0; p < h.params.ports; ++p) {
-    pop.offset = p == 0 ? 0 : p == h.params.ports - 1 ? 4095 : static_cast<int>(h.rng() % 4096);
-    populate(h, p, pop);
-    for (int o = 0; o < pop.onus; ++o) {
+    setup.offset = p == 0 ? 0 : p == h.params.ports - 1 ? 4095 : static_cast<int>(h.rng() % 4096);
+    setup_port(h, p, setup);
+    for (int o = 0; o < setup.onus; ++o) {
       OnuState& onu = h.onus.onus[p][o];
-      onu.round_trip = far_round_trip * o / (pop.onus - 1);
+      onu.round_trip = far_round_trip * o / (setup.onus - 1);
       onu.eqd = eqd_target - static_cast<uint32_t>(onu.round_trip);
     }
   }
@@ -715,7 +658,7 @@ static void test_map_lead(Harness& h) {
     // Activate the ONUs within the lead's reach, enable every port and start
     int active = 0;
     for (int p = 0; p < h.params.ports; ++p)
-      for (int o = 0; o < pop.onus; ++o) {
+      for (int o = 0; o < setup.onus; ++o) {
         OnuState& onu = h.onus.onus[p][o];
         onu.active = onu.round_trip <= reach(phase_lead);
         if (onu.active && p == 0) active++;
@@ -724,7 +667,7 @@ static void test_map_lead(Harness& h) {
         entry.pre = onu.pre;
         entry.delim = onu.delim;
         entry.active = onu.active;
-        h.queue_write(kTblOnu + 8 * (kOnuStride * p + o), entry.pack());
+        h.queue_write(onu_addr(p, o), entry.pack());
       }
     h.drain_axi();
     if (step == 0) {

@@ -1,0 +1,81 @@
+// Port setup for top-level tests
+
+#include "eld_setup.h"
+
+#include <algorithm>
+
+namespace eld {
+
+void setup_port(Harness& h, int p, const PortSetup& setup) {
+  const int onu_count = std::min(setup.onus, h.params.onus);
+  const bool listed = !setup.allocations.empty();
+  const int alloc_count =
+      std::min(listed ? static_cast<int>(setup.allocations.size()) : setup.allocs, h.params.allocs);
+  h.onus.onus[p].assign(h.params.onus, OnuState());
+  h.onus.allocs[p].assign(h.params.allocs, AllocState());
+
+  // ONUs with random framing and delay
+  for (int o = 0; o < onu_count; ++o) {
+    OnuState& onu = h.onus.onus[p][o];
+    onu.pre = 4 + h.rng() % 9;
+    onu.delim = h.rng() % 4;
+    onu.eqd = 200 + h.rng() % 20000;
+    onu.active = true;
+    OnuEntry entry;
+    entry.eqd = onu.eqd;
+    entry.pre = onu.pre;
+    entry.delim = onu.delim;
+    entry.active = true;
+    h.queue_write(onu_addr(p, o), entry.pack());
+  }
+
+  // Allocations in ONU order
+  for (int a = 0; a < alloc_count; ++a) {
+    AllocState& alloc = h.onus.allocs[p][a];
+    int onu = setup.allocs_per_onu ? std::min(onu_count - 1, a / setup.allocs_per_onu)
+                                   : static_cast<int>(static_cast<int64_t>(a) * onu_count / alloc_count);
+    SlaEntry& s = alloc.sla;
+    if (listed) {
+      const AllocSetup& given = setup.allocations[a];
+      if (given.onu >= 0) onu = given.onu;
+      s.fixed = given.fixed;
+      s.assured = given.assured;
+      s.nonassured = given.nonassured;
+      s.max = given.max;
+      s.weight = given.weight;
+      s.poll = given.poll;
+      s.be = given.be;
+      s.enable = given.enable;
+      alloc.rate = given.rate;
+    } else {
+      s.fixed = setup.fixed;
+      s.assured = setup.assured;
+      s.nonassured = setup.nonassured;
+      s.max = setup.max;
+      s.weight = setup.weight ? 1 + h.rng() % setup.weight : 0;
+      s.poll = setup.poll;
+      s.be = setup.be;
+      s.enable = true;
+      alloc.rate = setup.load * kFrameBudget / alloc_count;
+      if (setup.rate_spread) alloc.rate *= 0.5 + (h.rng() % 1000) / 1000.0;
+    }
+    alloc.onu = onu;
+    s.onu = onu;
+    alloc.queue = static_cast<int64_t>(alloc.rate);
+    h.queue_write(sla_addr(p, a), s.word0());
+    h.queue_write(sla_addr(p, a) + 8, s.word1());
+  }
+
+  // Port registers, enable last
+  if (setup.capacity) h.queue_write(port_block(p) + kPregCapacity, *setup.capacity);
+  h.queue_write(port_block(p) + kPregBurst, setup.guard | (setup.min_grant << 8) | (4u << 24));
+  h.queue_write(port_block(p) + kPregOffset, setup.offset);
+  if (setup.occ_max) {
+    h.queue_write(port_block(p) + kPregOccMax, *setup.occ_max);
+    h.onus.occ_max[p] = *setup.occ_max;
+  }
+  h.queue_write(port_block(p) + kPregCtrl, 1);
+  h.offset[p] = setup.offset;
+}
+
+}  // namespace eld

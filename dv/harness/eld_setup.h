@@ -1,0 +1,63 @@
+// Port setup for top-level tests
+#pragma once
+
+#include <cstdint>
+#include <optional>
+#include <vector>
+
+#include "eld_harness.h"
+
+namespace eld {
+
+// Register and table addresses
+inline uint32_t port_block(int p) { return kPortBase + kPortStride * p; }
+inline uint32_t record_reg(int n, uint32_t offset) { return kRecordBase + kRecordStride * n + offset; }
+inline uint32_t sla_addr(int p, int a) { return kTblSlaShadow + 16 * (kAllocStride * p + a); }
+inline uint32_t onu_addr(int p, int o) { return kTblOnu + 8 * (kOnuStride * p + o); }
+
+// One allocation given whole: its SLA class, offered rate and owner
+struct AllocSetup {
+  uint32_t fixed = 0;
+  uint32_t assured = 0;
+  uint32_t nonassured = 0;
+  uint32_t max = 0;
+  uint32_t weight = 0;
+  uint32_t poll = 0;
+  bool be = false;
+  bool enable = true;
+  double rate = 0.0;
+  int onu = -1;
+};
+
+// One port's ONUs, allocations and registers. Without an allocation list, every
+// allocation takes the shared class below, a weight drawn from 1 to weight, and an
+// equal share of the offered load.
+struct PortSetup {
+  int onus = 16;
+  int allocs = 64;
+  int allocs_per_onu = 0;
+  uint32_t fixed = 40;
+  uint32_t assured = 60;
+  uint32_t nonassured = 200;
+  uint32_t max = 400;
+  uint32_t weight = 4;
+  uint32_t poll = 4;
+  bool be = true;
+  double load = 0.6;
+  bool rate_spread = false;
+  std::vector<AllocSetup> allocations;
+
+  int offset = 0;
+  uint32_t guard = 16;
+  uint32_t min_grant = 16;
+  std::optional<uint32_t> capacity;
+  std::optional<uint32_t> occ_max;
+};
+
+// Queue the writes that configure and enable port p, without committing
+void setup_port(Harness& h, int p, const PortSetup& setup);
+
+// Payload words left per frame after the quiet window
+constexpr int kFrameBudget = kFrameWords - 96;
+
+}  // namespace eld
