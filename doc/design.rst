@@ -222,5 +222,8 @@ without signal. Eight ports with 511 such bursts in a row across a frame
 boundary therefore bring 4,088 samples in 15,741 cycles, against 3,148 writes
 that the table can take, and each port's pass 1 can take away 205 more. The
 queue holds each ONU at most once, so it never exceeds ``NUM_PORTS *
-ONUS_PER_PORT`` entries (2,048), a sample is never refused, and ``PORT_DRIFT``
-counts no dropped sample.
+ONUS_PER_PORT`` entries (2,048) and a sample is never refused. The lanes hold one
+sample each, and a lane is held off for at most one cycle while bursts end at
+least 31 cycles apart, so a sample never finds the previous one still waiting.
+The lanes therefore have no drop counter, and the lane checker asserts that
+every sample is taken.

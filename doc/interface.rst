@@ -980,9 +980,9 @@ Drift tracking
 Drift tracking writes ``sat0(eqd_sent - d)``, capped at 262,143, into the ONU
 entry's equalization delay with a read-modify-write. The write is absolute,
 because a correction added to the table's current value would be counted twice
-while the next map, built before the write, is in flight. A sample that finds
-the update queue full is dropped and counted in ``PORT_DRIFT``; the next burst
-measures again. A read-modify-write that reads an uncorrectable entry is dropped
+while the next map, built before the write, is in flight. Drift tracking takes
+every sample, and a newer sample for an ONU whose write is still waiting
+replaces the waiting value. A read-modify-write that reads an uncorrectable entry is dropped
 and records a UE (``RMW_DROPPED``) in the ONU table's record.
 
 Upstream payload
@@ -1509,7 +1509,7 @@ Port ``p`` has its block at ``0x00400 + 0x80 * p``. Blocks of ports at or above
      - DRIFT
      - RO
      - 0
-     - [31:0] drift samples written, [63:32] dropped
+     - [31:0] drift samples written; [63:32] read as zero
    * - 0x58
      - MAPS
      - RO

@@ -204,7 +204,7 @@
 #define ELD_ROTATION_SHIFT 0u
 #define ELD_ROTATION_MASK ELD_FIELD_MASK(10, 0)
 
-/* Port counters: low half and high half */
+/* Port counters: low half and high half (the high half of DRIFT reads zero) */
 #define ELD_COUNT_LOW_SHIFT 0u
 #define ELD_COUNT_LOW_MASK ELD_FIELD_MASK(32, 0)
 #define ELD_COUNT_HIGH_SHIFT 32u

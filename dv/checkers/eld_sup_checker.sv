@@ -30,7 +30,9 @@ module eld_sup_lane_checker (
     input logic        m_pl_close,
     input logic [12:0] m_pl_galloc,
     input logic        boundary_push,
-    input logic        queue_s_ready
+    input logic        queue_s_ready,
+    input logic        drift_valid,
+    input logic        drift_load
 );
 
   logic        packet_open;
@@ -53,6 +55,10 @@ module eld_sup_lane_checker (
   assert property (@(posedge clk) disable iff (rst) m_ev_valid && !m_ev_ready |=> m_ev_valid && $stable(
       {m_ev_sev, m_ev_ierr, m_ev_addr}
   ));
+
+  // A drift sample never finds the previous one waiting
+  a_drift_taken :
+  assert property (@(posedge clk) disable iff (rst) drift_valid |-> drift_load);
 
   // Reports and boundaries share one queue head
   a_one_head :

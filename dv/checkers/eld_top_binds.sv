@@ -214,7 +214,9 @@ bind eld_sup_lane eld_sup_lane_checker u_lane_checker (
     .m_pl_close   (m_pl_close),
     .m_pl_galloc  (m_pl_galloc),
     .boundary_push(boundary_push),
-    .queue_s_ready(queue_s_ready)
+    .queue_s_ready(queue_s_ready),
+    .drift_valid  (drift_valid),
+    .drift_load   (drift_load)
 );
 
 bind eld_sup_parse eld_sup_parse_checker u_parse_checker (

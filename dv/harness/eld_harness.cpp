@@ -752,16 +752,10 @@ void Harness::check_counters() {
     read(base + kPregMaps);
     read(base + kPregRotation);
     uint64_t drift = read(base + kPregDrift, false);
-    uint64_t written = bits(drift, 31, 0), dropped = bits(drift, 63, 32);
-    if (written + dropped != model.port[p].drift_written)
-      fail("port " + std::to_string(p) + " DRIFT written " + std::to_string(written) + " dropped " +
-           std::to_string(dropped) + ", model samples " + std::to_string(model.port[p].drift_written));
-    if (dropped) note("port " + std::to_string(p) + " drift samples dropped: " + std::to_string(dropped));
-    if (model.stale_eqd[p])
-      note("port " + std::to_string(p) + " bursts sent with a delay older than the last sample: " +
-           std::to_string(model.stale_eqd[p]));
-    if (model.stale_eqd[p] && !dropped)
-      fail("port " + std::to_string(p) + " sent older equalization delays with no drift sample dropped");
+    uint64_t written = bits(drift, 31, 0), upper = bits(drift, 63, 32);
+    if (written != model.port[p].drift_written || upper != 0)
+      fail("port " + std::to_string(p) + " DRIFT reads " + hex64(drift) + ", model samples " +
+           std::to_string(model.port[p].drift_written));
     uint64_t payload = read(base + kPregPayload, false);
     uint64_t sent = bits(payload, 31, 0), closed = bits(payload, 63, 32);
     uint64_t model_sent = model.port[p].packets_sent, model_closed = model.port[p].packets_closed;

@@ -910,16 +910,7 @@ std::string Model::check_map(int p, uint32_t map_frame, const std::vector<uint64
     }
     allowed.push_back(required);
     uint32_t seen_eqd = bits(seen[i], 17, 0);
-
-    // An older value is legal only where a drift sample was dropped; counted and settled later
-    std::vector<uint32_t> older{history.base};
-    for (const auto& correction : history.corrections)
-      if (correction.first + 1 <= pass_frame) older.push_back(correction.second);
     bool found = std::find(allowed.begin(), allowed.end(), seen_eqd) != allowed.end();
-    if (!found && std::find(older.begin(), older.end(), seen_eqd) != older.end()) {
-      stale_eqd[p]++;
-      found = true;
-    }
     if (!found) {
       out << "port " << p << " frame " << map_frame << " burst of ONU " << onu_local
           << ": equalization delay " << seen_eqd << ", allowed";

@@ -195,7 +195,6 @@ class Model {
   RecordSet records;
   std::vector<ErrorEvent> event_log;
   std::vector<int64_t> rogue_declared_at;
-  uint64_t stale_eqd[kMaxPorts] = {};
 
   // State visible for checks
   BuildParams params;

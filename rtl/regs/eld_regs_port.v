@@ -21,7 +21,6 @@ module eld_regs_port (
     input  wire [             31:0] reports_written,
     input  wire [             31:0] reports_discarded,
     input  wire [             31:0] drift_written,
-    input  wire [             31:0] drift_dropped,
     input  wire [             31:0] maps_sent,
     input  wire [             31:0] maps_withheld,
     input  wire [             31:0] packets_sent,
@@ -154,7 +153,7 @@ module eld_regs_port (
       `ELD_PREG_ROTATION: rdata = {54'd0, rotation};
       `ELD_PREG_BURST_COUNT: rdata = {32'd0, burst_count};
       `ELD_PREG_REPORTS: rdata = {reports_discarded, reports_written};
-      `ELD_PREG_DRIFT: rdata = {drift_dropped, drift_written};
+      `ELD_PREG_DRIFT: rdata = {32'd0, drift_written};
       `ELD_PREG_MAPS: rdata = {maps_withheld, maps_sent};
       `ELD_PREG_PAYLOAD: rdata = {packets_closed, packets_sent};
       default: rdata = 64'd0;

@@ -59,7 +59,6 @@ module eld_sup #(
     output wire [64*NUM_PORTS-1:0] m_ev_addr,
     output wire [NUM_PORTS-1:0] m_ev_covered,
     output wire [32*NUM_PORTS-1:0] burst_count,
-    output wire [32*NUM_PORTS-1:0] drift_dropped,
     output wire [32*NUM_PORTS-1:0] event_dropped
 );
 
@@ -123,7 +122,6 @@ module eld_sup #(
           .m_ev_addr(m_ev_addr[64*p+:64]),
           .m_ev_covered(m_ev_covered[p]),
           .burst_count(burst_count[32*p+:32]),
-          .drift_dropped(drift_dropped[32*p+:32]),
           .event_dropped(event_dropped[32*p+:32])
       );
     end

@@ -60,7 +60,6 @@ module eld_sup_lane #(
     output wire [                 63:0] m_ev_addr,
     output wire                         m_ev_covered,
     output wire [                 31:0] burst_count,
-    output wire [                 31:0] drift_dropped,
     output wire [                 31:0] event_dropped
 );
 
@@ -183,7 +182,6 @@ module eld_sup_lane #(
   reg  [      `ELD_GONU_W-1:0] drift_onu_reg;
   reg  [                  8:0] drift_offset_reg;
   reg  [       `ELD_EQD_W-1:0] drift_eqd_reg;
-  reg  [                 31:0] drift_dropped_reg;
   reg  [                 31:0] burst_count_reg;
   reg                          on_time_reg;
   wire                         drift_load;
@@ -427,20 +425,15 @@ module eld_sup_lane #(
   assign {m_rpt_word0, m_rpt_word1, m_rpt_frame, m_rpt_galloc, m_rpt_missing, m_rpt_fec} = queue_m_data[RPT_W-2:0];
   assign m_bnd_frame = m_rpt_frame;
 
-  // Hold one drift sample and count the ones that find it taken
+  // Hold one drift sample. Drift tracking holds a lane off for at most one cycle and
+  // bursts end at least 31 cycles apart, so a sample never finds the last one waiting.
   assign drift_load = !drift_valid_reg || m_drift_ready;
 
   always @(posedge clk) begin
     if (rst) begin
-      drift_valid_reg   <= 1'b0;
-      drift_dropped_reg <= 32'd0;
-    end else begin
-      if (drift_load) begin
-        drift_valid_reg <= drift_valid;
-      end
-      if (drift_valid && !drift_load) begin
-        drift_dropped_reg <= drift_dropped_reg + 32'd1;
-      end
+      drift_valid_reg <= 1'b0;
+    end else if (drift_load) begin
+      drift_valid_reg <= drift_valid;
     end
   end
 
@@ -456,7 +449,6 @@ module eld_sup_lane #(
   assign m_drift_onu = drift_onu_reg;
   assign m_drift_offset = drift_offset_reg;
   assign m_drift_eqd = drift_eqd_reg;
-  assign drift_dropped = drift_dropped_reg;
 
   // Count on-time bursts a cycle late, to keep the class logic out of the counter's carry
   always @(posedge clk) begin

@@ -207,7 +207,6 @@ module eld_top #(
   wire [32*P-1:0]                      reports_written;
   wire [32*P-1:0]                      reports_discarded;
   wire [32*P-1:0]                      drift_written;
-  wire [32*P-1:0]                      drift_dropped;
   wire [32*P-1:0]                      maps_sent;
   wire [32*P-1:0]                      maps_withheld;
   wire [32*P-1:0]                      packets_sent;
@@ -316,7 +315,6 @@ module eld_top #(
       .reports_written   (pad32(reports_written)),
       .reports_discarded (pad32(reports_discarded)),
       .drift_written     (pad32(drift_written)),
-      .drift_dropped     (pad32(drift_dropped)),
       .maps_sent         (pad32(maps_sent)),
       .maps_withheld     (pad32(maps_withheld)),
       .packets_sent      (pad32(packets_sent)),
@@ -1032,7 +1030,6 @@ module eld_top #(
       .m_ev_addr      (ev_addr[64*CH_LANE+:64*P]),
       .m_ev_covered   (ev_covered[CH_LANE+:P]),
       .burst_count    (burst_count),
-      .drift_dropped  (drift_dropped),
       .event_dropped  (lane_events_dropped)
   );
 

@@ -109,7 +109,6 @@ module tb_regs #(
   logic [32*P-1:0] reports_written;
   logic [32*P-1:0] reports_discarded;
   logic [32*P-1:0] drift_written;
-  logic [32*P-1:0] drift_dropped;
   logic [32*P-1:0] maps_sent;
   logic [32*P-1:0] maps_withheld;
   logic [32*P-1:0] packets_sent;
@@ -215,7 +214,6 @@ module tb_regs #(
       .reports_written   (reports_written),
       .reports_discarded (reports_discarded),
       .drift_written     (drift_written),
-      .drift_dropped     (drift_dropped),
       .maps_sent         (maps_sent),
       .maps_withheld     (maps_withheld),
       .packets_sent      (packets_sent),
@@ -381,7 +379,7 @@ module tb_regs #(
       7: return {54'd0, rotation[10*p+:10]};
       8: return {32'd0, burst_count[32*p+:32]};
       9: return {reports_discarded[32*p+:32], reports_written[32*p+:32]};
-      10: return {drift_dropped[32*p+:32], drift_written[32*p+:32]};
+      10: return {32'd0, drift_written[32*p+:32]};
       11: return {maps_withheld[32*p+:32], maps_sent[32*p+:32]};
       default: return {packets_closed[32*p+:32], packets_sent[32*p+:32]};
     endcase
@@ -715,7 +713,6 @@ module tb_regs #(
       reports_written[32*p+:32] = $urandom();
       reports_discarded[32*p+:32] = $urandom();
       drift_written[32*p+:32] = $urandom();
-      drift_dropped[32*p+:32] = $urandom();
       maps_sent[32*p+:32] = $urandom();
       maps_withheld[32*p+:32] = $urandom();
       packets_sent[32*p+:32] = $urandom();
@@ -730,7 +727,7 @@ module tb_regs #(
     {pass_cycles_last, pass_cycles_max, dba_passes, dba_overruns, disc_dropped} = '0;
     {irq_fhi, irq_eri, irq_cri, disc_valid, disc_sn, disc_port, disc_position, disc_frame} = '0;
     {errgsr, commit_bank, copy_busy, commit_frame, rotation, burst_count} = '0;
-    {reports_written, reports_discarded, drift_written, drift_dropped} = '0;
+    {reports_written, reports_discarded, drift_written} = '0;
     {maps_sent, maps_withheld, packets_sent, packets_closed} = '0;
   endtask
 

@@ -146,7 +146,6 @@ module tb_sup_lane;
   logic [                 63:0] m_ev_addr;
   logic                         m_ev_covered;
   logic [                 31:0] burst_count;
-  logic [                 31:0] drift_dropped;
   logic [                 31:0] event_dropped;
 
   eld_sup_lane #(
@@ -204,7 +203,6 @@ module tb_sup_lane;
       .m_ev_addr      (m_ev_addr),
       .m_ev_covered   (m_ev_covered),
       .burst_count    (burst_count),
-      .drift_dropped  (drift_dropped),
       .event_dropped  (event_dropped)
   );
 
@@ -238,7 +236,9 @@ module tb_sup_lane;
       .m_pl_close    (m_pl_close),
       .m_pl_galloc   (m_pl_galloc),
       .boundary_push (boundary_push),
-      .queue_s_ready (queue_s_ready)
+      .queue_s_ready (queue_s_ready),
+      .drift_valid   (drift_valid),
+      .drift_load    (drift_load)
   );
 
   bind eld_sup_parse eld_sup_parse_checker u_parse_checker (
@@ -997,8 +997,8 @@ module tb_sup_lane;
       $error("%s: on-time count %0d, expected %0d", name, burst_count, expected_on_time);
       errors++;
     end
-    if (event_dropped != 0 || drift_dropped != 0) begin
-      $error("%s: %0d events and %0d drift samples dropped", name, event_dropped, drift_dropped);
+    if (event_dropped != 0) begin
+      $error("%s: %0d events dropped", name, event_dropped);
       errors++;
     end
     $display(
