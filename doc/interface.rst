@@ -238,7 +238,6 @@ still running is an overrun: the pass continues, no new pass starts for the
 frame, ``DBA_STATS`` counts it, and a UE (``PASS_OVERRUN``, not covered) is
 recorded in port 0's record with ``ADDR`` the frame number ``F`` of the tick that
 found the pass running. Every overrun records one error.
-``MAP_LEAD`` must be changed only while every port is disabled.
 
 ``LEAD`` lets the map travel to distant ONUs. A map for frame ``F + 1 + LEAD``
 leaves during frame ``F``, so it is at least ``125 * LEAD + 67`` us ahead of its
@@ -433,8 +432,9 @@ trailer, the pass grants nothing on that port (see DBA), and a UE
 Frame layout
 ~~~~~~~~~~~~
 
-Let ``Q`` be the effective quiet interval, ``max(QUIET, 2 * filter + 2 *
-margin)``. The quiet window is placed at ``38880 - Q`` with length ``Q``. The
+Let ``Q`` be the effective quiet interval, ``min(max(QUIET, 2 * filter + 2 *
+margin), 38880)``, with ``filter`` the effective filter (see Rogue detection) and
+``margin`` the register field. The quiet window is placed at ``38880 - Q`` with length ``Q``. The
 usable end of port ``p`` is ``U = min(CAPACITY_p, 38880 - Q)``. A ranging or
 discovery window is placed at position 0 and ``W`` is the length of its part in
 this frame: the window's length for a window that starts in this frame, its
@@ -772,8 +772,19 @@ from its boundary, if the port is enabled at that boundary.
 Classification
 ~~~~~~~~~~~~~~
 
+Each expected burst has its own margin ``m``, the register's ``margin`` clamped
+to the burst's guard and preamble:
+
+.. code-block:: text
+
+   g = S - (the previous burst's E, or W for the first burst)
+   m = min(margin, sat0(g - release - 1), pre + release + 18)
+
+``g`` is the guard with which the map was built and ``pre`` is the burst
+descriptor's preamble. The clamp is applied at the burst, because the fields
+are written in any order and the guard and preamble change from burst to burst.
 For each expected burst, with ``X`` its expected delimiter position and ``E``
-its expected end, the search window is ``X - margin`` to ``X + margin``. The
+its expected end, the search window is ``X - m`` to ``X + m``. The
 first ``phy_delim_found`` in the window gives the offset ``d``. The burst gets
 exactly one class, the first that applies:
 
@@ -805,9 +816,7 @@ exactly one class, the first that applies:
      -
 
 Signal present at the window start is not overlapping by itself, because an
-early burst's own preamble causes it. For the classes to be decided as
-specified, ``margin`` must be at most ``guard - release - 1`` and at most
-``pre + release + 18`` for every ONU; software keeps this.
+early burst's own preamble causes it.
 
 Every class except on time records a CE in the port's record with the code
 above and ``ADDR = {frame[15:0], X, ONU global index}`` (bits 63:48, 47:32 and
@@ -832,17 +841,18 @@ Rogue detection
 
 A position is monitored when it lies in the quiet window or in no other part of
 the frame: not in a ranging or discovery window (its part in this frame, or the
-remainder of a continued window) and not in any burst's span ``S - margin`` to
-``E + margin + release - 1``. The quiet window stays monitored where a window
-runs through it. A counter counts consecutive
-monitored positions with ``phy_signal_detect`` high and restarts at 0 on any
-other position and at the port boundary. When it exceeds ``filter``, the frame is
-marked, except in a quiet window that a window runs through: there the frame is
-marked only when the counter exceeds ``filter`` at the quiet window's last
-position. Window responses therefore mark a frame only when several of them meet
-at the end of the frame. Here and wherever this document uses ``filter`` (in
-``Q`` too), it means the effective filter, ``max(filter, release + 21)``,
-because one window response lasts at most 21 words plus ``release``. A rogue is declared at the moment a frame is marked when the number of
+remainder of a continued window) and not in any burst's span ``S - m`` to
+``E + m + release - 1`` (with that burst's ``m``, see Classification). The quiet
+window stays monitored where a window runs through it. A counter counts
+consecutive monitored positions with ``phy_signal_detect`` high and restarts at
+0 on any other position and at the port boundary. When it exceeds ``filter``,
+the frame is marked, except in a quiet window that a window runs through: there
+the frame is marked only when the counter exceeds ``filter`` at the quiet
+window's last position. Window responses therefore mark a frame only when
+several of them meet at the end of the frame. Here and wherever this document
+uses ``filter`` (in ``Q`` too), it means the effective filter,
+``max(filter, release + 21)``, because one window response lasts at most 21
+words plus ``release``. A rogue is declared at the moment a frame is marked when the number of
 consecutive marked frames, this one included, is at least ``rogue_count`` (1
 or 2), so a laser that stays on is declared again in every frame it marks.
 Each declaration records a critical error (CI, code ``ROGUE``) in the port's
@@ -1218,7 +1228,7 @@ recorded in the order ``ROGUE``, ``MISSING``, burst class, ``RPT_DROPPED``,
    * - Error
      - Position at which it is decided
    * - ``MISSING``
-     - ``X + margin``
+     - ``X + m``
    * - burst class (``OVERLAP``, ``TRUNCATED``, ``EARLY``, ``LATE``)
      - the end of the burst's parse: ``E - 1 + d``, or earlier the position
        of the next burst's delimiter or the last position before the line
@@ -1332,9 +1342,8 @@ read-modify-write) is that of the arbiter, which is free.
 
 The scrubber walks every entry of every table, one table read every
 ``SCRUB.INTERVAL`` core cycles when enabled, in cycles that no other client
-uses. This rate holds for an interval of 5 or more. A scrub read and its
-write-back hold the scrubber for up to 5 cycles, so a smaller interval gives
-reads as fast as that allows, with no rate given. It writes back corrected data for a single-bit error (CE) and records a UE
+uses. An interval below 5 acts as 5, the longest that a scrub read and its
+write-back hold the scrubber. It writes back corrected data for a single-bit error (CE) and records a UE
 for a double-bit error, leaving the entry. Its write-back is cancelled when any
 other write hit the same entry between its read and its write.
 
@@ -1346,6 +1355,57 @@ writes are 64 bits wide. An access to an unmapped address answers DECERR. A
 write to a read-only register is ignored and answers OKAY. When a read and a
 write are both waiting in the same cycle, the write is performed first. A
 register write takes effect before its response is sent.
+
+Field limits
+~~~~~~~~~~~~
+
+Every value of every field is accepted, and no value breaks the block. A field
+whose value the block limits reads back as written, and the block uses the
+effective value below. Limits between fields of different registers are applied
+where the value is used, because the fields are written in any order. Fields
+not listed (``tolerance``, ``release``, ``EQD_TARGET``, ``guard``,
+``AGE_LIMIT``, ``OFFSET``, ``OCC_MAX``, the window's ONU and length) are used as
+written over their whole range.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Effective value
+     - Applied
+   * - ``CTRL.MAP_LEAD``
+     - 3 acts as 2. A lowered lead never maps a frame twice (see Ranging and
+       discovery windows).
+     - at the pass
+   * - ``SUP_CFG.margin``
+     - per burst, ``min(margin, sat0(g - release - 1), pre + release + 18)``
+       (see Classification). The quiet interval uses the field as written.
+     - per burst, when the lane reads the timeline
+   * - ``SUP_CFG.filter``
+     - ``max(filter, release + 21)``, also in the quiet interval
+     - continuously
+   * - ``SUP_CFG.rogue_count``
+     - 1 means 1, any other value means 2
+     - continuously
+   * - ``QUIET``
+     - ``min(max(QUIET, 2 * filter + 2 * margin), 38880)`` with the effective
+       filter. At 38,880 the quiet window covers the frame and ``U`` is 0.
+     - continuously, taken at the pass
+   * - ``SCRUB.INTERVAL``
+     - values below 5 act as 5
+     - continuously
+   * - port ``CAPACITY``
+     - values above 38,880 act as 38,880
+     - taken at the pass
+   * - port ``BURST.MIN_GRANT``
+     - values below 16 act as 16
+     - taken at the pass
+   * - port ``WINDOW.kind``
+     - 3 acts as 0 (no window)
+     - taken at the tick
+
+Effective values follow a register write within two core cycles, before its
+response is sent.
 
 Global registers
 ~~~~~~~~~~~~~~~~

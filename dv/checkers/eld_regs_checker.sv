@@ -46,6 +46,8 @@ module eld_regs_checker #(
     input logic [ 1:0] map_lead,
     input logic [ 1:0] sup_rogue_count,
     input logic [11:0] sup_filter,
+    input logic [ 7:0] sup_release,
+    input logic [15:0] scrub_interval,
     input logic [ 7:0] sup_margin,
     input logic [15:0] quiet_words
 );
@@ -185,6 +187,12 @@ module eld_regs_checker #(
   a_rogue_range :
   assert property (@(posedge clk) disable iff (rst) sup_rogue_count == 2'd1 ||
                    sup_rogue_count == 2'd2);
+  a_filter_floor :
+  assert property (@(posedge clk) disable iff (rst) 32'(sup_filter) >= 32'(sup_release) + 32'd21);
+  a_quiet_ceiling :
+  assert property (@(posedge clk) disable iff (rst) quiet_words <= 16'd38880);
+  a_scrub_floor :
+  assert property (@(posedge clk) disable iff (rst) scrub_interval >= 16'd5);
   a_quiet_floor :
   assert property (@(posedge clk) disable iff (rst) 32'(quiet_words) >= 2 * 32'(sup_filter) +
                    2 * 32'(sup_margin));

@@ -173,8 +173,9 @@ void Model::line_reset(int64_t) {
 }
 
 int Model::quiet_interval() const {
-  int floor_value = static_cast<int>(2 * sup.filter + 2 * sup.margin);
-  return std::max(static_cast<int>(quiet), floor_value);
+  int filter = std::max(static_cast<int>(sup.filter), static_cast<int>(sup.release) + 21);
+  int floor_value = 2 * filter + 2 * static_cast<int>(sup.margin);
+  return std::min(std::max(static_cast<int>(quiet), floor_value), static_cast<int>(kFrameWords));
 }
 
 int Model::usable_end(int p) const {

@@ -30,18 +30,26 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& sampl
   timeline[p].erase(found);
 
   const int tolerance = sup.tolerance;
-  const int margin = sup.margin;
   const int release = sup.release;
-  const int filter = sup.filter;
+  const int filter = std::max(static_cast<int>(sup.filter), release + 21);
   const int window = line.window_kind ? line.window_len : 0;
   PortRegs& r = port[p];
+
+  // Margin of each burst, clamped to the guard the map left before it and to its preamble
+  std::vector<int> margins(line.bursts.size());
+  for (size_t b = 0; b < line.bursts.size(); ++b) {
+    int before = b ? line.burst_end(b - 1) : window;
+    int gap = line.bursts[b].start - before;
+    int m = std::min(static_cast<int>(sup.margin), std::max(gap - release - 1, 0));
+    margins[b] = std::min(m, line.bursts[b].pre + release + 18);
+  }
 
   // Monitored positions for rogue detection
   std::vector<char> monitored(kFrameWords, 1);
   for (int q = 0; q < std::min(window, kFrameWords); ++q) monitored[q] = 0;
   for (size_t b = 0; b < line.bursts.size(); ++b) {
-    int from = std::max(0, line.bursts[b].start - margin);
-    int to = std::min(kFrameWords - 1, line.burst_end(b) + margin + release - 1);
+    int from = std::max(0, line.bursts[b].start - margins[b]);
+    int to = std::min(kFrameWords - 1, line.burst_end(b) + margins[b] + release - 1);
     for (int q = from; q <= to; ++q) monitored[q] = 0;
   }
   for (int q = line.quiet_start; q < std::min(kFrameWords, line.quiet_start + line.quiet_len); ++q)
@@ -53,6 +61,7 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& sampl
     const int x = burst.delimiter_pos();
     const int end = line.burst_end(b);
     const int onu_global = p * kOnuStride + burst.onu;
+    const int margin = margins[b];
     BurstOutcome outcome;
     outcome.frame = frame;
     outcome.port = p;

@@ -292,7 +292,7 @@ module eld_dba #(
       map_frame_number_reg <= frame_number + {{(FRAME_W - 2) {1'b0}}, map_lead} + 1'b1;
       lead_reg <= map_lead;
       quiet_reg <= quiet_words;
-      quiet_start_reg <= (quiet_words > FRAME_WORDS) ? {POS_W{1'b0}} : FRAME_WORDS - quiet_words;
+      quiet_start_reg <= FRAME_WORDS - quiet_words;
       active_reg <= port_active;
       capacity_reg <= port_capacity;
       guard_all_reg <= port_guard;

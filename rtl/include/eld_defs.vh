@@ -19,6 +19,11 @@
 `define ELD_OFFSET_W            12
 `define ELD_MAX_LEAD            2
 
+// Limits on effective settings
+`define ELD_RESPONSE_MAX_WORDS  21
+`define ELD_MARGIN_PRE_SLACK    18
+`define ELD_SCRUB_INTERVAL_MIN  5
+
 // Per-frame limits
 `define ELD_MAX_ALLOCS_FRAME    512
 `define ELD_MAX_BURSTS_FRAME    256

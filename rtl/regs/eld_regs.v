@@ -152,6 +152,11 @@ module eld_regs #(
   localparam [31:0] SCRUB_RESET = 32'h0100_0000;
   localparam [31:0] SCRUB_MASK = 32'hFFFF_0001;
 
+  // Limits of the effective values
+  localparam [8:0] RESPONSE_WORDS = `ELD_RESPONSE_MAX_WORDS;
+  localparam [15:0] QUIET_MAX = `ELD_FRAME_WORDS;
+  localparam [15:0] INTERVAL_MIN = `ELD_SCRUB_INTERVAL_MIN;
+
   // Fields
   localparam CTRL_DBA_ENABLE = 0;
   localparam CTRL_LEAD_LSB = 1;
@@ -227,10 +232,16 @@ module eld_regs #(
   wire                        execute;
   wire                        global_write;
   wire                        table_read_only;
-  wire [                13:0] quiet_floor;
   wire [                11:0] filter_raw;
   wire [                 7:0] margin_raw;
+  wire [                 7:0] release_raw;
+  wire [                 8:0] filter_floor;
+  wire [                15:0] interval_raw;
   wire [                 1:0] lead_raw;
+  reg  [                11:0] filter_reg;
+  reg  [                 7:0] margin_reg;
+  reg  [                 7:0] release_reg;
+  wire [                13:0] quiet_floor;
 
   eld_axil_slave u_slave (
       .clk           (clk),
@@ -550,8 +561,25 @@ module eld_regs #(
   // Turn the global images into effective values
   assign filter_raw = sup_cfg_reg[SUP_FILTER_LSB+:12];
   assign margin_raw = sup_cfg_reg[SUP_MARGIN_LSB+:8];
-  assign quiet_floor = {{1'b0, filter_raw} + {5'd0, margin_raw}, 1'b0};
+  assign release_raw = sup_cfg_reg[SUP_RELEASE_LSB+:8];
+  assign filter_floor = {1'b0, release_raw} + RESPONSE_WORDS;
+  assign interval_raw = scrub_reg[SCRUB_INTERVAL_LSB+:16];
   assign lead_raw = ctrl_reg[CTRL_LEAD_LSB+:2];
+
+  // Raise the filter over one window response, a stage ahead of the quiet interval that uses it
+  always @(posedge clk) begin
+    if (rst) begin
+      filter_reg <= SUP_CFG_RESET[SUP_FILTER_LSB+:12];
+      margin_reg <= SUP_CFG_RESET[SUP_MARGIN_LSB+:8];
+      release_reg <= SUP_CFG_RESET[SUP_RELEASE_LSB+:8];
+    end else begin
+      filter_reg <= (filter_raw < {3'd0, filter_floor}) ? {3'd0, filter_floor} : filter_raw;
+      margin_reg <= margin_raw;
+      release_reg <= release_raw;
+    end
+  end
+
+  assign quiet_floor = {{1'b0, filter_reg} + {5'd0, margin_reg}, 1'b0};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -570,13 +598,19 @@ module eld_regs #(
       dba_enable      <= ctrl_reg[CTRL_DBA_ENABLE];
       map_lead        <= (lead_raw > `ELD_MAX_LEAD) ? `ELD_MAX_LEAD : lead_raw;
       sup_tolerance   <= sup_cfg_reg[SUP_TOLERANCE_LSB+:4];
-      sup_margin      <= margin_raw;
-      sup_release     <= sup_cfg_reg[SUP_RELEASE_LSB+:8];
-      sup_filter      <= filter_raw;
+      sup_margin      <= margin_reg;
+      sup_release     <= release_reg;
+      sup_filter      <= filter_reg;
       sup_rogue_count <= (sup_cfg_reg[SUP_ROGUE_LSB+:2] == 2'd1) ? 2'd1 : 2'd2;
-      quiet_words     <= (quiet_reg > {2'b00, quiet_floor}) ? quiet_reg : {2'b00, quiet_floor};
+      if (quiet_reg > QUIET_MAX) begin
+        quiet_words <= QUIET_MAX;
+      end else if (quiet_reg > {2'b00, quiet_floor}) begin
+        quiet_words <= quiet_reg;
+      end else begin
+        quiet_words <= {2'b00, quiet_floor};
+      end
       scrub_enable    <= scrub_reg[SCRUB_ENABLE];
-      scrub_interval  <= scrub_reg[SCRUB_INTERVAL_LSB+:16];
+      scrub_interval  <= (interval_raw < INTERVAL_MIN) ? INTERVAL_MIN : interval_raw;
       eqd_target      <= eqd_target_reg;
     end
   end

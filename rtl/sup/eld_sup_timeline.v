@@ -78,10 +78,18 @@ module eld_sup_timeline #(
 
   localparam [POS_X_W-1:0] ONE_POS = 1;
   localparam [POS_X_W-1:0] TWO_POS = 2;
+  localparam [POS_X_W-1:0] PRE_SLACK = `ELD_MARGIN_PRE_SLACK;
 
   // Decoded descriptor stage
   reg                     desc_valid_reg;
   reg  [            63:0] desc_reg;
+  reg  [             1:0] clamp_step_reg;
+  reg  [     POS_X_W-1:0] gap_reg;
+  reg  [     POS_X_W-1:0] pre_bound_reg;
+  reg  [     POS_X_W-1:0] burst_margin_reg;
+  reg  [     POS_X_W-1:0] prev_margin_reg;
+  wire [     POS_X_W-1:0] gap_room;
+  wire                    clamp_wait;
   reg  [     POS_X_W-1:0] desc_delim_reg;
   reg  [     POS_X_W-1:0] desc_end_reg;
   wire                    desc_take;
@@ -172,7 +180,8 @@ module eld_sup_timeline #(
   // Every descriptor but an allocation becomes a record and releases the held allocation
   assign needs_record = is_header || is_window || is_burst || is_trailer;
   assign needs_alloc = held_valid_reg && (is_alloc || needs_record);
-  assign desc_done = desc_valid_reg && (!needs_record || rec_s_ready) && (!needs_alloc || alc_s_ready);
+  assign desc_done = desc_valid_reg && !clamp_wait && (!needs_record || rec_s_ready) &&
+      (!needs_alloc || alc_s_ready);
   assign desc_take = s_tl_valid && s_tl_ready;
   assign s_tl_ready = !desc_valid_reg || desc_done;
 
@@ -198,6 +207,45 @@ module eld_sup_timeline #(
     end
   end
 
+  // Clamp the margin of each burst to its own guard and preamble, over two cycles before
+  // the record is built. The guard is the gap the map left before the burst.
+  assign clamp_wait = is_burst && (clamp_step_reg != 2'd2);
+  assign gap_room = (gap_reg > release_words) ? gap_reg - release_words - ONE_POS : {POS_X_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (rst || desc_take || desc_done) begin
+      clamp_step_reg <= 2'd0;
+    end else if (desc_valid_reg && is_burst && clamp_wait) begin
+      clamp_step_reg <= clamp_step_reg + 2'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (clamp_step_reg == 2'd0) begin
+      gap_reg <= (burst_start > prev_end_reg) ? burst_start - prev_end_reg : {POS_X_W{1'b0}};
+      pre_bound_reg <= {{(POS_X_W - 6) {1'b0}}, desc_reg[`ELD_BST_PRE_MSB:`ELD_BST_PRE_LSB]} +
+          release_words + PRE_SLACK;
+    end
+    if (clamp_step_reg == 2'd1) begin
+      if ((margin <= gap_room) && (margin <= pre_bound_reg)) begin
+        burst_margin_reg <= margin;
+      end else if (gap_room <= pre_bound_reg) begin
+        burst_margin_reg <= gap_room;
+      end else begin
+        burst_margin_reg <= pre_bound_reg;
+      end
+    end
+  end
+
+  // Remember the margin of the burst whose end is the cursor
+  always @(posedge clk) begin
+    if (rst) begin
+      prev_margin_reg <= {POS_X_W{1'b0}};
+    end else if (desc_done && is_burst) begin
+      prev_margin_reg <= burst_margin_reg;
+    end
+  end
+
   // Build the record
   always @(*) begin
     rec_push = desc_done && needs_record;
@@ -210,7 +258,7 @@ module eld_sup_timeline #(
       rec_kind = KIND_QUIET;
       rec_data[START_LSB+:POS_X_W] = window_start;
       rec_data[LIMIT_LSB+:POS_X_W] = window_start + window_length;
-      rec_data[CLOSE_LSB+:POS_X_W] = prev_end_reg + margin + release_words - ONE_POS;
+      rec_data[CLOSE_LSB+:POS_X_W] = prev_end_reg + prev_margin_reg + release_words - ONE_POS;
       rec_data[CLOSE_VALID_BIT] = !first_reg;
     end else if (is_window) begin
       rec_kind = KIND_WINDOW;
@@ -222,12 +270,14 @@ module eld_sup_timeline #(
       rec_kind = KIND_BURST;
       rec_data[ONU_LSB+:`ELD_ONU_W] = desc_reg[`ELD_BST_ONU_MSB:`ELD_BST_ONU_LSB];
       rec_data[EQD_LSB+:`ELD_EQD_W] = desc_reg[`ELD_BST_EQD_MSB:`ELD_BST_EQD_LSB];
-      rec_data[START_LSB+:POS_X_W] = (burst_start > margin) ? burst_start - margin : {POS_X_W{1'b0}};
+      rec_data[START_LSB+:POS_X_W] = (burst_start > burst_margin_reg) ? burst_start - burst_margin_reg
+          : {POS_X_W{1'b0}};
       rec_data[DELIM_LSB+:`ELD_POS_W] = desc_delim_reg[`ELD_POS_W-1:0];
-      rec_data[LOW_LSB+:POS_X_W] = (desc_delim_reg > margin) ? desc_delim_reg - margin : {POS_X_W{1'b0}};
-      rec_data[HIGH_LSB+:POS_X_W] = desc_delim_reg + margin;
+      rec_data[LOW_LSB+:POS_X_W] = (desc_delim_reg > burst_margin_reg) ? desc_delim_reg - burst_margin_reg
+          : {POS_X_W{1'b0}};
+      rec_data[HIGH_LSB+:POS_X_W] = desc_delim_reg + burst_margin_reg;
       rec_data[FREE_LSB+:POS_X_W] = first_reg ? prev_end_reg : prev_end_reg + release_words;
-      rec_data[CLOSE_LSB+:POS_X_W] = prev_end_reg + margin + release_words - ONE_POS;
+      rec_data[CLOSE_LSB+:POS_X_W] = prev_end_reg + prev_margin_reg + release_words - ONE_POS;
       rec_data[CLOSE_VALID_BIT] = !first_reg;
     end
     rec_data[KIND_LSB+:3] = rec_kind;

@@ -18,8 +18,8 @@ module eld_table_scrub #(
   wire        tick;
   wire [15:0] reload;
 
-  // Count one interval per table read, and treat 0 as 1
-  assign reload = (scrub_interval == 16'd0) ? 16'd0 : scrub_interval - COUNT_ONE;
+  // Count one interval per table read; the register block never gives less than 5
+  assign reload = scrub_interval - COUNT_ONE;
   assign tick   = scrub_enable && (count_reg == 16'd0);
 
   always @(*) begin

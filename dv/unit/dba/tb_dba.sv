@@ -623,7 +623,7 @@ module tb_dba #(
     rot = model_rot[p];
     cap = (cfg_cap[p] > FRAME_WORDS) ? FRAME_WORDS : cfg_cap[p];
     min_grant = (cfg_min[p] < 16) ? 16 : cfg_min[p];
-    quiet_start = (cfg_quiet > FRAME_WORDS) ? 0 : FRAME_WORDS - cfg_quiet;
+    quiet_start = FRAME_WORDS - cfg_quiet;
     usable_end = (cap < quiet_start) ? cap : quiet_start;
     window = (cfg_wkind[p] == 1 || cfg_wkind[p] == 2) ? cfg_wlen[p] : 0;
     budget = (usable_end > window) ? usable_end - window : 0;
@@ -1579,7 +1579,8 @@ module tb_dba #(
 
   // Vary the per-frame settings of the random case
   task automatic random_frame_config();
-    cfg_quiet = ($urandom_range(4) == 0) ? $urandom_range(65535) : $urandom_range(2000, 96);
+    // The register block never gives a quiet interval above the frame
+    cfg_quiet = ($urandom_range(4) == 0) ? $urandom_range(38880) : $urandom_range(2000, 96);
     cfg_lead  = $urandom_range(2);
     for (int p = 0; p < NUM_PORTS; p++) begin
       cfg_active[p] = ($urandom_range(5) != 0);

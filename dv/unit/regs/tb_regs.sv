@@ -421,22 +421,28 @@ module tb_regs #(
     int filter;
     int margin;
     int quiet;
+    int interval;
     int start_errors;
     start_errors = errors;
     filter = g_sup[31:20];
+    if (filter < g_sup[19:12] + 21) filter = g_sup[19:12] + 21;
     margin = g_sup[11:4];
     quiet = (g_quiet > 2 * filter + 2 * margin) ? g_quiet : 2 * filter + 2 * margin;
+    if (quiet > 38880) quiet = 38880;
+    interval = (g_scrub[31:16] < 5) ? 5 : g_scrub[31:16];
     if (dba_enable !== g_ctrl[0]) fail("dba_enable");
     if (map_lead !== ((g_ctrl[2:1] == 3) ? 2'd2 : g_ctrl[2:1])) fail("map_lead");
     if (sup_tolerance !== g_sup[3:0]) fail("sup_tolerance");
     if (sup_margin !== g_sup[11:4]) fail("sup_margin");
     if (sup_release !== g_sup[19:12]) fail("sup_release");
-    if (sup_filter !== g_sup[31:20]) fail("sup_filter");
+    if (sup_filter !== 12'(filter))
+      fail($sformatf("sup_filter %0d, expected %0d", sup_filter, filter));
     if (sup_rogue_count !== ((g_sup[33:32] == 1) ? 2'd1 : 2'd2)) fail("sup_rogue_count");
     if (quiet_words !== 16'(quiet))
       fail($sformatf("quiet_words %0d, expected %0d", quiet_words, quiet));
     if (scrub_enable !== g_scrub[0]) fail("scrub_enable");
-    if (scrub_interval !== g_scrub[31:16]) fail("scrub_interval");
+    if (scrub_interval !== 16'(interval))
+      fail($sformatf("scrub_interval %0d, expected %0d", scrub_interval, interval));
     if (eqd_target !== g_eqd) fail("eqd_target");
     if (commit_pending !== g_commit) fail("commit_pending");
     for (int p = 0; p < P; p++) begin
@@ -839,6 +845,24 @@ module tb_regs #(
     check_config("quiet above floor");
     write_check(A_SUP_CFG, {2'd3, 12'd4095, 8'd4, 8'd255, 4'd2}, 8'hFF, OKAY);
     check_config("largest floor");
+    write_check(A_SUP_CFG, {2'd2, 12'd44, 8'd24, 8'd8, 4'd2}, 8'hFF, OKAY);
+    check_config("filter one below release plus 21");
+    write_check(A_SUP_CFG, {2'd2, 12'd45, 8'd24, 8'd8, 4'd2}, 8'hFF, OKAY);
+    check_config("filter at release plus 21");
+    write_check(A_SUP_CFG, {2'd2, 12'd0, 8'd255, 8'd8, 4'd2}, 8'hFF, OKAY);
+    check_config("filter 0, release 255");
+    write_check(A_QUIET, 64'd38881, 8'hFF, OKAY);
+    check_config("quiet 38881");
+    write_check(A_QUIET, 64'hFFFF, 8'hFF, OKAY);
+    check_config("quiet 65535");
+    write_check(A_QUIET, 64'd38880, 8'hFF, OKAY);
+    check_config("quiet 38880");
+    write_check(A_SCRUB, 64'h0004_0001, 8'hFF, OKAY);
+    check_config("scrub interval 4");
+    write_check(A_SCRUB, 64'h0000_0001, 8'hFF, OKAY);
+    check_config("scrub interval 0");
+    write_check(A_SCRUB, 64'h0005_0000, 8'hFF, OKAY);
+    check_config("scrub interval 5");
     write_check(A_CTRL, 64'h7, 8'hFF, OKAY);
     check_config("lead 3");
     write_check(port_addr(NUM_PORTS - 1, 5), 64'h0123_4567_89AB_CDEF, 8'hFF, OKAY);

@@ -17,6 +17,7 @@ module tb_sup_lane;
   class burst_t;
     int onu;
     int pre;
+    int m;
     int dcode;
     int eqd;
     int s;
@@ -350,6 +351,11 @@ module tb_sup_lane;
     b.eqd = $urandom_range(0, 200000);
     cursor = frame_cursor(fr) + guard;
     b.s = cursor;
+    // Margin of this burst, clamped to its guard and preamble
+    b.m = margin;
+    if (b.m > guard - release_words - 1) b.m = guard - release_words - 1;
+    if (b.m < 0) b.m = 0;
+    if (b.m > pre + release_words + 18) b.m = pre + release_words + 18;
     cursor += pre + dcode + 1;
     b.x = b.s + pre + dcode;
     for (int j = 0; j < allocs; j++) begin
@@ -523,8 +529,8 @@ module tb_sup_lane;
     end
   endfunction
 
-  function automatic int intent_of_offset(int d);
-    if (d < -margin || d > margin) return `ELD_IERR_MISSING;
+  function automatic int intent_of_offset(int d, int m);
+    if (d < -m || d > m) return `ELD_IERR_MISSING;
     if (d < -tolerance) return `ELD_IERR_EARLY;
     if (d > tolerance) return `ELD_IERR_LATE;
     return 0;
@@ -560,8 +566,8 @@ module tb_sup_lane;
       logic [63:0] class_addr;
       b = fr.bursts[k];
       if (stop) break;
-      low   = (b.x > margin) ? b.x - margin : 0;
-      high  = b.x + margin;
+      low   = (b.x > b.m) ? b.x - b.m : 0;
+      high  = b.x + b.m;
       found = -1;
       for (int t = low; t <= high; t++) begin
         if (t >= fr.cut) break;
@@ -722,8 +728,8 @@ module tb_sup_lane;
       in_span   = 1'b0;
       foreach (fr.bursts[k]) begin
         int open_at;
-        open_at = (fr.bursts[k].s > margin) ? fr.bursts[k].s - margin : 0;
-        if (t >= open_at && t <= fr.bursts[k].e + margin + release_words - 1) in_span = 1'b1;
+        open_at = (fr.bursts[k].s > fr.bursts[k].m) ? fr.bursts[k].s - fr.bursts[k].m : 0;
+        if (t >= open_at && t <= fr.bursts[k].e + fr.bursts[k].m + release_words - 1) in_span = 1'b1;
       end
       if ((in_quiet || !(in_window || in_span)) && fr.entries[t][`ELD_LINE_SIGNAL]) count++;
       else count = 0;
@@ -1029,7 +1035,7 @@ module tb_sup_lane;
       burst_t b;
       if (!fits(fr, 2)) break;
       b = add_burst(fr, pre, $urandom_range(0, 3), $urandom_range(1, 2), offsets[i]);
-      b.intent = intent_of_offset(offsets[i]);
+      b.intent = intent_of_offset(offsets[i], b.m);
     end
   endtask
 
@@ -1401,6 +1407,44 @@ module tb_sup_lane;
     finish_phase("phase C", 0);
   endtask
 
+  // Phase D: margins above both limits, clamped per burst to guard 10, release 2 and each
+  // burst's preamble. The search window is then the clamped one.
+  task automatic phase_d();
+    frame_t fr;
+    int offsets[$];
+    guard = 10;
+    release_words = 2;
+    margin = 200;
+    tolerance = 2;
+    filter = 24;
+    rogue_count = 1;
+    quiet = 2 * filter + 2 * margin + 8;
+    reset_lane();
+    expected_on_time = 0;
+
+    for (int round = 0; round < 2; round++) begin
+      fr = new_frame(0, 0);
+      offsets.delete();
+      for (int d = -10; d <= 10; d++) offsets.push_back(d);
+      fill_offsets(fr, offsets, round == 0 ? 0 : 12);
+      frames.push_back(fr);
+    end
+
+    // A guard below the release leaves a margin of 0
+    guard = 2;
+    fr = new_frame(0, 0);
+    offsets.delete();
+    for (int d = -2; d <= 2; d++) offsets.push_back(d);
+    fill_offsets(fr, offsets, 4);
+    // The release reaches the next preamble, so the classes come from the rules alone
+    foreach (fr.bursts[k]) fr.bursts[k].intent = -1;
+    frames.push_back(fr);
+
+    evaluate_all();
+    run_frames(0);
+    finish_phase("phase D", 0);
+  endtask
+
   initial begin
     errors = 0;
     next_onu = 1;
@@ -1409,6 +1453,7 @@ module tb_sup_lane;
     phase_a();
     phase_b();
     phase_c();
+    phase_d();
     if (errors != 0) begin
       $fatal(1, "TEST FAILED: %0d errors", errors);
     end

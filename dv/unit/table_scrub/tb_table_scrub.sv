@@ -1021,7 +1021,7 @@ module tb_table_scrub;
     build_positions();
     rst = 1'b1;
     scrub_enable = 1'b1;
-    scrub_interval = 16'd3;
+    scrub_interval = 16'd5;
     {onu_rd_valid, rmw_valid, onu_host_valid, ing_valid, wr_valid, rep_rd_valid, rep_host_valid} = '0;
     onu_rd_port = '0;
     onu_rd_onu = '0;
@@ -1077,7 +1077,7 @@ module tb_table_scrub;
     $display("table_scrub: scrubber disabled");
     rewrite_all();
     for (int unit = 0; unit < UNITS; unit += 5) plant(unit, (unit % 3 == 0) ? 2 : 1);
-    scrub_interval = 16'd1;
+    scrub_interval = 16'd5;
     drive(4 * UNITS);
     for (int t = 0; t < 2; t++) begin
       if (visit_cycle[t].size() != 0) begin
@@ -1092,10 +1092,10 @@ module tb_table_scrub;
     idle_walk(11, "idle walk, interval 11");
 
     // Racing traffic, with errors planted mostly into a few hot entries
-    // An interval of 0 has no rate in the specification, so its phase checks results only
+    // The register block raises every interval to at least 5
     for (int phase = 0; phase < 5; phase++) begin
       int interval;
-      interval = (phase == 0) ? 5 : (phase == 1) ? 2 : (phase == 2) ? 8 : (phase == 3) ? 1 : 0;
+      interval = (phase == 0) ? 5 : (phase == 1) ? 6 : (phase == 2) ? 8 : (phase == 3) ? 5 : 7;
       rewrite_all();
       @(negedge clk);
       scrub_interval = 16'(interval);
