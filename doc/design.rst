@@ -178,6 +178,42 @@ pass 2 and offers each allocation with ``G > 0`` on
 preamble, delimiter code and equalization delay. ``map_grant_last`` marks the end
 of the port's pass; it may come with a grant or alone (``map_grant_len`` zero).
 
+Timeline FIFO
+~~~~~~~~~~~~~
+
+The map builder writes each port's timeline FIFO with a 51-bit entry that holds
+only the descriptor fields the supervisor reads. Bit 50 marks a burst, whose
+fields fill bits 49 to 0. Every other entry carries its kind in bits 49:48 and
+its fields in bits 42 to 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Bits
+   * - burst
+     - [50] 1, ONU [49:42], start [41:26], preamble [25:20], delimiter code
+       [19:18], equalization delay [17:0]
+   * - header (kind 0)
+     - frame number [31:0]
+   * - window (kind 1)
+     - window kind [42:41], continued [40], ONU [39:32], start [31:16], length
+       [15:0]
+   * - allocation (kind 2)
+     - allocation [41:32], start [31:16], length [15:0]
+   * - trailer (kind 3)
+     - none
+
+The FIFO is 3,088 entries deep, four times the 772 descriptors that one frame
+can hold (header, window, 256 bursts, 512 allocations, quiet window and
+trailer). A port's pass 2 starts only after the port's boundary of frame ``F``,
+so the lane has finished frame ``F - 1``, and at lead 2 the FIFO then holds at
+most frames ``F`` to ``F + 2`` when pass ``F`` writes ``F + 3``. A pass never maps
+a frame that the port already has, so a lowered lead adds no frame. The withhold
+check against ``ELD_TIMELINE_DEPTH - 772`` therefore never withholds a map for
+the timeline's sake. Each FIFO maps to 25 register files of 128 x 64 bits, down
+from 32 for whole descriptors at a depth of 4,096.
+
 Supervisor outputs
 ~~~~~~~~~~~~~~~~~~
 

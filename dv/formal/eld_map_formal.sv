@@ -40,7 +40,7 @@ module eld_map_formal #(
   logic                    desc_to_map;
   logic                    desc_to_timeline;
   logic [NUM_PORTS*64-1:0] map_desc;
-  logic [NUM_PORTS*64-1:0] tl_desc;
+  logic [NUM_PORTS*`ELD_TL_W-1:0] tl_desc;
   logic                    frame_done;
   logic [ `ELD_PORT_W-1:0] frame_done_port;
   logic                    frame_done_withheld;

@@ -31,7 +31,7 @@
 `define ELD_REPORT_WORDS        2
 `define ELD_MAP_WORST_ENTRIES   772
 `define ELD_MAP_FIFO_DEPTH      1024
-`define ELD_TIMELINE_DEPTH      4096
+`define ELD_TIMELINE_DEPTH      3088
 
 // Rates and counters
 `define ELD_RATE_W              16
@@ -97,6 +97,7 @@
 `define ELD_WIN_START_LSB       32
 `define ELD_WIN_LEN_MSB         15
 `define ELD_WIN_LEN_LSB         0
+`define ELD_WIN_CONTINUED       49
 `define ELD_WIN_QUIET           2'd0
 `define ELD_WIN_DISCOVERY       2'd1
 `define ELD_WIN_RANGING         2'd2
@@ -120,6 +121,39 @@
 `define ELD_ALC_START_LSB       32
 `define ELD_ALC_LEN_MSB         15
 `define ELD_ALC_LEN_LSB         0
+
+// Timeline entry: the descriptor fields the supervisor reads
+`define ELD_TL_W                51
+`define ELD_TL_BURST            50
+`define ELD_TL_KIND_MSB         49
+`define ELD_TL_KIND_LSB         48
+`define ELD_TL_HEADER           2'd0
+`define ELD_TL_WINDOW           2'd1
+`define ELD_TL_ALLOC            2'd2
+`define ELD_TL_TRAILER          2'd3
+`define ELD_TL_FRAME_MSB        31
+`define ELD_TL_FRAME_LSB        0
+`define ELD_TL_WIN_KIND_MSB     42
+`define ELD_TL_WIN_KIND_LSB     41
+`define ELD_TL_WIN_CONTINUED    40
+`define ELD_TL_WIN_ONU_MSB      39
+`define ELD_TL_WIN_ONU_LSB      32
+`define ELD_TL_ALC_ALLOC_MSB    41
+`define ELD_TL_ALC_ALLOC_LSB    32
+`define ELD_TL_START_MSB        31
+`define ELD_TL_START_LSB        16
+`define ELD_TL_LEN_MSB          15
+`define ELD_TL_LEN_LSB          0
+`define ELD_TL_BST_ONU_MSB      49
+`define ELD_TL_BST_ONU_LSB      42
+`define ELD_TL_BST_START_MSB    41
+`define ELD_TL_BST_START_LSB    26
+`define ELD_TL_BST_PRE_MSB      25
+`define ELD_TL_BST_PRE_LSB      20
+`define ELD_TL_BST_DELIM_MSB    19
+`define ELD_TL_BST_DELIM_LSB    18
+`define ELD_TL_BST_EQD_MSB      17
+`define ELD_TL_BST_EQD_LSB      0
 
 // Trailer: allocations [57:48], bursts [40:32], end cursor [15:0]
 `define ELD_TRL_NALLOC_MSB      57

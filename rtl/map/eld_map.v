@@ -43,7 +43,7 @@ module eld_map #(
     // Timelines to the supervisor lanes
     output wire [NUM_PORTS-1:0]        tl_valid,
     input  wire [NUM_PORTS-1:0]        tl_ready,
-    output wire [NUM_PORTS*64-1:0]     tl_data,
+    output wire [NUM_PORTS*`ELD_TL_W-1:0] tl_data,
 
     // Per-port frame counters
     output wire [NUM_PORTS*32-1:0]     maps_sent,
@@ -79,7 +79,7 @@ module eld_map #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [63:0]                   desc_data;
   wire [8*64-1:0]               map_desc_all;
-  wire [8*64-1:0]               tl_desc_all;
+  wire [8*`ELD_TL_W-1:0]        tl_desc_all;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Pad counts to eight ports
@@ -179,9 +179,9 @@ module eld_map #(
       assign m_axis_map_tdata[port*64+:64] = map_out;
       assign m_axis_map_tlast[port] = (map_out[`ELD_DESC_TYPE_MSB:`ELD_DESC_TYPE_LSB] == `ELD_DESC_TRAILER);
 
-      // Timeline FIFO, deep enough for the map lead
+      // Timeline FIFO, four frames of the worst case for the largest lead
       eld_fifo #(
-          .WIDTH  (64),
+          .WIDTH  (`ELD_TL_W),
           .DEPTH  (`ELD_TIMELINE_DEPTH),
           .COUNT_W(TL_COUNT_W)
       ) u_tl_fifo (
@@ -189,10 +189,10 @@ module eld_map #(
           .rst    (rst),
           .s_valid(tl_write[port]),
           .s_ready(tl_in_ready[port]),
-          .s_data (tl_desc_all[port*64+:64]),
+          .s_data (tl_desc_all[port*`ELD_TL_W+:`ELD_TL_W]),
           .m_valid(tl_valid[port]),
           .m_ready(tl_ready[port]),
-          .m_data (tl_data[port*64+:64]),
+          .m_data (tl_data[port*`ELD_TL_W+:`ELD_TL_W]),
           .count  (tl_count[port*TL_COUNT_W+:TL_COUNT_W])
       );
 

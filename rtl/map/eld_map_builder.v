@@ -47,7 +47,7 @@ module eld_map_builder #(
 
     // Descriptor copies for each port's map and timeline FIFOs
     output reg  [NUM_PORTS*64-1:0]    map_desc,
-    output reg  [NUM_PORTS*64-1:0]    tl_desc,
+    output reg  [NUM_PORTS*`ELD_TL_W-1:0] tl_desc,
 
     // Frame results
     output reg                        frame_done,
@@ -240,6 +240,53 @@ module eld_map_builder #(
       window_desc[`ELD_WIN_ONU_MSB:`ELD_WIN_ONU_LSB] = onu;
       window_desc[`ELD_WIN_START_MSB:`ELD_WIN_START_LSB] = start;
       window_desc[`ELD_WIN_LEN_MSB:`ELD_WIN_LEN_LSB] = len;
+    end
+  endfunction
+
+  // Keep only what the supervisor reads of a descriptor
+  function [`ELD_TL_W-1:0] timeline_entry;
+    input [63:0] desc;
+    begin
+      case (desc[`ELD_DESC_TYPE_MSB:`ELD_DESC_TYPE_LSB])
+        `ELD_DESC_BURST: begin
+          timeline_entry = {
+            1'b1,
+            desc[`ELD_BST_ONU_MSB:`ELD_BST_ONU_LSB],
+            desc[`ELD_BST_START_MSB:`ELD_BST_START_LSB],
+            desc[`ELD_BST_PRE_MSB:`ELD_BST_PRE_LSB],
+            desc[`ELD_BST_DELIM_MSB:`ELD_BST_DELIM_LSB],
+            desc[`ELD_BST_EQD_MSB:`ELD_BST_EQD_LSB]
+          };
+        end
+        `ELD_DESC_HEADER: begin
+          timeline_entry = {1'b0, `ELD_TL_HEADER, 16'd0, desc[`ELD_HDR_FRAME_MSB:`ELD_HDR_FRAME_LSB]};
+        end
+        `ELD_DESC_WINDOW: begin
+          timeline_entry = {
+            1'b0,
+            `ELD_TL_WINDOW,
+            5'd0,
+            desc[`ELD_WIN_KIND_MSB:`ELD_WIN_KIND_LSB],
+            desc[`ELD_WIN_CONTINUED],
+            desc[`ELD_WIN_ONU_MSB:`ELD_WIN_ONU_LSB],
+            desc[`ELD_WIN_START_MSB:`ELD_WIN_START_LSB],
+            desc[`ELD_WIN_LEN_MSB:`ELD_WIN_LEN_LSB]
+          };
+        end
+        `ELD_DESC_ALLOC: begin
+          timeline_entry = {
+            1'b0,
+            `ELD_TL_ALLOC,
+            6'd0,
+            desc[`ELD_ALC_ALLOC_MSB:`ELD_ALC_ALLOC_LSB],
+            desc[`ELD_ALC_START_MSB:`ELD_ALC_START_LSB],
+            desc[`ELD_ALC_LEN_MSB:`ELD_ALC_LEN_LSB]
+          };
+        end
+        default: begin
+          timeline_entry = {1'b0, `ELD_TL_TRAILER, 48'd0};
+        end
+      endcase
     end
   endfunction
 
@@ -489,7 +536,7 @@ module eld_map_builder #(
           map_desc[copy_port*64+:64] <= desc_next;
         end
         if ((port_reg == PORT_ID) && (!withheld_reg || timeline_ok_reg)) begin
-          tl_desc[copy_port*64+:64] <= desc_next;
+          tl_desc[copy_port*`ELD_TL_W+:`ELD_TL_W] <= timeline_entry(desc_next);
         end
       end
     end

@@ -21,7 +21,7 @@ module eld_sup_lane #(
     input  wire [`ELD_LINE_ENTRY_W-1:0] line_entry,
     input  wire                         s_tl_valid,
     output wire                         s_tl_ready,
-    input  wire [                 63:0] s_tl_data,
+    input  wire [        `ELD_TL_W-1:0] s_tl_data,
     output wire                         m_rpt_valid,
     input  wire                         m_rpt_ready,
     output wire [                 31:0] m_rpt_word0,

@@ -12,7 +12,7 @@ module eld_sup_timeline #(
     input  wire [             7:0] sup_release,
     input  wire                    s_tl_valid,
     output wire                    s_tl_ready,
-    input  wire [            63:0] s_tl_data,
+    input  wire [   `ELD_TL_W-1:0] s_tl_data,
     output wire                    m_rec_valid,
     input  wire                    m_rec_ready,
     output wire                    m_rec_header,
@@ -82,7 +82,7 @@ module eld_sup_timeline #(
 
   // Decoded descriptor stage
   reg                     desc_valid_reg;
-  reg  [            63:0] desc_reg;
+  reg  [   `ELD_TL_W-1:0] desc_reg;
   reg  [             1:0] clamp_step_reg;
   reg  [     POS_X_W-1:0] gap_reg;
   reg  [     POS_X_W-1:0] pre_bound_reg;
@@ -146,7 +146,7 @@ module eld_sup_timeline #(
   wire [    RECORD_W-1:0] rec_head;
 
   // Descriptor fields
-  wire [             3:0] desc_type;
+  wire [             1:0] desc_kind;
   wire [             1:0] window_kind;
   wire [     POS_X_W-1:0] window_start;
   wire [     POS_X_W-1:0] window_length;
@@ -162,19 +162,19 @@ module eld_sup_timeline #(
   wire                    needs_record;
   wire                    needs_alloc;
 
-  assign desc_type = desc_reg[`ELD_DESC_TYPE_MSB:`ELD_DESC_TYPE_LSB];
-  assign window_kind = desc_reg[`ELD_WIN_KIND_MSB:`ELD_WIN_KIND_LSB];
-  assign window_start = {1'b0, desc_reg[`ELD_WIN_START_MSB:`ELD_WIN_START_LSB]};
-  assign window_length = {1'b0, desc_reg[`ELD_WIN_LEN_MSB:`ELD_WIN_LEN_LSB]};
-  assign burst_start = {1'b0, desc_reg[`ELD_BST_START_MSB:`ELD_BST_START_LSB]};
+  assign desc_kind = desc_reg[`ELD_TL_KIND_MSB:`ELD_TL_KIND_LSB];
+  assign window_kind = desc_reg[`ELD_TL_WIN_KIND_MSB:`ELD_TL_WIN_KIND_LSB];
+  assign window_start = {1'b0, desc_reg[`ELD_TL_START_MSB:`ELD_TL_START_LSB]};
+  assign window_length = {1'b0, desc_reg[`ELD_TL_LEN_MSB:`ELD_TL_LEN_LSB]};
+  assign burst_start = {1'b0, desc_reg[`ELD_TL_BST_START_MSB:`ELD_TL_BST_START_LSB]};
   assign margin = {{(POS_X_W - 8) {1'b0}}, sup_margin};
   assign release_words = {{(POS_X_W - 8) {1'b0}}, sup_release};
 
-  assign is_header = (desc_type == `ELD_DESC_HEADER);
-  assign is_window = (desc_type == `ELD_DESC_WINDOW);
-  assign is_burst = (desc_type == `ELD_DESC_BURST);
-  assign is_alloc = (desc_type == `ELD_DESC_ALLOC);
-  assign is_trailer = (desc_type == `ELD_DESC_TRAILER);
+  assign is_burst = desc_reg[`ELD_TL_BURST];
+  assign is_header = !is_burst && (desc_kind == `ELD_TL_HEADER);
+  assign is_window = !is_burst && (desc_kind == `ELD_TL_WINDOW);
+  assign is_alloc = !is_burst && (desc_kind == `ELD_TL_ALLOC);
+  assign is_trailer = !is_burst && (desc_kind == `ELD_TL_TRAILER);
   assign is_quiet = is_window && (window_kind == `ELD_WIN_QUIET);
 
   // Every descriptor but an allocation becomes a record and releases the held allocation
@@ -199,11 +199,11 @@ module eld_sup_timeline #(
   always @(posedge clk) begin
     if (desc_take) begin
       desc_reg <= s_tl_data;
-      desc_delim_reg <= {1'b0, s_tl_data[`ELD_BST_START_MSB:`ELD_BST_START_LSB]}
-          + {{(POS_X_W - 6) {1'b0}}, s_tl_data[`ELD_BST_PRE_MSB:`ELD_BST_PRE_LSB]}
-          + {{(POS_X_W - 2) {1'b0}}, s_tl_data[`ELD_BST_DELIM_MSB:`ELD_BST_DELIM_LSB]};
-      desc_end_reg <= {1'b0, s_tl_data[`ELD_ALC_START_MSB:`ELD_ALC_START_LSB]}
-          + {1'b0, s_tl_data[`ELD_ALC_LEN_MSB:`ELD_ALC_LEN_LSB]} + TWO_POS;
+      desc_delim_reg <= {1'b0, s_tl_data[`ELD_TL_BST_START_MSB:`ELD_TL_BST_START_LSB]}
+          + {{(POS_X_W - 6) {1'b0}}, s_tl_data[`ELD_TL_BST_PRE_MSB:`ELD_TL_BST_PRE_LSB]}
+          + {{(POS_X_W - 2) {1'b0}}, s_tl_data[`ELD_TL_BST_DELIM_MSB:`ELD_TL_BST_DELIM_LSB]};
+      desc_end_reg <= {1'b0, s_tl_data[`ELD_TL_START_MSB:`ELD_TL_START_LSB]}
+          + {1'b0, s_tl_data[`ELD_TL_LEN_MSB:`ELD_TL_LEN_LSB]} + TWO_POS;
     end
   end
 
@@ -223,7 +223,7 @@ module eld_sup_timeline #(
   always @(posedge clk) begin
     if (clamp_step_reg == 2'd0) begin
       gap_reg <= (burst_start > prev_end_reg) ? burst_start - prev_end_reg : {POS_X_W{1'b0}};
-      pre_bound_reg <= {{(POS_X_W - 6) {1'b0}}, desc_reg[`ELD_BST_PRE_MSB:`ELD_BST_PRE_LSB]} +
+      pre_bound_reg <= {{(POS_X_W - 6) {1'b0}}, desc_reg[`ELD_TL_BST_PRE_MSB:`ELD_TL_BST_PRE_LSB]} +
           release_words + PRE_SLACK;
     end
     if (clamp_step_reg == 2'd1) begin
@@ -253,7 +253,7 @@ module eld_sup_timeline #(
     rec_data = {RECORD_W{1'b0}};
     if (is_header) begin
       rec_kind = KIND_HEADER;
-      rec_data[FRAME_LSB+:`ELD_FRAME_W] = desc_reg[`ELD_HDR_FRAME_MSB:`ELD_HDR_FRAME_LSB];
+      rec_data[FRAME_LSB+:`ELD_FRAME_W] = desc_reg[`ELD_TL_FRAME_MSB:`ELD_TL_FRAME_LSB];
     end else if (is_quiet) begin
       rec_kind = KIND_QUIET;
       rec_data[START_LSB+:POS_X_W] = window_start;
@@ -263,13 +263,13 @@ module eld_sup_timeline #(
     end else if (is_window) begin
       rec_kind = KIND_WINDOW;
       rec_data[WKIND_LSB+:2] = window_kind;
-      rec_data[ONU_LSB+:`ELD_ONU_W] = desc_reg[`ELD_WIN_ONU_MSB:`ELD_WIN_ONU_LSB];
+      rec_data[ONU_LSB+:`ELD_ONU_W] = desc_reg[`ELD_TL_WIN_ONU_MSB:`ELD_TL_WIN_ONU_LSB];
       rec_data[START_LSB+:POS_X_W] = window_start;
       rec_data[LIMIT_LSB+:POS_X_W] = window_start + window_length;
     end else if (is_burst) begin
       rec_kind = KIND_BURST;
-      rec_data[ONU_LSB+:`ELD_ONU_W] = desc_reg[`ELD_BST_ONU_MSB:`ELD_BST_ONU_LSB];
-      rec_data[EQD_LSB+:`ELD_EQD_W] = desc_reg[`ELD_BST_EQD_MSB:`ELD_BST_EQD_LSB];
+      rec_data[ONU_LSB+:`ELD_ONU_W] = desc_reg[`ELD_TL_BST_ONU_MSB:`ELD_TL_BST_ONU_LSB];
+      rec_data[EQD_LSB+:`ELD_EQD_W] = desc_reg[`ELD_TL_BST_EQD_MSB:`ELD_TL_BST_EQD_LSB];
       rec_data[START_LSB+:POS_X_W] = (burst_start > burst_margin_reg) ? burst_start - burst_margin_reg
           : {POS_X_W{1'b0}};
       rec_data[DELIM_LSB+:`ELD_POS_W] = desc_delim_reg[`ELD_POS_W-1:0];
@@ -324,8 +324,8 @@ module eld_sup_timeline #(
 
   always @(posedge clk) begin
     if (desc_done && is_alloc) begin
-      held_alloc_reg  <= desc_reg[`ELD_ALC_ALLOC_MSB:`ELD_ALC_ALLOC_LSB];
-      held_length_reg <= desc_reg[`ELD_ALC_LEN_MSB:`ELD_ALC_LEN_LSB];
+      held_alloc_reg  <= desc_reg[`ELD_TL_ALC_ALLOC_MSB:`ELD_TL_ALC_ALLOC_LSB];
+      held_length_reg <= desc_reg[`ELD_TL_LEN_MSB:`ELD_TL_LEN_LSB];
     end
   end
 

@@ -887,7 +887,7 @@ module eld_top #(
 
   wire [P-1:0]    tl_valid;
   wire [P-1:0]    tl_ready;
-  wire [64*P-1:0] tl_data;
+  wire [`ELD_TL_W*P-1:0] tl_data;
 
   eld_map #(
       .NUM_PORTS(NUM_PORTS)

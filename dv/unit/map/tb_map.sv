@@ -42,7 +42,7 @@ module tb_map;
   wire [NUM_PORTS-1:0]       map_tlast;
   wire [NUM_PORTS-1:0]       tl_valid;
   reg  [NUM_PORTS-1:0]       tl_ready = '0;
-  wire [NUM_PORTS*64-1:0]    tl_data;
+  wire [NUM_PORTS*`ELD_TL_W-1:0] tl_data;
   wire [NUM_PORTS*32-1:0]    maps_sent;
   wire [NUM_PORTS*32-1:0]    maps_withheld;
   wire                       ev_valid;
@@ -105,6 +105,35 @@ module tb_map;
     int delim;
     int eqd;
   } grant_t;
+
+  // Timeline entry of a descriptor, as the design notes lay it out
+  function automatic logic [`ELD_TL_W-1:0] tl_entry(logic [63:0] d);
+    logic [`ELD_TL_W-1:0] e;
+    e = '0;
+    case (d[63:60])
+      4'h3: e = {1'b1, d[59:52], d[51:36], d[35:30], d[29:28], d[17:0]};
+      4'h1: begin
+        e[49:48] = 2'd0;
+        e[31:0]  = d[31:0];
+      end
+      4'h2: begin
+        e[49:48] = 2'd1;
+        e[42:41] = d[59:58];
+        e[40]    = d[49];
+        e[39:32] = d[57:50];
+        e[31:16] = d[47:32];
+        e[15:0]  = d[15:0];
+      end
+      4'h4: begin
+        e[49:48] = 2'd2;
+        e[41:32] = d[57:48];
+        e[31:16] = d[47:32];
+        e[15:0]  = d[15:0];
+      end
+      default: e[49:48] = 2'd3;
+    endcase
+    return e;
+  endfunction
 
   // Expected descriptors per port, for the map and the timeline
   longint unsigned exp_map[NUM_PORTS][$];
@@ -245,14 +274,15 @@ module tb_map;
           end
         end
         if (tl_valid[p] && tl_ready[p]) begin
-          got = tl_data[p*64+:64];
+          got = 64'(tl_data[p*`ELD_TL_W+:`ELD_TL_W]);
           if (exp_tl[p].size() == 0) begin
-            $error("port %0d timeline: unexpected descriptor %016h", p, got);
+            $error("port %0d timeline: unexpected entry %013h", p, got);
             errors++;
           end else begin
             want = exp_tl[p].pop_front();
-            if (got !== want) begin
-              $error("port %0d timeline: got %016h expected %016h", p, got, want);
+            if (got !== 64'(tl_entry(want))) begin
+              $error("port %0d timeline: got %013h expected %013h (descriptor %016h)", p, got,
+                     tl_entry(want), want);
               errors++;
             end
           end

@@ -108,7 +108,7 @@ module tb_sup_lane;
   logic [`ELD_LINE_ENTRY_W-1:0] line_entry;
   logic                         s_tl_valid;
   logic                         s_tl_ready;
-  logic [                 63:0] s_tl_data;
+  logic [        `ELD_TL_W-1:0] s_tl_data;
   logic                         m_rpt_valid;
   logic                         m_rpt_ready;
   logic [                 31:0] m_rpt_word0;
@@ -265,6 +265,35 @@ module tb_sup_lane;
       .hand_drain   (hand_drain),
       .missing_valid(missing_valid)
   );
+
+  // Timeline entry of a descriptor, as the design notes lay it out
+  function automatic logic [`ELD_TL_W-1:0] tl_entry(logic [63:0] d);
+    logic [`ELD_TL_W-1:0] e;
+    e = '0;
+    case (d[63:60])
+      4'h3: e = {1'b1, d[59:52], d[51:36], d[35:30], d[29:28], d[17:0]};
+      4'h1: begin
+        e[49:48] = 2'd0;
+        e[31:0]  = d[31:0];
+      end
+      4'h2: begin
+        e[49:48] = 2'd1;
+        e[42:41] = d[59:58];
+        e[40]    = d[49];
+        e[39:32] = d[57:50];
+        e[31:16] = d[47:32];
+        e[15:0]  = d[15:0];
+      end
+      4'h4: begin
+        e[49:48] = 2'd2;
+        e[41:32] = d[57:48];
+        e[31:16] = d[47:32];
+        e[15:0]  = d[15:0];
+      end
+      default: e[49:48] = 2'd3;
+    endcase
+    return e;
+  endfunction
 
   // Settings of the running phase
   int guard;
@@ -770,7 +799,7 @@ module tb_sup_lane;
       if (!s_tl_valid || s_tl_ready) begin
         if (timeline.size() > 0 && $urandom_range(0, 3) != 0) begin
           s_tl_valid <= 1'b1;
-          s_tl_data  <= timeline[0];
+          s_tl_data  <= tl_entry(timeline[0]);
         end else begin
           s_tl_valid <= 1'b0;
         end
