@@ -101,17 +101,16 @@ No test is listed in `KNOWN_FAILING` today. These weaknesses are known:
   exist yet. The timing figures are synthesis estimates only. The worst paths
   (DBA state writes into the table RAMs, the map builder's cursor) keep under
   100 ps of margin, and the estimate moves by tens of picoseconds between runs.
-- **Area.** The timeline FIFO of every port stores whole 64-bit descriptors,
-  4,096 deep, in register-file macros, and the drift queue takes 16 more. A
-  compact timeline entry would save most of that area.
+- **Area.** The timeline FIFO of every port holds 3,088 entries of 51 bits in
+  25 register-file macros of 64 bits, so 13 bits of every macro word are
+  unused, and the drift queue takes 16 more macros.
 - **Table fault injection reaches only pass-1 reads.** The copy-back,
   read-modify-write and host-read uncorrectable paths are tested in the
   `table_sla` and `table_ctrl` unit tests only.
 - **Drift.** A drift step of 1.5 guard is tested only in steps no larger than
   the search margin (`drift_tracking`). With minimum bursts on every port at
   the end of a frame, a drift correction can show later than map
-  `F + 2 + LEAD`; this was found by reasoning and is not tested. The drift drop
-  counter can no longer count in operation, so it has no test.
+  `F + 2 + LEAD`; this was found by reasoning and is not tested.
 - **Long fibre.** `map_lead` never holds the map stream off, and an ONU beyond
   about 12 km cannot be ranged through the ranging window as specified,
   because the window starts at position 0 of the frame.
