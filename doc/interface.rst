@@ -233,7 +233,11 @@ initialization has finished:
 
 A port's pass starts only after every report that arrived on that port before
 its own boundary of frame ``F`` has been written to the report table. Disabled
-ports are skipped and never waited for. A tick that arrives while a pass is
+ports are skipped and never waited for. A boundary of a later frame also lets
+the port's pass start. A line reset that ends frame ``F`` before a port's
+boundary takes the place of that boundary, so the port's pass then starts once
+every report that arrived before the line reset has been written, and a pass
+never waits for the line to come back. A tick that arrives while a pass is
 still running is an overrun: the pass continues, no new pass starts for the
 frame, ``DBA_STATS`` counts it, and a UE (``PASS_OVERRUN``, not covered) is
 recorded in port 0's record with ``ADDR`` the frame number ``F`` of the tick that
@@ -275,8 +279,9 @@ synchronizer, two cycles of its own clock after the input falls.
      - The frame timer stops, ``frame_start`` is low, PHY samples are
        discarded and the input FIFOs are emptied. The core sees it through a
        synchronized status (``STATUS.LINE_UP`` clear). Each lane closes an open
-       burst as truncated and discards the timeline of every frame that has
-       already begun. Host accesses continue.
+       burst as truncated, discards the timeline of every frame that has
+       already begun and ends the port's frame for the pass (see Core frame
+       tick and the pass). Host accesses continue.
    * - line reset released
      - The frame timer starts at word 0 with a ``frame_start`` pulse. The core
        continues its frame numbering from where it was. Ticks, passes and maps

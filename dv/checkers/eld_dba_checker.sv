@@ -5,7 +5,8 @@
 module eld_dba_checker #(
     parameter int NUM_PORTS       = 8,
     parameter int ALLOCS_PER_PORT = 1024,
-    parameter int INDEX_W         = $clog2(ALLOCS_PER_PORT)
+    parameter int INDEX_W         = $clog2(ALLOCS_PER_PORT),
+    parameter int PASS_BOUND      = 48000
 ) (
     input logic                         clk,
     input logic                         rst,
@@ -83,6 +84,7 @@ module eld_dba_checker #(
   int                    grant_bursts;
   int                    grant_cursor;
   int                    window;
+  int                    pass_cycles;
 
   assign frame_fire = map_frame_valid && map_frame_ready;
   assign grant_fire = map_grant_valid && map_grant_ready;
@@ -248,6 +250,19 @@ module eld_dba_checker #(
   a_burst_count :
   assert property (@(posedge clk) disable iff (rst)
       grant_fire && (map_grant_len != '0) |-> grant_bursts <= MAX_BURSTS);
+
+  // Count the cycles of the running pass
+  always_ff @(posedge clk) begin
+    if (rst || !pass_running) begin
+      pass_cycles <= 0;
+    end else begin
+      pass_cycles <= pass_cycles + 1;
+    end
+  end
+
+  // Every pass ends within its bound, whatever the line side does
+  a_pass_bound :
+  assert property (@(posedge clk) disable iff (rst) pass_cycles < PASS_BOUND);
 
   // A pass never starts over a running one
   c_overrun :

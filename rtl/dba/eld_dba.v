@@ -180,6 +180,8 @@ module eld_dba #(
   wire [                     1:0] select_window_kind;
   wire [               POS_W-1:0] select_window_length;
   wire [             FRAME_W-1:0] select_barrier;
+  wire [             FRAME_W-1:0] barrier_ahead;
+  reg                             barrier_reached_reg;
 
   // Status
   reg  [   INDEX_W*NUM_PORTS-1:0] rotation_reg;
@@ -330,7 +332,20 @@ module eld_dba #(
   end
 
   // Step through the enabled ports
-  assign pass1_start = (state_reg == STATE_BARRIER) && (select_barrier == frame_reg);
+  // Start at the port's boundary of the pass's frame or of any later one, since
+  // a boundary that a line reset cut away never comes. The comparison is
+  // registered, and the port is settled from the prepare cycle on.
+  assign barrier_ahead = select_barrier - frame_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      barrier_reached_reg <= 1'b0;
+    end else begin
+      barrier_reached_reg <= !barrier_ahead[FRAME_W-1];
+    end
+  end
+
+  assign pass1_start = (state_reg == STATE_BARRIER) && barrier_reached_reg;
   assign share_start = (state_reg == STATE_PASS1) && p1_done;
   assign pass2_start = (state_reg == STATE_FRAME) && map_frame_ready;
 

@@ -162,6 +162,9 @@ module eld_sup_lane #(
 
   // Report queue
   wire                         boundary_push;
+  reg                          cut_pending_reg;
+  wire                         cut_due;
+  wire                         cut_push;
   wire                         report_push;
   wire                         report_drop;
   wire                         queue_s_ready;
@@ -394,13 +397,32 @@ module eld_sup_lane #(
       .rogue_addr     (rogue_addr)
   );
 
+  // Close a frame that a line reset cut before the port's boundary. The DBA
+  // waits for that boundary, so a marker for the frame takes its place in the
+  // queue. No entry arrives while the line is down, so the frame counts are
+  // still, and reports made after the fall are missing and never written.
+  always @(posedge clk) begin
+    if (rst) begin
+      cut_pending_reg <= 1'b0;
+    end else if (line_fall) begin
+      cut_pending_reg <= 1'b1;
+    end else if (cut_push || line_up) begin
+      cut_pending_reg <= 1'b0;
+    end
+  end
+
+  assign cut_due = cut_pending_reg && !line_up && (port_frame_reg != frame_count_reg);
+  assign cut_push = cut_due && !boundary_push && queue_s_ready && (queue_count < REPORT_ROOM);
+
   // Queue reports and boundaries in arrival order, keeping one slot for a boundary
   assign boundary_push = ent_valid_reg && ent_boundary;
-  assign rpt_ready = !boundary_push && queue_s_ready && (queue_count < REPORT_ROOM);
+  assign rpt_ready = !boundary_push && !cut_push && queue_s_ready && (queue_count < REPORT_ROOM);
   assign report_push = rpt_valid && rpt_ready;
   assign report_drop = rpt_valid && !rpt_ready && !rpt_can_wait;
   assign queue_s_data = boundary_push
       ? {1'b1, 64'd0, port_frame_reg, {`ELD_GALLOC_W{1'b0}}, 2'b00}
+      : cut_push
+      ? {1'b1, 64'd0, frame_count_reg, {`ELD_GALLOC_W{1'b0}}, 2'b00}
       : {1'b0, rpt_word0, rpt_word1, rpt_frame, rpt_galloc, rpt_missing, rpt_fec};
 
   eld_fifo #(
@@ -409,7 +431,7 @@ module eld_sup_lane #(
   ) u_report_queue (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(boundary_push || report_push),
+      .s_valid(boundary_push || cut_push || report_push),
       .s_ready(queue_s_ready),
       .s_data (queue_s_data),
       .m_valid(queue_m_valid),

@@ -482,6 +482,8 @@ module tb_dba #(
   int                 cfg_quiet;
   int                 cfg_lead;
   logic        [31:0] barrier       [NUM_PORTS];
+  // Frames by which a raised barrier passes the pass's own, as after a line reset
+  int unsigned        barrier_skip = 0;
   int unsigned        barrier_target[NUM_PORTS];
   bit                 withhold_plan [NUM_PORTS];
 
@@ -1668,7 +1670,7 @@ module tb_dba #(
           automatic int unsigned target = f;
           begin
             repeat (delay) @(negedge clk);
-            if (barrier_target[port] == target) barrier[port] = target;
+            if (barrier_target[port] == target) barrier[port] = target + barrier_skip;
           end
         join_none
       end
@@ -2016,6 +2018,13 @@ module tb_dba #(
       reset_test();
       setup_case("mixed");
       for (int i = 0; i < 4; i++) run_frame(0);
+
+      // Barriers that skip the pass's frame, as a line reset before a boundary leaves them
+      $display("[%0t] case barrier past the frame", $time);
+      barrier_skip = 1;
+      run_frame(0);
+      barrier_skip = 0;
+      for (int i = 0; i < 2; i++) run_frame(0);
 
       // Every case must have been reached
       errors += require_case("fresh report", cov_fresh);
