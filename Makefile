@@ -48,6 +48,7 @@ UNIT_TESTS += table_scrub
 UNIT_TESTS += table_init
 UNIT_TESTS += rng
 UNIT_TESTS += sup_lane
+UNIT_TESTS += sup_events
 UNIT_TESTS += ingest
 
 # Top-level tests of the harness, one a line, as test.seed

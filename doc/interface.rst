@@ -1187,8 +1187,16 @@ Port records take these addresses:
      - frame number of the withheld map (``F + 1 + LEAD`` for pass ``F``)
    * - ``PASS_OVERRUN``
      - frame number ``F`` of the tick that found the pass running
-   * - ``IN_OVERFLOW``, ``INJECTED``
+   * - ``IN_OVERFLOW``, ``EV_LOST``, ``INJECTED``
      - 0
+
+A port's lane and its payload path cannot hold back the line, so each keeps its
+errors in a small queue on the way to the record. The lane holds two errors
+and one more in entry for each of its sources, and the payload path one error
+of each kind. An error that finds its queue full is lost and recorded as a UE
+(``EV_LOST``, not covered, ``ADDR`` 0) in the port's record. Each lost error
+is one ``EV_LOST``, except that a loss that arrives while two ``EV_LOST``
+errors of the unit are still waiting merges with them.
 
 Every CE, whether or not ED is set, adds 1 to the CE counter in ``MISC0``; when
 it wraps from 255 to 0, OFO is set. Port records also count burst classes in
@@ -1705,6 +1713,9 @@ Error codes
    * - 0x36
      - ``PASS_OVERRUN``
      - port 0 UE
+   * - 0x37
+     - ``EV_LOST``
+     - port UE
    * - 0x40
      - ``ROGUE``
      - port CI

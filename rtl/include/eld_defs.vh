@@ -326,6 +326,7 @@
 `define ELD_IERR_RPT_DROPPED    8'h34
 `define ELD_IERR_MAP_TRIMMED    8'h35
 `define ELD_IERR_PASS_OVERRUN   8'h36
+`define ELD_IERR_EV_LOST        8'h37
 `define ELD_IERR_ROGUE          8'h40
 `define ELD_IERR_INJECTED       8'h7F
 `define ELD_IERR_SINGLE_BIT     8'h01

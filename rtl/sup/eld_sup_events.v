@@ -25,6 +25,7 @@ module eld_sup_events #(
 
   localparam EVENT_W = 2 + 8 + 64;
   localparam [3:0] RECORD_INDEX = RECORD[3:0];
+  localparam [EVENT_W-1:0] LOST_EVENT = {`ELD_SEV_UE, `ELD_IERR_EV_LOST, 64'd0};
 
   localparam QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam integer QUEUE_FULL_VALUE = QUEUE_DEPTH;
@@ -53,6 +54,8 @@ module eld_sup_events #(
   reg                              selected_valid;
   wire                             load;
   reg  [                     31:0] lost;
+  reg  [                      1:0] lost_waiting_reg;
+  wire [                      1:0] lost_left;
 
   reg                              m_ev_valid_reg;
   reg  [                      1:0] m_ev_sev_reg;
@@ -112,7 +115,7 @@ module eld_sup_events #(
     stage_data_reg <= src_event;
   end
 
-  // Pick the lowest-numbered waiting source
+  // Pick a waiting loss first, then the lowest-numbered waiting source
   assign load = !m_ev_valid_reg || m_ev_ready;
 
   integer i;
@@ -127,6 +130,27 @@ module eld_sup_events #(
         pop = {SOURCES{1'b0}};
         pop[i] = load;
       end
+    end
+    if (lost_waiting_reg != 2'd0) begin
+      selected = LOST_EVENT;
+      selected_valid = 1'b1;
+      pop = {SOURCES{1'b0}};
+    end
+  end
+
+  // Record each lost event as a UE. Up to two wait, and a loss that finds two
+  // waiting merges with them, so the drop counter keeps the exact number.
+  assign lost_left = lost_waiting_reg - {1'b0, load && (lost_waiting_reg != 2'd0)};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      lost_waiting_reg <= 2'd0;
+    end else if (lost >= 32'd2) begin
+      lost_waiting_reg <= 2'd2;
+    end else if (lost == 32'd1) begin
+      lost_waiting_reg <= (lost_left == 2'd0) ? 2'd1 : 2'd2;
+    end else begin
+      lost_waiting_reg <= lost_left;
     end
   end
 

@@ -39,6 +39,9 @@ module eld_up_event #(
   wire               take_poison;
   wire               load;
   wire [        1:0] lost_now;
+  reg  [        1:0] lost_waiting_reg;
+  wire [        1:0] lost_left;
+  wire               take_lost;
 
   reg                ev_valid_reg;
   reg  [        1:0] ev_sev_reg;
@@ -47,10 +50,11 @@ module eld_up_event #(
   reg                ev_covered_reg;
   reg  [ LOST_W-1:0] lost_count_reg;
 
-  // Load the output register, losses ahead of poison
+  // Load the output register: losses, then lost events, then poison
   assign load        = !ev_valid_reg || ev_ready;
   assign take_loss   = load && loss_pending_reg;
-  assign take_poison = load && !loss_pending_reg && poison_pending_reg;
+  assign take_lost   = load && !loss_pending_reg && (lost_waiting_reg != 2'd0);
+  assign take_poison = load && !loss_pending_reg && (lost_waiting_reg == 2'd0) && poison_pending_reg;
   assign loss_in     = overflow_valid || dropped_valid;
 
   // Count an event that finds its slot still full
@@ -74,7 +78,7 @@ module eld_up_event #(
       end else if (take_loss) begin
         loss_pending_reg <= 1'b0;
       end
-      if (take_loss || take_poison) begin
+      if (take_lost || take_loss || take_poison) begin
         ev_valid_reg <= 1'b1;
       end else if (ev_ready) begin
         ev_valid_reg <= 1'b0;
@@ -82,6 +86,22 @@ module eld_up_event #(
       if (lost_now != 2'b00 && lost_count_reg != LOST_MAX) begin
         lost_count_reg <= lost_count_reg + ONE_LOST;
       end
+    end
+  end
+
+  // Record each lost event as a UE. Up to two wait, and a loss that finds two
+  // waiting merges with them, so the lost counter keeps the exact number.
+  assign lost_left = lost_waiting_reg - {1'b0, take_lost};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      lost_waiting_reg <= 2'd0;
+    end else if (lost_now == 2'b11) begin
+      lost_waiting_reg <= 2'd2;
+    end else if (lost_now != 2'b00) begin
+      lost_waiting_reg <= (lost_left == 2'd0) ? 2'd1 : 2'd2;
+    end else begin
+      lost_waiting_reg <= lost_left;
     end
   end
 
@@ -102,6 +122,11 @@ module eld_up_event #(
       ev_ierr_reg    <= loss_covered_reg ? `ELD_IERR_BUF_OVERFLOW : `ELD_IERR_ALLOC_DROPPED;
       ev_alloc_reg   <= loss_alloc_reg;
       ev_covered_reg <= loss_covered_reg;
+    end else if (take_lost) begin
+      ev_sev_reg     <= `ELD_SEV_UE;
+      ev_ierr_reg    <= `ELD_IERR_EV_LOST;
+      ev_alloc_reg   <= {ALLOC_W{1'b0}};
+      ev_covered_reg <= 1'b0;
     end else if (take_poison) begin
       ev_sev_reg     <= `ELD_SEV_DE;
       ev_ierr_reg    <= `ELD_IERR_POISONED;
