@@ -227,7 +227,8 @@ initialization has finished:
    (and its request register cleared), unless the port carries the remainder of
    a window into this pass (see Ranging and discovery windows). A request that
    is not taken stays pending, and a request written in the cycle that a tick
-   takes the previous one stays pending for the next tick,
+   takes the previous one stays pending for the next tick. A tick that is an
+   overrun runs no pass and takes no request,
 3. the DBA runs pass ``F``, port 0 first, and builds each enabled port's map for
    frame ``F + 1 + LEAD``, where ``LEAD`` is ``CTRL.MAP_LEAD`` (0, 1 or 2).
 
@@ -853,7 +854,8 @@ consecutive monitored positions with ``phy_signal_detect`` high and restarts at
 0 on any other position and at the port boundary. When it exceeds ``filter``,
 the frame is marked, except in a quiet window that a window runs through: there
 the frame is marked only when the counter exceeds ``filter`` at the quiet
-window's last position. Window responses therefore mark a frame only when
+window's last position. This holds for the window's own part and for a
+remainder alike. Window responses therefore mark a frame only when
 several of them meet at the end of the frame. Here and wherever this document
 uses ``filter`` (in ``Q`` too), it means the effective filter,
 ``max(filter, release + 21)``, because one window response lasts at most 21
@@ -897,7 +899,8 @@ Grants never fall in any part of a window. The quiet window of the window's own
 frame stays in place and is monitored (see Rogue detection).
 
 A pass never builds a port's map for a frame at or before one that it has
-already mapped for that port, comparing frame numbers modulo 2^32. Such a port
+already mapped for that port, sent or withheld, comparing frame numbers modulo
+2^32. Such a port
 is skipped in that pass as if disabled. This keeps a lowered ``MAP_LEAD`` from
 mapping a frame, or a window's remainder, a second time.
 
@@ -943,7 +946,9 @@ position ``Xr`` inside the window, and its data words are the ``phy_valid``
 words that follow, which may lie across the port boundary. A response whose data
 words end before it has all of them (``phy_valid`` low, a second delimiter, or
 the end of the window's last checked part) is incomplete, and a second delimiter
-starts a new response.
+starts a new response. A first response whose words run into a remainder that is
+dropped is therefore incomplete, and its ranging window ends as ``RNG_CRC``
+rather than ``RNG_LOST``.
 
 Discovery
 ~~~~~~~~~
