@@ -389,3 +389,78 @@ module eld_dba_read_channel_checker #(
   assert property (@(posedge clk) disable iff (rst) int'(outstanding_reg) <= DEPTH);
 
 endmodule
+
+module eld_dba_window_checker #(
+    parameter int NUM_PORTS = 8
+) (
+    input logic                    clk,
+    input logic                    rst,
+    input logic                    map_frame_valid,
+    input logic                    map_frame_ready,
+    input logic                    map_frame_withhold,
+    input logic [ `ELD_PORT_W-1:0] map_frame_port,
+    input logic [`ELD_FRAME_W-1:0] map_frame_number,
+    input logic [             1:0] map_frame_window_kind,
+    input logic [  `ELD_ONU_W-1:0] map_frame_window_onu,
+    input logic [  `ELD_POS_W-1:0] map_frame_window_length,
+    input logic                    map_frame_window_continued
+);
+
+  logic                    frame_fire;
+  logic                    seen          [NUM_PORTS];
+  logic [`ELD_FRAME_W-1:0] last_frame    [NUM_PORTS];
+  logic                    rest_due      [NUM_PORTS];
+  logic [             1:0] rest_kind     [NUM_PORTS];
+  logic [  `ELD_ONU_W-1:0] rest_onu      [NUM_PORTS];
+  logic [  `ELD_POS_W-1:0] rest_length   [NUM_PORTS];
+  logic [`ELD_FRAME_W-1:0] ahead;
+  logic                    window_placed;
+  logic                    rest_expected;
+
+  assign frame_fire = map_frame_valid && map_frame_ready;
+  assign ahead = map_frame_number - last_frame[map_frame_port];
+  assign window_placed = (map_frame_window_kind == `ELD_WIN_DISCOVERY) || (map_frame_window_kind == `ELD_WIN_RANGING);
+  assign rest_expected = seen[map_frame_port] && rest_due[map_frame_port] && (ahead == 32'd1);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        seen[p] <= 1'b0;
+        rest_due[p] <= 1'b0;
+      end
+    end else if (frame_fire) begin
+      seen[map_frame_port] <= 1'b1;
+      last_frame[map_frame_port] <= map_frame_number;
+      rest_due[map_frame_port] <= window_placed && !map_frame_window_continued && !map_frame_withhold
+          && (map_frame_window_length > 16'(`ELD_FRAME_WORDS));
+      rest_kind[map_frame_port] <= map_frame_window_kind;
+      rest_onu[map_frame_port] <= map_frame_window_onu;
+      rest_length[map_frame_port] <= map_frame_window_length - 16'(`ELD_FRAME_WORDS);
+    end
+  end
+
+  // A port's frames are mapped once each, in increasing order
+  a_frame_order :
+  assert property (@(posedge clk) disable iff (rst)
+      frame_fire && seen[map_frame_port] |-> (ahead != '0) && !ahead[`ELD_FRAME_W-1]);
+
+  // The frame right after a long window carries its remainder and nothing else
+  a_rest_placed :
+  assert property (@(posedge clk) disable iff (rst)
+      frame_fire && rest_expected |-> map_frame_window_continued
+      && (map_frame_window_kind == rest_kind[map_frame_port])
+      && (map_frame_window_onu == rest_onu[map_frame_port])
+      && (map_frame_window_length == rest_length[map_frame_port]));
+  a_rest_only_after :
+  assert property (@(posedge clk) disable iff (rst)
+      frame_fire && map_frame_window_continued |-> rest_expected);
+
+  // A placed window is long enough for a response
+  a_window_length :
+  assert property (@(posedge clk) disable iff (rst)
+      frame_fire && window_placed |-> map_frame_window_length >= 16'(`ELD_WIN_MIN_LEN));
+
+  c_rest :
+  cover property (@(posedge clk) disable iff (rst) frame_fire && map_frame_window_continued);
+
+endmodule

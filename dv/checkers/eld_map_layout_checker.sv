@@ -87,6 +87,7 @@ module eld_map_layout_checker (
   wire [10:0] trailer_bursts = 11'(desc_data[`ELD_TRL_NBURST_MSB:`ELD_TRL_NBURST_LSB]);
 
   // Track the layout written so far
+  logic [SUM_W-1:0] window_part_reg;
   logic [SUM_W-1:0] last_end_reg;
   logic [SUM_W-1:0] last_end_next;
   logic in_burst_reg;
@@ -107,7 +108,7 @@ module eld_map_layout_checker (
       alloc_total_next = '0;
       burst_total_next = '0;
     end else if (desc_window) begin
-      last_end_next = window_end;
+      last_end_next = (window_end > SUM_W'(`ELD_FRAME_WORDS)) ? SUM_W'(`ELD_FRAME_WORDS) : window_end;
     end else if (desc_burst) begin
       last_end_next    = burst_body;
       in_burst_next    = 1'b1;
@@ -115,6 +116,14 @@ module eld_map_layout_checker (
     end else if (desc_alloc) begin
       last_end_next    = alloc_end;
       alloc_total_next = alloc_total_reg + 11'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || desc_header) begin
+      window_part_reg <= '0;
+    end else if (desc_window) begin
+      window_part_reg <= window_end;
     end
   end
 
@@ -186,7 +195,8 @@ module eld_map_layout_checker (
       assert (burst_count_reg <= `ELD_MAX_BURSTS_FRAME);
       assert (!prev_valid_reg || (cursor_reg <= {1'b0, usable_end_reg}));
       assert (prev_valid_reg || ((alloc_count_reg == 10'd0) && (burst_count_reg == 9'd0) &&
-                                 (cursor_reg == {1'b0, win_len_reg})));
+                                 (cursor_reg == ((win_len_reg > 16'(`ELD_FRAME_WORDS))
+                                     ? 17'(`ELD_FRAME_WORDS) : {1'b0, win_len_reg}))));
       if (state_reg == S_IDLE) begin
         assert (!grant_full_reg && !alloc_pending_reg);
       end
@@ -260,6 +270,16 @@ module eld_map_layout_checker (
   assert property (@(posedge clk) disable iff (rst) desc_trailer |-> trailer_allocs == alloc_total_reg);
   a_trailer_bursts :
   assert property (@(posedge clk) disable iff (rst) desc_trailer |-> trailer_bursts == burst_total_reg);
+  a_trailer_empty_end :
+  assert property (@(posedge clk) disable iff (rst)
+      desc_trailer && (alloc_total_reg == '0) |->
+      SUM_W'(desc_data[`ELD_TRL_END_MSB:`ELD_TRL_END_LSB]) ==
+      last_end_reg);
+
+  // No burst opens inside any part of a window, own or continued
+  a_burst_after_window :
+  assert property (@(posedge clk) disable iff (rst)
+      desc_burst |-> burst_start >= window_part_reg);
 
   // Frame parameters are the accepted ones
   a_state_range :
@@ -286,7 +306,7 @@ module eld_map_layout_checker (
   a_empty_layout :
   assert property (@(posedge clk) disable iff (rst)
       !prev_valid_reg |-> (alloc_count_reg == 10'd0) && (burst_count_reg == 9'd0) &&
-      (cursor_reg == {1'b0, win_len_reg}));
+      (cursor_reg == ((win_len_reg > 16'(`ELD_FRAME_WORDS)) ? 17'(`ELD_FRAME_WORDS) : {1'b0, win_len_reg})));
 
   // Nothing is held outside the grant states
   a_idle_clear :

@@ -14,6 +14,7 @@ module eld_map_formal #(
     input logic [             1:0] map_frame_win_kind,
     input logic [  `ELD_ONU_W-1:0] map_frame_win_onu,
     input logic [  `ELD_POS_W-1:0] map_frame_win_len,
+    input logic                    map_frame_win_continued,
     input logic [  `ELD_POS_W-1:0] map_frame_usable_end,
     input logic [  `ELD_POS_W-1:0] map_frame_quiet_start,
     input logic [  `ELD_POS_W-1:0] map_frame_quiet_len,
@@ -64,6 +65,7 @@ module eld_map_formal #(
       .map_frame_win_kind   (map_frame_win_kind),
       .map_frame_win_onu    (map_frame_win_onu),
       .map_frame_win_len    (map_frame_win_len),
+      .map_frame_win_continued(map_frame_win_continued),
       .map_frame_usable_end (map_frame_usable_end),
       .map_frame_quiet_start(map_frame_quiet_start),
       .map_frame_quiet_len  (map_frame_quiet_len),
@@ -120,6 +122,7 @@ module eld_map_formal #(
     map_frame_port,
     map_frame_win_kind,
     map_frame_win_len,
+    map_frame_win_continued,
     map_frame_usable_end,
     map_frame_quiet_start,
     map_frame_guard

@@ -78,6 +78,7 @@ module eld_dba #(
     output wire [                       1:0] map_frame_window_kind,
     output wire [            `ELD_ONU_W-1:0] map_frame_window_onu,
     output wire [            `ELD_POS_W-1:0] map_frame_window_length,
+    output wire                              map_frame_window_continued,
     output wire [            `ELD_POS_W-1:0] map_frame_usable_end,
     output wire [            `ELD_POS_W-1:0] map_frame_quiet_start,
     output wire [            `ELD_POS_W-1:0] map_frame_quiet_length,
@@ -94,6 +95,8 @@ module eld_dba #(
     output wire                              map_grant_last,
     // Status
     output wire                              pass_running,
+    output wire [             NUM_PORTS-1:0] port_hold,
+    output wire [             NUM_PORTS-1:0] port_stale,
     output wire [                      31:0] pass_cycles_last,
     output wire [                      31:0] pass_cycles_max,
     output wire [                      31:0] pass_count,
@@ -119,6 +122,9 @@ module eld_dba #(
   localparam integer NUM_PORTS_VALUE = NUM_PORTS;
   localparam [PORT_COUNT_W-1:0] PORT_COUNT = NUM_PORTS_VALUE[PORT_COUNT_W-1:0];
   localparam [POS_W-1:0] FRAME_WORDS = `ELD_FRAME_WORDS;
+  localparam [POS_W-1:0] WINDOW_MIN = `ELD_WIN_MIN_LEN;
+  localparam [FRAME_W-1:0] ONE_FRAME = 1;
+  localparam [FRAME_W-1:0] TWO_FRAMES = 2;
   localparam [RATE_W-1:0] MIN_GRANT_FLOOR = `ELD_MIN_GRANT_FLOOR;
   localparam SCRATCH_W = 3 + INDEX_W + 3 * RATE_W + `ELD_WEIGHT_W + `ELD_ONU_W + 6 + 2 +
   `ELD_EQD_W
@@ -148,6 +154,8 @@ module eld_dba #(
   wire                            pass2_start;
   wire                            share_start;
   wire                            overrun;
+  wire                            pass_accept;
+  reg                             busy_at_tick_reg;
 
   // Configuration taken at the tick
   reg  [             FRAME_W-1:0] frame_reg;
@@ -174,14 +182,36 @@ module eld_dba #(
   reg  [                     1:0] window_kind_reg;
   reg  [          `ELD_ONU_W-1:0] window_onu_reg;
   reg  [               POS_W-1:0] window_length_reg;
+  reg                             window_continued_reg;
+  reg  [               POS_W-1:0] window_rest_reg;
   reg  [             INDEX_W-1:0] port_rotation_reg;
   wire [               POS_W-1:0] select_capacity;
   wire [              RATE_W-1:0] select_min_grant;
   wire [                     1:0] select_window_kind;
   wire [               POS_W-1:0] select_window_length;
+  wire                            select_window_own;
+  wire                            select_hold;
+  // Only bit 0 of the shifted flags is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [           NUM_PORTS-1:0] hold_shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [             FRAME_W-1:0] select_barrier;
   wire [             FRAME_W-1:0] barrier_ahead;
   reg                             barrier_reached_reg;
+
+  // Frames mapped per port and the remainders they carry into the next frame
+  reg  [           NUM_PORTS-1:0] mapped_valid_reg;
+  reg  [   FRAME_W*NUM_PORTS-1:0] mapped_frame_reg;
+  reg  [           NUM_PORTS-1:0] rest_valid_reg;
+  reg  [         2*NUM_PORTS-1:0] rest_kind_reg;
+  reg  [`ELD_ONU_W*NUM_PORTS-1:0] rest_onu_reg;
+  reg  [     POS_W*NUM_PORTS-1:0] rest_length_reg;
+  reg  [             FRAME_W-1:0] next_target_reg;
+  reg  [   FRAME_W*NUM_PORTS-1:0] distance_reg;
+  reg  [           NUM_PORTS-1:0] hold_ahead_reg;
+  reg  [           NUM_PORTS-1:0] stale_ahead_reg;
+  reg  [           NUM_PORTS-1:0] hold_reg;
+  reg  [           NUM_PORTS-1:0] stale_reg;
 
   // Status
   reg  [   INDEX_W*NUM_PORTS-1:0] rotation_reg;
@@ -283,13 +313,68 @@ module eld_dba #(
   wire [        `ELD_ALLOC_W-1:0] p2_rpt_wr_index;
 
   assign port = port_reg[`ELD_PORT_W-1:0];
-  assign overrun = pass_start && (state_reg != STATE_IDLE);
-  assign active_shifted = active_reg >> port;
+
+  // Judge a tick by the state in the cycle before it, when the frame core took
+  // the window requests, so that a pass ending in between still counts as busy
+  always @(posedge clk) begin
+    if (rst) begin
+      busy_at_tick_reg <= 1'b0;
+    end else begin
+      busy_at_tick_reg <= (state_reg != STATE_IDLE);
+    end
+  end
+
+  assign pass_accept = pass_start && !busy_at_tick_reg;
+  assign overrun = pass_start && busy_at_tick_reg;
+  assign active_shifted = (active_reg & ~stale_reg) >> port;
   assign port_enabled = active_shifted[0];
+
+  // Compare the frame of the next pass with the frame each port mapped last.
+  // The frame core reads the flags at the tick and the pass keeps them, so a
+  // request is taken exactly when the pass places it. The inputs settle a
+  // whole frame before the tick, which leaves room for three stages.
+  always @(posedge clk) begin
+    next_target_reg <= frame_number + {{(FRAME_W - 2) {1'b0}}, map_lead} + TWO_FRAMES;
+  end
+
+  genvar ahead_port;
+  generate
+    for (ahead_port = 0; ahead_port < NUM_PORTS; ahead_port = ahead_port + 1) begin : g_ahead
+      wire [FRAME_W-1:0] distance = distance_reg[ahead_port*FRAME_W+:FRAME_W];
+
+      always @(posedge clk) begin
+        if (rst) begin
+          hold_ahead_reg[ahead_port]  <= 1'b0;
+          stale_ahead_reg[ahead_port] <= 1'b0;
+        end else begin
+          hold_ahead_reg[ahead_port] <= rest_valid_reg[ahead_port] && (distance == ONE_FRAME);
+          stale_ahead_reg[ahead_port] <= mapped_valid_reg[ahead_port]
+              && ((distance == {FRAME_W{1'b0}}) || distance[FRAME_W-1]);
+        end
+      end
+
+      always @(posedge clk) begin
+        distance_reg[ahead_port*FRAME_W+:FRAME_W] <= next_target_reg - mapped_frame_reg[ahead_port*FRAME_W+:FRAME_W];
+      end
+    end
+  endgenerate
+
+  assign port_hold  = hold_ahead_reg;
+  assign port_stale = stale_ahead_reg;
 
   // Take the configuration at the tick
   always @(posedge clk) begin
-    if (pass_start && (state_reg == STATE_IDLE)) begin
+    if (rst) begin
+      hold_reg  <= {NUM_PORTS{1'b0}};
+      stale_reg <= {NUM_PORTS{1'b0}};
+    end else if (pass_accept) begin
+      hold_reg  <= hold_ahead_reg;
+      stale_reg <= stale_ahead_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pass_accept) begin
       frame_reg <= frame_number;
       map_frame_number_reg <= frame_number + {{(FRAME_W - 2) {1'b0}}, map_lead} + 1'b1;
       lead_reg <= map_lead;
@@ -311,23 +396,73 @@ module eld_dba #(
   assign select_min_grant = min_grant_all_reg[port*RATE_W+:RATE_W];
   assign select_window_kind = window_kind_all_reg[port*2+:2];
   assign select_window_length = window_length_all_reg[port*POS_W+:POS_W];
+  assign hold_shifted = hold_reg >> port;
+  assign select_hold = hold_shifted[0];
+  assign select_window_own = ((select_window_kind == `ELD_WIN_DISCOVERY) || (select_window_kind == `ELD_WIN_RANGING))
+      && (select_window_length >= WINDOW_MIN);
   assign select_barrier = barrier_frame[port*FRAME_W+:FRAME_W];
 
   always @(posedge clk) begin
     if (state_reg == STATE_SELECT) begin
       usable_end_reg <= (select_capacity < quiet_start_reg) ? select_capacity : quiet_start_reg;
-      window_words_reg <= ((select_window_kind == `ELD_WIN_DISCOVERY) || (select_window_kind == `ELD_WIN_RANGING))
-          ? select_window_length : {POS_W{1'b0}};
       guard_reg <= guard_all_reg[port*8+:8];
       min_grant_reg <= (select_min_grant < MIN_GRANT_FLOOR) ? MIN_GRANT_FLOOR : select_min_grant;
       age_limit_reg <= age_limit_all_reg[port*`ELD_AGE_W+:`ELD_AGE_W];
-      window_kind_reg <= select_window_kind;
-      window_onu_reg <= window_onu_all_reg[port*`ELD_ONU_W+:`ELD_ONU_W];
-      window_length_reg <= select_window_length;
       port_rotation_reg <= rotation_reg[port*INDEX_W+:INDEX_W];
+
+      // Place the remainder carried from the frame before, the port's own window, or none
+      if (select_hold) begin
+        window_words_reg <= rest_length_reg[port*POS_W+:POS_W];
+        window_kind_reg <= rest_kind_reg[port*2+:2];
+        window_onu_reg <= rest_onu_reg[port*`ELD_ONU_W+:`ELD_ONU_W];
+        window_length_reg <= rest_length_reg[port*POS_W+:POS_W];
+        window_continued_reg <= 1'b1;
+      end else if (select_window_own) begin
+        window_words_reg <= select_window_length;
+        window_kind_reg <= select_window_kind;
+        window_onu_reg <= window_onu_all_reg[port*`ELD_ONU_W+:`ELD_ONU_W];
+        window_length_reg <= select_window_length;
+        window_continued_reg <= 1'b0;
+      end else begin
+        window_words_reg <= {POS_W{1'b0}};
+        window_kind_reg <= `ELD_WIN_QUIET;
+        window_onu_reg <= {`ELD_ONU_W{1'b0}};
+        window_length_reg <= {POS_W{1'b0}};
+        window_continued_reg <= 1'b0;
+      end
     end
     if (state_reg == STATE_PREPARE) begin
       budget_reg <= (usable_end_reg > window_words_reg) ? usable_end_reg - window_words_reg : {POS_W{1'b0}};
+      window_rest_reg <= window_length_reg - FRAME_WORDS;
+    end
+  end
+
+  // Record the mapped frame, and a remainder when an own window outlasts it
+  // and its map is sent
+  genvar mapped_port;
+  generate
+    for (mapped_port = 0; mapped_port < NUM_PORTS; mapped_port = mapped_port + 1) begin : g_mapped
+      localparam [`ELD_PORT_W-1:0] PORT_ID = mapped_port;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          mapped_valid_reg[mapped_port] <= 1'b0;
+          rest_valid_reg[mapped_port]   <= 1'b0;
+        end else if ((state_reg == STATE_FRAME) && map_frame_ready && (port == PORT_ID)) begin
+          mapped_valid_reg[mapped_port] <= 1'b1;
+          rest_valid_reg[mapped_port] <= (window_kind_reg != `ELD_WIN_QUIET) && !window_continued_reg
+              && (window_length_reg > FRAME_WORDS) && !map_frame_withhold;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if ((state_reg == STATE_FRAME) && map_frame_ready) begin
+      mapped_frame_reg[port*FRAME_W+:FRAME_W] <= map_frame_number_reg;
+      rest_kind_reg[port*2+:2] <= window_kind_reg;
+      rest_onu_reg[port*`ELD_ONU_W+:`ELD_ONU_W] <= window_onu_reg;
+      rest_length_reg[port*POS_W+:POS_W] <= window_rest_reg;
     end
   end
 
@@ -357,7 +492,7 @@ module eld_dba #(
     end else begin
       case (state_reg)
         STATE_IDLE: begin
-          if (pass_start) begin
+          if (pass_accept) begin
             port_reg  <= {PORT_COUNT_W{1'b0}};
             state_reg <= STATE_SELECT;
           end
@@ -435,7 +570,7 @@ module eld_dba #(
       end else begin
         cycles_reg <= cycles_reg + 32'd1;
       end
-      if (pass_start && (state_reg == STATE_IDLE)) begin
+      if (pass_accept) begin
         pass_count_reg <= pass_count_reg + 32'd1;
       end
       if (overrun) begin
@@ -745,6 +880,7 @@ module eld_dba #(
   assign map_frame_window_kind = window_kind_reg;
   assign map_frame_window_onu = window_onu_reg;
   assign map_frame_window_length = window_length_reg;
+  assign map_frame_window_continued = window_continued_reg;
   assign map_frame_usable_end = usable_end_reg;
   assign map_frame_quiet_start = quiet_start_reg;
   assign map_frame_quiet_length = quiet_reg;

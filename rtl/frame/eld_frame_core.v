@@ -20,6 +20,9 @@ module eld_frame_core (
     output wire [             `ELD_MAX_PORTS-1:0] commit_taken,
     // Port enables and window requests
     input  wire [             `ELD_MAX_PORTS-1:0] port_enable,
+    input  wire                                   pass_busy,
+    input  wire [             `ELD_MAX_PORTS-1:0] port_hold,
+    input  wire [             `ELD_MAX_PORTS-1:0] port_stale,
     input  wire [           `ELD_MAX_PORTS*2-1:0] window_kind,
     input  wire [  `ELD_MAX_PORTS*`ELD_ONU_W-1:0] window_onu,
     input  wire [  `ELD_MAX_PORTS*`ELD_POS_W-1:0] window_length,
@@ -65,7 +68,8 @@ module eld_frame_core (
   endgenerate
 
   assign commit_taken = {PORTS{take}} & commit_pending & ~copy_busy;
-  assign window_taken = {PORTS{take}} & window_requested;
+  // Take a request only for a port that the coming pass maps without a remainder
+  assign window_taken = {PORTS{take && !pass_busy}} & port_enable & ~port_hold & ~port_stale & window_requested;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -91,14 +95,16 @@ module eld_frame_core (
     end
   end
 
-  // Latch the window of every port that the tick takes
+  // Latch the windows that the tick takes, and none for the other ports
   always @(posedge clk) begin
     if (rst) begin
       frame_window_kind   <= {(PORTS * 2) {1'b0}};
       frame_window_onu    <= {(PORTS * `ELD_ONU_W) {1'b0}};
       frame_window_length <= {(PORTS * `ELD_POS_W) {1'b0}};
     end else if (take) begin
-      frame_window_kind   <= window_kind;
+      for (i = 0; i < PORTS; i = i + 1) begin
+        frame_window_kind[2*i+:2] <= window_taken[i] ? window_kind[2*i+:2] : `ELD_WIN_QUIET;
+      end
       frame_window_onu    <= window_onu;
       frame_window_length <= window_length;
     end

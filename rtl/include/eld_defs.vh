@@ -83,16 +83,18 @@
 // Frame header: port [59:57], withheld [56], lead [55:54], frame [31:0]
 `define ELD_HDR_PORT_MSB        59
 `define ELD_HDR_PORT_LSB        57
+`define ELD_HDR_WITHHELD        56
 `define ELD_HDR_LEAD_MSB        55
 `define ELD_HDR_LEAD_LSB        54
 `define ELD_HDR_FRAME_MSB       31
 `define ELD_HDR_FRAME_LSB       0
 
-// Window: kind [59:58], onu [57:50], start [47:32], length [15:0]
+// Window: kind [59:58], onu [57:50], continued [49], start [47:32], length [15:0]
 `define ELD_WIN_KIND_MSB        59
 `define ELD_WIN_KIND_LSB        58
 `define ELD_WIN_ONU_MSB         57
 `define ELD_WIN_ONU_LSB         50
+`define ELD_WIN_CONTINUED       49
 `define ELD_WIN_START_MSB       47
 `define ELD_WIN_START_LSB       32
 `define ELD_WIN_LEN_MSB         15
@@ -101,6 +103,7 @@
 `define ELD_WIN_QUIET           2'd0
 `define ELD_WIN_DISCOVERY       2'd1
 `define ELD_WIN_RANGING         2'd2
+`define ELD_WIN_MIN_LEN         21
 
 // Burst: onu [59:52], start [51:36], preamble [35:30], delim code [29:28], eqd [17:0]
 `define ELD_BST_ONU_MSB         59
@@ -257,6 +260,7 @@
 `define ELD_PREG_DRIFT          7'h50
 `define ELD_PREG_MAPS           7'h58
 `define ELD_PREG_PAYLOAD        7'h60
+`define ELD_PREG_RANGING        7'h68
 
 // Error records
 `define ELD_NUM_RECORDS         12
@@ -318,6 +322,10 @@
 `define ELD_IERR_TRUNCATED      8'h12
 `define ELD_IERR_EARLY          8'h13
 `define ELD_IERR_LATE           8'h14
+`define ELD_IERR_RNG_NONE       8'h18
+`define ELD_IERR_RNG_ONU        8'h19
+`define ELD_IERR_RNG_CRC        8'h1A
+`define ELD_IERR_RNG_LOST       8'h1B
 `define ELD_IERR_POISONED       8'h20
 `define ELD_IERR_BUF_OVERFLOW   8'h30
 `define ELD_IERR_ALLOC_DROPPED  8'h31

@@ -17,6 +17,7 @@ module eld_map_builder #(
     input  wire [1:0]                 map_frame_win_kind,
     input  wire [`ELD_ONU_W-1:0]      map_frame_win_onu,
     input  wire [`ELD_POS_W-1:0]      map_frame_win_len,
+    input  wire                       map_frame_win_continued,
     input  wire [`ELD_POS_W-1:0]      map_frame_usable_end,
     input  wire [`ELD_POS_W-1:0]      map_frame_quiet_start,
     input  wire [`ELD_POS_W-1:0]      map_frame_quiet_len,
@@ -67,6 +68,7 @@ module eld_map_builder #(
   localparam MAP_FIFO_DEPTH = `ELD_MAP_FIFO_DEPTH;
   localparam TL_FIFO_DEPTH  = `ELD_TIMELINE_DEPTH;
   localparam WORST          = `ELD_MAP_WORST_ENTRIES;
+  localparam [`ELD_POS_W-1:0] FRAME_WORDS = `ELD_FRAME_WORDS;
 
   localparam [2:0] S_IDLE    = 3'd0;
   localparam [2:0] S_HEADER  = 3'd1;
@@ -86,6 +88,7 @@ module eld_map_builder #(
   reg  [1:0]                 win_kind_reg;
   reg  [`ELD_ONU_W-1:0]      win_onu_reg;
   reg  [`ELD_POS_W-1:0]      win_len_reg;
+  reg                        win_continued_reg;
   reg  [`ELD_POS_W-1:0]      usable_end_reg;
   reg  [`ELD_POS_W-1:0]      quiet_start_reg;
   reg  [`ELD_POS_W-1:0]      quiet_len_reg;
@@ -138,6 +141,11 @@ module eld_map_builder #(
                               (tl_count_sel > (TL_FIFO_DEPTH - WORST));
 
   wire frame_accept = map_frame_valid && map_frame_ready;
+
+  // Start the layout after the window's part in this frame; a kind of 3 is no window
+  wire                  win_present = (map_frame_win_kind == `ELD_WIN_DISCOVERY) ||
+                                      (map_frame_win_kind == `ELD_WIN_RANGING);
+  wire [`ELD_POS_W-1:0] win_part = (map_frame_win_len > FRAME_WORDS) ? FRAME_WORDS : map_frame_win_len;
   assign map_frame_ready = (state_reg == S_IDLE) && !event_busy;
 
   // Accept grants into the capture register
@@ -233,11 +241,13 @@ module eld_map_builder #(
     input [`ELD_ONU_W-1:0] onu;
     input [`ELD_POS_W-1:0] start;
     input [`ELD_POS_W-1:0] len;
+    input continued;
     begin
       window_desc = 64'd0;
       window_desc[`ELD_DESC_TYPE_MSB:`ELD_DESC_TYPE_LSB] = `ELD_DESC_WINDOW;
       window_desc[`ELD_WIN_KIND_MSB:`ELD_WIN_KIND_LSB] = kind;
       window_desc[`ELD_WIN_ONU_MSB:`ELD_WIN_ONU_LSB] = onu;
+      window_desc[`ELD_WIN_CONTINUED] = continued;
       window_desc[`ELD_WIN_START_MSB:`ELD_WIN_START_LSB] = start;
       window_desc[`ELD_WIN_LEN_MSB:`ELD_WIN_LEN_LSB] = len;
     end
@@ -329,6 +339,7 @@ module eld_map_builder #(
       win_kind_reg    <= 2'd0;
       win_onu_reg     <= {`ELD_ONU_W{1'b0}};
       win_len_reg     <= {`ELD_POS_W{1'b0}};
+      win_continued_reg <= 1'b0;
       usable_end_reg  <= {`ELD_POS_W{1'b0}};
       quiet_start_reg <= {`ELD_POS_W{1'b0}};
       quiet_len_reg   <= {`ELD_POS_W{1'b0}};
@@ -339,9 +350,10 @@ module eld_map_builder #(
       port_reg        <= map_frame_port;
       frame_reg       <= map_frame_number;
       lead_reg        <= map_frame_lead;
-      win_kind_reg    <= map_frame_win_kind;
+      win_kind_reg    <= win_present ? map_frame_win_kind : `ELD_WIN_QUIET;
       win_onu_reg     <= map_frame_win_onu;
-      win_len_reg     <= (map_frame_win_kind != 2'd0) ? map_frame_win_len : {`ELD_POS_W{1'b0}};
+      win_len_reg     <= win_present ? map_frame_win_len : {`ELD_POS_W{1'b0}};
+      win_continued_reg <= win_present && map_frame_win_continued;
       usable_end_reg  <= map_frame_usable_end;
       quiet_start_reg <= map_frame_quiet_start;
       quiet_len_reg   <= map_frame_quiet_len;
@@ -409,7 +421,7 @@ module eld_map_builder #(
       trim_alloc_start_reg <= {`ELD_POS_W+2{1'b0}};
       trim_burst_start_reg <= {`ELD_POS_W{1'b0}};
     end else if (frame_accept) begin
-      cursor_reg        <= {1'b0, (map_frame_win_kind != 2'd0) ? map_frame_win_len : {`ELD_POS_W{1'b0}}};
+      cursor_reg        <= {1'b0, win_present ? win_part : {`ELD_POS_W{1'b0}}};
       prev_valid_reg    <= 1'b0;
       alloc_count_reg   <= 10'd0;
       burst_count_reg   <= 9'd0;
@@ -467,7 +479,8 @@ module eld_map_builder #(
       end
       S_WINDOW: begin
         desc_emit = 1'b1;
-        desc_next = window_desc(win_kind_reg, win_onu_reg, {`ELD_POS_W{1'b0}}, win_len_reg);
+        desc_next = window_desc(win_kind_reg, win_onu_reg, {`ELD_POS_W{1'b0}}, win_len_reg,
+                                win_continued_reg);
       end
       S_GRANTS: begin
         desc_emit = alloc_pending_reg || (plan_go && !plan_skip && !plan_limit && plan_fits);
@@ -492,7 +505,7 @@ module eld_map_builder #(
       end
       S_QUIET: begin
         desc_emit = 1'b1;
-        desc_next = window_desc(`ELD_WIN_QUIET, {`ELD_ONU_W{1'b0}}, quiet_start_reg, quiet_len_reg);
+        desc_next = window_desc(`ELD_WIN_QUIET, {`ELD_ONU_W{1'b0}}, quiet_start_reg, quiet_len_reg, 1'b0);
       end
       S_TRAILER: begin
         desc_emit = 1'b1;

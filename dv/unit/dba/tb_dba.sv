@@ -88,6 +88,9 @@ module tb_dba #(
   logic [             1:0] map_frame_window_kind;
   logic [             7:0] map_frame_window_onu;
   logic [            15:0] map_frame_window_length;
+  logic                    map_frame_window_continued;
+  logic [   NUM_PORTS-1:0] port_hold;
+  logic [   NUM_PORTS-1:0] port_stale;
   logic [            15:0] map_frame_usable_end;
   logic [            15:0] map_frame_quiet_start;
   logic [            15:0] map_frame_quiet_length;
@@ -186,6 +189,7 @@ module tb_dba #(
       .map_frame_window_kind  (map_frame_window_kind),
       .map_frame_window_onu   (map_frame_window_onu),
       .map_frame_window_length(map_frame_window_length),
+      .map_frame_window_continued(map_frame_window_continued),
       .map_frame_usable_end   (map_frame_usable_end),
       .map_frame_quiet_start  (map_frame_quiet_start),
       .map_frame_quiet_length (map_frame_quiet_length),
@@ -201,6 +205,8 @@ module tb_dba #(
       .map_grant_eqd          (map_grant_eqd),
       .map_grant_last         (map_grant_last),
       .pass_running           (pass_running),
+      .port_hold              (port_hold),
+      .port_stale             (port_stale),
       .pass_cycles_last       (pass_cycles_last),
       .pass_cycles_max        (pass_cycles_max),
       .pass_count             (pass_count),
@@ -275,6 +281,22 @@ module tb_dba #(
       .ev_addr                (ev_addr),
       .port_rotation          (port_rotation_reg),
       .budget                 (budget_reg)
+  );
+
+  bind eld_dba eld_dba_window_checker #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_window_checker (
+      .clk                       (clk),
+      .rst                       (rst),
+      .map_frame_valid           (map_frame_valid),
+      .map_frame_ready           (map_frame_ready),
+      .map_frame_withhold        (map_frame_withhold),
+      .map_frame_port            (map_frame_port),
+      .map_frame_number          (map_frame_number),
+      .map_frame_window_kind     (map_frame_window_kind),
+      .map_frame_window_onu      (map_frame_window_onu),
+      .map_frame_window_length   (map_frame_window_length),
+      .map_frame_window_continued(map_frame_window_continued)
   );
 
   bind eld_dba_pass1 eld_dba_pass1_checker #(
@@ -544,6 +566,20 @@ module tb_dba #(
   grant_t         exp_grants   [NUM_PORTS] [    $];
   int             exp_onu_reads[NUM_PORTS] [    $];
   frame_t         exp_frame    [NUM_PORTS];
+
+  // Frames mapped per port, remainders due, and the window each pass places
+  bit             m_seen       [NUM_PORTS];
+  int unsigned    m_last       [NUM_PORTS];
+  bit             m_rest       [NUM_PORTS];
+  int             m_rest_kind  [NUM_PORTS];
+  int             m_rest_onu   [NUM_PORTS];
+  int             m_rest_len   [NUM_PORTS];
+  bit             exp_run      [NUM_PORTS];
+  int             exp_wkind    [NUM_PORTS];
+  int             exp_wonu     [NUM_PORTS];
+  int             exp_wlen     [NUM_PORTS];
+  bit             exp_wcont    [NUM_PORTS];
+  int             cov_rest, cov_skip, cov_short_window;
   logic   [107:0] exp_st       [    TOTAL];
   bit             exp_st_bad   [    TOTAL];
   bit             exp_st_write [    TOTAL];
@@ -627,7 +663,7 @@ module tb_dba #(
     min_grant = (cfg_min[p] < 16) ? 16 : cfg_min[p];
     quiet_start = FRAME_WORDS - cfg_quiet;
     usable_end = (cap < quiet_start) ? cap : quiet_start;
-    window = (cfg_wkind[p] == 1 || cfg_wkind[p] == 2) ? cfg_wlen[p] : 0;
+    window = exp_wlen[p];
     budget = (usable_end > window) ? usable_end - window : 0;
     slot = (frame - 1) % 2;
     if (window > 0) cov_window++;
@@ -933,9 +969,47 @@ module tb_dba #(
       granted_words[i] = 0;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
+      int unsigned target;
+      bit stale;
+      bit own;
       exp_grants[p].delete();
       exp_onu_reads[p].delete();
-      if (cfg_active[p]) model_port(p, frame, withhold_plan[p]);
+
+      // Skip a port whose frame is at or before the one it mapped last
+      target = frame + 1 + cfg_lead;
+      stale = m_seen[p] && (int'(target - m_last[p]) <= 0);
+      exp_run[p] = cfg_active[p] && !stale;
+      if (cfg_active[p] && stale) cov_skip++;
+      if (!exp_run[p]) continue;
+
+      // Place the remainder due for this frame, the own window, or none
+      own = (cfg_wkind[p] == 1 || cfg_wkind[p] == 2) && (cfg_wlen[p] >= 21);
+      if ((cfg_wkind[p] == 1 || cfg_wkind[p] == 2) && (cfg_wlen[p] < 21)) cov_short_window++;
+      if (m_seen[p] && m_rest[p] && (target == m_last[p] + 1)) begin
+        exp_wkind[p] = m_rest_kind[p];
+        exp_wonu[p]  = m_rest_onu[p];
+        exp_wlen[p]  = m_rest_len[p];
+        exp_wcont[p] = 1;
+        cov_rest++;
+      end else if (own) begin
+        exp_wkind[p] = cfg_wkind[p];
+        exp_wonu[p]  = cfg_wonu[p];
+        exp_wlen[p]  = cfg_wlen[p];
+        exp_wcont[p] = 0;
+      end else begin
+        exp_wkind[p] = 0;
+        exp_wonu[p]  = 0;
+        exp_wlen[p]  = 0;
+        exp_wcont[p] = 0;
+      end
+      model_port(p, frame, withhold_plan[p]);
+
+      m_rest[p] = !exp_wcont[p] && (exp_wkind[p] != 0) && (exp_wlen[p] > FRAME_WORDS) && !withhold_plan[p];
+      m_rest_kind[p] = exp_wkind[p];
+      m_rest_onu[p] = exp_wonu[p];
+      m_rest_len[p] = exp_wlen[p] - FRAME_WORDS;
+      m_seen[p] = 1;
+      m_last[p] = target;
     end
   endtask
 
@@ -970,12 +1044,12 @@ module tb_dba #(
           errors++;
         end
         if (check_frames) begin
-          if (p >= NUM_PORTS || !cfg_active[p]) begin
+          if (p >= NUM_PORTS || !exp_run[p]) begin
             $error("map frame for disabled port %0d", p);
             errors++;
           end else if (map_frame_number != 32'(exp_frame[p].frame) || map_frame_lead != 2'(cfg_lead)
-              || map_frame_window_kind != 2'(cfg_wkind[p]) || map_frame_window_onu != 8'(cfg_wonu[p])
-              || map_frame_window_length != 16'(cfg_wlen[p])
+              || map_frame_window_kind != 2'(exp_wkind[p]) || map_frame_window_onu != 8'(exp_wonu[p])
+              || map_frame_window_length != 16'(exp_wlen[p]) || map_frame_window_continued != exp_wcont[p]
               || map_frame_usable_end != 16'(exp_frame[p].usable_end)
               || map_frame_quiet_start != 16'(exp_frame[p].quiet_start)
               || map_frame_quiet_length != 16'(cfg_quiet) || map_frame_guard != 8'(cfg_guard[p])) begin
@@ -1555,6 +1629,9 @@ module tb_dba #(
           cfg_wonu[p]  = $urandom_range(255);
           cfg_wlen[p]  = $urandom_range(12000);
         end
+        // A request too short to place a window
+        cfg_wkind[1] = 2;
+        cfg_wlen[1]  = $urandom_range(20);
       end
       "random": begin
         fill_onus(0, 63, 10);
@@ -1583,7 +1660,8 @@ module tb_dba #(
   task automatic random_frame_config();
     // The register block never gives a quiet interval above the frame
     cfg_quiet = ($urandom_range(4) == 0) ? $urandom_range(38880) : $urandom_range(2000, 96);
-    cfg_lead  = $urandom_range(2);
+    // Change the lead now and then; a lower lead skips ports for a frame or two
+    if ($urandom_range(7) == 0) cfg_lead = $urandom_range(2);
     for (int p = 0; p < NUM_PORTS; p++) begin
       cfg_active[p] = ($urandom_range(5) != 0);
       cfg_cap[p] = ($urandom_range(3) == 0) ? $urandom_range(65535) : $urandom_range(38880, 2000);
@@ -1701,7 +1779,7 @@ module tb_dba #(
     bad = errors;
     active_ports = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (cfg_active[p]) active_ports++;
+      if (exp_run[p]) active_ports++;
       if (int'(rotation[10*p+:10]) != model_rot[p]) begin
         $error("frame %0d port %0d: rotation %0d, expected %0d", f, p, rotation[10*p+:10],
                model_rot[p]);
@@ -1734,7 +1812,7 @@ module tb_dba #(
     end
     for (int i = 0; i < TOTAL; i++) begin
       int expected_reads;
-      expected_reads = cfg_active[i/N] ? 1 : 0;
+      expected_reads = exp_run[i/N] ? 1 : 0;
       if (sla_reads[i] != expected_reads || rpt_reads[i] != expected_reads || st_reads[i] != expected_reads) begin
         $error("frame %0d entry %0d: read %0d/%0d/%0d times, expected %0d", f, i, sla_reads[i],
                rpt_reads[i], st_reads[i], expected_reads);
@@ -1790,7 +1868,11 @@ module tb_dba #(
     int passes_before;
     f = frame;
     // An overrun needs a pass that is still waiting or running
-    if (overrun_test) cfg_active[0] = 1;
+    // The highest lead never maps a frame at or before an earlier one
+    if (overrun_test) begin
+      cfg_active[0] = 1;
+      cfg_lead = 2;
+    end
     prepare_frame(f);
     model_pass(f);
     clear_counts();
@@ -1798,7 +1880,10 @@ module tb_dba #(
     check_frames  = 1;
     passes_before = int'(pass_count);
     drive_config();
-    @(negedge clk);
+
+    // Hold the previous frame number before the tick, as the frame core does
+    frame_number = f - 1;
+    repeat (4) @(negedge clk);
     frame_number = f;
     pass_start   = 1'b1;
     @(negedge clk);
@@ -1845,7 +1930,8 @@ module tb_dba #(
     model_pass(f);
     check_frames = 0;
     drive_config();
-    @(negedge clk);
+    frame_number = f - 1;
+    repeat (4) @(negedge clk);
     frame_number = f;
     pass_start   = 1'b1;
     @(negedge clk);
@@ -1860,7 +1946,11 @@ module tb_dba #(
       $error("outputs not idle in reset");
       errors++;
     end
-    for (int p = 0; p < NUM_PORTS; p++) model_rot[p] = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      model_rot[p] = 0;
+      m_seen[p] = 0;
+      m_rest[p] = 0;
+    end
     frame++;
 
     // The tables hold what the pass wrote before the reset; the next pass
@@ -2008,6 +2098,19 @@ module tb_dba #(
         $display("[%0t]   %0d frames, %0d grants so far, %0d errors", $time, seed_frames,
                  grants_seen, errors);
       end
+      // Lower the lead after a long window: the port is skipped until its frames pass the
+      // last one mapped, and the remainder still lands in the frame right after the window
+      setup_case("mixed");
+      cfg_lead = 2;
+      cfg_wkind[0] = 2;
+      cfg_wonu[0] = 3;
+      cfg_wlen[0] = 65535;
+      run_frame(0);
+      cfg_wkind[0] = 0;
+      cfg_wlen[0] = 0;
+      cfg_lead = 0;
+      for (int i = 0; i < 4; i++) run_frame(0);
+
       directed_mode = 1;
       setup_case("boundary");
       run_frame(0);
@@ -2050,6 +2153,9 @@ module tb_dba #(
       errors += require_case("disabled allocation", cov_inactive_sla);
       errors += require_case("inactive ONU", cov_inactive_onu);
       errors += require_case("window", cov_window);
+      errors += require_case("window remainder", cov_rest);
+      errors += require_case("port skipped after a lowered lead", cov_skip);
+      errors += require_case("window too short to place", cov_short_window);
       errors += require_case("excess in a reserved run", cov_reserved_run);
       errors += require_case("excess in a paid run", cov_paid_run);
       errors += require_case("credit cap", cov_credit_cap);

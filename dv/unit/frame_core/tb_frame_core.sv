@@ -23,6 +23,9 @@ module tb_frame_core;
   logic [              8*P-1:0] window_onu;
   logic [             16*P-1:0] window_length;
   logic [                P-1:0] window_taken;
+  logic                         pass_busy;
+  logic [                P-1:0] port_hold;
+  logic [                P-1:0] port_stale;
   logic                         tick;
   logic                         pass_start;
   logic [                 31:0] frame_number;
@@ -44,6 +47,9 @@ module tb_frame_core;
       .copy_busy          (copy_busy),
       .commit_taken       (commit_taken),
       .port_enable        (port_enable),
+      .pass_busy          (pass_busy),
+      .port_hold          (port_hold),
+      .port_stale         (port_stale),
       .window_kind        (window_kind),
       .window_onu         (window_onu),
       .window_length      (window_length),
@@ -168,8 +174,11 @@ module tb_frame_core;
               m_commit_frame[p] = m_frame;
             end
             if (commit_pending[p] && copy_busy[p]) commits_deferred++;
-            if (window_kind[2*p+:2] != 0) expect_window[p] = 1;
-            m_kind[p] = window_kind[2*p+:2];
+            // A request waits while the pass is busy, the port is off, carries a
+            // remainder or is skipped
+            if (window_kind[2*p+:2] != 0 && !pass_busy && port_enable[p] && !port_hold[p] && !port_stale[p])
+              expect_window[p] = 1;
+            m_kind[p] = expect_window[p] ? window_kind[2*p+:2] : 2'd0;
             m_onu[p] = window_onu[8*p+:8];
             m_length[p] = window_length[16*p+:16];
           end
@@ -269,6 +278,9 @@ module tb_frame_core;
     window_length = 0;
     request_commit = 0;
     window_written = 0;
+    pass_busy = 0;
+    port_hold = 0;
+    port_stale = 0;
     model_reset();
     repeat (3) @(negedge clk);
     if (frame_number !== 32'hFFFF_FFFF) fail("frame number in reset");
@@ -314,6 +326,9 @@ module tb_frame_core;
       if ($urandom_range(3) == 0) set_window($urandom_range(P - 1), 2'($urandom_range(3)));
       if ($urandom_range(4) == 0) copy_busy = 8'($urandom);
       if ($urandom_range(4) == 0) port_enable = 8'($urandom);
+      if ($urandom_range(5) == 0) pass_busy = ($urandom_range(3) == 0);
+      if ($urandom_range(5) == 0) port_hold = 8'($urandom) & 8'($urandom);
+      if ($urandom_range(5) == 0) port_stale = 8'($urandom) & 8'($urandom);
       if ($urandom_range(9) == 0) dba_enable = !dba_enable;
       if ($urandom_range(19) == 0) init_done = !init_done;
       run_entries($urandom_range(1, 60));

@@ -20,6 +20,8 @@ module tb_map;
   reg  [1:0]                 frame_win_kind = 2'd0;
   reg  [7:0]                 frame_win_onu = 8'd0;
   reg  [15:0]                frame_win_len = 16'd0;
+  reg                        frame_win_cont = 1'b0;
+  bit                        next_cont = 1'b0;
   reg  [15:0]                frame_usable_end = 16'd0;
   reg  [15:0]                frame_quiet_start = 16'd0;
   reg  [15:0]                frame_quiet_len = 16'd0;
@@ -65,6 +67,7 @@ module tb_map;
       .map_frame_win_kind   (frame_win_kind),
       .map_frame_win_onu    (frame_win_onu),
       .map_frame_win_len    (frame_win_len),
+      .map_frame_win_continued(frame_win_cont),
       .map_frame_usable_end (frame_usable_end),
       .map_frame_quiet_start(frame_quiet_start),
       .map_frame_quiet_len  (frame_quiet_len),
@@ -156,8 +159,9 @@ module tb_map;
     int nalloc;
     int nburst;
     d.push_back({4'h1, port[2:0], withheld, 2'd0, 22'd0, frame[31:0]});
-    if (kind != 0) d.push_back({4'h2, kind[1:0], onu_w[7:0], 2'd0, 16'd0, 16'd0, wlen[15:0]});
-    cursor = (kind != 0) ? wlen : 0;
+    // The layout starts after the window's part in this frame
+    if (kind == 1 || kind == 2) d.push_back({4'h2, kind[1:0], onu_w[7:0], next_cont, 1'b0, 16'd0, 16'd0, wlen[15:0]});
+    cursor = (kind == 1 || kind == 2) ? ((wlen > 38880) ? 38880 : wlen) : 0;
     prev_valid = 0;
     prev_onu = 0;
     nalloc = 0;
@@ -210,6 +214,7 @@ module tb_map;
     frame_win_kind <= kind[1:0];
     frame_win_onu <= onu_w[7:0];
     frame_win_len <= wlen[15:0];
+    frame_win_cont <= next_cont;
     frame_usable_end <= usable[15:0];
     frame_quiet_start <= qstart[15:0];
     frame_quiet_len <= qlen[15:0];
@@ -376,13 +381,35 @@ module tb_map;
     run_frame(1, frame++, 0, 0, 0, 38784, 38784, 96, 4, grants);
     wait_drained();
 
+    $display("tb_map: windows past the frame and their continued parts");
+    for (int n = 0; n < 12; n++) begin
+      grants.delete();
+      make_grants(grants, $urandom_range(0, 30), 16, 300, 3);
+      if (n % 2 == 0) begin
+        next_cont = 1'b0;
+        run_frame(n % 4 / 2, frame++, 1 + (n % 3 == 0), n, 38881 + $urandom_range(0, 26654), 38784, 38784, 96,
+                  16, grants);
+      end else begin
+        next_cont = 1'b1;
+        run_frame(n % 4 / 2, frame++, 1 + (n % 3 == 0), n, $urandom_range(1, 26655), 38784, 38784, 96, 16,
+                  grants);
+      end
+    end
+    next_cont = 1'b0;
+    grants.delete();
+    make_grants(grants, 10, 16, 100, 3);
+    run_frame(0, frame++, 2, 7, 38880, 38784, 38784, 96, 16, grants);
+    wait_drained();
+
     $display("tb_map: withheld maps while the framer stalls");
     map_ready_pct[1] = 0;
     for (int n = 0; n < 4; n++) begin
       grants.delete();
       make_grants(grants, 200, 16, 40, 2);
-      run_frame(1, frame++, 0, 0, 0, 38784, 38784, 96, 16, grants);
+      next_cont = (n == 3);
+      run_frame(1, frame++, (n >= 2) ? 2 : 0, 9, (n == 2) ? 50000 : 11120, 38784, 38784, 96, 16, grants);
     end
+    next_cont = 1'b0;
     repeat (2000) @(posedge clk);
     map_ready_pct[1] = 80;
     wait_drained();
