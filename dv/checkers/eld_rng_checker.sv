@@ -89,9 +89,8 @@ endmodule
 module eld_rng_lane_checker (
     input logic        clk,
     input logic        rst,
-    input logic [ 1:0] held_reg,
-    input logic        disc_done,
-    input logic        range_done,
+    input logic        s_disc_valid,
+    input logic        s_range_valid,
     input logic        disc_valid_reg,
     input logic        disc_taken,
     input logic        disc_overrun_reg,
@@ -104,26 +103,14 @@ module eld_rng_lane_checker (
     input logic [17:0] range_eqd_reg
 );
 
-  // Assembly holds at most two words
-  a_held_range :
-  assert property (@(posedge clk) disable iff (rst) held_reg <= 2'd2);
-
-  // A response is either discovery or ranging
-  a_one_verdict :
-  assert property (@(posedge clk) disable iff (rst) !(disc_done && range_done));
-  a_discovery_three_words :
-  assert property (@(posedge clk) disable iff (rst) disc_done |-> held_reg == 2'd2);
-  a_ranging_two_words :
-  assert property (@(posedge clk) disable iff (rst) range_done |-> held_reg == 2'd1);
-
   // Slots hold until taken
   a_disc_slot_hold :
-  assert property (@(posedge clk) disable iff (rst) disc_valid_reg && !disc_taken && !disc_done |=> disc_valid_reg &&
+  assert property (@(posedge clk) disable iff (rst) disc_valid_reg && !disc_taken && !s_disc_valid |=> disc_valid_reg &&
       $stable(
       {disc_sn_reg, disc_delim_reg, disc_frame_reg}
   ));
   a_range_slot_hold :
-  assert property (@(posedge clk) disable iff (rst) range_valid_reg && !range_taken && !range_done |=>
+  assert property (@(posedge clk) disable iff (rst) range_valid_reg && !range_taken && !s_range_valid |=>
       range_valid_reg && $stable(
       {range_onu_reg, range_eqd_reg}
   ));
@@ -134,10 +121,10 @@ module eld_rng_lane_checker (
 
   // An overrun needs a full slot
   a_overrun_full_slot :
-  assert property (@(posedge clk) disable iff (rst) disc_done && !(disc_valid_reg && !disc_taken) |=>
+  assert property (@(posedge clk) disable iff (rst) s_disc_valid && !(disc_valid_reg && !disc_taken) |=>
       !disc_overrun_reg);
   a_overrun_cause :
-  assert property (@(posedge clk) disable iff (rst) disc_done && disc_valid_reg && !disc_taken |=> disc_overrun_reg);
+  assert property (@(posedge clk) disable iff (rst) s_disc_valid && disc_valid_reg && !disc_taken |=> disc_overrun_reg);
 
 endmodule
 
@@ -178,9 +165,8 @@ bind eld_rng_discovery eld_rng_discovery_checker #(
 bind eld_rng_lane eld_rng_lane_checker u_lane_checker (
     .clk             (clk),
     .rst             (rst),
-    .held_reg        (held_reg),
-    .disc_done       (disc_done),
-    .range_done      (range_done),
+    .s_disc_valid    (s_disc_valid),
+    .s_range_valid   (s_range_valid),
     .disc_valid_reg  (disc_valid_reg),
     .disc_taken      (disc_taken),
     .disc_overrun_reg(disc_overrun_reg),

@@ -1,5 +1,7 @@
 // Checkers for the burst supervisor
 
+`include "eld_defs.vh"
+
 module eld_sup_lane_checker (
     input logic        clk,
     input logic        rst,
@@ -157,5 +159,46 @@ module eld_sup_track_checker (
   assert property (@(posedge clk) disable iff (rst) !(hand_walk && hand_drain));
   a_missing_drains :
   assert property (@(posedge clk) disable iff (rst) missing_valid |-> hand_drain);
+
+endmodule
+
+module eld_sup_window_checker (
+    input logic       clk,
+    input logic       rst,
+    input logic       ctx_valid_reg,
+    input logic       ctx_continued_reg,
+    input logic       ctx_long_reg,
+    input logic [1:0] ctx_kind_reg,
+    input logic       resp_active_reg,
+    input logic [1:0] resp_count_reg,
+    input logic       range_valid_reg,
+    input logic       outcome_valid_reg,
+    input logic [7:0] outcome_ierr_reg,
+    input logic       disc_valid_reg
+);
+
+  // Only a window longer than the frame has a continued part
+  a_continued_long :
+  assert property (@(posedge clk) disable iff (rst) ctx_valid_reg && ctx_continued_reg |-> ctx_long_reg);
+  a_context_kind :
+  assert property (@(posedge clk) disable iff (rst)
+      ctx_valid_reg |-> (ctx_kind_reg == `ELD_WIN_DISCOVERY) || (ctx_kind_reg == `ELD_WIN_RANGING));
+
+  // A response under assembly holds fewer words than it needs
+  a_response_words :
+  assert property (@(posedge clk) disable iff (rst)
+      resp_active_reg |-> resp_count_reg < ((ctx_kind_reg == `ELD_WIN_DISCOVERY) ? 2'd3 : 2'd2));
+
+  // One result a cycle, and failed outcomes carry a ranging code
+  a_one_result :
+  assert property (@(posedge clk) disable iff (rst) !(range_valid_reg && outcome_valid_reg));
+  a_outcome_code :
+  assert property (@(posedge clk) disable iff (rst)
+      outcome_valid_reg |-> (outcome_ierr_reg >= `ELD_IERR_RNG_NONE) && (outcome_ierr_reg <= `ELD_IERR_RNG_LOST));
+  a_discovery_not_ranging :
+  assert property (@(posedge clk) disable iff (rst) !(disc_valid_reg && range_valid_reg));
+
+  c_continued :
+  cover property (@(posedge clk) disable iff (rst) ctx_valid_reg && ctx_continued_reg);
 
 endmodule

@@ -128,6 +128,22 @@ bind eld_dba eld_dba_checker #(
     .budget                 (budget_reg)
 );
 
+bind eld_dba eld_dba_window_checker #(
+    .NUM_PORTS(NUM_PORTS)
+) u_window_checker (
+    .clk                       (clk),
+    .rst                       (rst),
+    .map_frame_valid           (map_frame_valid),
+    .map_frame_ready           (map_frame_ready),
+    .map_frame_withhold        (map_frame_withhold),
+    .map_frame_port            (map_frame_port),
+    .map_frame_number          (map_frame_number),
+    .map_frame_window_kind     (map_frame_window_kind),
+    .map_frame_window_onu      (map_frame_window_onu),
+    .map_frame_window_length   (map_frame_window_length),
+    .map_frame_window_continued(map_frame_window_continued)
+);
+
 bind eld_dba_pass1 eld_dba_pass1_checker #(
     .COST_W(COST_W)
 ) u_pass1_checker (
@@ -230,6 +246,21 @@ bind eld_sup_parse eld_sup_parse_checker u_parse_checker (
     .ent_live  (ent_live),
     .start_walk(start_walk),
     .class_fire(class_fire)
+);
+
+bind eld_sup_window eld_sup_window_checker u_window_checker (
+    .clk              (clk),
+    .rst              (rst),
+    .ctx_valid_reg    (ctx_valid_reg),
+    .ctx_continued_reg(ctx_continued_reg),
+    .ctx_long_reg     (ctx_long_reg),
+    .ctx_kind_reg     (ctx_kind_reg),
+    .resp_active_reg  (resp_active_reg),
+    .resp_count_reg   (resp_count_reg),
+    .range_valid_reg  (range_valid_reg),
+    .outcome_valid_reg(outcome_valid_reg),
+    .outcome_ierr_reg (outcome_ierr_reg),
+    .disc_valid_reg   (disc_valid_reg)
 );
 
 bind eld_sup_track eld_sup_track_checker u_track_checker (

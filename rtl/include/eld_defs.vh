@@ -99,7 +99,6 @@
 `define ELD_WIN_START_LSB       32
 `define ELD_WIN_LEN_MSB         15
 `define ELD_WIN_LEN_LSB         0
-`define ELD_WIN_CONTINUED       49
 `define ELD_WIN_QUIET           2'd0
 `define ELD_WIN_DISCOVERY       2'd1
 `define ELD_WIN_RANGING         2'd2
@@ -136,6 +135,7 @@
 `define ELD_TL_TRAILER          2'd3
 `define ELD_TL_FRAME_MSB        31
 `define ELD_TL_FRAME_LSB        0
+`define ELD_TL_HDR_WITHHELD     32
 `define ELD_TL_WIN_KIND_MSB     42
 `define ELD_TL_WIN_KIND_LSB     41
 `define ELD_TL_WIN_CONTINUED    40

@@ -269,7 +269,8 @@ module eld_map_builder #(
           };
         end
         `ELD_DESC_HEADER: begin
-          timeline_entry = {1'b0, `ELD_TL_HEADER, 16'd0, desc[`ELD_HDR_FRAME_MSB:`ELD_HDR_FRAME_LSB]};
+          timeline_entry = {1'b0, `ELD_TL_HEADER, 15'd0, desc[`ELD_HDR_WITHHELD],
+                            desc[`ELD_HDR_FRAME_MSB:`ELD_HDR_FRAME_LSB]};
         end
         `ELD_DESC_WINDOW: begin
           timeline_entry = {

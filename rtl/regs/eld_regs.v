@@ -89,6 +89,8 @@ module eld_regs #(
     input  wire [           `ELD_MAX_PORTS*32-1:0] maps_withheld,
     input  wire [           `ELD_MAX_PORTS*32-1:0] packets_sent,
     input  wire [           `ELD_MAX_PORTS*32-1:0] packets_closed,
+    input  wire [           `ELD_MAX_PORTS*32-1:0] ranging_ranged,
+    input  wire [           `ELD_MAX_PORTS*32-1:0] ranging_failed,
     // Host table access
     output reg                                     host_req_valid,
     input  wire                                    host_req_ready,
@@ -296,7 +298,7 @@ module eld_regs #(
               target_next = TARGET_GLOBAL;
             end
           end else if (addr_reg[11:10] == 2'd1) begin
-            if (({1'b0, port_select} < PORT_COUNT) && (bank_offset <= `ELD_PREG_PAYLOAD)) begin
+            if (({1'b0, port_select} < PORT_COUNT) && (bank_offset <= `ELD_PREG_RANGING)) begin
               target_next = TARGET_PORT;
             end
           end
@@ -640,6 +642,8 @@ module eld_regs #(
           .maps_withheld(maps_withheld[32*p+:32]),
           .packets_sent(packets_sent[32*p+:32]),
           .packets_closed(packets_closed[32*p+:32]),
+          .ranging_ranged(ranging_ranged[32*p+:32]),
+          .ranging_failed(ranging_failed[32*p+:32]),
           .window_taken(window_taken[p]),
           .port_enable(port_enable[p]),
           .capacity(port_capacity[`ELD_POS_W*p+:`ELD_POS_W]),

@@ -25,6 +25,8 @@ module eld_regs_port (
     input  wire [             31:0] maps_withheld,
     input  wire [             31:0] packets_sent,
     input  wire [             31:0] packets_closed,
+    input  wire [             31:0] ranging_ranged,
+    input  wire [             31:0] ranging_failed,
     input  wire                     window_taken,
     // Effective configuration
     output reg                      port_enable,
@@ -156,6 +158,7 @@ module eld_regs_port (
       `ELD_PREG_DRIFT: rdata = {32'd0, drift_written};
       `ELD_PREG_MAPS: rdata = {maps_withheld, maps_sent};
       `ELD_PREG_PAYLOAD: rdata = {packets_closed, packets_sent};
+      `ELD_PREG_RANGING: rdata = {ranging_failed, ranging_ranged};
       default: rdata = 64'd0;
     endcase
   end

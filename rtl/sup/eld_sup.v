@@ -44,13 +44,13 @@ module eld_sup #(
     output wire [`ELD_GONU_W*NUM_PORTS-1:0] m_drift_onu,
     output wire [9*NUM_PORTS-1:0] m_drift_offset,
     output wire [`ELD_EQD_W*NUM_PORTS-1:0] m_drift_eqd,
-    output wire [NUM_PORTS-1:0] m_win_valid,
-    output wire [2*NUM_PORTS-1:0] m_win_kind,
-    output wire [`ELD_ONU_W*NUM_PORTS-1:0] m_win_onu,
-    output wire [`ELD_FRAME_W*NUM_PORTS-1:0] m_win_frame,
-    output wire [`ELD_POS_W*NUM_PORTS-1:0] m_win_delim,
-    output wire [4*NUM_PORTS-1:0] m_win_index,
-    output wire [32*NUM_PORTS-1:0] m_win_data,
+    output wire [NUM_PORTS-1:0] m_disc_valid,
+    output wire [64*NUM_PORTS-1:0] m_disc_sn,
+    output wire [`ELD_POS_W*NUM_PORTS-1:0] m_disc_xr,
+    output wire [`ELD_FRAME_W*NUM_PORTS-1:0] m_disc_frame,
+    output wire [NUM_PORTS-1:0] m_range_valid,
+    output wire [`ELD_ONU_W*NUM_PORTS-1:0] m_range_onu,
+    output wire [`ELD_POS_W*NUM_PORTS-1:0] m_range_xr,
     output wire [NUM_PORTS-1:0] m_ev_valid,
     input wire [NUM_PORTS-1:0] m_ev_ready,
     output wire [4*NUM_PORTS-1:0] m_ev_record,
@@ -59,7 +59,9 @@ module eld_sup #(
     output wire [64*NUM_PORTS-1:0] m_ev_addr,
     output wire [NUM_PORTS-1:0] m_ev_covered,
     output wire [32*NUM_PORTS-1:0] burst_count,
-    output wire [32*NUM_PORTS-1:0] event_dropped
+    output wire [32*NUM_PORTS-1:0] event_dropped,
+    output wire [32*NUM_PORTS-1:0] ranged_count,
+    output wire [32*NUM_PORTS-1:0] failed_count
 );
 
   genvar p;
@@ -107,13 +109,13 @@ module eld_sup #(
           .m_drift_onu(m_drift_onu[`ELD_GONU_W*p+:`ELD_GONU_W]),
           .m_drift_offset(m_drift_offset[9*p+:9]),
           .m_drift_eqd(m_drift_eqd[`ELD_EQD_W*p+:`ELD_EQD_W]),
-          .m_win_valid(m_win_valid[p]),
-          .m_win_kind(m_win_kind[2*p+:2]),
-          .m_win_onu(m_win_onu[`ELD_ONU_W*p+:`ELD_ONU_W]),
-          .m_win_frame(m_win_frame[`ELD_FRAME_W*p+:`ELD_FRAME_W]),
-          .m_win_delim(m_win_delim[`ELD_POS_W*p+:`ELD_POS_W]),
-          .m_win_index(m_win_index[4*p+:4]),
-          .m_win_data(m_win_data[32*p+:32]),
+          .m_disc_valid(m_disc_valid[p]),
+          .m_disc_sn(m_disc_sn[64*p+:64]),
+          .m_disc_xr(m_disc_xr[`ELD_POS_W*p+:`ELD_POS_W]),
+          .m_disc_frame(m_disc_frame[`ELD_FRAME_W*p+:`ELD_FRAME_W]),
+          .m_range_valid(m_range_valid[p]),
+          .m_range_onu(m_range_onu[`ELD_ONU_W*p+:`ELD_ONU_W]),
+          .m_range_xr(m_range_xr[`ELD_POS_W*p+:`ELD_POS_W]),
           .m_ev_valid(m_ev_valid[p]),
           .m_ev_ready(m_ev_ready[p]),
           .m_ev_record(m_ev_record[4*p+:4]),
@@ -122,7 +124,9 @@ module eld_sup #(
           .m_ev_addr(m_ev_addr[64*p+:64]),
           .m_ev_covered(m_ev_covered[p]),
           .burst_count(burst_count[32*p+:32]),
-          .event_dropped(event_dropped[32*p+:32])
+          .event_dropped(event_dropped[32*p+:32]),
+          .ranged_count(ranged_count[32*p+:32]),
+          .failed_count(failed_count[32*p+:32])
       );
     end
   endgenerate

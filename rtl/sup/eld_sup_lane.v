@@ -45,13 +45,13 @@ module eld_sup_lane #(
     output wire [      `ELD_GONU_W-1:0] m_drift_onu,
     output wire [                  8:0] m_drift_offset,
     output wire [       `ELD_EQD_W-1:0] m_drift_eqd,
-    output wire                         m_win_valid,
-    output wire [                  1:0] m_win_kind,
-    output wire [       `ELD_ONU_W-1:0] m_win_onu,
-    output wire [     `ELD_FRAME_W-1:0] m_win_frame,
-    output wire [       `ELD_POS_W-1:0] m_win_delim,
-    output wire [                  3:0] m_win_index,
-    output wire [                 31:0] m_win_data,
+    output wire                         m_disc_valid,
+    output wire [                 63:0] m_disc_sn,
+    output wire [       `ELD_POS_W-1:0] m_disc_xr,
+    output wire [     `ELD_FRAME_W-1:0] m_disc_frame,
+    output wire                         m_range_valid,
+    output wire [       `ELD_ONU_W-1:0] m_range_onu,
+    output wire [       `ELD_POS_W-1:0] m_range_xr,
     output wire                         m_ev_valid,
     input  wire                         m_ev_ready,
     output wire [                  3:0] m_ev_record,
@@ -60,7 +60,9 @@ module eld_sup_lane #(
     output wire [                 63:0] m_ev_addr,
     output wire                         m_ev_covered,
     output wire [                 31:0] burst_count,
-    output wire [                 31:0] event_dropped
+    output wire [                 31:0] event_dropped,
+    output wire [                 31:0] ranged_count,
+    output wire [                 31:0] failed_count
 );
 
   localparam [`ELD_POS_W-1:0] POS_MAX = {`ELD_POS_W{1'b1}};
@@ -72,12 +74,14 @@ module eld_sup_lane #(
   localparam RPT_COUNT_W = $clog2(REPORT_DEPTH + 1);
   localparam integer REPORT_ROOM_VALUE = REPORT_DEPTH - 1;
   localparam [RPT_COUNT_W-1:0] REPORT_ROOM = REPORT_ROOM_VALUE[RPT_COUNT_W-1:0];
-  localparam EVENT_SOURCES = 5;
+  localparam EVENT_SOURCES = 7;
   localparam SOURCE_ROGUE = 0;
   localparam SOURCE_MISSING = 1;
   localparam SOURCE_CLASS = 2;
   localparam SOURCE_DROP = 3;
   localparam SOURCE_FEC = 4;
+  localparam SOURCE_RANGING = 5;
+  localparam SOURCE_LOST = 6;
 
   // Entry stage
   reg                          ent_valid_reg;
@@ -107,6 +111,8 @@ module eld_sup_lane #(
   wire                         rec_end;
   wire [     `ELD_FRAME_W-1:0] rec_frame;
   wire [                  1:0] rec_window_kind;
+  wire                         rec_withheld;
+  wire                         rec_continued;
   wire [       `ELD_ONU_W-1:0] rec_onu;
   wire [       `ELD_EQD_W-1:0] rec_eqd;
   wire [         `ELD_POS_W:0] rec_start;
@@ -136,6 +142,21 @@ module eld_sup_lane #(
   wire                         missing_valid;
   wire                         monitor_active;
   wire                         monitored;
+  wire                         mark_hold;
+  wire                         run_start;
+  wire [     `ELD_FRAME_W-1:0] run_frame;
+  wire                         run_continued;
+  wire                         header_take;
+  wire [     `ELD_FRAME_W-1:0] header_frame_taken;
+  wire                         wrec_valid;
+  wire                         wrec_checked;
+  wire                         wrec_withheld;
+  wire [     `ELD_FRAME_W-1:0] wrec_frame;
+  wire                         outcome_valid;
+  wire [                  7:0] outcome_ierr;
+  wire [                 63:0] outcome_addr;
+  wire                         lost_valid;
+  wire [                 63:0] lost_addr;
 
   // Parser outputs
   wire                         rpt_valid;
@@ -246,6 +267,8 @@ module eld_sup_lane #(
       .m_rec_end        (rec_end),
       .m_rec_frame      (rec_frame),
       .m_rec_window_kind(rec_window_kind),
+      .m_rec_withheld   (rec_withheld),
+      .m_rec_continued  (rec_continued),
       .m_rec_onu        (rec_onu),
       .m_rec_eqd        (rec_eqd),
       .m_rec_start      (rec_start),
@@ -277,8 +300,6 @@ module eld_sup_lane #(
       .ent_begun      (begun_reg),
       .ent_signal     (ent_reg[`ELD_LINE_SIGNAL]),
       .ent_delim      (ent_reg[`ELD_LINE_DELIM]),
-      .ent_word_valid (ent_reg[`ELD_LINE_VALID]),
-      .ent_data       (ent_reg[`ELD_LINE_DATA_LSB+:32]),
       .rec_valid      (rec_valid),
       .rec_ready      (rec_ready),
       .rec_header     (rec_header),
@@ -287,7 +308,8 @@ module eld_sup_lane #(
       .rec_quiet      (rec_quiet),
       .rec_end        (rec_end),
       .rec_frame      (rec_frame),
-      .rec_window_kind(rec_window_kind),
+      .rec_withheld   (rec_withheld),
+      .rec_continued  (rec_continued),
       .rec_onu        (rec_onu),
       .rec_eqd        (rec_eqd),
       .rec_start      (rec_start),
@@ -309,14 +331,61 @@ module eld_sup_lane #(
       .frame          (check_frame),
       .missing_valid  (missing_valid),
       .monitor_active (monitor_active),
-      .monitored      (monitored),
-      .win_valid      (m_win_valid),
-      .win_kind       (m_win_kind),
-      .win_onu        (m_win_onu),
-      .win_frame      (m_win_frame),
-      .win_delim      (m_win_delim),
-      .win_index      (m_win_index),
-      .win_data       (m_win_data)
+      .monitored         (monitored),
+      .mark_hold         (mark_hold),
+      .run_start         (run_start),
+      .run_frame         (run_frame),
+      .run_continued     (run_continued),
+      .header_take       (header_take),
+      .header_frame_taken(header_frame_taken),
+      .wrec_valid        (wrec_valid),
+      .wrec_checked      (wrec_checked),
+      .wrec_withheld     (wrec_withheld),
+      .wrec_frame        (wrec_frame)
+  );
+
+  // Window responses and ranging outcomes
+  eld_sup_window #(
+      .PORT         (PORT),
+      .ONUS_PER_PORT(ONUS_PER_PORT)
+  ) u_window (
+      .clk               (clk),
+      .rst               (rst),
+      .line_fall         (line_fall),
+      .ent_live          (ent_live),
+      .ent_boundary      (ent_boundary),
+      .ent_pos           (ent_pos_reg),
+      .ent_delim         (ent_reg[`ELD_LINE_DELIM]),
+      .ent_word_valid    (ent_reg[`ELD_LINE_VALID]),
+      .ent_data          (ent_reg[`ELD_LINE_DATA_LSB+:32]),
+      .monitor_active    (monitor_active),
+      .run_start         (run_start),
+      .run_frame         (run_frame),
+      .run_continued     (run_continued),
+      .header_take       (header_take),
+      .header_frame_taken(header_frame_taken),
+      .wrec_valid        (wrec_valid),
+      .wrec_checked      (wrec_checked),
+      .wrec_withheld     (wrec_withheld),
+      .wrec_frame        (wrec_frame),
+      .wrec_kind         (rec_window_kind),
+      .wrec_onu          (rec_onu),
+      .wrec_continued    (rec_continued),
+      .wrec_limit        (rec_limit),
+      .m_disc_valid      (m_disc_valid),
+      .m_disc_sn         (m_disc_sn),
+      .m_disc_xr         (m_disc_xr),
+      .m_disc_frame      (m_disc_frame),
+      .m_range_valid     (m_range_valid),
+      .m_range_onu       (m_range_onu),
+      .m_range_xr        (m_range_xr),
+      .outcome_valid     (outcome_valid),
+      .outcome_ierr      (outcome_ierr),
+      .outcome_addr      (outcome_addr),
+      .lost_valid        (lost_valid),
+      .lost_addr         (lost_addr),
+      .ranged_count      (ranged_count),
+      .failed_count      (failed_count)
   );
 
   // Burst walk
@@ -392,6 +461,7 @@ module eld_sup_lane #(
       .ent_signal     (ent_reg[`ELD_LINE_SIGNAL]),
       .monitor_active (monitor_active),
       .monitored      (monitored),
+      .mark_hold      (mark_hold),
       .frame          (check_frame[15:0]),
       .rogue_valid    (rogue_valid),
       .rogue_addr     (rogue_addr)
@@ -493,18 +563,22 @@ module eld_sup_lane #(
 
   // Error events, rogue first
   assign missing_addr = {check_frame[15:0], hand_delim, 21'd0, PORT_INDEX, hand_onu & ONU_MASK};
-  assign event_valid = {fec_event_valid, report_drop, class_valid, missing_valid, rogue_valid};
+  assign event_valid = {lost_valid, outcome_valid, fec_event_valid, report_drop, class_valid, missing_valid, rogue_valid};
   assign event_sev[SOURCE_ROGUE*2+:2] = `ELD_SEV_CI;
   assign event_sev[SOURCE_MISSING*2+:2] = `ELD_SEV_CE;
   assign event_sev[SOURCE_CLASS*2+:2] = `ELD_SEV_CE;
   assign event_sev[SOURCE_DROP*2+:2] = `ELD_SEV_UE;
   assign event_sev[SOURCE_FEC*2+:2] = `ELD_SEV_CE;
+  assign event_sev[SOURCE_RANGING*2+:2] = `ELD_SEV_CE;
+  assign event_sev[SOURCE_LOST*2+:2] = `ELD_SEV_CE;
   assign event_ierr[SOURCE_ROGUE*8+:8] = `ELD_IERR_ROGUE;
   assign event_ierr[SOURCE_MISSING*8+:8] = `ELD_IERR_MISSING;
   assign event_ierr[SOURCE_CLASS*8+:8] = class_ierr;
   assign event_ierr[SOURCE_DROP*8+:8] = `ELD_IERR_RPT_DROPPED;
   assign event_ierr[SOURCE_FEC*8+:8] = `ELD_IERR_FEC_CORRECTED;
-  assign event_addr = {fec_event_addr, {51'd0, rpt_galloc}, class_addr, missing_addr, rogue_addr};
+  assign event_ierr[SOURCE_RANGING*8+:8] = outcome_ierr;
+  assign event_ierr[SOURCE_LOST*8+:8] = `ELD_IERR_RNG_LOST;
+  assign event_addr = {lost_addr, outcome_addr, fec_event_addr, {51'd0, rpt_galloc}, class_addr, missing_addr, rogue_addr};
 
   eld_sup_events #(
       .RECORD (PORT),

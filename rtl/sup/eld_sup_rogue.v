@@ -14,6 +14,7 @@ module eld_sup_rogue (
     input  wire                  ent_signal,
     input  wire                  monitor_active,
     input  wire                  monitored,
+    input  wire                  mark_hold,
     input  wire [          15:0] frame,
     output wire                  rogue_valid,
     output wire [          63:0] rogue_addr
@@ -60,7 +61,8 @@ module eld_sup_rogue (
   // A counted sample takes the count past the filter exactly when the base count
   // has reached it, and every other sample leaves the count at zero.
   assign over_filter = ({1'b0, sup_filter} <= count_base);
-  assign mark = ent_live && !line_fall && monitor_active && monitored && ent_signal && !marked_now && over_filter;
+  assign mark = ent_live && !line_fall && monitor_active && monitored && ent_signal && !marked_now && over_filter
+      && !mark_hold;
   assign single = (sup_rogue_count == 2'd1);
 
   assign rogue_valid = mark && (single || previous_now);

@@ -22,6 +22,8 @@ module eld_sup_timeline #(
     output wire                    m_rec_end,
     output wire [`ELD_FRAME_W-1:0] m_rec_frame,
     output wire [             1:0] m_rec_window_kind,
+    output wire                    m_rec_withheld,
+    output wire                    m_rec_continued,
     output wire [  `ELD_ONU_W-1:0] m_rec_onu,
     output wire [  `ELD_EQD_W-1:0] m_rec_eqd,
     output wire [    `ELD_POS_W:0] m_rec_start,
@@ -59,6 +61,8 @@ module eld_sup_timeline #(
   localparam LOW_LSB = DELIM_LSB + `ELD_POS_W;
   localparam HIGH_LSB = LOW_LSB + POS_X_W;
   localparam FRAME_LSB = LOW_LSB;
+  localparam WITHHELD_BIT = WKIND_LSB;
+  localparam CONTINUED_BIT = EQD_LSB;
   localparam FREE_LSB = HIGH_LSB + POS_X_W;
   localparam CLOSE_LSB = FREE_LSB + POS_X_W;
   localparam CLOSE_VALID_BIT = CLOSE_LSB + POS_X_W;
@@ -254,6 +258,7 @@ module eld_sup_timeline #(
     if (is_header) begin
       rec_kind = KIND_HEADER;
       rec_data[FRAME_LSB+:`ELD_FRAME_W] = desc_reg[`ELD_TL_FRAME_MSB:`ELD_TL_FRAME_LSB];
+      rec_data[WITHHELD_BIT] = desc_reg[`ELD_TL_HDR_WITHHELD];
     end else if (is_quiet) begin
       rec_kind = KIND_QUIET;
       rec_data[START_LSB+:POS_X_W] = window_start;
@@ -264,6 +269,7 @@ module eld_sup_timeline #(
       rec_kind = KIND_WINDOW;
       rec_data[WKIND_LSB+:2] = window_kind;
       rec_data[ONU_LSB+:`ELD_ONU_W] = desc_reg[`ELD_TL_WIN_ONU_MSB:`ELD_TL_WIN_ONU_LSB];
+      rec_data[CONTINUED_BIT] = desc_reg[`ELD_TL_WIN_CONTINUED];
       rec_data[START_LSB+:POS_X_W] = window_start;
       rec_data[LIMIT_LSB+:POS_X_W] = window_start + window_length;
     end else if (is_burst) begin
@@ -438,6 +444,8 @@ module eld_sup_timeline #(
   assign m_rec_end = (rec_head[KIND_LSB+:3] == KIND_END);
   assign m_rec_frame = rec_head[FRAME_LSB+:`ELD_FRAME_W];
   assign m_rec_window_kind = rec_head[WKIND_LSB+:2];
+  assign m_rec_withheld = rec_head[WITHHELD_BIT];
+  assign m_rec_continued = rec_head[CONTINUED_BIT];
   assign m_rec_onu = rec_head[ONU_LSB+:`ELD_ONU_W];
   assign m_rec_eqd = rec_head[EQD_LSB+:`ELD_EQD_W];
   assign m_rec_start = rec_head[START_LSB+:POS_X_W];

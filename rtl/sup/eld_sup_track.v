@@ -15,8 +15,6 @@ module eld_sup_track (
     input  wire                    ent_begun,
     input  wire                    ent_signal,
     input  wire                    ent_delim,
-    input  wire                    ent_word_valid,
-    input  wire [            31:0] ent_data,
     input  wire                    rec_valid,
     output reg                     rec_ready,
     input  wire                    rec_header,
@@ -25,7 +23,8 @@ module eld_sup_track (
     input  wire                    rec_quiet,
     input  wire                    rec_end,
     input  wire [`ELD_FRAME_W-1:0] rec_frame,
-    input  wire [             1:0] rec_window_kind,
+    input  wire                    rec_withheld,
+    input  wire                    rec_continued,
     input  wire [  `ELD_ONU_W-1:0] rec_onu,
     input  wire [  `ELD_EQD_W-1:0] rec_eqd,
     input  wire [    `ELD_POS_W:0] rec_start,
@@ -48,23 +47,17 @@ module eld_sup_track (
     output reg                     missing_valid,
     output wire                    monitor_active,
     output wire                    monitored,
-    output wire                    win_valid,
-    output wire [             1:0] win_kind,
-    output wire [  `ELD_ONU_W-1:0] win_onu,
-    output wire [`ELD_FRAME_W-1:0] win_frame,
-    output wire [  `ELD_POS_W-1:0] win_delim,
-    output wire [             3:0] win_index,
-    output wire [            31:0] win_data
+    output wire                    mark_hold,
+    output wire                    run_start,
+    output wire [`ELD_FRAME_W-1:0] run_frame,
+    output wire                    run_continued,
+    output wire                    header_take,
+    output wire [`ELD_FRAME_W-1:0] header_frame_taken,
+    output wire                    wrec_valid,
+    output wire                    wrec_checked,
+    output wire                    wrec_withheld,
+    output wire [`ELD_FRAME_W-1:0] wrec_frame
 );
-
-  // Registered outputs
-  reg                    win_valid_reg;
-  reg [             1:0] win_kind_reg;
-  reg [  `ELD_ONU_W-1:0] win_onu_reg;
-  reg [`ELD_FRAME_W-1:0] win_frame_reg;
-  reg [  `ELD_POS_W-1:0] win_delim_reg;
-  reg [             3:0] win_index_reg;
-  reg [            31:0] win_data_reg;
 
   localparam POS_X_W = `ELD_POS_W + 1;
 
@@ -74,12 +67,12 @@ module eld_sup_track (
   localparam [2:0] STATE_RUN = 3'd2;
   localparam [2:0] STATE_DISCARD = 3'd3;
 
-  localparam [3:0] LAST_INDEX = 4'hF;
-
   reg  [             2:0] state_reg;
   reg  [             2:0] state_next;
   reg  [`ELD_FRAME_W-1:0] held_frame_reg;
+  reg                     held_withheld_reg;
   reg  [`ELD_FRAME_W-1:0] frame_reg;
+  reg                     withheld_reg;
   reg                     monitor_reg;
   reg                     monitor_next;
   reg                     start_run;
@@ -87,24 +80,20 @@ module eld_sup_track (
 
   // Frame windows
   reg                     rd_valid_reg;
-  reg  [             1:0] rd_kind_reg;
-  reg  [  `ELD_ONU_W-1:0] rd_onu_reg;
   reg  [     POS_X_W-1:0] rd_start_reg;
   reg  [     POS_X_W-1:0] rd_limit_reg;
   reg                     quiet_valid_reg;
   reg  [     POS_X_W-1:0] quiet_start_reg;
   reg  [     POS_X_W-1:0] quiet_limit_reg;
+  reg  [     POS_X_W-1:0] quiet_last_reg;
+  reg                     quiet_shared_reg;
+  reg                     quiet_shared;
   reg                     tail_valid_reg;
   reg  [     POS_X_W-1:0] tail_close_reg;
 
   // Latest sample with signal low
   reg                     low_valid_reg;
   reg  [  `ELD_POS_W-1:0] low_pos_reg;
-
-  // Window response capture
-  reg                     resp_active_reg;
-  reg  [  `ELD_POS_W-1:0] resp_delim_reg;
-  reg  [             3:0] resp_index_reg;
 
   wire [     POS_X_W-1:0] pos;
   wire [`ELD_FRAME_W-1:0] header_frame;
@@ -127,7 +116,6 @@ module eld_sup_track (
   reg                     in_quiet;
   wire                    boundary;
   wire                    run_burst;
-  wire                    in_rd_window;
   wire                    use_head;
 
   assign pos = {1'b0, ent_pos};
@@ -267,9 +255,11 @@ module eld_sup_track (
   always @(posedge clk) begin
     if (take_header) begin
       held_frame_reg <= rec_frame;
+      held_withheld_reg <= rec_withheld;
     end
     if (start_run) begin
       frame_reg <= header_frame;
+      withheld_reg <= (state_reg == STATE_HOLD) ? held_withheld_reg : rec_withheld;
     end
   end
 
@@ -278,18 +268,21 @@ module eld_sup_track (
     if (rst) begin
       rd_valid_reg <= 1'b0;
       quiet_valid_reg <= 1'b0;
+      quiet_shared_reg <= 1'b0;
       tail_valid_reg <= 1'b0;
     end else if (start_run) begin
       rd_valid_reg <= 1'b0;
       quiet_valid_reg <= 1'b0;
+      quiet_shared_reg <= 1'b0;
       tail_valid_reg <= 1'b0;
     end else if ((state_reg == STATE_RUN) && rec_valid && rec_ready) begin
       if (rec_window) begin
         rd_valid_reg <= 1'b1;
       end
       if (rec_quiet) begin
-        quiet_valid_reg <= 1'b1;
-        tail_valid_reg  <= rec_close_valid;
+        quiet_valid_reg  <= 1'b1;
+        quiet_shared_reg <= quiet_shared;
+        tail_valid_reg   <= rec_close_valid;
       end
     end
   end
@@ -297,17 +290,21 @@ module eld_sup_track (
   always @(posedge clk) begin
     if ((state_reg == STATE_RUN) && rec_valid && rec_ready) begin
       if (rec_window) begin
-        rd_kind_reg  <= rec_window_kind;
-        rd_onu_reg   <= rec_onu;
         rd_start_reg <= rec_start;
         rd_limit_reg <= rec_limit;
       end
       if (rec_quiet) begin
         quiet_start_reg <= rec_start;
         quiet_limit_reg <= rec_limit;
+        quiet_last_reg  <= rec_limit - 1'b1;
         tail_close_reg  <= rec_close;
       end
     end
+  end
+
+  // A quiet window that a window part runs into marks only at its last position
+  always @(*) begin
+    quiet_shared = rd_valid_reg && (rd_limit_reg > rec_start);
   end
 
   // Track the latest low signal of the frame
@@ -357,60 +354,21 @@ module eld_sup_track (
   assign monitor_active = ent_live && (boundary ? start_run : monitor_reg);
   assign monitored = in_quiet || !(in_window || in_span);
 
-  // Capture window responses
-  assign in_rd_window = (state_reg == STATE_RUN) && rec_valid && rec_window
-      ? ((pos >= rec_start) && (pos < rec_limit))
-      : (rd_valid_reg && (pos >= rd_start_reg) && (pos < rd_limit_reg));
+  // Hold the mark in a shared quiet window until its last position. Where the
+  // quiet record is still at the head, its last position has not come yet.
+  assign mark_hold = in_quiet && ((use_head && rec_valid && rec_quiet)
+      ? quiet_shared
+      : (quiet_shared_reg && (pos != quiet_last_reg)));
 
-  always @(posedge clk) begin
-    if (rst) begin
-      resp_active_reg <= 1'b0;
-      win_valid_reg   <= 1'b0;
-    end else begin
-      win_valid_reg <= 1'b0;
-      if (line_fall || boundary) begin
-        resp_active_reg <= 1'b0;
-      end else if (ent_live && monitor_reg) begin
-        if (ent_delim) begin
-          resp_active_reg <= in_rd_window;
-        end else if (resp_active_reg) begin
-          if (ent_word_valid) begin
-            win_valid_reg <= 1'b1;
-          end else begin
-            resp_active_reg <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ent_live && ent_delim) begin
-      resp_delim_reg <= ent_pos;
-      resp_index_reg <= 4'd0;
-    end else if (ent_live && resp_active_reg && ent_word_valid && (resp_index_reg != LAST_INDEX)) begin
-      resp_index_reg <= resp_index_reg + 4'd1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ent_live && resp_active_reg && ent_word_valid) begin
-      win_kind_reg  <= rd_kind_reg;
-      win_onu_reg   <= rd_onu_reg;
-      win_frame_reg <= frame_reg;
-      win_delim_reg <= resp_delim_reg;
-      win_index_reg <= resp_index_reg;
-      win_data_reg  <= ent_data;
-    end
-  end
-
-  // Drive the registered outputs
-  assign win_valid = win_valid_reg;
-  assign win_kind  = win_kind_reg;
-  assign win_onu   = win_onu_reg;
-  assign win_frame = win_frame_reg;
-  assign win_delim = win_delim_reg;
-  assign win_index = win_index_reg;
-  assign win_data  = win_data_reg;
+  // Frame and window record events for the window responses
+  assign run_start = start_run;
+  assign run_frame = header_frame;
+  assign run_continued = use_head && rec_valid && rec_window && rec_continued;
+  assign header_take = take_header;
+  assign header_frame_taken = rec_frame;
+  assign wrec_valid = rec_valid && rec_ready && rec_window;
+  assign wrec_checked = (state_reg == STATE_RUN);
+  assign wrec_withheld = withheld_reg;
+  assign wrec_frame = (state_reg == STATE_RUN) ? frame_reg : held_frame_reg;
 
 endmodule

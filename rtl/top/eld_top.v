@@ -196,6 +196,8 @@ module eld_top #(
 
   // DBA status
   wire                                 pass_running;
+  wire [P-1:0]                         port_hold;
+  wire [P-1:0]                         port_stale;
   wire [31:0]                          pass_cycles_last;
   wire [31:0]                          pass_cycles_max;
   wire [31:0]                          dba_passes;
@@ -207,6 +209,8 @@ module eld_top #(
   wire [32*P-1:0]                      reports_written;
   wire [32*P-1:0]                      reports_discarded;
   wire [32*P-1:0]                      drift_written;
+  wire [32*P-1:0]                      ranging_ranged;
+  wire [32*P-1:0]                      ranging_failed;
   wire [32*P-1:0]                      maps_sent;
   wire [32*P-1:0]                      maps_withheld;
   wire [32*P-1:0]                      packets_sent;
@@ -227,6 +231,14 @@ module eld_top #(
     begin
       pad32 = {MAXP * 32{1'b0}};
       pad32[P*32-1:0] = value;
+    end
+  endfunction
+
+  function [MAXP-1:0] pad1;
+    input [P-1:0] value;
+    begin
+      pad1 = {MAXP{1'b0}};
+      pad1[P-1:0] = value;
     end
   endfunction
 
@@ -319,6 +331,8 @@ module eld_top #(
       .maps_withheld     (pad32(maps_withheld)),
       .packets_sent      (pad32(packets_sent)),
       .packets_closed    (pad32(packets_closed)),
+      .ranging_ranged    (pad32(ranging_ranged)),
+      .ranging_failed    (pad32(ranging_failed)),
       .host_req_valid    (host_req_valid),
       .host_req_ready    (host_req_ready),
       .host_req_write    (host_req_write),
@@ -428,6 +442,9 @@ module eld_top #(
       .copy_busy          (copy_busy),
       .commit_taken       (commit_taken),
       .port_enable        (port_enable),
+      .pass_busy          (pass_running),
+      .port_hold          (pad1(port_hold)),
+      .port_stale         (pad1(port_stale)),
       .window_kind        (port_window_kind),
       .window_onu         (port_window_onu),
       .window_length      (port_window_length),
@@ -746,6 +763,7 @@ module eld_top #(
   wire [1:0]                map_frame_window_kind;
   wire [`ELD_ONU_W-1:0]     map_frame_window_onu;
   wire [`ELD_POS_W-1:0]     map_frame_window_length;
+  wire                      map_frame_window_continued;
   wire [`ELD_POS_W-1:0]     map_frame_usable_end;
   wire [`ELD_POS_W-1:0]     map_frame_quiet_start;
   wire [`ELD_POS_W-1:0]     map_frame_quiet_length;
@@ -840,6 +858,7 @@ module eld_top #(
       .map_frame_window_kind  (map_frame_window_kind),
       .map_frame_window_onu   (map_frame_window_onu),
       .map_frame_window_length(map_frame_window_length),
+      .map_frame_window_continued(map_frame_window_continued),
       .map_frame_usable_end   (map_frame_usable_end),
       .map_frame_quiet_start  (map_frame_quiet_start),
       .map_frame_quiet_length (map_frame_quiet_length),
@@ -855,6 +874,8 @@ module eld_top #(
       .map_grant_eqd          (dba_grant_eqd),
       .map_grant_last         (dba_grant_last),
       .pass_running           (pass_running),
+      .port_hold              (port_hold),
+      .port_stale             (port_stale),
       .pass_cycles_last       (pass_cycles_last),
       .pass_cycles_max        (pass_cycles_max),
       .pass_count             (dba_passes),
@@ -902,6 +923,7 @@ module eld_top #(
       .map_frame_win_kind   (map_frame_window_kind),
       .map_frame_win_onu    (map_frame_window_onu),
       .map_frame_win_len    (map_frame_window_length),
+      .map_frame_win_continued(map_frame_window_continued),
       .map_frame_usable_end (map_frame_usable_end),
       .map_frame_quiet_start(map_frame_quiet_start),
       .map_frame_quiet_len  (map_frame_quiet_length),
@@ -960,13 +982,13 @@ module eld_top #(
   wire [`ELD_EQD_W*P-1:0]       drift_eqd;
 
   // Window responses
-  wire [P-1:0]                  win_valid;
-  wire [2*P-1:0]                win_kind;
-  wire [`ELD_ONU_W*P-1:0]       win_onu;
-  wire [`ELD_FRAME_W*P-1:0]     win_frame;
-  wire [`ELD_POS_W*P-1:0]       win_delim;
-  wire [4*P-1:0]                win_index;
-  wire [32*P-1:0]               win_data;
+  wire [P-1:0]                  lane_disc_valid;
+  wire [64*P-1:0]               lane_disc_sn;
+  wire [`ELD_POS_W*P-1:0]       lane_disc_xr;
+  wire [`ELD_FRAME_W*P-1:0]     lane_disc_frame;
+  wire [P-1:0]                  lane_range_valid;
+  wire [`ELD_ONU_W*P-1:0]       lane_range_onu;
+  wire [`ELD_POS_W*P-1:0]       lane_range_xr;
 
   // Lanes count the events their queues could not hold
   /* verilator lint_off UNUSEDSIGNAL */
@@ -1015,13 +1037,13 @@ module eld_top #(
       .m_drift_onu    (drift_onu),
       .m_drift_offset (drift_offset),
       .m_drift_eqd    (drift_eqd),
-      .m_win_valid    (win_valid),
-      .m_win_kind     (win_kind),
-      .m_win_onu      (win_onu),
-      .m_win_frame    (win_frame),
-      .m_win_delim    (win_delim),
-      .m_win_index    (win_index),
-      .m_win_data     (win_data),
+      .m_disc_valid   (lane_disc_valid),
+      .m_disc_sn      (lane_disc_sn),
+      .m_disc_xr      (lane_disc_xr),
+      .m_disc_frame   (lane_disc_frame),
+      .m_range_valid  (lane_range_valid),
+      .m_range_onu    (lane_range_onu),
+      .m_range_xr     (lane_range_xr),
       .m_ev_valid     (ev_valid[CH_LANE+:P]),
       .m_ev_ready     (ev_ready[CH_LANE+:P]),
       .m_ev_record    (ev_record[4*CH_LANE+:4*P]),
@@ -1030,7 +1052,9 @@ module eld_top #(
       .m_ev_addr      (ev_addr[64*CH_LANE+:64*P]),
       .m_ev_covered   (ev_covered[CH_LANE+:P]),
       .burst_count    (burst_count),
-      .event_dropped  (lane_events_dropped)
+      .event_dropped  (lane_events_dropped),
+      .ranged_count   (ranging_ranged),
+      .failed_count   (ranging_failed)
   );
 
   // Report ingest
@@ -1077,13 +1101,13 @@ module eld_top #(
       .clk           (clk),
       .rst           (core_rst),
       .eqd_target    (eqd_target),
-      .s_win_valid   (win_valid),
-      .s_win_kind    (win_kind),
-      .s_win_onu     (win_onu),
-      .s_win_frame   (win_frame),
-      .s_win_delim   (win_delim),
-      .s_win_index   (win_index),
-      .s_win_data    (win_data),
+      .s_disc_valid  (lane_disc_valid),
+      .s_disc_sn     (lane_disc_sn),
+      .s_disc_xr     (lane_disc_xr),
+      .s_disc_frame  (lane_disc_frame),
+      .s_range_valid (lane_range_valid),
+      .s_range_onu   (lane_range_onu),
+      .s_range_xr    (lane_range_xr),
       .s_drift_valid (drift_valid),
       .s_drift_ready (drift_ready),
       .s_drift_onu   (drift_onu),

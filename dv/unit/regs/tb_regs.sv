@@ -113,6 +113,8 @@ module tb_regs #(
   logic [32*P-1:0] maps_withheld;
   logic [32*P-1:0] packets_sent;
   logic [32*P-1:0] packets_closed;
+  logic [32*P-1:0] ranging_ranged;
+  logic [32*P-1:0] ranging_failed;
 
   // Table and record ports
   logic            host_req_valid;
@@ -218,6 +220,8 @@ module tb_regs #(
       .maps_withheld     (maps_withheld),
       .packets_sent      (packets_sent),
       .packets_closed    (packets_closed),
+      .ranging_ranged    (ranging_ranged),
+      .ranging_failed    (ranging_failed),
       .host_req_valid    (host_req_valid),
       .host_req_ready    (host_req_ready),
       .host_req_write    (host_req_write),
@@ -315,7 +319,7 @@ module tb_regs #(
     a = int'({addr[19:3], 3'b000});
     if (a < 'h70) return KIND_GLOBAL;
     if (a >= 'h400 && a < 'h800) begin
-      if ((a - 'h400) / 'h80 < NUM_PORTS && (a % 'h80) <= 'h60) return KIND_PORT;
+      if ((a - 'h400) / 'h80 < NUM_PORTS && (a % 'h80) <= 'h68) return KIND_PORT;
       return KIND_DECERR;
     end
     if (a >= 'h1000 && a < 'h1000 + 12 * 'h40) return KIND_RECORD;
@@ -381,7 +385,8 @@ module tb_regs #(
       9: return {reports_discarded[32*p+:32], reports_written[32*p+:32]};
       10: return {32'd0, drift_written[32*p+:32]};
       11: return {maps_withheld[32*p+:32], maps_sent[32*p+:32]};
-      default: return {packets_closed[32*p+:32], packets_sent[32*p+:32]};
+      12: return {packets_closed[32*p+:32], packets_sent[32*p+:32]};
+      default: return {ranging_failed[32*p+:32], ranging_ranged[32*p+:32]};
     endcase
   endfunction
 
@@ -723,6 +728,8 @@ module tb_regs #(
       maps_withheld[32*p+:32] = $urandom();
       packets_sent[32*p+:32] = $urandom();
       packets_closed[32*p+:32] = $urandom();
+      ranging_ranged[32*p+:32] = $urandom();
+      ranging_failed[32*p+:32] = $urandom();
     end
   endtask
 
@@ -735,6 +742,7 @@ module tb_regs #(
     {errgsr, commit_bank, copy_busy, commit_frame, rotation, burst_count} = '0;
     {reports_written, reports_discarded, drift_written} = '0;
     {maps_sent, maps_withheld, packets_sent, packets_closed} = '0;
+    {ranging_ranged, ranging_failed} = '0;
   endtask
 
   // Count discovery pops and cycles

@@ -43,13 +43,13 @@ module tb_rng;
   always #1 clk = ~clk;
 
   // Stimulus
-  logic [NUM_PORTS-1:0] win_valid = '0;
-  logic [2*NUM_PORTS-1:0] win_kind = '0;
-  logic [8*NUM_PORTS-1:0] win_onu = '0;
-  logic [32*NUM_PORTS-1:0] win_frame = '0;
-  logic [16*NUM_PORTS-1:0] win_delim = '0;
-  logic [4*NUM_PORTS-1:0] win_index = '0;
-  logic [32*NUM_PORTS-1:0] win_data = '0;
+  logic [NUM_PORTS-1:0] lane_disc_valid = '0;
+  logic [64*NUM_PORTS-1:0] lane_disc_sn = '0;
+  logic [16*NUM_PORTS-1:0] lane_disc_xr = '0;
+  logic [32*NUM_PORTS-1:0] lane_disc_frame = '0;
+  logic [NUM_PORTS-1:0] lane_range_valid = '0;
+  logic [8*NUM_PORTS-1:0] lane_range_onu = '0;
+  logic [16*NUM_PORTS-1:0] lane_range_xr = '0;
   logic [NUM_PORTS-1:0] drift_valid = '0;
   logic [NUM_PORTS-1:0] drift_ready;
   logic [11*NUM_PORTS-1:0] drift_onu = '0;
@@ -77,13 +77,13 @@ module tb_rng;
       .clk           (clk),
       .rst           (rst),
       .eqd_target    (eqd_target),
-      .s_win_valid   (win_valid),
-      .s_win_kind    (win_kind),
-      .s_win_onu     (win_onu),
-      .s_win_frame   (win_frame),
-      .s_win_delim   (win_delim),
-      .s_win_index   (win_index),
-      .s_win_data    (win_data),
+      .s_disc_valid  (lane_disc_valid),
+      .s_disc_sn     (lane_disc_sn),
+      .s_disc_xr     (lane_disc_xr),
+      .s_disc_frame  (lane_disc_frame),
+      .s_range_valid (lane_range_valid),
+      .s_range_onu   (lane_range_onu),
+      .s_range_xr    (lane_range_xr),
       .s_drift_valid (drift_valid),
       .s_drift_ready (drift_ready),
       .s_drift_onu   (drift_onu),
@@ -468,26 +468,28 @@ module tb_rng;
     end
     rst <= hold;
 
-    // Lanes
+    // Lanes: the supervisor lane checks each response and hands over only the
+    // good discovery responses and the ranged ONUs, on the word that ends them
     for (int l = 0; l < NUM_PORTS; l++) begin
-      win_valid[l] <= 1'b0;
+      lane_disc_valid[l]  <= 1'b0;
+      lane_range_valid[l] <= 1'b0;
       if (!hold && lane_words[l].size() != 0) begin
         if (lane_idle[l] < lane_words[l][0].gap) begin
           lane_idle[l]++;
         end else begin
           word = lane_words[l].pop_front();
           lane_idle[l] = 0;
-          win_valid[l] <= 1'b1;
-          win_kind[2*l+:2] <= word.kind;
-          win_onu[8*l+:8] <= word.onu;
-          win_frame[32*l+:32] <= word.frame;
-          win_delim[16*l+:16] <= word.delim;
-          win_index[4*l+:4] <= word.index;
-          win_data[32*l+:32] <= word.data;
           if (word.done && tag_outcome[word.tag] == OUT_DISC) begin
+            lane_disc_valid[l] <= 1'b1;
+            lane_disc_sn[64*l+:64] <= tag_disc[word.tag].sn;
+            lane_disc_xr[16*l+:16] <= word.delim;
+            lane_disc_frame[32*l+:32] <= word.frame;
             disc_expected[l].push_back(tag_disc[word.tag]);
           end
           if (word.done && tag_outcome[word.tag] == OUT_RANGE) begin
+            lane_range_valid[l] <= 1'b1;
+            lane_range_onu[8*l+:8] <= word.onu;
+            lane_range_xr[16*l+:16] <= word.delim;
             range_expected[l].push_back(tag_write[word.tag]);
             range_time[l].push_back(cycle + 1);
             range_passed[l].push_back(0);
