@@ -6,7 +6,9 @@ module eld_sup_lane #(
     parameter PORT            = 0,
     parameter ONUS_PER_PORT   = 256,
     parameter ALLOCS_PER_PORT = 1024,
-    parameter REPORT_DEPTH    = 4
+    parameter REPORT_DEPTH    = 4,
+    // Shorter frames let a testbench run windows that cross the boundary quickly
+    parameter FRAME_LENGTH    = `ELD_FRAME_WORDS
 ) (
     input  wire                         clk,
     input  wire                         rst,
@@ -347,7 +349,8 @@ module eld_sup_lane #(
   // Window responses and ranging outcomes
   eld_sup_window #(
       .PORT         (PORT),
-      .ONUS_PER_PORT(ONUS_PER_PORT)
+      .ONUS_PER_PORT(ONUS_PER_PORT),
+      .FRAME_LENGTH (FRAME_LENGTH)
   ) u_window (
       .clk               (clk),
       .rst               (rst),

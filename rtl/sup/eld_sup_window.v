@@ -4,7 +4,8 @@
 
 module eld_sup_window #(
     parameter PORT          = 0,
-    parameter ONUS_PER_PORT = 256
+    parameter ONUS_PER_PORT = 256,
+    parameter FRAME_LENGTH  = `ELD_FRAME_WORDS
 ) (
     input  wire                    clk,
     input  wire                    rst,
@@ -54,8 +55,9 @@ module eld_sup_window #(
   localparam integer ONU_MASK_VALUE = ONUS_PER_PORT - 1;
   localparam [`ELD_ONU_W-1:0] ONU_MASK = ONU_MASK_VALUE[`ELD_ONU_W-1:0];
   localparam [`ELD_PORT_W-1:0] PORT_INDEX = PORT[`ELD_PORT_W-1:0];
-  localparam [`ELD_POS_W-1:0] FRAME_WORDS = `ELD_FRAME_WORDS;
-  localparam [`ELD_POS_W:0] FRAME_WORDS_X = `ELD_FRAME_WORDS;
+  localparam integer FRAME_LENGTH_VALUE = FRAME_LENGTH;
+  localparam [`ELD_POS_W-1:0] FRAME_WORDS = FRAME_LENGTH_VALUE[`ELD_POS_W-1:0];
+  localparam [`ELD_POS_W:0] FRAME_WORDS_X = FRAME_LENGTH_VALUE[`ELD_POS_W:0];
   localparam [`ELD_FRAME_W-1:0] ONE_FRAME = 1;
 
   // Words counted in a response

@@ -49,6 +49,8 @@ module tb_sup_lane;
     int window_kind;
     int window_onu;
     int window_len;
+    bit window_cont;
+    bit withheld;
     int quiet_start;
     int quiet_len;
     burst_t bursts[$];
@@ -87,13 +89,15 @@ module tb_sup_lane;
   } drift_item_t;
 
   typedef struct {
-    logic [1:0]  kind;
-    logic [7:0]  onu;
+    logic [63:0] sn;
+    logic [15:0] xr;
     logic [31:0] frame;
-    logic [15:0] delim;
-    logic [3:0]  index;
-    logic [31:0] data;
-  } window_item_t;
+  } disc_item_t;
+
+  typedef struct {
+    logic [7:0]  onu;
+    logic [15:0] xr;
+  } range_item_t;
 
   logic                         clk;
   logic                         rst;
@@ -132,13 +136,15 @@ module tb_sup_lane;
   logic [                 10:0] m_drift_onu;
   logic [                  8:0] m_drift_offset;
   logic [                 17:0] m_drift_eqd;
-  logic                         m_win_valid;
-  logic [                  1:0] m_win_kind;
-  logic [                  7:0] m_win_onu;
-  logic [                 31:0] m_win_frame;
-  logic [                 15:0] m_win_delim;
-  logic [                  3:0] m_win_index;
-  logic [                 31:0] m_win_data;
+  logic                         m_disc_valid;
+  logic [                 63:0] m_disc_sn;
+  logic [                 15:0] m_disc_xr;
+  logic [                 31:0] m_disc_frame;
+  logic                         m_range_valid;
+  logic [                  7:0] m_range_onu;
+  logic [                 15:0] m_range_xr;
+  logic [                 31:0] ranged_count;
+  logic [                 31:0] failed_count;
   logic                         m_ev_valid;
   logic                         m_ev_ready;
   logic [                  3:0] m_ev_record;
@@ -150,7 +156,8 @@ module tb_sup_lane;
   logic [                 31:0] event_dropped;
 
   eld_sup_lane #(
-      .PORT(PORT)
+      .PORT        (PORT),
+      .FRAME_LENGTH(FRAME_WORDS)
   ) u_dut (
       .clk            (clk),
       .rst            (rst),
@@ -189,13 +196,13 @@ module tb_sup_lane;
       .m_drift_onu    (m_drift_onu),
       .m_drift_offset (m_drift_offset),
       .m_drift_eqd    (m_drift_eqd),
-      .m_win_valid    (m_win_valid),
-      .m_win_kind     (m_win_kind),
-      .m_win_onu      (m_win_onu),
-      .m_win_frame    (m_win_frame),
-      .m_win_delim    (m_win_delim),
-      .m_win_index    (m_win_index),
-      .m_win_data     (m_win_data),
+      .m_disc_valid   (m_disc_valid),
+      .m_disc_sn      (m_disc_sn),
+      .m_disc_xr      (m_disc_xr),
+      .m_disc_frame   (m_disc_frame),
+      .m_range_valid  (m_range_valid),
+      .m_range_onu    (m_range_onu),
+      .m_range_xr     (m_range_xr),
       .m_ev_valid     (m_ev_valid),
       .m_ev_ready     (m_ev_ready),
       .m_ev_record    (m_ev_record),
@@ -204,7 +211,9 @@ module tb_sup_lane;
       .m_ev_addr      (m_ev_addr),
       .m_ev_covered   (m_ev_covered),
       .burst_count    (burst_count),
-      .event_dropped  (event_dropped)
+      .event_dropped  (event_dropped),
+      .ranged_count   (ranged_count),
+      .failed_count   (failed_count)
   );
 
   bind eld_sup_lane eld_sup_lane_checker u_lane_checker (
@@ -255,7 +264,22 @@ module tb_sup_lane;
       .class_fire(class_fire)
   );
 
-  bind eld_sup_track eld_sup_track_checker u_track_checker (
+  bind eld_sup_window eld_sup_window_checker u_window_checker (
+      .clk              (clk),
+      .rst              (rst),
+      .ctx_valid_reg    (ctx_valid_reg),
+      .ctx_continued_reg(ctx_continued_reg),
+      .ctx_long_reg     (ctx_long_reg),
+      .ctx_kind_reg     (ctx_kind_reg),
+      .resp_active_reg  (resp_active_reg),
+      .resp_count_reg   (resp_count_reg),
+      .range_valid_reg  (range_valid_reg),
+      .outcome_valid_reg(outcome_valid_reg),
+      .outcome_ierr_reg (outcome_ierr_reg),
+      .disc_valid_reg   (disc_valid_reg)
+  );
+  
+bind eld_sup_track eld_sup_track_checker u_track_checker (
       .clk          (clk),
       .rst          (rst),
       .state_reg    (state_reg),
@@ -274,6 +298,7 @@ module tb_sup_lane;
       4'h3: e = {1'b1, d[59:52], d[51:36], d[35:30], d[29:28], d[17:0]};
       4'h1: begin
         e[49:48] = 2'd0;
+        e[32]    = d[56];
         e[31:0]  = d[31:0];
       end
       4'h2: begin
@@ -309,7 +334,11 @@ module tb_sup_lane;
   report_item_t expected_reports[$];
   payload_item_t expected_payload[$];
   drift_item_t expected_drift[$];
-  window_item_t expected_window[$];
+  disc_item_t expected_disc[$];
+  range_item_t expected_range[$];
+  int expected_ranged;
+  int expected_failed;
+  int seen_outcomes[int];
   int expected_events[logic [71:0]];
   int expected_on_time;
   int errors;
@@ -319,6 +348,23 @@ module tb_sup_lane;
   int seen_payload;
   int seen_events;
   int seen_window;
+
+  // Window context of the reference, carried from frame to frame
+  bit w_valid;
+  bit w_cont;
+  int w_kind;
+  int w_onu;
+  int w_frame;
+  int w_len;
+  bit w_seen;
+  bit w_active;
+  bit w_first;
+  int w_xr;
+  logic [31:0] w_words[$];
+
+  // Response words that run past a frame's end, for the next frame
+  int spill_pos[$];
+  logic [31:0] spill_word[$];
   int seen_drift;
   int next_onu;
   int next_alloc;
@@ -357,6 +403,8 @@ module tb_sup_lane;
     fr.window_kind = window_kind;
     fr.window_onu = 7;
     fr.window_len = window_len;
+    fr.window_cont = 1'b0;
+    fr.withheld = 1'b0;
     fr.quiet_len = quiet;
     fr.quiet_start = FRAME_WORDS - quiet;
     fr.checked = 1'b1;
@@ -365,7 +413,7 @@ module tb_sup_lane;
   endfunction
 
   function automatic int frame_cursor(frame_t fr);
-    if (fr.bursts.size() == 0) return fr.window_len;
+    if (fr.bursts.size() == 0) return (fr.window_len > FRAME_WORDS) ? FRAME_WORDS : fr.window_len;
     return fr.bursts[fr.bursts.size()-1].e;
   endfunction
 
@@ -476,15 +524,31 @@ module tb_sup_lane;
       end
     end
 
+    // Place the words that the previous frame's responses carried over
+    foreach (spill_pos[i]) begin
+      valid[spill_pos[i]] = 1'b1;
+      data[spill_pos[i]] = spill_word[i];
+      signal[spill_pos[i]] = 1'b1;
+    end
+    spill_pos.delete();
+    spill_word.delete();
+
     foreach (fr.responses[r]) begin
       response_t resp;
       resp = fr.responses[r];
-      start[resp.delim-17] = 1'b1;
+      if (resp.delim >= 17) start[resp.delim-17] = 1'b1;
       delim[resp.delim] = 1'b1;
-      for (int t = resp.delim - 17; t <= resp.delim + resp.words.size(); t++) signal[t] = 1'b1;
+      for (int t = resp.delim - 17; t <= resp.delim + resp.words.size() && t < FRAME_WORDS; t++) begin
+        if (t >= 0) signal[t] = 1'b1;
+      end
       foreach (resp.words[i]) begin
-        valid[resp.delim+1+i] = 1'b1;
-        data[resp.delim+1+i]  = resp.words[i];
+        if (resp.delim + 1 + i < FRAME_WORDS) begin
+          valid[resp.delim+1+i] = 1'b1;
+          data[resp.delim+1+i]  = resp.words[i];
+        end else begin
+          spill_pos.push_back(resp.delim + 1 + i - FRAME_WORDS);
+          spill_word.push_back(resp.words[i]);
+        end
       end
     end
 
@@ -516,10 +580,10 @@ module tb_sup_lane;
   function automatic void push_timeline(frame_t fr);
     int allocs;
     allocs = 0;
-    timeline.push_back({4'h1, 3'(PORT), 1'b0, 2'd0, 22'd0, 32'(fr.number)});
+    timeline.push_back({4'h1, 3'(PORT), fr.withheld, 2'd0, 22'd0, 32'(fr.number)});
     if (fr.window_len > 0) begin
-      timeline.push_back(
-          {4'h2, 2'(fr.window_kind), 8'(fr.window_onu), 2'd0, 16'd0, 16'd0, 16'(fr.window_len)});
+      timeline.push_back({4'h2, 2'(fr.window_kind), 8'(fr.window_onu), fr.window_cont, 1'b0, 16'd0, 16'd0,
+                          16'(fr.window_len)});
     end
     foreach (fr.bursts[k]) begin
       burst_t b;
@@ -565,12 +629,117 @@ module tb_sup_lane;
     return 0;
   endfunction
 
+  // Window responses and ranging outcomes by the specification's rules
+  function automatic logic [63:0] ranging_addr(int frame, int xr, int onu);
+    return {16'(frame), 16'(xr), 21'd0, 3'(PORT), 8'(onu)};
+  endfunction
+
+  function automatic logic [15:0] crc16_words(logic [79:0] bits, int n);
+    logic [15:0] crc;
+    crc = 16'hFFFF;
+    for (int i = n - 1; i >= 0; i--) begin
+      crc = {crc[14:0], 1'b0} ^ ((crc[15] ^ bits[i]) ? 16'h1021 : 16'h0000);
+    end
+    return crc;
+  endfunction
+
+  function automatic void outcome(int code, int xr);
+    expect_event(8'(code), ranging_addr(w_frame, xr, w_onu));
+    expected_failed++;
+    if (seen_outcomes.exists(code)) seen_outcomes[code]++;
+    else seen_outcomes[code] = 1;
+  endfunction
+
+  function automatic void response_end(bit complete);
+    bit good;
+    w_active = 1'b0;
+    if (w_kind == `ELD_WIN_DISCOVERY) begin
+      good = complete && (crc16_words({w_words[0], w_words[1], w_words[2][31:16]}, 80) == w_words[2][15:0]);
+      if (good) expected_disc.push_back('{sn: {w_words[0], w_words[1]}, xr: 16'(w_xr), frame: w_frame});
+    end else if (w_first) begin
+      good = complete && (crc16_words({32'd0, w_words[0], w_words[1][31:16]}, 48) == w_words[1][15:0]);
+      if (good && w_words[0][7:0] == 8'(w_onu)) begin
+        expected_range.push_back('{onu: 8'(w_onu), xr: 16'(w_xr)});
+        expected_ranged++;
+        if (seen_outcomes.exists(0)) seen_outcomes[0]++;
+        else seen_outcomes[0] = 1;
+      end else begin
+        outcome(good ? `ELD_IERR_RNG_ONU : `ELD_IERR_RNG_CRC, w_xr);
+      end
+    end
+  endfunction
+
+  function automatic void window_close(int code);
+    if (w_active) response_end(1'b0);
+    if (w_kind == `ELD_WIN_RANGING && !w_seen) outcome(code, 0);
+    w_valid = 1'b0;
+  endfunction
+
+  function automatic void window_frame(frame_t fr);
+    int need;
+    // The own part ended at the boundary: go on into a checked continued part, or close
+    if (w_valid && !w_cont) begin
+      if (w_len > FRAME_WORDS && fr.checked && fr.number == w_frame + 1 && fr.window_cont && fr.window_len > 0)
+        w_cont = 1'b1;
+      else window_close((w_len > FRAME_WORDS) ? `ELD_IERR_RNG_LOST : `ELD_IERR_RNG_NONE);
+    end
+    if (fr.window_len > 0 && !fr.window_cont
+        && (fr.window_kind == `ELD_WIN_DISCOVERY || fr.window_kind == `ELD_WIN_RANGING)) begin
+      if (fr.checked && !fr.withheld) begin
+        w_valid = 1'b1;
+        w_cont = 1'b0;
+        w_kind = fr.window_kind;
+        w_onu = fr.window_onu;
+        w_frame = fr.number;
+        w_len = fr.window_len;
+        w_seen = 1'b0;
+        w_active = 1'b0;
+      end else if (fr.window_kind == `ELD_WIN_RANGING) begin
+        expect_event(`ELD_IERR_RNG_LOST, ranging_addr(fr.number, 0, fr.window_onu));
+        expected_failed++;
+        if (seen_outcomes.exists(`ELD_IERR_RNG_LOST)) seen_outcomes[`ELD_IERR_RNG_LOST]++;
+        else seen_outcomes[`ELD_IERR_RNG_LOST] = 1;
+      end
+    end
+    if (!w_valid || !fr.checked) return;
+    need = (w_kind == `ELD_WIN_DISCOVERY) ? 3 : 2;
+    for (int t = 0; t < fr.cut && w_valid; t++) begin
+      logic [`ELD_LINE_ENTRY_W-1:0] e;
+      if (t >= (w_cont ? w_len - FRAME_WORDS : w_len)) begin
+        window_close(`ELD_IERR_RNG_NONE);
+        break;
+      end
+      e = fr.entries[t];
+      if (w_active && !e[`ELD_LINE_DELIM]) begin
+        if (e[`ELD_LINE_VALID]) begin
+          w_words.push_back(e[31:0]);
+          if (w_words.size() == need) response_end(1'b1);
+        end else begin
+          response_end(1'b0);
+        end
+      end else if (e[`ELD_LINE_DELIM]) begin
+        if (w_active) response_end(1'b0);
+        w_active = 1'b1;
+        w_first = !w_seen;
+        w_seen = 1'b1;
+        w_xr = w_cont ? t + FRAME_WORDS : t;
+        w_words.delete();
+      end
+    end
+    // A line drop discards the frame, and a window not yet decided is lost
+    if (w_valid && fr.cut < FRAME_WORDS) begin
+      if (w_kind == `ELD_WIN_RANGING && !(w_seen && !(w_active && w_first))) outcome(`ELD_IERR_RNG_LOST, 0);
+      w_valid = 1'b0;
+    end
+  endfunction
+
   // Evaluate a frame by the specification's rules, straight from its samples
   function automatic void evaluate(frame_t fr, bit previous_marked);
     int prev_end;
     bit first;
     bit stop;
     int count;
+    bit shared;
     fr.marked = 1'b0;
     if (!fr.checked) return;
     prev_end = fr.window_len;
@@ -729,25 +898,9 @@ module tb_sup_lane;
       if (line_end) stop = 1'b1;
     end
 
-    // Window responses
-    if (fr.window_len > 0) begin
-      for (int t = 0; t < fr.window_len && t < fr.cut; t++) begin
-        if (fr.entries[t][`ELD_LINE_DELIM]) begin
-          int index;
-          index = 0;
-          for (int u = t + 1; u < fr.cut; u++) begin
-            if (!fr.entries[u][`ELD_LINE_VALID] || fr.entries[u][`ELD_LINE_DELIM]) break;
-            expected_window.push_back('{kind: 2'(fr.window_kind), onu: 8'(fr.window_onu),
-                                      frame: fr.number, delim: 16'(t), index: 4'(index),
-                                      data: fr.entries[u][31:0]});
-            if (index < 15) index++;
-          end
-        end
-      end
-    end
-
     // Monitored positions and the energy counter
     count = 0;
+    shared = (fr.window_len > 0) && (fr.window_len > fr.quiet_start);
     for (int t = 0; t < fr.cut; t++) begin
       bit in_window;
       bit in_span;
@@ -762,7 +915,8 @@ module tb_sup_lane;
       end
       if ((in_quiet || !(in_window || in_span)) && fr.entries[t][`ELD_LINE_SIGNAL]) count++;
       else count = 0;
-      if (!fr.marked && count > filter) begin
+      // A quiet window that the window runs into marks only at its last position
+      if (!fr.marked && count > filter && (!in_quiet || !shared || t == fr.quiet_start + fr.quiet_len - 1)) begin
         fr.marked = 1'b1;
         if (rogue_count == 1 || previous_marked) begin
           expect_event(`ELD_IERR_ROGUE, {16'(fr.number), 16'(t), 32'd0});
@@ -884,19 +1038,31 @@ module tb_sup_lane;
           end
         end
       end
-      if (m_win_valid) begin
-        window_item_t w;
+      if (m_disc_valid) begin
+        disc_item_t w;
         seen_window++;
-        if (expected_window.size() == 0) begin
-          $error("unexpected window word at delimiter %0d", m_win_delim);
+        if (expected_disc.size() == 0) begin
+          $error("unexpected discovery response at %0d", m_disc_xr);
           errors++;
         end else begin
-          w = expected_window.pop_front();
-          if (w.kind !== m_win_kind || w.onu !== m_win_onu || w.frame !== m_win_frame || w.delim !== m_win_delim
-              || w.index !== m_win_index || w.data !== m_win_data) begin
-            $error("window word %h index %0d delimiter %0d frame %0d, expected %h %0d %0d %0d",
-                   m_win_data, m_win_index, m_win_delim, m_win_frame, w.data, w.index, w.delim,
-                   w.frame);
+          w = expected_disc.pop_front();
+          if (w.sn !== m_disc_sn || w.xr !== m_disc_xr || w.frame !== m_disc_frame) begin
+            $error("discovery response %h at %0d frame %0d, expected %h %0d %0d", m_disc_sn, m_disc_xr,
+                   m_disc_frame, w.sn, w.xr, w.frame);
+            errors++;
+          end
+        end
+      end
+      if (m_range_valid) begin
+        range_item_t w;
+        seen_window++;
+        if (expected_range.size() == 0) begin
+          $error("unexpected ranged ONU %0d at %0d", m_range_onu, m_range_xr);
+          errors++;
+        end else begin
+          w = expected_range.pop_front();
+          if (w.onu !== m_range_onu || w.xr !== m_range_xr) begin
+            $error("ranged ONU %0d at %0d, expected %0d at %0d", m_range_onu, m_range_xr, w.onu, w.xr);
             errors++;
           end
         end
@@ -954,8 +1120,9 @@ module tb_sup_lane;
         push_timeline(frames[f+1]);
         next_push++;
       end
-      $display("[%0t] frame %0d%s%s", $time, fr.number, fr.checked ? "" : " (stale)",
-               fr.cut < FRAME_WORDS ? " (line down)" : "");
+      $display("[%0t] frame %0d%s%s%s", $time, fr.number, fr.checked ? "" : " (stale)",
+               fr.cut < FRAME_WORDS ? $sformatf(" (line down at %0d)", fr.cut) : "",
+               fr.window_len > 0 ? $sformatf(" (window %0d)", fr.window_len) : "");
       for (int t = 0; t < fr.cut; t++) begin
         send_entry(fr.entries[t]);
         if (t == 50 && next_push == f) begin
@@ -997,6 +1164,11 @@ module tb_sup_lane;
     sup_rogue_count = 2'(rogue_count);
     timeline.delete();
     frames.delete();
+    w_valid = 1'b0;
+    spill_pos.delete();
+    spill_word.delete();
+    expected_ranged = 0;
+    expected_failed = 0;
     repeat (5) @(negedge clk);
     rst = 1'b0;
     repeat (5) @(negedge clk);
@@ -1019,10 +1191,17 @@ module tb_sup_lane;
       $error("%s: %0d drift samples not seen", name, expected_drift.size());
       errors++;
     end
-    if (expected_window.size() != 0) begin
-      $error("%s: %0d window words not seen", name, expected_window.size());
+    if (expected_disc.size() != 0 || expected_range.size() != 0) begin
+      $error("%s: %0d discovery responses and %0d ranged ONUs not seen", name, expected_disc.size(),
+             expected_range.size());
       errors++;
     end
+    if (int'(ranged_count) != expected_ranged || int'(failed_count) != expected_failed) begin
+      $error("%s: RANGING %0d ranged %0d failed, expected %0d %0d", name, ranged_count, failed_count,
+             expected_ranged, expected_failed);
+      errors++;
+    end
+    foreach (seen_outcomes[code]) $display("  ranging outcome %h: %0d windows", code, seen_outcomes[code]);
     foreach (expected_events[key]) begin
       $error("%s: event code %h addr %h not seen", name, key[71:64], key[63:0]);
       errors++;
@@ -1037,7 +1216,7 @@ module tb_sup_lane;
       errors++;
     end
     $display(
-        "[%0t] %s done: %0d reports (%0d missing), %0d payload items, %0d events, %0d window words, %0d on time, errors %0d",
+        "[%0t] %s done: %0d reports (%0d missing), %0d payload items, %0d events, %0d window results, %0d on time, errors %0d",
         $time, name, seen_reports, seen_missing, seen_payload, seen_events, seen_window, burst_count,
         errors);
     foreach (class_seen[code]) $display("  class %h: %0d bursts", code, class_seen[code]);
@@ -1054,6 +1233,7 @@ module tb_sup_lane;
       expected_reports.push_back('{word0: 'x, word1: 'x, frame: frames[f].number, galloc: 'x,
                                  missing: 0, fec: 0, boundary: 1'b1});
       evaluate(frames[f], previous);
+      window_frame(frames[f]);
       previous = frames[f].checked && frames[f].marked;
     end
   endtask
@@ -1209,6 +1389,8 @@ module tb_sup_lane;
     fill_offsets(fr, offsets, 8);
     frames.push_back(fr);
 
+    add_window_frames();
+
     // Energy at the quiet window edges
     for (int c = 0; c < 8; c++) begin
       fr = new_frame(0, 0);
@@ -1264,6 +1446,120 @@ module tb_sup_lane;
     finish_phase("phase A", 0);
   endtask
 
+  // Responses to windows: good or with one bit flipped, with a number of words
+  function automatic response_t ranging_response(int delim, int onu, bit good, int words);
+    response_t resp;
+    logic [31:0] word0;
+    logic [31:0] word1;
+    resp = new();
+    resp.delim = delim;
+    word0 = {24'h000000, 8'(onu)};
+    word1 = {16'h0000, crc16({word0, 16'h0000})};
+    if (!good) word1[$urandom_range(0, 15)] ^= 1'b1;
+    if (words > 0) resp.words.push_back(word0);
+    if (words > 1) resp.words.push_back(word1);
+    return resp;
+  endfunction
+
+  function automatic response_t discovery_response(int delim, bit good, int words);
+    response_t resp;
+    logic [31:0] sn_high;
+    logic [31:0] sn_low;
+    logic [31:0] last;
+    resp = new();
+    resp.delim = delim;
+    sn_high = $urandom();
+    sn_low = $urandom();
+    last = {16'h0000, crc16_words({sn_high, sn_low, 16'h0000}, 80)};
+    if (!good) last[$urandom_range(0, 15)] ^= 1'b1;
+    if (words > 0) resp.words.push_back(sn_high);
+    if (words > 1) resp.words.push_back(sn_low);
+    if (words > 2) resp.words.push_back(last);
+    return resp;
+  endfunction
+
+  // Windows that run into the next frame, every ranging outcome and quiet-window marking
+  task automatic add_window_frames();
+    frame_t fr;
+    int offsets[$];
+
+    // A ranging response straddles the boundary; the second response is ignored
+    fr = new_frame(FRAME_WORDS + 2000, `ELD_WIN_RANGING);
+    fr.window_onu = 77;
+    fr.responses.push_back(ranging_response(FRAME_WORDS - 2, 77, 1'b1, 2));
+    frames.push_back(fr);
+    fr = new_frame(2000, `ELD_WIN_RANGING);
+    fr.window_cont = 1'b1;
+    fr.window_onu = 77;
+    fr.responses.push_back(ranging_response(300, 77, 1'b1, 2));
+    offsets = '{0, 1};
+    fill_offsets(fr, offsets, 8);
+    frames.push_back(fr);
+
+    // Discovery in both parts, a second delimiter cutting a response, and a withheld next map
+    fr = new_frame(FRAME_WORDS + 1500, `ELD_WIN_DISCOVERY);
+    fr.responses.push_back(discovery_response(1000, 1'b1, 3));
+    fr.responses.push_back(discovery_response(1100, 1'b0, 3));
+    fr.responses.push_back(discovery_response(2000, 1'b1, 1));
+    fr.responses.push_back(discovery_response(2002, 1'b1, 3));
+    frames.push_back(fr);
+    fr = new_frame(1500, `ELD_WIN_DISCOVERY);
+    fr.window_cont = 1'b1;
+    fr.withheld = 1'b1;
+    fr.responses.push_back(discovery_response(500, 1'b1, 3));
+    fr.responses.push_back(discovery_response(1500 - 2, 1'b1, 3));
+    frames.push_back(fr);
+
+    // Each outcome of a ranging window that ends in its own frame
+    for (int c = 0; c < 5; c++) begin
+      fr = new_frame(400, `ELD_WIN_RANGING);
+      fr.window_onu = 5 + c;
+      case (c)
+        0: ;
+        1: fr.responses.push_back(ranging_response(60, 99, 1'b1, 2));
+        2: fr.responses.push_back(ranging_response(60, 6, 1'b0, 2));
+        3: fr.responses.push_back(ranging_response(60, 8, 1'b1, 1));
+        default: fr.responses.push_back(ranging_response(397, 9, 1'b1, 2));
+      endcase
+      offsets = '{0, 0};
+      fill_offsets(fr, offsets, 8);
+      frames.push_back(fr);
+    end
+
+    // A withheld own map loses its ranging window and takes no response
+    fr = new_frame(400, `ELD_WIN_RANGING);
+    fr.withheld = 1'b1;
+    fr.window_onu = 12;
+    fr.responses.push_back(ranging_response(60, 12, 1'b1, 2));
+    frames.push_back(fr);
+
+    // Energy in a quiet window that a window runs through: at its last position, before it,
+    // and a response meeting energy at the frame's end
+    for (int c = 0; c < 3; c++) begin
+      fr = new_frame(FRAME_WORDS, `ELD_WIN_DISCOVERY);
+      case (c)
+        0: begin
+          fr.energy_from.push_back(FRAME_WORDS - filter - 1);
+          fr.energy_to.push_back(FRAME_WORDS - 1);
+        end
+        1: begin
+          fr.energy_from.push_back(fr.quiet_start);
+          fr.energy_to.push_back(fr.quiet_start + filter + 5);
+        end
+        default: begin
+          fr.responses.push_back(discovery_response(FRAME_WORDS - 4, 1'b1, 3));
+          fr.energy_from.push_back(FRAME_WORDS - 4 - 17 - filter);
+          fr.energy_to.push_back(FRAME_WORDS - 4 - 17);
+        end
+      endcase
+      frames.push_back(fr);
+    end
+    fr = new_frame(0, 0);
+    offsets = '{0, 0};
+    fill_offsets(fr, offsets, 8);
+    frames.push_back(fr);
+  endtask
+
   // Phase B: guard 16, release 4, margin 8, count 2, stale frames, stuck lasers and a line drop
   task automatic phase_b();
     frame_t fr;
@@ -1285,6 +1581,11 @@ module tb_sup_lane;
       fill_random(fr);
       frames.push_back(fr);
     end
+
+    // A long ranging window whose next frame is never mapped loses its remainder
+    fr = new_frame(FRAME_WORDS + 2500, `ELD_WIN_RANGING);
+    fr.window_onu = 21;
+    frames.push_back(fr);
 
     // A frame whose timeline arrives after its boundary
     fr = new_frame(0, 0);
@@ -1341,6 +1642,15 @@ module tb_sup_lane;
       fill_random(fr);
       frames.push_back(fr);
     end
+
+    // The line drops during a ranging window
+    fr = new_frame(2500, `ELD_WIN_RANGING);
+    fr.window_onu = 33;
+    fr.cut = 1500;
+    frames.push_back(fr);
+    fr = new_frame(0, 0);
+    fill_random(fr);
+    frames.push_back(fr);
 
     cut_reports = 0;
     evaluate_all();
@@ -1483,6 +1793,12 @@ module tb_sup_lane;
     phase_b();
     phase_c();
     phase_d();
+    if (!seen_outcomes.exists(0) || !seen_outcomes.exists(`ELD_IERR_RNG_NONE)
+        || !seen_outcomes.exists(`ELD_IERR_RNG_ONU) || !seen_outcomes.exists(`ELD_IERR_RNG_CRC)
+        || !seen_outcomes.exists(`ELD_IERR_RNG_LOST)) begin
+      $error("not every ranging outcome was reached");
+      errors++;
+    end
     if (errors != 0) begin
       $fatal(1, "TEST FAILED: %0d errors", errors);
     end
