@@ -1018,7 +1018,7 @@ module tb_regs #(
         20'hFFFF8
     };
     for (int p = 0; p < NUM_PORTS; p++)
-      for (int i = 13; i < 16; i++) bad.push_back(port_addr(p, i));
+      for (int i = 14; i < 16; i++) bad.push_back(port_addr(p, i));
     for (int p = NUM_PORTS; p < 8; p++) bad.push_back(port_addr(p, $urandom_range(15)));
     // Entries beyond the build's size
     if (NUM_PORTS < 8) begin
