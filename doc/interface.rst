@@ -924,8 +924,9 @@ The cases below follow from the rules above and from those of the timeline:
    * - no map is built for the next frame (the port disabled at that tick, an
        overrun, ``DBA_ENABLE`` cleared)
      - the remainder is dropped and no response in it is taken. The lane
-       records ``RNG_LOST`` for an undecided ranging window when it takes the
-       next header after the window's own frame.
+       records ``RNG_LOST`` for an undecided ranging window at the end of the
+       window's own frame, because a response can still arrive in the own part
+       after the lane has taken the next header.
    * - the lane does not check the window's own frame (the port disabled at
        its boundary, a stale header)
      - ``RNG_LOST`` for a ranging window, when the lane discards the frame
