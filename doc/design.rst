@@ -38,7 +38,8 @@ Units
      - layout, descriptors, map FIFO and timeline FIFO per port
    * - Burst supervisor
      - ``eld_sup_*``
-     - eight lanes: timeline following, classification, parsing, rogue
+     - eight lanes: timeline following, classification, parsing, rogue,
+       window responses and ranging outcomes
    * - Report ingest
      - ``eld_ingest``
      - report checks, report table writes, per-port barrier
@@ -170,8 +171,10 @@ DBA to map builder
 
 For each enabled port, before pass 2, the DBA offers a frame start on
 ``map_frame_valid``/``map_frame_ready`` with port, frame (``F + 1 + LEAD``),
-lead, window kind, ONU and length, usable end ``U``, quiet start and length, and
-guard. In the cycle it accepts, the map builder answers ``map_frame_withhold``,
+lead, window kind, ONU, length and ``continued``, usable end ``U``, quiet start
+and length, and guard. The window fields describe the window's part that the
+map carries: the own window with its full length ``L``, the remainder with
+``continued`` set, or none (kind 0, length 0). In the cycle it accepts, the map builder answers ``map_frame_withhold``,
 set when the port's map FIFO has fewer than 772 free entries. The DBA then runs
 pass 2 and offers each allocation with ``G > 0`` on
 ``map_grant_valid``/``map_grant_ready``: local allocation, ONU, payload length,
@@ -229,8 +232,11 @@ Each lane drives:
   word of the allocation, last word (normal end), and close (early end, with or
   without a word);
 * drift channel: ONU, offset ``d`` (signed) and the equalization delay sent;
-* window-response channel to ranging and discovery;
-* error events for burst classes, FEC corrections and rogue declarations.
+* discovery channel: serial number, ``Xr`` and the window's own frame of each
+  complete discovery response with a good CRC;
+* ranging channel: ONU and ``Xr`` of each ranged window;
+* error events for burst classes, FEC corrections, rogue declarations and
+  failed ranging windows, and the ranged and failed counts of ``RANGING``.
 
 The words of a report flagged missing, which ingest ignores, are the line data
 at their positions, received or not, except that a word at or after the position
@@ -263,3 +269,44 @@ sample each, and a lane is held off for at most one cycle while bursts end at
 least 31 cycles apart, so a sample never finds the previous one still waiting.
 The lanes therefore have no drop counter, and the lane checker asserts that
 every sample is taken.
+
+Ranging and discovery windows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The DBA keeps, per port, the last frame it mapped and the remainder that frame
+owes to the next one (kind, ONU and ``L - 38880``). A remainder is recorded when
+an own window longer than the frame is placed in a map that is sent. Three
+pipeline stages compare the frame of the coming pass (``frame_number + 2 +
+LEAD`` before the tick) with each port's last mapped frame and give two flags
+per port: ``port_hold`` (the coming pass carries the remainder) and
+``port_stale`` (the coming frame is at or before the last mapped one). The
+inputs change only at ticks and during passes, so the flags have settled long
+before the next tick.
+
+The frame core reads the flags at the tick and takes a port's window request
+only when the DBA is idle, the port is enabled and neither flag is set; it
+latches kind 0 for every port whose request stays pending. The DBA keeps the
+flags of the tick for its pass, skips a stale port as if it were disabled, and
+places the remainder, the own window (``L`` of 21 or more) or nothing. A tick
+counts as an overrun when the DBA was busy in the tick's cycle, so the frame
+core and the DBA judge it alike. The map builder starts its cursor at
+``min(W, 38880)``, which is also the end cursor of a map without grants.
+
+In each lane, ``eld_sup_window`` follows one window at a time. A checked own
+window record opens the context; an own ranging window in a frame that is
+discarded or withheld records ``RNG_LOST`` at once. The own part ends at ``L``
+or at the boundary. At the boundary a window longer than the frame goes on only
+when the frame right after it is checked and its first record is the continued
+window, and the lane has not taken a header of another frame meanwhile;
+otherwise the window closes as dropped. Responses are taken from checked
+parts only, with ``Xr = 38880 + x`` in the continued part, and a response's
+words may cross the boundary. The response words and the CRC are kept as they
+arrive; the CRC check, the ONU compare and the outcome follow in two registered
+stages, so a response can end in every cycle. Ranging outcomes leave on two
+event sources of the lane: outcomes of an open window, and ``RNG_LOST`` of a
+window record that was never checked.
+
+In a quiet window that a window part runs into, the tracker holds the rogue mark
+(``mark_hold``) on every position but the quiet window's last, and the counter
+runs on as usual.
+
