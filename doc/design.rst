@@ -198,7 +198,7 @@ its fields in bits 42 to 0:
      - [50] 1, ONU [49:42], start [41:26], preamble [25:20], delimiter code
        [19:18], equalization delay [17:0]
    * - header (kind 0)
-     - frame number [31:0]
+     - withheld [32], frame number [31:0]
    * - window (kind 1)
      - window kind [42:41], continued [40], ONU [39:32], start [31:16], length
        [15:0]
