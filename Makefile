@@ -115,6 +115,9 @@ MODEL_TESTS := model_tests model_loop
 # Tests that are known to fail, one a line with its reason in a comment above,
 # as a test id (unit-common_fifo.3-vl) or a pattern (unit-common_fifo.3-%)
 KNOWN_FAILING :=
+# The reference model records no ranging outcome yet, so the RNG_NONE of the
+# unanswered ranging window in port 0's record is reported as unexpected
+KNOWN_FAILING += top-windows@%
 
 # Modules that elaboration keeps as black boxes besides the SRAM macros
 ELAB_BLACKBOXES :=
