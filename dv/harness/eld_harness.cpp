@@ -40,6 +40,7 @@ Harness::Harness(const BuildParams& build, uint32_t seed_value, const std::strin
   context_->fatalOnError(false);
   trace_axi = std::getenv("ELD_TRACE_AXI") != nullptr;
   trace_frames = std::getenv("ELD_TRACE_FRAMES") != nullptr;
+  model.trace_buffer = std::getenv("ELD_TRACE_BUFFER") != nullptr;
   if (const char* skew = std::getenv("ELD_AXI_W_SKEW")) axi_w_skew_fixed_ = std::atoi(skew);
   axi_prime_writes = std::getenv("ELD_AXI_PRIME_WRITES") != nullptr;
   if (const char* delay = std::getenv("ELD_LINE_RELEASE_DELAY")) line_release_delay = std::atoll(delay);
@@ -279,6 +280,10 @@ void Harness::core_rise() {
       fail("upstream beat with tdest " + std::to_string(up.dest));
     } else {
       dut_beats[up.dest].push_back({up, core_cycle});
+      model.payload_taken(up.dest, line_cycle);
+      if (model.trace_buffer)
+        std::printf("TRACE beat port %d tid %d last %d user 0x%02x at line %lld\n", up.dest, up.tid, up.last,
+                    up.user, static_cast<long long>(line_cycle));
       compare_beats(up.dest);
     }
   }
@@ -519,6 +524,8 @@ void Harness::frame_hook() {
       if (found != recorded.end()) recorded.erase(found);
     }
   }
+  for (const auto& undecided : model.buffer_undecided) fail("payload buffer outcome cannot be predicted: " + undecided);
+  model.buffer_undecided.clear();
   if (before_passes) before_passes();
   model.run_passes(line_cycle);
 
@@ -642,7 +649,7 @@ void Harness::core_reset_release() {
 void Harness::core_reset_assert() {
   note("core reset asserted");
   top_->rst = 1;
-  reset_checks_from_ = core_cycle + 3;
+  reset_checks_from_ = core_cycle + 1;
   core_in_reset = true;
   reset_beats_dropped_ = 0;
   reset_descriptors_dropped_ = 0;

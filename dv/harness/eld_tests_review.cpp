@@ -421,94 +421,57 @@ static void test_port_disable(Harness& h) {
   h.finish_traffic();
 }
 
-// R11: output held off across several allocations
+// R11: output held off through whole frames of traffic and opened for set spans in the quiet
+// window, where no payload word is on its way, so that the model can predict every outcome
 static void test_buffer_overflow(Harness& h) {
   h.power_on();
   h.wait_init_done();
   PortSetup setup;
-  setup.onus = 16;
-  setup.allocs = 64;
-  setup.load = 1.3;
-  setup.nonassured = 1000;
-  setup.max = 2000;
+  setup.onus = 8;
+  setup.allocs = 16;
+  setup.fixed = 0;
+  setup.assured = 64;
+  setup.nonassured = 0;
+  setup.max = 0;
+  setup.weight = 0;
+  setup.load = 0.0186;
   int ports = std::min(2, h.params.ports);
   for (int p = 0; p < ports; ++p) setup_port(h, p, setup);
-  h.relaxed_payload = true;
+  const int quiet = 4000;
+  const int hold_from = kFrameWords - quiet + 1000;
+  h.queue_write(kRegQuiet, quiet);
   h.start_scheduler((1u << ports) - 1, 0);
-  h.wait_frames(6);
-  h.wait_line_position(1000);
-  h.up_ready_forced_low = true;
-  uint64_t stalled_before = h.up_stall_cycles;
-  uint64_t beats_before = h.dut_beats[0].size();
-  h.run_core_cycles(20000);
-  h.up_ready_forced_low = false;
-  h.note("output held for 20000 cycles, " + std::to_string(h.up_stall_cycles - stalled_before) +
-         " of them with a beat waiting; " + std::to_string(h.model.expected_beats[0].size()) +
-         " beats expected so far, " + std::to_string(h.dut_beats[0].size() - beats_before) + " delivered during the hold");
-  h.wait_frames(1);
-  h.write(kRegCtrl, 0);
   h.wait_frames(3);
-  h.run_core_cycles(20000);
 
-  // Match per port: complete, closed with poison, or dropped whole
+  // Open spans in core cycles after a frame held whole: partly drained, drained, none
+  const int kFull = 2400;
+  const int opens[] = {40, kFull, 0, kFull, 100, 60, kFull, kFull};
+  h.up_ready_probability = 1.0;
+  for (int open : opens) {
+    h.wait_line_position(hold_from);
+    h.up_ready_forced_low = true;
+    h.wait_line_position(100);
+    h.wait_line_position(hold_from);
+    h.up_ready_forced_low = false;
+    h.run_core_cycles(open);
+    h.up_ready_forced_low = true;
+    uint64_t* counts = h.model.buffer_outcomes[0];
+    h.note("output opened for " + std::to_string(open) + " cycles; port 0 so far: complete " +
+           std::to_string(counts[kBufferComplete]) + ", closed " + std::to_string(counts[kBufferClosed]) +
+           ", dropped " + std::to_string(counts[kBufferDropped]));
+  }
+  h.up_ready_forced_low = false;
+  h.up_ready_probability = 0.8;
+  h.finish_traffic();
+
+  // Every outcome must have been reached and agreed with the model beat by beat
   for (int p = 0; p < ports; ++p) {
-    std::vector<std::vector<Beat>> want, seen;
-    std::vector<Beat> packet;
-    for (const Beat& beat : h.model.expected_beats[p]) {
-      packet.push_back(beat);
-      if (beat.last) {
-        want.push_back(packet);
-        packet.clear();
-      }
-    }
-    for (const UpBeat& beat : h.dut_beats[p]) {
-      packet.push_back(beat.beat);
-      if (beat.beat.last) {
-        seen.push_back(packet);
-        packet.clear();
-      }
-    }
-    if (!packet.empty()) h.fail("port " + std::to_string(p) + " ends inside a packet");
-    size_t j = 0;
-    int complete = 0, closed = 0, dropped = 0;
-    auto same_beat = [](const Beat& x, const Beat& y) {
-      int lanes = __builtin_popcount(y.keep) / 4;
-      if (x.tid != y.tid || x.keep != y.keep) return false;
-      for (int i = 0; i < lanes; ++i)
-        if (x.data[i] != y.data[i]) return false;
-      return true;
-    };
-    for (size_t i = 0; i < want.size(); ++i) {
-      if (j < seen.size() && seen[j].size() == want[i].size() &&
-          std::equal(seen[j].begin(), seen[j].end(), want[i].begin(), same_beat)) {
-        complete++;
-        j++;
-        continue;
-      }
-      if (j < seen.size() && seen[j].front().tid == want[i].front().tid &&
-          seen[j].size() <= want[i].size() && seen[j].back().user == 0xFF) {
-        bool prefix = true;
-        for (size_t k = 0; k + 1 < seen[j].size(); ++k) prefix = prefix && same_beat(seen[j][k], want[i][k]);
-        if (prefix && seen[j].front().data[0] == want[i].front().data[0]) {
-          closed++;
-          h.model.payload_overflow(p, want[i].front().tid, false, want[i].back().user != 0xFF, h.line_cycle);
-          j++;
-          continue;
-        }
-      }
-      dropped++;
-      h.model.payload_overflow(p, want[i].front().tid, true, want[i].back().user != 0xFF, h.line_cycle);
-    }
-    if (j != seen.size())
-      h.fail("port " + std::to_string(p) + ": " + std::to_string(seen.size() - j) +
-             " delivered packets match no expected allocation");
-    h.note("port " + std::to_string(p) + ": complete " + std::to_string(complete) + ", closed " +
-           std::to_string(closed) + ", dropped " + std::to_string(dropped));
-    uint64_t status = h.read(record_reg(p, kRregStatus), false);
-    if ((closed || dropped) && !(status & kStUe)) h.fail("overflow without a UE in the port record");
-    if (closed + dropped == 0) h.fail("the output hold-off caused no overflow; the test did not reach its case");
-    h.model.expected_beats[p].clear();
-    h.dut_beats[p].clear();
+    uint64_t* counts = h.model.buffer_outcomes[p];
+    h.note("port " + std::to_string(p) + ": complete " + std::to_string(counts[kBufferComplete]) +
+           ", closed " + std::to_string(counts[kBufferClosed]) + ", dropped " +
+           std::to_string(counts[kBufferDropped]));
+    if (!counts[kBufferComplete] || !counts[kBufferClosed] || !counts[kBufferDropped])
+      h.fail("port " + std::to_string(p) + " did not reach every buffer outcome");
   }
 }
 

@@ -11,6 +11,7 @@ using namespace eld;
 int main(int argc, char** argv) {
   BuildParams params{2, 32, 64};
   Model model(params);
+  model.payload_unbounded = true;
   OnuPopulation onus(params, 3);
   std::mt19937 rng(3);
   model.set_init_done(true);

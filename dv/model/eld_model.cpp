@@ -143,6 +143,8 @@ void Model::core_reset() {
     expected_maps[p].clear();
     timeline[p].clear();
     expected_beats[p].clear();
+    buffer_[p] = PayloadBuffer();
+    for (auto& count : buffer_outcomes[p]) count = 0;
     rogue_streak_[p] = 0;
     map_withheld_forced[p] = false;
     tick_window_kind_[p] = 0;
@@ -156,6 +158,7 @@ void Model::core_reset() {
   passes_run = 0;
   last_tick_frame = 0xFFFFFFFF;
   records.reset();
+  buffer_undecided.clear();
   for (auto& injection : table_injection) injection = TableInjection();
   init_done_ = false;
   frame_valid_ = false;
@@ -182,27 +185,92 @@ int Model::usable_end(int p) const {
   return std::min(static_cast<int>(port[p].effective_capacity()), kFrameWords - quiet_interval());
 }
 
-void Model::record_error(const ErrorEvent& event, bool optional) {
-  records.record(event, optional);
+void Model::record_error(const ErrorEvent& event) {
+  records.record(event);
   event_log.push_back(event);
 }
 
-void Model::payload_overflow(int p, uint32_t global_alloc, bool dropped_whole, bool expected_complete,
-                             int64_t now_line) {
-  ErrorEvent event;
-  event.record = p;
-  event.severity = kSevUe;
-  event.code = dropped_whole ? kCodeAllocDropped : kCodeBufOverflow;
-  event.addr = global_alloc;
-  event.covered = !dropped_whole;
-  event.time = now_line;
-  record_error(event);
+void Model::payload_taken(int p, int64_t line_time) {
+  buffer_[p].taken.push_back(line_time);
+}
 
-  // Move a packet counted as sent to closed or dropped
-  if (expected_complete) {
-    port[p].packets_sent--;
-    port[p].packets_closed++;
+// Beats of the port taken at the output before a line time
+int64_t Model::taken_before(int p, int64_t line_time) const {
+  const auto& taken = buffer_[p].taken;
+  return std::lower_bound(taken.begin(), taken.end(), line_time) - taken.begin();
+}
+
+// Decide whether a beat finds room: 1 written, 0 refused. The beat reaches the buffer some time
+// between its completing word and that word plus the input latency, so the outcome is certain
+// only when the output took no beat of the port in that span while the buffer was at its limit.
+int Model::buffer_write(int p, const PacketBeat& packet_beat) {
+  PayloadBuffer& b = buffer_[p];
+  if (payload_unbounded) return 1;
+
+  // Another port's beats may hold the shared output stage
+  bool alone = true;
+  for (int q = 0; q < params.ports; ++q)
+    if (q != p && (port[q].enable || buffer_[q].written > static_cast<int64_t>(buffer_[q].taken.size())))
+      alone = false;
+  auto held = [&](int64_t outstanding, bool most) {
+    int64_t staged = std::min<int64_t>(kOutputStageBeats, outstanding);
+    return outstanding - (most && !alone ? 0 : staged);
+  };
+  int64_t most = held(b.written - taken_before(p, packet_beat.last_time), true);
+  int64_t least = held(b.written - taken_before(p, packet_beat.last_time + kPayloadLatencyWords), false);
+  if (most < kPayloadBufferBeats - 1) return 1;
+  if (least >= kPayloadBufferBeats - 1) return 0;
+  buffer_undecided.push_back("port " + std::to_string(p) + " allocation " +
+                             std::to_string(packet_beat.beat.tid) +
+                             ": the output took a beat of the port while the buffer was at its limit and this beat was on its way");
+  return 1;
+}
+
+// Pass one allocation's beats through the port's buffer into the expected output
+int Model::buffer_packet(int p, const std::vector<PacketBeat>& packet, bool& any_poison) {
+  PayloadBuffer& b = buffer_[p];
+  int outcome = kBufferComplete;
+  any_poison = false;
+  for (size_t i = 0; i < packet.size(); ++i) {
+    const PacketBeat& item = packet[i];
+    if (buffer_write(p, item)) {
+      expected_beats[p].push_back(item.beat);
+      b.written++;
+      any_poison = any_poison || item.poisoned;
+      continue;
+    }
+    if (trace_buffer)
+      std::printf("TRACE buffer port %d allocation %d beat %zu refused at line %lld: %lld written, %lld taken\n", p,
+                  item.beat.tid, i, static_cast<long long>(item.last_time), static_cast<long long>(b.written),
+                  static_cast<long long>(taken_before(p, item.last_time)));
+
+    // The first beat refused drops the allocation whole; a later one is replaced by a closing beat
+    ErrorEvent event;
+    event.record = p;
+    event.severity = kSevUe;
+    event.addr = static_cast<uint32_t>(item.beat.tid);
+    event.time = item.last_time;
+    if (i == 0) {
+      outcome = kBufferDropped;
+      event.code = kCodeAllocDropped;
+    } else {
+      outcome = kBufferClosed;
+      event.code = kCodeBufOverflow;
+      event.covered = true;
+      Beat close;
+      close.tid = item.beat.tid;
+      close.dest = p;
+      close.keep = 0xF;
+      close.last = true;
+      close.user = 0xFF;
+      expected_beats[p].push_back(close);
+      b.written++;
+    }
+    record_error(event);
+    break;
   }
+  buffer_outcomes[p][outcome]++;
+  return outcome;
 }
 
 void Model::frame_start(int64_t now_line, int64_t now_core) {
@@ -239,15 +307,12 @@ void Model::frame_start(int64_t now_line, int64_t now_core) {
 }
 
 void Model::advance_core(int64_t now_core) {
-  auto& primary = records.variants[0].records;
   for (int n = 0; n < kNumRecords; ++n) {
-    Record& record = primary[n];
+    Record& record = records.at(n);
     if (record.inject_at < 0 || now_core < record.inject_at) continue;
     int kind = bits(record.pfgctl, 3, 1);
-    for (auto& variant : records.variants) {
-      variant.records[n].inject_at = -1;
-      variant.records[n].pfgctl &= ~1ull;
-    }
+    record.inject_at = -1;
+    record.pfgctl &= ~1ull;
     if (n < 8) {
       static const Severity severity_of[5] = {kSevNone, kSevCe, kSevUe, kSevDe, kSevCi};
       if (kind >= 1 && kind <= 4) {
@@ -257,7 +322,6 @@ void Model::advance_core(int64_t now_core) {
         event.code = kCodeInjected;
         event.source = kSerrPort;
         event.addr = 0;
-        event.coverage_free = true;
         event.addr_known = true;
         event.time = now_core * 81 / 125;
         record_error(event);
@@ -326,14 +390,14 @@ int Model::write(uint32_t addr, uint64_t data, uint8_t strb, int64_t now_core) {
       case kRregMisc0: records.write_misc(n, 0, data); break;
       case kRregMisc1: records.write_misc(n, 1, data); break;
       case kRregPfgctl:
-        for (auto& variant : records.variants) {
-          Record& record = variant.records[n];
-          record.pfgctl = data & 0xF;
-          record.inject_at = (data & 1) ? now_core + static_cast<int64_t>(record.pfgcdn) : -1;
-        }
+      {
+        Record& record = records.at(n);
+        record.pfgctl = data & 0xF;
+        record.inject_at = (data & 1) ? now_core + static_cast<int64_t>(record.pfgcdn) : -1;
         break;
+      }
       case kRregPfgcdn:
-        for (auto& variant : records.variants) variant.records[n].pfgcdn = data & 0xFFFFFFFFull;
+        records.at(n).pfgcdn = data & 0xFFFFFFFFull;
         break;
       default: break;
     }

@@ -78,6 +78,9 @@ struct Beat {
   uint8_t user = 0;
 };
 
+// Outcome of one allocation at its port's payload buffer
+enum BufferOutcome { kBufferComplete = 0, kBufferClosed, kBufferDropped };
+
 // Per-burst outcome of supervision, for tests
 struct BurstOutcome {
   uint32_t frame = 0;
@@ -221,12 +224,14 @@ class Model {
   bool dba_enable() const { return ctrl & 1; }
 
   // Record an error and log it
-  void record_error(const ErrorEvent& event, bool optional = false);
+  void record_error(const ErrorEvent& event);
 
-  // An allocation that the port's payload buffer could not take, as the output showed it:
-  // closed early (BUF_OVERFLOW) or dropped whole (ALLOC_DROPPED)
-  void payload_overflow(int port, uint32_t global_alloc, bool dropped_whole, bool expected_complete,
-                        int64_t now_line);
+  // Payload buffer: a beat of the port taken at the output, at a line cycle
+  void payload_taken(int port, int64_t line_time);
+  bool payload_unbounded = false;
+  bool trace_buffer = false;
+  std::vector<std::string> buffer_undecided;
+  uint64_t buffer_outcomes[kMaxPorts][3] = {};
 
  private:
   void pass_port(int p, uint32_t frame, int window_kind, int window_onu, int window_len,
@@ -235,6 +240,22 @@ class Model {
   void record_table(int table, ReadCheck check, uint64_t index, int64_t time);
   void apply_drift(int p, int onu_local, uint32_t frame, uint32_t value);
   uint32_t eqd_now(int p, int onu_local) const;
+
+  // Beats of one port written to and taken from its payload buffer
+  struct PayloadBuffer {
+    int64_t written = 0;
+    std::vector<int64_t> taken;
+  };
+  struct PacketBeat {
+    Beat beat;
+    int64_t first_time = 0;
+    int64_t last_time = 0;
+    bool poisoned = false;
+  };
+  int64_t taken_before(int p, int64_t line_time) const;
+  int buffer_write(int p, const PacketBeat& beat);
+  int buffer_packet(int p, const std::vector<PacketBeat>& packet, bool& any_poison);
+  PayloadBuffer buffer_[kMaxPorts];
 
   bool init_done_ = false;
   bool frame_valid_ = false;

@@ -22,6 +22,9 @@ constexpr int kNumRecords = 12;
 constexpr uint32_t kGsinceMax = 4194303;
 constexpr uint32_t kEqdMax = 262143;
 constexpr int kCodewordWords = 62;
+constexpr int kPayloadBufferBeats = 128;
+constexpr int kOutputStageBeats = 2;
+constexpr int kPayloadLatencyWords = 64;
 
 // Descriptor types
 constexpr uint64_t kDescHeader = 0x1;

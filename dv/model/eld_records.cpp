@@ -60,7 +60,6 @@ void Record::record(const ErrorEvent& event) {
     recorded.clear();
     recorded.push_back(syndrome);
     any_uncovered_ue = event.severity == kSevUe && !event.covered;
-    uet_free = event.coverage_free;
     first_severity = event.severity;
     return;
   }
@@ -76,7 +75,6 @@ void Record::record(const ErrorEvent& event) {
     status &= ~kStUetMask;
     any_uncovered_ue = true;
   }
-  if (event.coverage_free) uet_free = true;
   recorded.push_back(syndrome);
 }
 
@@ -89,7 +87,6 @@ void Record::write_status(uint64_t value) {
     status &= ~(0xFFFFull | kStUetMask);
     recorded.clear();
     any_uncovered_ue = false;
-    uet_free = false;
     first_severity = kSevNone;
   }
 }
@@ -107,70 +104,46 @@ bool Record::eri() const {
 
 bool Record::cri() const { return (status & kStCi) && (ctlr & (1 << 9)); }
 
-void RecordFile::reset() {
+void RecordSet::reset() {
   for (int n = 0; n < kNumRecords; ++n) records[n].reset(n < 8);
 }
 
-void RecordFile::record(const ErrorEvent& event) { records[event.record].record(event); }
+void RecordSet::record(const ErrorEvent& event) { records[event.record].record(event); }
 
-void RecordSet::reset() {
-  for (auto& variant : variants) variant.reset();
-  alive[0] = alive[1] = true;
-}
+void RecordSet::write_status(int record, uint64_t value) { records[record].write_status(value); }
 
-void RecordSet::record(const ErrorEvent& event, bool optional) {
-  if (!optional) variants[0].record(event);
-  variants[1].record(event);
-}
-
-void RecordSet::write_status(int record, uint64_t value) {
-  for (auto& variant : variants) variant.records[record].write_status(value);
-}
-
-void RecordSet::write_ctlr(int record, uint64_t value) {
-  for (auto& variant : variants) variant.records[record].ctlr = value & 0x30D;
-}
+void RecordSet::write_ctlr(int record, uint64_t value) { records[record].ctlr = value & 0x30D; }
 
 void RecordSet::write_misc(int record, int which, uint64_t value) {
-  for (auto& variant : variants) {
-    if (which == 0)
-      variant.records[record].misc0 = value & ((0xFFull << 32) | (1ull << 47));
-    else
-      variant.records[record].misc1 = value & 0xFFFFFFFFFFull;
-  }
+  if (which == 0)
+    records[record].misc0 = value & ((0xFFull << 32) | (1ull << 47));
+  else
+    records[record].misc1 = value & 0xFFFFFFFFFFull;
 }
 
 void RecordSet::write_addr(int record, uint64_t value) {
   // Hold the written value as the address of every syndrome kept so far
-  for (auto& variant : variants) {
-    variant.records[record].addr = value;
-    for (auto& syndrome : variant.records[record].recorded) {
-      syndrome.addr = value;
-      syndrome.addr_known = true;
-    }
+  records[record].addr = value;
+  for (auto& syndrome : records[record].recorded) {
+    syndrome.addr = value;
+    syndrome.addr_known = true;
   }
 }
 
-Record& RecordSet::primary() { return variants[alive[0] ? 0 : 1].records[0]; }
-
-const Record& RecordSet::view(int record) const {
-  return variants[alive[0] ? 0 : 1].records[record];
-}
-
 bool RecordSet::irq_fhi() const {
-  for (const auto& record : variants[alive[0] ? 0 : 1].records)
+  for (const auto& record : records)
     if (record.fhi()) return true;
   return false;
 }
 
 bool RecordSet::irq_eri() const {
-  for (const auto& record : variants[alive[0] ? 0 : 1].records)
+  for (const auto& record : records)
     if (record.eri()) return true;
   return false;
 }
 
 bool RecordSet::irq_cri() const {
-  for (const auto& record : variants[alive[0] ? 0 : 1].records)
+  for (const auto& record : records)
     if (record.cri()) return true;
   return false;
 }
@@ -187,7 +160,7 @@ std::string compare_record(const Record& expected, const RecordReadback& seen, i
     out << "MISC1 " << hex64(seen.misc1) << " expected " << hex64(expected.misc1) << "; ";
 
   // UET: exact when an uncovered UE was recorded, otherwise either reading of the rule
-  if ((expected.status & kStUe) && !expected.uet_free) {
+  if (expected.status & kStUe) {
     uint64_t uet = bits(seen.status, 21, 20);
     bool ok = expected.any_uncovered_ue ? uet == 0
                                         : (uet == 1 || (uet == 0 && expected.first_severity != kSevUe));
@@ -220,22 +193,8 @@ std::string compare_record(const Record& expected, const RecordReadback& seen, i
   return out.str();
 }
 
-std::string RecordSet::compare(int record, const RecordReadback& seen, int64_t slack) {
-  std::string first_error;
-  bool any = false;
-  for (int v = 0; v < 2; ++v) {
-    if (!alive[v]) continue;
-    std::string error = compare_record(variants[v].records[record], seen, slack);
-    if (error.empty())
-      any = true;
-    else {
-      if (first_error.empty()) first_error = error;
-      alive[v] = false;
-    }
-  }
-  if (any) return "";
-  alive[0] = alive[1] = true;
-  return first_error.empty() ? "no live record variant" : first_error;
+std::string RecordSet::compare(int record, const RecordReadback& seen, int64_t slack) const {
+  return compare_record(records[record], seen, slack);
 }
 
 std::string RecordSet::describe(int record) const {

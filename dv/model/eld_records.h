@@ -18,7 +18,6 @@ struct ErrorEvent {
   uint64_t addr = 0;
   bool addr_known = true;
   bool covered = false;
-  bool coverage_free = false;
   int burst_class = -1;
   int64_t time = 0;
 };
@@ -44,7 +43,6 @@ struct Record {
   uint64_t pfgcdn = 0;
   int64_t inject_at = -1;
   bool any_uncovered_ue = false;
-  bool uet_free = false;
   Severity first_severity = kSevNone;
   std::vector<Syndrome> recorded;
 
@@ -58,14 +56,6 @@ struct Record {
   bool cri() const;
 };
 
-// Record file, one copy per permitted reading of the specification
-class RecordFile {
- public:
-  void reset();
-  void record(const ErrorEvent& event);
-  std::vector<Record> records = std::vector<Record>(kNumRecords);
-};
-
 struct RecordReadback {
   uint64_t status;
   uint64_t addr;
@@ -75,26 +65,23 @@ struct RecordReadback {
 
 class RecordSet {
  public:
-  // Variant 1 also records the optional errors
-  RecordSet() : variants(2), alive{true, true} {}
   void reset();
-  void record(const ErrorEvent& event, bool optional = false);
+  void record(const ErrorEvent& event);
   void write_status(int record, uint64_t value);
   void write_ctlr(int record, uint64_t value);
   void write_misc(int record, int which, uint64_t value);
   void write_addr(int record, uint64_t value);
-  Record& primary();
-  const Record& view(int record) const;
+  Record& at(int record) { return records[record]; }
+  const Record& view(int record) const { return records[record]; }
   bool irq_fhi() const;
   bool irq_eri() const;
   bool irq_cri() const;
 
   // Compare one record read from the design; returns an empty string on a match
-  std::string compare(int record, const RecordReadback& seen, int64_t slack);
+  std::string compare(int record, const RecordReadback& seen, int64_t slack) const;
   std::string describe(int record) const;
 
-  std::vector<RecordFile> variants;
-  bool alive[2];
+  std::vector<Record> records = std::vector<Record>(kNumRecords);
 };
 
 std::string compare_record(const Record& expected, const RecordReadback& seen, int64_t slack);

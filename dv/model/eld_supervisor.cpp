@@ -198,57 +198,69 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& sampl
         r.reports_written++;
       }
 
-      // Payload words received in order
+      // Payload words received in order, eight to a beat
       const int first = a_start + 2;
       int received = 0;
       while (received < alloc.len && first + received < parse_end) received++;
       if (received == 0) continue;
       bool complete = received == alloc.len;
-      bool any_poison = false;
-      Beat beat;
-      beat.tid = global_alloc;
-      beat.dest = p;
+      std::vector<PacketBeat> packet;
+      PacketBeat item;
       int lane = 0;
       for (int k = 0; k < received; ++k) {
         int position = first + k;
-        beat.data[lane] = sample_at(samples, position + offset).data;
+        int64_t time = boundary_time + position + offset;
+        if (lane == 0) item.first_time = time;
+        item.last_time = time;
+        item.beat.data[lane] = sample_at(samples, position + offset).data;
         if (poison[position - x]) {
-          beat.user |= 1 << lane;
-          any_poison = true;
+          item.beat.user |= 1 << lane;
+          item.poisoned = true;
         }
         lane++;
         bool closes = complete && k == received - 1;
         if (lane == 8 || closes) {
-          beat.keep = lane == 8 ? 0xFFFFFFFFu : ((1u << (4 * lane)) - 1);
-          beat.last = closes;
-          expected_beats[p].push_back(beat);
-          beat = Beat();
-          beat.tid = global_alloc;
-          beat.dest = p;
+          item.beat.keep = lane == 8 ? 0xFFFFFFFFu : ((1u << (4 * lane)) - 1);
+          item.beat.last = closes;
+          packet.push_back(item);
+          item = PacketBeat();
           lane = 0;
         }
       }
+
+      // An early end closes the packet with the words since the last beat, or one zero word
       if (!complete) {
+        int64_t end_time = boundary_time + first + received + offset;
         if (lane == 0) {
-          beat.data[0] = 0;
+          item.first_time = end_time;
+          item.beat.data[0] = 0;
           lane = 1;
         }
-        beat.keep = (1u << (4 * lane)) - 1;
-        beat.user = 0xFF;
-        beat.last = true;
-        expected_beats[p].push_back(beat);
-        r.packets_closed++;
-      } else {
-        r.packets_sent++;
+        item.last_time = end_time;
+        item.beat.keep = (1u << (4 * lane)) - 1;
+        item.beat.user = 0xFF;
+        item.beat.last = true;
+        packet.push_back(item);
       }
-      if (any_poison || !complete) {
+      for (auto& entry : packet) {
+        entry.beat.tid = global_alloc;
+        entry.beat.dest = p;
+      }
+
+      bool any_poison = false;
+      int outcome = buffer_packet(p, packet, any_poison);
+      if (complete && outcome == kBufferComplete)
+        r.packets_sent++;
+      else
+        r.packets_closed++;
+      if (any_poison) {
         ErrorEvent event;
         event.record = p;
         event.severity = kSevDe;
         event.code = kCodePoisoned;
         event.addr = global_alloc;
         event.time = boundary_time + first + received + offset;
-        record_error(event, !any_poison);
+        record_error(event);
       }
     }
 
