@@ -77,6 +77,7 @@ TOP_TESTS += drift_all_onus@min.1
 TOP_TESTS += sla_uncorrectable@min.1
 TOP_TESTS += port_disable@min.1
 TOP_TESTS += buffer_overflow@min.1
+TOP_TESTS += pass_overrun@min.1
 TOP_TESTS += sla_commit@min.1
 TOP_TESTS += windows@min.1
 TOP_TESTS += map_lead@min.1
@@ -118,6 +119,9 @@ KNOWN_FAILING :=
 # The reference model records no ranging outcome yet, so the RNG_NONE of the
 # unanswered ranging window in port 0's record is reported as unexpected
 KNOWN_FAILING += top-windows@%
+# A line reset between the frame start and port 0's boundary leaves the DBA pass
+# running for good: every later tick is an overrun and no map is sent again.
+KNOWN_FAILING += top-pass_overrun@min.1-vl
 
 # Modules that elaboration keeps as black boxes besides the SRAM macros
 ELAB_BLACKBOXES :=
@@ -363,7 +367,9 @@ VERILATOR_COVERAGE ?= verilator_coverage
 
 # Top-level entries run with coverage: the min ones, because a mid or max harness built
 # with coverage added one branch and no cover point for a build longer than the runs
-COV_TOP_TESTS := $(foreach t,$(TOP_TESTS),$(if $(filter min,$(call top_set,$(t))),$(t)))
+# Known failures are left out, because a failed run leaves no coverage file
+COV_TOP_TESTS := $(foreach t,$(TOP_TESTS),$(if $(filter min,$(call top_set,$(t))),\
+	$(if $(filter top-$(t)-vl,$(KNOWN_FAILING)),,$(t))))
 
 COV_DATS := $(patsubst %,$(COV)/unit-%.dat,$(UNIT_TESTS)) $(patsubst %,$(COV)/top-%.dat,$(COV_TOP_TESTS))
 

@@ -524,8 +524,8 @@ void Harness::frame_hook() {
       if (found != recorded.end()) recorded.erase(found);
     }
   }
-  for (const auto& undecided : model.buffer_undecided) fail("payload buffer outcome cannot be predicted: " + undecided);
-  model.buffer_undecided.clear();
+  for (const auto& undecided : model.undecided) fail("outcome cannot be predicted: " + undecided);
+  model.undecided.clear();
   if (before_passes) before_passes();
   model.run_passes(line_cycle);
 
@@ -689,15 +689,23 @@ void Harness::line_reset_assert() {
   top_->line_rst = 1;
   line_in_reset = true;
 
-  // Bursts that ended before the reset were checked; the frame in progress is dropped after them
+  // Bursts that ended before the reset are checked, including those of the previous frame when
+  // its hook has not run; the frame in progress is dropped after them, and a frame that has not
+  // begun at its port never begins
   if (model.frame_valid()) {
     uint32_t g = model.frame();
+    bool hooked = line_position >= kHookPosition;
     for (int p = 0; p < params.ports; ++p) {
-      auto found = recorded.find({p, g});
       static const std::vector<PhySample> kEmpty;
-      int64_t boundary = frame_start_time.count(g) ? frame_start_time[g] + offset[p] : 0;
-      model.supervise(p, g, found == recorded.end() ? kEmpty : found->second, boundary);
-      if (found != recorded.end()) recorded.erase(found);
+      for (uint32_t f = hooked || g == 0 ? g : g - 1; f <= g; ++f) {
+        auto found = recorded.find({p, f});
+        int64_t boundary = frame_start_time.count(f) ? frame_start_time[f] + offset[p] : 0;
+        if (f < g || line_position >= offset[p])
+          model.supervise(p, f, found == recorded.end() ? kEmpty : found->second, boundary);
+        else
+          model.timeline[p].erase(f);
+        if (found != recorded.end()) recorded.erase(found);
+      }
       plans.erase({p, g});
     }
   }
@@ -730,7 +738,7 @@ void Harness::check_payload_drained() {
   for (int p = 0; p < params.ports; ++p) compare_beats(p);
 }
 
-void Harness::check_records(bool exact_syndrome) {
+void Harness::check_records() {
   for (int n = 0; n < kNumRecords; ++n) {
     if (n < 8 && (ports_unchecked & (1u << n))) continue;
     uint32_t base = kRecordBase + kRecordStride * n;
@@ -739,7 +747,7 @@ void Harness::check_records(bool exact_syndrome) {
     seen.addr = read(base + kRregAddr, false);
     seen.misc0 = read(base + kRregMisc0, false);
     seen.misc1 = read(base + kRregMisc1, false);
-    std::string error = model.records.compare(n, seen, exact_syndrome ? 6000 : 1ll << 40);
+    std::string error = model.records.compare(n, seen);
     if (!error.empty())
       fail("record " + std::to_string(n) + ": " + error + " (model " + model.records.describe(n) + ")");
   }
@@ -772,7 +780,9 @@ void Harness::check_counters() {
            std::to_string(model_closed));
   }
   uint64_t stats = read(kRegDbaStats, false);
-  if (bits(stats, 47, 32) != 0) fail("DBA_STATS reports " + std::to_string(bits(stats, 47, 32)) + " overruns");
+  if (bits(stats, 47, 32) != (model.overruns & 0xFFFF))
+    fail("DBA_STATS reports " + std::to_string(bits(stats, 47, 32)) + " overruns, model " +
+         std::to_string(model.overruns));
   if (!ports_unchecked && bits(stats, 31, 0) != (model.passes_run & 0xFFFFFFFF))
     fail("DBA_STATS passes " + std::to_string(bits(stats, 31, 0)) + ", model " +
          std::to_string(model.passes_run));

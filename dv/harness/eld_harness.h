@@ -87,7 +87,7 @@ class Harness {
   void fail(const std::string& message);
   void note(const std::string& message);
   bool failed() const { return failures_ > 0; }
-  void check_records(bool exact_syndrome = true);
+  void check_records();
   void check_counters();
   void check_tables(int samples);
   void check_payload_drained();

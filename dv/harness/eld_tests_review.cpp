@@ -475,6 +475,28 @@ static void test_buffer_overflow(Harness& h) {
   }
 }
 
+// A line reset just before port 0's boundary restarts the frame timer while the pass waits for
+// that boundary, so the next tick finds the pass running
+static void test_pass_overrun(Harness& h) {
+  h.power_on();
+  h.wait_init_done();
+  PortSetup setup;
+  setup.load = 0.8;
+  setup.offset = 3000;
+  setup_port(h, 0, setup);
+  h.start_scheduler(1, 1);
+  h.wait_frames(4);
+  h.wait_line_position(2950);
+  h.note("line reset 50 words before port 0's boundary");
+  h.line_reset_pulse(20);
+  h.wait_frames(4);
+  uint64_t stats = h.read(kRegDbaStats, false);
+  h.note("DBA_STATS overruns " + std::to_string(bits(stats, 47, 32)) + ", model " +
+         std::to_string(h.model.overruns));
+  if (h.model.overruns != 1) h.fail("the model expected " + std::to_string(h.model.overruns) + " overruns, not 1");
+  h.finish_traffic();
+}
+
 // SLA commit under traffic
 static void test_sla_commit(Harness& h) {
   h.power_on();
@@ -713,6 +735,7 @@ void register_extra_tests(std::map<std::string, TestFunction>& tests) {
   tests["sla_uncorrectable"] = test_sla_uncorrectable;
   tests["port_disable"] = test_port_disable;
   tests["buffer_overflow"] = test_buffer_overflow;
+  tests["pass_overrun"] = test_pass_overrun;
   tests["sla_commit"] = test_sla_commit;
   tests["windows"] = test_windows;
 }

@@ -156,9 +156,13 @@ void Model::core_reset() {
   eqd_target = 0;
   commit_pending = 0;
   passes_run = 0;
+  overruns = 0;
+  pass_started_ = false;
+  line_reset_time_ = -1;
   last_tick_frame = 0xFFFFFFFF;
   records.reset();
-  buffer_undecided.clear();
+  undecided.clear();
+  for (auto& reads : table_reads_) reads = 0;
   for (auto& injection : table_injection) injection = TableInjection();
   init_done_ = false;
   frame_valid_ = false;
@@ -167,7 +171,8 @@ void Model::core_reset() {
   sla_staged_ = false;
 }
 
-void Model::line_reset(int64_t) {
+void Model::line_reset(int64_t now_line) {
+  line_reset_time_ = now_line;
   // Frames already begun are discarded by the lanes
   for (int p = 0; p < kMaxPorts; ++p) {
     if (frame_valid_) timeline[p].erase(frame_);
@@ -220,7 +225,7 @@ int Model::buffer_write(int p, const PacketBeat& packet_beat) {
   int64_t least = held(b.written - taken_before(p, packet_beat.last_time + kPayloadLatencyWords), false);
   if (most < kPayloadBufferBeats - 1) return 1;
   if (least >= kPayloadBufferBeats - 1) return 0;
-  buffer_undecided.push_back("port " + std::to_string(p) + " allocation " +
+  undecided.push_back("port " + std::to_string(p) + " allocation " +
                              std::to_string(packet_beat.beat.tid) +
                              ": the output took a beat of the port while the buffer was at its limit and this beat was on its way");
   return 1;
@@ -250,6 +255,7 @@ int Model::buffer_packet(int p, const std::vector<PacketBeat>& packet, bool& any
     event.severity = kSevUe;
     event.addr = static_cast<uint32_t>(item.beat.tid);
     event.time = item.last_time;
+    event.unit = kUnitPayload;
     if (i == 0) {
       outcome = kBufferDropped;
       event.code = kCodeAllocDropped;
@@ -278,8 +284,36 @@ void Model::frame_start(int64_t now_line, int64_t now_core) {
   frame_ = frame_valid_ ? frame_ + 1 : 0;
   frame_valid_ = true;
   last_tick_frame = frame_;
+
+  // A tick that finds the latest pass running is an overrun. A port's pass waits for the port's
+  // boundary, so a pass is still running when a line reset cut the frame before some enabled
+  // port's boundary; otherwise it ends within PASS_CYCLES and the outcome is known only after that.
+  if (pass_started_ && now_line - tick_line_time_ < kPassWords) {
+    bool waiting = false;
+    for (int p = 0; p < params.ports; ++p)
+      if ((tick_enabled_ports_ & (1u << p)) && line_reset_time_ > tick_line_time_ &&
+          line_reset_time_ < tick_line_time_ + port[p].offset)
+        waiting = true;
+    if (!waiting) {
+      undecided.push_back("tick " + std::to_string(frame_) + " may find pass " +
+                          std::to_string(frame_ - 1) + " running");
+    } else {
+      overruns++;
+      ErrorEvent event;
+      event.record = 0;
+      event.severity = kSevUe;
+      event.code = kCodePassOverrun;
+      event.addr = frame_;
+      event.time = now_line;
+      event.unit = kUnitDba;
+      record_error(event);
+      return;
+    }
+  }
   tick_line_time_ = now_line;
+  pass_started_ = false;
   if (!(dba_enable() && init_done_)) return;
+  pass_started_ = true;
 
   // Apply commits, then copy each new active bank back to its shadow
   for (int p = 0; p < params.ports; ++p) {
@@ -324,6 +358,7 @@ void Model::advance_core(int64_t now_core) {
         event.addr = 0;
         event.addr_known = true;
         event.time = now_core * 81 / 125;
+        event.unit = kUnitInject;
         record_error(event);
       }
     } else if (kind == 1 || kind == 2) {
@@ -469,7 +504,10 @@ ReadResult Model::read(uint32_t addr, int64_t now_core) {
                       field(records.irq_cri(), 2, 1);
         break;
       case kRegDiscoverySn: result.data = 0; break;
-      case kRegDbaStats: result.data = passes_run & 0xFFFFFFFF; result.exact = false; break;
+      case kRegDbaStats:
+        result.data = (passes_run & 0xFFFFFFFF) | ((overruns & 0xFFFF) << 32);
+        result.exact = false;
+        break;
       case kRegDiscoveryInfo: result.data = 0; break;
       case kRegEqdTarget: result.data = eqd_target; break;
       default: result.resp = kRespDecerr; break;
@@ -580,6 +618,7 @@ ReadResult Model::read(uint32_t addr, int64_t now_core) {
 
 // Table reads by pass 1, with an armed injection flipping the first one
 bool Model::injected_read(int table, ReadCheck& check) {
+  table_reads_[table]++;
   TableInjection& injection = table_injection[table];
   if (injection.kind == 0) return false;
   check = injection.kind == 1 ? kReadCorrected : kReadUncorrectable;
@@ -596,6 +635,9 @@ void Model::record_table(int table, ReadCheck check, uint64_t index, int64_t tim
   event.source = kSerrSla + table;
   event.addr = index;
   event.time = time;
+  event.time_late = time + kPassWords;
+  event.unit = kUnitTable;
+  event.order = table_reads_[table];
   record_error(event);
 }
 
@@ -926,6 +968,8 @@ void Model::pass_port(int p, uint32_t frame, int window_kind, int window_onu, in
     event.code = kCodeMapWithheld;
     event.addr = map.frame;
     event.time = time;
+    event.time_late = time + kPassWords;
+    event.unit = kUnitMap;
     record_error(event);
   } else {
     port[p].maps_sent++;

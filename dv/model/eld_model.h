@@ -209,6 +209,10 @@ class Model {
   uint32_t eqd_target = 0;
   uint32_t commit_pending = 0;
   uint64_t passes_run = 0;
+  uint64_t overruns = 0;
+
+  // Outcomes that the stimulus left open, which a test must avoid
+  std::vector<std::string> undecided;
   uint32_t last_tick_frame = 0xFFFFFFFF;
 
   std::vector<SlaEntry> sla[2][kMaxPorts];
@@ -230,7 +234,6 @@ class Model {
   void payload_taken(int port, int64_t line_time);
   bool payload_unbounded = false;
   bool trace_buffer = false;
-  std::vector<std::string> buffer_undecided;
   uint64_t buffer_outcomes[kMaxPorts][3] = {};
 
  private:
@@ -256,12 +259,15 @@ class Model {
   int buffer_write(int p, const PacketBeat& beat);
   int buffer_packet(int p, const std::vector<PacketBeat>& packet, bool& any_poison);
   PayloadBuffer buffer_[kMaxPorts];
+  int64_t table_reads_[4] = {};
 
   bool init_done_ = false;
   bool frame_valid_ = false;
   uint32_t frame_ = 0xFFFFFFFF;
   int64_t tick_line_time_ = 0;
   bool pass_pending_ = false;
+  bool pass_started_ = false;
+  int64_t line_reset_time_ = -1;
   uint32_t pending_frame_ = 0;
   uint32_t tick_enabled_ports_ = 0;
   int tick_window_kind_[kMaxPorts] = {};

@@ -82,6 +82,17 @@ constexpr int kCodeRmwDropped = 0x03;
 constexpr int kCodeCopyForced = 0x04;
 constexpr int kCodeHostRead = 0x05;
 
+// Units that record errors, in the order that decides a tie in one core cycle
+enum ErrorUnit { kUnitInput = 0, kUnitIngest, kUnitDba, kUnitMap, kUnitTable, kUnitPayload, kUnitLane, kUnitInject };
+
+// Two errors of different units within 64 core cycles (41 line words) may be recorded in either
+// order, and a line event reaches the core some time after its position, taken as at most the
+// payload path's latency
+constexpr int64_t kOrderFreeWords = 42 + kPayloadLatencyWords;
+constexpr int64_t kReportFreeWords = 16;
+constexpr int64_t kTableFreeReads = 4;
+constexpr int64_t kPassWords = 48000 * 81 / 125;
+
 // Burst classes, in precedence order after missing
 enum BurstClass { kOnTime = 0, kMissing, kOverlap, kTruncated, kEarly, kLate, kNumClasses };
 const char* class_name(int cls);

@@ -50,17 +50,18 @@ void Record::record(const ErrorEvent& event) {
 
   if (!(ctlr & 1)) return;
 
+  bool uncovered = event.severity == kSevUe && !event.covered;
   Syndrome syndrome{event.severity, event.code, event.source, event.addr, event.addr_known,
-                    event.time};
+                    event.time, event.time_late < 0 ? event.time : event.time_late, event.unit,
+                    event.order, static_cast<int64_t>(recorded.size())};
   if (!(status & kStV)) {
-    uint64_t uet = (event.severity == kSevUe && event.covered) ? (1ull << 20) : 0;
+    uint64_t uet = uncovered ? 0 : (1ull << 20);
     status = kStV | kStAv | kStMv | severity_bit(event.severity) | uet |
              field(event.code, 8, 8) | field(event.source, 0, 8);
     addr = event.addr;
     recorded.clear();
     recorded.push_back(syndrome);
-    any_uncovered_ue = event.severity == kSevUe && !event.covered;
-    first_severity = event.severity;
+    any_uncovered_ue = uncovered;
     return;
   }
 
@@ -71,7 +72,7 @@ void Record::record(const ErrorEvent& event) {
     addr = event.addr;
     status |= kStAv;
   }
-  if (event.severity == kSevUe && !event.covered) {
+  if (uncovered) {
     status &= ~kStUetMask;
     any_uncovered_ue = true;
   }
@@ -87,7 +88,6 @@ void Record::write_status(uint64_t value) {
     status &= ~(0xFFFFull | kStUetMask);
     recorded.clear();
     any_uncovered_ue = false;
-    first_severity = kSevNone;
   }
 }
 
@@ -148,7 +148,29 @@ bool RecordSet::irq_cri() const {
   return false;
 }
 
-std::string compare_record(const Record& expected, const RecordReadback& seen, int64_t slack) {
+bool recorded_before(const Syndrome& first, const Syndrome& second) {
+  if (first.unit == second.unit) {
+    switch (first.unit) {
+      case kUnitLane:
+      case kUnitIngest:
+        return first.time < second.time || (first.time == second.time && first.order < second.order);
+      case kUnitTable:
+        return first.order + kTableFreeReads < second.order;
+      case kUnitInject:
+        return first.time_late + kOrderFreeWords < second.time;
+      default:
+        return first.sequence < second.sequence;
+    }
+  }
+
+  // A report error against the lane errors of its port
+  if (first.unit == kUnitLane && second.unit == kUnitIngest) return first.time <= second.time;
+  if (first.unit == kUnitIngest && second.unit == kUnitLane)
+    return second.time >= first.time + kReportFreeWords;
+  return first.time_late + kOrderFreeWords < second.time;
+}
+
+std::string compare_record(const Record& expected, const RecordReadback& seen) {
   std::ostringstream out;
   uint64_t flag_mask = kStAv | kStV | kStUe | kStOf | kStMv | kStCeMask | kStDe | kStCi;
   if ((seen.status & flag_mask) != (expected.status & flag_mask))
@@ -159,31 +181,29 @@ std::string compare_record(const Record& expected, const RecordReadback& seen, i
   if (expected.is_port && bits(seen.misc1, 39, 0) != bits(expected.misc1, 39, 0))
     out << "MISC1 " << hex64(seen.misc1) << " expected " << hex64(expected.misc1) << "; ";
 
-  // UET: exact when an uncovered UE was recorded, otherwise either reading of the rule
-  if (expected.status & kStUe) {
-    uint64_t uet = bits(seen.status, 21, 20);
-    bool ok = expected.any_uncovered_ue ? uet == 0
-                                        : (uet == 1 || (uet == 0 && expected.first_severity != kSevUe));
-    if (!ok) out << "UET " << uet << " unexpected; ";
-  }
+  // UET: 0b01 while V is set and no uncovered UE was recorded since
+  uint64_t uet_expected = ((expected.status & kStV) && !expected.any_uncovered_ue) ? 1 : 0;
+  if (bits(seen.status, 21, 20) != uet_expected)
+    out << "UET " << bits(seen.status, 21, 20) << " expected " << uet_expected << "; ";
 
-  // Syndrome from the first errors of the highest severity recorded
+  // Syndrome of the first error of the highest severity; where the order of two is free,
+  // either may be held
   if (expected.status & kStV) {
     Severity top = expected.max_severity();
-    int64_t first_time = -1;
+    std::vector<const Syndrome*> tops;
     for (const auto& s : expected.recorded)
-      if (s.severity == top) {
-        first_time = s.time;
-        break;
-      }
+      if (s.severity == top) tops.push_back(&s);
     bool matched = false;
     std::ostringstream candidates;
-    for (const auto& s : expected.recorded) {
-      if (s.severity != top || s.time > first_time + slack) continue;
-      candidates << " {code " << s.code << " src " << s.source << " addr " << hex64(s.addr) << "}";
-      if (bits(seen.status, 15, 8) != static_cast<uint64_t>(s.code)) continue;
-      if (bits(seen.status, 7, 0) != static_cast<uint64_t>(s.source)) continue;
-      if (s.addr_known && seen.addr != s.addr) continue;
+    for (const Syndrome* s : tops) {
+      bool follows = false;
+      for (const Syndrome* other : tops)
+        if (other != s && recorded_before(*other, *s)) follows = true;
+      if (follows) continue;
+      candidates << " {code " << s->code << " src " << s->source << " addr " << hex64(s->addr) << "}";
+      if (bits(seen.status, 15, 8) != static_cast<uint64_t>(s->code)) continue;
+      if (bits(seen.status, 7, 0) != static_cast<uint64_t>(s->source)) continue;
+      if (s->addr_known && seen.addr != s->addr) continue;
       matched = true;
     }
     if (!matched)
@@ -193,8 +213,8 @@ std::string compare_record(const Record& expected, const RecordReadback& seen, i
   return out.str();
 }
 
-std::string RecordSet::compare(int record, const RecordReadback& seen, int64_t slack) const {
-  return compare_record(records[record], seen, slack);
+std::string RecordSet::compare(int record, const RecordReadback& seen) const {
+  return compare_record(records[record], seen);
 }
 
 std::string RecordSet::describe(int record) const {

@@ -19,7 +19,12 @@ struct ErrorEvent {
   bool addr_known = true;
   bool covered = false;
   int burst_class = -1;
+
+  // When and where it is recorded: line time (earliest and latest), unit and order within the unit
   int64_t time = 0;
+  int64_t time_late = -1;
+  int unit = kUnitLane;
+  int64_t order = 0;
 };
 
 // Syndrome that may be held by a record
@@ -30,7 +35,14 @@ struct Syndrome {
   uint64_t addr;
   bool addr_known;
   int64_t time;
+  int64_t time_late;
+  int unit;
+  int64_t order;
+  int64_t sequence;
 };
+
+// Whether the first error must be recorded before the second
+bool recorded_before(const Syndrome& first, const Syndrome& second);
 
 struct Record {
   bool is_port = false;
@@ -43,7 +55,6 @@ struct Record {
   uint64_t pfgcdn = 0;
   int64_t inject_at = -1;
   bool any_uncovered_ue = false;
-  Severity first_severity = kSevNone;
   std::vector<Syndrome> recorded;
 
   uint64_t fr() const { return is_port ? 0x3AD : 0x1AD; }
@@ -78,12 +89,12 @@ class RecordSet {
   bool irq_cri() const;
 
   // Compare one record read from the design; returns an empty string on a match
-  std::string compare(int record, const RecordReadback& seen, int64_t slack) const;
+  std::string compare(int record, const RecordReadback& seen) const;
   std::string describe(int record) const;
 
   std::vector<Record> records = std::vector<Record>(kNumRecords);
 };
 
-std::string compare_record(const Record& expected, const RecordReadback& seen, int64_t slack);
+std::string compare_record(const Record& expected, const RecordReadback& seen);
 
 }  // namespace eld

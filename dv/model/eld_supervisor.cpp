@@ -12,6 +12,12 @@ namespace {
 
 const PhySample kIdle;
 
+// Order of lane errors decided at one position
+constexpr int kRankRogue = 0;
+constexpr int kRankMissing = 1;
+constexpr int kRankClass = 2;
+constexpr int kRankFec = 4;
+
 const PhySample& sample_at(const std::vector<PhySample>& samples, int position) {
   if (position < 0 || position >= static_cast<int>(samples.size())) return kIdle;
   return samples[position];
@@ -90,6 +96,7 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& sampl
       class_event.code = kCodeMissing;
       class_event.burst_class = kMissing;
       class_event.time = boundary_time + x + margin;
+      class_event.order = kRankMissing;
       record_error(class_event);
       previous_end = end;
       continue;
@@ -144,6 +151,7 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& sampl
           event.addr = (static_cast<uint64_t>(frame & 0xFFFF) << 48) |
                        (static_cast<uint64_t>(position) << 32) | static_cast<uint64_t>(onu_global);
           event.time = boundary_time + position + offset;
+          event.order = kRankFec;
           record_error(event);
         }
       }
@@ -166,7 +174,9 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& sampl
       report_event.record = p;
       report_event.severity = kSevCe;
       report_event.addr = global_alloc;
-      report_event.time = boundary_time + a_start + 1 + offset;
+      report_event.unit = kUnitIngest;
+      report_event.order = burst.first_alloc + i;
+      report_event.time = boundary_time + std::min(a_start + 1, parse_end) + offset;
 
       uint32_t word0 = sample_at(samples, a_start + offset).data;
       uint32_t word1 = sample_at(samples, a_start + 1 + offset).data;
@@ -260,6 +270,7 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& sampl
         event.code = kCodePoisoned;
         event.addr = global_alloc;
         event.time = boundary_time + first + received + offset;
+        event.unit = kUnitPayload;
         record_error(event);
       }
     }
@@ -268,7 +279,8 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& sampl
     if (cls != kOnTime) {
       class_event.code = class_code(cls);
       class_event.burst_class = cls;
-      class_event.time = boundary_time + end + offset;
+      class_event.time = boundary_time + end - 1 + offset;
+      class_event.order = kRankClass;
       record_error(class_event);
     } else {
       r.burst_count++;
@@ -306,6 +318,7 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& sampl
     event.addr = (static_cast<uint64_t>(frame & 0xFFFF) << 48) |
                  (static_cast<uint64_t>(marked_at) << 32);
     event.time = boundary_time + marked_at;
+    event.order = kRankRogue;
     record_error(event);
     rogue_declared_at.push_back(boundary_time + marked_at);
   }

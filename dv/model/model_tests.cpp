@@ -194,7 +194,7 @@ static void test_records() {
   ce.addr = 5;
   r.record(ce);
   uint64_t seen = r.status;
-  EXPECT_EQ(seen, kStV | kStAv | kStMv | kStCe | (0x02 << 8) | 1, "first CE");
+  EXPECT_EQ(seen, kStV | kStAv | kStMv | kStCe | (1ull << 20) | (0x02 << 8) | 1, "first CE, UET 0b01 without a UE");
   ErrorEvent ue;
   ue.severity = kSevUe;
   ue.code = kCodeBufOverflow;
@@ -204,8 +204,30 @@ static void test_records() {
   EXPECT_EQ(r.status & kStOf, kStOf, "overflow set");
   EXPECT_EQ(bits(r.status, 15, 8), 0x30, "UE replaces the syndrome");
   EXPECT_EQ(r.addr, 9, "UE address");
+  EXPECT_EQ(bits(r.status, 21, 20), 1, "UET kept by a covered UE");
+  ErrorEvent dropped = ue;
+  dropped.code = kCodeAllocDropped;
+  dropped.covered = false;
+  r.record(dropped);
+  EXPECT_EQ(bits(r.status, 21, 20), 0, "UET cleared by an uncovered UE");
+  EXPECT_EQ(bits(r.status, 15, 8), 0x30, "first UE held");
   r.write_status(seen);
   EXPECT_EQ(r.status & kStV, kStV, "stale write-back ignored");
+
+  // Order of recording: lane errors by position, a report error against them, units apart
+  Syndrome lane{kSevCe, kCodeLate, kSerrPort, 0, true, 1000, 1000, kUnitLane, 2, 0};
+  Syndrome report{kSevCe, kCodeRptCrc, kSerrPort, 0, true, 1010, 1010, kUnitIngest, 0, 1};
+  EXPECT_EQ(recorded_before(lane, report), 1, "lane error before a later handover");
+  report.time = 990;
+  EXPECT_EQ(recorded_before(report, lane) || recorded_before(lane, report), 0, "free within 16 words");
+  report.time = 980;
+  EXPECT_EQ(recorded_before(report, lane), 1, "report 20 words ahead comes first");
+  Syndrome table_a{kSevUe, kCodeDoubleBit, kSerrSla, 0, true, 0, 0, kUnitTable, 10, 0};
+  Syndrome table_b = table_a;
+  table_b.order = 14;
+  EXPECT_EQ(recorded_before(table_a, table_b), 0, "table reads 4 apart are free");
+  table_b.order = 15;
+  EXPECT_EQ(recorded_before(table_a, table_b), 1, "table reads 5 apart are ordered");
   r.write_status(r.status);
   EXPECT_EQ(r.status, 0, "write-back of the current value clears");
   for (int i = 0; i < 255; ++i) r.record(ce);

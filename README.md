@@ -93,11 +93,18 @@ from a placed and routed layout (see the known issues).
 This list is kept current with the test lists in the Makefile. Tests listed in
 `KNOWN_FAILING` run in every CI pass and are reported, but do not fail it.
 
-One test is listed in `KNOWN_FAILING`:
+Two tests are listed in `KNOWN_FAILING`:
 
 - **`windows`.** The ranging window that no ONU answers ends as `RNG_NONE` in
   port 0's record, which the reference model does not predict yet, because it
   records no ranging outcome.
+- **`pass_overrun@min.1`: passes stop after a line reset before a port's
+  boundary.** The line reset is applied 50 words before port 0's boundary
+  (offset 3,000, lead 1). The next tick finds the pass running and records
+  `PASS_OVERRUN`, as specified, but the pass never ends: every later tick is
+  an overrun (`DBA_STATS` shows 5 after four frames, the model 1) and no map
+  is sent again, where the specification has passes and maps resume after
+  the line reset.
 
 These weaknesses are known:
 
