@@ -68,13 +68,34 @@ exactly the allowed ones:
   earlier. The accepted value is then used for the timeline that supervision
   checks.
 * Payload beats are compared per port in order, so ports may interleave.
-* A record's IERR, SERR and ADDR must match one of the errors of the highest
-  severity recorded, taken among those within 6,000 line words of the first
-  one, because the relative delay of different sources is not specified.
-  ADDR is compared only where the specification defines it.
-* Where the specification can be read two ways (see Open questions), the
-  record model keeps one copy per reading and accepts the design if it matches
-  either.
+* A record's IERR, SERR and ADDR must match the first error of the highest
+  severity in the order of recording that the specification gives. Where it
+  leaves the order of two such errors free, either may be held. Each modelled
+  error carries its unit, the line time at which it is decided (a time span
+  for the errors of a pass, which may come at any point of its 48,000 cycles)
+  and its place within the unit. Two errors of different units count as
+  ordered when they are more than 64 core cycles plus the input latency
+  below apart. ADDR is compared for every modelled error, and UET exactly.
+
+The payload buffer of each port is modelled beat by beat. Every packet beat
+carries the line time of the word that completes it. The harness hands the
+model the line time of every transfer on ``m_axis_up``, and the model counts,
+at each beat, the port's beats written and not yet taken, less the beats that
+the shared output stage holds (two, or none when another port may hold them).
+A beat is refused when 127 or more remain in the buffer. A refused first beat
+drops the allocation whole (``ALLOC_DROPPED``), and a later one is replaced by
+the closing beat (``BUF_OVERFLOW``). The outcome is certain unless the output
+took a beat of the port between the completing word and the end of the input
+latency while the buffer stood at its limit. The model then reports the
+allocation as undecided and the run fails, so a test must open the output only
+where no payload word is on its way. The specification gives no latency from
+a PHY word to the core, so the model takes up to 64 line words for it.
+
+A tick is an overrun for the model when a line reset cut the previous frame
+before the boundary of a port that the pass serves, because that port's pass
+waits for its boundary. A tick that comes within 48,000 core cycles of the
+previous one in any other way may or may not find the pass running, and the
+run fails as undecided.
 
 Host writes that change pass inputs are made only while the scheduler is
 stopped, or for tick-sampled registers (``COMMIT``, ``CTRL``, port ``CTRL``,
@@ -144,6 +165,9 @@ add output. A run with a stimulus option prints a note. CI uses none of them.
        (2,000 by default; ``resets`` also checks a release after 8 cycles)
    * - ``ELD_TRACE_AXI``, ``ELD_TRACE_FRAMES``
      - print every host transaction, or stream counts at every frame
+   * - ``ELD_TRACE_BUFFER``
+     - print every payload transfer and every beat that the model's buffer
+       refuses
 
 Tests
 -----
@@ -233,10 +257,16 @@ Tests
        arrive every frame
      - R10
    * - ``buffer_overflow``
-     - payload output held off across several allocations: each allocation is
-       complete, closed with poison, or dropped whole, with a UE in the port
-       record
+     - payload output held off through whole frames of light traffic and
+       opened for 0 to 2,400 cycles in a 4,000-word quiet window: every beat,
+       closing beat and record as the model's buffer gives them, with every
+       outcome (complete, closed, dropped whole) reached
      - R11
+   * - ``pass_overrun``
+     - a line reset just before port 0's boundary: the next tick is an
+       overrun with ``PASS_OVERRUN`` (``ADDR`` its frame) and a count in
+       ``DBA_STATS``, and passes and maps resume after it
+     - pass timing
    * - ``axil_rules``
      - DECERR, SLVERR, read-only writes, ignored address bits, SLA staging,
        write-back clear racing an injected error, injected UE and CI raising
@@ -328,7 +358,13 @@ with ``RESULT``.
 Known issues
 ~~~~~~~~~~~~
 
-No top-level test fails. The weaknesses below are known and not yet covered.
+``pass_overrun@min.1`` is listed in ``KNOWN_FAILING``. A line reset 50 words
+before port 0's boundary (offset 3,000, lead 1) makes the next tick an overrun,
+as the model expects, but the pass never ends: every later tick is an overrun
+and no map is sent again. The specification has passes and maps resume after
+a line reset.
+
+The weaknesses below are known and not yet covered.
 
 * Fault injection into a table record reaches only the next pass-1 read, so
   the copy-back, read-modify-write and host-read uncorrectable paths cannot be
@@ -347,17 +383,35 @@ No top-level test fails. The weaknesses below are known and not yet covered.
   the end of a frame, several hundred ONUs can still wait for their drift
   write at the next pass, so a correction may show later than map
   ``F + 2 + LEAD``. This was found by reasoning and is not tested.
-* The model has no buffer. ``buffer_overflow`` tells it which allocations the
-  design closed with poison or dropped, and the model then expects the
-  matching ``BUF_OVERFLOW`` or ``ALLOC_DROPPED`` record, so the choice between
-  the two is checked only for consistency with the records.
+* ``IN_OVERFLOW`` and ``RPT_DROPPED`` do not happen in operation, and the
+  model never expects them, so a design that records one fails the record
+  comparison. An input FIFO fills only with the core clock below its rate,
+  which the harness does not run. ``IN_OVERFLOW`` is reached in the
+  ``up_input`` unit test, which slows the core clock. No test reaches
+  ``RPT_DROPPED``.
+* ``MAP_TRIMMED`` is modelled (trim at ``U`` with at least 16 words left,
+  otherwise drop, and drop past 512 allocations or 256 bursts). The DBA's
+  accounting rules such a grant out and no port stimulus reaches it, so the
+  harness fails a run in which the model's own DBA produces one. The ``map``
+  unit test reaches it.
+* ``buffer_overflow`` opens the output only in a long quiet window, and only
+  with one port receiving. With several ports receiving at once, which port's
+  beats the output stage holds is left to the round-robin, so a full buffer
+  there is undecided for the model.
 
 Open questions
 --------------
 
-These readings of the specification are not settled. The model accepts either
-where noted.
+These readings of the specification are not settled.
 
 * No test in the suite produces ``FEC_CORRECTED``, and ``rogue`` turns the
   laser off at the first CRI, so neither the codeword address nor repeated
   rogue declarations are checked by a listed test.
+* Whether an overrun tick applies pending commits and takes window requests
+  is not stated. ``pass_overrun`` requests neither around the overrun, and the
+  model applies neither.
+* The specification does not say what a port's pass waits for when a line
+  reset cuts the frame before the port's boundary. The model takes it to wait
+  for the next boundary after the reset.
+* Whether a dropped allocation with poisoned words records ``POISONED`` is not
+  stated. The model records it only for words that reach the output.

@@ -525,6 +525,9 @@ void Harness::frame_hook() {
     }
   }
   for (const auto& undecided : model.undecided) fail("outcome cannot be predicted: " + undecided);
+  if (model.map_trimmed)
+    fail("the model's DBA produced " + std::to_string(model.map_trimmed) +
+         " grants that the map builder must trim, which the DBA's accounting rules out");
   model.undecided.clear();
   if (before_passes) before_passes();
   model.run_passes(line_cycle);

@@ -92,6 +92,7 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(model.port[0].reports_written),
               static_cast<unsigned long long>(model.port[0].reports_discarded));
   if (not_on_time) failures++;
+  if (model.map_trimmed) failures++;
   if (bad == 0 && model.port[0].reports_discarded) failures++;
   std::printf("%s\n", failures ? "LOOP FAILED" : "LOOP PASSED");
   if (failures == 0) std::printf("TEST PASSED\n");

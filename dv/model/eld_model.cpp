@@ -157,6 +157,7 @@ void Model::core_reset() {
   commit_pending = 0;
   passes_run = 0;
   overruns = 0;
+  map_trimmed = 0;
   pass_started_ = false;
   line_reset_time_ = -1;
   last_tick_frame = 0xFFFFFFFF;
@@ -928,7 +929,29 @@ void Model::pass_port(int p, uint32_t frame, int window_kind, int window_onu, in
       int64_t total = item.pg + item.xg;
       if (!item.active || total == 0) continue;
       const PassRun& run = runs[item.run];
-      if (previous != run.onu || map.bursts.empty()) {
+      const uint32_t global_alloc = static_cast<uint32_t>(p * kAllocStride + item.alloc);
+      const bool opens = previous != run.onu || map.bursts.empty();
+
+      // Trim a grant that would end after U, drop one past the allocation or burst limit
+      const int overhead = opens ? static_cast<int>(guard) + run.entry.pre + run.entry.delim_words() : 0;
+      const int room = usable - (cursor + overhead + 2);
+      bool past_limit = map.allocs.size() == kMaxAllocsFrame || (opens && map.bursts.size() == kMaxBurstsFrame);
+      if (past_limit || room < total) {
+        map_trimmed++;
+        ErrorEvent event;
+        event.record = p;
+        event.severity = kSevUe;
+        event.code = kCodeMapTrimmed;
+        event.addr = global_alloc;
+        event.time = time;
+        event.time_late = time + kPassWords;
+        event.unit = kUnitMap;
+        record_error(event);
+        if (past_limit || room < kMinGrantFloor) continue;
+        total = room;
+      }
+
+      if (opens) {
         cursor += static_cast<int>(guard);
         MapBurst burst;
         burst.onu = run.onu;
@@ -946,19 +969,13 @@ void Model::pass_port(int p, uint32_t frame, int window_kind, int window_onu, in
       alloc.onu = run.onu;
       alloc.start = cursor;
       alloc.len = static_cast<int>(total);
-      alloc.guaranteed = static_cast<uint32_t>(item.pg);
+      alloc.guaranteed = static_cast<uint32_t>(std::min(item.pg, total));
       map.allocs.push_back(alloc);
       map.bursts.back().num_allocs++;
       cursor += 2 + static_cast<int>(total);
     }
   }
   map.end = cursor;
-  if (cursor > usable || map.allocs.size() > kMaxAllocsFrame ||
-      map.bursts.size() > kMaxBurstsFrame) {
-    std::fprintf(stderr, "MODEL ERROR: port %d frame %u layout breaks its limits (end %d, U %d)\n",
-                 p, frame, cursor, usable);
-    std::abort();
-  }
 
   if (withheld) {
     port[p].maps_withheld++;

@@ -210,6 +210,7 @@ class Model {
   uint32_t commit_pending = 0;
   uint64_t passes_run = 0;
   uint64_t overruns = 0;
+  uint64_t map_trimmed = 0;
 
   // Outcomes that the stimulus left open, which a test must avoid
   std::vector<std::string> undecided;
