@@ -262,6 +262,14 @@ Tests
        closing beat and record as the model's buffer gives them, with every
        outcome (complete, closed, dropped whole) reached
      - R11
+   * - ``register_limits``
+     - ``MAP_LEAD`` 3, ``margin`` 255, ``filter`` 0, ``rogue_count`` 3,
+       ``QUIET`` 0xFFFF then 0, ``SCRUB.INTERVAL`` 0, ``CAPACITY`` 0xFFFF,
+       ``MIN_GRANT`` 0 and window kind 3 on every port: each reads back as
+       written, maps with no grant while the quiet window covers the frame,
+       then maps, payload and records exactly as the model gives them with the
+       effective values, and no bound assertion
+     - field limits
    * - ``pass_overrun``
      - a line reset just before port 0's boundary: the next tick is an
        overrun with ``PASS_OVERRUN`` (``ADDR`` its frame) and a count in
@@ -415,3 +423,6 @@ These readings of the specification are not settled.
   for the next boundary after the reset.
 * Whether a dropped allocation with poisoned words records ``POISONED`` is not
   stated. The model records it only for words that reach the output.
+* A window kind of 3 acts as no window and reads back as written. The model
+  takes it that the tick takes no request then, so the kind keeps reading 3
+  after the tick, as the design does.

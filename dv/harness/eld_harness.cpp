@@ -777,7 +777,7 @@ void Harness::check_counters() {
     uint64_t payload = read(base + kPregPayload, false);
     uint64_t sent = bits(payload, 31, 0), closed = bits(payload, 63, 32);
     uint64_t model_sent = model.port[p].packets_sent, model_closed = model.port[p].packets_closed;
-    if (closed != model_closed || (sent != model_sent && sent != model_sent + model_closed))
+    if (closed != model_closed || sent != model_sent)
       fail("port " + std::to_string(p) + " PAYLOAD sent " + std::to_string(sent) + " closed " +
            std::to_string(closed) + ", model " + std::to_string(model_sent) + " and " +
            std::to_string(model_closed));

@@ -175,6 +175,61 @@ static void test_axil_rules(Harness& h) {
   h.read(kRegQuiet);
 }
 
+// Every limited field written past its limit reads back as written, and traffic under the
+// effective values gives the model's maps: no grants while the quiet window covers the frame,
+// then a quiet window from the margin floor
+static void test_register_limits(Harness& h) {
+  h.power_on();
+  h.wait_init_done();
+  PortSetup setup;
+  setup.load = 0.8;
+  setup.min_grant = 0;
+  setup.capacity = 0xFFFF;
+  for (int p = 0; p < h.params.ports; ++p) setup_port(h, p, setup);
+
+  h.note("limited fields past their limits");
+  SupConfig sup;
+  sup.margin = 255;
+  sup.filter = 0;
+  sup.rogue_count = 3;
+  h.write(kRegSupCfg, sup.reg());
+  h.write(kRegQuiet, 0xFFFF);
+  h.write(kRegScrub, 1);
+  for (int p = 0; p < h.params.ports; ++p) {
+    h.write(port_block(p) + kPregWindow, 3 | (2u << 8) | (400u << 16));
+    h.read(port_block(p) + kPregWindow);
+    h.read(port_block(p) + kPregCapacity);
+    h.read(port_block(p) + kPregBurst);
+  }
+  h.read(kRegSupCfg);
+  h.read(kRegQuiet);
+  h.read(kRegScrub);
+  h.note("effective quiet interval " + std::to_string(h.model.quiet_interval()) + ", usable end " +
+         std::to_string(h.model.usable_end(0)));
+
+  h.start_scheduler((1u << h.params.ports) - 1, 3);
+  h.read(kRegCtrl);
+  h.wait_frames(3);
+  for (int p = 0; p < h.params.ports; ++p) h.read(port_block(p) + kPregWindow);
+  uint64_t maps = h.maps_compared, packets = h.packets_compared;
+  h.note("quiet window over the whole frame: " + std::to_string(maps) + " maps compared, " +
+         std::to_string(packets) + " packets");
+  if (packets != 0) h.fail("payload arrived while the quiet window covered the frame");
+
+  h.note("quiet interval below the margin floor");
+  h.wait_line_position(36000);
+  h.write(kRegQuiet, 0);
+  h.read(kRegQuiet);
+  h.note("effective quiet interval " + std::to_string(h.model.quiet_interval()) + ", usable end " +
+         std::to_string(h.model.usable_end(0)));
+  h.wait_frames(5);
+  if (h.maps_compared < maps + 4 * static_cast<uint64_t>(h.params.ports) || h.packets_compared == packets)
+    h.fail("too little traffic was checked under the effective values");
+  h.finish_traffic();
+  h.note(std::to_string(h.maps_compared) + " maps and " + std::to_string(h.packets_compared) +
+         " packets compared with the model");
+}
+
 // Single- and double-bit errors injected into each table's pass-1 read
 static void test_table_errors(Harness& h) {
   h.power_on();
@@ -736,6 +791,7 @@ void register_extra_tests(std::map<std::string, TestFunction>& tests) {
   tests["port_disable"] = test_port_disable;
   tests["buffer_overflow"] = test_buffer_overflow;
   tests["pass_overrun"] = test_pass_overrun;
+  tests["register_limits"] = test_register_limits;
   tests["sla_commit"] = test_sla_commit;
   tests["windows"] = test_windows;
 }

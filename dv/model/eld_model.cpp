@@ -331,8 +331,11 @@ void Model::frame_start(int64_t now_line, int64_t now_core) {
     tick_window_kind_[p] = bits(port[p].window, 1, 0);
     tick_window_onu_[p] = bits(port[p].window, 15, 8);
     tick_window_len_[p] = bits(port[p].window, 31, 16);
-    if (tick_window_kind_[p] == 3) tick_window_kind_[p] = 0;
-    port[p].window &= ~3u;
+    // A kind of 3 is no request, so the tick takes nothing and it reads back as written
+    if (tick_window_kind_[p] == 3)
+      tick_window_kind_[p] = 0;
+    else
+      port[p].window &= ~3u;
     if (port[p].enable) tick_enabled_ports_ |= 1u << p;
   }
   tick_lead_ = lead();
