@@ -490,7 +490,8 @@ static void test_buffer_overflow(Harness& h) {
   setup.max = 0;
   setup.weight = 0;
   setup.load = 0.0186;
-  int ports = std::min(2, h.params.ports);
+  // One receiving port, because which port's beats the shared output stage holds is free
+  const int ports = 1;
   for (int p = 0; p < ports; ++p) setup_port(h, p, setup);
   const int quiet = 4000;
   const int hold_from = kFrameWords - quiet + 1000;
