@@ -121,8 +121,8 @@ KNOWN_FAILING :=
 # The reference model records no ranging outcome yet, so the RNG_NONE of the
 # unanswered ranging window in port 0's record is reported as unexpected
 KNOWN_FAILING += top-windows@%
-# A line reset between the frame start and port 0's boundary leaves the DBA pass
-# running for good: every later tick is an overrun and no map is sent again.
+# After a line reset 50 words before port 0's boundary, the port's next frame is not
+# forwarded: its payload never arrives, and the payload of the frame after it comes instead.
 KNOWN_FAILING += top-pass_overrun@min.1-vl
 
 # Modules that elaboration keeps as black boxes besides the SRAM macros

@@ -91,11 +91,12 @@ allocation as undecided and the run fails, so a test must open the output only
 where no payload word is on its way. The specification gives no latency from
 a PHY word to the core, so the model takes up to 64 line words for it.
 
-A tick is an overrun for the model when a line reset cut the previous frame
-before the boundary of a port that the pass serves, because that port's pass
-waits for its boundary. A tick that comes within 48,000 core cycles of the
-previous one in any other way may or may not find the pass running, and the
-run fails as undecided.
+A tick that comes within 48,000 core cycles of the previous one may or may not
+find the pass running, because the specification bounds a pass from above only.
+A test that causes such a tick reads ``DBA_STATS`` before the frame's hook and
+tells the model which it was. The model then expects ``PASS_OVERRUN`` with its
+frame, the count, and no pass for that frame, or a normal tick. A run in which
+no test says so fails as undecided.
 
 Host writes that change pass inputs are made only while the scheduler is
 stopped, or for tick-sampled registers (``COMMIT``, ``CTRL``, port ``CTRL``,
@@ -271,9 +272,10 @@ Tests
        effective values, and no bound assertion
      - field limits
    * - ``pass_overrun``
-     - a line reset just before port 0's boundary: the next tick is an
-       overrun with ``PASS_OVERRUN`` (``ADDR`` its frame) and a count in
-       ``DBA_STATS``, and passes and maps resume after it
+     - two short line resets just before port 0's boundary, with every
+       allocation of the port enabled: the next tick is an overrun or not as
+       ``DBA_STATS`` shows, and at least one is; ``PASS_OVERRUN`` with its
+       frame, the count, the maps and payload after it as the model gives them
      - pass timing
    * - ``axil_rules``
      - DECERR, SLVERR, read-only writes, ignored address bits, SLA staging,
@@ -366,11 +368,12 @@ with ``RESULT``.
 Known issues
 ~~~~~~~~~~~~
 
-``pass_overrun@min.1`` is listed in ``KNOWN_FAILING``. A line reset 50 words
-before port 0's boundary (offset 3,000, lead 1) makes the next tick an overrun,
-as the model expects, but the pass never ends: every later tick is an overrun
-and no map is sent again. The specification has passes and maps resume after
-a line reset.
+``pass_overrun@min.1`` is listed in ``KNOWN_FAILING``. After a line reset 50
+words before port 0's boundary (offset 3,000, lead 1), the tick is an overrun
+and maps continue, but the payload of the port's next frame never arrives. The
+next beats after the frames before the reset carry the words of the frame
+after it. The specification has the lane check every frame that begins after
+the reset.
 
 The weaknesses below are known and not yet covered.
 
@@ -391,6 +394,8 @@ The weaknesses below are known and not yet covered.
   the end of a frame, several hundred ONUs can still wait for their drift
   write at the next pass, so a correction may show later than map
   ``F + 2 + LEAD``. This was found by reasoning and is not tested.
+* ``EV_LOST`` is not modelled yet. A run in which the design loses an error
+  to a full event queue fails the record comparison.
 * ``IN_OVERFLOW`` and ``RPT_DROPPED`` do not happen in operation, and the
   model never expects them, so a design that records one fails the record
   comparison. An input FIFO fills only with the core clock below its rate,
@@ -418,9 +423,6 @@ These readings of the specification are not settled.
 * Whether an overrun tick applies pending commits and takes window requests
   is not stated. ``pass_overrun`` requests neither around the overrun, and the
   model applies neither.
-* The specification does not say what a port's pass waits for when a line
-  reset cuts the frame before the port's boundary. The model takes it to wait
-  for the next boundary after the reset.
 * Whether a dropped allocation with poisoned words records ``POISONED`` is not
   stated. The model records it only for words that reach the output.
 * A window kind of 3 acts as no window and reads back as written. The model

@@ -531,25 +531,38 @@ static void test_buffer_overflow(Harness& h) {
   }
 }
 
-// A line reset just before port 0's boundary restarts the frame timer while the pass waits for
-// that boundary, so the next tick finds the pass running
+// A short line reset just before port 0's boundary brings the next tick a few cycles after the
+// pass starts. Whether that tick is an overrun is free, so the test reads it from DBA_STATS and
+// the model checks the record, the count and the maps that follow.
 static void test_pass_overrun(Harness& h) {
   h.power_on();
   h.wait_init_done();
   PortSetup setup;
   setup.load = 0.8;
   setup.offset = 3000;
+  setup.allocs = h.params.allocs;
   setup_port(h, 0, setup);
   h.start_scheduler(1, 1);
   h.wait_frames(4);
-  h.wait_line_position(2950);
-  h.note("line reset 50 words before port 0's boundary");
-  h.line_reset_pulse(20);
-  h.wait_frames(4);
-  uint64_t stats = h.read(kRegDbaStats, false);
-  h.note("DBA_STATS overruns " + std::to_string(bits(stats, 47, 32)) + ", model " +
-         std::to_string(h.model.overruns));
-  if (h.model.overruns != 1) h.fail("the model expected " + std::to_string(h.model.overruns) + " overruns, not 1");
+  int overruns = 0;
+  for (int round = 0; round < 2; ++round) {
+    h.wait_line_position(2950);
+    uint64_t before = bits(h.read(kRegDbaStats, false), 47, 32);
+    h.note("line reset 50 words before port 0's boundary");
+    h.line_reset_pulse(20);
+    h.run_until([&] { return h.model.tick_open(); }, 4000, "the tick after the line reset");
+    h.run_core_cycles(200);
+    uint64_t after = bits(h.read(kRegDbaStats, false), 47, 32);
+    bool overrun = after > before;
+    h.model.resolve_tick(overrun);
+    overruns += overrun;
+    h.note(std::string("the tick after the line reset ") + (overrun ? "was" : "was not") + " an overrun");
+    h.wait_frames(3);
+    h.check_records();
+    uint64_t status = h.read(record_reg(0, kRregStatus), false);
+    h.write(record_reg(0, kRregStatus), status);
+  }
+  if (overruns == 0) h.fail("no tick found the pass running; the test did not reach its case");
   h.finish_traffic();
 }
 

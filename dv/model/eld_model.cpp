@@ -159,7 +159,7 @@ void Model::core_reset() {
   overruns = 0;
   map_trimmed = 0;
   pass_started_ = false;
-  line_reset_time_ = -1;
+  tick_open_ = false;
   last_tick_frame = 0xFFFFFFFF;
   records.reset();
   undecided.clear();
@@ -172,8 +172,7 @@ void Model::core_reset() {
   sla_staged_ = false;
 }
 
-void Model::line_reset(int64_t now_line) {
-  line_reset_time_ = now_line;
+void Model::line_reset(int64_t) {
   // Frames already begun are discarded by the lanes
   for (int p = 0; p < kMaxPorts; ++p) {
     if (frame_valid_) timeline[p].erase(frame_);
@@ -286,31 +285,37 @@ void Model::frame_start(int64_t now_line, int64_t now_core) {
   frame_valid_ = true;
   last_tick_frame = frame_;
 
-  // A tick that finds the latest pass running is an overrun. A port's pass waits for the port's
-  // boundary, so a pass is still running when a line reset cut the frame before some enabled
-  // port's boundary; otherwise it ends within PASS_CYCLES and the outcome is known only after that.
+  // A tick that finds the latest pass running is an overrun. A pass ends within PASS_CYCLES, and
+  // the specification gives no least duration, so a tick within that time of the previous one
+  // may or may not be an overrun: the test must say which before the frame's hook.
   if (pass_started_ && now_line - tick_line_time_ < kPassWords) {
-    bool waiting = false;
-    for (int p = 0; p < params.ports; ++p)
-      if ((tick_enabled_ports_ & (1u << p)) && line_reset_time_ > tick_line_time_ &&
-          line_reset_time_ < tick_line_time_ + port[p].offset)
-        waiting = true;
-    if (!waiting) {
-      undecided.push_back("tick " + std::to_string(frame_) + " may find pass " +
-                          std::to_string(frame_ - 1) + " running");
-    } else {
-      overruns++;
-      ErrorEvent event;
-      event.record = 0;
-      event.severity = kSevUe;
-      event.code = kCodePassOverrun;
-      event.addr = frame_;
-      event.time = now_line;
-      event.unit = kUnitDba;
-      record_error(event);
-      return;
-    }
+    tick_open_ = true;
+    open_tick_line_ = now_line;
+    return;
   }
+  start_tick(now_line);
+}
+
+// An overrun tick counts and records; the running pass keeps its frame and inputs
+void Model::resolve_tick(bool overrun) {
+  if (!tick_open_) return;
+  tick_open_ = false;
+  if (!overrun) {
+    start_tick(open_tick_line_);
+    return;
+  }
+  overruns++;
+  ErrorEvent event;
+  event.record = 0;
+  event.severity = kSevUe;
+  event.code = kCodePassOverrun;
+  event.addr = frame_;
+  event.time = open_tick_line_;
+  event.unit = kUnitDba;
+  record_error(event);
+}
+
+void Model::start_tick(int64_t now_line) {
   tick_line_time_ = now_line;
   pass_started_ = false;
   if (!(dba_enable() && init_done_)) return;
@@ -656,6 +661,11 @@ void Model::apply_drift(int p, int onu_local, uint32_t frame, uint32_t value) {
 }
 
 void Model::run_passes(int64_t now_line) {
+  if (tick_open_) {
+    undecided.push_back("tick " + std::to_string(frame_) + " came while pass " + std::to_string(pending_frame_) +
+                        " may still run, and the test did not say whether it was an overrun");
+    resolve_tick(false);
+  }
   if (!pass_pending_) return;
   pass_pending_ = false;
   bool first_read_done = false;

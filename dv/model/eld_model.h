@@ -179,6 +179,10 @@ class Model {
   void supervise(int port, uint32_t frame, const std::vector<PhySample>& samples,
                  int64_t boundary_time);
   void run_passes(int64_t now_line);
+
+  // Whether a tick that came within PASS_CYCLES of the previous one was an overrun
+  void resolve_tick(bool overrun);
+  bool tick_open() const { return tick_open_; }
   bool pass_pending() const { return pass_pending_; }
 
   // Expected maps, keyed by map frame, per port
@@ -268,7 +272,9 @@ class Model {
   int64_t tick_line_time_ = 0;
   bool pass_pending_ = false;
   bool pass_started_ = false;
-  int64_t line_reset_time_ = -1;
+  bool tick_open_ = false;
+  int64_t open_tick_line_ = 0;
+  void start_tick(int64_t now_line);
   uint32_t pending_frame_ = 0;
   uint32_t tick_enabled_ports_ = 0;
   int tick_window_kind_[kMaxPorts] = {};

@@ -98,13 +98,12 @@ Two tests are listed in `KNOWN_FAILING`:
 - **`windows`.** The ranging window that no ONU answers ends as `RNG_NONE` in
   port 0's record, which the reference model does not predict yet, because it
   records no ranging outcome.
-- **`pass_overrun@min.1`: passes stop after a line reset before a port's
-  boundary.** The line reset is applied 50 words before port 0's boundary
-  (offset 3,000, lead 1). The next tick finds the pass running and records
-  `PASS_OVERRUN`, as specified, but the pass never ends: every later tick is
-  an overrun (`DBA_STATS` shows 5 after four frames, the model 1) and no map
-  is sent again, where the specification has passes and maps resume after
-  the line reset.
+- **`pass_overrun@min.1`: the frame after a line reset before a port's
+  boundary is not forwarded.** The line reset is applied 50 words before port
+  0's boundary (offset 3,000, lead 1). The next tick is an overrun, as
+  `DBA_STATS` shows and the model then expects, and maps continue. But the
+  payload of the port's next frame (frame 6 in the run) never arrives: after
+  the frames before the reset, the next beats carry frame 7's words.
 
 These weaknesses are known:
 
