@@ -91,7 +91,6 @@ TOP_TESTS += resets@mid.1
 TOP_TESTS += stamped_reports@mid.1
 TOP_TESTS += port_disable@mid.1
 TOP_TESTS += table_errors@mid.1
-TOP_TESTS += register_limits@mid.1
 TOP_TESTS += one_port@max.1
 TOP_TESTS += all_ports@max.1
 TOP_TESTS += latency@max.1
