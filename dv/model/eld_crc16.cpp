@@ -46,4 +46,14 @@ void make_report(uint32_t global_alloc, uint32_t occupancy, uint32_t& word0, uin
   word1 = (high << 16) | report_crc(word0, high);
 }
 
+uint16_t discovery_crc(uint64_t serial, uint32_t word2_high) {
+  uint8_t bytes[10];
+  for (int b = 0; b < 8; ++b) bytes[b] = static_cast<uint8_t>(serial >> (56 - 8 * b));
+  bytes[8] = static_cast<uint8_t>(word2_high >> 8);
+  bytes[9] = static_cast<uint8_t>(word2_high);
+  return crc16_bytes(bytes, 10);
+}
+
+uint16_t ranging_crc(uint32_t word0, uint32_t word1_high) { return report_crc(word0, word1_high); }
+
 }  // namespace eld

@@ -38,9 +38,9 @@ std::vector<uint64_t> MapFrame::descriptors() const {
   std::vector<uint64_t> out;
   out.push_back((kDescHeader << 60) | field(port, 57, 3) | field(withheld, 56, 1) |
                 field(lead, 54, 2) | field(frame, 0, 32));
-  if (!withheld && window_kind != 0)
+  if (window_kind != 0 && (!withheld || window_continued))
     out.push_back((kDescWindow << 60) | field(window_kind, 58, 2) | field(window_onu, 50, 8) |
-                  field(0, 32, 16) | field(window_len, 0, 16));
+                  field(window_continued, 49, 1) | field(0, 32, 16) | field(window_len, 0, 16));
   if (!withheld) {
     for (const auto& burst : bursts) {
       out.push_back((kDescBurst << 60) | field(burst.onu, 52, 8) | field(burst.start, 36, 16) |
@@ -93,6 +93,7 @@ bool parse_map(const std::vector<uint64_t>& descriptors, MapFrame& map, std::str
       } else {
         map.window_kind = kind;
         map.window_onu = bits(d, 57, 50);
+        map.window_continued = bits(d, 49, 49);
         map.window_len = bits(d, 15, 0);
       }
     } else if (type == kDescBurst) {
@@ -145,8 +146,15 @@ void Model::core_reset() {
     expected_beats[p].clear();
     rogue_streak_[p] = 0;
     map_withheld_forced[p] = false;
-    tick_window_kind_[p] = 0;
+    tick_window_[p] = WindowPart();
+    carry_[p] = WindowPart();
+    open_window_[p] = OpenWindow();
+    mapped_[p] = false;
   }
+  ranging_outcomes.clear();
+  discovery.clear();
+  discovery_dropped = 0;
+  discovery_pushed = 0;
   sup = SupConfig();
   ctrl = 0;
   quiet = 96;
@@ -164,18 +172,21 @@ void Model::core_reset() {
   sla_staged_ = false;
 }
 
-void Model::line_reset(int64_t) {
+void Model::line_reset(int64_t now_line) {
   // Frames already begun are discarded by the lanes
   for (int p = 0; p < kMaxPorts; ++p) {
     if (frame_valid_) timeline[p].erase(frame_);
     rogue_streak_[p] = 0;
+    OpenWindow& open = open_window_[p];
+    if (open.valid && open.kind == kWinRanging && !open.decided)
+      ranging_outcome(p, open, kCodeRngLost, 0, now_line);
+    open = OpenWindow();
   }
 }
 
 int Model::quiet_interval() const {
-  int filter = std::max(static_cast<int>(sup.filter), static_cast<int>(sup.release) + 21);
-  int floor_value = 2 * filter + 2 * static_cast<int>(sup.margin);
-  return std::min(std::max(static_cast<int>(quiet), floor_value), static_cast<int>(kFrameWords));
+  int floor_value = static_cast<int>(2 * sup.effective_filter() + 2 * sup.margin);
+  return std::min(std::max(static_cast<int>(quiet), floor_value), kFrameWords);
 }
 
 int Model::usable_end(int p) const {
@@ -211,7 +222,12 @@ void Model::frame_start(int64_t now_line, int64_t now_core) {
   frame_valid_ = true;
   last_tick_frame = frame_;
   tick_line_time_ = now_line;
-  if (!(dba_enable() && init_done_)) return;
+
+  // A remainder is carried only by the next pass, so a tick without one drops it
+  if (!(dba_enable() && init_done_)) {
+    for (int p = 0; p < kMaxPorts; ++p) carry_[p] = WindowPart();
+    return;
+  }
 
   // Apply commits, then copy each new active bank back to its shadow
   for (int p = 0; p < params.ports; ++p) {
@@ -222,15 +238,30 @@ void Model::frame_start(int64_t now_line, int64_t now_core) {
   }
   commit_pending = 0;
 
-  // Take window requests and the enables
+  // Take the enables and window requests. A port is skipped when its map frame is not past the
+  // last one mapped, and a port that carries a remainder keeps its request.
   tick_enabled_ports_ = 0;
+  const uint32_t map_frame = frame_ + 1 + static_cast<uint32_t>(lead());
   for (int p = 0; p < params.ports; ++p) {
-    tick_window_kind_[p] = bits(port[p].window, 1, 0);
-    tick_window_onu_[p] = bits(port[p].window, 15, 8);
-    tick_window_len_[p] = bits(port[p].window, 31, 16);
-    if (tick_window_kind_[p] == 3) tick_window_kind_[p] = 0;
-    port[p].window &= ~3u;
-    if (port[p].enable) tick_enabled_ports_ |= 1u << p;
+    tick_window_[p] = WindowPart();
+    bool enabled = port[p].enable &&
+                   !(mapped_[p] && static_cast<int32_t>(map_frame - last_mapped_[p]) <= 0);
+    bool carrying = enabled && carry_[p].kind != 0 && carry_frame_[p] + 1 == map_frame;
+    if (carrying) {
+      tick_window_[p] = carry_[p];
+    } else if (enabled) {
+      tick_window_[p].kind = bits(port[p].window, 1, 0);
+      tick_window_[p].onu = bits(port[p].window, 15, 8);
+      tick_window_[p].len = bits(port[p].window, 31, 16);
+      if (tick_window_[p].kind == 3 || tick_window_[p].len < kWindowMin) tick_window_[p] = WindowPart();
+      port[p].window &= ~3u;
+    }
+    carry_[p] = WindowPart();
+    if (enabled) {
+      tick_enabled_ports_ |= 1u << p;
+      mapped_[p] = true;
+      last_mapped_[p] = map_frame;
+    }
   }
   tick_lead_ = lead();
   pass_pending_ = true;
@@ -298,7 +329,7 @@ int Model::write(uint32_t addr, uint64_t data, uint8_t strb, int64_t now_core) {
   if (a < 0x800) {
     int p = (a - kPortBase) / kPortStride;
     uint32_t offset = (a - kPortBase) % kPortStride;
-    if (p >= params.ports || offset > kPregPayload) return kRespDecerr;
+    if (p >= params.ports || offset > kPregRanging) return kRespDecerr;
     PortRegs& r = port[p];
     switch (offset) {
       case kPregCtrl: r.enable = data & 1; break;
@@ -404,9 +435,24 @@ ReadResult Model::read(uint32_t addr, int64_t now_core) {
         result.data = field(records.irq_fhi(), 0, 1) | field(records.irq_eri(), 1, 1) |
                       field(records.irq_cri(), 2, 1);
         break;
-      case kRegDiscoverySn: result.data = 0; break;
-      case kRegDbaStats: result.data = passes_run & 0xFFFFFFFF; result.exact = false; break;
-      case kRegDiscoveryInfo: result.data = 0; break;
+      case kRegDiscoverySn:
+        if (discovery.empty())
+          result.exact = false;
+        else
+          result.data = discovery.front().serial;
+        break;
+      case kRegDbaStats:
+        result.data = (passes_run & 0xFFFFFFFF) | field(discovery_dropped, 48, 16);
+        result.exact = false;
+        break;
+      case kRegDiscoveryInfo:
+        if (discovery.empty()) {
+          result.mask = 1ull << 63;
+        } else {
+          result.data = discovery.front().info();
+          discovery.pop_front();
+        }
+        break;
       case kRegEqdTarget: result.data = eqd_target; break;
       default: result.resp = kRespDecerr; break;
     }
@@ -416,7 +462,7 @@ ReadResult Model::read(uint32_t addr, int64_t now_core) {
   if (a < 0x800) {
     int p = (a - kPortBase) / kPortStride;
     uint32_t offset = (a - kPortBase) % kPortStride;
-    if (p >= params.ports || offset > kPregPayload) {
+    if (p >= params.ports || offset > kPregRanging) {
       result.resp = kRespDecerr;
       return result;
     }
@@ -440,6 +486,9 @@ ReadResult Model::read(uint32_t addr, int64_t now_core) {
       case kPregDrift: result.data = r.drift_written & 0xFFFFFFFF; result.exact = false; break;
       case kPregMaps: result.data = (r.maps_sent & 0xFFFFFFFF) | (r.maps_withheld << 32); break;
       case kPregPayload: result.exact = false; break;
+      case kPregRanging:
+        result.data = (r.ranged & 0xFFFFFFFF) | (r.ranging_failed << 32);
+        break;
       default: break;
     }
     return result;
@@ -551,8 +600,7 @@ void Model::run_passes(int64_t now_line) {
   bool first_read_done = false;
   for (int p = 0; p < params.ports; ++p) {
     if (!(tick_enabled_ports_ & (1u << p))) continue;
-    pass_port(p, pending_frame_, tick_window_kind_[p], tick_window_onu_[p], tick_window_len_[p],
-              map_withheld_forced[p], first_read_done);
+    pass_port(p, pending_frame_, tick_window_[p], map_withheld_forced[p], first_read_done);
   }
   (void)now_line;
 }
@@ -579,15 +627,21 @@ struct PassRun {
   bool paid = false;
 };
 
-void Model::pass_port(int p, uint32_t frame, int window_kind, int window_onu, int window_len,
-                      bool withheld, bool&) {
+void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool withheld, bool&) {
   const PortRegs& r = port[p];
   const int count = params.allocs;
   const int64_t min_grant = r.effective_min_grant();
   const int64_t guard = r.guard;
   const int quiet_len = quiet_interval();
   const int usable = usable_end(p);
-  const int window = window_kind ? window_len : 0;
+  // A withheld map grants nothing beside its window, and has no remainder after it
+  WindowPart placed = request;
+  MapFrame map;
+  map.window_kind = placed.kind;
+  map.window_onu = placed.onu;
+  map.window_len = placed.len;
+  map.window_continued = placed.continued;
+  const int window = map.window_part();
   const int64_t budget = sat0(static_cast<int64_t>(usable) - window);
   const int parity = (frame - 1) & 1;
   const uint32_t stamp_prev = (frame - 1) & 0xFF;
@@ -805,14 +859,10 @@ void Model::pass_port(int p, uint32_t frame, int window_kind, int window_onu, in
   if (new_first >= 0) port[p].rotation = (rotation + new_first) % count;
 
   // Map layout
-  MapFrame map;
   map.port = p;
   map.frame = frame + 1 + tick_lead_;
   map.lead = tick_lead_;
   map.withheld = withheld;
-  map.window_kind = withheld ? 0 : window_kind;
-  map.window_onu = window_onu;
-  map.window_len = window_len;
   map.quiet_start = kFrameWords - quiet_len;
   map.quiet_len = quiet_len;
   int cursor = window;
@@ -847,11 +897,19 @@ void Model::pass_port(int p, uint32_t frame, int window_kind, int window_onu, in
     }
   }
   map.end = cursor;
-  if (cursor > usable || map.allocs.size() > kMaxAllocsFrame ||
+  if ((!map.allocs.empty() && cursor > usable) || map.allocs.size() > kMaxAllocsFrame ||
       map.bursts.size() > kMaxBurstsFrame) {
     std::fprintf(stderr, "MODEL ERROR: port %d frame %u layout breaks its limits (end %d, U %d)\n",
                  p, frame, cursor, usable);
     std::abort();
+  }
+
+  // A window longer than the frame hands its remainder to the next pass
+  if (placed.kind != 0 && !placed.continued && placed.len > kFrameWords && !withheld) {
+    carry_[p] = placed;
+    carry_[p].len = placed.len - kFrameWords;
+    carry_[p].continued = true;
+    carry_frame_[p] = map.frame;
   }
 
   if (withheld) {

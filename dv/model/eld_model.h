@@ -1,6 +1,7 @@
 // Erlian-DBA transaction-level reference model
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <deque>
@@ -56,6 +57,7 @@ struct MapFrame {
   int window_kind = 0;
   int window_onu = 0;
   int window_len = 0;
+  bool window_continued = false;
   int quiet_start = 0;
   int quiet_len = 0;
   int end = 0;
@@ -64,6 +66,12 @@ struct MapFrame {
 
   std::vector<uint64_t> descriptors() const;
   int burst_end(size_t burst) const;
+
+  // Words of the frame that the window covers: all of a remainder, the frame's share of a window
+  int window_part() const {
+    if (window_kind == 0) return 0;
+    return window_continued ? window_len : std::min(window_len, kFrameWords);
+  }
 };
 
 // Parsed form of a map received from the design
@@ -108,6 +116,8 @@ struct PortRegs {
   uint64_t maps_withheld = 0;
   uint64_t packets_sent = 0;
   uint64_t packets_closed = 0;
+  uint64_t ranged = 0;
+  uint64_t ranging_failed = 0;
 
   uint32_t burst_reg() const { return guard | (min_grant << 8) | (age_limit << 24); }
   uint32_t effective_min_grant() const { return min_grant < 16 ? 16 : min_grant; }
@@ -126,6 +136,8 @@ struct SupConfig {
            (uint64_t(rogue_count) << 32);
   }
   int count_needed() const { return rogue_count == 1 ? 1 : 2; }
+  // One window response lasts up to 21 words plus release, and the filter never counts less
+  uint32_t effective_filter() const { return std::max<uint32_t>(filter, release + kResponseWords); }
 };
 
 // Table read fault armed by a table record's injection
@@ -153,6 +165,50 @@ struct ReadResult {
   uint64_t data = 0;
   int resp = kRespOkay;
   bool exact = true;
+  uint64_t mask = ~0ull;
+};
+
+// Window request or remainder that a pass lays out
+struct WindowPart {
+  int kind = 0;
+  int onu = 0;
+  int len = 0;
+  bool continued = false;
+};
+
+// Discovery FIFO entry
+struct DiscoveryEntry {
+  uint64_t serial = 0;
+  int port = 0;
+  int xr = 0;
+  uint32_t frame = 0;
+
+  uint64_t info() const {
+    return (1ull << 63) | field(port, 48, 3) | field(xr, 32, 16) | field(frame, 0, 32);
+  }
+};
+
+// Outcome of one ranging window, for tests
+struct RangingOutcome {
+  int port = 0;
+  uint32_t frame = 0;
+  int onu = 0;
+  int code = 0;
+  int xr = 0;
+  uint32_t eqd = 0;
+};
+
+// A window whose own frame was supervised, with the state its responses left
+struct OpenWindow {
+  bool valid = false;
+  int kind = 0;
+  int onu = 0;
+  int len = 0;
+  uint32_t frame = 0;
+  int64_t boundary = 0;
+  std::vector<PhySample> samples;
+  int scanned = 0;
+  bool decided = false;
 };
 
 class Model {
@@ -195,6 +251,14 @@ class Model {
   RecordSet records;
   std::vector<ErrorEvent> event_log;
   std::vector<int64_t> rogue_declared_at;
+  std::vector<RangingOutcome> ranging_outcomes;
+  std::deque<DiscoveryEntry> discovery;
+  uint64_t discovery_dropped = 0;
+  uint64_t discovery_pushed = 0;
+
+  // Set while the frame in progress is supervised at a line reset: the lane takes no window
+  // response from a frame that has begun
+  bool line_reset_supervision = false;
 
   // State visible for checks
   BuildParams params;
@@ -229,8 +293,12 @@ class Model {
                         int64_t now_line);
 
  private:
-  void pass_port(int p, uint32_t frame, int window_kind, int window_onu, int window_len,
-                 bool withheld, bool& first_read_done);
+  void pass_port(int p, uint32_t frame, const WindowPart& window, bool withheld,
+                 bool& first_read_done);
+  void scan_window(int p, OpenWindow& window, const std::vector<PhySample>* next, int upto);
+  void take_response(int p, OpenWindow& window, int xr, const std::vector<PhySample>* next);
+  void ranging_outcome(int p, OpenWindow& window, int code, int xr, int64_t time);
+  void close_window(int p, OpenWindow& window, const std::vector<PhySample>* next, int64_t time);
   bool injected_read(int table, ReadCheck& check);
   void record_table(int table, ReadCheck check, uint64_t index, int64_t time);
   void apply_drift(int p, int onu_local, uint32_t frame, uint32_t value);
@@ -243,9 +311,12 @@ class Model {
   bool pass_pending_ = false;
   uint32_t pending_frame_ = 0;
   uint32_t tick_enabled_ports_ = 0;
-  int tick_window_kind_[kMaxPorts] = {};
-  int tick_window_onu_[kMaxPorts] = {};
-  int tick_window_len_[kMaxPorts] = {};
+  WindowPart tick_window_[kMaxPorts];
+  WindowPart carry_[kMaxPorts];
+  uint32_t carry_frame_[kMaxPorts] = {};
+  OpenWindow open_window_[kMaxPorts];
+  bool mapped_[kMaxPorts] = {};
+  uint32_t last_mapped_[kMaxPorts] = {};
   int tick_lead_ = 0;
   int rogue_streak_[kMaxPorts] = {};
   uint32_t rogue_last_frame_[kMaxPorts] = {};

@@ -22,6 +22,8 @@ constexpr int kNumRecords = 12;
 constexpr uint32_t kGsinceMax = 4194303;
 constexpr uint32_t kEqdMax = 262143;
 constexpr int kCodewordWords = 62;
+constexpr int kDiscoveryDepth = 16;
+constexpr int kWindowMax = 65535;
 
 // Descriptor types
 constexpr uint64_t kDescHeader = 0x1;
@@ -34,6 +36,15 @@ constexpr uint64_t kDescTrailer = 0xF;
 constexpr int kWinQuiet = 0;
 constexpr int kWinDiscovery = 1;
 constexpr int kWinRanging = 2;
+
+// Window responses: preamble and delimiter words, then data words per kind
+constexpr int kResponsePreamble = 16;
+constexpr int kResponseDelimiter = 2;
+constexpr int kDiscoveryDataWords = 3;
+constexpr int kRangingDataWords = 2;
+constexpr int kResponseWords = kResponsePreamble + kResponseDelimiter + kDiscoveryDataWords;
+constexpr int kWindowMin = 21;
+constexpr int kDiscoveryDelayMax = 3300;
 
 // Record numbers
 constexpr int kRecSla = 8;
@@ -63,6 +74,10 @@ constexpr int kCodeOverlap = 0x11;
 constexpr int kCodeTruncated = 0x12;
 constexpr int kCodeEarly = 0x13;
 constexpr int kCodeLate = 0x14;
+constexpr int kCodeRngNone = 0x18;
+constexpr int kCodeRngOnu = 0x19;
+constexpr int kCodeRngCrc = 0x1A;
+constexpr int kCodeRngLost = 0x1B;
 constexpr int kCodePoisoned = 0x20;
 constexpr int kCodeBufOverflow = 0x30;
 constexpr int kCodeAllocDropped = 0x31;
@@ -114,6 +129,7 @@ constexpr uint32_t kPregReports = 0x48;
 constexpr uint32_t kPregDrift = 0x50;
 constexpr uint32_t kPregMaps = 0x58;
 constexpr uint32_t kPregPayload = 0x60;
+constexpr uint32_t kPregRanging = 0x68;
 constexpr uint32_t kRecordBase = 0x1000;
 constexpr uint32_t kRecordStride = 0x40;
 constexpr uint32_t kRregFr = 0x00;

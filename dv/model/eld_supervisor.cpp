@@ -19,9 +19,131 @@ const PhySample& sample_at(const std::vector<PhySample>& samples, int position) 
 
 }  // namespace
 
+// Sample at a window position, which runs from the own frame into the next
+static const PhySample& window_sample(const OpenWindow& window, const std::vector<PhySample>* next,
+                                      int position) {
+  if (position < kFrameWords) return sample_at(window.samples, position);
+  if (!next) return kIdle;
+  return sample_at(*next, position - kFrameWords);
+}
+
+void Model::ranging_outcome(int p, OpenWindow& window, int code, int xr, int64_t time) {
+  window.decided = true;
+  RangingOutcome outcome;
+  outcome.port = p;
+  outcome.frame = window.frame;
+  outcome.onu = window.onu;
+  outcome.code = code;
+  outcome.xr = xr;
+  if (code == 0) {
+    int64_t rtd = sat0(static_cast<int64_t>(xr) - (kResponsePreamble + kResponseDelimiter - 1));
+    uint32_t value = static_cast<uint32_t>(sat0(static_cast<int64_t>(eqd_target) - rtd)) & kEqdMax;
+    uint32_t frame_of_end = window.frame + static_cast<uint32_t>(xr / kFrameWords);
+    apply_drift(p, window.onu, frame_of_end, value);
+    port[p].ranged++;
+    outcome.eqd = value;
+  } else {
+    ErrorEvent event;
+    event.record = p;
+    event.severity = kSevCe;
+    event.code = code;
+    event.source = kSerrPort;
+    event.addr = (static_cast<uint64_t>(window.frame & 0xFFFF) << 48) |
+                 (static_cast<uint64_t>(xr & 0xFFFF) << 32) |
+                 static_cast<uint64_t>(p * kOnuStride + window.onu);
+    event.time = time;
+    record_error(event);
+    port[p].ranging_failed++;
+  }
+  ranging_outcomes.push_back(outcome);
+}
+
+// One response whose delimiter lies at window position xr
+void Model::take_response(int p, OpenWindow& window, int xr, const std::vector<PhySample>* next) {
+  const int words = window.kind == kWinDiscovery ? kDiscoveryDataWords : kRangingDataWords;
+  uint32_t data[kDiscoveryDataWords] = {0, 0, 0};
+  bool complete = true;
+  int received = 0;
+  for (int k = 0; k < words; ++k) {
+    int position = xr + 1 + k;
+    const PhySample& s = window_sample(window, next, position);
+    bool checked = position < window.len && (next || position < kFrameWords);
+    if (!checked || !s.valid || s.delim) {
+      complete = false;
+      break;
+    }
+    data[k] = s.data;
+    received++;
+  }
+  int64_t time = window.boundary + xr + received;
+
+  if (window.kind == kWinDiscovery) {
+    if (!complete) return;
+    uint64_t serial = (static_cast<uint64_t>(data[0]) << 32) | data[1];
+    if (discovery_crc(serial, data[2] >> 16) != (data[2] & 0xFFFF)) return;
+    if (static_cast<int>(discovery.size()) >= kDiscoveryDepth) {
+      discovery_dropped++;
+      return;
+    }
+    DiscoveryEntry entry;
+    entry.serial = serial;
+    entry.port = p;
+    entry.xr = xr;
+    entry.frame = window.frame;
+    discovery.push_back(entry);
+    discovery_pushed++;
+    return;
+  }
+
+  // Ranging: the first response decides the outcome
+  if (window.decided) return;
+  bool crc_good = complete && ranging_crc(data[0], data[1] >> 16) == (data[1] & 0xFFFF);
+  if (!crc_good)
+    ranging_outcome(p, window, kCodeRngCrc, xr, time);
+  else if (static_cast<int>(bits(data[0], 7, 0)) % params.onus != window.onu)
+    ranging_outcome(p, window, kCodeRngOnu, xr, time);
+  else
+    ranging_outcome(p, window, 0, xr, time);
+}
+
+// Responses whose delimiters lie before window position upto and whose data words are known
+void Model::scan_window(int p, OpenWindow& window, const std::vector<PhySample>* next, int upto) {
+  for (int xr = window.scanned; xr < upto; ++xr)
+    if (window_sample(window, next, xr).delim) take_response(p, window, xr, next);
+  window.scanned = std::max(window.scanned, upto);
+}
+
+// End a window: responses up to the end of its last checked part, then the outcome of a ranging
+// window that none decided. Without next, the own frame was the last part checked.
+void Model::close_window(int p, OpenWindow& window, const std::vector<PhySample>* next, int64_t time) {
+  if (next || window.len <= kFrameWords) {
+    scan_window(p, window, next, window.len);
+    if (window.kind == kWinRanging && !window.decided)
+      ranging_outcome(p, window, kCodeRngNone, 0, window.boundary + window.len);
+  } else {
+    scan_window(p, window, nullptr, kFrameWords);
+    if (window.kind == kWinRanging && !window.decided) ranging_outcome(p, window, kCodeRngLost, 0, time);
+  }
+  window = OpenWindow();
+}
+
 void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& samples,
                       int64_t boundary_time) {
   auto found = timeline[p].find(frame);
+
+  // Finish a window begun in the previous frame with its remainder, or lose the remainder
+  OpenWindow& open = open_window_[p];
+  if (open.valid) {
+    bool remainder = found != timeline[p].end() && found->second.window_kind == open.kind &&
+                     found->second.window_continued && open.frame + 1 == frame;
+    if (line_reset_supervision) {
+      if (open.kind == kWinRanging && !open.decided) ranging_outcome(p, open, kCodeRngLost, 0, boundary_time);
+      open = OpenWindow();
+    } else {
+      close_window(p, open, remainder ? &samples : nullptr, boundary_time);
+    }
+  }
+
   if (found == timeline[p].end()) {
     rogue_streak_[p] = 0;
     return;
@@ -29,10 +151,39 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& sampl
   MapFrame line = found->second;
   timeline[p].erase(found);
 
+  // Responses in a window that starts in this frame; those that need the next frame wait for it.
+  // A ranging window is lost when its map was withheld or its frame discarded.
+  if (line.window_kind != 0 && !line.window_continued && (line.withheld || line_reset_supervision)) {
+    if (line.window_kind == kWinRanging) {
+      OpenWindow lost;
+      lost.kind = line.window_kind;
+      lost.onu = line.window_onu % params.onus;
+      lost.frame = frame;
+      ranging_outcome(p, lost, kCodeRngLost, 0, boundary_time);
+    }
+  } else if (line.window_kind != 0 && !line.window_continued) {
+    OpenWindow window;
+    window.valid = true;
+    window.kind = line.window_kind;
+    window.onu = line.window_onu % params.onus;
+    window.len = line.window_len;
+    window.frame = frame;
+    window.boundary = boundary_time;
+    window.samples = samples;
+    window.samples.resize(kFrameWords);
+    int words = window.kind == kWinDiscovery ? kDiscoveryDataWords : kRangingDataWords;
+    if (window.len <= kFrameWords) {
+      close_window(p, window, nullptr, boundary_time + window.len);
+    } else {
+      scan_window(p, window, nullptr, kFrameWords - words);
+      open = window;
+    }
+  }
+
   const int tolerance = sup.tolerance;
   const int release = sup.release;
-  const int filter = std::max(static_cast<int>(sup.filter), release + 21);
-  const int window = line.window_kind ? line.window_len : 0;
+  const int filter = static_cast<int>(sup.effective_filter());
+  const int window = line.window_part();
   PortRegs& r = port[p];
 
   // Margin of each burst, clamped to the guard the map left before it and to its preamble
@@ -271,12 +422,16 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& sampl
   }
 
   // Rogue detection over the monitored positions
+  // A quiet window that a window runs through marks the frame only at its last position
+  const bool quiet_held = window > line.quiet_start;
   int run_length = 0;
   int marked_at = -1;
   for (int q = 0; q < kFrameWords; ++q) {
     if (monitored[q] && sample_at(samples, q).signal) {
       run_length++;
-      if (run_length > filter && marked_at < 0) marked_at = q;
+      bool in_quiet = q >= line.quiet_start && q < line.quiet_start + line.quiet_len;
+      bool may_mark = !quiet_held || !in_quiet || q == std::min(kFrameWords, line.quiet_start + line.quiet_len) - 1;
+      if (run_length > filter && marked_at < 0 && may_mark) marked_at = q;
     } else {
       run_length = 0;
     }

@@ -279,12 +279,184 @@ static void test_supervisor() {
   EXPECT_EQ(m.eqd_history[0][1].corrections.size(), 1, "drift sample for the early burst");
 }
 
+// Place a window response with its delimiter at window position xr, over two frames
+static void put_response(std::vector<PhySample>& own, std::vector<PhySample>& next, int xr,
+                         const std::vector<uint32_t>& words) {
+  auto at = [&](int q) -> PhySample& { return q < kFrameWords ? own[q] : next[q - kFrameWords]; };
+  for (int q = xr - 17; q <= xr + static_cast<int>(words.size()) + 2; ++q) at(q).signal = true;
+  at(xr - 17).burst_start = true;
+  at(xr).delim = true;
+  for (size_t k = 0; k < words.size(); ++k) {
+    at(xr + 1 + static_cast<int>(k)).valid = true;
+    at(xr + 1 + static_cast<int>(k)).data = words[k];
+  }
+}
+
+static std::vector<uint32_t> discovery_words(uint64_t serial) {
+  return {static_cast<uint32_t>(serial >> 32), static_cast<uint32_t>(serial), discovery_crc(serial, 0)};
+}
+
+static std::vector<uint32_t> ranging_words(int onu) {
+  return {static_cast<uint32_t>(onu), ranging_crc(static_cast<uint32_t>(onu), 0)};
+}
+
+// Windows longer than a frame, their responses and the ranging outcomes
+static void test_windows() {
+  std::printf("windows: remainder layout, pending request, discovery and ranging outcomes\n");
+  BuildParams params{1, 32, 64};
+  Model m(params);
+  m.set_init_done(true);
+  write_onu(m, 0, 0, 8, 1, 100);
+  write_onu(m, 0, 3, 8, 1, 555);
+  SlaEntry a0;
+  a0.fixed = 100;
+  a0.onu = 0;
+  a0.enable = true;
+  write_sla(m, 0, 0, a0);
+  m.write(kPortBase + kPregCtrl, 1, 0xFF, 0);
+  m.write(kRegCommit, 1, 0xFF, 0);
+  m.write(kRegCtrl, 1, 0xFF, 0);
+  m.write(kRegEqdTarget, 100000, 0xFF, 0);
+
+  // Frame 1: a discovery window of 50,000 words leaves no budget
+  m.write(kPortBase + kPregWindow, 1 | (50000u << 16), 0xFF, 0);
+  m.frame_start(0, 0);
+  m.run_passes(0);
+  MapFrame own = m.expected_maps[0].at(1);
+  EXPECT_EQ(own.window_len, 50000, "own window length");
+  EXPECT_EQ(own.window_continued, 0, "own window not continued");
+  EXPECT_EQ(own.allocs.size(), 0, "no grant beside a whole-frame window");
+  EXPECT_EQ(own.end, kFrameWords, "end cursor at the frame end");
+  std::vector<uint64_t> words = own.descriptors();
+  EXPECT_EQ(words[1], (2ull << 60) | (1ull << 58) | 50000, "own window descriptor");
+
+  // Frame 2: the remainder, with the new ranging request left pending
+  m.write(kPortBase + kPregWindow, 2 | (3u << 8) | (300u << 16), 0xFF, 0);
+  m.frame_start(1, 60000);
+  m.run_passes(1);
+  MapFrame rest = m.expected_maps[0].at(2);
+  words = rest.descriptors();
+  EXPECT_EQ(words[1], (2ull << 60) | (1ull << 58) | (1ull << 49) | (50000 - kFrameWords),
+            "remainder descriptor");
+  EXPECT_EQ(rest.bursts.size(), 1, "one burst after the remainder");
+  EXPECT_EQ(rest.bursts[0].start, 50000 - kFrameWords + 16, "burst after the remainder and guard");
+  EXPECT_EQ(bits(m.read(kPortBase + kPregWindow, 0).data, 1, 0), 2, "request pending during the remainder");
+
+  // Discovery responses: inside the frame, across the boundary, and past the window end
+  std::vector<PhySample> f1(kFrameWords), f2(kFrameWords);
+  put_response(f1, f2, 100, discovery_words(0x1122334455667788ull));
+  put_response(f1, f2, 38878, discovery_words(0xA5A5A5A5DEADBEEFull));
+  put_response(f1, f2, 49998, discovery_words(0x0102030405060708ull));
+  std::vector<uint32_t> bad = discovery_words(0x99);
+  bad[2] ^= 4;
+  put_response(f1, f2, 20000, bad);
+  m.supervise(0, 1, f1, 0);
+  EXPECT_EQ(m.discovery.size(), 1, "one response taken from the own frame");
+  m.supervise(0, 2, f2, kFrameWords);
+  EXPECT_EQ(m.discovery.size(), 2, "straddling response taken with the remainder");
+  EXPECT_EQ(m.read(kRegDiscoverySn, 0).data, 0x1122334455667788ull, "head serial number");
+  EXPECT_EQ(m.read(kRegDiscoveryInfo, 0).data, (1ull << 63) | (100ull << 32) | 1, "head entry");
+  EXPECT_EQ(m.read(kRegDiscoverySn, 0).data, 0xA5A5A5A5DEADBEEFull, "second serial number");
+  EXPECT_EQ(m.read(kRegDiscoveryInfo, 0).data, (1ull << 63) | (38878ull << 32) | 1, "second entry");
+  EXPECT_EQ(m.read(kRegDiscoveryInfo, 0).data >> 63, 0, "FIFO empty");
+
+  // Frame 3: the ranging window, answered with a bad CRC first
+  m.frame_start(2, 120000);
+  m.run_passes(2);
+  EXPECT_EQ(m.expected_maps[0].at(3).window_kind, kWinRanging, "ranging window taken after the remainder");
+  std::vector<PhySample> f3(kFrameWords), f4(kFrameWords);
+  std::vector<uint32_t> ranging = ranging_words(3);
+  ranging[1] ^= 1;
+  put_response(f3, f4, 150, ranging);
+  put_response(f3, f4, 250, ranging_words(3));
+  m.records.write_status(0, m.records.view(0).status);
+  m.supervise(0, 3, f3, 2 * kFrameWords);
+  EXPECT_EQ(m.port[0].ranging_failed, 1, "bad CRC fails the window");
+  EXPECT_EQ(m.onu[0][3].eqd, 555, "delay left unchanged");
+  EXPECT_EQ(m.records.view(0).addr, (3ull << 48) | (150ull << 32) | 3, "RNG_CRC address");
+  EXPECT_EQ(bits(m.records.view(0).status, 15, 8), kCodeRngCrc, "RNG_CRC code");
+
+  // Frame 4: ranged across the boundary of a long window
+  m.write(kPortBase + kPregWindow, 2 | (3u << 8) | (65535u << 16), 0xFF, 0);
+  m.frame_start(3, 180000);
+  m.run_passes(3);
+  m.frame_start(4, 240000);
+  m.run_passes(4);
+  std::vector<PhySample> f5(kFrameWords), f6(kFrameWords);
+  put_response(f4, f5, 40017, ranging_words(3));
+  m.supervise(0, 4, f4, 3 * kFrameWords);
+  EXPECT_EQ(m.port[0].ranged, 0, "outcome waits for the remainder");
+  m.supervise(0, 5, f5, 4 * kFrameWords);
+  EXPECT_EQ(m.port[0].ranged, 1, "ranged across the boundary");
+  EXPECT_EQ(m.onu[0][3].eqd, 100000 - 40000, "delay from the round trip");
+  EXPECT_EQ(m.read(kPortBase + kPregRanging, 0).data, 1 | (1ull << 32), "RANGING counts");
+
+  // Frame 6: no answer, and another ONU's answer in frame 7
+  m.write(kPortBase + kPregWindow, 2 | (3u << 8) | (1000u << 16), 0xFF, 0);
+  m.frame_start(5, 300000);
+  m.run_passes(5);
+  m.records.write_status(0, m.records.view(0).status);
+  std::vector<PhySample> empty(kFrameWords);
+  m.supervise(0, 6, empty, 5 * kFrameWords);
+  EXPECT_EQ(bits(m.records.view(0).status, 15, 8), kCodeRngNone, "RNG_NONE code");
+  EXPECT_EQ(m.records.view(0).addr, (6ull << 48) | 3, "RNG_NONE address");
+  m.write(kPortBase + kPregWindow, 2 | (3u << 8) | (1000u << 16), 0xFF, 0);
+  m.frame_start(6, 360000);
+  m.run_passes(6);
+  m.records.write_status(0, m.records.view(0).status);
+  std::vector<PhySample> f7(kFrameWords);
+  put_response(f7, f7, 600, ranging_words(4));
+  m.supervise(0, 7, f7, 6 * kFrameWords);
+  EXPECT_EQ(bits(m.records.view(0).status, 15, 8), kCodeRngOnu, "RNG_ONU code");
+  EXPECT_EQ(m.records.view(0).addr, (7ull << 48) | (600ull << 32) | 3, "RNG_ONU address");
+  EXPECT_EQ(m.port[0].ranging_failed, 3, "three failed windows");
+
+  // Frame 8: a long window whose remainder no pass maps, answered across the boundary
+  m.write(kPortBase + kPregWindow, 2 | (3u << 8) | (60000u << 16), 0xFF, 0);
+  m.frame_start(7, 420000);
+  m.run_passes(7);
+  m.write(kRegCtrl, 0, 0xFF, 0);
+  m.frame_start(8, 480000);
+  m.run_passes(8);
+  EXPECT_EQ(m.expected_maps[0].count(9), 0, "no map without DBA_ENABLE");
+  m.records.write_status(0, m.records.view(0).status);
+  std::vector<PhySample> f8(kFrameWords), f9(kFrameWords);
+  put_response(f8, f9, 38879, ranging_words(3));
+  m.supervise(0, 8, f8, 7 * kFrameWords);
+  m.supervise(0, 9, f9, 8 * kFrameWords);
+  EXPECT_EQ(bits(m.records.view(0).status, 15, 8), kCodeRngCrc, "response cut by the own frame's end");
+  EXPECT_EQ(m.records.view(0).addr, (8ull << 48) | (38879ull << 32) | 3, "RNG_CRC address at the end");
+  m.write(kRegCtrl, 1, 0xFF, 0);
+  m.write(kPortBase + kPregWindow, 2 | (3u << 8) | (60000u << 16), 0xFF, 0);
+  m.frame_start(9, 540000);
+  m.run_passes(9);
+  m.write(kRegCtrl, 0, 0xFF, 0);
+  m.frame_start(10, 600000);
+  m.records.write_status(0, m.records.view(0).status);
+  std::vector<PhySample> f10(kFrameWords), f11(kFrameWords);
+  put_response(f10, f11, 45000, ranging_words(3));
+  m.supervise(0, 10, f10, 9 * kFrameWords);
+  m.supervise(0, 11, f11, 10 * kFrameWords);
+  EXPECT_EQ(bits(m.records.view(0).status, 15, 8), kCodeRngLost, "remainder lost");
+  EXPECT_EQ(m.records.view(0).addr, (10ull << 48) | 3, "RNG_LOST address");
+  EXPECT_EQ(m.port[0].ranging_failed, 5, "five failed windows");
+
+  // A request shorter than a response places no window
+  m.write(kRegCtrl, 1, 0xFF, 0);
+  m.write(kPortBase + kPregWindow, 1 | (20u << 16), 0xFF, 0);
+  m.frame_start(11, 660000);
+  m.run_passes(11);
+  EXPECT_EQ(m.expected_maps[0].at(12).window_kind, 0, "no window below 21 words");
+  EXPECT_EQ(m.read(kPortBase + kPregWindow, 0).data & 3, 0, "short request taken");
+}
+
 int main() {
   test_crc();
   test_dba_plain();
   test_dba_rotation();
   test_records();
   test_supervisor();
+  test_windows();
   std::printf("model unit tests: %d checks, %d failed\n", checks, failures);
   std::printf("%d passed, %d failed\n", checks - failures, failures);
   if (failures == 0) std::printf("TEST PASSED\n");
