@@ -235,7 +235,8 @@ void Harness::core_rise() {
       if (op.check && expected.resp != op.resp)
         fail("read " + hex64(op.addr) + " answered " + std::to_string(op.resp) + ", expected " +
              std::to_string(expected.resp));
-      else if (op.check && expected.exact && op.resp == kRespOkay && expected.data != rdata)
+      else if (op.check && expected.exact && op.resp == kRespOkay &&
+               ((expected.data ^ rdata) & expected.mask) != 0)
         fail("read " + hex64(op.addr) + " returned " + hex64(rdata) + ", expected " +
              hex64(expected.data));
     }
@@ -503,7 +504,21 @@ void Harness::take_map(int p, const std::vector<uint64_t>& descriptors,
   if (line_known && model.frame_valid() && frame_start_time.count(model.frame()))
     map_ahead = frame_start_time[model.frame()] + offset[p] - line_cycle +
                 static_cast<int64_t>(static_cast<int32_t>(map.frame - model.frame())) * kFrameWords;
-  plans[{p, map.frame}] = onus.plan_frame(map, model.sup, model.port[p].guard, map_ahead);
+  // Window responses may run into the next frame, whose plan may not exist yet
+  std::vector<PhySample> planned = onus.plan_frame(map, model.sup, model.port[p].guard, map_ahead);
+  auto& plan = plans[{p, map.frame}];
+  if (plan.empty())
+    plan = std::move(planned);
+  else
+    merge_samples(plan, planned);
+  for (auto& spilled : onus.spill) {
+    auto& next = plans[spilled.first];
+    if (next.empty())
+      next = std::move(spilled.second);
+    else
+      merge_samples(next, spilled.second);
+  }
+  onus.spill.clear();
   if (on_map) on_map(p, map, times);
 }
 
@@ -685,6 +700,7 @@ void Harness::line_reset_assert() {
   // Bursts that ended before the reset were checked; the frame in progress is dropped after them
   if (model.frame_valid()) {
     uint32_t g = model.frame();
+    model.line_reset_supervision = true;
     for (int p = 0; p < params.ports; ++p) {
       auto found = recorded.find({p, g});
       static const std::vector<PhySample> kEmpty;
@@ -693,6 +709,7 @@ void Harness::line_reset_assert() {
       if (found != recorded.end()) recorded.erase(found);
       plans.erase({p, g});
     }
+    model.line_reset_supervision = false;
   }
   model.line_reset(line_cycle);
 }

@@ -32,6 +32,126 @@ uint32_t OnuPopulation::payload_word(int port, uint32_t frame, int alloc, int in
   return static_cast<uint32_t>(x);
 }
 
+void merge_samples(std::vector<PhySample>& into, const std::vector<PhySample>& from) {
+  if (into.size() < from.size()) into.resize(from.size());
+  for (size_t q = 0; q < from.size(); ++q) {
+    const PhySample& s = from[q];
+    PhySample& d = into[q];
+    if (s.valid || s.delim || s.burst_start || s.fec_valid) d.data = s.data;
+    d.valid |= s.valid;
+    d.burst_start |= s.burst_start;
+    d.delim |= s.delim;
+    d.signal |= s.signal;
+    d.fec_valid |= s.fec_valid;
+    d.fec_corrected |= s.fec_corrected;
+    d.fec_uncorrectable |= s.fec_uncorrectable;
+  }
+}
+
+// Responses to a window that starts in this map's frame, at window positions that may run into
+// the next frame
+void OnuPopulation::window_responses(const MapFrame& map, const SupConfig& sup,
+                                     std::vector<PhySample>& samples) {
+  if (map.window_kind == 0 || map.window_continued) return;
+  const int port = map.port;
+  const int length = map.window_len;
+  std::vector<PhySample>* next = nullptr;
+  auto at = [&](int q) -> PhySample* {
+    if (q < 0 || q >= 2 * kFrameWords) return nullptr;
+    if (q < kFrameWords) return &samples[q];
+    if (!next) {
+      next = &spill[{port, map.frame + 1}];
+      next->resize(kFrameWords);
+    }
+    return &(*next)[q - kFrameWords];
+  };
+  std::uniform_int_distribution<int> release_pick(0, static_cast<int>(sup.release));
+
+  // Preamble, delimiter and data words from window position start
+  auto send = [&](int start, const std::vector<uint32_t>& words, int sent_words) {
+    int xr = start + kResponsePreamble + kResponseDelimiter - 1;
+    int last = xr + sent_words;
+    int signal_end = last + release_pick(rng_);
+    for (int q = start; q <= signal_end; ++q)
+      if (PhySample* s = at(q)) s->signal = true;
+    if (PhySample* s = at(start)) s->burst_start = true;
+    if (PhySample* s = at(xr)) s->delim = true;
+    for (int k = 0; k < sent_words; ++k)
+      if (PhySample* s = at(xr + 1 + k)) {
+        s->valid = true;
+        s->data = words[k];
+      }
+    return xr;
+  };
+
+  if (map.window_kind == kWinRanging) {
+    WindowFault fault;
+    auto found = window_faults.find({port, map.frame});
+    if (found != window_faults.end()) {
+      fault = found->second;
+      window_faults.erase(found);
+    }
+    int target = map.window_onu % params_.onus;
+    int sender = fault.answer == kAnswerOtherOnu ? fault.other_onu : target;
+    const OnuState& onu = onus[port][sender];
+    if (fault.answer == kAnswerMissing || (fault.answer == kAnswerNormal && !onu.answers_ranging)) return;
+    uint32_t word0 = static_cast<uint32_t>(sender) & 0xFF;
+    uint32_t word1 = ranging_crc(word0, 0);
+    if (fault.answer == kAnswerBadCrc) word1 ^= 1u << (rng_() % 16);
+    int sent = fault.answer == kAnswerTruncated ? 1 : kRangingDataWords;
+    WindowResponse log;
+    log.port = port;
+    log.frame = map.frame;
+    log.kind = kWinRanging;
+    log.onu = sender;
+    log.answer = fault.answer;
+    log.xr = send(static_cast<int>(onu.round_trip), {word0, word1}, sent);
+    responses.push_back(log);
+    return;
+  }
+
+  // Discovery: each ONU not yet ranged answers once, spaced from the others
+  std::vector<std::pair<int, int>> taken;
+  const int span = kResponsePreamble + kResponseDelimiter + kDiscoveryDataWords;
+  const int spacing = span + static_cast<int>(sup.release) + 64;
+  std::vector<size_t> order;
+  for (int fixed = 1; fixed >= 0; --fixed)
+    for (size_t o = 0; o < onus[port].size(); ++o)
+      if (onus[port][o].discovering && (onus[port][o].discovery_delay >= 0) == (fixed == 1))
+        order.push_back(o);
+  for (size_t o : order) {
+    const OnuState& onu = onus[port][o];
+    int start = -1;
+    if (onu.discovery_delay >= 0) {
+      start = static_cast<int>(onu.round_trip) + onu.discovery_delay;
+    } else {
+      int room = std::min(length - static_cast<int>(onu.round_trip) - span, kDiscoveryDelayMax + 1);
+      for (int attempt = 0; attempt < 64 && room > 0; ++attempt) {
+        int candidate = static_cast<int>(onu.round_trip) + static_cast<int>(rng_() % room);
+        bool clear = true;
+        for (const auto& other : taken)
+          if (candidate < other.second + spacing && other.first < candidate + spacing) clear = false;
+        if (clear) {
+          start = candidate;
+          break;
+        }
+      }
+    }
+    if (start < 0) continue;
+    taken.push_back({start, start + span});
+    uint32_t word0 = static_cast<uint32_t>(onu.serial >> 32);
+    uint32_t word1 = static_cast<uint32_t>(onu.serial);
+    uint32_t word2 = discovery_crc(onu.serial, 0);
+    WindowResponse log;
+    log.port = port;
+    log.frame = map.frame;
+    log.kind = kWinDiscovery;
+    log.onu = static_cast<int>(o);
+    log.xr = send(start, {word0, word1, word2}, kDiscoveryDataWords);
+    responses.push_back(log);
+  }
+}
+
 void OnuPopulation::arrivals(int port, uint32_t frame) {
   for (auto& alloc : allocs[port]) {
     if (alloc.last_arrival_frame == frame + 1) continue;
@@ -262,6 +382,7 @@ std::vector<PhySample> OnuPopulation::plan_frame(const MapFrame& map, const SupC
       injected.push_back(log);
     }
   }
+  window_responses(map, sup, samples);
   (void)guard;
   return samples;
 }

@@ -47,7 +47,36 @@ struct OnuState {
   int64_t round_trip = 0;
   int64_t delay_error = 0;
   bool silent = false;
+
+  // Window responses: discovery while not yet ranged, ranging when a window names the ONU.
+  // A discovery delay below 0 is drawn at random within the window.
+  uint64_t serial = 0;
+  bool discovering = false;
+  bool answers_ranging = false;
+  int discovery_delay = -1;
 };
+
+// How a ranging window is answered: by its ONU, by nobody, by another ONU, with a bad CRC,
+// or cut short after the first data word
+enum WindowAnswer { kAnswerNormal = 0, kAnswerMissing, kAnswerOtherOnu, kAnswerBadCrc, kAnswerTruncated };
+
+struct WindowFault {
+  int answer = kAnswerNormal;
+  int other_onu = 0;
+};
+
+// A response sent to a window, as the population sent it
+struct WindowResponse {
+  int port = 0;
+  uint32_t frame = 0;
+  int kind = 0;
+  int onu = 0;
+  int answer = kAnswerNormal;
+  int xr = 0;
+};
+
+// Combine samples of two plans of one frame
+void merge_samples(std::vector<PhySample>& into, const std::vector<PhySample>& from);
 
 struct AllocState {
   int onu = 0;
@@ -101,6 +130,12 @@ class OnuPopulation {
   std::vector<InjectedFault> injected;
   std::vector<ReportFault> report_faults;
 
+  // Ranging window faults keyed by port and window frame, responses sent, and the samples of
+  // responses that run past their frame, keyed by port and the next frame
+  std::map<std::pair<int, uint32_t>, WindowFault> window_faults;
+  std::vector<WindowResponse> responses;
+  std::map<std::pair<int, uint32_t>, std::vector<PhySample>> spill;
+
   // OCC_MAX of each port as the test wrote it, for the report log
   uint32_t occ_max[kMaxPorts] = {0x3FFFFF, 0x3FFFFF, 0x3FFFFF, 0x3FFFFF,
                                  0x3FFFFF, 0x3FFFFF, 0x3FFFFF, 0x3FFFFF};
@@ -119,6 +154,7 @@ class OnuPopulation {
 
  private:
   void arrivals(int port, uint32_t frame);
+  void window_responses(const MapFrame& map, const SupConfig& sup, std::vector<PhySample>& samples);
   BuildParams params_;
   std::mt19937 rng_;
 };
