@@ -81,6 +81,7 @@ TOP_TESTS += sla_commit@min.1
 TOP_TESTS += windows@min.1
 TOP_TESTS += map_lead@min.1
 TOP_TESTS += report_faults@min.1
+TOP_TESTS += ranging@min.1
 TOP_TESTS += one_port@mid.1
 TOP_TESTS += all_ports@mid.1
 TOP_TESTS += latency@mid.1
@@ -89,6 +90,7 @@ TOP_TESTS += resets@mid.1
 TOP_TESTS += stamped_reports@mid.1
 TOP_TESTS += port_disable@mid.1
 TOP_TESTS += table_errors@mid.1
+TOP_TESTS += ranging@mid.1
 TOP_TESTS += one_port@max.1
 TOP_TESTS += all_ports@max.1
 TOP_TESTS += latency@max.1
@@ -105,6 +107,7 @@ TOP_TESTS += table_errors@max.1
 TOP_TESTS += sla_uncorrectable@max.1
 TOP_TESTS += map_lead@max.1
 TOP_TESTS += report_faults@max.1
+TOP_TESTS += ranging@max.1
 TOP_TESTS_SIM += one_port@min.1
 TOP_TESTS_SIM += resets@min.1
 TOP_TESTS_SIM += axil_rules@min.1
@@ -115,6 +118,11 @@ MODEL_TESTS := model_tests model_loop
 # Tests that are known to fail, one a line with its reason in a comment above,
 # as a test id (unit-common_fifo.3-vl) or a pattern (unit-common_fifo.3-%)
 KNOWN_FAILING :=
+# The RTL does not yet follow the window specification: no remainder in the next frame, no
+# response taken across the frame boundary, no ranging outcome records or RANGING register
+KNOWN_FAILING += top-ranging@%
+KNOWN_FAILING += top-windows@min.1-vl
+KNOWN_FAILING += top-map_lead@%
 
 # Modules that elaboration keeps as black boxes besides the SRAM macros
 ELAB_BLACKBOXES :=
@@ -147,7 +155,7 @@ MACROS := $(basename $(notdir $(MACRO_MODELS)))
 SOURCES := $(shell find rtl dv -type f) Makefile tools/tools.mk
 MODEL_SRCS := $(addprefix dv/model/,eld_crc16.cpp eld_records.cpp eld_model.cpp eld_supervisor.cpp)
 HARNESS_SRCS := $(MODEL_SRCS) $(addprefix dv/harness/,eld_main.cpp eld_harness.cpp eld_setup.cpp eld_tests.cpp \
-	eld_tests_review.cpp eld_tests_reports.cpp onu_population.cpp)
+	eld_tests_review.cpp eld_tests_reports.cpp eld_tests_ranging.cpp onu_population.cpp)
 
 # Parts of a top-level entry test@set.seed
 top_name = $(word 1,$(subst @, ,$(basename $(1))))

@@ -1,0 +1,415 @@
+// Discovery and ranging through the windows
+
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "eld_harness.h"
+
+namespace eld {
+
+using TestFunction = void (*)(Harness&);
+
+namespace {
+
+uint32_t port_block(int p) { return kPortBase + kPortStride * p; }
+uint32_t record_reg(int n, uint32_t offset) { return kRecordBase + kRecordStride * n + offset; }
+uint32_t sla_addr(int p, int a) { return kTblSlaShadow + 16 * (kAllocStride * p + a); }
+uint32_t onu_addr(int p, int o) { return kTblOnu + 8 * (kOnuStride * p + o); }
+
+// Round trip in words of a fibre length, 62,208 words at 20 km
+int64_t round_trip_of(double km) { return static_cast<int64_t>(km / 20.0 * 62208.0 + 0.5); }
+
+// Equalized delay one frame beyond the round trip of 20 km
+constexpr uint32_t kEqdTarget = 62208 + kFrameWords;
+
+// ONUs of a port under test: regular ones in traffic, then the new ones that the windows find
+struct PortPlan {
+  int regular = 8;
+  std::vector<int> fresh;
+  std::vector<int> ranged;
+  int early_end = -1;
+  int late_end = -1;
+  int cut_short = -1;
+};
+
+// Set up one port: every ONU with its allocations, the new ones inactive and out of the ONU table
+void setup_port(Harness& h, int p, int onu_count, int regular, int offset) {
+  const int alloc_count = std::min(2 * onu_count, h.params.allocs);
+  h.onus.onus[p].assign(h.params.onus, OnuState());
+  h.onus.allocs[p].assign(h.params.allocs, AllocState());
+  for (int o = 0; o < onu_count; ++o) {
+    OnuState& onu = h.onus.onus[p][o];
+    onu.pre = 4 + h.rng() % 9;
+    onu.delim = h.rng() % 4;
+    onu.active = o < regular;
+    onu.round_trip = o < regular ? static_cast<int64_t>(h.rng() % 20000) : 0;
+    onu.eqd = kEqdTarget - static_cast<uint32_t>(onu.round_trip);
+    OnuEntry entry;
+    entry.eqd = o < regular ? onu.eqd : 0;
+    entry.pre = onu.pre;
+    entry.delim = onu.delim;
+    entry.active = onu.active;
+    h.queue_write(onu_addr(p, o), entry.pack());
+  }
+  for (int a = 0; a < alloc_count; ++a) {
+    AllocState& alloc = h.onus.allocs[p][a];
+    alloc.onu = a * onu_count / alloc_count;
+    SlaEntry& s = alloc.sla;
+    s.fixed = 40;
+    s.assured = 60;
+    s.nonassured = 200;
+    s.max = 400;
+    s.weight = 1 + h.rng() % 4;
+    s.onu = alloc.onu;
+    s.poll = 2;
+    s.be = true;
+    s.enable = true;
+    alloc.rate = 0.5 * 38784 / alloc_count;
+    alloc.queue = static_cast<int64_t>(alloc.rate);
+    h.queue_write(sla_addr(p, a), s.word0());
+    h.queue_write(sla_addr(p, a) + 8, s.word1());
+  }
+  h.queue_write(port_block(p) + kPregBurst, 16u | (16u << 8) | (4u << 24));
+  h.queue_write(port_block(p) + kPregOffset, offset);
+  h.queue_write(port_block(p) + kPregCtrl, 1);
+  h.offset[p] = offset;
+}
+
+// Run until the model has supervised the frames of every window requested so far
+void wait_supervised(Harness& h, uint32_t frame) {
+  h.run_until(
+      [&] {
+        return h.model.frame_valid() && static_cast<int32_t>(h.model.frame() - frame) >= 0 &&
+               h.line_known && h.line_position > 4200;
+      },
+      12ll * kCoreCyclesPerFrame, "window supervision");
+}
+
+// Frame whose tick takes a request written now, and the frame by which its window is supervised
+uint32_t window_done_frame(Harness& h, bool long_window) {
+  return h.model.frame() + 1 + 1 + static_cast<uint32_t>(h.model.lead()) + (long_window ? 2 : 1);
+}
+
+// Request a window on each listed port and wait until the ticks have taken every request
+void request_windows(Harness& h, const std::vector<int>& ports, const std::vector<uint32_t>& values) {
+  for (size_t i = 0; i < ports.size(); ++i) h.queue_write(port_block(ports[i]) + kPregWindow, values[i]);
+  h.drain_axi();
+  for (int frame = 0; frame < 4; ++frame) {
+    bool pending = false;
+    for (int p : ports) pending |= (h.read(port_block(p) + kPregWindow) & 3) != 0;
+    if (!pending) return;
+    h.wait_frames(1);
+  }
+  h.fail("a window request was not taken within 4 frames");
+}
+
+// Read the discovery FIFO until it is empty; the model checks each read
+std::vector<DiscoveryEntry> drain_discovery(Harness& h) {
+  std::vector<DiscoveryEntry> found;
+  for (int reads = 0; reads <= kDiscoveryDepth; ++reads) {
+    uint64_t serial = h.read(kRegDiscoverySn);
+    uint64_t info = h.read(kRegDiscoveryInfo);
+    if (!bits(info, 63, 63)) return found;
+    DiscoveryEntry entry;
+    entry.serial = serial;
+    entry.port = static_cast<int>(bits(info, 50, 48));
+    entry.xr = static_cast<int>(bits(info, 47, 32));
+    entry.frame = static_cast<uint32_t>(bits(info, 31, 0));
+    found.push_back(entry);
+  }
+  h.fail("the discovery FIFO held more than 16 entries");
+  return found;
+}
+
+// Check the discovery entries against the responses the population sent to windows from frame on
+void check_discovery(Harness& h, const std::vector<DiscoveryEntry>& found, uint32_t from_frame,
+                     const std::set<std::pair<int, int>>& ignored) {
+  std::map<std::pair<int, uint64_t>, WindowResponse> sent;
+  for (const WindowResponse& response : h.onus.responses)
+    if (response.kind == kWinDiscovery && static_cast<int32_t>(response.frame - from_frame) >= 0 &&
+        !ignored.count({response.port, response.onu}))
+      sent[{response.port, h.onus.onus[response.port][response.onu].serial}] = response;
+  for (const DiscoveryEntry& entry : found) {
+    auto match = sent.find({entry.port, entry.serial});
+    if (match == sent.end()) {
+      h.fail("discovery entry with serial number " + hex64(entry.serial) + " on port " +
+             std::to_string(entry.port) + " matches no complete response");
+      continue;
+    }
+    const WindowResponse& response = match->second;
+    h.note("port " + std::to_string(entry.port) + " discovered ONU " + std::to_string(response.onu) +
+           " (serial number " + hex64(entry.serial) + ") at Xr " + std::to_string(entry.xr) +
+           " of the window of frame " + std::to_string(entry.frame));
+    if (entry.xr != response.xr || entry.frame != response.frame)
+      h.fail("discovery entry of ONU " + std::to_string(response.onu) + " gives Xr " + std::to_string(entry.xr) +
+             " and frame " + std::to_string(entry.frame) + ", the response was sent at Xr " +
+             std::to_string(response.xr) + " in the window of frame " + std::to_string(response.frame));
+    sent.erase(match);
+  }
+  for (const auto& left : sent)
+    h.fail("port " + std::to_string(left.second.port) + " ONU " + std::to_string(left.second.onu) +
+           " answered discovery at Xr " + std::to_string(left.second.xr) + " and was not found");
+}
+
+// Read a port record's syndrome, compare it with the latest ranging outcome, and clear it
+void check_failed_window(Harness& h, int p, int code) {
+  const RangingOutcome* outcome = nullptr;
+  for (const RangingOutcome& o : h.model.ranging_outcomes)
+    if (o.port == p) outcome = &o;
+  if (!outcome || outcome->code != code) {
+    h.fail("port " + std::to_string(p) + ": the model's latest ranging outcome is " +
+           (outcome ? hex64(outcome->code) + " for ONU " + std::to_string(outcome->onu) + " in frame " +
+                          std::to_string(outcome->frame)
+                    : std::string("none")) +
+           ", expected " + hex64(code));
+    return;
+  }
+  uint64_t expected_addr = (static_cast<uint64_t>(outcome->frame & 0xFFFF) << 48) |
+                           (static_cast<uint64_t>(outcome->xr) << 32) |
+                           static_cast<uint64_t>(p * kOnuStride + outcome->onu);
+  uint64_t status = h.read(record_reg(p, kRregStatus), false);
+  uint64_t addr = h.read(record_reg(p, kRregAddr), false);
+  h.note("port " + std::to_string(p) + " record STATUS " + hex64(status) + " ADDR " + hex64(addr) +
+         ", model code " + hex64(code) + " ADDR " + hex64(expected_addr));
+  if (!(status & kStV) || bits(status, 15, 8) != static_cast<uint64_t>(code) || addr != expected_addr)
+    h.fail("port " + std::to_string(p) + " record holds STATUS " + hex64(status) + " ADDR " + hex64(addr) +
+           ", expected code " + hex64(code) + " ADDR " + hex64(expected_addr));
+  h.read(port_block(p) + kPregRanging);
+  h.write(record_reg(p, kRregStatus), status);
+  h.read(record_reg(p, kRregStatus));
+}
+
+// Discovery, ranging and failed ranging windows with lead 2, then bursts of the new ONUs
+void test_ranging(Harness& h) {
+  h.power_on();
+  h.wait_init_done();
+  h.write(kRegEqdTarget, kEqdTarget);
+
+  // Ports under test: port 0 and the last port, whose boundary is 4,095 words late
+  std::vector<int> ports{0};
+  if (h.params.ports > 1) ports.push_back(h.params.ports - 1);
+  const int regular = 8;
+  const double fibre_km[4] = {0.0, 5.0, 12.5, 20.0};
+  const int onu_count = std::min(regular + 8, h.params.onus);
+  std::map<int, PortPlan> plans;
+  for (int p = 0; p < h.params.ports; ++p) {
+    bool tested = std::find(ports.begin(), ports.end(), p) != ports.end();
+    int offset = p == 0 ? 0 : p == h.params.ports - 1 ? 4095 : static_cast<int>(h.rng() % 4096);
+    setup_port(h, p, tested ? onu_count : regular, regular, offset);
+    if (!tested) continue;
+    PortPlan& plan = plans[p];
+    for (int i = 0; i < 4; ++i) {
+      int o = regular + i;
+      OnuState& onu = h.onus.onus[p][o];
+      onu.round_trip = round_trip_of(fibre_km[i]);
+      onu.eqd = kEqdTarget - static_cast<uint32_t>(onu.round_trip);
+      onu.serial = (static_cast<uint64_t>(h.rng()) << 32) | h.rng();
+      onu.discovering = true;
+      onu.answers_ranging = true;
+      plan.fresh.push_back(o);
+    }
+    plan.early_end = regular + 4;
+    plan.late_end = regular + 5;
+    plan.cut_short = regular + 6;
+    for (int o : {plan.early_end, plan.late_end, plan.cut_short}) {
+      h.onus.onus[p][o].serial = (static_cast<uint64_t>(h.rng()) << 32) | h.rng();
+      h.onus.onus[p][o].round_trip = 0;
+    }
+  }
+  for (int p = 0; p < h.params.ports; ++p) h.map_ready_probability[p] = 1.0;
+  h.start_scheduler((1u << h.params.ports) - 1, 2);
+  h.wait_frames(3);
+
+  // Discovery of the four new ONUs, with one response cut off by the window's end
+  const int full = kWindowMax;
+  // The cut response starts just past the reach of the window, rtd + delay + 21 > L
+  for (int p : ports) {
+    OnuState& cut = h.onus.onus[p][plans[p].cut_short];
+    cut.discovering = true;
+    cut.discovery_delay = kDiscoveryDelayMax;
+    cut.round_trip = full - kResponseWords + 1 - kDiscoveryDelayMax;
+  }
+  h.wait_line_position(2000);
+  uint32_t first_window = h.model.frame() + 1 + 1 + 2;
+  uint32_t done = window_done_frame(h, true);
+  h.note("discovery window of " + std::to_string(full) + " words on every tested port");
+  request_windows(h, ports, std::vector<uint32_t>(ports.size(), kWinDiscovery | (static_cast<uint32_t>(full) << 16)));
+  wait_supervised(h, done);
+  std::set<std::pair<int, int>> ignored;
+  for (int p : ports) ignored.insert({p, plans[p].cut_short});
+  std::vector<DiscoveryEntry> found = drain_discovery(h);
+  check_discovery(h, found, first_window, ignored);
+  if (found.size() != 4 * ports.size())
+    h.fail(std::to_string(found.size()) + " ONUs discovered, expected " + std::to_string(4 * ports.size()));
+  for (int p : ports)
+    for (int o : plans[p].fresh) h.onus.onus[p][o].discovering = false;
+
+  // Two responses near the two ends of a shorter window
+  const int shorter = 60000;
+  for (int p : ports) {
+    h.onus.onus[p][plans[p].cut_short].discovering = false;
+    OnuState& early = h.onus.onus[p][plans[p].early_end];
+    OnuState& late = h.onus.onus[p][plans[p].late_end];
+    early.discovering = late.discovering = true;
+    early.discovery_delay = 0;
+    late.discovery_delay = kDiscoveryDelayMax;
+    late.round_trip = shorter - kResponseWords - kDiscoveryDelayMax;
+  }
+  h.wait_line_position(2000);
+  first_window = h.model.frame() + 1 + 1 + 2;
+  done = window_done_frame(h, true);
+  h.note("discovery window of " + std::to_string(shorter) + " words, answered at both ends");
+  request_windows(h, ports, std::vector<uint32_t>(ports.size(), kWinDiscovery | (static_cast<uint32_t>(shorter) << 16)));
+  wait_supervised(h, done);
+  found = drain_discovery(h);
+  check_discovery(h, found, first_window, {});
+  if (found.size() != 2 * ports.size())
+    h.fail(std::to_string(found.size()) + " responses at the window ends found, expected " +
+           std::to_string(2 * ports.size()));
+  for (int p : ports) {
+    h.onus.onus[p][plans[p].early_end].discovering = false;
+    h.onus.onus[p][plans[p].late_end].discovering = false;
+  }
+  uint64_t stats = h.read(kRegDbaStats, false);
+  if (bits(stats, 63, 48) != h.model.discovery_dropped)
+    h.fail("DBA_STATS counts " + std::to_string(bits(stats, 63, 48)) + " dropped discovery responses, model " +
+           std::to_string(h.model.discovery_dropped));
+
+  // Failed ranging of the 12.5 km ONU: no answer, another ONU's answer, a bad CRC, cut short
+  struct Failure {
+    int answer;
+    int code;
+    const char* what;
+  };
+  const Failure failures[] = {{kAnswerMissing, kCodeRngNone, "no answer"},
+                              {kAnswerOtherOnu, kCodeRngOnu, "the 20 km ONU answers"},
+                              {kAnswerBadCrc, kCodeRngCrc, "bad CRC"},
+                              {kAnswerTruncated, kCodeRngCrc, "cut after the first data word"}};
+  for (const Failure& failure : failures) {
+    h.wait_line_position(2000);
+    uint32_t window_frame = h.model.frame() + 1 + 1 + 2;
+    std::vector<uint32_t> values;
+    for (int p : ports) {
+      int target = plans[p].fresh[2];
+      WindowFault fault;
+      fault.answer = failure.answer;
+      fault.other_onu = plans[p].fresh[3];
+      h.onus.window_faults[{p, window_frame}] = fault;
+      values.push_back(kWinRanging | (static_cast<uint32_t>(target) << 8) | (static_cast<uint32_t>(full) << 16));
+    }
+    done = window_done_frame(h, true);
+    h.note(std::string("ranging window with ") + failure.what);
+    request_windows(h, ports, values);
+    wait_supervised(h, done);
+    for (int p : ports) {
+      for (auto it = h.onus.window_faults.begin(); it != h.onus.window_faults.end(); ++it)
+        if (it->first.first == p) h.fail("the ranging window of frame " + std::to_string(it->first.second) +
+                                         " on port " + std::to_string(p) + " was never sent");
+      check_failed_window(h, p, failure.code);
+      uint64_t entry = h.read(onu_addr(p, plans[p].fresh[2]), false);
+      if (entry != h.model.onu[p][plans[p].fresh[2]].pack())
+        h.fail("port " + std::to_string(p) + " ONU entry " + hex64(entry) + " after a failed window, model " +
+               hex64(h.model.onu[p][plans[p].fresh[2]].pack()));
+    }
+  }
+
+  // A long ranging window whose next frame no pass maps, because DBA_ENABLE is clear at that tick
+  {
+    h.wait_line_position(2000);
+    std::vector<uint32_t> values;
+    for (int p : ports)
+      values.push_back(kWinRanging | (static_cast<uint32_t>(plans[p].fresh[2]) << 8) |
+                       (static_cast<uint32_t>(full) << 16));
+    done = window_done_frame(h, true);
+    h.note("ranging window whose remainder is never mapped");
+    request_windows(h, ports, values);
+    h.write(kRegCtrl, 2u << 1);
+    h.wait_frames(1);
+    h.write(kRegCtrl, 1 | (2u << 1));
+    wait_supervised(h, done + 1);
+    for (int p : ports) check_failed_window(h, p, kCodeRngLost);
+  }
+
+  // Range the four ONUs, each request written while the previous window still runs
+  for (int i = 0; i < 4; ++i) {
+    std::vector<uint32_t> values;
+    for (int p : ports)
+      values.push_back(kWinRanging | (static_cast<uint32_t>(plans[p].fresh[i]) << 8) |
+                       (static_cast<uint32_t>(full) << 16));
+    h.note("ranging window for the ONU at " + std::to_string(fibre_km[i]) + " km, round trip " +
+           std::to_string(round_trip_of(fibre_km[i])) + " words");
+    done = window_done_frame(h, true);
+    request_windows(h, ports, values);
+  }
+  wait_supervised(h, done + 2);
+  for (int p : ports) {
+    h.read(port_block(p) + kPregRanging);
+    for (int i = 0; i < 4; ++i) {
+      int o = plans[p].fresh[i];
+      uint64_t entry = h.read(onu_addr(p, o), false);
+      uint32_t truth = kEqdTarget - static_cast<uint32_t>(h.onus.onus[p][o].round_trip);
+      uint32_t model_eqd = h.model.onu[p][o].eqd;
+      h.note("port " + std::to_string(p) + " ONU " + std::to_string(o) + " equalization delay " +
+             std::to_string(bits(entry, 17, 0)) + ", model " + std::to_string(model_eqd) + ", fibre " +
+             std::to_string(truth));
+      if (entry != h.model.onu[p][o].pack())
+        h.fail("port " + std::to_string(p) + " ONU " + std::to_string(o) + " entry " + hex64(entry) +
+               ", model " + hex64(h.model.onu[p][o].pack()));
+      if (model_eqd != truth)
+        h.fail("model ranged ONU " + std::to_string(o) + " to " + std::to_string(model_eqd) +
+               ", its fibre gives " + std::to_string(truth));
+      plans[p].ranged.push_back(o);
+    }
+  }
+
+  // Activate the ranged ONUs with the delay the ranging unit wrote, then check their bursts
+  for (int p : ports)
+    for (int o : plans[p].ranged) {
+      OnuEntry entry = h.model.onu[p][o];
+      entry.active = true;
+      h.onus.onus[p][o].active = true;
+      h.queue_write(onu_addr(p, o), entry.pack());
+    }
+  h.drain_axi();
+  size_t first_outcome = h.model.outcomes.size();
+  h.wait_frames(6);
+  std::map<std::pair<int, int>, int> on_time;
+  int other = 0;
+  for (size_t i = first_outcome; i < h.model.outcomes.size(); ++i) {
+    const BurstOutcome& o = h.model.outcomes[i];
+    if (!plans.count(o.port) || o.onu < regular || o.onu >= regular + 4) continue;
+    if (o.cls == kOnTime) {
+      on_time[{o.port, o.onu}]++;
+    } else if (++other <= 8) {
+      h.fail("port " + std::to_string(o.port) + " frame " + std::to_string(o.frame) + " ranged ONU " +
+             std::to_string(o.onu) + " burst classed " + class_name(o.cls));
+    }
+  }
+  for (int p : ports)
+    for (int o : plans[p].ranged) {
+      h.note("port " + std::to_string(p) + " ranged ONU " + std::to_string(o) + ": " +
+             std::to_string(on_time[{p, o}]) + " bursts on time");
+      if (on_time[{p, o}] == 0) h.fail("port " + std::to_string(p) + " ranged ONU " + std::to_string(o) +
+                                       " sent no burst on time");
+    }
+
+  // Totals
+  for (int p : ports) {
+    int ranged = 0, failed = 0;
+    for (const RangingOutcome& o : h.model.ranging_outcomes)
+      if (o.port == p) (o.code == 0 ? ranged : failed)++;
+    std::printf("RESULT ranging port %d: %d windows ranged, %d failed, %zu window responses sent\n", p, ranged,
+                failed, h.onus.responses.size());
+  }
+  h.finish_traffic();
+}
+
+}  // namespace
+
+void register_ranging_tests(std::map<std::string, TestFunction>& tests) { tests["ranging"] = test_ranging; }
+
+}  // namespace eld
