@@ -610,9 +610,9 @@ static void test_map_lead(Harness& h) {
   auto reach = [](int lead) { return static_cast<int64_t>((125 * lead + 67) * 31104ll / 100); };
   h.write(kRegEqdTarget, eqd_target);
 
-  // Spread every port's ONUs evenly from 0 to 20 km, each equalized to the target
+  // Spread every port's ONUs evenly from 0 to 20 km, out of service until ranged
   PortSetup setup;
-  setup.onus = std::min(32, h.params.onus);
+  setup.onus = std::min(16, h.params.onus);
   setup.allocs = std::min(128, h.params.allocs);
   setup.load = 0.9;
   for (int p = 0; p < h.params.ports; ++p) {
@@ -622,12 +622,60 @@ static void test_map_lead(Harness& h) {
       OnuState& onu = h.onus.onus[p][o];
       onu.round_trip = far_round_trip * o / (setup.onus - 1);
       onu.eqd = eqd_target - static_cast<uint32_t>(onu.round_trip);
+      onu.active = false;
+      onu.answers_ranging = true;
+      OnuEntry entry;
+      entry.pre = onu.pre;
+      entry.delim = onu.delim;
+      h.queue_write(onu_addr(p, o), entry.pack());
     }
   }
 
   // The lead guarantee is stated for a map stream that takes the map, so it is never held here
   for (int p = 0; p < h.params.ports; ++p) h.map_ready_probability[p] = 1.0;
   h.up_ready_probability = 0.8;
+
+  // Range ONU o of every port at once, with a window that just reaches it
+  h.drain_axi();
+  h.wait_frames(1);
+  h.write(kRegCommit, all_ports(h));
+  h.write(kRegCtrl, 1 | (2 << 1));
+  h.wait_frames(2);
+  for (int o = 0; o < setup.onus; ++o) {
+    int64_t length = std::min<int64_t>(kWindowMax, h.onus.onus[0][o].round_trip + kResponseWords + 64);
+    for (int p = 0; p < h.params.ports; ++p)
+      h.queue_write(port_block(p) + kPregWindow,
+                    kWinRanging | (static_cast<uint32_t>(o) << 8) | (static_cast<uint32_t>(length) << 16));
+    h.drain_axi();
+    int frames = 0;
+    while (h.read(port_block(h.params.ports - 1) + kPregWindow) & 3) {
+      if (++frames > 3) {
+        h.fail("ranging request for ONU " + std::to_string(o) + " not taken");
+        break;
+      }
+      h.wait_frames(1);
+    }
+  }
+  h.wait_frames(5);
+  int ranged = 0;
+  for (int p = 0; p < h.params.ports; ++p) {
+    h.read(port_block(p) + kPregRanging);
+    for (int o = 0; o < setup.onus; ++o) {
+      uint64_t entry = h.read(onu_addr(p, o), false);
+      uint32_t truth = h.onus.onus[p][o].eqd;
+      if (entry != h.model.onu[p][o].pack() || h.model.onu[p][o].eqd != truth)
+        h.fail("port " + std::to_string(p) + " ONU " + std::to_string(o) + " ranged to " +
+               hex64(entry) + ", model " + hex64(h.model.onu[p][o].pack()) + ", fibre delay " +
+               std::to_string(truth));
+      else
+        ranged++;
+    }
+  }
+  h.note(std::to_string(ranged) + " ONUs ranged through the window");
+  for (int p = 0; p < h.params.ports; ++p) h.write(port_block(p) + kPregCtrl, 0);
+  h.wait_frames(2);
+  h.write(kRegCtrl, 2 << 1);
+  h.wait_frames(1);
 
   // Watch when every map leaves against the first burst it places
   int phase_lead = 0;
@@ -662,22 +710,14 @@ static void test_map_lead(Harness& h) {
         OnuState& onu = h.onus.onus[p][o];
         onu.active = onu.round_trip <= reach(phase_lead);
         if (onu.active && p == 0) active++;
-        OnuEntry entry;
-        entry.eqd = onu.eqd;
-        entry.pre = onu.pre;
-        entry.delim = onu.delim;
+        OnuEntry entry = h.model.onu[p][o];
         entry.active = onu.active;
         h.queue_write(onu_addr(p, o), entry.pack());
       }
     h.drain_axi();
-    if (step == 0) {
-      h.wait_frames(1);
-      h.write(kRegCommit, all_ports(h));
-    } else {
-      h.write(kRegCtrl, field << 1);
-      h.read(kRegCtrl);
-      for (int p = 0; p < h.params.ports; ++p) h.write(port_block(p) + kPregCtrl, 1);
-    }
+    h.write(kRegCtrl, field << 1);
+    h.read(kRegCtrl);
+    for (int p = 0; p < h.params.ports; ++p) h.write(port_block(p) + kPregCtrl, 1);
     size_t first_outcome = h.model.outcomes.size();
     uint64_t late_before = h.onus.bursts_map_late;
     phase_maps = 0;
