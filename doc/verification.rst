@@ -21,13 +21,16 @@ Testbench structure
      - ``dv/model/eld_model.*``, ``eld_supervisor.cpp``, ``eld_records.*``,
        ``eld_tables.h``, ``eld_crc16.*``
      - register file, SECDED tables as good, correctable or uncorrectable
-       reads, frame numbering, DBA passes, map layout, supervision, report
-       ingest, payload packets, error records and interrupts
+       reads, frame numbering, DBA passes, map layout with windows and their
+       remainders, supervision, window responses, the discovery FIFO, ranging
+       outcomes, report ingest, payload packets, error records and interrupts
    * - ONU population
      - ``dv/harness/onu_population.*``
      - per-port ONUs and allocations from a seed, queues with offered load,
        bursts at the mapped positions, reports with the real occupancy, logged
-       burst faults
+       burst faults, discovery and ranging responses at each ONU's round trip
+       (into the next frame where they reach it), and ranging answers that are
+       missing, from another ONU, with a bad CRC or cut short
    * - Harness
      - ``dv/harness/eld_harness.*``
      - clocks, resets, AXI4-Lite master, map and payload receivers with random
@@ -41,7 +44,7 @@ Testbench structure
        written by one function that every test calls
    * - Tests
      - ``dv/harness/eld_tests.cpp``, ``eld_tests_review.cpp``,
-       ``eld_tests_reports.cpp``
+       ``eld_tests_reports.cpp``, ``eld_tests_ranging.cpp``
      - named scenarios with fixed seeds
 
 The core clock (480 MHz) and the line clock (311.04 MHz) are generated from one
@@ -159,11 +162,16 @@ Tests
        byte-wise implementation, report word packing, two hand-worked DBA
        cases (guaranteed, excess share, layout, partial grant, deferral,
        rotation), record recording, replacement, write-back clear and CE
-       counter wrap, supervision of a hand-built frame
+       counter wrap, supervision of a hand-built frame, and windows by hand:
+       the remainder and its descriptor, a request held during a remainder,
+       discovery responses inside, across and past a window, and each ranging
+       outcome with its address
      - model
    * - ``model_loop``
      - the model and the ONU population in a closed loop without RTL, 10% bad
-       reports, every burst on time and every good report written
+       reports, every burst on time and every good report written; then
+       discovery and ranging windows of 65,535 words with ONUs at 0 to 20 km,
+       four failed ranging windows, and the ranged ONUs' bursts on time
      - model
    * - ``one_port``
      - register reset values, configuration over AXI4-Lite, commit, maps with
@@ -250,13 +258,29 @@ Tests
      - SLA rewrites and commits on every port under traffic, model-exact maps
      - commit corner case
    * - ``windows``
-     - discovery and ranging windows and a larger quiet interval in the layout
+     - discovery and ranging windows and a larger quiet interval in the layout,
+       and the ``RNG_NONE`` outcome of an unanswered ranging window
      - frame layout
    * - ``map_lead``
-     - map lead 2, 1, 0 and a lead field of 3, with ONUs from 0 to 20 km of
-       fibre (round trip up to 62,208 words): every burst on time, every map
-       sent at least the specified time before its first burst
+     - 16 ONUs per port from 0 to 20 km of fibre (round trip up to 62,208
+       words) ranged through ranging windows sized to reach each one, the
+       ranged delays compared with the model and the fibre, then map lead 2, 1,
+       0 and a lead field of 3: every burst on time, every map sent at least
+       the specified time before its first burst
      - S4
+   * - ``ranging``
+     - lead 2, port 0 and the last port (boundary offset 4,095): a discovery
+       window of 65,535 words finds ONUs at 0, 5, 12.5 and 20 km (serial
+       number, ``Xr`` and frame read from ``DISCOVERY_SN`` and
+       ``DISCOVERY_INFO``) and ignores a response cut by the window's end; a
+       second window is answered at both ends; the 12.5 km ONU fails ranging
+       with no answer, another ONU's answer, a bad CRC, a response cut short
+       and a remainder that no pass maps (each record, its address and
+       ``RANGING`` checked); the four ONUs are then ranged with each request
+       written while the previous window still runs, their delays read from
+       the ONU table and compared with the model, and their bursts are on
+       time
+     - windows, ranging, S4
    * - ``report_faults``
      - reports with occupancy above ``OCC_MAX``, with a wrong allocation field,
        and inside uncorrectable codewords on every port: each fault recorded
@@ -277,9 +301,10 @@ each error code by severity and record kind (which includes the report
 outcomes, FEC-corrected codewords, poisoned packets, withheld maps, rogue
 declarations, injected errors and table errors), packets closed with poison,
 maps withheld and reports written. The plan expects, over the suite, a nonzero
-count for every burst class, every report code, ``POISONED``, ``MAP_WITHHELD``,
-``ROGUE``, ``INJECTED`` of each kind, and ``SINGLE_BIT`` and ``DOUBLE_BIT`` on
-each table. Partial grants, deferrals and rotation moves are covered by the
+count for every burst class, every report code, every ranging outcome code
+(``RNG_NONE``, ``RNG_ONU``, ``RNG_CRC``, ``RNG_LOST``), ``POISONED``,
+``MAP_WITHHELD``, ``ROGUE``, ``INJECTED`` of each kind, and ``SINGLE_BIT`` and
+``DOUBLE_BIT`` on each table. ``ranging@min.1`` provides the ranging codes. Partial grants, deferrals and rotation moves are covered by the
 exact map comparison in ``sla_64`` and ``all_ports``, and are not counted
 separately. ``make coverage`` runs the top-level tests of ``COV_TOP_TESTS``
 (every ``@min`` entry), and ``dv/coverage/cover_points.py`` fails it when an
@@ -328,7 +353,12 @@ with ``RESULT``.
 Known issues
 ~~~~~~~~~~~~
 
-No top-level test fails. The weaknesses below are known and not yet covered.
+``ranging`` (every set), ``windows@min`` and ``map_lead`` (every set) fail,
+and are listed in ``KNOWN_FAILING``, until the RTL follows the window rules of
+the specification: a window longer than the frame runs into the next frame as
+a remainder, responses are taken across the frame boundary, and every ranging
+window records its outcome. The weaknesses below are known and not yet
+covered.
 
 * Fault injection into a table record reaches only the next pass-1 read, so
   the copy-back, read-modify-write and host-read uncorrectable paths cannot be
@@ -340,9 +370,6 @@ No top-level test fails. The weaknesses below are known and not yet covered.
 * The map stream is never held off in ``map_lead``, so the lead guarantee is
   not tested under map backpressure. ONUs beyond the reach of leads 1 and 0
   are inactive in those phases.
-* An ONU with a round trip above about 38,800 words (12 km) cannot be ranged
-  through the ranging window as specified, because the window starts at
-  position 0 of the frame. ``map_lead`` writes its equalization delays directly.
 * ``drift_all_onus`` runs at light load. With minimum bursts on every port at
   the end of a frame, several hundred ONUs can still wait for their drift
   write at the next pass, so a correction may show later than map
@@ -361,3 +388,15 @@ where noted.
 * No test in the suite produces ``FEC_CORRECTED``, and ``rogue`` turns the
   laser off at the first CRI, so neither the codeword address nor repeated
   rogue declarations are checked by a listed test.
+* The model takes window responses, discovery entries and ranging outcomes
+  when it supervises a frame, after the frame has ended. Tests read the
+  discovery FIFO, ``RANGING`` and the ranged ONU entries only after the
+  window's frames have been supervised, and a ranged ONU stays inactive until
+  the host writes its entry, so the time of the ranging write against the next
+  pass is not checked.
+* ``RNG_LOST`` is modelled for a withheld own map, a remainder that no pass
+  maps and a line reset during the window. Its time in the model is that of
+  the next frame's supervision, not the moment the lane takes the next header.
+  A window whose own frame the lane does not check (port disabled at its
+  boundary, stale header) is not modelled, and only the unmapped remainder is
+  tested.

@@ -93,7 +93,16 @@ from a placed and routed layout (see the known issues).
 This list is kept current with the test lists in the Makefile. Tests listed in
 `KNOWN_FAILING` run in every CI pass and are reported, but do not fail it.
 
-No test is listed in `KNOWN_FAILING` today. These weaknesses are known:
+These tests are listed in `KNOWN_FAILING`:
+
+- **Windows beyond the frame.** `ranging` (every set), `windows@min` and
+  `map_lead` (every set) fail until the RTL follows the window specification.
+  It places no remainder of a window longer than the frame, grants into the
+  next frame's part of such a window, takes no response across the frame
+  boundary, and keeps neither the ranging outcome records (`RNG_NONE`,
+  `RNG_ONU`, `RNG_CRC`, `RNG_LOST`) nor the `RANGING` register.
+
+These weaknesses are known:
 
 - **Layout and sign-off not run.** `make pnr` (placement and routing of each
   block, equivalence of the routed netlist, a top-level test of the
@@ -111,12 +120,7 @@ No test is listed in `KNOWN_FAILING` today. These weaknesses are known:
   the search margin (`drift_tracking`). With minimum bursts on every port at
   the end of a frame, a drift correction can show later than map
   `F + 2 + LEAD`; this was found by reasoning and is not tested.
-- **Long fibre.** `map_lead` never holds the map stream off, and an ONU beyond
-  about 12 km cannot be ranged through the ranging window as specified,
-  because the window starts at position 0 of the frame.
-- **Ranging records.** The specification gives no record or count for a
-  ranging window whose response is missing or fails its check, so none is
-  kept, and the host sees only the unchanged equalization delay.
+- **Long fibre.** `map_lead` never holds the map stream off.
 - **Supervisor walk outside the margin rule.** The lane's pending-walk path
   is reached only with a search margin larger than the specification allows.
   A probe there found a missing report's words returned as zero and a bound
