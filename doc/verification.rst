@@ -378,16 +378,6 @@ covered.
   design closed with poison or dropped, and the model then expects the
   matching ``BUF_OVERFLOW`` or ``ALLOC_DROPPED`` record, so the choice between
   the two is checked only for consistency with the records.
-
-Open questions
---------------
-
-These readings of the specification are not settled. The model accepts either
-where noted.
-
-* No test in the suite produces ``FEC_CORRECTED``, and ``rogue`` turns the
-  laser off at the first CRI, so neither the codeword address nor repeated
-  rogue declarations are checked by a listed test.
 * The model takes window responses, discovery entries and ranging outcomes
   when it supervises a frame, after the frame has ended. Tests read the
   discovery FIFO, ``RANGING`` and the ranged ONU entries only after the
@@ -400,3 +390,13 @@ where noted.
   A window whose own frame the lane does not check (port disabled at its
   boundary, stale header) is not modelled, and only the unmapped remainder is
   tested.
+
+Open questions
+--------------
+
+These readings of the specification are not settled. The model accepts either
+where noted.
+
+* No test in the suite produces ``FEC_CORRECTED``, and ``rogue`` turns the
+  laser off at the first CRI, so neither the codeword address nor repeated
+  rogue declarations are checked by a listed test.
