@@ -8,17 +8,13 @@
 #include <vector>
 
 #include "eld_harness.h"
+#include "eld_setup.h"
 
 namespace eld {
 
 using TestFunction = void (*)(Harness&);
 
 namespace {
-
-uint32_t port_block(int p) { return kPortBase + kPortStride * p; }
-uint32_t record_reg(int n, uint32_t offset) { return kRecordBase + kRecordStride * n + offset; }
-uint32_t sla_addr(int p, int a) { return kTblSlaShadow + 16 * (kAllocStride * p + a); }
-uint32_t onu_addr(int p, int o) { return kTblOnu + 8 * (kOnuStride * p + o); }
 
 // Round trip in words of a fibre length, 62,208 words at 20 km
 int64_t round_trip_of(double km) { return static_cast<int64_t>(km / 20.0 * 62208.0 + 0.5); }
@@ -28,7 +24,6 @@ constexpr uint32_t kEqdTarget = 62208 + kFrameWords;
 
 // ONUs of a port under test: regular ones in traffic, then the new ones that the windows find
 struct PortPlan {
-  int regular = 8;
   std::vector<int> fresh;
   std::vector<int> ranged;
   int early_end = -1;
@@ -36,47 +31,23 @@ struct PortPlan {
   int cut_short = -1;
 };
 
-// Set up one port: every ONU with its allocations, the new ones inactive and out of the ONU table
-void setup_port(Harness& h, int p, int onu_count, int regular, int offset) {
-  const int alloc_count = std::min(2 * onu_count, h.params.allocs);
-  h.onus.onus[p].assign(h.params.onus, OnuState());
-  h.onus.allocs[p].assign(h.params.allocs, AllocState());
-  for (int o = 0; o < onu_count; ++o) {
+// Set up one port; ONUs from regular on are new, out of the ONU table's service
+void setup_ranging_port(Harness& h, int p, int onu_count, int regular, int offset) {
+  PortSetup setup;
+  setup.onus = onu_count;
+  setup.allocs = std::min(2 * onu_count, h.params.allocs);
+  setup.poll = 2;
+  setup.load = 0.5;
+  setup.offset = offset;
+  setup_port(h, p, setup);
+  for (int o = regular; o < onu_count; ++o) {
     OnuState& onu = h.onus.onus[p][o];
-    onu.pre = 4 + h.rng() % 9;
-    onu.delim = h.rng() % 4;
-    onu.active = o < regular;
-    onu.round_trip = o < regular ? static_cast<int64_t>(h.rng() % 20000) : 0;
-    onu.eqd = kEqdTarget - static_cast<uint32_t>(onu.round_trip);
+    onu.active = false;
     OnuEntry entry;
-    entry.eqd = o < regular ? onu.eqd : 0;
     entry.pre = onu.pre;
     entry.delim = onu.delim;
-    entry.active = onu.active;
     h.queue_write(onu_addr(p, o), entry.pack());
   }
-  for (int a = 0; a < alloc_count; ++a) {
-    AllocState& alloc = h.onus.allocs[p][a];
-    alloc.onu = a * onu_count / alloc_count;
-    SlaEntry& s = alloc.sla;
-    s.fixed = 40;
-    s.assured = 60;
-    s.nonassured = 200;
-    s.max = 400;
-    s.weight = 1 + h.rng() % 4;
-    s.onu = alloc.onu;
-    s.poll = 2;
-    s.be = true;
-    s.enable = true;
-    alloc.rate = 0.5 * 38784 / alloc_count;
-    alloc.queue = static_cast<int64_t>(alloc.rate);
-    h.queue_write(sla_addr(p, a), s.word0());
-    h.queue_write(sla_addr(p, a) + 8, s.word1());
-  }
-  h.queue_write(port_block(p) + kPregBurst, 16u | (16u << 8) | (4u << 24));
-  h.queue_write(port_block(p) + kPregOffset, offset);
-  h.queue_write(port_block(p) + kPregCtrl, 1);
-  h.offset[p] = offset;
 }
 
 // Run until the model has supervised the frames of every window requested so far
@@ -199,7 +170,7 @@ void test_ranging(Harness& h) {
   for (int p = 0; p < h.params.ports; ++p) {
     bool tested = std::find(ports.begin(), ports.end(), p) != ports.end();
     int offset = p == 0 ? 0 : p == h.params.ports - 1 ? 4095 : static_cast<int>(h.rng() % 4096);
-    setup_port(h, p, tested ? onu_count : regular, regular, offset);
+    setup_ranging_port(h, p, tested ? onu_count : regular, regular, offset);
     if (!tested) continue;
     PortPlan& plan = plans[p];
     for (int i = 0; i < 4; ++i) {
