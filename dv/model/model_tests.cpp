@@ -450,6 +450,40 @@ static void test_windows() {
   EXPECT_EQ(m.read(kPortBase + kPregWindow, 0).data & 3, 0, "short request taken");
 }
 
+// Rogue marking where a window runs through the quiet window
+static void test_window_rogue() {
+  std::printf("windows: rogue marking in a quiet window that a window runs through\n");
+  BuildParams params{1, 32, 64};
+  Model m(params);
+  m.sup.rogue_count = 1;
+  m.sup.filter = 10;
+  EXPECT_EQ(m.sup.effective_filter(), 4 + 21, "effective filter of a short filter");
+  EXPECT_EQ(m.quiet_interval(), 96, "quiet interval from QUIET");
+  MapFrame map;
+  map.port = 0;
+  map.quiet_start = kFrameWords - 96;
+  map.quiet_len = 96;
+  map.window_kind = kWinDiscovery;
+  map.window_len = 60000;
+  for (uint32_t frame = 3; frame <= 4; ++frame) {
+    map.frame = frame;
+    m.timeline[0][frame] = map;
+  }
+
+  // A run of 60 words ending 10 words before the frame end marks nothing
+  std::vector<PhySample> s(kFrameWords);
+  for (int q = kFrameWords - 70; q < kFrameWords - 10; ++q) s[q].signal = true;
+  m.supervise(0, 3, s, 0);
+  EXPECT_EQ(m.records.view(0).status & kStCi, 0, "run inside the quiet window not marked");
+
+  // A laser on through the frame end marks it at the quiet window's last position
+  for (int q = kFrameWords - 70; q < kFrameWords; ++q) s[q].signal = true;
+  m.supervise(0, 4, s, kFrameWords);
+  EXPECT_EQ(m.records.view(0).status & kStCi, kStCi, "run to the frame end marked");
+  EXPECT_EQ(m.records.view(0).addr, (4ull << 48) | (static_cast<uint64_t>(kFrameWords - 1) << 32),
+            "marked at the last position");
+}
+
 int main() {
   test_crc();
   test_dba_plain();
@@ -457,6 +491,7 @@ int main() {
   test_records();
   test_supervisor();
   test_windows();
+  test_window_rogue();
   std::printf("model unit tests: %d checks, %d failed\n", checks, failures);
   std::printf("%d passed, %d failed\n", checks - failures, failures);
   if (failures == 0) std::printf("TEST PASSED\n");
