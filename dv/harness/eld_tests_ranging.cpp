@@ -60,11 +60,6 @@ void wait_supervised(Harness& h, uint32_t frame) {
       12ll * kCoreCyclesPerFrame, "window supervision");
 }
 
-// Frame whose tick takes a request written now, and the frame by which its window is supervised
-uint32_t window_done_frame(Harness& h, bool long_window) {
-  return h.model.frame() + 1 + 1 + static_cast<uint32_t>(h.model.lead()) + (long_window ? 2 : 1);
-}
-
 // Request a window on each listed port and wait until the ticks have taken every request
 void request_windows(Harness& h, const std::vector<int>& ports, const std::vector<uint32_t>& values) {
   for (size_t i = 0; i < ports.size(); ++i) h.queue_write(port_block(ports[i]) + kPregWindow, values[i]);
@@ -195,128 +190,118 @@ void test_ranging(Harness& h) {
   h.start_scheduler((1u << h.params.ports) - 1, 2);
   h.wait_frames(3);
 
-  // Discovery of the four new ONUs, with one response cut off by the window's end
+  // Discovery: the four new ONUs and two more near its ends answer a window of 65,535 words, and
+  // a response just past the reach of a window of 60,000 words, requested behind it, is cut off
   const int full = kWindowMax;
-  // The cut response starts just past the reach of the window, rtd + delay + 21 > L
+  const int shorter = 60000;
   for (int p : ports) {
-    OnuState& cut = h.onus.onus[p][plans[p].cut_short];
-    cut.discovering = true;
-    cut.discovery_delay = kDiscoveryDelayMax;
-    cut.round_trip = full - kResponseWords + 1 - kDiscoveryDelayMax;
+    PortPlan& plan = plans[p];
+    for (int o : plan.fresh) h.onus.onus[p][o].discovery_window = full;
+    OnuState& early = h.onus.onus[p][plan.early_end];
+    OnuState& late = h.onus.onus[p][plan.late_end];
+    OnuState& cut = h.onus.onus[p][plan.cut_short];
+    early.discovery_delay = 0;
+    late.discovery_delay = cut.discovery_delay = kDiscoveryDelayMax;
+    late.round_trip = full - kResponseWords - kDiscoveryDelayMax;
+    cut.round_trip = shorter - kResponseWords + 1 - kDiscoveryDelayMax;
+    early.discovery_window = late.discovery_window = full;
+    cut.discovery_window = shorter;
+    early.discovering = late.discovering = cut.discovering = true;
   }
   h.wait_line_position(2000);
   uint32_t first_window = h.model.frame() + 1 + 1 + 2;
-  uint32_t done = window_done_frame(h, true);
-  h.note("discovery window of " + std::to_string(full) + " words on every tested port");
+  h.note("discovery windows of " + std::to_string(full) + " and " + std::to_string(shorter) +
+         " words on every tested port");
   request_windows(h, ports, std::vector<uint32_t>(ports.size(), kWinDiscovery | (static_cast<uint32_t>(full) << 16)));
-  wait_supervised(h, done);
+  request_windows(h, ports, std::vector<uint32_t>(ports.size(), kWinDiscovery | (static_cast<uint32_t>(shorter) << 16)));
+  wait_supervised(h, h.model.frame() + 3 + static_cast<uint32_t>(h.model.lead()));
   std::set<std::pair<int, int>> ignored;
   for (int p : ports) ignored.insert({p, plans[p].cut_short});
   std::vector<DiscoveryEntry> found = drain_discovery(h);
   check_discovery(h, found, first_window, ignored);
-  if (found.size() != 4 * ports.size())
-    h.fail(std::to_string(found.size()) + " ONUs discovered, expected " + std::to_string(4 * ports.size()));
+  if (found.size() != 6 * ports.size())
+    h.fail(std::to_string(found.size()) + " discovery entries, expected " + std::to_string(6 * ports.size()));
   for (int p : ports)
-    for (int o : plans[p].fresh) h.onus.onus[p][o].discovering = false;
-
-  // Two responses near the two ends of a shorter window
-  const int shorter = 60000;
-  for (int p : ports) {
-    h.onus.onus[p][plans[p].cut_short].discovering = false;
-    OnuState& early = h.onus.onus[p][plans[p].early_end];
-    OnuState& late = h.onus.onus[p][plans[p].late_end];
-    early.discovering = late.discovering = true;
-    early.discovery_delay = 0;
-    late.discovery_delay = kDiscoveryDelayMax;
-    late.round_trip = shorter - kResponseWords - kDiscoveryDelayMax;
-  }
-  h.wait_line_position(2000);
-  first_window = h.model.frame() + 1 + 1 + 2;
-  done = window_done_frame(h, true);
-  h.note("discovery window of " + std::to_string(shorter) + " words, answered at both ends");
-  request_windows(h, ports, std::vector<uint32_t>(ports.size(), kWinDiscovery | (static_cast<uint32_t>(shorter) << 16)));
-  wait_supervised(h, done);
-  found = drain_discovery(h);
-  check_discovery(h, found, first_window, {});
-  if (found.size() != 2 * ports.size())
-    h.fail(std::to_string(found.size()) + " responses at the window ends found, expected " +
-           std::to_string(2 * ports.size()));
-  for (int p : ports) {
-    h.onus.onus[p][plans[p].early_end].discovering = false;
-    h.onus.onus[p][plans[p].late_end].discovering = false;
-  }
+    for (auto& onu : h.onus.onus[p]) onu.discovering = false;
   uint64_t stats = h.read(kRegDbaStats, false);
   if (bits(stats, 63, 48) != h.model.discovery_dropped)
     h.fail("DBA_STATS counts " + std::to_string(bits(stats, 63, 48)) + " dropped discovery responses, model " +
            std::to_string(h.model.discovery_dropped));
 
-  // Failed ranging of the 12.5 km ONU: no answer, another ONU's answer, a bad CRC, cut short
+  // Failed ranging of the 12.5 km ONU, each request written while the window before it runs: no
+  // answer, another ONU's answer, a bad CRC, a response cut short, and a remainder that no pass
+  // maps because DBA_ENABLE is clear at that tick
   struct Failure {
     int answer;
     int code;
     const char* what;
   };
   const Failure failures[] = {{kAnswerMissing, kCodeRngNone, "no answer"},
-                              {kAnswerOtherOnu, kCodeRngOnu, "the 20 km ONU answers"},
-                              {kAnswerBadCrc, kCodeRngCrc, "bad CRC"},
-                              {kAnswerTruncated, kCodeRngCrc, "cut after the first data word"}};
-  for (const Failure& failure : failures) {
-    h.wait_line_position(2000);
-    uint32_t window_frame = h.model.frame() + 1 + 1 + 2;
-    std::vector<uint32_t> values;
-    for (int p : ports) {
-      int target = plans[p].fresh[2];
+                              {kAnswerOtherOnu, kCodeRngOnu, "the 20 km ONU answering"},
+                              {kAnswerBadCrc, kCodeRngCrc, "a bad CRC"},
+                              {kAnswerTruncated, kCodeRngCrc, "the answer cut after its first data word"},
+                              {kAnswerNormal, kCodeRngLost, "a remainder that is never mapped"}};
+  const int failure_count = static_cast<int>(sizeof(failures) / sizeof(failures[0]));
+  std::vector<uint32_t> values;
+  for (int p : ports) {
+    for (const Failure& failure : failures) {
       WindowFault fault;
       fault.answer = failure.answer;
       fault.other_onu = plans[p].fresh[3];
-      h.onus.window_faults[{p, window_frame}] = fault;
-      values.push_back(kWinRanging | (static_cast<uint32_t>(target) << 8) | (static_cast<uint32_t>(full) << 16));
+      h.onus.window_faults[p].push_back(fault);
     }
-    done = window_done_frame(h, true);
-    h.note(std::string("ranging window with ") + failure.what);
-    request_windows(h, ports, values);
-    wait_supervised(h, done);
+    values.push_back(kWinRanging | (static_cast<uint32_t>(plans[p].fresh[2]) << 8) |
+                     (static_cast<uint32_t>(full) << 16));
+  }
+  auto outcomes_of = [&](int p) {
+    size_t count = 0;
+    for (const RangingOutcome& o : h.model.ranging_outcomes) count += o.port == p;
+    return count;
+  };
+  std::map<int, size_t> decided;
+  for (int p : ports) decided[p] = outcomes_of(p);
+  request_windows(h, ports, values);
+  for (int k = 0; k < failure_count; ++k) {
+    h.note(std::string("ranging window with ") + failures[k].what);
+    if (k + 1 < failure_count) request_windows(h, ports, values);
+    if (k + 1 == failure_count - 1) {
+      h.write(kRegCtrl, 2u << 1);
+      h.wait_frames(1);
+      h.write(kRegCtrl, 1 | (2u << 1));
+    }
+    h.run_until(
+        [&] {
+          for (int p : ports)
+            if (outcomes_of(p) <= decided[p]) return false;
+          return true;
+        },
+        10ll * kCoreCyclesPerFrame, "a ranging outcome");
     for (int p : ports) {
-      for (auto it = h.onus.window_faults.begin(); it != h.onus.window_faults.end(); ++it)
-        if (it->first.first == p) h.fail("the ranging window of frame " + std::to_string(it->first.second) +
-                                         " on port " + std::to_string(p) + " was never sent");
-      check_failed_window(h, p, failure.code);
-      uint64_t entry = h.read(onu_addr(p, plans[p].fresh[2]), false);
-      if (entry != h.model.onu[p][plans[p].fresh[2]].pack())
-        h.fail("port " + std::to_string(p) + " ONU entry " + hex64(entry) + " after a failed window, model " +
-               hex64(h.model.onu[p][plans[p].fresh[2]].pack()));
+      decided[p]++;
+      check_failed_window(h, p, failures[k].code);
     }
   }
-
-  // A long ranging window whose next frame no pass maps, because DBA_ENABLE is clear at that tick
-  {
-    h.wait_line_position(2000);
-    std::vector<uint32_t> values;
-    for (int p : ports)
-      values.push_back(kWinRanging | (static_cast<uint32_t>(plans[p].fresh[2]) << 8) |
-                       (static_cast<uint32_t>(full) << 16));
-    done = window_done_frame(h, true);
-    h.note("ranging window whose remainder is never mapped");
-    request_windows(h, ports, values);
-    h.write(kRegCtrl, 2u << 1);
-    h.wait_frames(1);
-    h.write(kRegCtrl, 1 | (2u << 1));
-    wait_supervised(h, done + 1);
-    for (int p : ports) check_failed_window(h, p, kCodeRngLost);
+  for (int p : ports) {
+    uint64_t entry = h.read(onu_addr(p, plans[p].fresh[2]), false);
+    if (entry != h.model.onu[p][plans[p].fresh[2]].pack())
+      h.fail("port " + std::to_string(p) + " ONU entry " + hex64(entry) + " after the failed windows, model " +
+             hex64(h.model.onu[p][plans[p].fresh[2]].pack()));
+    if (!h.onus.window_faults[p].empty())
+      h.fail("port " + std::to_string(p) + ": " + std::to_string(h.onus.window_faults[p].size()) +
+             " ranging windows of the failure sequence were never sent");
   }
 
   // Range the four ONUs, each request written while the previous window still runs
   for (int i = 0; i < 4; ++i) {
-    std::vector<uint32_t> values;
+    values.clear();
     for (int p : ports)
       values.push_back(kWinRanging | (static_cast<uint32_t>(plans[p].fresh[i]) << 8) |
                        (static_cast<uint32_t>(full) << 16));
     h.note("ranging window for the ONU at " + std::to_string(fibre_km[i]) + " km, round trip " +
            std::to_string(round_trip_of(fibre_km[i])) + " words");
-    done = window_done_frame(h, true);
     request_windows(h, ports, values);
   }
-  wait_supervised(h, done + 2);
+  wait_supervised(h, h.model.frame() + 3 + static_cast<uint32_t>(h.model.lead()));
   for (int p : ports) {
     h.read(port_block(p) + kPregRanging);
     for (int i = 0; i < 4; ++i) {

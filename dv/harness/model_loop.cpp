@@ -68,7 +68,7 @@ static int window_loop() {
     WindowFault fault;
     fault.answer = answers[i];
     fault.other_onu = 7;
-    onus.window_faults[{0, 5 + 2 * i}] = fault;
+    onus.window_faults[0].push_back(fault);
   }
   std::deque<uint32_t> queued;
   for (int i = 0; i < 4; ++i) queued.push_back(kWinRanging | ((4u + i) << 8) | (65535u << 16));

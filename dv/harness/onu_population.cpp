@@ -86,10 +86,10 @@ void OnuPopulation::window_responses(const MapFrame& map, const SupConfig& sup,
 
   if (map.window_kind == kWinRanging) {
     WindowFault fault;
-    auto found = window_faults.find({port, map.frame});
-    if (found != window_faults.end()) {
-      fault = found->second;
-      window_faults.erase(found);
+    std::deque<WindowFault>& queued = window_faults[port];
+    if (!queued.empty()) {
+      fault = queued.front();
+      queued.pop_front();
     }
     int target = map.window_onu % params_.onus;
     int sender = fault.answer == kAnswerOtherOnu ? fault.other_onu : target;
@@ -117,7 +117,8 @@ void OnuPopulation::window_responses(const MapFrame& map, const SupConfig& sup,
   std::vector<size_t> order;
   for (int fixed = 1; fixed >= 0; --fixed)
     for (size_t o = 0; o < onus[port].size(); ++o)
-      if (onus[port][o].discovering && (onus[port][o].discovery_delay >= 0) == (fixed == 1))
+      if (onus[port][o].discovering && (onus[port][o].discovery_delay >= 0) == (fixed == 1) &&
+          (onus[port][o].discovery_window == 0 || onus[port][o].discovery_window == length))
         order.push_back(o);
   for (size_t o : order) {
     const OnuState& onu = onus[port][o];

@@ -2,6 +2,7 @@
 #pragma once
 
 #include <cstdint>
+#include <deque>
 #include <map>
 #include <random>
 #include <string>
@@ -49,11 +50,13 @@ struct OnuState {
   bool silent = false;
 
   // Window responses: discovery while not yet ranged, ranging when a window names the ONU.
-  // A discovery delay below 0 is drawn at random within the window.
+  // A discovery delay below 0 is drawn at random within the window, and a nonzero discovery
+  // window limits the answers to discovery windows of that length.
   uint64_t serial = 0;
   bool discovering = false;
   bool answers_ranging = false;
   int discovery_delay = -1;
+  int discovery_window = 0;
 };
 
 // How a ranging window is answered: by its ONU, by nobody, by another ONU, with a bad CRC,
@@ -130,9 +133,9 @@ class OnuPopulation {
   std::vector<InjectedFault> injected;
   std::vector<ReportFault> report_faults;
 
-  // Ranging window faults keyed by port and window frame, responses sent, and the samples of
-  // responses that run past their frame, keyed by port and the next frame
-  std::map<std::pair<int, uint32_t>, WindowFault> window_faults;
+  // Answers to a port's next ranging windows in order (then normal ones), responses sent, and
+  // the samples of responses that run past their frame, keyed by port and the next frame
+  std::map<int, std::deque<WindowFault>> window_faults;
   std::vector<WindowResponse> responses;
   std::map<std::pair<int, uint32_t>, std::vector<PhySample>> spill;
 
