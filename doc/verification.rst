@@ -270,16 +270,15 @@ Tests
      - S4
    * - ``ranging``
      - lead 2, port 0 and the last port (boundary offset 4,095): a discovery
-       window of 65,535 words finds ONUs at 0, 5, 12.5 and 20 km (serial
-       number, ``Xr`` and frame read from ``DISCOVERY_SN`` and
-       ``DISCOVERY_INFO``) and ignores a response cut by the window's end; a
-       second window is answered at both ends; the 12.5 km ONU fails ranging
-       with no answer, another ONU's answer, a bad CRC, a response cut short
-       and a remainder that no pass maps (each record, its address and
-       ``RANGING`` checked); the four ONUs are then ranged with each request
-       written while the previous window still runs, their delays read from
-       the ONU table and compared with the model, and their bursts are on
-       time
+       window of 65,535 words finds ONUs at 0, 5, 12.5 and 20 km and two more
+       that answer at its two ends (serial number, ``Xr`` and frame read from
+       ``DISCOVERY_SN`` and ``DISCOVERY_INFO``), and a window of 60,000 words
+       requested behind it ignores a response cut by its end; ranging windows
+       requested back to back fail for the 12.5 km ONU with no answer, another
+       ONU's answer, a bad CRC, a response cut short and a remainder that no
+       pass maps (each record, its address and ``RANGING`` checked); the four
+       ONUs are then ranged, their delays read from the ONU table and compared
+       with the model and the fibre, and their bursts are on time
      - windows, ranging, S4
    * - ``report_faults``
      - reports with occupancy above ``OCC_MAX``, with a wrong allocation field,
