@@ -93,11 +93,14 @@ from a placed and routed layout (see the known issues).
 This list is kept current with the test lists in the Makefile. Tests listed in
 `KNOWN_FAILING` run in every CI pass and are reported, but do not fail it.
 
-Two tests are listed in `KNOWN_FAILING`:
+These tests are listed in `KNOWN_FAILING`:
 
-- **`windows`.** The ranging window that no ONU answers ends as `RNG_NONE` in
-  port 0's record, which the reference model does not predict yet, because it
-  records no ranging outcome.
+- **Windows beyond the frame.** `ranging` (every set), `windows@min` and
+  `map_lead` (every set) fail until the RTL follows the window specification.
+  It places no remainder of a window longer than the frame, grants into the
+  next frame's part of such a window, takes no response across the frame
+  boundary, and keeps neither the ranging outcome records (`RNG_NONE`,
+  `RNG_ONU`, `RNG_CRC`, `RNG_LOST`) nor the `RANGING` register.
 - **`pass_overrun@min.1`: the frame after a line reset before a port's
   boundary is not forwarded.** The line reset is applied 50 words before port
   0's boundary (offset 3,000, lead 1). The next tick is an overrun, as
@@ -123,9 +126,7 @@ These weaknesses are known:
   the search margin (`drift_tracking`). With minimum bursts on every port at
   the end of a frame, a drift correction can show later than map
   `F + 2 + LEAD`; this was found by reasoning and is not tested.
-- **Long fibre.** `map_lead` never holds the map stream off, and it writes
-  the equalization delays of distant ONUs directly instead of ranging them
-  through a window that runs into the next frame.
+- **Long fibre.** `map_lead` never holds the map stream off.
 - **Supervisor walk outside the margin rule.** The lane's pending-walk path
   is reached only with a search margin larger than the specification allows.
   A probe there found a missing report's words returned as zero and a bound
