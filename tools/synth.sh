@@ -10,6 +10,9 @@ libs=${SYNTH_LIBS:?}
 out=${SYNTH_OUT:?}
 dont_use=${SYNTH_DONT_USE:-}
 threads=${SYNTH_THREADS:-1}
+params=${SYNTH_PARAMS:-}
+stages=${SYNTH_STAGES:-}
+check_slack=${SYNTH_CHECK_SLACK:-1}
 
 fail() {
   echo "synth: $*" >&2
@@ -31,10 +34,19 @@ dont_use_args=()
 for cell in $dont_use; do
   dont_use_args+=(--dont-use "$cell")
 done
+param_args=()
+for param in $params; do
+  param_args+=(-G "$param")
+done
+stage_args=()
+if [ -n "$stages" ]; then
+  rm -rf "$stages"
+  stage_args+=(--stages "$stages")
+fi
 
 # Synthesize
-echo "synth: synthesizing $top with $(gatesyn --version)"
-if ! gatesyn --top "$top" "${lib_args[@]}" "${dont_use_args[@]}" \
+echo "synth: synthesizing $top ${params:-at its defaults} with $(gatesyn --version)"
+if ! gatesyn --top "$top" "${param_args[@]}" "${lib_args[@]}" "${dont_use_args[@]}" "${stage_args[@]}" \
   --sdc "$sdc" --same-polarity --threads "$threads" \
   --stat "$out/cells.rpt" -o "$out/$top.v" -F "$file_list" > "$out/synth.log" 2>&1; then
   tail -n 30 "$out/synth.log"
@@ -59,15 +71,30 @@ area=$(awk '$1 == "area" { print $2 }' "$out/area.rpt")
 slack=$(awk '$1 == "worst" && $2 == "slack" { print $3 }' "$out/setup.rpt")
 [ -n "$area" ] || fail "no area in $out/area.rpt"
 [[ $slack =~ ^-?[0-9.]+$ ]] || fail "no worst slack in $out/setup.rpt"
+
+# Take the worst setup slack of each clock from its worst path
+clock_lines=()
+clock_paths=$(grep -c '^Endpoint ' "$out/clocks.rpt" || true)
+clock_names=($(awk '$1 == "clock" { print $2 }' "$out/clocks.rpt"))
+[ "${#clock_names[@]}" -gt 0 ] || fail "no clocks in $out/clocks.rpt"
+[ "$clock_paths" = "${#clock_names[@]}" ] || fail "not one path for each clock in $out/clocks.rpt"
+index=0
+while read -r clock_slack; do
+  [[ $clock_slack =~ ^-?[0-9.]+$ ]] || fail "unparsed slack in $out/clocks.rpt"
+  clock_lines+=("$(printf 'slack %-8s %s ps (setup, slow corner)' "${clock_names[$index]}" "$clock_slack")")
+  index=$((index + 1))
+done < <(sed -n 's/^Endpoint .*, slack \(-\?[0-9.]*\), from .*/\1/p' "$out/clocks.rpt")
+[ "$index" = "${#clock_names[@]}" ] || fail "unparsed path in $out/clocks.rpt"
 {
   echo "top          $top"
   echo "area         $area um^2"
   echo "worst slack  $slack ps (setup, slow corner)"
+  printf '%s\n' "${clock_lines[@]}"
   grep -h 'FLOW-04[0-2]' "$out/synth.log" || true
 } > "$out/summary.rpt"
 cat "$out/summary.rpt"
 
-if awk -v slack="$slack" 'BEGIN { exit !(slack < 0) }'; then
+if [ "$check_slack" = 1 ] && awk -v slack="$slack" 'BEGIN { exit !(slack < 0) }'; then
   fail "negative setup slack, see $out/timing.rpt"
 fi
 echo "synth: done"

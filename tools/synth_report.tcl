@@ -15,3 +15,13 @@ report_design_area > $out/area.rpt
 report_worst_slack -max > $out/setup.rpt
 report_tns -max >> $out/setup.rpt
 report_checks -path_count 20 > $out/timing.rpt
+
+# Write the worst path of each clock
+set clocks [open $out/clocks.rpt w]
+foreach clock [all_clocks] {
+  puts $clocks "clock [get_name $clock]"
+}
+close $clocks
+foreach clock [all_clocks] {
+  report_checks -to [get_clocks [get_name $clock]] -format end >> $out/clocks.rpt
+}

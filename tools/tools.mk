@@ -29,3 +29,15 @@ define TOOL_VERSIONS
 	  printf '  %-10s %s\n' "$$tool" "$$($$tool --version 2>&1 | head -n 1)"; \
 	done
 endef
+
+# Layout through OpenROAD-flow-scripts, run on the router
+# $(call LAYOUT_RUN,work folder,design config,flow variables)
+LAYOUT_RUN = (cd $(1) && env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(2) OPENROAD_EXE=$$(command -v $(ROUTER)) $(3) finish)
+
+# Equivalence of a netlist with the RTL, driven by the EQUIV_* variables
+EQUIV_RUN = tools/equiv.sh
+
+# Four-state run of a netlist from unknown state, with timing paths and checks off
+# $(call SIM_RUN_GATES,files,top,options)
+SIM_RUN_GATES = $(SIMULATOR) sim --top $(2) -nospecify --timescale 1ns/1ps $(3) $(1)
