@@ -491,3 +491,102 @@ synth: export SYNTH_THREADS := $(JOBS)
 synth:
 	@[ -d "$(PLATFORM_DIR)" ] || { echo "ASAP7 platform not found: set FLOW_HOME or PLATFORM_DIR" >&2; exit 1; }
 	@$(SYNTH_RUN)
+
+# Layout, sign-off and gate-level runs, outside CI
+
+# Parameter sets that are laid out, as harness sets (min) or LAYOUT_PARAMS_<set>
+LAYOUT_SETS ?= min
+LAYOUT_PARAMS_min := $(HARNESS_PARAMS_min)
+LAYOUT_PARAMS_two := 2 32 64
+LAYOUT_CORES ?= 3
+LAYOUT := $(BUILD)/pnr
+LAYOUT_CONFIG := $(CURDIR)/syn/config.mk
+layout_params = NUM_PORTS=$(word 1,$(LAYOUT_PARAMS_$(1))) ONUS_PER_PORT=$(word 2,$(LAYOUT_PARAMS_$(1))) \
+	ALLOCS_PER_PORT=$(word 3,$(LAYOUT_PARAMS_$(1)))
+layout_reports = $(LAYOUT)/$(1)/flow/reports/asap7/eld_top_$(1)/base
+layout_results = $(LAYOUT)/$(1)/flow/results/asap7/eld_top_$(1)/base
+layout_logs = $(LAYOUT)/$(1)/flow/logs/asap7/eld_top_$(1)/base
+
+.PHONY: pnr $(addprefix pnr-block-,$(LAYOUT_SETS))
+
+pnr: $(addprefix pnr-block-,$(LAYOUT_SETS))
+
+# Synthesize a reduced set, keeping the stages that guide the equivalence check.
+# Its slack is not checked here, because the netlist is timed without the
+# buffers that layout adds, and the layout's own timing decides.
+$(LAYOUT)/%/synth/eld_top.v: $(filter rtl/%,$(SOURCES)) $(SDC)
+	@[ -d "$(PLATFORM_DIR)" ] || { echo "ASAP7 platform not found: set FLOW_HOME or PLATFORM_DIR" >&2; exit 1; }
+	@SYNTH_TOP=$(TOP) SYNTH_FILELIST=$(TOP_F) SYNTH_SDC=$(SDC) \
+	  SYNTH_LIBS="$(CELL_LIBS) $(patsubst %,$(LIB_DIR)/%.lib,$(MACROS))" SYNTH_DONT_USE="$(DONT_USE)" \
+	  SYNTH_OUT=$(LAYOUT)/$*/synth SYNTH_THREADS=$(LAYOUT_CORES) SYNTH_PARAMS="$(call layout_params,$*)" \
+	  SYNTH_CHECK_SLACK=0 SYNTH_STAGES=$(LAYOUT)/$*/synth/stages $(SYNTH_RUN) || { rm -f $@; exit 1; }
+
+# Place and route a set from its netlist, then check the flow's reports
+$(addprefix pnr-block-,$(LAYOUT_SETS)): pnr-block-%: $(LAYOUT)/%/synth/eld_top.v
+	@rm -rf $(LAYOUT)/$*/flow
+	@mkdir -p $(LAYOUT)/$*/flow
+	@echo "  lay out eld_top ($(call layout_params,$*)) on $(LAYOUT_CORES) cores, log in $(LAYOUT)/$*/flow.log"
+	@start=$$(date +%s); \
+	$(call LAYOUT_RUN,$(LAYOUT)/$*/flow,$(LAYOUT_CONFIG),PNR_NAME=eld_top_$* \
+	  PNR_NETLIST=$(CURDIR)/$(LAYOUT)/$*/synth/eld_top.v NUM_CORES=$(LAYOUT_CORES)) \
+	  > $(LAYOUT)/$*/flow.log 2>&1; status=$$?; \
+	echo "  layout took $$(( ($$(date +%s) - start) / 60 )) minutes"; \
+	[ $$status -eq 0 ] || { tail -n 30 $(LAYOUT)/$*/flow.log; echo "FAILED: layout of $*"; exit 1; }
+	python3 syn/pnr_check.py --reports $(call layout_reports,$*) --logs $(call layout_logs,$*) \
+	  --out $(LAYOUT)/$*/signoff.txt
+
+# Prove each routed netlist equal to the RTL of its set
+.PHONY: pnr-eq $(addprefix pnr-eq-,$(LAYOUT_SETS))
+
+pnr-eq: $(addprefix pnr-eq-,$(LAYOUT_SETS))
+
+$(addprefix pnr-eq-,$(LAYOUT_SETS)): pnr-eq-%:
+	@[ -f $(call layout_results,$*)/6_final.v ] || { echo "no routed netlist of $*: run make pnr first" >&2; exit 1; }
+	@start=$$(date +%s); \
+	EQUIV_TOP=$(TOP) EQUIV_FILELIST=$(TOP_F) EQUIV_PARAMS="$(call layout_params,$*)" \
+	  EQUIV_LIBS="$(CELL_LIBS) $(patsubst %,$(LIB_DIR)/%.lib,$(MACROS))" \
+	  EQUIV_NETLIST=$(call layout_results,$*)/6_final.v EQUIV_STAGES=$(LAYOUT)/$*/synth/stages \
+	  EQUIV_CLOCKS="clk line_clk" EQUIV_OUT=$(LAYOUT)/$*/equiv EQUIV_THREADS=$(LAYOUT_CORES) \
+	  $(EQUIV_RUN); status=$$?; \
+	echo "  equivalence of $* took $$(( ($$(date +%s) - start) / 60 )) minutes"; exit $$status
+
+# Gate-level runs of the synthesized netlist of the min set, with the kit's cell
+# models and the SRAM macro models
+GATES := $(BUILD)/gates
+GATES_NETLIST := $(LAYOUT)/min/synth/eld_top.v
+GATES_TESTS := one_port.1
+CELL_MODEL_DIR := $(PLATFORM_DIR)/verilog/stdcell
+CELL_MODELS := $(addprefix $(CELL_MODEL_DIR)/asap7sc7p5t_, \
+	AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v)
+
+# The kit's flip-flops are tables, which only the four-state run reads, so the
+# harness takes the flow's two-state flip-flops and the project's own set-reset cell.
+CELL_MODELS_4STATE := $(CELL_MODELS) $(CELL_MODEL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v $(CELL_MODEL_DIR)/empty.v
+CELL_MODELS_2STATE := $(CELL_MODELS) $(CELL_MODEL_DIR)/dff.v $(CELL_MODEL_DIR)/empty.v dv/gates/eld_gate_cells.v
+
+.PHONY: gates-test gates-reset $(addprefix gates-test-,$(GATES_TESTS))
+
+gates-test: $(addprefix gates-test-,$(GATES_TESTS))
+
+$(GATES)/harness/eld_harness: $(GATES_NETLIST) $(MACRO_MODELS) dv/gates/eld_gate_cells.v $(HARNESS_SRCS) \
+	$(wildcard dv/harness/*.h dv/model/*.h)
+	@mkdir -p $(dir $@)
+	@echo "  build the harness around the min netlist"
+	@rm -f $@
+	@start=$$(date +%s); \
+	$(SIM_VERILATE) --cc --exe --build -Wno-fatal --x-assign unique --x-initial unique --timescale 1ns/1ps \
+	  --build-jobs $(HARNESS_BUILD_JOBS) --top-module $(TOP) -o eld_harness --Mdir $(dir $@) \
+	  -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness \
+	  -DELD_NUM_PORTS=$(word 1,$(HARNESS_PARAMS_min)) -DELD_ONUS_PER_PORT=$(word 2,$(HARNESS_PARAMS_min)) \
+	  -DELD_ALLOCS_PER_PORT=$(word 3,$(HARNESS_PARAMS_min))" \
+	  $(GATES_NETLIST) $(CELL_MODELS_2STATE) $(MACRO_MODELS) $(HARNESS_SRCS) > $(dir $@)build.log 2>&1 \
+	  || { tail -n 30 $(dir $@)build.log; echo "FAILED: harness build, see $(dir $@)build.log"; exit 1; }; \
+	echo "  harness built in $$(( ($$(date +%s) - start) / 60 )) minutes"
+
+$(addprefix gates-test-,$(GATES_TESTS)): gates-test-%: $(GATES)/harness/eld_harness
+	$(call run_test,gates-$*,$< +test=$(call test_name,$*) +seed=$(call test_seed,$*) $(call VL_RUN_ARGS,$(call test_seed,$*)))
+
+# Hold both resets from an unknown start, release them and check the outputs
+gates-reset: $(GATES_NETLIST)
+	$(call run_test,gates-reset,$(call SIM_RUN_GATES,dv/gates/tb_gates_reset.sv $(GATES_NETLIST) \
+	  $(CELL_MODELS_4STATE) $(MACRO_MODELS),tb_gates_reset,+incdir+rtl/include))
