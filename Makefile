@@ -177,6 +177,10 @@ help:
 	@echo "  mutants      the committed mutant table, each mutant against its unit test"
 	@echo "  mutants-table draw the mutants of the units in MUTANT_UNITS into the table"
 	@echo "  synth        synthesis of the full build at the slow corner (outside CI)"
+	@echo "  pnr          layout of eld_top at the sets of LAYOUT_SETS, both corners (outside CI)"
+	@echo "  pnr-eq       equivalence of each routed netlist with the RTL (outside CI)"
+	@echo "  gates-test   top-level test of the min set's synthesized netlist (outside CI)"
+	@echo "  gates-reset  the min set's netlist from unknown state through reset (outside CI)"
 	@echo "  check-tools  tools on PATH and their versions"
 	@echo "  clean        remove $(BUILD)/"
 	@echo "Single tests: test-unit-<entry>-sim, test-unit-<entry>-vl, test-top-<entry>-sim, test-top-<entry>-vl"
@@ -531,21 +535,26 @@ $(addprefix pnr-block-,$(LAYOUT_SETS)): pnr-block-%: $(LAYOUT)/%/synth/eld_top.v
 	  PNR_NETLIST=$(CURDIR)/$(LAYOUT)/$*/synth/eld_top.v NUM_CORES=$(LAYOUT_CORES)) \
 	  > $(LAYOUT)/$*/flow.log 2>&1; status=$$?; \
 	echo "  layout took $$(( ($$(date +%s) - start) / 60 )) minutes"; \
-	[ $$status -eq 0 ] || { tail -n 30 $(LAYOUT)/$*/flow.log; echo "FAILED: layout of $*"; exit 1; }
+	[ $$status -eq 0 ] || { tail -n 30 $(LAYOUT)/$*/flow.log; echo "  the flow stopped, see $(LAYOUT)/$*/flow.log"; }; \
 	python3 syn/pnr_check.py --reports $(call layout_reports,$*) --logs $(call layout_logs,$*) \
-	  --out $(LAYOUT)/$*/signoff.txt
+	  --out $(LAYOUT)/$*/signoff.txt && [ $$status -eq 0 ] || { echo "FAILED: layout of $*"; exit 1; }
 
 # Prove each routed netlist equal to the RTL of its set
 .PHONY: pnr-eq $(addprefix pnr-eq-,$(LAYOUT_SETS))
 
 pnr-eq: $(addprefix pnr-eq-,$(LAYOUT_SETS))
 
+# The final netlist is taken where the flow finished, else the one written
+# right after detailed routing
 $(addprefix pnr-eq-,$(LAYOUT_SETS)): pnr-eq-%:
-	@[ -f $(call layout_results,$*)/6_final.v ] || { echo "no routed netlist of $*: run make pnr first" >&2; exit 1; }
-	@start=$$(date +%s); \
+	@netlist=$(call layout_results,$*)/6_final.v; \
+	[ -f $$netlist ] || netlist=$(call layout_results,$*)/5_route.v; \
+	[ -f $$netlist ] || { echo "no routed netlist of $*: run make pnr first" >&2; exit 1; }; \
+	echo "  prove $$netlist"; \
+	start=$$(date +%s); \
 	EQUIV_TOP=$(TOP) EQUIV_FILELIST=$(TOP_F) EQUIV_PARAMS="$(call layout_params,$*)" \
 	  EQUIV_LIBS="$(CELL_LIBS) $(patsubst %,$(LIB_DIR)/%.lib,$(MACROS))" \
-	  EQUIV_NETLIST=$(call layout_results,$*)/6_final.v EQUIV_STAGES=$(LAYOUT)/$*/synth/stages \
+	  EQUIV_NETLIST=$$netlist EQUIV_STAGES=$(LAYOUT)/$*/synth/stages \
 	  EQUIV_CLOCKS="clk line_clk" EQUIV_OUT=$(LAYOUT)/$*/equiv EQUIV_THREADS=$(LAYOUT_CORES) \
 	  $(EQUIV_RUN); status=$$?; \
 	echo "  equivalence of $* took $$(( ($$(date +%s) - start) / 60 )) minutes"; exit $$status

@@ -29,14 +29,19 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION ?= 40
+export CORE_UTILIZATION ?= 25
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
-export MACRO_PLACE_HALO = 2 2
+# The macros have their signal pins on M4 at one edge, between M4 supply
+# straps, so they are kept 10 um apart to leave the router room to reach them.
+export MACRO_PLACE_HALO = 10 10
 
 # Keep a little hold margin for the fast corner
 export HOLD_SLACK_MARGIN ?= 5
 
 # Per-corner slack and routed net counts after the final report
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/pnr_report.tcl
+
+# Routed netlist and net counts after detailed routing
+export POST_DETAIL_ROUTE_TCL = $(LAYOUT_DIR)/pnr_route.tcl

@@ -65,6 +65,15 @@ def route_drc_count(logs):
     return None, None
 
 
+def route_drc_from_report(reports):
+    """Count the router's own list of violations when no metric was written."""
+    path = os.path.join(reports, "5_route_drc.rpt")
+    if not os.path.exists(path):
+        return None
+    with open(path) as report:
+        return sum(1 for line in report if line.startswith("violation type:"))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--reports", required=True)
@@ -75,58 +84,72 @@ def main():
     problems = []
     lines = []
 
-    # Read the sign-off sections
+    # Read the sign-off sections of the final report, if the flow got there
     signoff_path = os.path.join(args.reports, "6_signoff.rpt")
-    if not os.path.exists(signoff_path):
-        print(f"pnr_check: missing {signoff_path}")
-        return 1
+    route_nets_path = os.path.join(args.reports, "5_route_nets.rpt")
+    counts = None
+    slacks = None
     try:
-        sections = read_signoff(signoff_path)
-        if "end" not in sections:
-            raise ValueError("report ends early, no end section")
-        if "routed_nets" not in sections:
-            raise ValueError("no routed_nets section")
-        counts = parse_counts(sections["routed_nets"])
-        for key in ("nets_with_pins", "nets_routed", "wiring_faults"):
+        if os.path.exists(signoff_path):
+            sections = read_signoff(signoff_path)
+            if "end" not in sections:
+                raise ValueError(f"{signoff_path} ends early, no end section")
+            if "routed_nets" not in sections:
+                raise ValueError(f"no routed_nets section in {signoff_path}")
+            counts = parse_counts(sections["routed_nets"])
+            slacks = {}
+            for corner in CORNERS:
+                for check in CHECKS:
+                    name = f"{check} {corner}"
+                    if name not in sections:
+                        raise ValueError(f"no section {name} in {signoff_path}")
+                    slacks[name] = parse_slacks(name, sections[name])
+                    for clock in CLOCKS:
+                        if clock not in slacks[name]:
+                            raise ValueError(f"no {clock} slack in section {name}")
+        elif os.path.exists(route_nets_path):
+            with open(route_nets_path) as report:
+                counts = parse_counts(report.read().splitlines())
+        else:
+            raise ValueError(f"neither {signoff_path} nor {route_nets_path} exists")
+        for key in ("nets_with_pins", "nets_routed"):
             if key not in counts:
-                raise ValueError(f"no {key} in routed_nets")
-        slacks = {}
-        for corner in CORNERS:
-            for check in CHECKS:
-                name = f"{check} {corner}"
-                if name not in sections:
-                    raise ValueError(f"no section {name}")
-                slacks[name] = parse_slacks(name, sections[name])
-                for clock in CLOCKS:
-                    if clock not in slacks[name]:
-                        raise ValueError(f"no {clock} slack in section {name}")
+                raise ValueError(f"no {key} in the routed net counts")
     except ValueError as error:
-        print(f"pnr_check: {signoff_path}: {error}")
+        print(f"pnr_check: {error}")
         return 1
 
     # Check routing
     lines.append(f"nets routed      {counts['nets_routed']} of {counts['nets_with_pins']}")
     if counts["nets_routed"] != counts["nets_with_pins"]:
         problems.append("some nets are not routed")
-    lines.append(f"wiring faults    {counts['wiring_faults']}")
-    if counts["wiring_faults"] != 0:
-        problems.append("wiring faults")
+    if "wiring_faults" in counts:
+        lines.append(f"wiring faults    {counts['wiring_faults']}")
+        if counts["wiring_faults"] != 0:
+            problems.append("wiring faults")
 
     drc, drc_source = route_drc_count(args.logs)
     if drc is None:
-        print(f"pnr_check: no router violation count in {args.logs}")
+        drc = route_drc_from_report(args.reports)
+        drc_source = "5_route_drc.rpt"
+    if drc is None:
+        print(f"pnr_check: no router violation count in {args.logs} or {args.reports}")
         return 1
     lines.append(f"router DRC       {drc} ({os.path.basename(drc_source)})")
     if drc != 0:
         problems.append("router DRC violations")
 
     # Check timing at each corner
-    for name, by_clock in slacks.items():
-        for clock in CLOCKS:
-            slack = by_clock[clock]
-            lines.append(f"{name:6} {clock:9} {slack:8.1f} ps")
-            if slack < 0:
-                problems.append(f"negative {name} slack on {clock}")
+    if slacks is None:
+        lines.append("timing           not reported, the flow stopped before its final report")
+        problems.append("no final timing")
+    else:
+        for name, by_clock in slacks.items():
+            for clock in CLOCKS:
+                slack = by_clock[clock]
+                lines.append(f"{name:8} {clock:9} {slack:8.1f} ps")
+                if slack < 0:
+                    problems.append(f"negative {name} slack on {clock}")
 
     lines.append("result           " + ("PASS" if not problems else "FAIL: " + ", ".join(problems)))
     with open(args.out, "w") as out:
