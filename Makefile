@@ -498,10 +498,9 @@ synth:
 
 # Layout, sign-off and gate-level runs, outside CI
 
-# Parameter sets that are laid out, as harness sets (min) or LAYOUT_PARAMS_<set>
+# Parameter sets that are laid out, each with its LAYOUT_PARAMS_<set>
 LAYOUT_SETS ?= min
 LAYOUT_PARAMS_min := $(HARNESS_PARAMS_min)
-LAYOUT_PARAMS_two := 2 32 64
 LAYOUT_CORES ?= 3
 LAYOUT := $(BUILD)/pnr
 LAYOUT_CONFIG := $(CURDIR)/syn/config.mk
