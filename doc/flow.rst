@@ -47,6 +47,19 @@ Targets
    * - ``make synth``
      - Synthesis of the full build at the ASAP7 slow corner, outside CI
      - ``build/synth/``
+   * - ``make pnr``
+     - Layout of ``eld_top`` at a reduced parameter set, at both corners,
+       outside CI
+     - ``build/pnr/<set>/``
+   * - ``make pnr-eq``
+     - Equivalence of each routed netlist with the RTL, outside CI
+     - ``build/pnr/<set>/equiv/``
+   * - ``make gates-test``
+     - A top-level test of the min set's synthesized netlist, outside CI
+     - ``build/gates/``, ``build/test/``
+   * - ``make gates-reset``
+     - The min set's netlist from unknown state through reset, outside CI
+     - ``build/test/``
    * - ``make check-tools``
      - Checks that the tools are on ``PATH`` and prints their versions
      -
@@ -310,3 +323,127 @@ inputs are false paths, because they only reach the reset synchronizers.
 
 The target fails if a constraint matches no port or clock, or if the worst
 setup slack is negative.
+
+The synthesis summary also gives the worst setup slack of each clock, taken
+from the worst path that ends at a register or port of that clock.
+
+Layout
+------
+
+``make pnr`` lays out ``eld_top`` on ASAP7 with OpenROAD-flow-scripts from
+the settings in ``syn/config.mk`` and the constraints in
+``syn/eld_top.sdc``, which synthesis uses too. The full build has some
+320,000 cells, so the top is laid out at a reduced parameter set. Each set
+named in ``LAYOUT_SETS`` (``min`` by default) is synthesized with its
+parameters, placed, routed and timed at the slow (WC) and fast (BC) corners.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - ``NUM_PORTS``
+     - ``ONUS_PER_PORT``
+     - ``ALLOCS_PER_PORT``
+     - Cells
+     - SRAM macros
+   * - ``min``
+     - 1
+     - 32
+     - 64
+     - 133,008
+     - 54
+
+The SRAM macros are read from the platform's LEF and Liberty files
+(``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``), which have a single corner, so
+both corners time the macros alike. Each macro is kept 10 um clear of cells
+and other macros (``MACRO_PLACE_HALO``), because its signal pins sit on M4 at
+one edge between M4 supply straps. The platform's fake macros have no GDS,
+which ``GDS_ALLOW_EMPTY`` allows. The core is sized for 25% utilization.
+
+Right after detailed routing, ``syn/pnr_route.tcl`` writes the routed
+netlist (``5_route.v``) and the count of routed nets, so that a layout whose
+router leaves violations, and whose flow therefore stops there, can still be
+checked and proved.
+
+After the final report, ``syn/pnr_report.tcl`` writes
+``6_signoff.rpt`` into the flow's reports, with the routed nets and the worst
+setup and hold slack of each clock at each corner. ``syn/pnr_check.py`` then
+reads that report (or, where the flow stopped earlier, the net counts of
+detailed routing) and the router's violation count, writes
+``build/pnr/<set>/signoff.txt`` and fails unless all of the following hold:
+
+* Every signal net with two or more pins has wires, and the wiring check finds
+  no open.
+* The detailed router ends with no DRC violation.
+* Setup and hold slack are at least 0 on both clocks at both corners.
+
+A missing report, section, clock or corner, or a line that cannot be read,
+also fails the check, as does a flow that stopped before its final report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File in ``build/pnr/<set>/``
+     - Contents
+   * - ``synth/``
+     - Netlist, reports and the synthesis stages that guide the equivalence
+       check
+   * - ``flow/``
+     - The flow's ``results/``, ``reports/``, ``logs/`` and ``objects/``
+   * - ``flow.log``
+     - Log of the flow
+   * - ``signoff.txt``
+     - Routed nets, router DRC count and the slack table
+   * - ``equiv/``
+     - Reference, job file and logs of the equivalence check
+
+The flow runs on ``LAYOUT_CORES`` cores (3 by default). A layout of the ``min``
+set took about 30 minutes here, 16 of them in detailed routing, with other
+jobs sharing the machine. Synthesis of the set adds about 3 minutes.
+
+Where the router leaves shorts, the flow's extraction refuses the layout and
+the final report stops before timing, so the check fails with no slack table.
+To time such a layout, you can load ``6_final.odb`` with both corners' Liberty
+files and the SDC, estimate the wires from the placement and source
+``syn/pnr_report.tcl``.
+
+Routed-netlist equivalence
+--------------------------
+
+``make pnr-eq`` proves the routed netlist of each set (``6_final.v``, or
+``5_route.v`` where the flow stopped after detailed routing) equal to the RTL
+at the same parameters. The RTL is written as a flat word-level
+reference, the SRAM macros are compared at their pins, and the stages kept by
+synthesis guide the search. Only a proof passes: a difference, an undecided
+run or a time-out (``EQUIV_WALL_S``, one hour by default) fails.
+
+Both clocks are listed, and because there are two, glitches on clocks and
+resets and the clock-domain crossings are not checked here. The crossings are
+covered by the synchronizer wrappers, the asynchronous FIFO proof and the
+timing exceptions. At the reduced sets a few RTL reads can index past the end
+of a per-port vector (the port select of the DBA engine and the ingest
+limit), where the RTL gives an unknown value. These are listed in the run's
+output and compared as don't-care. The check of the ``min`` set took
+about 5 minutes here.
+
+Gate-level runs
+---------------
+
+Both runs take the synthesized netlist of the ``min`` set, with the ASAP7
+cell models of the platform and the SRAM models of ``rtl/macro_models.f``.
+
+``make gates-test`` builds the harness around the netlist in place of the RTL,
+without the bound checkers, which need the RTL hierarchy, and runs each test of
+``GATES_TESTS`` (``one_port.1``) as ``make test`` would. The kit's flip-flop
+models are tables that a two-state simulator does not read, so the harness
+takes the flow's plain flip-flops and the set-reset cell of
+``dv/gates/eld_gate_cells.v``. The build took about 1 minute and the run about 2
+minutes here.
+
+``make gates-reset`` runs ``dv/gates/tb_gates_reset.sv`` in four states,
+with the kit's own cell models and their timing paths and checks off. Every
+register starts unknown. The testbench holds both resets for 64 core cycles
+with every input known, releases them and, from 16 core cycles after the
+release, checks at each of 64 core cycles that every handshake valid and
+ready, ``frame_start`` and each interrupt is known, and that the data of any
+asserted valid is known. It took under a minute here.

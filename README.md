@@ -54,6 +54,10 @@ make coverage
 make formal
 make mutants
 make synth       # full-size synthesis at the slow corner (outside CI)
+make pnr         # layout of the min set at both corners (outside CI)
+make pnr-eq      # routed netlist against the RTL (outside CI)
+make gates-test  # one top-level test of the min set's netlist (outside CI)
+make gates-reset # the min set's netlist from unknown state through reset (outside CI)
 ```
 
 CI runs `.ci/run`, which installs what it needs and calls `make ci`. A single
@@ -79,14 +83,19 @@ guaranteed part of a grant from the excess.
 | All ports at line rate, 20% random output backpressure | nothing lost, order kept per port | 0 beats lost or reordered, 12,288 packets compared | `make test-top-all_ports@max.1-vl` |
 | Injected burst faults in the right record class | at least 99.9% | 1,055 of 1,055 | `make test-top-faults@max.1-vl` |
 | Rogue transmitter flagged (CRI), worst of 10 | within 2 frames | 1.931 frames | `make test-top-rogue@max.1-vl` |
-| Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | +83.1 ps over both clocks | `make synth` |
+| Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | +83.1 ps on `clk`, +1,336.2 ps on `line_clk` | `make synth` |
 | Cell area, full build | none given | 316,556 µm², 320,639 cells | `make synth` |
+| Layout of `eld_top`, min set (1 port, 32 ONUs, 64 allocations; 133,008 cells, 54 SRAM macros), ASAP7 | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC | not met: every one of 150,749 nets has wires, but 3,911 router DRC violations remain, almost all at the SRAM macros' pin edges, and extraction stops at 540 shorts. With wires estimated from the placement, the routed layout has setup +382.6 ps (`clk`, WC) and hold +15.6 ps (`clk`, BC), no negative slack on either clock at either corner | `make pnr` |
+| Routed netlist of the min set equal to its RTL | proved | proved equivalent (exit 0), 54 SRAM macros compared at their pins | `make pnr-eq` |
+| Synthesized netlist of the min set, `one_port` test under the harness | pass | pass (6 maps and 320 packets compared) | `make gates-test` |
+| Netlist of the min set from unknown state through reset | every control output known | known from 16 core cycles after release, checked for 64 cycles | `make gates-reset` |
 | Line and branch coverage of the RTL | at least 90% each | 98.3% of 1,973 line points, 98.0% of 1,652 branch points; all 26 cover points of the test plan hit | `make coverage` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 25 killed, 4 proved equivalent, 1 waived | `make mutants` |
 | Formal proofs (map layout, error record, asynchronous FIFO), unbounded | pass | 3 of 3 proved, 3 of 3 cover tasks reached | `make formal` |
 
-The synthesis figures are estimates from the synthesis tool's own timing, not
-from a placed and routed layout (see the known issues).
+The synthesis figures are estimates from the synthesis tool's own timing. The
+layout is of the min set only (see the known issues), and its slack figures
+are those of the last stage that the flow reached.
 
 ## Known issues
 
@@ -104,12 +113,27 @@ These tests are listed in `KNOWN_FAILING`:
 
 These weaknesses are known:
 
-- **Layout and sign-off not run.** `make pnr` (placement and routing of each
-  block, equivalence of the routed netlist, a top-level test of the
-  synthesized netlist, and the netlist's reset from unknown state) does not
-  exist yet. The timing figures are synthesis estimates only. The worst paths
-  (DBA state writes into the table RAMs, the map builder's cursor) keep under
-  100 ps of margin, and the estimate moves by tens of picoseconds between runs.
+- **Layout does not route cleanly.** Only the min set (1 port, 32 ONUs, 64
+  allocations) of `eld_top` is laid out, because the full build has some
+  320,000 cells. No other set and no unit is laid out at full size. Two
+  attempts were made. The first (macros 2 um apart, 40% utilization) left
+  3,758 router DRC violations and open nets. The second (10 um apart, 25%)
+  routes every net but leaves 3,911 violations, almost all M4 spacing and
+  end-of-line faults where wires reach the macros' signal pins, which sit
+  between M4 supply straps at one edge. Extraction then refuses the layout
+  (540 shorts), so the flow stops in its final report, with no extracted
+  timing, fill report or GDS. The slack figures in the table are from wires
+  estimated on the routed placement. The layout, its equivalence proof and
+  the gate-level runs were made on the RTL before the timeline entry was
+  made compact (64-bit entries, 45 register-file macros in the min set).
+- **Equivalence at reduced sets.** At the min set a few reads index a
+  per-port vector past its end (the DBA engine's port select and the ingest
+  occupancy limit), where the RTL gives an unknown value. The check compares
+  these as don't-care, and the reference run lists them. Glitches and the
+  clock-domain crossings are not checked by the equivalence run, which has two
+  clocks.
+- **Gate-level runs** use the synthesized netlist of the min set, not the
+  routed one, and only the `one_port` test runs on it.
 - **Area.** The timeline FIFO of every port holds 3,088 entries of 51 bits in
   25 register-file macros of 64 bits, so 13 bits of every macro word are
   unused, and the drift queue takes 16 more macros.
