@@ -576,11 +576,13 @@ CELL_MODELS_2STATE := $(CELL_MODELS) $(CELL_MODEL_DIR)/dff.v $(CELL_MODEL_DIR)/e
 
 gates-test: $(addprefix gates-test-,$(GATES_TESTS))
 
+# The harness is built in an empty folder each time, because objects of older
+# harness sources were seen to be linked in after the headers changed.
 $(GATES)/harness/eld_harness: $(GATES_NETLIST) $(MACRO_MODELS) dv/gates/eld_gate_cells.v $(HARNESS_SRCS) \
 	$(wildcard dv/harness/*.h dv/model/*.h)
+	@rm -rf $(dir $@)
 	@mkdir -p $(dir $@)
 	@echo "  build the harness around the min netlist"
-	@rm -f $@
 	@start=$$(date +%s); \
 	$(SIM_VERILATE) --cc --exe --build -Wno-fatal --x-assign unique --x-initial unique --timescale 1ns/1ps \
 	  --build-jobs $(HARNESS_BUILD_JOBS) --top-module $(TOP) -o eld_harness --Mdir $(dir $@) \
