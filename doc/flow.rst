@@ -333,7 +333,7 @@ Layout
 ``make pnr`` lays out ``eld_top`` on ASAP7 with OpenROAD-flow-scripts from
 the settings in ``syn/config.mk`` and the constraints in
 ``syn/eld_top.sdc``, which synthesis uses too. The full build has some
-320,000 cells, so the top is laid out at a reduced parameter set. Each set
+317,000 cells, so the top is laid out at a reduced parameter set. Each set
 named in ``LAYOUT_SETS`` (``min`` by default) is synthesized with its
 parameters, placed, routed and timed at the slow (WC) and fast (BC) corners.
 

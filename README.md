@@ -83,8 +83,8 @@ guaranteed part of a grant from the excess.
 | All ports at line rate, 20% random output backpressure | nothing lost, order kept per port | 0 beats lost or reordered, 12,288 packets compared | `make test-top-all_ports@max.1-vl` |
 | Injected burst faults in the right record class | at least 99.9% | 1,055 of 1,055 | `make test-top-faults@max.1-vl` |
 | Rogue transmitter flagged (CRI), worst of 10 | within 2 frames | 1.931 frames | `make test-top-rogue@max.1-vl` |
-| Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | +83.1 ps on `clk`, +1,336.2 ps on `line_clk` | `make synth` |
-| Cell area, full build | none given | 316,556 µm², 320,639 cells | `make synth` |
+| Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | +86.3 ps on `clk`, +1,298.1 ps on `line_clk` | `make synth` |
+| Cell area, full build | none given | 300,900 µm², 317,089 cells | `make synth` |
 | Layout of `eld_top`, min set (1 port, 32 ONUs, 64 allocations; 133,008 cells, 54 SRAM macros), ASAP7 | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC | not met: every one of 150,749 nets has wires, but 3,911 router DRC violations remain, almost all at the SRAM macros' pin edges, and extraction stops at 540 shorts. With wires estimated from the placement, the routed layout has setup +382.6 ps (`clk`, WC) and hold +15.6 ps (`clk`, BC), no negative slack on either clock at either corner | `make pnr` |
 | Routed netlist of the min set equal to its RTL | proved | proved equivalent (exit 0), 54 SRAM macros compared at their pins | `make pnr-eq` |
 | Synthesized netlist of the min set, `one_port` test under the harness | pass | pass (6 maps and 320 packets compared) | `make gates-test` |
@@ -115,7 +115,7 @@ These weaknesses are known:
 
 - **Layout does not route cleanly.** Only the min set (1 port, 32 ONUs, 64
   allocations) of `eld_top` is laid out, because the full build has some
-  320,000 cells. No other set and no unit is laid out at full size. Two
+  317,000 cells. No other set and no unit is laid out at full size. Two
   attempts were made. The first (macros 2 um apart, 40% utilization) left
   3,758 router DRC violations and open nets. The second (10 um apart, 25%)
   routes every net but leaves 3,911 violations, almost all M4 spacing and
