@@ -350,8 +350,8 @@ parameters, placed, routed and timed at the slow (WC) and fast (BC) corners.
      - 1
      - 32
      - 64
-     - 133,008
-     - 54
+     - 132,080
+     - 47
 
 The SRAM macros are read from the platform's LEF and Liberty files
 (``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``), which have a single corner, so
@@ -398,8 +398,8 @@ also fails the check, as does a flow that stopped before its final report.
      - Reference, job file and logs of the equivalence check
 
 The flow runs on ``LAYOUT_CORES`` cores (3 by default). A layout of the ``min``
-set took about 30 minutes here, 16 of them in detailed routing, with other
-jobs sharing the machine. Synthesis of the set adds about 3 minutes.
+set took about 20 to 30 minutes here, most of it in detailed routing, with
+other jobs sharing the machine. Synthesis of the set adds about 3 minutes.
 
 Where the router leaves shorts, the flow's extraction refuses the layout and
 the final report stops before timing, so the check fails with no slack table.
@@ -424,7 +424,7 @@ timing exceptions. At the reduced sets a few RTL reads can index past the end
 of a per-port vector (the port select of the DBA engine and the ingest
 limit), where the RTL gives an unknown value. These are listed in the run's
 output and compared as don't-care. The check of the ``min`` set took
-about 5 minutes here.
+2 to 5 minutes here.
 
 Gate-level runs
 ---------------

@@ -85,8 +85,8 @@ guaranteed part of a grant from the excess.
 | Rogue transmitter flagged (CRI), worst of 10 | within 2 frames | 1.931 frames | `make test-top-rogue@max.1-vl` |
 | Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | +86.3 ps on `clk`, +1,298.1 ps on `line_clk` | `make synth` |
 | Cell area, full build | none given | 300,900 µm², 317,089 cells | `make synth` |
-| Layout of `eld_top`, min set (1 port, 32 ONUs, 64 allocations; 133,008 cells, 54 SRAM macros), ASAP7 | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC | not met: every one of 150,749 nets has wires, but 3,911 router DRC violations remain, almost all at the SRAM macros' pin edges, and extraction stops at 540 shorts. With wires estimated from the placement, the routed layout has setup +382.6 ps (`clk`, WC) and hold +15.6 ps (`clk`, BC), no negative slack on either clock at either corner | `make pnr` |
-| Routed netlist of the min set equal to its RTL | proved | proved equivalent (exit 0), 54 SRAM macros compared at their pins | `make pnr-eq` |
+| Layout of `eld_top`, min set (1 port, 32 ONUs, 64 allocations; 132,080 cells, 47 SRAM macros), ASAP7 | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC | not met: every one of 149,590 nets has wires, but 2,611 router DRC violations remain, all but 4 at the SRAM macros' pin edges, and extraction stops at 362 shorts. With wires estimated from the routed placement, setup +544.3 ps (`clk`, WC) and hold +16.1 ps (`clk`, BC), no negative slack on either clock at either corner | `make pnr` |
+| Routed netlist of the min set equal to its RTL | proved | proved equivalent (exit 0), 47 SRAM macros compared at their pins | `make pnr-eq` |
 | Synthesized netlist of the min set, `one_port` test under the harness | pass | pass (6 maps and 320 packets compared) | `make gates-test` |
 | Netlist of the min set from unknown state through reset | every control output known | known from 16 core cycles after release, checked for 64 cycles | `make gates-reset` |
 | Line and branch coverage of the RTL | at least 90% each | 98.3% of 1,973 line points, 98.0% of 1,652 branch points; all 26 cover points of the test plan hit | `make coverage` |
@@ -116,16 +116,15 @@ These weaknesses are known:
 - **Layout does not route cleanly.** Only the min set (1 port, 32 ONUs, 64
   allocations) of `eld_top` is laid out, because the full build has some
   317,000 cells. No other set and no unit is laid out at full size. Two
-  attempts were made. The first (macros 2 um apart, 40% utilization) left
-  3,758 router DRC violations and open nets. The second (10 um apart, 25%)
-  routes every net but leaves 3,911 violations, almost all M4 spacing and
-  end-of-line faults where wires reach the macros' signal pins, which sit
-  between M4 supply straps at one edge. Extraction then refuses the layout
-  (540 shorts), so the flow stops in its final report, with no extracted
-  timing, fill report or GDS. The slack figures in the table are from wires
-  estimated on the routed placement. The layout, its equivalence proof and
-  the gate-level runs were made on the RTL before the timeline entry was
-  made compact (64-bit entries, 45 register-file macros in the min set).
+  settings were tried on the RTL before the compact timeline entry. With
+  macros 2 um apart at 40% utilization, 3,758 router DRC violations and open
+  nets were left. With 10 um at 25%, every net routed but 3,911 violations
+  remained. The second setting, kept in `syn/config.mk`, leaves 2,611 on the
+  current RTL. Almost all are M4 spacing and end-of-line faults where wires
+  reach the macros' signal pins, which sit between M4 supply straps at one
+  edge. Extraction then refuses the layout (362 shorts), so the flow stops in
+  its final report, with no extracted timing, fill report or GDS. The slack
+  figures in the table are from wires estimated on the routed placement.
 - **Equivalence at reduced sets.** At the min set a few reads index a
   per-port vector past its end (the DBA engine's port select and the ingest
   occupancy limit), where the RTL gives an unknown value. The check compares
