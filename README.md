@@ -95,7 +95,9 @@ guaranteed part of a grant from the excess.
 
 The synthesis figures are estimates from the synthesis tool's own timing. The
 layout is of the min set only (see the known issues), and its slack figures
-are those of the last stage that the flow reached.
+are from wires estimated on the routed placement. The synthesis, layout,
+equivalence and gate-level figures were taken before the window unit
+(`eld_sup_window`) was added, and have not been taken again since.
 
 ## Known issues
 
@@ -119,12 +121,13 @@ These weaknesses are known:
   settings were tried on the RTL before the compact timeline entry. With
   macros 2 um apart at 40% utilization, 3,758 router DRC violations and open
   nets were left. With 10 um at 25%, every net routed but 3,911 violations
-  remained. The second setting, kept in `syn/config.mk`, leaves 2,611 on the
-  current RTL. Almost all are M4 spacing and end-of-line faults where wires
-  reach the macros' signal pins, which sit between M4 supply straps at one
-  edge. Extraction then refuses the layout (362 shorts), so the flow stops in
-  its final report, with no extracted timing, fill report or GDS. The slack
-  figures in the table are from wires estimated on the routed placement.
+  remained. The second setting, kept in `syn/config.mk`, leaves 2,611 with the
+  compact timeline entry. Almost all are M4 spacing and end-of-line faults
+  where wires reach the macros' signal pins, which sit between M4 supply
+  straps at one edge. Extraction then refuses the layout (362 shorts), so the
+  flow stops in its final report, with no extracted timing, fill report or
+  GDS. The slack figures in the table are from wires estimated on the routed
+  placement.
 - **Equivalence at reduced sets.** At the min set a few reads index a
   per-port vector past its end (the DBA engine's port select and the ingest
   occupancy limit), where the RTL gives an unknown value. The check compares
