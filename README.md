@@ -136,7 +136,8 @@ These weaknesses are known:
   which synthesis builds as one ripple chain of some 34 full adders, at −95.7
   ps at the slow corner. The synthesis tool's own layout estimate still meets
   the clock by 55 ps, so `make synth` fails on the netlist's timing alone.
-  Before the window unit was added the worst slack was +86.3 ps.
+  With the RTL from before the window unit and the changes that came with it,
+  the worst slack was +86.3 ps.
 - **Equivalence at reduced sets.** At the min set a few reads index a
   per-port vector past its end (the DBA engine's port select and the ingest
   occupancy limit), where the RTL gives an unknown value. The check compares
