@@ -182,6 +182,10 @@ help:
 	@echo "  mutants      the committed mutant table, each mutant against its unit test"
 	@echo "  mutants-table draw the mutants of the units in MUTANT_UNITS into the table"
 	@echo "  synth        synthesis of the full build at the slow corner (outside CI)"
+	@echo "  pnr          layout of eld_top at the sets of LAYOUT_SETS, both corners (outside CI)"
+	@echo "  pnr-eq       equivalence of each routed netlist with the RTL (outside CI)"
+	@echo "  gates-test   top-level test of the min set's synthesized netlist (outside CI)"
+	@echo "  gates-reset  the min set's netlist from unknown state through reset (outside CI)"
 	@echo "  check-tools  tools on PATH and their versions"
 	@echo "  clean        remove $(BUILD)/"
 	@echo "Single tests: test-unit-<entry>-sim, test-unit-<entry>-vl, test-top-<entry>-sim, test-top-<entry>-vl"
@@ -498,3 +502,108 @@ synth: export SYNTH_THREADS := $(JOBS)
 synth:
 	@[ -d "$(PLATFORM_DIR)" ] || { echo "ASAP7 platform not found: set FLOW_HOME or PLATFORM_DIR" >&2; exit 1; }
 	@$(SYNTH_RUN)
+
+# Layout, sign-off and gate-level runs, outside CI
+
+# Parameter sets that are laid out, each with its LAYOUT_PARAMS_<set>
+LAYOUT_SETS ?= min
+LAYOUT_PARAMS_min := $(HARNESS_PARAMS_min)
+LAYOUT_CORES ?= 3
+LAYOUT := $(BUILD)/pnr
+LAYOUT_CONFIG := $(CURDIR)/syn/config.mk
+layout_params = NUM_PORTS=$(word 1,$(LAYOUT_PARAMS_$(1))) ONUS_PER_PORT=$(word 2,$(LAYOUT_PARAMS_$(1))) \
+	ALLOCS_PER_PORT=$(word 3,$(LAYOUT_PARAMS_$(1)))
+layout_reports = $(LAYOUT)/$(1)/flow/reports/asap7/eld_top_$(1)/base
+layout_results = $(LAYOUT)/$(1)/flow/results/asap7/eld_top_$(1)/base
+layout_logs = $(LAYOUT)/$(1)/flow/logs/asap7/eld_top_$(1)/base
+
+.PHONY: pnr $(addprefix pnr-block-,$(LAYOUT_SETS))
+
+pnr: $(addprefix pnr-block-,$(LAYOUT_SETS))
+
+# Synthesize a reduced set, keeping the stages that guide the equivalence check.
+# Its slack is not checked here, because the netlist is timed without the
+# buffers that layout adds, and the layout's own timing decides.
+$(LAYOUT)/%/synth/eld_top.v: $(filter rtl/%,$(SOURCES)) $(SDC)
+	@[ -d "$(PLATFORM_DIR)" ] || { echo "ASAP7 platform not found: set FLOW_HOME or PLATFORM_DIR" >&2; exit 1; }
+	@SYNTH_TOP=$(TOP) SYNTH_FILELIST=$(TOP_F) SYNTH_SDC=$(SDC) \
+	  SYNTH_LIBS="$(CELL_LIBS) $(patsubst %,$(LIB_DIR)/%.lib,$(MACROS))" SYNTH_DONT_USE="$(DONT_USE)" \
+	  SYNTH_OUT=$(LAYOUT)/$*/synth SYNTH_THREADS=$(LAYOUT_CORES) SYNTH_PARAMS="$(call layout_params,$*)" \
+	  SYNTH_CHECK_SLACK=0 SYNTH_STAGES=$(LAYOUT)/$*/synth/stages $(SYNTH_RUN) || { rm -f $@; exit 1; }
+
+# Place and route a set from its netlist, then check the flow's reports
+$(addprefix pnr-block-,$(LAYOUT_SETS)): pnr-block-%: $(LAYOUT)/%/synth/eld_top.v
+	@rm -rf $(LAYOUT)/$*/flow
+	@mkdir -p $(LAYOUT)/$*/flow
+	@echo "  lay out eld_top ($(call layout_params,$*)) on $(LAYOUT_CORES) cores, log in $(LAYOUT)/$*/flow.log"
+	@start=$$(date +%s); \
+	$(call LAYOUT_RUN,$(LAYOUT)/$*/flow,$(LAYOUT_CONFIG),PNR_NAME=eld_top_$* \
+	  PNR_NETLIST=$(CURDIR)/$(LAYOUT)/$*/synth/eld_top.v NUM_CORES=$(LAYOUT_CORES)) \
+	  > $(LAYOUT)/$*/flow.log 2>&1; status=$$?; \
+	echo "  layout took $$(( ($$(date +%s) - start) / 60 )) minutes"; \
+	[ $$status -eq 0 ] || { tail -n 30 $(LAYOUT)/$*/flow.log; echo "  the flow stopped, see $(LAYOUT)/$*/flow.log"; }; \
+	python3 syn/pnr_check.py --reports $(call layout_reports,$*) --logs $(call layout_logs,$*) \
+	  --out $(LAYOUT)/$*/signoff.txt && [ $$status -eq 0 ] || { echo "FAILED: layout of $*"; exit 1; }
+
+# Prove each routed netlist equal to the RTL of its set
+.PHONY: pnr-eq $(addprefix pnr-eq-,$(LAYOUT_SETS))
+
+pnr-eq: $(addprefix pnr-eq-,$(LAYOUT_SETS))
+
+# The final netlist is taken where the flow finished, else the one written
+# right after detailed routing
+$(addprefix pnr-eq-,$(LAYOUT_SETS)): pnr-eq-%:
+	@netlist=$(call layout_results,$*)/6_final.v; \
+	[ -f $$netlist ] || netlist=$(call layout_results,$*)/5_route.v; \
+	[ -f $$netlist ] || { echo "no routed netlist of $*: run make pnr first" >&2; exit 1; }; \
+	echo "  prove $$netlist"; \
+	start=$$(date +%s); \
+	EQUIV_TOP=$(TOP) EQUIV_FILELIST=$(TOP_F) EQUIV_PARAMS="$(call layout_params,$*)" \
+	  EQUIV_LIBS="$(CELL_LIBS) $(patsubst %,$(LIB_DIR)/%.lib,$(MACROS))" \
+	  EQUIV_NETLIST=$$netlist EQUIV_STAGES=$(LAYOUT)/$*/synth/stages \
+	  EQUIV_CLOCKS="clk line_clk" EQUIV_OUT=$(LAYOUT)/$*/equiv EQUIV_THREADS=$(LAYOUT_CORES) \
+	  $(EQUIV_RUN); status=$$?; \
+	echo "  equivalence of $* took $$(( ($$(date +%s) - start) / 60 )) minutes"; exit $$status
+
+# Gate-level runs of the synthesized netlist of the min set, with the kit's cell
+# models and the SRAM macro models
+GATES := $(BUILD)/gates
+GATES_NETLIST := $(LAYOUT)/min/synth/eld_top.v
+GATES_TESTS := one_port.1
+CELL_MODEL_DIR := $(PLATFORM_DIR)/verilog/stdcell
+CELL_MODELS := $(addprefix $(CELL_MODEL_DIR)/asap7sc7p5t_, \
+	AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v)
+
+# The kit's flip-flops are tables, which only the four-state run reads, so the
+# harness takes the flow's two-state flip-flops and the project's own set-reset cell.
+CELL_MODELS_4STATE := $(CELL_MODELS) $(CELL_MODEL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v $(CELL_MODEL_DIR)/empty.v
+CELL_MODELS_2STATE := $(CELL_MODELS) $(CELL_MODEL_DIR)/dff.v $(CELL_MODEL_DIR)/empty.v dv/gates/eld_gate_cells.v
+
+.PHONY: gates-test gates-reset $(addprefix gates-test-,$(GATES_TESTS))
+
+gates-test: $(addprefix gates-test-,$(GATES_TESTS))
+
+# The harness is built in an empty folder each time, because objects of older
+# harness sources were seen to be linked in after the headers changed.
+$(GATES)/harness/eld_harness: $(GATES_NETLIST) $(MACRO_MODELS) dv/gates/eld_gate_cells.v $(HARNESS_SRCS) \
+	$(wildcard dv/harness/*.h dv/model/*.h)
+	@rm -rf $(dir $@)
+	@mkdir -p $(dir $@)
+	@echo "  build the harness around the min netlist"
+	@start=$$(date +%s); \
+	$(SIM_VERILATE) --cc --exe --build -Wno-fatal --x-assign unique --x-initial unique --timescale 1ns/1ps \
+	  --build-jobs $(HARNESS_BUILD_JOBS) --top-module $(TOP) -o eld_harness --Mdir $(dir $@) \
+	  -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness \
+	  -DELD_NUM_PORTS=$(word 1,$(HARNESS_PARAMS_min)) -DELD_ONUS_PER_PORT=$(word 2,$(HARNESS_PARAMS_min)) \
+	  -DELD_ALLOCS_PER_PORT=$(word 3,$(HARNESS_PARAMS_min))" \
+	  $(GATES_NETLIST) $(CELL_MODELS_2STATE) $(MACRO_MODELS) $(HARNESS_SRCS) > $(dir $@)build.log 2>&1 \
+	  || { tail -n 30 $(dir $@)build.log; echo "FAILED: harness build, see $(dir $@)build.log"; exit 1; }; \
+	echo "  harness built in $$(( ($$(date +%s) - start) / 60 )) minutes"
+
+$(addprefix gates-test-,$(GATES_TESTS)): gates-test-%: $(GATES)/harness/eld_harness
+	$(call run_test,gates-$*,$< +test=$(call test_name,$*) +seed=$(call test_seed,$*) $(call VL_RUN_ARGS,$(call test_seed,$*)))
+
+# Hold both resets from an unknown start, release them and check the outputs
+gates-reset: $(GATES_NETLIST)
+	$(call run_test,gates-reset,$(call SIM_RUN_GATES,dv/gates/tb_gates_reset.sv $(GATES_NETLIST) \
+	  $(CELL_MODELS_4STATE) $(MACRO_MODELS),tb_gates_reset,+incdir+rtl/include))
