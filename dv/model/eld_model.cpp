@@ -731,6 +731,8 @@ struct PassItem {
   int64_t occ = 0, gsince = 0, age = 0, demand = 0, fc = 0, ac = 0, want = 0;
   int64_t pg = 0, na_dem = 0, be_dem = 0, xg = 0;
   bool is_short = false;
+  int short_reason = kNotShort;
+  int64_t overhead = 0;
   bool refused = false;
 };
 
@@ -839,12 +841,21 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     int64_t overhead = guard + run.entry.pre + run.entry.delim_words();
     int64_t extra = 2 + (run.open ? 0 : overhead);
     int64_t g = 0;
-    if (allocs_placed == kMaxAllocsFrame || (!run.open && bursts_placed == kMaxBurstsFrame))
-      g = 0;
+    int reason = kNotShort;
+    if (allocs_placed == kMaxAllocsFrame)
+      reason = kShortAllocLimit;
+    else if (!run.open && bursts_placed == kMaxBurstsFrame)
+      reason = kShortBurstLimit;
     else if (item.want + extra <= remaining)
       g = item.want;
-    else if (remaining >= extra + min_grant)
+    else if (remaining >= extra + min_grant) {
       g = remaining - extra;
+      reason = kShortCut;
+    } else {
+      reason = kShortDeferred;
+    }
+    item.short_reason = reason;
+    item.overhead = overhead;
     if (g > 0) {
       remaining -= g + extra;
       allocs_placed++;
@@ -956,7 +967,8 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     t.gsince = static_cast<uint32_t>(std::min<int64_t>(item.gsince + total, kGsinceMax));
     t.last = static_cast<uint32_t>(total);
     t.since = total > 0 ? 0 : std::min<uint32_t>(since_before + 1, 255);
-    grants.push_back({frame, p, a, static_cast<uint32_t>(item.pg), static_cast<uint32_t>(total)});
+    grants.push_back({frame, p, a, static_cast<uint32_t>(item.pg), static_cast<uint32_t>(total),
+                      item.short_reason, static_cast<uint32_t>(item.overhead)});
   }
 
   // Rotation

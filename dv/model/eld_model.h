@@ -155,6 +155,9 @@ struct EqdHistory {
   std::vector<std::pair<uint32_t, uint32_t>> corrections;
 };
 
+// Why pass 1 granted an allocation less than it wanted
+enum ShortReason { kNotShort = 0, kShortCut, kShortDeferred, kShortAllocLimit, kShortBurstLimit };
+
 // Guaranteed and total grant of one allocation in one pass, for SLA measurement
 struct GrantRecord {
   uint32_t frame = 0;
@@ -162,6 +165,8 @@ struct GrantRecord {
   int alloc = 0;
   uint32_t guaranteed = 0;
   uint32_t total = 0;
+  int short_reason = kNotShort;
+  uint32_t overhead = 0;
 };
 
 struct ReadResult {
