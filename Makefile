@@ -160,7 +160,7 @@ MACROS := $(basename $(notdir $(MACRO_MODELS)))
 SOURCES := $(shell find rtl dv -type f) Makefile tools/tools.mk
 MODEL_SRCS := $(addprefix dv/model/,eld_crc16.cpp eld_records.cpp eld_model.cpp eld_supervisor.cpp)
 HARNESS_SRCS := $(MODEL_SRCS) $(addprefix dv/harness/,eld_main.cpp eld_harness.cpp eld_setup.cpp eld_tests.cpp \
-	eld_tests_review.cpp eld_tests_reports.cpp eld_tests_ranging.cpp onu_population.cpp)
+	eld_tests_review.cpp eld_tests_reports.cpp eld_tests_ranging.cpp onu_population.cpp eld_invariants.cpp)
 
 # Parts of a top-level entry test@set.seed
 top_name = $(word 1,$(subst @, ,$(basename $(1))))

@@ -226,6 +226,7 @@ void Harness::core_rise() {
     op.completed = core_cycle;
     op.resp = op.write ? bresp : rresp;
     if (op.write) {
+      invariants.host_write(op.addr, core_cycle);
       int expected = model.write(op.addr, op.data, op.strb, core_cycle);
       if (op.check && expected != op.resp)
         fail("write " + hex64(op.addr) + " answered " + std::to_string(op.resp) + ", expected " +
@@ -374,6 +375,16 @@ std::shared_ptr<AxiOp> Harness::queue_write(uint32_t addr, uint64_t data, uint8_
   return op;
 }
 
+// Unchecked read ahead of everything queued, at any line position
+std::shared_ptr<AxiOp> Harness::queue_read_first(uint32_t addr) {
+  auto op = std::make_shared<AxiOp>();
+  op->addr = addr;
+  op->check = false;
+  op->any_time = true;
+  axi_queue_.push_front(op);
+  return op;
+}
+
 std::shared_ptr<AxiOp> Harness::queue_read(uint32_t addr, bool check) {
   auto op = std::make_shared<AxiOp>();
   op->addr = addr;
@@ -423,6 +434,7 @@ void Harness::line_rise() {
     line_known = true;
     line_position = 0;
     if (!core_in_reset) {
+      invariants.tick();
       model.frame_start(line_cycle, core_cycle);
       frame_start_time[model.frame()] = line_cycle;
     }
@@ -436,6 +448,7 @@ void Harness::line_rise() {
 
   if (line_known && line_position == kHookPosition && !core_in_reset && model.frame_valid())
     frame_hook();
+  invariants.line_word();
   drive_phy();
   t->eval();
 }
@@ -489,6 +502,7 @@ void Harness::take_map(int p, const std::vector<uint64_t>& descriptors,
     return;
   }
   if (map.port != p) fail("map on stream " + std::to_string(p) + " says port " + std::to_string(map.port));
+  invariants.map_received(p, map, descriptors);
   received_maps[p][map.frame] = descriptors;
   map_done_time[p][map.frame] = core_cycle;
 
@@ -578,6 +592,7 @@ void Harness::frame_hook() {
                 static_cast<unsigned long long>(map_valid_cycles),
                 static_cast<unsigned long long>(descriptors_seen),
                 static_cast<unsigned long long>(beats_compared));
+  invariants.frame_hook();
   if (on_frame_hook) on_frame_hook();
 }
 
@@ -678,6 +693,7 @@ void Harness::core_reset_assert() {
   top_->s_axil_arvalid = 0;
   aw_pending_ = w_pending_ = ar_pending_ = false;
   model.core_reset();
+  invariants.core_reset();
   plans.clear();
   recorded.clear();
   for (int p = 0; p < kMaxPorts; ++p) {
@@ -730,6 +746,7 @@ void Harness::line_reset_assert() {
     model.line_reset_supervision = false;
   }
   model.line_reset(line_cycle);
+  invariants.line_reset();
 }
 
 void Harness::wait_init_done() {

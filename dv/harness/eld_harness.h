@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "Veld_top.h"
+#include "eld_invariants.h"
 #include "eld_model.h"
 #include "onu_population.h"
 
@@ -66,6 +67,7 @@ class Harness {
   std::shared_ptr<AxiOp> queue_write(uint32_t addr, uint64_t data, uint8_t strb = 0xFF,
                                      bool check = true);
   std::shared_ptr<AxiOp> queue_read(uint32_t addr, bool check = true);
+  std::shared_ptr<AxiOp> queue_read_first(uint32_t addr);
   void write(uint32_t addr, uint64_t data, uint8_t strb = 0xFF, bool check = true);
   uint64_t read(uint32_t addr, bool check = true);
   int last_resp = 0;
@@ -157,6 +159,8 @@ class Harness {
   uint64_t manual_rdata = 0;
   int64_t manual_bcycle = -1;
   int64_t manual_rcycle = -1;
+
+  Invariants invariants{*this};
 
   // Payload checked per allocation outcome instead of beat by beat
   bool relaxed_payload = false;

@@ -66,6 +66,7 @@ int main(int argc, char** argv) {
   } catch (const std::exception& error) {
     harness.fail(std::string("test stopped: ") + error.what());
   }
+  harness.invariants.finish();
   std::printf("[%s] %llu core cycles, %llu maps, %llu packets, %llu beats compared\n",
               test.c_str(), static_cast<unsigned long long>(harness.core_cycle),
               static_cast<unsigned long long>(harness.maps_compared),
