@@ -1,0 +1,173 @@
+// Drift corrections at full load
+
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <set>
+#include <string>
+
+#include "eld_harness.h"
+
+namespace eld {
+
+using TestFunction = void (*)(Harness&);
+
+namespace {
+
+uint32_t port_block(int p) { return kPortBase + kPortStride * p; }
+
+// Every ONU of the port with one minimum grant a frame. Returns the words the bursts take.
+int setup_minimum_bursts(Harness& h, int p) {
+  const uint32_t guard = 16;
+  int layout = 0;
+  h.onus.onus[p].assign(h.params.onus, OnuState());
+  h.onus.allocs[p].assign(h.params.allocs, AllocState());
+  for (int o = 0; o < h.params.onus; ++o) {
+    OnuState& onu = h.onus.onus[p][o];
+    onu.pre = 4 + h.rng() % 9;
+    onu.delim = h.rng() % 4;
+    onu.eqd = 2000 + h.rng() % 20000;
+    OnuEntry entry;
+    entry.eqd = onu.eqd;
+    entry.pre = onu.pre;
+    entry.delim = onu.delim;
+    entry.active = true;
+    h.queue_write(kTblOnu + 8 * (kOnuStride * p + o), entry.pack());
+    layout += guard + onu.pre + onu.delim + 1 + 2 + kMinGrantFloor;
+  }
+  for (int a = 0; a < h.params.onus; ++a) {
+    AllocState& alloc = h.onus.allocs[p][a];
+    alloc.onu = a;
+    SlaEntry& s = alloc.sla;
+    s.fixed = kMinGrantFloor;
+    s.onu = a;
+    s.enable = true;
+    alloc.rate = kMinGrantFloor;
+    alloc.queue = kMinGrantFloor;
+    uint32_t addr = kTblSlaShadow + 16 * (kAllocStride * p + a);
+    h.queue_write(addr, s.word0());
+    h.queue_write(addr + 8, s.word1());
+  }
+  h.queue_write(port_block(p) + kPregBurst, guard | (kMinGrantFloor << 8) | (4u << 24));
+  h.queue_write(port_block(p) + kPregOffset, 0);
+  h.queue_write(port_block(p) + kPregCtrl, 1);
+  h.offset[p] = 0;
+  return layout;
+}
+
+}  // namespace
+
+// Every ONU of every port drifts one word a frame, with all bursts at the end of the frame:
+// the worst frame distance from a burst to the first map that carries its correction
+static void test_drift_full_load(Harness& h) {
+  h.power_on();
+  h.wait_init_done();
+  const int lead = 0;
+  const int slack = 8;
+  int window[kMaxPorts] = {};
+  for (int p = 0; p < h.params.ports; ++p) {
+    int layout = setup_minimum_bursts(h, p);
+    window[p] = h.model.usable_end(p) - layout - slack;
+    h.note("port " + std::to_string(p) + ": " + std::to_string(h.params.onus) +
+           " minimum bursts take " + std::to_string(layout) + " words after a discovery window of " +
+           std::to_string(window[p]));
+  }
+
+  // A discovery window at the frame start pushes the bursts to the end; the tick takes the
+  // request, so it is written again every frame
+  auto request_windows = [&] {
+    for (int p = 0; p < h.params.ports; ++p)
+      h.queue_write(port_block(p) + kPregWindow, kWinDiscovery | (static_cast<uint32_t>(window[p]) << 16));
+  };
+  request_windows();
+  h.on_frame_hook = request_windows;
+
+  // Every burst of every ONU in the measured frames comes one word later than the one before
+  uint32_t drift_from = 0, drift_to = 0;
+  h.before_plan = [&](int p, const MapFrame& map) {
+    if (map.frame < drift_from || map.frame > drift_to) return;
+    for (const auto& burst : map.bursts) h.onus.faults[{p, map.frame}][burst.onu] = FaultRequest{kFaultLate, 1};
+  };
+
+  // Delays that the design's maps carry, per port, ONU and map frame
+  std::map<std::pair<int, int>, std::map<uint32_t, uint32_t>> sent;
+  h.on_map = [&](int p, const MapFrame& map, const std::vector<int64_t>&) {
+    for (const auto& burst : map.bursts) sent[{p, burst.onu}][map.frame] = burst.eqd;
+  };
+
+  h.start_scheduler((1u << h.params.ports) - 1, lead);
+  h.wait_frames(2);
+  drift_from = h.model.frame() + 2;
+  const int measured = 8;
+  drift_to = drift_from + measured + 2 + lead;
+  h.note("every ONU drifts one word a frame from frame " + std::to_string(drift_from));
+  h.run_until([&] { return h.model.frame() > drift_to + 2; }, (measured + 10ll) * kCoreCyclesPerFrame,
+              "drift frames");
+  h.on_frame_hook = nullptr;
+  h.before_plan = nullptr;
+  h.on_map = nullptr;
+
+  // Latency from each measured burst to the first map with its correction or a later one
+  const uint32_t limit = 2 + lead;
+  const uint32_t last_burst = drift_from + measured - 1;
+  uint32_t worst = 0;
+  uint64_t samples = 0, beyond = 0, unseen = 0;
+  std::map<uint32_t, uint64_t> histogram;
+  std::string first_case;
+  for (int p = 0; p < h.params.ports; ++p)
+    for (int o = 0; o < h.params.onus; ++o) {
+      const auto& corrections = h.model.eqd_history[p][o].corrections;
+      const auto& maps = sent[{p, o}];
+      for (size_t i = 0; i < corrections.size(); ++i) {
+        uint32_t frame = corrections[i].first;
+        if (frame < drift_from || frame > last_burst) continue;
+        std::set<uint32_t> values;
+        for (size_t j = i; j < corrections.size(); ++j) values.insert(corrections[j].second);
+        uint32_t latency = 0;
+        for (const auto& entry : maps)
+          if (entry.first > frame && values.count(entry.second)) {
+            latency = entry.first - frame;
+            break;
+          }
+        samples++;
+        if (latency == 0) {
+          unseen++;
+          latency = drift_to + 3 - frame;
+        }
+        histogram[latency]++;
+        if (latency > limit) {
+          beyond++;
+          if (first_case.empty()) {
+            auto shown = maps.find(frame + limit);
+            first_case = "port " + std::to_string(p) + " ONU " + std::to_string(o) + ": burst in frame " +
+                         std::to_string(frame) + " measured delay " + std::to_string(corrections[i].second) +
+                         ", map " + std::to_string(frame + limit) + " sent " +
+                         (shown == maps.end() ? std::string("no burst") : std::to_string(shown->second));
+          }
+        }
+        worst = std::max(worst, latency);
+      }
+    }
+  std::string spread;
+  for (const auto& entry : histogram)
+    spread += " " + std::to_string(entry.first) + ":" + std::to_string(entry.second);
+  h.note("frames from burst to corrected map, with counts:" + spread);
+  std::printf("RESULT drift_full_load worst_frames %u (limit %u = 2 + LEAD) samples %llu beyond_limit %llu "
+              "never_shown %llu\n",
+              worst, limit, static_cast<unsigned long long>(samples), static_cast<unsigned long long>(beyond),
+              static_cast<unsigned long long>(unseen));
+  uint64_t wanted = static_cast<uint64_t>(h.params.ports) * h.params.onus * measured;
+  if (samples < wanted * 9 / 10)
+    h.fail("only " + std::to_string(samples) + " drift samples measured, expected about " + std::to_string(wanted));
+  if (beyond) {
+    h.note("first late correction: " + first_case);
+    h.fail(std::to_string(beyond) + " drift corrections showed later than map F + 2 + LEAD");
+  }
+  h.finish_traffic();
+}
+
+void register_drift_tests(std::map<std::string, TestFunction>& tests) {
+  tests["drift_full_load"] = test_drift_full_load;
+}
+
+}  // namespace eld
