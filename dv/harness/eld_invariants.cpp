@@ -316,6 +316,12 @@ void Invariants::evaluate_counters(int p, bool final_pass) {
     bool have_map = map_bursts_[p].count(frame) > 0;
     if (!have_map && ((h_.late_maps_allowed >> p) & 1) && !final_pass) break;
 
+    // A port that the test leaves unchecked is skipped here as in the record checks
+    if ((h_.ports_unchecked >> p) & 1) {
+      reads.erase(first);
+      continue;
+    }
+
     auto tick = ticks_.find(frame);
     bool enabled = tick != ticks_.end() && tick->second.enable[p];
     int expected = enabled && have_map ? map_bursts_[p][frame] : 0;
@@ -323,7 +329,7 @@ void Invariants::evaluate_counters(int p, bool final_pass) {
     std::ostringstream out;
 
     if (done && start.frame + 1 == frame && start.epoch == end.epoch && tick != ticks_.end() &&
-        read_in_time(start) && read_in_time(end) && !((h_.ports_unchecked >> p) & 1)) {
+        read_in_time(start) && read_in_time(end)) {
       uint64_t misc0_start = start.misc0->result, misc0_end = end.misc0->result;
       uint64_t misc1_start = start.misc1->result, misc1_end = end.misc1->result;
       uint32_t on_time = static_cast<uint32_t>(end.bursts->result - start.bursts->result);
