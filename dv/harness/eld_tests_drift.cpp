@@ -7,55 +7,34 @@
 #include <string>
 
 #include "eld_harness.h"
+#include "eld_setup.h"
 
 namespace eld {
 
 using TestFunction = void (*)(Harness&);
 
-namespace {
-
-uint32_t port_block(int p) { return kPortBase + kPortStride * p; }
-
 // Every ONU of the port with one minimum grant a frame. Returns the words the bursts take.
-int setup_minimum_bursts(Harness& h, int p) {
-  const uint32_t guard = 16;
+static int setup_minimum_bursts(Harness& h, int p) {
+  PortSetup setup;
+  setup.onus = h.params.onus;
+  setup.allocs = h.params.onus;
+  setup.allocs_per_onu = 1;
+  setup.fixed = kMinGrantFloor;
+  setup.assured = 0;
+  setup.nonassured = 0;
+  setup.max = 0;
+  setup.weight = 0;
+  setup.poll = 0;
+  setup.be = false;
+  setup.load = static_cast<double>(kMinGrantFloor) * setup.allocs / kFrameBudget;
+  setup_port(h, p, setup);
   int layout = 0;
-  h.onus.onus[p].assign(h.params.onus, OnuState());
-  h.onus.allocs[p].assign(h.params.allocs, AllocState());
   for (int o = 0; o < h.params.onus; ++o) {
-    OnuState& onu = h.onus.onus[p][o];
-    onu.pre = 4 + h.rng() % 9;
-    onu.delim = h.rng() % 4;
-    onu.eqd = 2000 + h.rng() % 20000;
-    OnuEntry entry;
-    entry.eqd = onu.eqd;
-    entry.pre = onu.pre;
-    entry.delim = onu.delim;
-    entry.active = true;
-    h.queue_write(kTblOnu + 8 * (kOnuStride * p + o), entry.pack());
-    layout += guard + onu.pre + onu.delim + 1 + 2 + kMinGrantFloor;
+    const OnuState& onu = h.onus.onus[p][o];
+    layout += static_cast<int>(setup.guard) + onu.pre + onu.delim + 1 + 2 + kMinGrantFloor;
   }
-  for (int a = 0; a < h.params.onus; ++a) {
-    AllocState& alloc = h.onus.allocs[p][a];
-    alloc.onu = a;
-    SlaEntry& s = alloc.sla;
-    s.fixed = kMinGrantFloor;
-    s.onu = a;
-    s.enable = true;
-    alloc.rate = kMinGrantFloor;
-    alloc.queue = kMinGrantFloor;
-    uint32_t addr = kTblSlaShadow + 16 * (kAllocStride * p + a);
-    h.queue_write(addr, s.word0());
-    h.queue_write(addr + 8, s.word1());
-  }
-  h.queue_write(port_block(p) + kPregBurst, guard | (kMinGrantFloor << 8) | (4u << 24));
-  h.queue_write(port_block(p) + kPregOffset, 0);
-  h.queue_write(port_block(p) + kPregCtrl, 1);
-  h.offset[p] = 0;
   return layout;
 }
-
-}  // namespace
 
 // Every ONU of every port drifts one word a frame, with all bursts at the end of the frame:
 // the worst frame distance from a burst to the first map that carries its correction
