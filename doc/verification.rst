@@ -42,9 +42,14 @@ Testbench structure
      - one description of a port's ONUs, allocations (a shared SLA class or
        one given per allocation, offered rates, owners) and port registers,
        written by one function that every test calls
+   * - Invariants
+     - ``dv/harness/eld_invariants.*``
+     - the layout, class and guaranteed-grant invariants on every run (see
+       Invariants)
    * - Tests
      - ``dv/harness/eld_tests.cpp``, ``eld_tests_review.cpp``,
-       ``eld_tests_reports.cpp``, ``eld_tests_ranging.cpp``
+       ``eld_tests_reports.cpp``, ``eld_tests_ranging.cpp``,
+       ``eld_tests_drift.cpp``
      - named scenarios with fixed seeds
 
 The core clock (480 MHz) and the line clock (311.04 MHz) are generated from one
@@ -105,6 +110,123 @@ Host writes that change pass inputs are made only while the scheduler is
 stopped, or for tick-sampled registers (``COMMIT``, ``CTRL``, port ``CTRL``,
 ``WINDOW``) away from frame starts. The host master holds every access between
 line word 37,500 and word 900 of the next frame for this reason.
+
+Invariants
+~~~~~~~~~~
+
+Every top-level run also checks the three invariants of the requirements on
+the design's own outputs: the map streams and the records and counters read
+over AXI4-Lite. The reference model supplies only the guaranteed part of each
+grant. A violation fails the run with an error line that starts with
+``INVARIANT``, and every run ends with three ``INVARIANT`` lines that give how
+much each check covered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Checked on
+     - Rule
+   * - Layout
+     - every received map
+     - Bursts in increasing position, each at least ``guard`` after the end
+       of the previous burst or of the window part, allocations back to back
+       from ``X + 1``, every grant at least ``MIN_GRANT``, the last grant
+       ending at or before ``U``, at most 512 allocations and 256 bursts,
+       trailer counts and end cursor as in Map, the window and the quiet
+       window where Frame layout puts them
+   * - Classes
+     - every port frame
+     - The rise of ``BURST_COUNT`` plus the rise of the five class counters
+       in ``MISC1`` equals the burst descriptors of the frame's map, and the
+       rise of the CE counter equals the class rise plus the port's other CEs
+   * - Guaranteed
+     - every received map
+     - No grant falls below its pass-1 guaranteed grant ``Pg``, a short
+       allocation gets exactly ``Pg``, and excess takes no capacity that a
+       short allocation could have used
+
+The layout check takes ``CAPACITY``, ``BURST``, ``QUIET``, ``SUP_CFG``,
+``WINDOW``, the port enable and ``MAP_LEAD`` as the harness wrote them before
+the tick whose pass built the map. A window longer than the frame is expected
+to continue into the next map as its remainder.
+
+For the class check the harness reads ``MISC0``, ``MISC1`` and
+``BURST_COUNT`` of each port 24 words before every port boundary, ahead of any
+other host access and at any line position. The last burst of a frame ends at
+least 56 words before that point, because the quiet window is at least 80
+words, and no burst of the next frame can be classified before the reads are
+answered. A frame is checked when its port was enabled at the frame's tick,
+and its expected bursts are those of the map received for it, or none when no
+map was sent (withheld, or the scheduler stopped). A port that a test leaves
+unchecked (``port_disable``) is skipped, as in the record checks. The port's
+other CEs are
+the report errors and clamps, corrected codewords and injected CEs that the
+model logged between the two reads. The CE counter is compared modulo 256.
+
+The class counters saturate at 255, and some tests write ``MISC1`` (the
+``faults`` test clears it every frame). Where a class counter reads 255 at
+either read or the host wrote ``MISC1`` in between, the frame's class total is
+taken from the CE counter instead, less the other CEs. A frame is left
+undecided when the host wrote both registers, when a read was answered more
+than 48 core cycles after it was queued, or when a line reset fell between the
+two reads. Undecided frames are counted on the ``INVARIANT`` line, and a run
+in which no frame with bursts could be decided fails.
+
+For the guaranteed check the model gives, per allocation and pass, ``Pg`` and
+whether pass 1 left the allocation short and why. The capacity that a map
+spends on excess is the words granted above ``Pg``, two words for each
+allocation with ``Pg = 0``, and the guard, preamble and delimiter of each burst
+that holds only such allocations. The check then requires:
+
+* after an allocation cut for capacity (a partial grant), no excess at all,
+* after an allocation deferred for capacity, less excess than
+  ``2 + guard + pre + dw + MIN_GRANT`` of that allocation,
+* after a deferral by the 512-allocation limit, no allocation added by excess,
+  and after one by the 256-burst limit, no burst opened by excess.
+
+A deferral does not forbid excess outright. Pass 2 extends grants that pass 1
+made by whatever budget pass 1 left, and after a deferral that remainder is
+below the deferred allocation's overhead and minimum grant, so it could not
+have served it.
+
+Each check was shown to fail on a copy of the RTL with one line changed, kept
+outside the repository. These are deliberate test bugs, not mutants of the
+mutant table:
+
+.. list-table:: Deliberate test bugs
+   :header-rows: 1
+
+   * - File and line
+     - Old text
+     - New text
+     - Check that caught it
+     - How the run ended
+   * - ``rtl/map/eld_map_builder.v``, 154
+     - ``cursor_reg[`ELD_POS_W-1:0] + {8'd0, guard_reg};``
+     - ``cursor_reg[`ELD_POS_W-1:0] + {8'd0, guard_reg} - 16'd1;``
+     - Layout
+     - ``one_port@min.1``: failed (exit 1) at the end of the test. The layout
+       check failed every map (8 of 8, the first burst at 15 with a guard
+       of 16). The bound guard assertions of the map checkers fired first,
+       and the model comparison failed too
+   * - ``rtl/sup/eld_sup_parse.v``, 386
+     - ``assign on_time = class_fire && (burst_class == `ELD_CLASS_ON_TIME);``
+     - ``assign on_time = class_fire;``
+     - Classes
+     - ``drift_tracking@min.1``: failed (exit 1) at the end of the test.
+       The class check failed in the 6 port frames with a late burst, each
+       with 8 bursts expected, ``BURST_COUNT`` up by 8 and the late counter
+       up by 1. The final ``BURST_COUNT`` read differed from the model
+   * - ``rtl/dba/eld_dba_pass1.v``, 488
+     - ``e_want_reg <= {1'b0, d_fc_reg} + {1'b0, d_assured_part_reg};``
+     - ``e_want_reg <= {1'b0, d_fc_reg};``
+     - Guaranteed
+     - ``sla_64@min.1``: failed (exit 1) at the end of the test. The
+       guaranteed check failed 5 of 75 maps from the first maps at full load
+       (grants below ``Pg``, excess to short allocations), the maps differed
+       from the model, and the test's own figure fell to 41.3%. The class
+       check also failed 58 of 81 frames
 
 Building and running
 --------------------
@@ -257,6 +379,14 @@ Tests
      - one-word drift on a third of all ONUs of every port each frame at light
        load: no burst leaves the tolerance; dropped drift samples printed
      - R8
+   * - ``drift_full_load``
+     - every ONU of every port drifts one word late each frame, with one
+       minimum grant per ONU laid out behind a discovery window so that every
+       burst falls at the end of the frame: for each burst of frame ``F``, the
+       first map whose equalization delay carries its correction (the model's
+       value for that burst or a later one) is at most ``F + 2 + LEAD``. The
+       worst distance is printed
+     - Timing, drift
    * - ``sla_uncorrectable``
      - a double-bit error on a pass-1 SLA read: the allocation is not granted
        and a UE with its index is recorded
@@ -416,6 +546,13 @@ covered.
 * The map stream is never held off in ``map_lead``, so the lead guarantee is
   not tested under map backpressure. ONUs beyond the reach of leads 1 and 0
   are inactive in those phases.
+* The class check assumes that the design records a burst's class within
+  56 words of the burst's end, because the specification gives no latency for
+  it. Its other-CE count comes from the model, so it also fails wherever the
+  model supervises a frame other than the design's.
+* Only ``ranging``, which is listed in ``KNOWN_FAILING``, runs windows longer
+  than the frame, so the layout check's rule for a window remainder has no
+  passing run.
 * ``drift_all_onus`` runs at light load. With minimum bursts on every port at
   the end of a frame, several hundred ONUs can still wait for their drift
   write at the next pass, so a correction may show later than map
