@@ -12,12 +12,14 @@ namespace eld {
 
 namespace {
 
-// Counters are read this many words before each port boundary, inside the quiet window
+// Counters are read this many words after the last burst's latest class decision, and no
+// later than this many words before the port boundary
+constexpr int kClassLatencyWords = 40;
 constexpr int kReadLead = 24;
 
-// The three reads must be answered within this many core cycles, before any burst of the
-// next frame can be classified
-constexpr int64_t kReadCycles = 48;
+// Core cycles per line word, as a ratio
+constexpr int64_t kCorePerLine = 125;
+constexpr int64_t kLinePerCore = 81;
 
 constexpr int kClassLsb[kNumClasses] = {-1, 0, 8, 16, 24, 32};
 
@@ -65,12 +67,21 @@ void Invariants::line_word() {
       position += kFrameWords;
       frame -= 1;
     }
-    if (position != kFrameWords - kReadLead || frame < 0) continue;
+    if (frame < 0 || reads_[p].count(static_cast<uint32_t>(frame))) continue;
+
+    // Read as soon as the frame's last burst is classified, at the latest in the quiet window
+    int read_at = kFrameWords - kReadLead;
+    auto last = map_last_end_[p].find(static_cast<uint32_t>(frame));
+    if (last != map_last_end_[p].end())
+      read_at = std::min(read_at, last->second + static_cast<int>(h.model.sup.margin + h.model.sup.release) +
+                                      kClassLatencyWords);
+    if (position < read_at) continue;
     CounterRead read;
     read.frame = static_cast<uint32_t>(frame);
     read.line_time = h.line_cycle;
     read.core_time = h.core_cycle;
     read.epoch = epoch_;
+    read.position = position;
     uint32_t record = kRecordBase + kRecordStride * p;
     read.bursts = h.queue_read_first(kPortBase + kPortStride * p + kPregBurstCount);
     read.misc1 = h.queue_read_first(record + kRregMisc1);
@@ -107,6 +118,10 @@ void Invariants::map_received(int p, const MapFrame& map, const std::vector<uint
   }
   check_layout(p, map, descriptors, *tick);
   map_bursts_[p][map.frame] = static_cast<int>(map.bursts.size());
+  if (!map.bursts.empty()) {
+    map_first_delimiter_[p][map.frame] = map.bursts.front().delimiter_pos();
+    map_last_end_[p][map.frame] = map.burst_end(map.bursts.size() - 1);
+  }
   pending_maps_.push_back({p, pass_frame, map});
 }
 
@@ -292,9 +307,16 @@ void Invariants::check_guaranteed(const PendingMap& pending) {
   }
 }
 
-bool Invariants::read_in_time(const CounterRead& read) const {
+// The reads must be answered before the first burst of the next frame can be classified
+bool Invariants::read_in_time(int p, const CounterRead& read) const {
+  int64_t deadline = INT64_MAX;
+  auto next = map_first_delimiter_[p].find(read.frame + 1);
+  if (next != map_first_delimiter_[p].end()) {
+    int64_t words = kFrameWords - read.position + next->second - static_cast<int64_t>(h_.model.sup.margin);
+    deadline = read.core_time + words * kCorePerLine / kLinePerCore - 4;
+  }
   for (const auto& op : {read.misc0, read.misc1, read.bursts})
-    if (!op || !op->done || op->completed - read.core_time > kReadCycles) return false;
+    if (!op || !op->done || op->completed > deadline) return false;
   return true;
 }
 
@@ -329,7 +351,7 @@ void Invariants::evaluate_counters(int p, bool final_pass) {
     std::ostringstream out;
 
     if (done && start.frame + 1 == frame && start.epoch == end.epoch && tick != ticks_.end() &&
-        read_in_time(start) && read_in_time(end)) {
+        read_in_time(p, start) && read_in_time(p, end)) {
       uint64_t misc0_start = start.misc0->result, misc0_end = end.misc0->result;
       uint64_t misc1_start = start.misc1->result, misc1_end = end.misc1->result;
       uint32_t on_time = static_cast<uint32_t>(end.bursts->result - start.bursts->result);
@@ -433,7 +455,7 @@ void Invariants::frame_hook() {
   for (auto it = grants_.begin(); it != grants_.end();)
     it = static_cast<int32_t>(g - it->first.second) > 8 ? grants_.erase(it) : std::next(it);
   for (int p = 0; p < kMaxPorts; ++p) {
-    for (auto* table : {&map_bursts_[p], &window_length_[p]})
+    for (auto* table : {&map_bursts_[p], &window_length_[p], &map_first_delimiter_[p], &map_last_end_[p]})
       for (auto it = table->begin(); it != table->end();)
         it = static_cast<int32_t>(g - it->first) > 16 ? table->erase(it) : std::next(it);
     int64_t oldest = reads_[p].empty() ? h_.line_cycle : reads_[p].begin()->second.line_time;
@@ -455,6 +477,8 @@ void Invariants::core_reset() {
   for (int p = 0; p < kMaxPorts; ++p) {
     window_length_[p].clear();
     map_bursts_[p].clear();
+    map_first_delimiter_[p].clear();
+    map_last_end_[p].clear();
     other_ces_[p].clear();
     reads_[p].clear();
     misc_writes_[p][0].clear();

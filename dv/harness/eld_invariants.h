@@ -27,12 +27,13 @@ struct TickRegisters {
   uint32_t window[kMaxPorts] = {};
 };
 
-// Counters of one port record read in the quiet window, at the end of a port frame
+// Counters of one port record read after the last burst of a port frame
 struct CounterRead {
   uint32_t frame = 0;
   int64_t line_time = 0;
   int64_t core_time = 0;
   int epoch = 0;
+  int position = 0;
   std::shared_ptr<AxiOp> misc0;
   std::shared_ptr<AxiOp> misc1;
   std::shared_ptr<AxiOp> bursts;
@@ -66,13 +67,15 @@ class Invariants {
                     const TickRegisters& tick);
   void check_guaranteed(const PendingMap& pending);
   void evaluate_counters(int port, bool final_pass);
-  bool read_in_time(const CounterRead& read) const;
+  bool read_in_time(int port, const CounterRead& read) const;
   void fail(const std::string& kind, int port, uint32_t frame, const std::string& message);
 
   Harness& h_;
   std::map<uint32_t, TickRegisters> ticks_;
   std::map<uint32_t, int> window_length_[kMaxPorts];
   std::map<uint32_t, int> map_bursts_[kMaxPorts];
+  std::map<uint32_t, int> map_first_delimiter_[kMaxPorts];
+  std::map<uint32_t, int> map_last_end_[kMaxPorts];
   std::deque<PendingMap> pending_maps_;
   std::map<std::pair<int, uint32_t>, std::vector<GrantRecord>> grants_;
   size_t grant_cursor_ = 0;
