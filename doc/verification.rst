@@ -152,11 +152,12 @@ the tick whose pass built the map. A window longer than the frame is expected
 to continue into the next map as its remainder.
 
 For the class check the harness reads ``MISC0``, ``MISC1`` and
-``BURST_COUNT`` of each port 24 words before every port boundary, ahead of any
-other host access and at any line position. The last burst of a frame ends at
-least 56 words before that point, because the quiet window is at least 80
-words, and no burst of the next frame can be classified before the reads are
-answered. A frame is checked when its port was enabled at the frame's tick,
+``BURST_COUNT`` of each port once a frame, ahead of any other host access and
+at any line position. The reads are made 40 words after the latest class
+decision of the frame's last burst (its expected end plus ``margin`` and
+``release``), and at the latest 24 words before the port boundary. They must be
+answered before the first burst of the next frame can be classified (its
+delimiter position less ``margin``). A frame is checked when its port was enabled at the frame's tick,
 and its expected bursts are those of the map received for it, or none when no
 map was sent (withheld, or the scheduler stopped). A port that a test leaves
 unchecked (``port_disable``) is skipped, as in the record checks. The port's
@@ -168,9 +169,8 @@ The class counters saturate at 255, and some tests write ``MISC1`` (the
 ``faults`` test clears it every frame). Where a class counter reads 255 at
 either read or the host wrote ``MISC1`` in between, the frame's class total is
 taken from the CE counter instead, less the other CEs. A frame is left
-undecided when the host wrote both registers, when a read was answered more
-than 48 core cycles after it was queued, or when a line reset fell between the
-two reads. Undecided frames are counted on the ``INVARIANT`` line, and a run
+undecided when the host wrote both registers, when a read was answered too
+late, or when a line reset fell between the two reads. Undecided frames are counted on the ``INVARIANT`` line, and a run
 in which no frame with bursts could be decided fails.
 
 For the guaranteed check the model gives, per allocation and pass, ``Pg`` and
@@ -514,6 +514,11 @@ with ``RESULT``.
      - ``sla_64@max.1``
      - 121.5%
      - at least 99%
+   * - frames from a burst to the first map with its drift correction,
+       worst of 16,384
+     - ``drift_full_load@max.1``
+     - 2 frames
+     - ``2 + LEAD`` frames
    * - payload at 150% load with 20% backpressure
      - ``all_ports@max.1``
      - 12,288 packets and 129,727 beats compared, none lost or reordered
@@ -547,16 +552,16 @@ covered.
   not tested under map backpressure. ONUs beyond the reach of leads 1 and 0
   are inactive in those phases.
 * The class check assumes that the design records a burst's class within
-  56 words of the burst's end, because the specification gives no latency for
-  it. Its other-CE count comes from the model, so it also fails wherever the
-  model supervises a frame other than the design's.
+  40 words of the burst's expected end plus ``margin`` and ``release``,
+  because the specification gives no latency for it. Its other-CE count
+  comes from the model, so it also fails wherever the model supervises a
+  frame other than the design's.
 * Only ``ranging``, which is listed in ``KNOWN_FAILING``, runs windows longer
   than the frame, so the layout check's rule for a window remainder has no
   passing run.
-* ``drift_all_onus`` runs at light load. With minimum bursts on every port at
-  the end of a frame, several hundred ONUs can still wait for their drift
-  write at the next pass, so a correction may show later than map
-  ``F + 2 + LEAD``. This was found by reasoning and is not tested.
+* ``drift_full_load`` runs with lead 0 and every port boundary at offset 0.
+  Larger offsets, which move a port's last bursts past the next tick, and
+  leads 1 and 2 are not run with every ONU drifting.
 * ``EV_LOST`` is not modelled yet. A run in which the design loses an error
   to a full event queue fails the record comparison.
 * ``IN_OVERFLOW`` and ``RPT_DROPPED`` do not happen in operation, and the

@@ -159,9 +159,10 @@ These weaknesses are known:
   read-modify-write and host-read uncorrectable paths are tested in the
   `table_sla` and `table_ctrl` unit tests only.
 - **Drift.** A drift step of 1.5 guard is tested only in steps no larger than
-  the search margin (`drift_tracking`). With minimum bursts on every port at
-  the end of a frame, a drift correction can show later than map
-  `F + 2 + LEAD`; this was found by reasoning and is not tested.
+  the search margin (`drift_tracking`). `drift_full_load` drifts every ONU of
+  every port with its minimum burst at the end of the frame, and every
+  correction showed by map `F + 2`, but only with lead 0 and every port
+  boundary at offset 0.
 - **Long fibre.** `map_lead` never holds the map stream off.
 - **Supervisor walk outside the margin rule.** The lane's pending-walk path
   is reached only with a search margin larger than the specification allows.
