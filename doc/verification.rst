@@ -155,15 +155,15 @@ For the class check the harness reads ``MISC0``, ``MISC1`` and
 ``BURST_COUNT`` of each port once a frame, ahead of any other host access and
 at any line position. The reads are made 40 words after the latest class
 decision of the frame's last burst (its expected end plus ``margin`` and
-``release``), and at the latest 24 words before the port boundary. They must be
-answered before the first burst of the next frame can be classified (its
-delimiter position less ``margin``). A frame is checked when its port was enabled at the frame's tick,
-and its expected bursts are those of the map received for it, or none when no
-map was sent (withheld, or the scheduler stopped). A port that a test leaves
-unchecked (``port_disable``) is skipped, as in the record checks. The port's
-other CEs are
-the report errors and clamps, corrected codewords and injected CEs that the
-model logged between the two reads. The CE counter is compared modulo 256.
+``release``), and at the latest 24 words before the port boundary. They must
+be answered before the first burst of the next frame can be classified (its
+delimiter position less ``margin``). A frame is checked when its port was
+enabled at the frame's tick, and its expected bursts are those of the map
+received for it, or none when no map was sent (withheld, or the scheduler
+stopped). A port that a test leaves unchecked (``port_disable``) is skipped,
+as in the record checks. The port's other CEs are the report errors and
+clamps, corrected codewords and injected CEs that the model logged between
+the two reads. The CE counter is compared modulo 256.
 
 The class counters saturate at 255, and some tests write ``MISC1`` (the
 ``faults`` test clears it every frame). Where a class counter reads 255 at
