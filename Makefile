@@ -84,6 +84,7 @@ TOP_TESTS += windows@min.1
 TOP_TESTS += map_lead@min.1
 TOP_TESTS += report_faults@min.1
 TOP_TESTS += ranging@min.1
+TOP_TESTS += sla_mixed@min.1
 TOP_TESTS += one_port@mid.1
 TOP_TESTS += all_ports@mid.1
 TOP_TESTS += latency@mid.1
@@ -93,6 +94,7 @@ TOP_TESTS += stamped_reports@mid.1
 TOP_TESTS += port_disable@mid.1
 TOP_TESTS += table_errors@mid.1
 TOP_TESTS += ranging@mid.1
+TOP_TESTS += sla_mixed@mid.1
 TOP_TESTS += one_port@max.1
 TOP_TESTS += all_ports@max.1
 TOP_TESTS += latency@max.1
@@ -110,6 +112,7 @@ TOP_TESTS += sla_uncorrectable@max.1
 TOP_TESTS += map_lead@max.1
 TOP_TESTS += report_faults@max.1
 TOP_TESTS += ranging@max.1
+TOP_TESTS += sla_mixed@max.1
 TOP_TESTS_SIM += one_port@min.1
 TOP_TESTS_SIM += resets@min.1
 TOP_TESTS_SIM += axil_rules@min.1
@@ -128,6 +131,10 @@ KNOWN_FAILING += top-map_lead@%
 # After a line reset 50 words before port 0's boundary, the port's next frame is not
 # forwarded: its payload never arrives, and the payload of the frame after it comes instead.
 KNOWN_FAILING += top-pass_overrun@min.1-vl
+# A burst of seven or more allocations fires the supervisor checker's a_timeline_ahead
+# assertion for hundreds of cycles, though maps, classes, reports and payload match the
+# model. At the min set the last ONU of sla_mixed owns nine allocations.
+KNOWN_FAILING += top-sla_mixed@min.1-vl
 
 # Modules that elaboration keeps as black boxes besides the SRAM macros
 ELAB_BLACKBOXES :=
@@ -160,7 +167,7 @@ MACROS := $(basename $(notdir $(MACRO_MODELS)))
 SOURCES := $(shell find rtl dv -type f) Makefile tools/tools.mk
 MODEL_SRCS := $(addprefix dv/model/,eld_crc16.cpp eld_records.cpp eld_model.cpp eld_supervisor.cpp)
 HARNESS_SRCS := $(MODEL_SRCS) $(addprefix dv/harness/,eld_main.cpp eld_harness.cpp eld_setup.cpp eld_tests.cpp \
-	eld_tests_review.cpp eld_tests_reports.cpp eld_tests_ranging.cpp onu_population.cpp)
+	eld_tests_review.cpp eld_tests_reports.cpp eld_tests_ranging.cpp eld_tests_sla.cpp onu_population.cpp)
 
 # Parts of a top-level entry test@set.seed
 top_name = $(word 1,$(subst @, ,$(basename $(1))))

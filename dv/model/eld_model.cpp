@@ -956,7 +956,8 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     t.gsince = static_cast<uint32_t>(std::min<int64_t>(item.gsince + total, kGsinceMax));
     t.last = static_cast<uint32_t>(total);
     t.since = total > 0 ? 0 : std::min<uint32_t>(since_before + 1, 255);
-    grants.push_back({frame, p, a, static_cast<uint32_t>(item.pg), static_cast<uint32_t>(total)});
+    grants.push_back({frame, p, a, static_cast<uint32_t>(item.pg), static_cast<uint32_t>(total),
+                      static_cast<uint32_t>(std::min<int64_t>(item.demand, UINT32_MAX))});
   }
 
   // Rotation

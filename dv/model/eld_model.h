@@ -155,13 +155,15 @@ struct EqdHistory {
   std::vector<std::pair<uint32_t, uint32_t>> corrections;
 };
 
-// Guaranteed and total grant of one allocation in one pass, for SLA measurement
+// Guaranteed and total grant of one allocation in one pass and the demand behind them, for SLA
+// measurement
 struct GrantRecord {
   uint32_t frame = 0;
   int port = 0;
   int alloc = 0;
   uint32_t guaranteed = 0;
   uint32_t total = 0;
+  uint32_t demand = 0;
 };
 
 struct ReadResult {
