@@ -44,7 +44,8 @@ Testbench structure
        written by one function that every test calls
    * - Tests
      - ``dv/harness/eld_tests.cpp``, ``eld_tests_review.cpp``,
-       ``eld_tests_reports.cpp``, ``eld_tests_ranging.cpp``
+       ``eld_tests_reports.cpp``, ``eld_tests_ranging.cpp``,
+       ``eld_tests_sla.cpp``
      - named scenarios with fixed seeds
 
 The core clock (480 MHz) and the line clock (311.04 MHz) are generated from one
@@ -224,7 +225,15 @@ Tests
      - reset requirement
    * - ``sla_64``
      - 64 frames at 150% load with 5% corrupted and 5% missing reports, every
-       allocation granted at least 99% of fixed plus assured
+       allocation of one shared SLA class granted at least 99% of fixed plus
+       assured, excess included
+     - SLA target, R4
+   * - ``sla_mixed``
+     - a mixed population on every port, 150% offered load, 5% corrupted and
+       5% missing reports, 64 frames: every allocation without excess weight
+       granted fixed plus assured within 1% either way, every other one
+       granted at least 99% of what its passes owed as guaranteed words (see
+       SLA accounting)
      - SLA target, R4
    * - ``faults``
      - burst fault campaign (missing, early and late swept across the window,
@@ -332,6 +341,47 @@ Tests
        withheld and recorded as the model gives, maps again after release
      - map withholding
 
+SLA accounting
+~~~~~~~~~~~~~~
+
+``sla_mixed`` draws per port up to 128 allocations of every kind (fixed only,
+assured only, fixed plus assured), each with no excess weight, with
+non-assured excess, with non-assured and best-effort excess, or with
+best-effort excess only. Fixed plus assured ranges from the minimum grant to
+5,000 words and adds up to 88% of the port's budget after the overhead of every
+allocation and burst. Weights are drawn from 1 to 255, poll intervals from 0
+to 8 (1 to 4 for assured-only allocations, which would never report
+otherwise), and each ONU owns one to three consecutive allocations. At the
+``min`` set the ONUs run out before the allocations, and the last ONU owns
+the rest (nine allocations on seed 1). Guard (16 to 24), minimum grant (16
+to 48), capacity (36,000 to 38,880) and offset are drawn per port.
+Allocations without excess weight are offered 1.5 to 2.5 times fixed plus
+assured, a third of the smaller ones with excess offer less than fixed plus
+assured, and the rest share what is left of 150% of the usable frame. The window is the 64 passes
+that follow 16 frames of warm-up, in which every allocation has reported and
+the initial credit is spent.
+
+The guaranteed part of each grant is ``Pg`` from pass 1, which the reference
+model records for every pass with the demand it was computed from. Every map
+is compared with the model's, so these are the design's grants. Fixed words
+are granted whenever the allocation is served and assured words up to its
+demand, so each pass owes an allocation ``fixed + min(assured, sat0(demand -
+fixed))``, where ``demand`` is the specification's pass-1 demand. Credit
+carries a short pass into the next ones, so the target is the sum over the
+window of what each pass owed.
+
+* An allocation offered at least fixed plus assured is owed
+  ``64 * (fixed + assured)``.
+* An allocation whose demand is below its assured rate is owed its fixed
+  words plus the demand it reported beyond them, and is held to 99% of that,
+  not of fixed plus assured. Measuring it against its offered load instead
+  would count as shortfall the grants that a missing report moved past the
+  end of the window.
+* An allocation without excess weight can only get guaranteed words, so its
+  total grant is held within 1% of ``64 * (fixed + assured)`` either way.
+* Every other allocation must get at least 99% of what it was owed as
+  guaranteed words. Excess is not counted.
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -353,8 +403,10 @@ Results
 -------
 
 The figures below are from the runs of ``make test`` on seed 1 under
-Verilator, on the ``max`` set. Each is printed by the run on a line that starts
-with ``RESULT``.
+Verilator, on the ``max`` set. Each is printed by the run on a line that
+starts with ``RESULT``. Both figures of ``sla_mixed`` printed as 1.0000,
+because the budget left after fixed plus assured covered every pass (its
+third ``RESULT`` line counts no pass that granted less than it owed).
 
 .. list-table::
    :header-rows: 1
@@ -379,8 +431,18 @@ with ``RESULT``.
      - ``rogue@max.1``
      - 1.931 frames
      - 2 frames
-   * - grants over 64 frames, worst allocation, as a share of fixed plus
-       assured
+   * - total grant over 64 frames of every allocation without excess weight,
+       lowest and highest, as a share of fixed plus assured
+     - ``sla_mixed@max.1``
+     - 100.00% and 100.00%, 264 allocations
+     - 99% to 101%
+   * - guaranteed words over 64 frames of every other allocation, worst, as a
+       share of what its passes owed
+     - ``sla_mixed@max.1``
+     - 100.00%, 760 allocations, 237 owed less than fixed plus assured
+     - at least 99%
+   * - grants over 64 frames, excess included, worst allocation, as a share
+       of fixed plus assured (one shared SLA class)
      - ``sla_64@max.1``
      - 121.5%
      - at least 99%
@@ -403,8 +465,17 @@ the reset.
 and are listed in ``KNOWN_FAILING``, until the RTL follows the window rules of
 the specification: a window longer than the frame runs into the next frame as
 a remainder, responses are taken across the frame boundary, and every ranging
-window records its outcome. The weaknesses below are known and not yet
-covered.
+window records its outcome.
+
+``sla_mixed@min.1`` fails and is listed in ``KNOWN_FAILING``. A burst that
+carries seven or more allocations fires the bound assertion
+``a_timeline_ahead`` of the supervisor checker for hundreds of cycles within
+the burst. With the assertions turned off the same run passes, every map,
+class, report, record and payload beat matching the model. At the ``min`` set
+the last ONU of the test owns nine allocations, and the assertion fires in
+frames where seven or more of them are granted.
+
+The weaknesses below are known and not yet covered.
 
 * Fault injection into a table record reaches only the next pass-1 read, so
   the copy-back, read-modify-write and host-read uncorrectable paths cannot be

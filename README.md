@@ -71,15 +71,16 @@ are listed in [tools/README.rst](tools/README.rst).
 Each figure below was printed by the make target in its row. The test figures
 are from the largest parameter set (8 ports, 256 ONUs and 1,024 allocations per
 port) on seed 1, and the synthesis figures from the full build. The targets
-are those of the requirements. The SLA figure counts every grant, excess
-included, against fixed plus assured words, because a map does not tell the
-guaranteed part of a grant from the excess.
+are those of the requirements. The SLA figures take the guaranteed part of
+each grant from the reference model's pass 1, whose maps the design matches
+word for word. [doc/verification.rst](doc/verification.rst) gives the
+accounting.
 
 | Measure | Target | Result | Make target |
 |---|---|---|---|
 | DBA pass over 8,192 allocations | at most 48,000 cycles | 17,697 cycles | `make test-top-pass_cycles@max.1-vl` |
 | New report reflected in grants | within 2 frames | 1.262 frames | `make test-top-latency@max.1-vl` |
-| Grants over 64 frames at 150% load, 10% of reports corrupted or missing, worst allocation, as a share of fixed plus assured | at least 99% | 121.5% | `make test-top-sla_64@max.1-vl` |
+| Fixed plus assured bandwidth of every allocation over 64 frames, mixed SLA classes, 150% offered load, 10% of reports corrupted or missing | within 1% of its SLA | Total grant of the 264 allocations without excess weight 100.00% of fixed plus assured, lowest and highest; guaranteed words of the 760 others at least 100.00% of what their passes owed (237 of them owed less than fixed plus assured) | `make test-top-sla_mixed@max.1-vl` |
 | All ports at line rate, 20% random output backpressure | nothing lost, order kept per port | 0 beats lost or reordered, 12,288 packets compared | `make test-top-all_ports@max.1-vl` |
 | Injected burst faults in the right record class | at least 99.9% | 1,055 of 1,055 | `make test-top-faults@max.1-vl` |
 | Rogue transmitter flagged (CRI), worst of 10 | within 2 frames | 1.931 frames | `make test-top-rogue@max.1-vl` |
@@ -120,6 +121,13 @@ These tests are listed in `KNOWN_FAILING`:
   `DBA_STATS` shows and the model then expects, and maps continue. But the
   payload of the port's next frame (frame 6 in the run) never arrives: after
   the frames before the reset, the next beats carry frame 7's words.
+- **`sla_mixed@min.1`: a burst of many allocations.** When one burst carries
+  seven or more allocations, the supervisor checker's `a_timeline_ahead`
+  assertion fires for hundreds of cycles within the burst. With the
+  assertions turned off the same run passes, with maps, burst classes,
+  reports, records and payload matching the model and the SLA figures on
+  target. At the `min` set the last ONU of the test owns nine allocations.
+  With five or six allocations in the burst the assertion does not fire.
 
 These weaknesses are known:
 
