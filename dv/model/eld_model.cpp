@@ -968,7 +968,8 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     t.last = static_cast<uint32_t>(total);
     t.since = total > 0 ? 0 : std::min<uint32_t>(since_before + 1, 255);
     grants.push_back({frame, p, a, static_cast<uint32_t>(item.pg), static_cast<uint32_t>(total),
-                      item.short_reason, static_cast<uint32_t>(item.overhead)});
+                      item.short_reason, static_cast<uint32_t>(item.overhead),
+                      static_cast<uint32_t>(std::min<int64_t>(item.demand, UINT32_MAX))});
   }
 
   // Rotation

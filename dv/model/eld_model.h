@@ -158,7 +158,8 @@ struct EqdHistory {
 // Why pass 1 granted an allocation less than it wanted
 enum ShortReason { kNotShort = 0, kShortCut, kShortDeferred, kShortAllocLimit, kShortBurstLimit };
 
-// Guaranteed and total grant of one allocation in one pass, for SLA measurement
+// Guaranteed and total grant of one allocation in one pass and the demand behind them, for SLA
+// measurement
 struct GrantRecord {
   uint32_t frame = 0;
   int port = 0;
@@ -167,6 +168,7 @@ struct GrantRecord {
   uint32_t total = 0;
   int short_reason = kNotShort;
   uint32_t overhead = 0;
+  uint32_t demand = 0;
 };
 
 struct ReadResult {
