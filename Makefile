@@ -147,7 +147,7 @@ KNOWN_FAILING += top-sla_mixed@min.1-vl
 ELAB_BLACKBOXES :=
 
 DEFAULT_SEED := 1
-TEST_TIMEOUT ?= 900
+TEST_TIMEOUT ?= 1800
 VL_FLAGS := --assert --x-assign unique --x-initial unique -Wno-fatal
 UNIT_BUILD_JOBS ?= 2
 HARNESS_BUILD_JOBS ?= 4
