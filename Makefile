@@ -45,6 +45,7 @@ UNIT_TESTS += table_ctrl
 UNIT_TESTS += table_sla
 UNIT_TESTS += table_report
 UNIT_TESTS += table_scrub
+UNIT_TESTS += table_scrub_dba
 UNIT_TESTS += table_init
 UNIT_TESTS += rng
 UNIT_TESTS += sup_lane
