@@ -491,7 +491,10 @@ void Harness::take_map(int p, const std::vector<uint64_t>& descriptors,
   if (line_known && model.frame_valid()) {
     int64_t current = line_position >= offset[p] ? model.frame() : static_cast<int64_t>(model.frame()) - 1;
     if (static_cast<int64_t>(map.frame) <= current) {
-      if ((late_maps_allowed >> p) & 1) return;
+      if ((late_maps_allowed >> p) & 1) {
+        if (on_late_map) on_late_map(p, map);
+        return;
+      }
       fail("port " + std::to_string(p) + " map for frame " + std::to_string(map.frame) +
            " completed after its frame began");
       return;

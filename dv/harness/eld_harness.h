@@ -135,6 +135,7 @@ class Harness {
   std::vector<LatencyProbe> probes;
   std::function<void(int port, const MapFrame& map, const std::vector<int64_t>& times)> on_map;
   std::function<void(int port, const MapFrame& map)> before_plan;
+  std::function<void(int port, const MapFrame& map)> on_late_map;
   int64_t core_time_of_line(int64_t line) const { return (250 * line - 51) / 162; }
   std::function<void()> on_frame_hook;
   std::function<void()> before_passes;

@@ -312,9 +312,11 @@ std::vector<PhySample> OnuPopulation::plan_frame(const MapFrame& map, const SupC
         bad_from = q;
         bad_to = std::min(q + kCodewordWords, end);
       }
-      if ((fault.kind == kFaultCorrected && codeword_index == 0) ||
-          (corrected_rate > 0 && unit(rng_) < corrected_rate))
+      if ((fault.kind == kFaultCorrected && codeword_index == fault.amount) ||
+          (corrected_rate > 0 && unit(rng_) < corrected_rate)) {
         first.fec_corrected = static_cast<uint8_t>(1 + rng_() % 15);
+        codewords_corrected[port]++;
+      }
     }
 
     // A codeword of just the two report words of one allocation, flagged uncorrectable

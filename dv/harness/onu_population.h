@@ -92,7 +92,8 @@ struct AllocState {
 };
 
 // Pending burst fault, consumed by the next burst of that ONU in the given frame. Report
-// faults hit the allocation numbered index within the burst, or its last one.
+// faults hit the allocation numbered index within the burst, or its last one. A corrected
+// codeword fault hits the codeword numbered amount within the burst.
 struct FaultRequest {
   int kind = kFaultNone;
   int amount = 0;
@@ -153,6 +154,7 @@ class OnuPopulation {
   uint64_t reports_corrupted = 0;
   uint64_t bursts_silenced = 0;
   uint64_t bursts_map_late = 0;
+  uint64_t codewords_corrected[kMaxPorts] = {};
   int64_t least_map_slack = INT64_MAX;
 
  private:
