@@ -83,6 +83,9 @@ TOP_TESTS += windows@min.1
 TOP_TESTS += map_lead@min.1
 TOP_TESTS += report_faults@min.1
 TOP_TESTS += ranging@min.1
+TOP_TESTS += fec_corrected@min.1
+TOP_TESTS += rogue_stays_on@min.1
+TOP_TESTS += map_lead_held@min.1
 TOP_TESTS += one_port@mid.1
 TOP_TESTS += all_ports@mid.1
 TOP_TESTS += latency@mid.1
@@ -109,6 +112,9 @@ TOP_TESTS += sla_uncorrectable@max.1
 TOP_TESTS += map_lead@max.1
 TOP_TESTS += report_faults@max.1
 TOP_TESTS += ranging@max.1
+TOP_TESTS += fec_corrected@max.1
+TOP_TESTS += rogue_stays_on@max.1
+TOP_TESTS += map_lead_held@max.1
 TOP_TESTS_SIM += one_port@min.1
 TOP_TESTS_SIM += resets@min.1
 TOP_TESTS_SIM += axil_rules@min.1
@@ -156,7 +162,7 @@ MACROS := $(basename $(notdir $(MACRO_MODELS)))
 SOURCES := $(shell find rtl dv -type f) Makefile tools/tools.mk
 MODEL_SRCS := $(addprefix dv/model/,eld_crc16.cpp eld_records.cpp eld_model.cpp eld_supervisor.cpp)
 HARNESS_SRCS := $(MODEL_SRCS) $(addprefix dv/harness/,eld_main.cpp eld_harness.cpp eld_setup.cpp eld_tests.cpp \
-	eld_tests_review.cpp eld_tests_reports.cpp eld_tests_ranging.cpp onu_population.cpp)
+	eld_tests_review.cpp eld_tests_reports.cpp eld_tests_ranging.cpp eld_tests_behaviours.cpp onu_population.cpp)
 
 # Parts of a top-level entry test@set.seed
 top_name = $(word 1,$(subst @, ,$(basename $(1))))

@@ -24,6 +24,7 @@ using TestFunction = void (*)(Harness&);
 std::map<std::string, TestFunction> all_tests();
 void register_report_tests(std::map<std::string, TestFunction>& tests);
 void register_ranging_tests(std::map<std::string, TestFunction>& tests);
+void register_behaviour_tests(std::map<std::string, TestFunction>& tests);
 }  // namespace eld
 
 int main(int argc, char** argv) {
@@ -39,6 +40,7 @@ int main(int argc, char** argv) {
   auto tests = eld::all_tests();
   eld::register_report_tests(tests);
   eld::register_ranging_tests(tests);
+  eld::register_behaviour_tests(tests);
   if (test == "list") {
     for (const auto& entry : tests) std::printf("%s\n", entry.first.c_str());
     return 0;
