@@ -44,7 +44,8 @@ Testbench structure
        written by one function that every test calls
    * - Tests
      - ``dv/harness/eld_tests.cpp``, ``eld_tests_review.cpp``,
-       ``eld_tests_reports.cpp``, ``eld_tests_ranging.cpp``
+       ``eld_tests_reports.cpp``, ``eld_tests_ranging.cpp``,
+       ``eld_tests_behaviours.cpp``
      - named scenarios with fixed seeds
 
 The core clock (480 MHz) and the line clock (311.04 MHz) are generated from one
@@ -291,6 +292,43 @@ Tests
      - port 0's map stream held off until its FIFO cannot take a frame: maps
        withheld and recorded as the model gives, maps again after release
      - map withholding
+   * - ``map_lead_held``
+     - map lead 2 with ONUs from 0 to 20 km, port 0's map stream held for one
+       frame and then for four: every map of a free stream leaves in its pass
+       frame at least the specified lead ahead of its first burst, held maps
+       leave complete and model-exact when released, the map whose pass 2
+       finds fewer than 772 free entries is withheld as the model gives,
+       bursts that a late map could not reach in time are missing as modelled,
+       other ports are unaffected, and every burst is on time again after the
+       release
+     - S4, map withholding
+   * - ``fec_corrected``
+     - one codeword with a nonzero corrected count per port and frame, at a
+       random codeword of a random burst: a CE with ``FEC_CORRECTED`` and the
+       ADDR that the test computes from the map, and the CE counter raised by
+       one; the counter set to 250 then raised by 5 (255, no OFO) and by 1
+       (0, OFO set, ``irq_fhi`` raised); ``irq_fhi`` against ``CTLR.CFI`` and
+       OFO record by record; 30% of codewords corrected for three frames with
+       ``CTLR.ED`` clear on port 0, the counter equal to the count sent modulo
+       256 and nothing recorded
+     - FEC status, CE counter
+   * - ``rogue_stays_on``
+     - a laser switched on at word 20,000 and left on for four frames under
+       full load, at ``rogue_count`` 1 and 2: a ``ROGUE`` CI in every marked
+       frame from the count-th one with the ADDR the model gives, a
+       write-back clear while it stays on clears CI and ``irq_cri`` until the
+       next frame's declaration; after the laser stops, no declaration, and
+       CI and ``irq_cri`` held until the record is cleared
+     - rogue detection, R6
+   * - ``table_scrub_dba`` (unit test)
+     - single- and double-bit errors planted in both SLA banks and the DBA
+       state table through the RAM models: idle walks at intervals 5 and 9
+       with the read pacing checked, then DBA reads and pass-2 writes, host
+       writes of whole shadow entries and commits with copy-back at
+       intervals 5, 2, 8 and 1; every single error corrected with a CE,
+       every double error reported and left, ``COPY_FORCED`` for every double
+       error copied, write-backs that met a newer write cancelled
+     - scrubber on the SLA and state tables
 
 Cover points
 ~~~~~~~~~~~~
@@ -301,9 +339,10 @@ outcomes, FEC-corrected codewords, poisoned packets, withheld maps, rogue
 declarations, injected errors and table errors), packets closed with poison,
 maps withheld and reports written. The plan expects, over the suite, a nonzero
 count for every burst class, every report code, every ranging outcome code
-(``RNG_NONE``, ``RNG_ONU``, ``RNG_CRC``, ``RNG_LOST``), ``POISONED``,
-``MAP_WITHHELD``, ``ROGUE``, ``INJECTED`` of each kind, and ``SINGLE_BIT`` and
-``DOUBLE_BIT`` on each table. ``ranging@min.1`` provides the ranging codes. Partial grants, deferrals and rotation moves are covered by the
+(``RNG_NONE``, ``RNG_ONU``, ``RNG_CRC``, ``RNG_LOST``), ``FEC_CORRECTED``,
+``POISONED``, ``MAP_WITHHELD``, ``ROGUE``, ``INJECTED`` of each kind, and
+``SINGLE_BIT`` and ``DOUBLE_BIT`` on each table. ``ranging@min.1`` provides the
+ranging codes. Partial grants, deferrals and rotation moves are covered by the
 exact map comparison in ``sla_64`` and ``all_ports``, and are not counted
 separately. ``make coverage`` runs the top-level tests of ``COV_TOP_TESTS``
 (every ``@min`` entry), and ``dv/coverage/cover_points.py`` fails it when an
@@ -366,9 +405,8 @@ covered.
 * A drift step of 1.5 guard cannot be found in one step, because the search
   margin must stay below the guard. ``drift_tracking`` applies it in steps no
   larger than the margin.
-* The map stream is never held off in ``map_lead``, so the lead guarantee is
-  not tested under map backpressure. ONUs beyond the reach of leads 1 and 0
-  are inactive in those phases.
+* ONUs beyond the reach of leads 1 and 0 are inactive in those phases of
+  ``map_lead``. ``map_lead_held`` holds the map stream at lead 2 only.
 * ``drift_all_onus`` runs at light load. With minimum bursts on every port at
   the end of a frame, several hundred ONUs can still wait for their drift
   write at the next pass, so a correction may show later than map
@@ -396,6 +434,7 @@ Open questions
 These readings of the specification are not settled. The model accepts either
 where noted.
 
-* No test in the suite produces ``FEC_CORRECTED``, and ``rogue`` turns the
-  laser off at the first CRI, so neither the codeword address nor repeated
-  rogue declarations are checked by a listed test.
+* The position in a ``FEC_CORRECTED`` address is read as the timeline
+  position of the codeword's first word, as for the burst classes. The bursts
+  of ``fec_corrected`` arrive on time, where it equals the received position,
+  so the reading is not tested for an early or late burst.

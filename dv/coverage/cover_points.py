@@ -9,8 +9,8 @@ from collections import defaultdict
 SEVERITIES = ("CE", "DE", "UE", "CI")
 
 # Codes the test plan names besides every burst class and every report code
-PLANNED_PORT = ("POISONED", "MAP_WITHHELD", "ROGUE", "INJECTED", "RNG_NONE", "RNG_ONU", "RNG_CRC",
-                "RNG_LOST")
+PLANNED_PORT = ("FEC_CORRECTED", "POISONED", "MAP_WITHHELD", "ROGUE", "INJECTED", "RNG_NONE", "RNG_ONU",
+                "RNG_CRC", "RNG_LOST")
 PLANNED_TABLE = ("SINGLE_BIT", "DOUBLE_BIT")
 
 # Points the test plan does not expect, with the reason

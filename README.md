@@ -120,14 +120,14 @@ These weaknesses are known:
   the search margin (`drift_tracking`). With minimum bursts on every port at
   the end of a frame, a drift correction can show later than map
   `F + 2 + LEAD`; this was found by reasoning and is not tested.
-- **Long fibre.** `map_lead` never holds the map stream off.
+- **Long fibre.** The map stream is held off at lead 2 only (`map_lead_held`).
 - **Supervisor walk outside the margin rule.** The lane's pending-walk path
   is reached only with a search margin larger than the specification allows.
   A probe there found a missing report's words returned as zero and a bound
   check firing. The specification leaves that case open, and no test runs it.
 - **Scrubber.** The rate is given and tested from an interval of 5 cycles.
-  The unit test runs the ONU and report tables. The SLA and DBA state tables
-  use the same scrubber and are not tested with it.
+  The unit tests run it on every table in isolation (`table_scrub` and
+  `table_scrub_dba`), and no top-level test enables it.
 - **Mutants.** One mutant is waived (see `dv/mutants/table.csv`).
 - **Open readings of the specification** are listed in
   [doc/verification.rst](doc/verification.rst).
