@@ -30,70 +30,70 @@ module tb_table_scrub_dba;
   localparam int STATE = 1;
 
   typedef struct {
-    int                due;
-    logic [MAX_W-1:0]  data;
-    bit                ue;
+    int               due;
+    logic [MAX_W-1:0] data;
+    bit               ue;
   } response_t;
 
-  logic                 clk;
-  logic                 rst;
-  logic                 scrub_enable;
-  logic [         15:0] scrub_interval;
+  logic               clk;
+  logic               rst;
+  logic               scrub_enable;
+  logic [       15:0] scrub_interval;
 
   // SLA table ports
-  logic                 sla_init_done;
-  logic                 sla_rd_valid;
-  logic                 sla_rd_ready;
-  logic [          2:0] sla_rd_port;
-  logic [          9:0] sla_rd_index;
-  logic                 sla_rsp_valid;
-  logic [  SLA_W-1:0]   sla_rsp_data;
-  logic                 sla_rsp_ue;
-  logic [          7:0] commit_apply;
-  logic [          7:0] active_bank;
-  logic [          7:0] copy_busy;
-  logic                 sla_host_valid;
-  logic                 sla_host_ready;
-  logic [          2:0] sla_host_port;
-  logic [          9:0] sla_host_index;
-  logic                 sla_host_word;
-  logic [         63:0] sla_host_wdata;
-  logic                 sla_host_rsp_valid;
-  logic [         63:0] sla_host_rsp_rdata;
-  logic [          1:0] sla_host_rsp_resp;
-  logic                 sla_ev_valid;
-  logic [          3:0] sla_ev_record;
-  logic [          1:0] sla_ev_sev;
-  logic [          7:0] sla_ev_ierr;
-  logic [         63:0] sla_ev_addr;
-  logic                 sla_ev_covered;
-  logic [          1:0] sla_ev_lost;
+  logic               sla_init_done;
+  logic               sla_rd_valid;
+  logic               sla_rd_ready;
+  logic [        2:0] sla_rd_port;
+  logic [        9:0] sla_rd_index;
+  logic               sla_rsp_valid;
+  logic [  SLA_W-1:0] sla_rsp_data;
+  logic               sla_rsp_ue;
+  logic [        7:0] commit_apply;
+  logic [        7:0] active_bank;
+  logic [        7:0] copy_busy;
+  logic               sla_host_valid;
+  logic               sla_host_ready;
+  logic [        2:0] sla_host_port;
+  logic [        9:0] sla_host_index;
+  logic               sla_host_word;
+  logic [       63:0] sla_host_wdata;
+  logic               sla_host_rsp_valid;
+  logic [       63:0] sla_host_rsp_rdata;
+  logic [        1:0] sla_host_rsp_resp;
+  logic               sla_ev_valid;
+  logic [        3:0] sla_ev_record;
+  logic [        1:0] sla_ev_sev;
+  logic [        7:0] sla_ev_ierr;
+  logic [       63:0] sla_ev_addr;
+  logic               sla_ev_covered;
+  logic [        1:0] sla_ev_lost;
 
   // State table ports
-  logic                 st_init_done;
-  logic                 st_rd_valid;
-  logic                 st_rd_ready;
-  logic [          2:0] st_rd_port;
-  logic [          9:0] st_rd_index;
-  logic                 st_rsp_valid;
-  logic [STATE_W-1:0]   st_rsp_data;
-  logic                 st_rsp_ue;
-  logic                 st_wr_valid;
-  logic                 st_wr_ready;
-  logic [          2:0] st_wr_port;
-  logic [          9:0] st_wr_index;
-  logic [STATE_W-1:0]   st_wr_data;
-  logic                 st_host_rsp_valid;
-  logic [         63:0] st_host_rsp_rdata;
-  logic [          1:0] st_host_rsp_resp;
-  logic                 st_host_ready;
-  logic                 st_ev_valid;
-  logic [          3:0] st_ev_record;
-  logic [          1:0] st_ev_sev;
-  logic [          7:0] st_ev_ierr;
-  logic [         63:0] st_ev_addr;
-  logic                 st_ev_covered;
-  logic [          1:0] st_ev_lost;
+  logic               st_init_done;
+  logic               st_rd_valid;
+  logic               st_rd_ready;
+  logic [        2:0] st_rd_port;
+  logic [        9:0] st_rd_index;
+  logic               st_rsp_valid;
+  logic [STATE_W-1:0] st_rsp_data;
+  logic               st_rsp_ue;
+  logic               st_wr_valid;
+  logic               st_wr_ready;
+  logic [        2:0] st_wr_port;
+  logic [        9:0] st_wr_index;
+  logic [STATE_W-1:0] st_wr_data;
+  logic               st_host_rsp_valid;
+  logic [       63:0] st_host_rsp_rdata;
+  logic [        1:0] st_host_rsp_resp;
+  logic               st_host_ready;
+  logic               st_ev_valid;
+  logic [        3:0] st_ev_record;
+  logic [        1:0] st_ev_sev;
+  logic [        7:0] st_ev_ierr;
+  logic [       63:0] st_ev_addr;
+  logic               st_ev_covered;
+  logic [        1:0] st_ev_lost;
 
   eld_table_sla #(
       .NUM_PORTS      (NUM_PORTS),
@@ -191,46 +191,46 @@ module tb_table_scrub_dba;
   end
 
   // Reference model, one codeword per unit: SLA bank 0, SLA bank 1, then the state entries
-  logic [MAX_W-1:0] model_data      [UNITS];
-  int               model_state     [UNITS];
-  logic [MAX_W-1:0] model_code      [UNITS];
-  logic [MAX_W-1:0] model_bad       [UNITS];
-  int               read_at         [UNITS];
-  bit               model_forced    [UNITS];
-  int               prior_state     [UNITS];
-  int               changed_at      [UNITS];
-  bit               ce_seen         [UNITS];
-  bit               ue_seen         [UNITS];
-  int               need_ce_since   [UNITS];
-  bit               copy_stale      [UNITS];
-  bit               forced_due      [UNITS];
-  bit               model_active    [NUM_PORTS];
-  int               copy_end        [NUM_PORTS];
+  logic      [MAX_W-1:0] model_data      [    UNITS];
+  int                    model_state     [    UNITS];
+  logic      [MAX_W-1:0] model_code      [    UNITS];
+  logic      [MAX_W-1:0] model_bad       [    UNITS];
+  int                    read_at         [    UNITS];
+  bit                    model_forced    [    UNITS];
+  int                    prior_state     [    UNITS];
+  int                    changed_at      [    UNITS];
+  bit                    ce_seen         [    UNITS];
+  bit                    ue_seen         [    UNITS];
+  int                    need_ce_since   [    UNITS];
+  bit                    copy_stale      [    UNITS];
+  bit                    forced_due      [    UNITS];
+  bit                    model_active    [NUM_PORTS];
+  int                    copy_end        [NUM_PORTS];
 
-  response_t        sla_expected    [$];
-  response_t        st_expected     [$];
-  int               visit_cycle     [2] [$];
-  int               visit_unit      [2] [$];
+  response_t             sla_expected    [        $];
+  response_t             st_expected     [        $];
+  int                    visit_cycle     [        2] [$];
+  int                    visit_unit      [        2] [$];
 
-  int               cycle;
-  int               errors;
-  bit               idle_monitor;
-  bit               host_busy;
-  int               host_unit;
-  bit               commit_quiet;
-  int               percent_rd;
-  int               percent_wr;
-  int               percent_plant;
-  int               corrected       [2];
-  int               doubles_reported[2];
-  int               forced_reported;
-  int               races           [2];
-  bit               manual_writes;
-  logic [MAX_W-1:0] host_unit_data;
-  bit               sla_rd_fire;
-  bit               st_rd_fire;
-  bit               st_wr_fire;
-  bit               sla_host_fire;
+  int                    cycle;
+  int                    errors;
+  bit                    idle_monitor;
+  bit                    host_busy;
+  int                    host_unit;
+  bit                    commit_quiet;
+  int                    percent_rd;
+  int                    percent_wr;
+  int                    percent_plant;
+  int                    corrected       [        2];
+  int                    doubles_reported[        2];
+  int                    forced_reported;
+  int                    races           [        2];
+  bit                    manual_writes;
+  logic      [MAX_W-1:0] host_unit_data;
+  bit                    sla_rd_fire;
+  bit                    st_rd_fire;
+  bit                    st_wr_fire;
+  bit                    sla_host_fire;
 
   function automatic int table_of(int unit);
     return (unit < STATE_BASE) ? SLA : STATE;
@@ -272,8 +272,8 @@ module tb_table_scrub_dba;
     int sum;
     int index;
     bit parity;
-    code = '0;
-    sum = 0;
+    code  = '0;
+    sum   = 0;
     index = 0;
     for (int position = 1; index < width; position++) begin
       if ((position & (position - 1)) != 0) begin
@@ -414,8 +414,13 @@ module tb_table_scrub_dba;
     bit recent;
     recent = (cycle - changed_at[unit]) <= GRACE;
     if (model_state[unit] == kind || (recent && prior_state[unit] == kind)) return 1'b1;
-    if (table_of(unit) == SLA && copy_stale[unit] &&
-        (copy_busy[port_of(unit)] || cycle - copy_end[port_of(unit)] <= GRACE)) begin
+    if (table_of(
+            unit
+        ) == SLA && copy_stale[unit] && (copy_busy[port_of(
+            unit
+        )] || cycle - copy_end[port_of(
+            unit
+        )] <= GRACE)) begin
       return 1'b1;
     end
     return 1'b0;
@@ -440,7 +445,9 @@ module tb_table_scrub_dba;
     if (sev == `ELD_SEV_CE && ierr == `ELD_IERR_SINGLE_BIT && event_allowed(unit, SINGLE)) begin
       ce_seen[unit] = 1'b1;
       need_ce_since[unit] = -1;
-    end else if (sev == `ELD_SEV_UE && ierr == `ELD_IERR_DOUBLE_BIT && event_allowed(unit, DOUBLE)) begin
+    end else if (sev == `ELD_SEV_UE && ierr == `ELD_IERR_DOUBLE_BIT && event_allowed(
+            unit, DOUBLE
+        )) begin
       ue_seen[unit] = 1'b1;
       doubles_reported[table_id]++;
     end else if (sev == `ELD_SEV_UE && ierr == `ELD_IERR_COPY_FORCED && table_id == SLA &&
@@ -539,8 +546,8 @@ module tb_table_scrub_dba;
         read_at[unit] = cycle;
       end
       if (sla_host_valid && sla_host_ready && sla_host_word) begin
-        model_write(sla_unit(!model_active[sla_host_port], int'(sla_host_port), int'(sla_host_index)),
-                    host_unit_data);
+        model_write(sla_unit(!model_active[sla_host_port], int'(sla_host_port), int'(sla_host_index)
+                    ), host_unit_data);
       end
       if (st_wr_valid && st_wr_ready) begin
         model_write(state_unit(int'(st_wr_port), int'(st_wr_index)), MAX_W'(st_wr_data));
@@ -558,7 +565,8 @@ module tb_table_scrub_dba;
       end
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (active_bank[port] !== model_active[port]) begin
-          $error("port %0d active bank %b, expected %b", port, active_bank[port], model_active[port]);
+          $error("port %0d active bank %b, expected %b", port, active_bank[port],
+                 model_active[port]);
           errors++;
         end
         if (copy_end[port] < 0 && !copy_busy[port]) copy_end[port] = cycle;
@@ -567,8 +575,8 @@ module tb_table_scrub_dba;
     end
     sla_rd_fire <= sla_rd_valid && sla_rd_ready;
     sla_host_fire <= sla_host_valid && sla_host_ready;
-    st_rd_fire  <= st_rd_valid && st_rd_ready;
-    st_wr_fire  <= st_wr_valid && st_wr_ready;
+    st_rd_fire <= st_rd_valid && st_rd_ready;
+    st_wr_fire <= st_wr_valid && st_wr_ready;
   end
 
   // A unit that a request in flight may still touch
@@ -598,28 +606,30 @@ module tb_table_scrub_dba;
       if (!manual_writes && (!st_wr_valid || st_wr_fire)) begin
         int port;
         int index;
-        port  = $urandom_range(NUM_PORTS - 1);
+        port = $urandom_range(NUM_PORTS - 1);
         index = pick_index();
         st_wr_valid = ($urandom_range(99) < percent_wr);
-        st_wr_port  = 3'(port);
+        st_wr_port = 3'(port);
         st_wr_index = 10'(index);
-        st_wr_data  = STATE_W'(random_data(STATE_W));
+        st_wr_data = STATE_W'(random_data(STATE_W));
       end
       if (!st_rd_valid || st_rd_fire) begin
         int port;
         int index;
-        port  = $urandom_range(NUM_PORTS - 1);
+        port = $urandom_range(NUM_PORTS - 1);
         index = pick_index();
         st_rd_valid = ($urandom_range(99) < percent_rd) &&
             !(st_wr_valid && int'(st_wr_port) == port && int'(st_wr_index) == index) &&
             (cycle - changed_at[state_unit(port, index)] > 8 ||
              model_state[state_unit(port, index)] != CLEAN);
-        st_rd_port  = 3'(port);
+        st_rd_port = 3'(port);
         st_rd_index = 10'(index);
       end
       if ($urandom_range(99) < percent_plant) begin
         int unit;
-        case ($urandom_range(2))
+        case ($urandom_range(
+            2
+        ))
           0: unit = sla_unit(0, $urandom_range(NUM_PORTS - 1), pick_index());
           1: unit = sla_unit(1, $urandom_range(NUM_PORTS - 1), pick_index());
           default: unit = state_unit($urandom_range(NUM_PORTS - 1), pick_index());
@@ -659,7 +669,7 @@ module tb_table_scrub_dba;
     while (copy_busy[port]) @(negedge clk);
     commit_quiet = 1'b1;
     repeat (6) @(negedge clk);
-    commit_apply = 8'(1 << port);
+    commit_apply   = 8'(1 << port);
     copy_end[port] = -1;
     @(negedge clk);
     commit_apply = '0;
@@ -691,8 +701,9 @@ module tb_table_scrub_dba;
 
   task automatic quiesce();
     set_load(0, 0, 0);
-    do @(negedge clk); while (sla_rd_valid || st_rd_valid || st_wr_valid || host_busy ||
-                              copy_busy[0] || copy_busy[1]);
+    do
+      @(negedge clk);
+    while (sla_rd_valid || st_rd_valid || st_wr_valid || host_busy || copy_busy[0] || copy_busy[1]);
     repeat (16) @(negedge clk);
   endtask
 
@@ -722,12 +733,15 @@ module tb_table_scrub_dba;
         end
         SINGLE: begin
           if ($countones(seen ^ good) != 1) begin
-            if (bad++ < 10) $error("%s: unit %0d holds %h, expected one flip of %h", step, unit, seen, good);
+            if (bad++ < 10)
+              $error("%s: unit %0d holds %h, expected one flip of %h", step, unit, seen, good);
             errors++;
           end
         end
         default: begin
-          if (model_forced[unit] ? classify(seen, width_of(unit)) != DOUBLE : seen !== model_bad[unit]) begin
+          if (model_forced[unit] ? classify(
+                  seen, width_of(unit)
+              ) != DOUBLE : seen !== model_bad[unit]) begin
             if (bad++ < 10) $error("%s: uncorrectable unit %0d holds %h", step, unit, seen);
             errors++;
           end
@@ -748,7 +762,7 @@ module tb_table_scrub_dba;
                               string step);
     int count;
     int first;
-    bit seen[int];
+    bit seen  [int];
     count = visit_cycle[table_id].size();
     if (count < codewords) begin
       $error("%s: table %0d had %0d scrub reads, fewer than its %0d codewords", step, table_id,
@@ -765,8 +779,7 @@ module tb_table_scrub_dba;
     for (int i = 1; i < count; i++) begin
       if (visit_cycle[table_id][i] - visit_cycle[table_id][i-1] != interval) begin
         $error("%s: table %0d scrub reads %0d and %0d are %0d cycles apart, interval %0d", step,
-               table_id, i - 1, i, visit_cycle[table_id][i] - visit_cycle[table_id][i-1],
-               interval);
+               table_id, i - 1, i, visit_cycle[table_id][i] - visit_cycle[table_id][i-1], interval);
         errors++;
         break;
       end
@@ -787,7 +800,7 @@ module tb_table_scrub_dba;
     int singles[2];
     int doubles[2];
     int codewords[2];
-    codewords[SLA] = 2 * ENTRIES;
+    codewords[SLA]   = 2 * ENTRIES;
     codewords[STATE] = ENTRIES;
     for (int t = 0; t < 2; t++) begin
       singles[t] = 0;
@@ -807,9 +820,9 @@ module tb_table_scrub_dba;
              step, singles[SLA], doubles[SLA], singles[STATE], doubles[STATE], interval);
     @(negedge clk);
     scrub_interval = 16'(interval);
-    scrub_enable = 1'b1;
-    idle_monitor = 1'b1;
-    enable_cycle = cycle;
+    scrub_enable   = 1'b1;
+    idle_monitor   = 1'b1;
+    enable_cycle   = cycle;
     repeat (codewords[SLA] * interval + 4 * interval + 16) @(negedge clk);
     stop_scrub();
     check_visits(SLA, codewords[SLA], interval, enable_cycle, step);
@@ -826,7 +839,8 @@ module tb_table_scrub_dba;
     end
     check_ram(step);
     $display("table_scrub_dba: %s: corrected SLA %0d state %0d, double reports SLA %0d state %0d",
-             step, corrected[SLA], corrected[STATE], doubles_reported[SLA], doubles_reported[STATE]);
+             step, corrected[SLA], corrected[STATE], doubles_reported[SLA],
+             doubles_reported[STATE]);
     for (int t = 0; t < 2; t++) begin
       if (corrected[t] != singles[t]) begin
         $error("%s: table %0d: %0d corrections for %0d single errors", step, t, corrected[t],
@@ -918,7 +932,7 @@ module tb_table_scrub_dba;
     // Nothing is scrubbed while disabled
     $display("table_scrub_dba: scrubber disabled");
     for (int unit = 0; unit < UNITS; unit += 5) plant(unit, (unit % 3 == 0) ? 2 : 1);
-    idle_monitor = 1'b1;
+    idle_monitor   = 1'b1;
     scrub_interval = 16'd1;
     repeat (4 * UNITS) @(negedge clk);
     idle_monitor = 1'b0;
@@ -941,7 +955,7 @@ module tb_table_scrub_dba;
       rewrite_all();
       @(negedge clk);
       scrub_interval = 16'(interval);
-      scrub_enable = 1'b1;
+      scrub_enable   = 1'b1;
       case (phase)
         0: set_load(30, 20, 10);
         1: set_load(60, 40, 15);
@@ -978,8 +992,9 @@ module tb_table_scrub_dba;
       $display("table_scrub_dba: traffic phase %0d: corrected SLA %0d state %0d", phase,
                corrected[SLA], corrected[STATE]);
     end
-    $display("table_scrub_dba: writes that met a reported single error: SLA %0d, state %0d; COPY_FORCED %0d",
-             races[SLA], races[STATE], forced_reported);
+    $display(
+        "table_scrub_dba: writes that met a reported single error: SLA %0d, state %0d; COPY_FORCED %0d",
+        races[SLA], races[STATE], forced_reported);
     if (races[SLA] == 0 || races[STATE] == 0) begin
       $error("a write never met a reported single error on one table");
       errors++;
