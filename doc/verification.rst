@@ -411,6 +411,9 @@ covered.
   the end of a frame, several hundred ONUs can still wait for their drift
   write at the next pass, so a correction may show later than map
   ``F + 2 + LEAD``. This was found by reasoning and is not tested.
+* ``rogue_stays_on`` sees each frame's declaration through a record cleared
+  the frame before, so it cannot tell one declaration per marked frame from
+  several, and no register counts declarations.
 * The model has no buffer. ``buffer_overflow`` tells it which allocations the
   design closed with poison or dropped, and the model then expects the
   matching ``BUF_OVERFLOW`` or ``ALLOC_DROPPED`` record, so the choice between
@@ -434,6 +437,10 @@ Open questions
 These readings of the specification are not settled. The model accepts either
 where noted.
 
+* The scrub rate is read per table, with the two SLA banks sharing one read
+  every ``SCRUB.INTERVAL`` cycles, so a walk of the SLA table takes twice as
+  long as a walk of the state table. ``table_scrub_dba`` holds the design to
+  this reading.
 * The position in a ``FEC_CORRECTED`` address is read as the timeline
   position of the codeword's first word, as for the burst classes. The bursts
   of ``fec_corrected`` arrive on time, where it equals the received position,
