@@ -325,7 +325,7 @@ Tests
        state table through the RAM models: idle walks at intervals 5 and 9
        with the read pacing checked, then DBA reads and pass-2 writes, host
        writes of whole shadow entries and commits with copy-back at
-       intervals 5, 2, 8 and 1; every single error corrected with a CE,
+       intervals 5, 6, 8 and 7; every single error corrected with a CE,
        every double error reported and left, ``COPY_FORCED`` for every double
        error copied, write-backs that met a newer write cancelled
      - scrubber on the SLA and state tables

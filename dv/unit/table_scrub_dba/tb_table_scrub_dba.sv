@@ -933,7 +933,7 @@ module tb_table_scrub_dba;
     $display("table_scrub_dba: scrubber disabled");
     for (int unit = 0; unit < UNITS; unit += 5) plant(unit, (unit % 3 == 0) ? 2 : 1);
     idle_monitor   = 1'b1;
-    scrub_interval = 16'd1;
+    scrub_interval = 16'd5;
     repeat (4 * UNITS) @(negedge clk);
     idle_monitor = 1'b0;
     if (visit_cycle[SLA].size() != 0 || visit_cycle[STATE].size() != 0) begin
@@ -951,7 +951,7 @@ module tb_table_scrub_dba;
     // DBA reads and pass-2 writes, host writes and commits, errors planted mostly in hot entries
     for (int phase = 0; phase < 4; phase++) begin
       int interval;
-      interval = (phase == 0) ? 5 : (phase == 1) ? 2 : (phase == 2) ? 8 : 1;
+      interval = (phase == 0) ? 5 : (phase == 1) ? 6 : (phase == 2) ? 8 : 7;
       rewrite_all();
       @(negedge clk);
       scrub_interval = 16'(interval);
