@@ -45,6 +45,7 @@ UNIT_TESTS += table_ctrl
 UNIT_TESTS += table_sla
 UNIT_TESTS += table_report
 UNIT_TESTS += table_scrub
+UNIT_TESTS += table_scrub_dba
 UNIT_TESTS += table_init
 UNIT_TESTS += rng
 UNIT_TESTS += sup_lane
@@ -86,6 +87,9 @@ TOP_TESTS += report_faults@min.1
 TOP_TESTS += ranging@min.1
 TOP_TESTS += drift_full_load@min.1
 TOP_TESTS += sla_mixed@min.1
+TOP_TESTS += fec_corrected@min.1
+TOP_TESTS += rogue_stays_on@min.1
+TOP_TESTS += map_lead_held@min.1
 TOP_TESTS += one_port@mid.1
 TOP_TESTS += all_ports@mid.1
 TOP_TESTS += latency@mid.1
@@ -120,6 +124,9 @@ TOP_TESTS += report_faults@max.1
 TOP_TESTS += ranging@max.1
 TOP_TESTS += drift_full_load@max.1
 TOP_TESTS += sla_mixed@max.1
+TOP_TESTS += fec_corrected@max.1
+TOP_TESTS += rogue_stays_on@max.1
+TOP_TESTS += map_lead_held@max.1
 TOP_TESTS_SIM += one_port@min.1
 TOP_TESTS_SIM += resets@min.1
 TOP_TESTS_SIM += axil_rules@min.1
@@ -175,7 +182,7 @@ SOURCES := $(shell find rtl dv -type f) Makefile tools/tools.mk
 MODEL_SRCS := $(addprefix dv/model/,eld_crc16.cpp eld_records.cpp eld_model.cpp eld_supervisor.cpp)
 HARNESS_SRCS := $(MODEL_SRCS) $(addprefix dv/harness/,eld_main.cpp eld_harness.cpp eld_setup.cpp eld_tests.cpp \
 	eld_tests_review.cpp eld_tests_reports.cpp eld_tests_ranging.cpp eld_tests_drift.cpp eld_tests_sla.cpp \
-	onu_population.cpp eld_invariants.cpp)
+	eld_tests_behaviours.cpp onu_population.cpp eld_invariants.cpp)
 
 # Parts of a top-level entry test@set.seed
 top_name = $(word 1,$(subst @, ,$(basename $(1))))
