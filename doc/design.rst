@@ -113,6 +113,15 @@ frame-start flag is the core frame tick. Each lane counts frame-start flags in
 its own entry stream, starting from all ones after reset, so its frame number
 matches the core's without a race between the two crossings.
 
+A line reset that falls after a global frame start but before the port's
+boundary cuts that frame at the port. The frame never begins there, because the
+next frame start after the release belongs to the following frame. The lane
+queues a boundary marker for the cut frame, so the pass waits no longer for the
+line, and its tracker drops the cut frame's header as soon as it holds it,
+without waiting for a boundary. The cut frame's timeline entries are then
+drained, about one per core cycle, before the next frame's boundary, whose
+header would otherwise be taken late and found stale.
+
 Table controllers
 ~~~~~~~~~~~~~~~~~
 

@@ -145,10 +145,13 @@ module eld_sup_track_checker (
     input logic       rec_valid,
     input logic       hand_walk,
     input logic       hand_drain,
-    input logic       missing_valid
+    input logic       missing_valid,
+    input logic       held_cut
 );
 
   localparam logic [2:0] STATE_RUN = 3'd2;
+  localparam logic [2:0] STATE_HOLD = 3'd1;
+  localparam logic [2:0] STATE_DISCARD = 3'd3;
 
   // The timeline is ahead of the line while a frame is checked
   a_timeline_ahead :
@@ -159,6 +162,11 @@ module eld_sup_track_checker (
   assert property (@(posedge clk) disable iff (rst) !(hand_walk && hand_drain));
   a_missing_drains :
   assert property (@(posedge clk) disable iff (rst) missing_valid |-> hand_drain);
+
+  // A header of a frame cut by a line reset is dropped without a boundary
+  c_cut_dropped :
+  cover property (@(posedge clk) disable iff (rst)
+      state_reg == STATE_HOLD && held_cut && !ent_live ##1 state_reg == STATE_DISCARD);
 
 endmodule
 

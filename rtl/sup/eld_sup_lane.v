@@ -298,6 +298,7 @@ module eld_sup_lane #(
       .ent_live       (ent_live),
       .ent_boundary   (ent_boundary),
       .ent_pos        (ent_pos_reg),
+      .ent_frame      (frame_count_reg),
       .ent_port_frame (port_frame_reg),
       .ent_begun      (begun_reg),
       .ent_signal     (ent_reg[`ELD_LINE_SIGNAL]),

@@ -11,6 +11,7 @@ module eld_sup_track (
     input  wire                    ent_live,
     input  wire                    ent_boundary,
     input  wire [  `ELD_POS_W-1:0] ent_pos,
+    input  wire [`ELD_FRAME_W-1:0] ent_frame,
     input  wire [`ELD_FRAME_W-1:0] ent_port_frame,
     input  wire                    ent_begun,
     input  wire                    ent_signal,
@@ -78,6 +79,10 @@ module eld_sup_track (
   reg                     start_run;
   reg                     take_header;
 
+  // Frame cut by a line reset
+  reg                     cut_valid_reg;
+  reg  [`ELD_FRAME_W-1:0] cut_frame_reg;
+
   // Frame windows
   reg                     rd_valid_reg;
   reg  [     POS_X_W-1:0] rd_start_reg;
@@ -101,12 +106,14 @@ module eld_sup_track (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`ELD_FRAME_W-1:0] ahead_held;
   wire [`ELD_FRAME_W-1:0] ahead_now;
+  wire [`ELD_FRAME_W-1:0] behind_cut;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                    due_held;
   wire                    due_now;
   wire                    header_due;
   wire                    header_stale_at_boundary;
   wire                    header_stale_now;
+  wire                    held_cut;
   wire                    in_search;
   wire                    delim_found;
   wire                    search_over;
@@ -131,6 +138,28 @@ module eld_sup_track (
   assign header_due = (state_reg == STATE_HOLD) ? due_held : due_now;
   assign header_stale_at_boundary = (state_reg == STATE_HOLD) ? ahead_held[`ELD_FRAME_W-1] : ahead_now[`ELD_FRAME_W-1];
   assign header_stale_now = ent_begun && (ahead_now[`ELD_FRAME_W-1] || due_now);
+
+  // Note the frame that a line reset cut before the port's boundary. That frame
+  // and every earlier one never begin at the port, so a held header of one is
+  // dropped at once and its entries drain before the next boundary.
+  always @(posedge clk) begin
+    if (rst) begin
+      cut_valid_reg <= 1'b0;
+    end else if (line_fall) begin
+      cut_valid_reg <= (ent_frame != ent_port_frame);
+    end else if (boundary) begin
+      cut_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (line_fall) begin
+      cut_frame_reg <= ent_frame;
+    end
+  end
+
+  assign behind_cut = cut_frame_reg - held_frame_reg;
+  assign held_cut = cut_valid_reg && !behind_cut[`ELD_FRAME_W-1];
 
   // Search the current burst window
   assign run_burst = (state_reg == STATE_RUN) && rec_valid && rec_burst;
@@ -187,6 +216,8 @@ module eld_sup_track (
           end else if (header_due || header_stale_at_boundary) begin
             state_next = STATE_DISCARD;
           end
+        end else if (held_cut) begin
+          state_next = STATE_DISCARD;
         end
       end
       STATE_RUN: begin

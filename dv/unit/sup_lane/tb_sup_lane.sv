@@ -287,7 +287,8 @@ bind eld_sup_track eld_sup_track_checker u_track_checker (
       .rec_valid    (rec_valid),
       .hand_walk    (hand_walk),
       .hand_drain   (hand_drain),
-      .missing_valid(missing_valid)
+      .missing_valid(missing_valid),
+      .held_cut     (held_cut)
   );
 
   // Timeline entry of a descriptor, as the design notes lay it out
