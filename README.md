@@ -115,12 +115,6 @@ These tests are listed in `KNOWN_FAILING`:
   next frame's part of such a window, takes no response across the frame
   boundary, and keeps neither the ranging outcome records (`RNG_NONE`,
   `RNG_ONU`, `RNG_CRC`, `RNG_LOST`) nor the `RANGING` register.
-- **`pass_overrun@min.1`: the frame after a line reset before a port's
-  boundary is not forwarded.** The line reset is applied 50 words before port
-  0's boundary (offset 3,000, lead 1). The next tick is an overrun, as
-  `DBA_STATS` shows and the model then expects, and maps continue. But the
-  payload of the port's next frame (frame 6 in the run) never arrives: after
-  the frames before the reset, the next beats carry frame 7's words.
 - **`sla_mixed@min.1`: a burst of many allocations.** When one burst carries
   seven or more allocations, the supervisor checker's `a_timeline_ahead`
   assertion fires for hundreds of cycles within the burst. With the
@@ -176,6 +170,13 @@ These weaknesses are known:
   is reached only with a search margin larger than the specification allows.
   A probe there found a missing report's words returned as zero and a bound
   check firing. The specification leaves that case open, and no test runs it.
+- **Line reset before a boundary at a short offset.** When a line reset cuts
+  a frame before a port's boundary, the lane drains the cut frame's timeline
+  entries, about one per core cycle and up to 772 of them, before the next
+  frame's boundary. Only an offset of 3,000 words is tested (`pass_overrun`).
+  At an offset below some 500 words, a short reset and a full frame, the next
+  frame's header can be found stale, so that frame goes unchecked and its
+  payload is not forwarded. This follows from the design and has not been run.
 - **Scrubber.** The rate is given and tested from an interval of 5 cycles.
   The unit tests run it on every table in isolation (`table_scrub` and
   `table_scrub_dba`), and no top-level test enables it.
