@@ -280,8 +280,10 @@ pipeline stages compare the frame of the coming pass (``frame_number + 2 +
 LEAD`` before the tick) with each port's last mapped frame and give two flags
 per port: ``port_hold`` (the coming pass carries the remainder) and
 ``port_stale`` (the coming frame is at or before the last mapped one). The
-inputs change only at ticks and during passes, so the flags have settled long
-before the next tick.
+second stage subtracts the two 16-bit halves of each distance separately and
+keeps the borrow of the low half, and the third decides the flags from those
+parts, so no stage holds a 32-bit carry chain. The inputs change only at ticks
+and during passes, so the flags have settled long before the next tick.
 
 The frame core reads the flags at the tick and takes a port's window request
 only when the DBA is idle, the port is enabled and neither flag is set; it

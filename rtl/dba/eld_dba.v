@@ -118,6 +118,8 @@ module eld_dba #(
   localparam POS_W = `ELD_POS_W;
   localparam RATE_W = `ELD_RATE_W;
   localparam FRAME_W = `ELD_FRAME_W;
+  localparam FRAME_LOW_W = FRAME_W / 2;
+  localparam FRAME_HIGH_W = FRAME_W - FRAME_LOW_W;
   localparam PORT_COUNT_W = `ELD_PORT_W + 1;
   localparam integer NUM_PORTS_VALUE = NUM_PORTS;
   localparam [PORT_COUNT_W-1:0] PORT_COUNT = NUM_PORTS_VALUE[PORT_COUNT_W-1:0];
@@ -207,7 +209,6 @@ module eld_dba #(
   reg  [`ELD_ONU_W*NUM_PORTS-1:0] rest_onu_reg;
   reg  [     POS_W*NUM_PORTS-1:0] rest_length_reg;
   reg  [             FRAME_W-1:0] next_target_reg;
-  reg  [   FRAME_W*NUM_PORTS-1:0] distance_reg;
   reg  [           NUM_PORTS-1:0] hold_ahead_reg;
   reg  [           NUM_PORTS-1:0] stale_ahead_reg;
   reg  [           NUM_PORTS-1:0] hold_reg;
@@ -337,24 +338,43 @@ module eld_dba #(
     next_target_reg <= frame_number + {{(FRAME_W - 2) {1'b0}}, map_lead} + TWO_FRAMES;
   end
 
+  // Subtract the two halves of each distance side by side and register the low
+  // half's borrow instead of rippling it on. The flags are then decided from the
+  // three parts, so the flags still trail the inputs by three stages.
   genvar ahead_port;
   generate
     for (ahead_port = 0; ahead_port < NUM_PORTS; ahead_port = ahead_port + 1) begin : g_ahead
-      wire [FRAME_W-1:0] distance = distance_reg[ahead_port*FRAME_W+:FRAME_W];
+      wire [FRAME_W-1:0] mapped = mapped_frame_reg[ahead_port*FRAME_W+:FRAME_W];
+      reg [FRAME_LOW_W-1:0] distance_low_reg;
+      reg borrow_reg;
+      reg [FRAME_HIGH_W-1:0] distance_high_reg;
+      wire high_clear;
+      wire distance_zero;
+      wire distance_one;
+      wire distance_negative;
+
+      // Subtract the halves
+      always @(posedge clk) begin
+        {borrow_reg, distance_low_reg} <= {1'b0, next_target_reg[FRAME_LOW_W-1:0]} - {1'b0, mapped[FRAME_LOW_W-1:0]};
+        distance_high_reg <= next_target_reg[FRAME_W-1:FRAME_LOW_W] - mapped[FRAME_W-1:FRAME_LOW_W];
+      end
+
+      // The full high half is zero when the partial one equals the borrow, and
+      // its sign flips when the borrow runs through every bit below the sign.
+      assign high_clear = (distance_high_reg == {{(FRAME_HIGH_W - 1) {1'b0}}, borrow_reg});
+      assign distance_zero = high_clear && (distance_low_reg == {FRAME_LOW_W{1'b0}});
+      assign distance_one = high_clear && (distance_low_reg == ONE_FRAME[FRAME_LOW_W-1:0]);
+      assign distance_negative = distance_high_reg[FRAME_HIGH_W-1]
+          ^ (borrow_reg && (distance_high_reg[FRAME_HIGH_W-2:0] == {(FRAME_HIGH_W - 1) {1'b0}}));
 
       always @(posedge clk) begin
         if (rst) begin
           hold_ahead_reg[ahead_port]  <= 1'b0;
           stale_ahead_reg[ahead_port] <= 1'b0;
         end else begin
-          hold_ahead_reg[ahead_port] <= rest_valid_reg[ahead_port] && (distance == ONE_FRAME);
-          stale_ahead_reg[ahead_port] <= mapped_valid_reg[ahead_port]
-              && ((distance == {FRAME_W{1'b0}}) || distance[FRAME_W-1]);
+          hold_ahead_reg[ahead_port] <= rest_valid_reg[ahead_port] && distance_one;
+          stale_ahead_reg[ahead_port] <= mapped_valid_reg[ahead_port] && (distance_zero || distance_negative);
         end
-      end
-
-      always @(posedge clk) begin
-        distance_reg[ahead_port*FRAME_W+:FRAME_W] <= next_target_reg - mapped_frame_reg[ahead_port*FRAME_W+:FRAME_W];
       end
     end
   endgenerate
