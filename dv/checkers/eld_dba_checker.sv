@@ -464,3 +464,45 @@ module eld_dba_window_checker #(
   cover property (@(posedge clk) disable iff (rst) frame_fire && map_frame_window_continued);
 
 endmodule
+
+module eld_dba_ahead_checker #(
+    parameter int NUM_PORTS = 8
+) (
+    input logic                              clk,
+    input logic                              rst,
+    input logic [          `ELD_FRAME_W-1:0] next_target,
+    input logic [`ELD_FRAME_W*NUM_PORTS-1:0] mapped_frame,
+    input logic [             NUM_PORTS-1:0] mapped_valid,
+    input logic [             NUM_PORTS-1:0] rest_valid,
+    input logic [             NUM_PORTS-1:0] hold_ahead,
+    input logic [             NUM_PORTS-1:0] stale_ahead
+);
+
+  logic [`ELD_FRAME_W-1:0] target_delayed;
+  logic [`ELD_FRAME_W*NUM_PORTS-1:0] mapped_delayed;
+  logic [`ELD_FRAME_W-1:0] distance[NUM_PORTS];
+  logic [NUM_PORTS-1:0] hold_expected;
+  logic [NUM_PORTS-1:0] stale_expected;
+
+  // Delay the operands by the subtraction stage
+  always_ff @(posedge clk) begin
+    target_delayed <= next_target;
+    mapped_delayed <= mapped_frame;
+  end
+
+  // Take the whole distance in one subtraction
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      distance[p] = target_delayed - mapped_delayed[p*`ELD_FRAME_W+:`ELD_FRAME_W];
+      hold_expected[p] = rest_valid[p] && (distance[p] == 32'd1);
+      stale_expected[p] = mapped_valid[p] && ((distance[p] == '0) || distance[p][`ELD_FRAME_W-1]);
+    end
+  end
+
+  // The flags follow the full distance, one cycle after it
+  a_hold_ahead :
+  assert property (@(posedge clk) disable iff (rst) hold_ahead == $past(hold_expected));
+  a_stale_ahead :
+  assert property (@(posedge clk) disable iff (rst) stale_ahead == $past(stale_expected));
+
+endmodule

@@ -144,6 +144,19 @@ bind eld_dba eld_dba_window_checker #(
     .map_frame_window_continued(map_frame_window_continued)
 );
 
+bind eld_dba eld_dba_ahead_checker #(
+    .NUM_PORTS(NUM_PORTS)
+) u_ahead_checker (
+    .clk         (clk),
+    .rst         (rst),
+    .next_target (next_target_reg),
+    .mapped_frame(mapped_frame_reg),
+    .mapped_valid(mapped_valid_reg),
+    .rest_valid  (rest_valid_reg),
+    .hold_ahead  (hold_ahead_reg),
+    .stale_ahead (stale_ahead_reg)
+);
+
 bind eld_dba_pass1 eld_dba_pass1_checker #(
     .COST_W(COST_W)
 ) u_pass1_checker (
