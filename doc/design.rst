@@ -217,6 +217,19 @@ check against ``ELD_TIMELINE_DEPTH - 772`` therefore never withholds a map for
 the timeline's sake. Each FIFO maps to 25 register files of 128 x 64 bits, down
 from 32 for whole descriptors at a depth of 4,096.
 
+Each lane reads its timeline into records for the tracker and allocations for
+the parser. The reader takes a descriptor a cycle, and three cycles for a burst,
+whose margin is clamped first, so 512 allocations of the minimum grant (18
+words, about 28 cycles of line each) leave it far ahead of the line. It stops
+while the allocation path is full: a four-entry queue, a register slice of two
+and the allocation held back until the next descriptor shows whether it ends
+its burst. In a burst of seven or more allocations the record after the burst
+is therefore built only as the parser frees room, six allocations before the
+burst ends. The tracker needs that record only from the end of the walked burst
+and treats the line as inside the burst until then. The lane checker asserts
+that a checked frame always has its next record at hand, except while the
+parser walks a burst short of its last allocation or drains one.
+
 Supervisor outputs
 ~~~~~~~~~~~~~~~~~~
 

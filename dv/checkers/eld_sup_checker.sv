@@ -34,7 +34,13 @@ module eld_sup_lane_checker (
     input logic        boundary_push,
     input logic        queue_s_ready,
     input logic        drift_valid,
-    input logic        drift_load
+    input logic        drift_load,
+    input logic        wrec_checked,
+    input logic        ent_live,
+    input logic        rec_valid,
+    input logic        parse_idle,
+    input logic        rpt_can_wait,
+    input logic        alc_last
 );
 
   logic        packet_open;
@@ -69,6 +75,15 @@ module eld_sup_lane_checker (
   // A boundary always finds room
   a_boundary_room :
   assert property (@(posedge clk) disable iff (rst) boundary_push |-> queue_s_ready);
+
+  // Keep the next record ahead of the line. The timeline stops while the seven places of
+  // the allocation path are full, so in a burst of seven or more allocations the next
+  // record is built only as the walk frees them, six allocations before the burst ends.
+  // The tracker needs it only from the end of the walked burst, so the record may be
+  // missing while a burst drains or is walked short of its last allocation.
+  a_timeline_ahead :
+  assert property (@(posedge clk) disable iff (rst)
+      wrec_checked && ent_live && !rec_valid |-> rpt_can_wait || (!parse_idle && !alc_last));
 
   // Packets open with a first word and end with last or close
   always_ff @(posedge clk) begin
@@ -138,21 +153,12 @@ module eld_sup_parse_checker (
 endmodule
 
 module eld_sup_track_checker (
-    input logic       clk,
-    input logic       rst,
-    input logic [2:0] state_reg,
-    input logic       ent_live,
-    input logic       rec_valid,
-    input logic       hand_walk,
-    input logic       hand_drain,
-    input logic       missing_valid
+    input logic clk,
+    input logic rst,
+    input logic hand_walk,
+    input logic hand_drain,
+    input logic missing_valid
 );
-
-  localparam logic [2:0] STATE_RUN = 3'd2;
-
-  // The timeline is ahead of the line while a frame is checked
-  a_timeline_ahead :
-  assert property (@(posedge clk) disable iff (rst) state_reg == STATE_RUN && ent_live |-> rec_valid);
 
   // A burst is handed once, either walked or drained
   a_one_hand :

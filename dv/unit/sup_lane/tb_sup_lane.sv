@@ -248,7 +248,13 @@ module tb_sup_lane;
       .boundary_push (boundary_push),
       .queue_s_ready (queue_s_ready),
       .drift_valid   (drift_valid),
-      .drift_load    (drift_load)
+      .drift_load    (drift_load),
+      .wrec_checked  (wrec_checked),
+      .ent_live      (ent_live),
+      .rec_valid     (rec_valid),
+      .parse_idle    (parse_idle),
+      .rpt_can_wait  (rpt_can_wait),
+      .alc_last      (alc_last)
   );
 
   bind eld_sup_parse eld_sup_parse_checker u_parse_checker (
@@ -282,9 +288,6 @@ module tb_sup_lane;
 bind eld_sup_track eld_sup_track_checker u_track_checker (
       .clk          (clk),
       .rst          (rst),
-      .state_reg    (state_reg),
-      .ent_live     (ent_live),
-      .rec_valid    (rec_valid),
       .hand_walk    (hand_walk),
       .hand_drain   (hand_drain),
       .missing_valid(missing_valid)
