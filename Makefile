@@ -145,10 +145,6 @@ KNOWN_FAILING += top-map_lead@%
 # After a line reset 50 words before port 0's boundary, the port's next frame is not
 # forwarded: its payload never arrives, and the payload of the frame after it comes instead.
 KNOWN_FAILING += top-pass_overrun@min.1-vl
-# A burst of seven or more allocations fires the supervisor checker's a_timeline_ahead
-# assertion for hundreds of cycles, though maps, classes, reports and payload match the
-# model. At the min set the last ONU of sla_mixed owns nine allocations.
-KNOWN_FAILING += top-sla_mixed@min.1-vl
 
 # Modules that elaboration keeps as black boxes besides the SRAM macros
 ELAB_BLACKBOXES :=

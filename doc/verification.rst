@@ -639,14 +639,6 @@ the specification: a window longer than the frame runs into the next frame as
 a remainder, responses are taken across the frame boundary, and every ranging
 window records its outcome.
 
-``sla_mixed@min.1`` fails and is listed in ``KNOWN_FAILING``. A burst that
-carries seven or more allocations fires the bound assertion
-``a_timeline_ahead`` of the supervisor checker for hundreds of cycles within
-the burst. With the assertions turned off the same run passes, every map,
-class, report, record and payload beat matching the model. At the ``min`` set
-the last ONU of the test owns nine allocations, and the assertion fires in
-frames where seven or more of them are granted.
-
 The weaknesses below are known and not yet covered.
 
 * Fault injection into a table record reaches only the next pass-1 read, so

@@ -121,13 +121,6 @@ These tests are listed in `KNOWN_FAILING`:
   `DBA_STATS` shows and the model then expects, and maps continue. But the
   payload of the port's next frame (frame 6 in the run) never arrives: after
   the frames before the reset, the next beats carry frame 7's words.
-- **`sla_mixed@min.1`: a burst of many allocations.** When one burst carries
-  seven or more allocations, the supervisor checker's `a_timeline_ahead`
-  assertion fires for hundreds of cycles within the burst. With the
-  assertions turned off the same run passes, with maps, burst classes,
-  reports, records and payload matching the model and the SLA figures on
-  target. At the `min` set the last ONU of the test owns nine allocations.
-  With five or six allocations in the burst the assertion does not fire.
 
 These weaknesses are known:
 
