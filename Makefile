@@ -142,10 +142,6 @@ KNOWN_FAILING :=
 KNOWN_FAILING += top-ranging@%
 KNOWN_FAILING += top-windows@min.1-vl
 KNOWN_FAILING += top-map_lead@%
-# A burst of seven or more allocations fires the supervisor checker's a_timeline_ahead
-# assertion for hundreds of cycles, though maps, classes, reports and payload match the
-# model. At the min set the last ONU of sla_mixed owns nine allocations.
-KNOWN_FAILING += top-sla_mixed@min.1-vl
 
 # Modules that elaboration keeps as black boxes besides the SRAM macros
 ELAB_BLACKBOXES :=

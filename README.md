@@ -115,13 +115,6 @@ These tests are listed in `KNOWN_FAILING`:
   next frame's part of such a window, takes no response across the frame
   boundary, and keeps neither the ranging outcome records (`RNG_NONE`,
   `RNG_ONU`, `RNG_CRC`, `RNG_LOST`) nor the `RANGING` register.
-- **`sla_mixed@min.1`: a burst of many allocations.** When one burst carries
-  seven or more allocations, the supervisor checker's `a_timeline_ahead`
-  assertion fires for hundreds of cycles within the burst. With the
-  assertions turned off the same run passes, with maps, burst classes,
-  reports, records and payload matching the model and the SLA figures on
-  target. At the `min` set the last ONU of the test owns nine allocations.
-  With five or six allocations in the burst the assertion does not fire.
 
 These weaknesses are known:
 
