@@ -242,7 +242,8 @@ never waits for the line to come back. A tick that arrives while a pass is
 still running is an overrun: the pass continues, no new pass starts for the
 frame, ``DBA_STATS`` counts it, and a UE (``PASS_OVERRUN``, not covered) is
 recorded in port 0's record with ``ADDR`` the frame number ``F`` of the tick that
-found the pass running. Every overrun records one error.
+found the pass running. Every overrun records one error. An overrun tick takes
+no commit and no window request, so both stay pending for the next tick.
 
 ``LEAD`` lets the map travel to distant ONUs. A map for frame ``F + 1 + LEAD``
 leaves during frame ``F``, so it is at least ``125 * LEAD + 67`` us ahead of its
@@ -1023,10 +1024,11 @@ An allocation that ends before its first payload word sends no packet. The
 ``PAYLOAD`` counters count complete packets as sent, and packets closed early
 or dropped in the second half.
 
-Every packet with at least one poisoned word records a DE (``POISONED``,
-``ADDR`` the global allocation index) in the port's record. The set ``tuser``
-bits of a closing beat mark the early end and are not poisoned words, because
-the burst's class already records it.
+Every allocation with at least one poisoned payload word records a DE
+(``POISONED``, ``ADDR`` the global allocation index) in the port's record. The
+packer records it before the buffer, so an allocation that the buffer closes or
+drops records it too. The set ``tuser`` bits of a closing beat mark the early
+end and are not poisoned words, because the burst's class already records it.
 
 Beats of different ports interleave in an order that is free; beats of one port
 keep their order. With every port at line rate and 20% random backpressure,
@@ -1179,7 +1181,8 @@ Port records take these addresses:
    * - burst class
      - ``{frame[15:0], X, global ONU}`` (bits 63:48, 47:32, 31:0)
    * - ``FEC_CORRECTED``
-     - ``{frame[15:0], position of the codeword, global ONU}``
+     - ``{frame[15:0], timeline position of the codeword's first data word
+       (received at that position plus d), global ONU}``
    * - ``ROGUE``
      - ``{frame[15:0], position where the frame was marked, 0}``
    * - ``RNG_NONE``, ``RNG_ONU``, ``RNG_CRC``, ``RNG_LOST``
@@ -1359,9 +1362,10 @@ recorded in either order. Pass 1 reads a port's allocations in rotation order.
 The order between the clients of one table (DBA, host, copy engine, scrubber,
 read-modify-write) is that of the arbiter, which is free.
 
-The scrubber walks every entry of every table, one table read every
+The scrubber walks every entry of every table, one read of each table every
 ``SCRUB.INTERVAL`` core cycles when enabled, in cycles that no other client
-uses. An interval below 5 acts as 5, the longest that a scrub read and its
+uses. The two banks of the SLA table share its reads, so a walk of the SLA
+table takes twice as long as a walk of the state table. An interval below 5 acts as 5, the longest that a scrub read and its
 write-back hold the scrubber. It writes back corrected data for a single-bit error (CE) and records a UE
 for a double-bit error, leaving the entry. Its write-back is cancelled when any
 other write hit the same entry between its read and its write.
@@ -1420,7 +1424,7 @@ written over their whole range.
      - values below 16 act as 16
      - taken at the pass
    * - port ``WINDOW.kind``
-     - 3 acts as 0 (no window)
+     - 3 acts as 0 (no window). The tick does not take it, so it reads back 3.
      - taken at the tick
 
 Effective values follow a register write within two core cycles, before its

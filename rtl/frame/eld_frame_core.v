@@ -67,7 +67,8 @@ module eld_frame_core (
     end
   endgenerate
 
-  assign commit_taken = {PORTS{take}} & commit_pending & ~copy_busy;
+  // Leave commits pending at an overrun, so the running pass never sees its bank flip
+  assign commit_taken = {PORTS{take && !pass_busy}} & commit_pending & ~copy_busy;
   // Take a request only for a port that the coming pass maps without a remainder
   assign window_taken = {PORTS{take && !pass_busy}} & port_enable & ~port_hold & ~port_stale & window_requested;
 

@@ -169,11 +169,12 @@ module tb_frame_core;
         if (take) begin
           m_pass = 1;
           for (int p = 0; p < P; p++) begin
-            if (commit_pending[p] && !copy_busy[p]) begin
+            // A commit waits while the copy-back or the pass is busy
+            if (commit_pending[p] && !copy_busy[p] && !pass_busy) begin
               expect_commit[p]  = 1;
               m_commit_frame[p] = m_frame;
             end
-            if (commit_pending[p] && copy_busy[p]) commits_deferred++;
+            if (commit_pending[p] && (copy_busy[p] || pass_busy)) commits_deferred++;
             // A request waits while the pass is busy, the port is off, carries a
             // remainder or is skipped
             if (window_kind[2*p+:2] != 0 && !pass_busy && port_enable[p] && !port_hold[p] && !port_stale[p])
@@ -319,7 +320,7 @@ module tb_frame_core;
     run_entries(100);
 
     $display("random requests, enables and busy copy-backs");
-    for (int n = 0; n < 300; n++) begin
+    for (int n = 0; n < 600; n++) begin
       frame_length  = $urandom_range(1, 30);
       valid_percent = $urandom_range(40, 100);
       if ($urandom_range(3) == 0) request_commits(8'($urandom));
