@@ -692,21 +692,9 @@ The weaknesses below are known and not yet covered.
 Open questions
 --------------
 
-These readings of the specification are not settled.
-
-* Whether an overrun tick applies pending commits and takes window requests
-  is not stated. ``pass_overrun`` requests neither around the overrun, and the
-  model applies neither.
-* Whether a dropped allocation with poisoned words records ``POISONED`` is not
-  stated. The model records it only for words that reach the output.
-* A window kind of 3 acts as no window and reads back as written. The model
-  takes it that the tick takes no request then, so the kind keeps reading 3
-  after the tick, as the design does.
-* The scrub rate is read per table, with the two SLA banks sharing one read
-  every ``SCRUB.INTERVAL`` cycles, so a walk of the SLA table takes twice as
-  long as a walk of the state table. ``table_scrub_dba`` holds the design to
-  this reading.
-* The position in a ``FEC_CORRECTED`` address is read as the timeline
-  position of the codeword's first word, as for the burst classes. The bursts
-  of ``fec_corrected`` arrive on time, where it equals the received position,
-  so the reading is not tested for an early or late burst.
+The readings that were open are settled in the specification. The model
+follows them, except that it records ``POISONED`` only for an allocation whose
+poisoned words reach the output, where the specification records it for every
+allocation with a poisoned payload word, dropped or closed by the buffer or
+not. No test has a poisoned word in an allocation that the buffer closes or
+drops, so the difference is not exercised.
