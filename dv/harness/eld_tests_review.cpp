@@ -710,7 +710,13 @@ static void test_map_lead(Harness& h) {
       h.wait_frames(1);
     }
   }
-  h.wait_frames(5);
+
+  // Read once the model has decided every window, which for the last one is at the hook after
+  // its remainder's frame, some 4,000 words after the design has written the ONU entry
+  const size_t windows = static_cast<size_t>(setup.onus) * static_cast<size_t>(h.params.ports);
+  h.run_until([&] { return h.model.ranging_outcomes.size() >= windows; }, 6ll * kCoreCyclesPerFrame,
+              "the model's outcome of every ranging window");
+  h.note("the model decided " + std::to_string(h.model.ranging_outcomes.size()) + " ranging windows");
   int ranged = 0;
   for (int p = 0; p < h.params.ports; ++p) {
     h.read(port_block(p) + kPregRanging);
