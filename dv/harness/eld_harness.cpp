@@ -234,6 +234,8 @@ void Harness::core_rise() {
     } else {
       op.result = rdata;
       ReadResult expected = model.read(op.addr, core_cycle);
+      std::string lost = op.resp == kRespOkay ? model.check_readback(op.addr, rdata) : "";
+      if (!lost.empty()) fail(lost);
       if (op.check && expected.resp != op.resp)
         fail("read " + hex64(op.addr) + " answered " + std::to_string(op.resp) + ", expected " +
              std::to_string(expected.resp));

@@ -519,6 +519,18 @@ int Model::write(uint32_t addr, uint64_t data, uint8_t strb, int64_t now_core) {
   return kRespDecerr;
 }
 
+// Flag a port record that holds EV_LOST. The model keeps every error, so a lost one is a failure
+// of its own rather than a syndrome that matches nothing.
+std::string Model::check_readback(uint32_t addr, uint64_t data) const {
+  uint32_t a = addr & 0xFFFF8;
+  if (a < kRecordBase || a >= kRecordBase + kNumRecords * kRecordStride) return "";
+  int n = (a - kRecordBase) / kRecordStride;
+  if ((a - kRecordBase) % kRecordStride != kRregStatus || !records.view(n).is_port) return "";
+  if (!(data & kStV) || bits(data, 15, 8) != static_cast<uint64_t>(kCodeEvLost)) return "";
+  return "record " + std::to_string(n) + " holds EV_LOST (STATUS " + hex64(data) +
+         "): an error was lost to a full event queue, which no test should cause";
+}
+
 ReadResult Model::read(uint32_t addr, int64_t now_core) {
   advance_core(now_core);
   ReadResult result;

@@ -236,6 +236,7 @@ class Model {
   // Host port
   int write(uint32_t addr, uint64_t data, uint8_t strb, int64_t now_core);
   ReadResult read(uint32_t addr, int64_t now_core);
+  std::string check_readback(uint32_t addr, uint64_t data) const;
   void advance_core(int64_t now_core);
 
   // Supervision of one finished port frame, then the passes of the current frame

@@ -89,6 +89,7 @@ constexpr int kCodeMapWithheld = 0x33;
 constexpr int kCodeRptDropped = 0x34;
 constexpr int kCodeMapTrimmed = 0x35;
 constexpr int kCodePassOverrun = 0x36;
+constexpr int kCodeEvLost = 0x37;
 constexpr int kCodeRogue = 0x40;
 constexpr int kCodeInjected = 0x7F;
 constexpr int kCodeSingleBit = 0x01;

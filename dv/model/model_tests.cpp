@@ -506,11 +506,27 @@ static void test_window_rogue() {
             "marked at the last position");
 }
 
+// A port record holding EV_LOST fails the readback check, other codes and records do not
+static void test_lost_event() {
+  std::printf("records: EV_LOST in a port record\n");
+  BuildParams params{1, 32, 64};
+  Model m(params);
+  const uint64_t flags = kStV | kStUe | kStMv;
+  const uint32_t port_status = kRecordBase + kRregStatus;
+  const uint32_t table_status = kRecordBase + 8 * kRecordStride + kRregStatus;
+  EXPECT_EQ(m.check_readback(port_status, flags | (kCodeEvLost << 8)).empty(), false, "EV_LOST in port record 0");
+  EXPECT_EQ(m.check_readback(port_status, flags | (kCodeRngLost << 8)).empty(), true, "RNG_LOST in port record 0");
+  EXPECT_EQ(m.check_readback(port_status, kCodeEvLost << 8).empty(), true, "EV_LOST code without V");
+  EXPECT_EQ(m.check_readback(table_status, flags | (kCodeEvLost << 8)).empty(), true, "code 0x37 in a table record");
+  EXPECT_EQ(m.check_readback(kRecordBase + kRregAddr, flags | (kCodeEvLost << 8)).empty(), true, "ADDR register");
+}
+
 int main() {
   test_crc();
   test_dba_plain();
   test_dba_rotation();
   test_records();
+  test_lost_event();
   test_supervisor();
   test_windows();
   test_window_rogue();
