@@ -633,11 +633,11 @@ next beats after the frames before the reset carry the words of the frame
 after it. The specification has the lane check every frame that begins after
 the reset.
 
-``ranging`` (every set), ``windows@min`` and ``map_lead`` (every set) fail,
-and are listed in ``KNOWN_FAILING``, until the RTL follows the window rules of
-the specification: a window longer than the frame runs into the next frame as
-a remainder, responses are taken across the frame boundary, and every ranging
-window records its outcome.
+``ranging`` and ``map_lead`` pass at the ``min`` set, and so does
+``windows@min``. ``ranging@mid.1``, ``ranging@max.1`` and ``map_lead@max.1``
+stay listed in ``KNOWN_FAILING`` until they have been run against the window
+RTL. ``map_lead@max.1`` failed before on the bound assertion
+``a_timeline_ahead`` of the supervisor checker.
 
 ``sla_mixed@min.1`` fails and is listed in ``KNOWN_FAILING``. A burst that
 carries seven or more allocations fires the bound assertion
@@ -661,14 +661,16 @@ The weaknesses below are known and not yet covered.
   because the specification gives no latency for it. Its other-CE count
   comes from the model, so it also fails wherever the model supervises a
   frame other than the design's.
-* Only ``ranging``, which is listed in ``KNOWN_FAILING``, runs windows longer
-  than the frame, so the layout check's rule for a window remainder has no
-  passing run.
+* Only ``ranging`` and ``map_lead`` run windows longer than the frame, and
+  they pass at the ``min`` set only so far.
 * ``drift_full_load`` runs with lead 0 and every port boundary at offset 0.
   Larger offsets, which move a port's last bursts past the next tick, and
   leads 1 and 2 are not run with every ONU drifting.
-* ``EV_LOST`` is not modelled yet. A run in which the design loses an error
-  to a full event queue fails the record comparison.
+* ``EV_LOST`` is not modelled, because the model keeps every error and no
+  test fills an event queue. Every read of a port record's STATUS is checked
+  for it, and a run in which it is read fails with a message that names
+  ``EV_LOST``. Where a later error of higher severity has replaced the
+  syndrome, the run still fails, through the record comparison.
 * ``IN_OVERFLOW`` and ``RPT_DROPPED`` do not happen in operation, and the
   model never expects them, so a design that records one fails the record
   comparison. An input FIFO fills only with the core clock below its rate,
