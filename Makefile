@@ -137,11 +137,11 @@ MODEL_TESTS := model_tests model_loop
 # Tests that are known to fail, one a line with its reason in a comment above,
 # as a test id (unit-common_fifo.3-vl) or a pattern (unit-common_fifo.3-%)
 KNOWN_FAILING :=
-# The RTL does not yet follow the window specification: no remainder in the next frame, no
-# response taken across the frame boundary, no ranging outcome records or RANGING register
-KNOWN_FAILING += top-ranging@%
-KNOWN_FAILING += top-windows@min.1-vl
-KNOWN_FAILING += top-map_lead@%
+# Not yet run against the window RTL at these sets, which pass at the min set. At the max set
+# map_lead failed before on the supervisor checker's a_timeline_ahead assertion.
+KNOWN_FAILING += top-ranging@mid.1-vl
+KNOWN_FAILING += top-ranging@max.1-vl
+KNOWN_FAILING += top-map_lead@max.1-vl
 # A burst of seven or more allocations fires the supervisor checker's a_timeline_ahead
 # assertion for hundreds of cycles, though maps, classes, reports and payload match the
 # model. At the min set the last ONU of sla_mixed owns nine allocations.

@@ -109,12 +109,11 @@ This list is kept current with the test lists in the Makefile. Tests listed in
 
 These tests are listed in `KNOWN_FAILING`:
 
-- **Windows beyond the frame.** `ranging` (every set), `windows@min` and
-  `map_lead` (every set) fail until the RTL follows the window specification.
-  It places no remainder of a window longer than the frame, grants into the
-  next frame's part of such a window, takes no response across the frame
-  boundary, and keeps neither the ranging outcome records (`RNG_NONE`,
-  `RNG_ONU`, `RNG_CRC`, `RNG_LOST`) nor the `RANGING` register.
+- **Windows beyond the frame at the mid and max sets.** `ranging` and
+  `map_lead` pass at the min set. `ranging@mid.1`, `ranging@max.1` and
+  `map_lead@max.1` have not yet been run against the window RTL, and
+  `map_lead@max.1` failed before on the supervisor checker's
+  `a_timeline_ahead` assertion.
 - **`sla_mixed@min.1`: a burst of many allocations.** When one burst carries
   seven or more allocations, the supervisor checker's `a_timeline_ahead`
   assertion fires for hundreds of cycles within the burst. With the
