@@ -957,8 +957,9 @@ Discovery
 
 Every complete discovery response with a good CRC is pushed into the discovery
 FIFO (16 entries) with its serial number, port, ``Xr`` and the frame number of
-the window's own frame. A full FIFO drops the response and counts it in
-``DBA_STATS``. Incomplete responses and responses with a bad CRC are ignored.
+the window's own frame. Entries of one port enter in the order in which their
+responses end, and the order between ports is free. A full FIFO drops the
+response and counts it in ``DBA_STATS``. Incomplete responses and responses with a bad CRC are ignored.
 
 Ranging
 ~~~~~~~

@@ -73,12 +73,13 @@ void request_windows(Harness& h, const std::vector<int>& ports, const std::vecto
   h.fail("a window request was not taken within 4 frames");
 }
 
-// Read the discovery FIFO until it is empty; the model checks each read
+// Read the discovery FIFO until it is empty. The order of entries from different ports is free,
+// so the reads are compared as a set with the responses sent, and per port in order.
 std::vector<DiscoveryEntry> drain_discovery(Harness& h) {
   std::vector<DiscoveryEntry> found;
   for (int reads = 0; reads <= kDiscoveryDepth; ++reads) {
-    uint64_t serial = h.read(kRegDiscoverySn);
-    uint64_t info = h.read(kRegDiscoveryInfo);
+    uint64_t serial = h.read(kRegDiscoverySn, false);
+    uint64_t info = h.read(kRegDiscoveryInfo, false);
     if (!bits(info, 63, 63)) return found;
     DiscoveryEntry entry;
     entry.serial = serial;
@@ -119,6 +120,17 @@ void check_discovery(Harness& h, const std::vector<DiscoveryEntry>& found, uint3
   for (const auto& left : sent)
     h.fail("port " + std::to_string(left.second.port) + " ONU " + std::to_string(left.second.onu) +
            " answered discovery at Xr " + std::to_string(left.second.xr) + " and was not found");
+
+  // Check that each port's entries come in the order of their responses
+  std::map<int, std::pair<uint32_t, int>> last;
+  for (const DiscoveryEntry& entry : found) {
+    auto previous = last.find(entry.port);
+    if (previous != last.end() &&
+        (static_cast<int32_t>(entry.frame - previous->second.first) < 0 ||
+         (entry.frame == previous->second.first && entry.xr < previous->second.second)))
+      h.fail("discovery entries of port " + std::to_string(entry.port) + " out of response order");
+    last[entry.port] = {entry.frame, entry.xr};
+  }
 }
 
 // Read a port record's syndrome, compare it with the latest ranging outcome, and clear it
