@@ -26,10 +26,14 @@ failed its FEC.
   an end-of-frame quiet window and a programmable map lead for long fibres.
 - Burst supervision on every port: on time, early, late, missing, overlapping
   and truncated bursts, and rogue transmitters in the quiet window.
+- Discovery and ranging windows of up to 65,535 words that run on into the
+  next frame, so ONUs out to 20 km of fibre are discovered and ranged, with a
+  recorded outcome for every ranging window.
 - Report ingest with CRC, allocation and FEC checks, occupancy clamping and
   frame-stamped report slots.
 - Upstream payload at line rate on all ports with per-word poison, per-port
-  order and no silent loss.
+  order and no silent loss in operation.
+- Every register value safe: limited fields are clamped where they are used.
 - SECDED on the SLA, report, DBA state and ONU tables, shadowed SLA tables
   committed at a frame boundary, and a background scrubber.
 - Twelve error records in the RAS style with write-one-to-clear status, a
@@ -155,10 +159,16 @@ These weaknesses are known:
   correction showed by map `F + 2`, but only with lead 0 and every port
   boundary at offset 0.
 - **Long fibre.** The map stream is held off at lead 2 only (`map_lead_held`).
-- **Supervisor walk outside the margin rule.** The lane's pending-walk path
-  is reached only with a search margin larger than the specification allows.
-  A probe there found a missing report's words returned as zero and a bound
-  check firing. The specification leaves that case open, and no test runs it.
+- **Supervisor pending walk.** The search margin is now clamped per burst to
+  the specification's rule for any register value, so the parser's pending
+  walk, which a larger margin used to reach, is reached by no test. It was
+  left in place, because its unreachability has not been proven.
+- **Error events under a storm of corrected codewords.** A lane's event queue
+  takes one event a cycle and its sources cannot wait, so a stream of
+  one-word codewords with corrected symbols can overflow it. A lost event is
+  recorded as `EV_LOST` in the port's record (`sup_events` unit test), but
+  the counts of lost events are not readable in a register, and no top-level
+  test provokes it.
 - **Line reset before a boundary at a short offset.** When a line reset cuts
   a frame before a port's boundary, the lane drains the cut frame's timeline
   entries, about one per core cycle and up to 772 of them, before the next
