@@ -158,7 +158,8 @@ covers it.
      - medium
      - The effective filter is ``max(filter, release + 21)``, for the mark test
        and for the quiet interval.
-     - top test ``axil_rules`` (register limits); top test ``ranging``
+     - ``regs`` unit test (filter floor); top tests ``register_limits`` and
+       ``ranging``
    * - W3
      - ONUs would answer the descriptor that carries a window's remainder as a
        new window, so a response lands in the grants of the frame after.
@@ -187,14 +188,16 @@ covers it.
      - A pass never builds a map for a frame at or before one it has mapped
        for that port, and a remainder belongs to its frame, whichever pass
        builds that frame.
-     - ``dba`` unit test
+     - ``dba`` unit test (skipped ports and remainders against its own model);
+       DBA bound checker (each port's frames mapped once and in order)
    * - W7
      - A window of length 0 or shorter than a response is placed and the
        response meets the first burst.
      - low
      - A length below 21 places no window, and the specification states the
        length a window needs for an ONU's round trip.
-     - top test ``axil_rules`` (register limits)
+     - ``dba`` unit test (short windows); DBA bound checker (a placed window
+       is at least 21 words)
    * - W8
      - Pass 1 started from ``U - W`` unclipped, which a window longer than the
        frame makes negative.
