@@ -626,13 +626,6 @@ third ``RESULT`` line counts no pass that granted less than it owed).
 Known issues
 ~~~~~~~~~~~~
 
-``pass_overrun@min.1`` is listed in ``KNOWN_FAILING``. After a line reset 50
-words before port 0's boundary (offset 3,000, lead 1), the tick is an overrun
-and maps continue, but the payload of the port's next frame never arrives. The
-next beats after the frames before the reset carry the words of the frame
-after it. The specification has the lane check every frame that begins after
-the reset.
-
 ``ranging`` and ``map_lead`` pass at the ``min`` set, and so does
 ``windows@min``. ``ranging@mid.1``, ``ranging@max.1`` and ``map_lead@max.1``
 stay listed in ``KNOWN_FAILING`` until they have been run against the window
