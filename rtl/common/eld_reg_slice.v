@@ -44,7 +44,12 @@ module eld_reg_slice #(
     if (out_load) begin
       out_data_reg <= skid_valid_reg ? skid_data_reg : s_data;
     end
-    if (push && !out_load) begin
+  end
+
+  // Track the input while the skid entry is empty. Its enable then leaves out
+  // m_ready, which arrives late from the consumer and fans out to every bit.
+  always @(posedge clk) begin
+    if (!skid_valid_reg) begin
       skid_data_reg <= s_data;
     end
   end
