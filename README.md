@@ -88,8 +88,8 @@ accounting.
 | All ports at line rate, 20% random output backpressure | nothing lost, order kept per port | 0 beats lost or reordered, 12,288 packets compared | `make test-top-all_ports@max.1-vl` |
 | Injected burst faults in the right record class | at least 99.9% | 1,055 of 1,055 | `make test-top-faults@max.1-vl` |
 | Rogue transmitter flagged (CRI), worst of 10 | within 2 frames | 1.931 frames | `make test-top-rogue@max.1-vl` |
-| Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | +19.9 ps on `clk`, +1,389.1 ps on `line_clk` | `make synth` |
-| Cell area, full build | none given | 303,903 µm², 336,612 cells | `make synth` |
+| Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | not met: −139.5 ps on `clk`, +1,650.9 ps on `line_clk` | `make synth` |
+| Cell area, full build | none given | 303,904 µm², 335,556 cells | `make synth` |
 | Layout of `eld_top`, min set (1 port, 32 ONUs, 64 allocations; 132,080 cells, 47 SRAM macros), ASAP7 | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC | not met: every one of 149,590 nets has wires, but 2,611 router DRC violations remain, all but 4 at the SRAM macros' pin edges, and extraction stops at 362 shorts. With wires estimated from the routed placement, setup +544.3 ps (`clk`, WC) and hold +16.1 ps (`clk`, BC), no negative slack on either clock at either corner | `make pnr` |
 | Routed netlist of the min set equal to its RTL | proved | proved equivalent (exit 0), 47 SRAM macros compared at their pins | `make pnr-eq` |
 | Synthesized netlist of the min set, `one_port` test under the harness | pass | pass (6 maps and 320 packets compared) | `make gates-test` |
@@ -134,11 +134,13 @@ These weaknesses are known:
   flow stops in its final report, with no extracted timing, fill report or
   GDS. The slack figures in the table are from wires estimated on the routed
   placement.
-- **Core clock margin at full size.** The full-size synthesis meets the core
-  clock by 19.9 ps at the slow corner, against +86.3 ps with the RTL from
-  before the window unit. The worst path now runs from a supervisor lane's
-  tracking state (`u_sup.g_lane[0].u_lane.u_track.state_reg`) to its
-  `u_events.lost_waiting_reg`.
+- **Core clock margin at full size.** The full-size synthesis misses the core
+  clock by 139.5 ps at the slow corner. The worst path runs in one supervisor
+  lane from its tracking state (`u_sup.g_lane[1].u_lane.u_track.state_reg`)
+  through a net of fanout 69 and a short adder chain to both bits of
+  `u_events.lost_waiting_reg` (−139.5 ps and −131.9 ps). The same endpoints in
+  the other lanes meet the clock, lane 6 by 96.8 ps, and no other endpoint
+  misses it.
 - **Equivalence at reduced sets.** At the min set a few reads index a
   per-port vector past its end (the DBA engine's port select and the ingest
   occupancy limit), where the RTL gives an unknown value. The check compares
