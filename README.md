@@ -140,7 +140,15 @@ These weaknesses are known:
   through a net of fanout 69 and a short adder chain to both bits of
   `u_events.lost_waiting_reg` (−139.5 ps and −131.9 ps). The same endpoints in
   the other lanes meet the clock, lane 6 by 96.8 ps, and no other endpoint
-  misses it.
+  misses it. Two RTL changes were made for the clock. Splitting the DBA's
+  frame distance took its path from −95.7 ps to a worst slack of +19.9 ps.
+  After the lane's cut-frame and lost-event changes the worst slack was
+  −28.6 ps, in the supervisor's allocation register slice. Loading the
+  slice's skid entry whenever it is empty removed that path, and the next run
+  gave the figure above on logic that the change did not touch. The
+  synthesis tool's own layout estimate meets the clock by 56 ps. The
+  lost-event count could be registered ahead of `lost_waiting_reg`, which
+  would record a loss one cycle later; that has not been done.
 - **Equivalence at reduced sets.** At the min set a few reads index a
   per-port vector past its end (the DBA engine's port select and the ingest
   occupancy limit), where the RTL gives an unknown value. The check compares
