@@ -440,6 +440,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--units", nargs="+", required=True, help="units whose tests pass")
     parser.add_argument("--tests", nargs="+", required=True, help="unit tests that pass")
+    parser.add_argument("--refill", action="store_true",
+                        help="draw a new row for every removed row of the units")
     args = parser.parse_args()
 
     os.makedirs(WORK, exist_ok=True)
@@ -456,7 +458,11 @@ def main():
         if unit not in shares:
             sys.exit(f"unit {unit} has no share in {SHARES}")
         if any(row["unit"] == unit for row in rows):
-            log(f"Unit {unit} already has its rows")
+            if args.refill:
+                log(f"Refilling the removed rows of unit {unit}")
+                rows.extend(draw_unit(unit, shares[unit], args.tests, rows))
+            else:
+                log(f"Unit {unit} already has its rows")
             continue
         log(f"Drawing {shares[unit]['rows']} mutants of unit {unit}")
         rows.extend(draw_unit(unit, shares[unit], args.tests, rows))
