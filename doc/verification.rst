@@ -626,11 +626,10 @@ third ``RESULT`` line counts no pass that granted less than it owed).
 Known issues
 ~~~~~~~~~~~~
 
-``ranging`` and ``map_lead`` pass at the ``min`` set, and so does
-``windows@min``. ``ranging@mid.1``, ``ranging@max.1`` and ``map_lead@max.1``
-stay listed in ``KNOWN_FAILING`` until they have been run against the window
-RTL. ``map_lead@max.1`` failed before on the bound assertion
-``a_timeline_ahead`` of the supervisor checker.
+``ranging@max.1`` is listed in ``KNOWN_FAILING``. From frame 46 on, port 7's
+maps differ from the model's (39 descriptors where the model places 27), and
+the difference has not been traced to the design or the model. ``ranging``
+passes at the ``min`` and ``mid`` sets and ``map_lead`` at ``min`` and ``max``.
 
 The weaknesses below are known and not yet covered.
 

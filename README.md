@@ -111,13 +111,15 @@ runs were taken again after it was added, the latter on a min-set netlist of
 This list is kept current with the test lists in the Makefile. Tests listed in
 `KNOWN_FAILING` run in every CI pass and are reported, but do not fail it.
 
-These tests are listed in `KNOWN_FAILING`:
+One test is listed in `KNOWN_FAILING`:
 
-- **Windows beyond the frame at the mid and max sets.** `ranging` and
-  `map_lead` pass at the min set. `ranging@mid.1`, `ranging@max.1` and
-  `map_lead@max.1` have not yet been run against the window RTL, and
-  `map_lead@max.1` failed before on the supervisor checker's
-  `a_timeline_ahead` assertion.
+- **`ranging@max.1`: port 7's maps after the windows.** From frame 46 on,
+  the maps of port 7 (boundary offset 4,095) differ from the model's: the
+  design sends 39 descriptors where the model places 27, later frames place
+  their grants at other positions, and the payload follows the design's maps.
+  `ranging` passes at the `min` and `mid` sets, and `map_lead@max.1` passes.
+  Whether the design or the model departs from the specification has not been
+  traced.
 
 These weaknesses are known:
 
