@@ -645,8 +645,7 @@ The weaknesses below are known and not yet covered.
   because the specification gives no latency for it. Its other-CE count
   comes from the model, so it also fails wherever the model supervises a
   frame other than the design's.
-* Only ``ranging`` and ``map_lead`` run windows longer than the frame, and
-  they pass at the ``min`` set only so far.
+* Only ``ranging`` and ``map_lead`` run windows longer than the frame.
 * ``drift_full_load`` runs with lead 0 and every port boundary at offset 0.
   Larger offsets, which move a port's last bursts past the next tick, and
   leads 1 and 2 are not run with every ONU drifting.
