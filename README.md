@@ -94,8 +94,8 @@ accounting.
 | Routed netlist of the min set equal to its RTL | proved | proved equivalent (exit 0), 47 SRAM macros compared at their pins | `make pnr-eq` |
 | Synthesized netlist of the min set, `one_port` test under the harness | pass | pass (6 maps and 320 packets compared) | `make gates-test` |
 | Netlist of the min set from unknown state through reset | every control output known | known from 16 core cycles after release, checked for 64 cycles | `make gates-reset` |
-| Line and branch coverage of the RTL | at least 90% each | 98.3% of 1,973 line points, 98.0% of 1,652 branch points; all 26 cover points of the test plan hit | `make coverage` |
-| Mutants killed or proved equivalent | 30, at most 2 waived | 25 killed, 4 proved equivalent, 1 waived | `make mutants` |
+| Line and branch coverage of the RTL | at least 90% each | 98.5% of 2,092 line points, 98.2% of 1,746 branch points; all 31 cover points of the test plan hit | `make coverage` |
+| Mutants killed or proved equivalent | 30, at most 2 waived | 25 killed, 4 proved equivalent, 1 waived (one row removed with its line, and its replacement drawn) | `make mutants` |
 | Formal proofs (map layout, error record, asynchronous FIFO), unbounded | pass | 3 of 3 proved, 3 of 3 cover tasks reached | `make formal` |
 
 The synthesis figures are estimates from the synthesis tool's own timing. The
