@@ -192,5 +192,9 @@ These weaknesses are known:
   The unit tests run it on every table in isolation (`table_scrub` and
   `table_scrub_dba`), and no top-level test enables it.
 - **Mutants.** One mutant is waived (see `dv/mutants/table.csv`).
+- **CI time.** A full `.ci/run` took about an hour on 8 cores, against an aim
+  of half an hour. The nine harness builds (three sets under Verilator, under
+  the simulator and with coverage) run for the first half of it before any
+  top-level test starts.
 - **Open readings of the specification** are listed in
   [doc/verification.rst](doc/verification.rst).
