@@ -1,4 +1,5 @@
 +incdir+../../../rtl/include
++incdir+../../checkers
 -F ../../../rtl/common.f
 -F ../../../rtl/macro_models.f
 -F ../../../rtl/map.f

@@ -1,5 +1,6 @@
 --timescale 1ns/1ps
 +incdir+../../../rtl/include
++incdir+../../checkers
 -F ../../../rtl/common.f
 -F ../../../rtl/sup.f
 ../../checkers/eld_sup_checker.sv
