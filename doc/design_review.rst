@@ -3,8 +3,11 @@ Design review
 
 The rows below are the findings of the plan's design review (R1 to R11), the
 cases of a second reading of the plan (S1 to S6), the review of windows that
-run on into the next frame (W1 to W9), and the review of the timeline skip after
-a line reset and of the lost-event count (L1 and L2). Each row gives the
+run on into the next frame (W1 to W9), the review of the timeline skip after a
+line reset and of the lost-event count (L1 and L2), and the review of the line
+reset changes that followed (L3 onwards): the cut walk that ends without
+reports, the minimum line reset of 16 line cycles, the report slot that a pass
+keeps for the next frame and the registered record head. Each row gives the
 failing case, its severity, the fix or the reason for none, and the test or run
 that covers it.
 
@@ -249,3 +252,151 @@ that covers it.
        the held allocation is handed to the parser as the last of its burst.
      - ``sup_lane`` unit test, phase E (burst of 20 cut at its third, no later
        header)
+   * - L3
+     - A line reset of 16 line cycles falls at word 2 of frame ``F``, before
+       the boundary of every port (offsets 8 or more). Pass ``F`` starts at
+       the fall and reads port 7's allocations only after the passes of ports
+       0 to 6, about 15,000 core cycles (9,700 line words) later at full size.
+       Frame
+       ``F + 1`` begins at port 7 about 26 words after the fall (offset 8), and
+       its reports go to the slots of parity ``(F + 1) mod 2``, which are the
+       slots that pass ``F`` reads for frame ``F - 1``. A report at position
+       100 is written some 200 core cycles after the fall and replaces the
+       allocation's report of frame ``F - 1``. Pass ``F`` then finds stamp
+       ``F + 1``, takes the allocation as not fresh and grants from the state
+       entry. Keeping that slot at the clear saves the report of frame
+       ``F + 1`` but not the one of frame ``F - 1``, which no pass sees, and
+       whether pass ``F`` sees it depends on whether ingest or the pass comes
+       first. Any reset during pass ``F`` does the same to the ports that the
+       pass has not yet read, whether it cuts a frame or not. The
+       ``line_reset_short`` trace at the ``mid`` set shows it on ports 1 to 3
+       (fixed 40 words where the model grants 76).
+     - medium
+     - Open. A report of frame ``F - 1`` must survive until pass ``F`` has
+       read it while reports of later frames arrive. Two slots chosen by
+       parity cannot do this, and a third slot covers only one later frame,
+       because every further reset of 16 line cycles during the pass starts
+       another. Either a report of a later frame must not replace an unread
+       report of frame ``F - 1``, or the specification must leave free whether
+       pass ``F`` sees such a report, with the model taking either outcome.
+     - top test ``line_reset_short@mid.1`` (in ``KNOWN_FAILING``); proposed
+       ``dba`` unit test with a report of frame ``F + 1`` written to an
+       allocation before pass ``F`` reads it
+   * - L4
+     - Port ``p`` is disabled at tick ``T`` and enabled again at tick
+       ``T + 254``, at lead 2. The last pass for the port was pass ``T - 1``,
+       and the reports of frame ``T - 1`` stay in the slots of parity
+       ``(T - 1) mod 2`` because no pass empties a skipped port's slots. Pass
+       ``T + 254`` empties that parity but keeps these reports, since their
+       stamp equals ``(T + 255) mod 256``, the frame after it. Frames
+       ``T + 255`` and ``T + 256`` have no maps, so no report replaces them,
+       and pass ``T + 256`` takes them as fresh reports of frame ``T + 255``
+       (age 0, occupancy 256 frames or 32 ms old). Gaps of 253 to 256 ticks,
+       modulo 256, reuse a report this way, against 255 and 256 without the
+       kept slot. Clearing ``DBA_ENABLE`` for as long does the same to every
+       port. The rule that a stamp never aliases holds only while the port's
+       passes run.
+     - low
+     - Open. A pass must not take a report as fresh when its port ran no pass
+       for 253 or more ticks before it, for example by emptying both slots of
+       every allocation in the port's first pass after such a gap, or by a
+       saturating count of ticks without a pass per port that fails the stamp
+       compare.
+     - proposed ``dba`` unit test: a port disabled for 253, 254, 255 and 256
+       ticks with reports left in both slots
+   * - L5
+     - An ONU ends a burst of 60 allocations of 18 words early, in its third
+       allocation's payload, with the line up, so the parse ends there and the
+       lane walks the 57 allocations left, handing each missing report as the
+       report queue takes it, about one a core cycle (see L1). The line falls
+       20 words (31 core cycles) into that walk. The specification keeps a
+       report for every allocation of such a burst, because its parse ended
+       while the line was up, and the new rule leaves such bursts unchanged,
+       but the skip no longer keeps the rest of the burst being read. If the
+       skip drops the allocations that the reader has not taken, about 20
+       missing reports and their ``RPT_TRUNC`` are lost without a count. If
+       the skip waits for the walk instead, the next header reaches the
+       tracker some 36 core cycles after the fall, later than the next
+       boundary after a reset of 16 line cycles at offset 0 (about 28). A
+       burst of 511 allocations stretches the window to about 510 core cycles
+       (330 line words) after the truncation. A burst ended by a second
+       delimiter walks the same way.
+     - medium
+     - Open. The rule must say how a walk that is running at the fall ends.
+       Either it is cut like the walk of an open burst, its remaining
+       allocations discarded without reports and the specification's handover
+       rule changed to match, or the skip keeps the rest of that burst and
+       the minimum line reset is derived again for a walk of 511 allocations.
+     - proposed ``sup_lane_cut`` case: a burst of 60 truncated by
+       ``phy_valid`` in its third allocation, the line down 20 words later
+   * - L6
+     - The line falls two line words after the first report word ``A + d``
+       of the fifth allocation of an open burst. The new rule hands that
+       allocation's report (``RPT_TRUNC``, one more in ``REPORTS`` and in the
+       CE counter) only when ``A + d`` came before the line went down, but the
+       samples still in the input FIFOs at the fall are emptied with them, so
+       whether the lane saw ``A + d`` depends on the crossing. Before the
+       change every allocation of the cut burst was reported, and the counts
+       did not depend on it. The specification gives no number of line words
+       before the fall that may be lost, so the model cannot tell whether to
+       expect the report.
+     - low
+     - Open. The specification states how many line words before the fall
+       may be lost with the input FIFOs, and leaves free the report of an
+       allocation whose ``A + d`` lies in them.
+     - none (the line reset tests place the reset in a quiet window)
+   * - L7
+     - A line reset falls just after the frame start of frame ``F`` has been
+       written to every input FIFO. Each FIFO brings its write pointer into
+       the core domain through its own synchronizer, and with asynchronous
+       clocks two of them can show the same write a core cycle apart. In the
+       cycle in which the reset empties the FIFOs, port 3's lane has taken
+       the entry and counted frame ``F``, but port 0's entry, which makes the
+       core's tick, is emptied. The specification lets the core miss that
+       tick, but lane 3 now counts one frame ahead of the core until a core
+       reset. It checks the bursts of each frame against the next frame's
+       map, stamps its reports with the next frame's number, and hands each
+       boundary to ingest one frame early, so the port's pass starts before
+       its frame has ended. A lane one frame behind instead holds every pass
+       for a frame, and every second tick is an overrun.
+     - high
+     - Open. Either every entry written before the fall reaches its lane
+       (the core side drains each FIFO and only the line side stops), or each
+       lane takes its frame count from the core's while the line is down,
+       when neither count can change.
+     - none in simulation, where every FIFO crossing takes the same time;
+       proposed ``up_input`` unit test with one FIFO's pointer synchronizer a
+       cycle slower and a line reset at each of the cycles around a frame
+       start
+   * - L8
+     - At lead 0 a line reset cuts frame ``F`` at a port, or ends it while
+       pass ``F`` runs. The map of frame ``F + 1`` is built by pass ``F``,
+       which for a cut port starts only at the fall, and a port's header is
+       written after its pass 1 (over 1,024 cycles at full size, more for
+       later ports). The boundary of ``F + 1`` comes about 28 core cycles
+       after the fall at offset 0 and at most about 6,350 at offset 4,095,
+       so frame ``F + 1`` is stale at every port whose pass 2 starts after
+       that boundary. The rule that the lane checks the next frame at every
+       port, whatever its offset, cannot hold at lead 0, and
+       ``line_reset_short_lead0`` already takes that frame as stale.
+     - low
+     - Open. The specification's rule for the minimum line reset names the
+       frame that must be checked as the first one whose header was in the
+       timeline FIFO at the fall.
+     - top test ``line_reset_short_lead0``
+   * - L9
+     - At lead 2 the reset falls in the quiet window at the end of frame
+       ``F - 1``, before the port's boundary of ``F``, and the map of frame
+       ``F`` holds no grants (an idle port or a withheld map: header, quiet
+       window and trailer). The reader, five records ahead, has already built
+       the header of frame ``F + 1``. As the design describes it, the tracker
+       discards every record already built, so that header goes too, while
+       the reader took ``F + 1`` last and raises no skip. Frame ``F + 1``
+       reaches the tracker without its header and is not checked, although
+       the reset did not end it, and its quiet window is not monitored.
+     - medium
+     - Open. The tracker discards only the records of the frames that the
+       reset ended, comparing each record's frame with the frame it holds,
+       and the design says so.
+     - proposed ``sup_lane`` case: a cut frame with no grants followed by a
+       full frame
