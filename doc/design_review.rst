@@ -276,9 +276,10 @@ that covers it.
        read it while reports of later frames arrive. Two slots chosen by
        parity cannot do this, and a third slot covers only one later frame,
        because every further reset of 16 line cycles during the pass starts
-       another. Either a report of a later frame must not replace an unread
-       report of frame ``F - 1``, or the specification must leave free whether
-       pass ``F`` sees such a report, with the model taking either outcome.
+       another. Either the table keeps both reports, that of frame ``F - 1``
+       until pass ``F`` reads it and the later one for the pass after, or the
+       specification leaves free whether pass ``F`` sees a report that a
+       later frame's report replaced, and the model takes either outcome.
      - top test ``line_reset_short@mid.1`` (in ``KNOWN_FAILING``); proposed
        ``dba`` unit test with a report of frame ``F + 1`` written to an
        allocation before pass ``F`` reads it
@@ -354,11 +355,11 @@ that covers it.
        the entry and counted frame ``F``, but port 0's entry, which makes the
        core's tick, is emptied. The specification lets the core miss that
        tick, but lane 3 now counts one frame ahead of the core until a core
-       reset. It checks the bursts of each frame against the next frame's
-       map, stamps its reports with the next frame's number, and hands each
-       boundary to ingest one frame early, so the port's pass starts before
-       its frame has ended. A lane one frame behind instead holds every pass
-       for a frame, and every second tick is an overrun.
+       reset. It checks every frame's bursts against the next frame's map,
+       so bursts are misclassified, reports fail and payload leaves under
+       the wrong allocations. A lane one frame behind checks against the
+       previous map and hands each boundary to ingest a frame late, so every
+       pass waits a frame for the port and every second tick is an overrun.
      - high
      - Open. Either every entry written before the fall reaches its lane
        (the core side drains each FIFO and only the line side stops), or each
