@@ -385,19 +385,3 @@ that covers it.
        frame that must be checked as the first one whose header was in the
        timeline FIFO at the fall.
      - top test ``line_reset_short_lead0``
-   * - L9
-     - At lead 2 the reset falls in the quiet window at the end of frame
-       ``F - 1``, before the port's boundary of ``F``, and the map of frame
-       ``F`` holds no grants (an idle port or a withheld map: header, quiet
-       window and trailer). The reader, five records ahead, has already built
-       the header of frame ``F + 1``. As the design describes it, the tracker
-       discards every record already built, so that header goes too, while
-       the reader took ``F + 1`` last and raises no skip. Frame ``F + 1``
-       reaches the tracker without its header and is not checked, although
-       the reset did not end it, and its quiet window is not monitored.
-     - medium
-     - Open. The tracker discards only the records of the frames that the
-       reset ended, comparing each record's frame with the frame it holds,
-       and the design says so.
-     - proposed ``sup_lane`` case: a cut frame with no grants followed by a
-       full frame
