@@ -76,7 +76,8 @@ Ports of several lanes are flat vectors, lane ``p`` in bits
      - in
      - 1
      - line
-     - line reset, active high, asserted asynchronously
+     - line reset, active high, asserted asynchronously, held for at least
+       ``LINE_RESET_MIN`` (see Resets)
    * - ``frame_start``
      - out
      - 1
@@ -253,7 +254,8 @@ Resets
 ~~~~~~
 
 Each reset input is asserted asynchronously and released through a
-synchronizer, two cycles of its own clock after the input falls.
+synchronizer, two cycles of its own clock after the input falls. ``line_rst``
+must be held high for at least ``LINE_RESET_MIN``, which is 16 line cycles.
 
 .. list-table::
    :header-rows: 1
@@ -283,11 +285,23 @@ synchronizer, two cycles of its own clock after the input falls.
        synchronized status (``STATUS.LINE_UP`` clear). Each lane closes an open
        burst as truncated, discards the timeline of every frame that has
        already begun and ends the port's frame for the pass (see Core frame
-       tick and the pass). Host accesses continue.
+       tick and the pass). An allocation of the open burst whose first report
+       word (position ``A + d``) arrived before the reset is handed to ingest
+       as usual, flagged missing when its second word did not arrive. The
+       burst's later allocations are discarded with the rest of the timeline
+       and hand no report, so they record no ``RPT_TRUNC`` and are not counted
+       in ``REPORTS``. Host accesses continue.
    * - line reset released
      - The frame timer starts at word 0 with a ``frame_start`` pulse. The core
        continues its frame numbering from where it was. Ticks, passes and maps
-       resume with the first frame start.
+       resume with the first frame start. After a reset of at least
+       ``LINE_RESET_MIN``, each enabled port's lane checks the port's next
+       frame, whatever the port's offset, however full the timelines of the
+       frames that the reset ended and wherever it cut a burst.
+
+A shorter line reset is outside this specification. The frame that follows it
+at a port may then be found stale and discarded unchecked, but no lane stops,
+and every later frame is checked.
 
 No port accepts a transfer while the logic behind it is in reset.
 
@@ -747,8 +761,10 @@ Report ingest
 
 For every allocation of every expected burst that is not missing, the supervisor
 hands the two words at positions ``A + d`` and ``A + 1 + d`` to ingest, with the
-frame number of the timeline frame and the expected global allocation index. The
-report is bad, and is discarded with a CE in the port's record, when (first
+frame number of the timeline frame and the expected global allocation index.
+The only exception is an allocation of a burst cut by a line reset whose word
+``A + d`` would have come after the reset, which hands no report (see Resets).
+The report is bad, and is discarded with a CE in the port's record, when (first
 match):
 
 .. list-table::
@@ -756,7 +772,8 @@ match):
 
    * - Condition
      - Code
-   * - either word was not received (truncated or overlapping burst cut it)
+   * - either word was not received (a truncated or overlapping burst or a
+       line reset cut it)
      - ``RPT_TRUNC``
    * - either word lies in an uncorrectable codeword
      - ``RPT_FEC``
