@@ -165,7 +165,6 @@ module eld_sup_lane #(
   wire                         lost_valid;
   wire [                 63:0] lost_addr;
   wire                         fall_valid;
-  wire                         cut_valid;
   wire [     `ELD_FRAME_W-1:0] fall_frame;
 
   // Parser outputs
@@ -273,9 +272,7 @@ module eld_sup_lane #(
       .s_tl_skip        (s_tl_skip),
       .line_fall        (line_fall),
       .ent_frame        (frame_count_reg),
-      .ent_port_frame   (port_frame_reg),
       .fall_valid       (fall_valid),
-      .cut_valid        (cut_valid),
       .fall_frame       (fall_frame),
       .m_rec_valid      (rec_valid),
       .m_rec_ready      (rec_ready),
@@ -363,7 +360,10 @@ module eld_sup_lane #(
       .wrec_withheld     (wrec_withheld),
       .wrec_frame        (wrec_frame),
       .fall_valid        (fall_valid),
-      .cut_valid         (cut_valid),
+      // The timeline skips a cut frame as any other ended frame
+      /* verilator lint_off PINCONNECTEMPTY */
+      .cut_valid         (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .fall_frame        (fall_frame)
   );
 

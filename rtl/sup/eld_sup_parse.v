@@ -231,6 +231,9 @@ module eld_sup_parse #(
           word_next = {POS_X_W{1'b0}};
           started_next = 1'b0;
         end
+        // End the walk early. A walk that the line cuts reports only an
+        // allocation whose first report word came, and drains the rest of its
+        // burst without reports.
         if (terminate) begin
           class_fire = 1'b1;
           close_now  = started_reg && !cut_reg;
@@ -239,12 +242,13 @@ module eld_sup_parse #(
             flush_next = 1'b1;
           end else begin
             alc_ready = 1'b1;
-            report_missing_now = !report_word && (word_reg <= REPORT_LAST);
+            report_missing_now = !report_word &&
+                (line_fall ? (word_reg == REPORT_LAST) : (word_reg <= REPORT_LAST));
             if (alc_last) begin
               state_next = STATE_IDLE;
             end else begin
               state_next = STATE_DRAIN;
-              flush_next = 1'b1;
+              flush_next = !line_fall;
             end
           end
           if (hand_walk) begin

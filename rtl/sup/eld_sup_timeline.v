@@ -16,9 +16,7 @@ module eld_sup_timeline #(
     output wire                    s_tl_skip,
     input  wire                    line_fall,
     input  wire [`ELD_FRAME_W-1:0] ent_frame,
-    input  wire [`ELD_FRAME_W-1:0] ent_port_frame,
     input  wire                    fall_valid,
-    input  wire                    cut_valid,
     input  wire [`ELD_FRAME_W-1:0] fall_frame,
     output wire                    m_rec_valid,
     input  wire                    m_rec_ready,
@@ -162,7 +160,6 @@ module eld_sup_timeline #(
   reg                     last_header_reg;
   reg                     last_burst_reg;
   reg                     skip_frame_reg;
-  reg                     skip_cut_reg;
   reg                     skipping_reg;
   // Only the sign of each frame difference is used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -171,11 +168,8 @@ module eld_sup_timeline #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire                    ended_now;
   wire                    ended;
-  wire                    cut_now;
-  wire                    cut_later;
   wire                    in_is_header;
   wire                    in_is_window;
-  wire                    in_is_alloc;
   wire                    in_is_burst;
   wire                    skip_start;
   wire                    skipping;
@@ -227,24 +221,20 @@ module eld_sup_timeline #(
   // the 772 of a full frame go in a few cycles instead of one a cycle, and the
   // next frame's header is at hand by its boundary. A window after the header is
   // kept for its ranging outcome. A burst keeps its first allocation, so the
-  // parser never waits for one that was skipped. In a running frame the skip
-  // starts only at a descriptor that is not an allocation, so a walk cut by the
-  // reset still reports every allocation of its burst as missing. A burst that
-  // has not yet become a record is dropped with its allocations.
+  // parser never waits for one that was skipped. The rest of a burst whose walk
+  // the reset cut is skipped as well, because those allocations take no report.
+  // A burst that has not yet become a record is dropped with its allocations.
   assign in_is_burst = s_tl_data[`ELD_TL_BURST];
   assign in_is_header = !in_is_burst && (s_tl_data[`ELD_TL_KIND_MSB:`ELD_TL_KIND_LSB] == `ELD_TL_HEADER);
   assign in_is_window = !in_is_burst && (s_tl_data[`ELD_TL_KIND_MSB:`ELD_TL_KIND_LSB] == `ELD_TL_WINDOW);
-  assign in_is_alloc = !in_is_burst && (s_tl_data[`ELD_TL_KIND_MSB:`ELD_TL_KIND_LSB] == `ELD_TL_ALLOC);
 
   assign fall_ahead_now = ent_frame - frame_reg;
   assign fall_ahead = fall_frame - frame_reg;
   assign ended_now = line_fall && !fall_ahead_now[`ELD_FRAME_W-1];
   assign ended = fall_valid && !fall_ahead[`ELD_FRAME_W-1];
-  assign cut_now = line_fall && (frame_reg == ent_frame) && (ent_frame != ent_port_frame);
-  assign cut_later = cut_valid && (frame_reg == fall_frame);
 
   assign skip_start = skip_frame_reg && !skipping_reg && (!last_header_reg || (s_tl_valid && !in_is_window)) &&
-      ((desc_valid_reg && is_burst && !desc_done) || (skip_cut_reg ? !last_burst_reg : (s_tl_valid && !in_is_alloc)));
+      ((desc_valid_reg && is_burst && !desc_done) || !last_burst_reg);
   assign skipping = skipping_reg || skip_start;
   assign s_tl_skip = skipping;
   assign desc_drop = skipping && desc_valid_reg && is_burst && !desc_done;
@@ -259,7 +249,6 @@ module eld_sup_timeline #(
       last_header_reg <= 1'b0;
       last_burst_reg <= 1'b0;
       skip_frame_reg <= 1'b0;
-      skip_cut_reg <= 1'b0;
       skipping_reg <= 1'b0;
     end else begin
       if (desc_take) begin
@@ -269,14 +258,10 @@ module eld_sup_timeline #(
       if (desc_take && in_is_header) begin
         frame_valid_reg <= 1'b1;
         skip_frame_reg <= 1'b0;
-        skip_cut_reg <= 1'b0;
         skipping_reg <= 1'b0;
       end else begin
         if (frame_valid_reg && (ended_now || ended)) begin
           skip_frame_reg <= 1'b1;
-        end
-        if (frame_valid_reg && (cut_now || cut_later)) begin
-          skip_cut_reg <= 1'b1;
         end
         if (skip_start) begin
           skipping_reg <= 1'b1;
