@@ -182,6 +182,38 @@ module eld_sup_track_checker (
 
 endmodule
 
+module eld_sup_timeline_checker #(
+    parameter int SKIP_WAIT_LIMIT = 8
+) (
+    input logic clk,
+    input logic rst,
+    input logic s_tl_valid,
+    input logic skip_frame_reg,
+    input logic skipping_reg
+);
+
+  int skip_wait;
+
+  // Count the cycles that a due skip waits while the FIFO offers a descriptor
+  always_ff @(posedge clk) begin
+    if (rst || !skip_frame_reg || skipping_reg) begin
+      skip_wait <= 0;
+    end else if (s_tl_valid) begin
+      skip_wait <= skip_wait + 1;
+    end
+  end
+
+  // A due skip waits only for the window after a header or for the first allocation
+  // of a burst that is already a record, never for the rest of a burst whose walk the
+  // line reset cut, which the parser drains without reports
+  a_skip_prompt :
+  assert property (@(posedge clk) disable iff (rst) skip_wait <= SKIP_WAIT_LIMIT);
+
+  c_skip_waits :
+  cover property (@(posedge clk) disable iff (rst) skip_wait > 1);
+
+endmodule
+
 module eld_sup_window_checker (
     input logic       clk,
     input logic       rst,

@@ -155,6 +155,14 @@ bind eld_sup_window eld_sup_window_checker u_window_checker (
     .disc_valid_reg   (disc_valid_reg)
 );
 
+bind eld_sup_timeline eld_sup_timeline_checker u_timeline_checker (
+    .clk           (clk),
+    .rst           (rst),
+    .s_tl_valid    (s_tl_valid),
+    .skip_frame_reg(skip_frame_reg),
+    .skipping_reg  (skipping_reg)
+);
+
 bind eld_sup_track eld_sup_track_checker u_track_checker (
     .clk          (clk),
     .rst          (rst),
