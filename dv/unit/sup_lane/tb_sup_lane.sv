@@ -3,14 +3,19 @@
 `include "eld_defs.vh"
 
 module tb_sup_lane #(
-    // Run only the cut walk of a long burst
-    parameter bit CUT_BURST = 1'b0
+    // Run only the cut walks of long bursts
+    parameter bit CUT_BURST   = 1'b0,
+    // A frame of 12,000 words holds a burst of 500 allocations
+    parameter int FRAME_WORDS = 3000
 );
 
   localparam int PORT = 3;
-  localparam int FRAME_WORDS = 3000;
   localparam int OFFSET = 5;
-  localparam int MAX_FRAMES = 64;
+
+  // The shortest line reset of the specification, 16 line cycles, lasts 24.7 core
+  // cycles (16 x 480 / 311.04). Resets of 24 or more core cycles must leave the next
+  // frame's header and first record at the tracker before its boundary.
+  localparam int MIN_RESET_CYCLES = 24;
 
   // Payload channel item kinds
   localparam int PL_WORD = 0;
@@ -330,8 +335,16 @@ module tb_sup_lane #(
       .outcome_ierr_reg (outcome_ierr_reg),
       .disc_valid_reg   (disc_valid_reg)
   );
+
+  bind eld_sup_timeline eld_sup_timeline_checker u_timeline_checker (
+      .clk           (clk),
+      .rst           (rst),
+      .s_tl_valid    (s_tl_valid),
+      .skip_frame_reg(skip_frame_reg),
+      .skipping_reg  (skipping_reg)
+  );
   
-bind eld_sup_track eld_sup_track_checker u_track_checker (
+  bind eld_sup_track eld_sup_track_checker u_track_checker (
       .clk          (clk),
       .rst          (rst),
       .state_reg    (state_reg),
@@ -369,6 +382,9 @@ bind eld_sup_track eld_sup_track_checker u_track_checker (
   int seen_reports;
   int seen_missing;
   int cut_reports;
+  int cut_discards;
+  int boundary_offset;
+  int alloc_len_max;
   int seen_payload;
   int seen_events;
   int seen_window;
@@ -463,7 +479,7 @@ bind eld_sup_track eld_sup_track_checker u_track_checker (
     b.x = b.s + pre + dcode;
     for (int j = 0; j < allocs; j++) begin
       int len;
-      len = $urandom_range(16, 40);
+      len = $urandom_range(16, alloc_len_max);
       b.alloc_id.push_back(next_alloc);
       next_alloc = (next_alloc + 1) % 1024;
       b.alloc_start.push_back(cursor);
@@ -598,7 +614,7 @@ bind eld_sup_track eld_sup_track_checker u_track_checker (
       entry[`ELD_LINE_FEC_CORR_LSB+:4] = 4'(corrected[t]);
       entry[`ELD_LINE_FEC_UNCORR] = uncorr[t];
       entry[`ELD_LINE_BOUNDARY] = (t == 0);
-      entry[`ELD_LINE_FRAME_START] = (t == FRAME_WORDS - OFFSET);
+      entry[`ELD_LINE_FRAME_START] = (t == (FRAME_WORDS - boundary_offset) % FRAME_WORDS);
       fr.entries[t] = entry;
     end
   endfunction
@@ -889,6 +905,12 @@ bind eld_sup_track eld_sup_track_checker u_track_checker (
           report_item_t r;
           w0 = b.alloc_start[a] + d;
           w1 = w0 + 1;
+          // An allocation whose first report word comes after the line went down is
+          // discarded without a report
+          if (line_end && w0 >= walk_end) begin
+            cut_discards++;
+            continue;
+          end
           got0 = (w0 < parse_end);
           got1 = (w1 < parse_end);
           // Take each word from the line, received or not, and zero from where the line went down
@@ -1113,27 +1135,73 @@ bind eld_sup_track eld_sup_track_checker u_track_checker (
     end
   end
 
-  // Report how soon after a line fall the next header and boundary reach the tracker
+  // Time the next header, its first record and the boundary from each line fall the
+  // lane sees. The header is the last one the tracker takes before the boundary, or
+  // holds at the fall, and the first record the next one it holds behind that header.
   int cycle_count;
   int fall_cycle;
+  int header_cycle;
+  int record_cycle;
+  int line_down_cycles;
+  int fall_down;
+  int worst_header;
+  int worst_record;
+  int least_boundary;
   bit fall_open;
+  bit record_due;
   bit line_up_seen;
+
+  function automatic void note_fall_result(int boundary_cycle);
+    int header_after;
+    int record_after;
+    int boundary_after;
+    header_after = (header_cycle < 0) ? -1 : header_cycle - fall_cycle;
+    record_after = (record_cycle < 0) ? -1 : record_cycle - fall_cycle;
+    boundary_after = boundary_cycle - fall_cycle;
+    $display("  line down %0d cycles: header after %0d, first record after %0d, boundary after %0d cycles",
+             fall_down, header_after, record_after, boundary_after);
+    if (fall_down < MIN_RESET_CYCLES) return;
+    if (header_cycle < 0 || record_cycle < 0 || header_after >= boundary_after || record_after >= boundary_after) begin
+      $error("after a line reset of %0d cycles the header (%0d) or first record (%0d) is not ahead of the boundary (%0d)",
+             fall_down, header_after, record_after, boundary_after);
+      errors++;
+    end
+    if (header_after > worst_header) worst_header = header_after;
+    if (record_after > worst_record) worst_record = record_after;
+    if (least_boundary < 0 || boundary_after < least_boundary) least_boundary = boundary_after;
+  endfunction
+
   always @(posedge clk) begin
     cycle_count++;
     line_up_seen <= line_up;
     if (rst) begin
-      fall_open <= 1'b0;
+      fall_open  <= 1'b0;
+      record_due <= 1'b0;
     end else begin
+      // A header that the tracker already holds counts from the fall
       if (line_up_seen && !line_up) begin
         fall_cycle = cycle_count;
+        fall_down = line_down_cycles;
+        header_cycle = (u_dut.u_track.state_reg == 3'd1) ? cycle_count : -1;
+        record_cycle = (header_cycle >= 0 && u_dut.u_track.rec_valid) ? cycle_count : -1;
         fall_open <= 1'b1;
-      end
-      if (fall_open && u_dut.u_track.take_header && line_up)
-        $display("  header of frame %0d taken %0d cycles after the line fall", u_dut.u_track.rec_frame,
-                 cycle_count - fall_cycle);
-      if (fall_open && u_dut.u_track.boundary) begin
-        $display("  boundary %0d cycles after the line fall", cycle_count - fall_cycle);
-        fall_open <= 1'b0;
+        record_due <= (header_cycle >= 0 && record_cycle < 0);
+      end else begin
+        if (fall_open && u_dut.u_track.take_header) begin
+          header_cycle = cycle_count;
+          record_cycle = -1;
+          record_due <= 1'b1;
+        end
+        if (record_due && !u_dut.u_track.take_header && u_dut.u_track.rec_valid
+            && (u_dut.u_track.state_reg == 3'd1 || u_dut.u_track.state_reg == 3'd2)) begin
+          record_cycle = cycle_count;
+          record_due <= 1'b0;
+        end
+        if (fall_open && u_dut.u_track.boundary) begin
+          note_fall_result(cycle_count);
+          fall_open <= 1'b0;
+          record_due <= 1'b0;
+        end
       end
     end
   end
@@ -1155,7 +1223,7 @@ bind eld_sup_track eld_sup_track_checker u_track_checker (
       next_push++;
     end
     repeat (50) @(negedge clk);
-    for (int i = 0; i < OFFSET; i++) begin
+    for (int i = 0; i < boundary_offset; i++) begin
       logic [`ELD_LINE_ENTRY_W-1:0] entry;
       entry = '0;
       entry[`ELD_LINE_FRAME_START] = (i == 0);
@@ -1179,7 +1247,8 @@ bind eld_sup_track eld_sup_track_checker u_track_checker (
       end
       $display("[%0t] frame %0d%s%s%s%s", $time, fr.number,
                fr.never ? " (cut before its boundary)" : fr.checked ? "" : " (stale)",
-               fr.cut < FRAME_WORDS ? $sformatf(" (line down at %0d for %0d cycles)", fr.cut, fr.down) : "",
+               fr.cut < FRAME_WORDS ? $sformatf(" (line down at %0d for %0d cycles, boundary offset %0d)", fr.cut,
+                                                fr.down, boundary_offset) : "",
                fr.window_len > 0 ? $sformatf(" (window %0d)", fr.window_len) : "",
                fr.bursts.size() > 0 ? $sformatf(" (%0d bursts)", fr.bursts.size()) : "");
       if (fr.never) continue;
@@ -1196,11 +1265,12 @@ bind eld_sup_track eld_sup_track_checker u_track_checker (
       end
       if (fr.cut < FRAME_WORDS) begin
         repeat (fr.settle) @(negedge clk);
+        line_down_cycles = fr.down;
         line_up = 1'b0;
         repeat (fr.down) @(negedge clk);
         line_up = 1'b1;
         repeat (fr.settle / 2) @(negedge clk);
-        for (int i = 0; i < OFFSET; i++) begin
+        for (int i = 0; i < boundary_offset; i++) begin
           logic [`ELD_LINE_ENTRY_W-1:0] entry;
           entry = '0;
           entry[`ELD_LINE_FRAME_START] = (i == 0);
@@ -1229,6 +1299,11 @@ bind eld_sup_track eld_sup_track_checker u_track_checker (
     spill_word.delete();
     expected_ranged = 0;
     expected_failed = 0;
+    boundary_offset = OFFSET;
+    alloc_len_max = 40;
+    worst_header = 0;
+    worst_record = 0;
+    least_boundary = -1;
     repeat (5) @(negedge clk);
     rst = 1'b0;
     repeat (5) @(negedge clk);
@@ -1281,6 +1356,10 @@ bind eld_sup_track eld_sup_track_checker u_track_checker (
         errors);
     foreach (class_seen[code]) $display("  class %h: %0d bursts", code, class_seen[code]);
     class_seen.delete();
+    if (least_boundary >= 0) begin
+      $display("  after line resets of %0d cycles or more: header after at most %0d, first record after at most %0d, boundary after at least %0d cycles",
+               MIN_RESET_CYCLES, worst_header, worst_record, least_boundary);
+    end
     if (on_time_before < 0) expected_on_time = 0;
   endtask
 
@@ -1713,12 +1792,16 @@ bind eld_sup_track eld_sup_track_checker u_track_checker (
     frames.push_back(fr);
 
     cut_reports = 0;
+    cut_discards = 0;
     evaluate_all();
 
-    // The line drops must leave reports with words never reached
-    $display("phase B: %0d reports lie past a line drop", cut_reports);
-    if (cut_reports < 4) begin
-      $error("phase B: only %0d reports lie past a line drop", cut_reports);
+    // The line drops must leave a report with its second word never reached, and
+    // allocations after the drop that take no report
+    $display("phase B: %0d reports lie across a line drop and %0d allocations after one", cut_reports,
+             cut_discards);
+    if (cut_reports < 1 || cut_discards < 4) begin
+      $error("phase B: only %0d reports across a line drop and %0d allocations after one", cut_reports,
+             cut_discards);
       errors++;
     end
 
@@ -1868,10 +1951,10 @@ bind eld_sup_track eld_sup_track_checker u_track_checker (
     // from the shortest that leaves the lane 12 cycles to the next boundary to a long one
     downs = '{6, 8, 16, 30};
     foreach (downs[i]) begin
-      for (int k = 1; k < OFFSET; k += (i == downs.size() - 1) ? 1 : 2) begin
+      for (int k = 1; k < boundary_offset; k += (i == downs.size() - 1) ? 1 : 2) begin
         fr = new_frame(0, 0);
         fill_random(fr);
-        fr.cut = FRAME_WORDS - OFFSET + k;
+        fr.cut = FRAME_WORDS - boundary_offset + k;
         fr.down = downs[i];
         fr.settle = 2;
         frames.push_back(fr);
@@ -1908,7 +1991,7 @@ bind eld_sup_track eld_sup_track_checker u_track_checker (
     // A reset of one cycle still closes the cut frame with its boundary marker
     fr = new_frame(0, 0);
     fill_random(fr);
-    fr.cut = FRAME_WORDS - OFFSET + 2;
+    fr.cut = FRAME_WORDS - boundary_offset + 2;
     fr.down = 1;
     fr.settle = 20;
     frames.push_back(fr);
@@ -1956,47 +2039,166 @@ bind eld_sup_track eld_sup_track_checker u_track_checker (
     finish_phase("phase E, cut walk with no later header", 0);
   endtask
 
-  // A line reset cuts the walk of a burst of 60 allocations at its third, and the
-  // next frame, whose boundary comes about 45 cycles after the fall, must be checked
+  // Phase F: line resets of the specification's minimum at boundary offsets of 0 to 4
+  // words. The lane sees 16 line cycles as 24 or 25 core cycles, and the boundary
+  // entries follow the line's return at once. The ended frames carry a full timeline,
+  // a walk cut in a burst of two or of 60 allocations, or a frame cut before the
+  // boundary, and the next frame must be checked.
+  task automatic phase_f();
+    frame_t fr;
+    burst_t b;
+    int offsets[$];
+    offsets = '{0, 2, 4};
+    foreach (offsets[o]) begin
+      guard = 16;
+      release_words = 4;
+      margin = 8;
+      tolerance = 2;
+      filter = 32;
+      rogue_count = 2;
+      quiet = 2 * filter + 2 * margin + 16;
+      reset_lane();
+      boundary_offset = offsets[o];
+      expected_on_time = 0;
+
+      fr = new_frame(0, 0);
+      fill_random(fr);
+      frames.push_back(fr);
+
+      for (int down = MIN_RESET_CYCLES; down <= MIN_RESET_CYCLES + 1; down++) begin
+        // Full timeline with the walk of a burst cut in its payload or between its report words
+        fr = new_frame(40, `ELD_WIN_RANGING);
+        fr.window_onu = 50 + down;
+        while (fr.bursts.size() < 256) b = add_burst(fr, 4, 0, 2, 0);
+        b = fr.bursts[3+4*o+2*(down-MIN_RESET_CYCLES)];
+        fr.cut = (down == MIN_RESET_CYCLES) ? b.alloc_start[0] + b.offset + 9 : b.alloc_start[1] + b.offset + 1;
+        fr.down = down;
+        fr.settle = 1;
+        frames.push_back(fr);
+
+        fr = new_frame(0, 0);
+        fill_random(fr);
+        frames.push_back(fr);
+
+        // Walk of a burst of 60 allocations cut at its 21st
+        fr = new_frame(0, 0);
+        b = add_burst(fr, 4, 0, 60, 0);
+        fr.cut = b.alloc_start[20] + b.offset + 9;
+        fr.down = down;
+        fr.settle = 1;
+        frames.push_back(fr);
+
+        fr = new_frame(0, 0);
+        fill_random(fr);
+        frames.push_back(fr);
+
+        // A frame cut before the boundary, whose next frame carries a full timeline
+        if (boundary_offset >= 2) begin
+          fr = new_frame(0, 0);
+          fill_random(fr);
+          fr.cut = FRAME_WORDS - boundary_offset + 1 + (down - MIN_RESET_CYCLES) * (boundary_offset - 2);
+          fr.down = down;
+          fr.settle = 1;
+          frames.push_back(fr);
+
+          fr = new_frame(40, `ELD_WIN_RANGING);
+          fr.window_onu = 60 + down;
+          while (fr.bursts.size() < 256) b = add_burst(fr, 4, 0, 2, 0);
+          fr.never = 1'b1;
+          fr.checked = 1'b0;
+          frames.push_back(fr);
+
+          fr = new_frame(0, 0);
+          fill_random(fr);
+          frames.push_back(fr);
+        end
+      end
+
+      evaluate_all();
+      run_frames(0);
+      finish_phase($sformatf("phase F, boundary offset %0d", boundary_offset), 0);
+    end
+  endtask
+
+  // Line resets cut the walks of bursts of 60 and of 500 allocations at different
+  // allocations: in a payload, between the report words and at the first report word.
+  // The rest of each burst takes no report, and the next frame must be checked.
   task automatic phase_cut_burst();
     frame_t fr;
     burst_t b;
-    guard = 16;
-    release_words = 4;
-    margin = 8;
-    tolerance = 2;
-    filter = 32;
-    rogue_count = 2;
-    quiet = 2 * filter + 2 * margin + 16;
-    reset_lane();
-    expected_on_time = 0;
+    int offsets[$];
+    int cut_allocs[$];
+    int long_cut_allocs[$];
+    offsets = '{OFFSET, 0};
+    cut_allocs = '{0, 2, 31, 59};
+    long_cut_allocs = '{2, 250, 498};
+    foreach (offsets[o]) begin
+      int downs[$];
+      int count;
+      guard = 16;
+      release_words = 4;
+      margin = 8;
+      tolerance = 2;
+      filter = 32;
+      rogue_count = 2;
+      quiet = 2 * filter + 2 * margin + 16;
+      reset_lane();
+      boundary_offset = offsets[o];
+      expected_on_time = 0;
+      cut_discards = 0;
+      downs = '{30, MIN_RESET_CYCLES, MIN_RESET_CYCLES + 1};
+      count = 0;
 
-    fr = new_frame(0, 0);
-    fill_random(fr);
-    frames.push_back(fr);
+      fr = new_frame(0, 0);
+      fill_random(fr);
+      frames.push_back(fr);
 
-    fr = new_frame(0, 0);
-    b = add_burst(fr, 4, 0, 60, 0);
-    fr.cut = b.alloc_start[2] + b.offset + 9;
-    fr.down = 30;
-    fr.settle = 2;
-    frames.push_back(fr);
+      foreach (cut_allocs[i]) begin
+        for (int w = 0; w < 3; w++) begin
+          fr = new_frame(0, 0);
+          b = add_burst(fr, 4, 0, 60, 0);
+          fr.cut = b.alloc_start[cut_allocs[i]] + b.offset + ((w == 0) ? 9 : (w == 1) ? 1 : 0);
+          fr.down = downs[count%3];
+          fr.settle = (fr.down < 30) ? 1 : 2;
+          count++;
+          frames.push_back(fr);
 
-    fr = new_frame(0, 0);
-    fill_random(fr);
-    frames.push_back(fr);
+          fr = new_frame(0, 0);
+          fill_random(fr);
+          frames.push_back(fr);
+        end
+      end
 
-    fr = new_frame(0, 0);
-    fill_random(fr);
-    frames.push_back(fr);
+      foreach (long_cut_allocs[i]) begin
+        alloc_len_max = 18;
+        fr = new_frame(0, 0);
+        b = add_burst(fr, 4, 0, 500, 0);
+        fr.cut = b.alloc_start[long_cut_allocs[i]] + b.offset + ((i == 1) ? 1 : 9);
+        fr.down = downs[count%3];
+        fr.settle = (fr.down < 30) ? 1 : 2;
+        count++;
+        frames.push_back(fr);
+        alloc_len_max = 40;
 
-    evaluate_all();
-    run_frames(0);
-    finish_phase("cut walk of a burst of 60", 0);
+        fr = new_frame(0, 0);
+        fill_random(fr);
+        frames.push_back(fr);
+      end
+
+      evaluate_all();
+      $display("cut walks, boundary offset %0d: %0d allocations after a line drop take no report",
+               boundary_offset, cut_discards);
+      run_frames(0);
+      finish_phase($sformatf("cut walks, boundary offset %0d", boundary_offset), 0);
+    end
   endtask
 
   initial begin
     errors = 0;
+    header_cycle = -1;
+    record_cycle = -1;
+    line_down_cycles = 0;
+    fall_down = 0;
     next_onu = 1;
     next_alloc = 0;
     rst = 1'b1;
@@ -2008,6 +2210,7 @@ bind eld_sup_track eld_sup_track_checker u_track_checker (
       phase_c();
       phase_d();
       phase_e();
+      phase_f();
       if (!seen_outcomes.exists(0) || !seen_outcomes.exists(`ELD_IERR_RNG_NONE)
           || !seen_outcomes.exists(`ELD_IERR_RNG_ONU) || !seen_outcomes.exists(`ELD_IERR_RNG_CRC)
           || !seen_outcomes.exists(`ELD_IERR_RNG_LOST)) begin

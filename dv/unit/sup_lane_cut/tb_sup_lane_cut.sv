@@ -1,9 +1,10 @@
-// Supervisor lane testbench, cut walk of a long burst
+// Supervisor lane testbench, cut walks of long bursts
 
 module tb_sup_lane_cut;
 
   tb_sup_lane #(
-      .CUT_BURST(1'b1)
+      .CUT_BURST  (1'b1),
+      .FRAME_WORDS(12000)
   ) u_tb ();
 
 endmodule
