@@ -158,10 +158,6 @@ MODEL_TESTS := model_tests model_loop
 # Tests that are known to fail, one a line with its reason in a comment above,
 # as a test id (unit-common_fifo.3-vl) or a pattern (unit-common_fifo.3-%)
 KNOWN_FAILING :=
-# A line reset that cuts the walk of a burst of 60 allocations starts the skip
-# only once the reader has passed the burst's rest, which drains as the report
-# queue takes the missing reports, so the next boundary comes ahead of them
-KNOWN_FAILING += unit-sup_lane_cut-%
 # After a line reset of 20 core cycles before a port boundary at 16 words (min) or 16 to 250 words
 # (mid), maps grant only fixed words where the model grants more: on min in the pass after the first
 # frame, on mid in the pass whose boundary the reset took. Not traced to the design or the model.
