@@ -135,32 +135,45 @@ global frame of the fall. The tracker holds that frame number from the fall to
 the next boundary. While the frame whose header the timeline reader took last
 is one of them, the reader raises ``tl_skip`` to the map unit, and the port's
 timeline FIFO drops every entry up to the next frame header (see Timeline
-FIFO). The reader keeps three kinds of entry from a skip:
+FIFO). The reader keeps two kinds of entry from a skip:
 
 * the window after a cut frame's header, so the lane records ``RNG_LOST`` for a
   ranging window in it,
 * the first allocation of a burst that is already a record, so the parser never
   waits for an allocation that was skipped (a burst still in the reader's
-  descriptor stage is dropped instead),
-* in the frame that was running, the rest of the allocations of the burst being
-  read, so a walk that the reset cut reports each of its allocations as
-  missing.
+  descriptor stage is dropped instead).
 
+A walk that the reset cuts hands a report only for the allocation whose first
+report word came before the fall, flagged missing when its second word did not
+come. The parser then drains the rest of the burst's allocations without
+reports, as it drains a discarded burst, so the skip starts as soon as the fall
+is seen, whatever walk was cut and however many allocations its burst has left.
 Once the skip has started and no descriptor is in the reader's stage, the
 allocation that the reader holds back is handed to the parser as the last of its
-burst. The skip takes only a header, and without this the parser's drain, with
-that allocation's missing report, would wait for a later map.
+burst. The skip takes only a header, and without this the parser's drain would
+wait for a later map. The timeline checker asserts that a skip that is due waits
+at most 8 cycles while the FIFO offers a descriptor (``a_skip_prompt``).
 
 The records already built (at most five, with up to seven allocations) are
 discarded by the tracker one a cycle, in parallel with the skip. The parser
 takes a drain behind the one it is doing, up to seven of them but never behind
 a walk that waits, so a discarded burst does not wait for the parser to become
-idle. In the ``sup_lane`` unit test, with a full timeline in the ended frame,
-the next frame's header reaches the tracker 9 core cycles after the lane sees
-the line fall, and its first record about 3 cycles later. The next boundary
-must therefore come at least 12 cycles after the fall, and the test keeps it 13
-or more. A shorter interval leaves the header stale or the run without its
-first record (see the known issues in the README).
+idle.
+
+The shortest line reset of the specification, 16 line cycles, lasts 24.7 core
+cycles. The ``sup_lane`` (phase F) and ``sup_lane_cut`` unit tests drive the
+lane directly with the line down for 24 or 25 core cycles and the boundary
+entries sent as soon as the line returns, at boundary offsets of 0, 2, 4 and 5
+words. The ended frames carry a full timeline, walks cut in bursts of 2, 60 and
+500 allocations (in a payload, between the report words and at the first
+report word), or a frame cut before the boundary. In these runs the next
+frame's header reached the tracker at most 10 core cycles after the lane saw the
+line fall and its first record at most 14 cycles after it, while the boundary
+came 25 cycles after the fall at the earliest. The testbench fails a reset of 24
+cycles or more whose header or first record is not at the tracker before the
+boundary. A shorter reset can bring the boundary ahead of them, and the frame is
+then found stale or its run starts without its first record (see the known
+issues in the README).
 
 Table controllers
 ~~~~~~~~~~~~~~~~~
@@ -278,14 +291,10 @@ header mark in bit 51 of the 64-bit word.
 
 After a line reset that cut frame ``F``, the marker lets pass 2 start before the
 lane has finished frame ``F - 1``. The reader has skipped the rest of ``F - 1``
-and of ``F`` within a few cycles of the fall, and the pass reaches its room check
-for the port only after it has read the port's allocations in pass 1 (at least
-one cycle each), so the FIFO then holds the header and window of ``F`` and at most
-frames ``F + 1`` and ``F + 2``. One case is slower. When the reset cuts a walk, the
-reader must first pass the rest of that burst's allocations, which the parser
-drains only as the report queue takes their missing reports, and the skip
-follows. A room check that comes before then, at lead 2 with full frames, can
-withhold the map of ``F + 3``.
+and of ``F`` within a few cycles of the fall, also when the reset cut a walk, and
+the pass reaches its room check for the port only after it has read the port's
+allocations in pass 1 (at least one cycle each), so the FIFO then holds the
+header and window of ``F`` and at most frames ``F + 1`` and ``F + 2``.
 
 The FIFO is ``eld_fifo_skip``, a show-ahead RAM FIFO like ``eld_fifo_ram`` with
 a skip. The map unit marks every header it writes, and the FIFO keeps the RAM

@@ -226,18 +226,21 @@ that covers it.
        A burst can have 511 allocations left, and every lane drains at once
        through ingest, so the interval needed grows to thousands of cycles.
      - medium
-     - Open. A counter from the cut burst's first to its last allocation
-       cannot stand for the skipped ones, because a burst's allocations need
-       not be consecutive (an allocation without a grant or two merged runs
-       leave gaps), so their numbers must still be read from the FIFO behind
-       the next header. Their missing reports, up to 511 a lane through one
-       ingest, must also reach ingest ahead of the next frame's reports.
-       Either a second read path in the timeline FIFO with a compact missing
-       report, or the interval stated in the specification's line reset rows.
-     - ``sup_lane_cut`` unit test (burst of 60 cut at its third, line down 30
-       cycles), listed in ``KNOWN_FAILING``: the next boundary came 38 cycles
-       after the fall, ahead of the missing reports. A burst of 511 does not
-       fit the testbench's frame.
+     - The specification now discards the cut burst's later allocations
+       without reports: only an allocation whose first report word came
+       before the reset hands a report. The parser drains the rest of the
+       burst without reports, and the timeline skip starts as soon as the
+       fall is seen, as it does for a cut frame, so it no longer waits for
+       the burst. The specification also sets a shortest line reset of 16
+       line cycles. The timeline checker asserts that a due skip waits at
+       most 8 cycles while the FIFO offers a descriptor.
+     - ``sup_lane_cut`` unit test, both simulators: bursts of 60 allocations
+       cut at their 1st, 3rd, 32nd and 60th and bursts of 500 cut at their
+       3rd, 251st and 499th, line down 24, 25 and 30 core cycles, boundary
+       offsets 5 and 0. ``sup_lane`` phase F: full timelines and bursts of 60
+       cut with the line down 24 or 25 cycles at offsets 0, 2 and 4. The next
+       header reached the tracker at most 10 cycles after the fall and its
+       first record at most 14, with the boundary 25 or more.
    * - L2
      - A line reset cuts the walk of a burst of 20 allocations at its third,
        with no later frame header in the timeline FIFO (at lead 0 before the

@@ -722,13 +722,8 @@ third ``RESULT`` line counts no pass that granted less than it owed).
 Known issues
 ~~~~~~~~~~~~
 
-The ``sup_lane_cut`` unit test is listed in ``KNOWN_FAILING``. A line reset
-cuts the walk of a burst of 60 allocations at its third, and the next boundary
-reaches ingest ahead of that burst's missing reports (see the README's known
-issue on a line reset just before a boundary).
-
 ``line_reset_short@min.1`` and ``line_reset_short@mid.1`` are listed in
-``KNOWN_FAILING`` as well. Before the
+``KNOWN_FAILING``. Before the
 timeline skip, after a line reset of 20 core cycles before a boundary at 16 or
 64 words (and 250 at ``mid``), the port judged none of the next frame's
 bursts and forwarded none of its payload. With the skip, on ``min``, every

@@ -21,10 +21,8 @@ failed its FEC.
 
 This is not release 1.0. Every feature below is built, and every target of
 the requirements has its figure in the results table, but a release must
-hold no known data loss, and two faults after a line reset can lose a frame:
-a reset that cuts a long walk, and one whose next boundary comes within 12
-core cycles of the fall. After a reset before a short boundary, a pass can
-also empty a report of the next frame and grant an allocation only its fixed
+hold no known data loss. After a line reset before a short boundary, a pass
+can empty a report of the next frame and grant an allocation only its fixed
 words, a case that the specification does not yet decide. The core clock
 misses at full size. These and the other open points are listed under
 [Known issues](#known-issues).
@@ -122,12 +120,8 @@ stands, the former on a min-set netlist of 136,944 cells.
 This list is kept current with the test lists in the Makefile. Tests listed in
 `KNOWN_FAILING` run in every CI pass and are reported, but do not fail it.
 
-Three tests are listed in `KNOWN_FAILING`:
+Two tests are listed in `KNOWN_FAILING`:
 
-- **`sup_lane_cut` (unit test, both simulators): a line reset that cuts a
-  long walk.** The next frame's boundary comes ahead of the cut burst's
-  missing reports, so that frame is not checked. See the known issue on a
-  line reset just before a boundary below.
 - **`line_reset_short@min.1` and `line_reset_short@mid.1`: the maps after a
   line reset before a short boundary.** See the known issue on line resets
   at a short offset below.
@@ -213,32 +207,20 @@ These weaknesses are known:
 - **Line reset just before a boundary.** A line reset ends the frame running
   at a port and cuts one that has started but not reached the port's boundary.
   The lane skips the rest of their timelines in the FIFO rather than draining
-  them. The next frame's header reaches the tracker 9 core cycles after the
-  lane sees the line fall, and its first record about 3 cycles later
-  (`sup_lane` unit test, with a full timeline in the ended frame, cut
-  positions swept between the frame start and the boundary, the line down for
-  6 to 30 cycles and once for 1 cycle, and the next boundary 13 to 45 cycles
-  after the fall). A
-  reset and a boundary offset that together bring the next boundary less than
-  12 core cycles after the fall, which only a reset of a few line cycles with
-  an offset of a word or two can do, still lose that frame: with the line down
-  for 2 cycles the boundary came 10 cycles after the fall, and the run started
-  without its first record (`a_timeline_ahead` failed). A boundary that comes
-  before the header makes the header stale, so the frame goes unchecked and
-  its payload is not forwarded. `line_reset_short` runs offsets down to 16
-  words (see below). After
-  a reset that cuts a walk, the skip waits until the reader has passed the
-  rest of that burst's allocations, which are drained as the report queue
-  takes their missing reports. With a burst of 60 allocations cut at its
-  third and the line down for 30 cycles, the next boundary came 38 cycles
-  after the fall and ahead of the cut burst's missing reports (`sup_lane_cut`
-  unit test, listed in `KNOWN_FAILING`). A burst can have 511 allocations
-  left, which the testbench's 3,000-word frame cannot hold. The skipped
-  allocations' numbers are needed for their reports and are not consecutive
-  in a burst, so a counter from the first to the last cannot stand for them.
-  At lead 2 with full frames a pass-2 room check that comes before the skip
-  can withhold a map (`MAP_WITHHELD`). This follows from the design and has
-  not been run.
+  them, including the rest of a burst whose walk the reset cut, which hands
+  no report. After a reset of the specification's minimum (16 line cycles,
+  driven as 24 or 25 core cycles) at boundary offsets of 0 to 5 words, the
+  next frame's header reached the tracker at most 10 core cycles after the
+  lane saw the line fall and its first record at most 14 cycles after it,
+  with the boundary 25 cycles or more after the fall (`sup_lane` phase F and
+  `sup_lane_cut`, with full timelines and walks cut in bursts of 2, 60 and
+  500 allocations). A shorter reset is outside the specification, and with
+  an offset of a word or two it can still lose that frame: with the line
+  down for 2 cycles the boundary came 10 cycles after the fall, and the run
+  started without its first record (`a_timeline_ahead` failed). A boundary
+  that comes before the header makes the header stale, so the frame goes
+  unchecked and its payload is not forwarded. `line_reset_short` runs
+  offsets down to 16 words (see below).
 - **Line reset before a boundary at a short offset.** `line_reset_short`
   cuts full frames with line resets before every port's boundary, port 0's
   at 16, 64, 250 and 499 words and each later port's 7 words further, at
