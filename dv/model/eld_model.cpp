@@ -851,6 +851,7 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
   const int64_t budget = sat0(static_cast<int64_t>(usable) - window);
   const int parity = (frame - 1) & 1;
   const uint32_t stamp_prev = (frame - 1) & 0xFF;
+  const uint32_t stamp_next = (frame + 1) & 0xFF;
   const int64_t time = tick_line_time_;
   const int rotation = r.rotation % count;
   const bool bank = r.active_bank;
@@ -1035,10 +1036,12 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
       item.refused = false;
     }
 
-  // State and report slot updates
+  // State and report slot updates. A report of frame F + 1 shares the slot's parity and is kept,
+  // so the outcome does not depend on whether ingest wrote it before or after the clear.
   for (auto& item : items) {
     int a = item.alloc;
-    slots[p][a][parity] = ReportSlot();
+    ReportSlot& cleared = slots[p][a][parity];
+    if (!(cleared.valid && cleared.stamp == stamp_next)) cleared = ReportSlot();
     if (!item.active) {
       if (item.state_bad) state[p][a] = StateEntry();
       continue;

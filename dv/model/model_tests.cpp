@@ -301,6 +301,140 @@ static void test_supervisor() {
   EXPECT_EQ(m.eqd_history[0][1].corrections.size(), 1, "drift sample for the early burst");
 }
 
+// One burst of ONU 0 holding the given allocations, each with its report and 20 payload words
+static MapFrame report_frame(uint32_t frame, const std::vector<int>& allocs, int start) {
+  MapFrame map;
+  map.port = 0;
+  map.frame = frame;
+  map.quiet_start = 38784;
+  map.quiet_len = 96;
+  MapBurst burst;
+  burst.onu = 0;
+  burst.start = start;
+  burst.pre = 4;
+  burst.delim = 1;
+  burst.first_alloc = 0;
+  burst.num_allocs = static_cast<int>(allocs.size());
+  map.bursts.push_back(burst);
+  int cursor = burst.delimiter_pos() + 1;
+  for (int a : allocs) {
+    MapAlloc alloc;
+    alloc.alloc = a;
+    alloc.onu = 0;
+    alloc.start = cursor;
+    alloc.len = 20;
+    map.allocs.push_back(alloc);
+    cursor += 22;
+  }
+  map.end = cursor;
+  return map;
+}
+
+// Samples of every burst of a map, shifted by offset, with a good report per allocation
+static std::vector<PhySample> burst_samples(const MapFrame& map, int offset, uint32_t occupancy) {
+  std::vector<PhySample> s(kFrameWords);
+  for (size_t b = 0; b < map.bursts.size(); ++b) {
+    const MapBurst& burst = map.bursts[b];
+    int x = burst.delimiter_pos();
+    int end = map.burst_end(b);
+    for (int q = burst.start; q < end + 2; ++q) s[q + offset].signal = true;
+    s[x + offset].delim = true;
+    for (int q = x + 1; q < end; ++q) {
+      s[q + offset].valid = true;
+      s[q + offset].data = q;
+    }
+    for (int i = 0; i < burst.num_allocs; ++i) {
+      const MapAlloc& alloc = map.allocs[burst.first_alloc + i];
+      uint32_t w0, w1;
+      make_report(alloc.alloc, occupancy + alloc.alloc, w0, w1);
+      s[alloc.start + offset].data = w0;
+      s[alloc.start + 1 + offset].data = w1;
+    }
+  }
+  return s;
+}
+
+// Pass F empties the slots of parity (F - 1) mod 2 but keeps a report of frame F + 1, whether
+// ingest wrote it before or after the clear
+static void test_slot_clear() {
+  std::printf("report slots: pass F keeps a frame F + 1 report written before or after its clear\n");
+  BuildParams params{1, 32, 64};
+  const uint32_t frame = 5;
+  const int parity = (frame - 1) & 1;
+  Model models[2] = {Model(params), Model(params)};
+  for (Model& m : models) {
+    m.set_init_done(true);
+    write_onu(m, 0, 0, 8, 1, 100);
+    for (int a = 0; a < 6; ++a) {
+      SlaEntry s;
+      s.fixed = 20;
+      s.assured = 400;
+      s.onu = 0;
+      s.enable = true;
+      write_sla(m, 0, a, s);
+    }
+    m.write(kPortBase + kPregCtrl, 1, 0xFF, 0);
+    m.write(kRegCommit, 1, 0xFF, 0);
+    m.write(kRegCtrl, 1 | (1u << 1), 0xFF, 0);
+    for (uint32_t f = 0; f < frame; ++f) {
+      m.frame_start(f * kFrameWords, f * kCoreCyclesPerFrame);
+      m.run_passes(f * kFrameWords);
+    }
+
+    // Reports of frame F - 1 and older, and a stale slot that only shares the parity
+    m.slots[0][0][parity] = ReportSlot{300, frame - 1, true};
+    m.slots[0][1][parity] = ReportSlot{310, frame - 3, true};
+    m.slots[0][4][parity] = ReportSlot{320, frame + 1, false};
+    m.slots[0][5][parity] = ReportSlot{330, frame + 3, true};
+  }
+
+  // Frame F + 1's reports of allocations 2 and 3, ahead of pass F in the first model only
+  MapFrame next = report_frame(frame + 1, {2, 3}, 40);
+  std::vector<PhySample> samples = burst_samples(next, 0, 700);
+  models[0].timeline[0][frame + 1] = next;
+  models[0].supervise(0, frame + 1, samples, (frame + 1) * kFrameWords);
+  EXPECT_EQ(models[0].slots[0][2][parity].stamp, frame + 1, "frame F + 1 report written before the pass");
+  for (Model& m : models) {
+    m.frame_start(frame * kFrameWords, frame * kCoreCyclesPerFrame);
+    m.run_passes(frame * kFrameWords);
+  }
+  models[1].timeline[0][frame + 1] = next;
+  models[1].supervise(0, frame + 1, samples, (frame + 1) * kFrameWords);
+
+  for (int order = 0; order < 2; ++order) {
+    const Model& m = models[order];
+    const std::string when = order == 0 ? " (written before the clear)" : " (written after the clear)";
+    EXPECT_EQ(m.state[0][0].occ, 300, ("frame F - 1 report read by pass F" + when).c_str());
+    EXPECT_EQ(m.slots[0][0][parity].valid, 0, ("frame F - 1 report emptied" + when).c_str());
+    EXPECT_EQ(m.slots[0][1][parity].valid, 0, ("frame F - 3 report emptied" + when).c_str());
+    EXPECT_EQ(m.slots[0][4][parity].pack(), 0, ("invalid slot stamped F + 1 emptied" + when).c_str());
+    EXPECT_EQ(m.slots[0][5][parity].valid, 0, ("frame F + 3 stamp emptied" + when).c_str());
+    for (int a = 2; a < 4; ++a) {
+      EXPECT_EQ(m.slots[0][a][parity].valid, 1, ("frame F + 1 report kept" + when).c_str());
+      EXPECT_EQ(m.slots[0][a][parity].stamp, frame + 1, ("frame F + 1 stamp kept" + when).c_str());
+      EXPECT_EQ(m.slots[0][a][parity].occupancy, 700u + a, ("frame F + 1 occupancy kept" + when).c_str());
+    }
+  }
+  for (int a = 0; a < 6; ++a)
+    EXPECT_EQ(models[0].slots[0][a][parity].pack(), models[1].slots[0][a][parity].pack(),
+              "slot the same in either order");
+
+  // Pass F + 2 takes the kept reports as fresh, the same in either order
+  for (Model& m : models)
+    for (uint32_t f = frame + 1; f <= frame + 2; ++f) {
+      m.frame_start(f * kFrameWords, f * kCoreCyclesPerFrame);
+      m.run_passes(f * kFrameWords);
+    }
+  for (int order = 0; order < 2; ++order)
+    for (int a = 2; a < 4; ++a) {
+      EXPECT_EQ(models[order].state[0][a].age, 0, "kept report fresh in pass F + 2");
+      EXPECT_EQ(models[order].state[0][a].occ, 700u + a, "kept report's occupancy in pass F + 2");
+      EXPECT_EQ(models[order].slots[0][a][parity].valid, 0, "kept report emptied by pass F + 2");
+    }
+  EXPECT_EQ(models[0].timeline[0][frame + 4].descriptors() == models[1].timeline[0][frame + 4].descriptors(), 1,
+            "map of pass F + 2 the same in either order");
+}
+
 // Place a window response with its delimiter at window position xr, over two frames
 static void put_response(std::vector<PhySample>& own, std::vector<PhySample>& next, int xr,
                          const std::vector<uint32_t>& words) {
@@ -591,6 +725,7 @@ int main() {
   test_lost_event();
   test_lost_events_register();
   test_supervisor();
+  test_slot_clear();
   test_windows();
   test_window_rogue();
   std::printf("model unit tests: %d checks, %d failed\n", checks, failures);
