@@ -763,8 +763,13 @@ void Harness::line_reset_assert() {
       for (uint32_t f = hooked || g == 0 ? g : g - 1; f <= g; ++f) {
         auto found = recorded.find({p, f});
         int64_t boundary = frame_start_time.count(f) ? frame_start_time[f] + offset[p] : 0;
+
+        // Cut the port's frame in progress at the word driven but not yet sampled
+        int cut = kFrameWords;
+        if (f == g && line_position >= offset[p]) cut = line_position - offset[p];
+        if (f + 1 == g && line_position < offset[p]) cut = line_position + kFrameWords - offset[p];
         if (f < g || line_position >= offset[p])
-          model.supervise(p, f, found == recorded.end() ? kEmpty : found->second, boundary);
+          model.supervise(p, f, found == recorded.end() ? kEmpty : found->second, boundary, cut);
         else
           model.timeline[p].erase(f);
         if (found != recorded.end()) recorded.erase(found);

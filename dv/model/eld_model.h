@@ -255,9 +255,11 @@ class Model {
                                  uint64_t lost_delta, uint64_t* expected = nullptr) const;
   void advance_core(int64_t now_core);
 
-  // Supervision of one finished port frame, then the passes of the current frame
+  // Supervision of one finished port frame, then the passes of the current frame. A line reset
+  // that ends the frame at position cut leaves the words from cut on unreceived: a burst open
+  // there is closed as truncated and the bursts after it are discarded.
   void supervise(int port, uint32_t frame, const std::vector<PhySample>& samples,
-                 int64_t boundary_time);
+                 int64_t boundary_time, int cut = kFrameWords);
   void run_passes(int64_t now_line);
 
   // Whether a tick that came within PASS_CYCLES of the previous one was an overrun

@@ -133,9 +133,15 @@ void Model::close_window(int p, OpenWindow& window, const std::vector<PhySample>
   window = OpenWindow();
 }
 
-void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& samples,
-                      int64_t boundary_time) {
+void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& received,
+                      int64_t boundary_time, int cut) {
   auto found = timeline[p].find(frame);
+
+  // Drop the words from the cut on
+  std::vector<PhySample> trimmed;
+  const bool was_cut = cut < kFrameWords;
+  if (was_cut) trimmed.assign(received.begin(), received.begin() + std::min<size_t>(received.size(), std::max(cut, 0)));
+  const std::vector<PhySample>& samples = was_cut ? trimmed : received;
 
   // Finish a window begun in the previous frame with its remainder, or lose the remainder
   OpenWindow& open = open_window_[p];
@@ -241,6 +247,9 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& sampl
         found_delim = true;
         break;
       }
+
+    // Discard a burst whose search had not ended when the line went down
+    if (!found_delim && x + margin >= cut) break;
     if (!found_delim) {
       outcome.cls = kMissing;
       outcomes.push_back(outcome);
@@ -316,10 +325,13 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& sampl
     outcome.cls = cls;
     outcomes.push_back(outcome);
 
-    // Allocations: report then payload
+    // Allocations: report then payload. An allocation of a cut burst whose first report word
+    // did not come before the line went down is drained without a report.
+    const bool burst_cut = end - 1 + offset >= cut;
     for (int i = 0; i < burst.num_allocs; ++i) {
       const MapAlloc& alloc = line.allocs[burst.first_alloc + i];
       const int a_start = alloc.start;
+      if (a_start + offset >= cut) break;
       const uint32_t global_alloc = p * kAllocStride + alloc.alloc;
       ErrorEvent report_event;
       report_event.record = p;
@@ -431,11 +443,11 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& sampl
       }
     }
 
-    // Class record and drift sample
+    // Class record and drift sample; a cut burst closes at the cut
     if (cls != kOnTime) {
       class_event.code = class_code(cls);
       class_event.burst_class = cls;
-      class_event.time = boundary_time + end - 1 + offset;
+      class_event.time = boundary_time + (burst_cut ? cut : end - 1 + offset);
       class_event.order = kRankClass;
       record_error(class_event);
     } else {

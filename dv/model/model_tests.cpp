@@ -354,6 +354,12 @@ static std::vector<PhySample> burst_samples(const MapFrame& map, int offset, uin
   return s;
 }
 
+static int count_code(const Model& m, int code) {
+  int n = 0;
+  for (const ErrorEvent& event : m.event_log) n += event.code == code;
+  return n;
+}
+
 // Pass F empties the slots of parity (F - 1) mod 2 but keeps a report of frame F + 1, whether
 // ingest wrote it before or after the clear
 static void test_slot_clear() {
@@ -433,6 +439,70 @@ static void test_slot_clear() {
     }
   EXPECT_EQ(models[0].timeline[0][frame + 4].descriptors() == models[1].timeline[0][frame + 4].descriptors(), 1,
             "map of pass F + 2 the same in either order");
+}
+
+// A line reset that cuts a burst: reports only for the allocations whose first report word came
+// before the cut, nothing for the bursts after it. The same words lost with the line up give
+// every allocation its report and judge the later burst.
+static void test_line_reset_cut() {
+  std::printf("line reset: a cut burst reports only the allocations begun before the cut\n");
+  BuildParams params{1, 32, 64};
+  MapFrame map = report_frame(9, {0}, 16);
+  MapFrame cut_burst = report_frame(9, {1, 2, 3, 4}, 200);
+  MapFrame later = report_frame(9, {5}, 600);
+  for (const MapFrame* part : {&cut_burst, &later}) {
+    MapBurst burst = part->bursts[0];
+    burst.onu = static_cast<int>(map.bursts.size());
+    burst.first_alloc = static_cast<int>(map.allocs.size());
+    map.bursts.push_back(burst);
+    for (MapAlloc alloc : part->allocs) {
+      alloc.onu = burst.onu;
+      map.allocs.push_back(alloc);
+    }
+  }
+  const int offset = -2;
+  std::vector<PhySample> samples = burst_samples(map, offset, 900);
+  const int second = map.allocs[2].start + offset;
+
+  struct Case {
+    const char* name;
+    int cut;
+    bool line_up;
+    bool burst_cut;
+    int written, discarded, truncated_reports, outcomes, missing;
+  };
+  const Case cases[] = {
+      {"cut between the report words of the second allocation", second + 1, false, true, 2, 1, 1, 2, 0},
+      {"cut at the first report word of the second allocation", second, false, true, 2, 0, 0, 2, 0},
+      {"cut in the delimiter search of the later burst", map.bursts[2].delimiter_pos() + offset, false, false, 5, 0,
+       0, 2, 0},
+      {"same words lost with the line up", second + 1, true, true, 3, 3, 3, 3, 0},
+  };
+  for (const Case& c : cases) {
+    Model m(params);
+    m.timeline[0][9] = map;
+    std::vector<PhySample> seen = samples;
+    if (c.line_up) {
+      for (int q = c.cut; q < map.burst_end(1) + offset; ++q) seen[q].valid = false;
+      m.supervise(0, 9, seen, 0);
+    } else {
+      m.line_reset_supervision = true;
+      m.supervise(0, 9, seen, 0, c.cut);
+      m.line_reset_supervision = false;
+    }
+    std::string name = c.name;
+    EXPECT_EQ(m.port[0].reports_written, c.written, (name + ": reports written").c_str());
+    EXPECT_EQ(m.port[0].reports_discarded, c.discarded, (name + ": reports discarded").c_str());
+    EXPECT_EQ(count_code(m, kCodeRptTrunc), c.truncated_reports, (name + ": RPT_TRUNC").c_str());
+    EXPECT_EQ(m.outcomes.size(), c.outcomes, (name + ": bursts judged").c_str());
+    EXPECT_EQ(count_code(m, kCodeMissing), c.missing, (name + ": MISSING").c_str());
+    if (m.outcomes.size() >= 2)
+      EXPECT_EQ(m.outcomes[1].cls, c.burst_cut ? kTruncated : kOnTime, (name + ": class of the second burst").c_str());
+    EXPECT_EQ(m.slots[0][1][1].valid, 1, (name + ": report before the cut written").c_str());
+    for (int a = 2; a < 5; ++a)
+      EXPECT_EQ(m.slots[0][a][1].valid, !c.burst_cut, (name + ": report of the second burst's later allocations").c_str());
+    EXPECT_EQ(m.slots[0][5][1].valid, c.outcomes == 3, (name + ": later burst's report").c_str());
+  }
 }
 
 // Place a window response with its delimiter at window position xr, over two frames
@@ -726,6 +796,7 @@ int main() {
   test_lost_events_register();
   test_supervisor();
   test_slot_clear();
+  test_line_reset_cut();
   test_windows();
   test_window_rogue();
   std::printf("model unit tests: %d checks, %d failed\n", checks, failures);
