@@ -106,11 +106,24 @@ tells the model which it was. The model then expects ``PASS_OVERRUN`` with its
 frame, the count, and no pass for that frame, or a normal tick. A run in which
 no test says so fails as undecided.
 
-A line reset before a port's boundary ends the port's frame in progress, and
-the frame whose boundary it takes never begins at that port. The model
-supervises the cut frame up to the reset and discards the other. When the
-reset comes before the frame's hook, the model runs that frame's pass at the
-next tick that is not an overrun, so that the new tick does not replace it.
+A line reset ends the frame in progress at each port, and a frame whose
+boundary it takes never begins at that port. The harness hands the model the
+cut frame with the first word that the design did not sample (the word on the
+PHY inputs when the reset rose), and the model discards the other frame.
+Bursts that ended before that word are judged as usual. A burst still open
+there is closed as truncated, and only those of its allocations whose first
+report word came before the cut are handed to ingest, with ``RPT_TRUNC`` when
+the second word did not come. Its later allocations, a burst whose delimiter
+search had not ended, and every later burst of the frame give no record, no
+report, no count and no payload. When the reset comes before the frame's
+hook, the model runs that frame's pass at the next tick that is not an
+overrun, so that the new tick does not replace it.
+
+Pass ``F`` empties the report slots of parity ``(F - 1) mod 2`` but keeps one
+that holds a valid report stamped ``(F + 1) mod 256``. The model runs a pass
+whole and takes a frame's reports at the next frame's hook, and the rule gives
+the same slots whether ingest writes such a report before or after the clear.
+The model's unit tests run both orders and the cut rules above.
 
 Host writes that change pass inputs are made only while the scheduler is
 stopped, or for tick-sampled registers (``COMMIT``, ``CTRL``, port ``CTRL``,
@@ -746,12 +759,12 @@ allocation 1 holds its frame 8 report (stamp 8, occupancy 1,355) and that of
 allocation 0 is empty, with ``REPORTS`` at the model's count (no report
 discarded) and the state entries of pass 7 as the model's. Pass 9 finds no
 report for allocation 0 (age 1, occupancy 829) and grants 40 words, where the
-model keeps the report and grants 700. The specification does not decide
-which write wins. Pass 2 empties the slots of parity ``(F - 1) mod 2``, and the
-statement under State and report updates that a report never meets the pass
-assumes that frame ``F + 1`` follows frame ``F`` at the port. The design writes
-in time order, and the model runs pass ``F`` whole before it takes any report
-of frame ``F + 1``.
+model keeps the report and grants 700. The design applies the clear and the
+ingest write in time order. The specification now has pass ``F`` keep a
+report stamped ``F + 1`` at its clear, whichever comes first, and the model
+does so, so the design must keep allocation 0's report as well. The run of
+the model with that rule still fails here in the same way, on the design as
+it stands.
 
 On ``mid`` at 16 words the reports of frame 6 of ports 1 to 3 are written
 (``REPORTS`` matches the model), but the passes of those ports run after
@@ -759,8 +772,10 @@ port 0's, while frame 8's reports of the same parity arrive (most likely
 replacing frame 6's before the pass read them), and the state
 entries of pass 7 show their allocation 0 at age 1 and occupancy 110 where
 the model has age 0 and 146. Their maps of frame 10 grant 40 words against the
-model's 76, and the maps of frame 12 then differ on every port. The other
-offsets have not been traced.
+model's 76, and the maps of frame 12 then differ on every port. The rule on
+the clear does not cover this case, in which a report of frame ``F + 1``
+replaces one of frame ``F - 1`` before pass ``F`` reads it (see Open
+questions). The other offsets have not been traced.
 
 The weaknesses below are known and not yet covered.
 
@@ -787,7 +802,10 @@ The weaknesses below are known and not yet covered.
   9 line words in the runs) is not cut before it.
 * Line reset tests place the reset in the cut frame's quiet window. A reset
   that cuts a burst leaves the last words before it free to be lost with the
-  input FIFOs, which the model does not take.
+  input FIFOs. The model takes every word before the cut as received, so a
+  top-level test that cuts a burst must keep report words and allocation ends
+  away from the last words before the reset. The cut burst's rules are run in
+  the model's unit tests only.
 * A drift step of 1.5 guard cannot be found in one step, because the search
   margin must stay below the guard. ``drift_tracking`` applies it in steps no
   larger than the margin.
@@ -848,5 +866,12 @@ The weaknesses below are known and not yet covered.
 Open questions
 --------------
 
-The readings that were open are settled in the specification, and the model
-follows them.
+After a line reset whose next tick is an overrun, frame ``F + 1`` can begin
+at a port before pass ``F`` has read that port's report slots. A report of
+frame ``F + 1`` is then written to the slot of parity ``(F - 1) mod 2`` and
+can replace a report of frame ``F - 1`` that the pass has not yet read, so the
+pass finds no fresh report for that allocation. The specification gives no
+time at which a pass reads a slot and does not say which report wins. The
+model reads the report of frame ``F - 1``, because it runs pass ``F`` before
+it takes any report of frame ``F + 1``. The other readings that were open are
+settled in the specification, and the model follows them.
