@@ -13,12 +13,12 @@ module eld_reg_slice #(
     output wire [WIDTH-1:0] m_data
 );
 
-  reg             out_valid_reg;
-  reg [WIDTH-1:0] out_data_reg;
-  reg             skid_valid_reg;
-  reg [WIDTH-1:0] skid_data_reg;
-  wire            out_load;
-  wire            push;
+  reg              out_valid_reg;
+  reg  [WIDTH-1:0] out_data_reg;
+  reg              skid_valid_reg;
+  reg  [WIDTH-1:0] skid_data_reg;
+  wire             out_load;
+  wire             push;
 
   // Both outputs come straight from flops, so neither side sees the other's logic
   assign s_ready  = !skid_valid_reg;
