@@ -51,11 +51,11 @@ module eld_up_event #(
   reg  [ LOST_W-1:0] lost_count_reg;
 
   // Load the output register: losses, then lost events, then poison
-  assign load        = !ev_valid_reg || ev_ready;
-  assign take_loss   = load && loss_pending_reg;
-  assign take_lost   = load && !loss_pending_reg && (lost_waiting_reg != 2'd0);
+  assign load = !ev_valid_reg || ev_ready;
+  assign take_loss = load && loss_pending_reg;
+  assign take_lost = load && !loss_pending_reg && (lost_waiting_reg != 2'd0);
   assign take_poison = load && !loss_pending_reg && (lost_waiting_reg == 2'd0) && poison_pending_reg;
-  assign loss_in     = overflow_valid || dropped_valid;
+  assign loss_in = overflow_valid || dropped_valid;
 
   // Count an event that finds its slot still full
   assign lost_now[0] = loss_in && loss_pending_reg && !take_loss;
