@@ -230,7 +230,7 @@ module eld_up_input #(
 
   // Keep up to two overflow events pending per port. A record shows nothing
   // more after its second error, which sets OF, so further drops can merge.
-  assign pick    = round_robin(overflow_pending_reg, last_port_reg);
+  assign pick = round_robin(overflow_pending_reg, last_port_reg);
   assign ev_load = (overflow_pending_reg != {NUM_PORTS{1'b0}}) && (!ev_valid_reg || ev_ready);
   assign pending_kept = ev_load ? (overflow_pending_reg & ~(pick & ~overflow_second_reg))
                                 : overflow_pending_reg;
