@@ -572,12 +572,12 @@ module eld_regs #(
   // Raise the filter over one window response, a stage ahead of the quiet interval that uses it
   always @(posedge clk) begin
     if (rst) begin
-      filter_reg <= SUP_CFG_RESET[SUP_FILTER_LSB+:12];
-      margin_reg <= SUP_CFG_RESET[SUP_MARGIN_LSB+:8];
+      filter_reg  <= SUP_CFG_RESET[SUP_FILTER_LSB+:12];
+      margin_reg  <= SUP_CFG_RESET[SUP_MARGIN_LSB+:8];
       release_reg <= SUP_CFG_RESET[SUP_RELEASE_LSB+:8];
     end else begin
-      filter_reg <= (filter_raw < {3'd0, filter_floor}) ? {3'd0, filter_floor} : filter_raw;
-      margin_reg <= margin_raw;
+      filter_reg  <= (filter_raw < {3'd0, filter_floor}) ? {3'd0, filter_floor} : filter_raw;
+      margin_reg  <= margin_raw;
       release_reg <= release_raw;
     end
   end
@@ -612,9 +612,9 @@ module eld_regs #(
       end else begin
         quiet_words <= {2'b00, quiet_floor};
       end
-      scrub_enable    <= scrub_reg[SCRUB_ENABLE];
-      scrub_interval  <= (interval_raw < INTERVAL_MIN) ? INTERVAL_MIN : interval_raw;
-      eqd_target      <= eqd_target_reg;
+      scrub_enable   <= scrub_reg[SCRUB_ENABLE];
+      scrub_interval <= (interval_raw < INTERVAL_MIN) ? INTERVAL_MIN : interval_raw;
+      eqd_target     <= eqd_target_reg;
     end
   end
 
