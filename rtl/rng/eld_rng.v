@@ -83,9 +83,9 @@ module eld_rng #(
       eld_rng_lane #(
           .ONUS_PER_PORT(ONUS_PER_PORT)
       ) u_lane (
-          .clk         (clk),
-          .rst         (rst),
-          .eqd_target  (eqd_target),
+          .clk          (clk),
+          .rst          (rst),
+          .eqd_target   (eqd_target),
           .s_disc_valid (s_disc_valid[p]),
           .s_disc_sn    (s_disc_sn[64*p+:64]),
           .s_disc_xr    (s_disc_xr[`ELD_POS_W*p+:`ELD_POS_W]),
@@ -93,16 +93,16 @@ module eld_rng #(
           .s_range_valid(s_range_valid[p]),
           .s_range_onu  (s_range_onu[`ELD_ONU_W*p+:`ELD_ONU_W]),
           .s_range_xr   (s_range_xr[`ELD_POS_W*p+:`ELD_POS_W]),
-          .disc_valid  (lane_disc_valid[p]),
-          .disc_taken  (lane_disc_taken[p]),
-          .disc_sn     (lane_disc_sn[64*p+:64]),
-          .disc_delim  (lane_disc_delim[`ELD_POS_W*p+:`ELD_POS_W]),
-          .disc_frame  (lane_disc_frame[`ELD_FRAME_W*p+:`ELD_FRAME_W]),
-          .disc_overrun(lane_disc_overrun[p]),
-          .range_valid (lane_range_valid[p]),
-          .range_taken (lane_range_taken[p]),
-          .range_onu   (lane_range_onu[`ELD_ONU_W*p+:`ELD_ONU_W]),
-          .range_eqd   (lane_range_eqd[`ELD_EQD_W*p+:`ELD_EQD_W])
+          .disc_valid   (lane_disc_valid[p]),
+          .disc_taken   (lane_disc_taken[p]),
+          .disc_sn      (lane_disc_sn[64*p+:64]),
+          .disc_delim   (lane_disc_delim[`ELD_POS_W*p+:`ELD_POS_W]),
+          .disc_frame   (lane_disc_frame[`ELD_FRAME_W*p+:`ELD_FRAME_W]),
+          .disc_overrun (lane_disc_overrun[p]),
+          .range_valid  (lane_range_valid[p]),
+          .range_taken  (lane_range_taken[p]),
+          .range_onu    (lane_range_onu[`ELD_ONU_W*p+:`ELD_ONU_W]),
+          .range_eqd    (lane_range_eqd[`ELD_EQD_W*p+:`ELD_EQD_W])
       );
     end
   endgenerate
