@@ -299,11 +299,11 @@ module eld_sup_window #(
       close_valid_reg <= 1'b0;
       lost_valid_reg  <= 1'b0;
     end else begin
-      end_valid_reg   <= response_end && !abort;
+      end_valid_reg <= response_end && !abort;
       close_valid_reg <= (ctx_kind_reg == `ELD_WIN_RANGING)
           && ((abort && !(ctx_seen_reg && !(resp_active_reg && resp_first_reg)))
               || ((close_end || close_drop) && !ctx_seen_reg));
-      lost_valid_reg  <= record_lost;
+      lost_valid_reg <= record_lost;
     end
   end
 
@@ -341,8 +341,8 @@ module eld_sup_window #(
       lost_out_valid_reg <= 1'b0;
     end else begin
       disc_valid_reg     <= end_valid_reg && (end_kind_reg == `ELD_WIN_DISCOVERY) && end_complete_reg && crc_good;
-      range_valid_reg    <= ranged;
-      outcome_valid_reg  <= (ranging_end && !ranged) || ranging_close;
+      range_valid_reg <= ranged;
+      outcome_valid_reg <= (ranging_end && !ranged) || ranging_close;
       lost_out_valid_reg <= lost_valid_reg;
     end
   end
@@ -359,7 +359,9 @@ module eld_sup_window #(
       outcome_addr_reg <= {close_frame_reg, 16'd0, 21'd0, PORT_INDEX, close_onu_reg & ONU_MASK};
     end else begin
       outcome_ierr_reg <= end_ierr;
-      outcome_addr_reg <= {end_frame_reg[15:0], end_xr_reg, 21'd0, PORT_INDEX, end_onu_reg & ONU_MASK};
+      outcome_addr_reg <= {
+        end_frame_reg[15:0], end_xr_reg, 21'd0, PORT_INDEX, end_onu_reg & ONU_MASK
+      };
     end
   end
 
