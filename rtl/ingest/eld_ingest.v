@@ -41,60 +41,60 @@ module eld_ingest #(
   localparam [`ELD_REPORT_OCC_W-1:0] OCC_ZERO = {`ELD_REPORT_OCC_W{1'b0}};
 
   // Arbiter
-  reg  [                PORT_W-1:0] last_grant_reg;
-  reg  [                PORT_W-1:0] pick;
-  reg                               pick_valid;
-  wire [             NUM_PORTS-1:0] request;
-  wire                              take;
-  wire                              pick_boundary;
+  reg  [           PORT_W-1:0] last_grant_reg;
+  reg  [           PORT_W-1:0] pick;
+  reg                          pick_valid;
+  wire [        NUM_PORTS-1:0] request;
+  wire                         take;
+  wire                         pick_boundary;
 
   // Request stage
-  reg                               a_valid_reg;
-  reg  [                PORT_W-1:0] a_port_reg;
-  reg                               a_boundary_reg;
-  reg  [                      31:0] a_word0_reg;
-  reg  [                      31:0] a_word1_reg;
-  reg  [          `ELD_FRAME_W-1:0] a_frame_reg;
-  reg  [         `ELD_GALLOC_W-1:0] a_galloc_reg;
-  reg                               a_missing_reg;
-  reg                               a_fec_reg;
-  wire                              a_move;
+  reg                          a_valid_reg;
+  reg  [           PORT_W-1:0] a_port_reg;
+  reg                          a_boundary_reg;
+  reg  [                 31:0] a_word0_reg;
+  reg  [                 31:0] a_word1_reg;
+  reg  [     `ELD_FRAME_W-1:0] a_frame_reg;
+  reg  [    `ELD_GALLOC_W-1:0] a_galloc_reg;
+  reg                          a_missing_reg;
+  reg                          a_fec_reg;
+  wire                         a_move;
 
   // Check stage
-  reg                               b_valid_reg;
-  reg  [                PORT_W-1:0] b_port_reg;
-  reg                               b_boundary_reg;
-  reg  [          `ELD_FRAME_W-1:0] b_frame_reg;
-  reg  [         `ELD_GALLOC_W-1:0] b_galloc_reg;
-  reg                               b_good_reg;
-  reg                               b_event_reg;
-  reg  [                       7:0] b_ierr_reg;
-  reg  [            `ELD_OCC_W-1:0] b_occ_reg;
-  reg                               b_write_done_reg;
-  reg                               b_event_done_reg;
-  wire                              b_write_ok;
-  wire                              b_event_ok;
-  wire                              b_done;
+  reg                          b_valid_reg;
+  reg  [           PORT_W-1:0] b_port_reg;
+  reg                          b_boundary_reg;
+  reg  [     `ELD_FRAME_W-1:0] b_frame_reg;
+  reg  [    `ELD_GALLOC_W-1:0] b_galloc_reg;
+  reg                          b_good_reg;
+  reg                          b_event_reg;
+  reg  [                  7:0] b_ierr_reg;
+  reg  [       `ELD_OCC_W-1:0] b_occ_reg;
+  reg                          b_write_done_reg;
+  reg                          b_event_done_reg;
+  wire                         b_write_ok;
+  wire                         b_event_ok;
+  wire                         b_done;
 
   // Checks
-  wire [                      15:0] crc;
-  wire                              crc_bad;
-  wire                              alloc_bad;
-  wire [     `ELD_REPORT_OCC_W-1:0] occupancy;
-  wire [            `ELD_OCC_W-1:0] limit;
-  wire                              clamp;
-  reg                               a_good;
-  reg                               a_event;
-  reg  [                       7:0] a_ierr;
+  wire [                 15:0] crc;
+  wire                         crc_bad;
+  wire                         alloc_bad;
+  wire [`ELD_REPORT_OCC_W-1:0] occupancy;
+  wire [       `ELD_OCC_W-1:0] limit;
+  wire                         clamp;
+  reg                          a_good;
+  reg                          a_event;
+  reg  [                  7:0] a_ierr;
 
   // Per-port counters and barriers
-  reg  [          32*NUM_PORTS-1:0] written_reg;
-  reg  [          32*NUM_PORTS-1:0] discarded_reg;
-  reg  [             NUM_PORTS-1:0] written_step_reg;
-  reg  [             NUM_PORTS-1:0] discarded_step_reg;
-  wire [             NUM_PORTS-1:0] count_port;
+  reg  [     32*NUM_PORTS-1:0] written_reg;
+  reg  [     32*NUM_PORTS-1:0] discarded_reg;
+  reg  [        NUM_PORTS-1:0] written_step_reg;
+  reg  [        NUM_PORTS-1:0] discarded_step_reg;
+  wire [        NUM_PORTS-1:0] count_port;
   localparam [NUM_PORTS-1:0] PORT_ONE = 1;
-  reg  [`ELD_FRAME_W*NUM_PORTS-1:0] barrier_reg;
+  reg [`ELD_FRAME_W*NUM_PORTS-1:0] barrier_reg;
 
   function [15:0] crc16_48;
     input [47:0] bits;
