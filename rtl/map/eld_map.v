@@ -5,83 +5,83 @@
 module eld_map #(
     parameter NUM_PORTS = 8
 ) (
-    input  wire                        clk,
-    input  wire                        rst,
+    input wire clk,
+    input wire rst,
 
     // Frame start from the DBA
-    input  wire                        map_frame_valid,
-    output wire                        map_frame_ready,
-    input  wire [`ELD_PORT_W-1:0]      map_frame_port,
-    input  wire [`ELD_FRAME_W-1:0]     map_frame_number,
-    input  wire [1:0]                  map_frame_lead,
-    input  wire [1:0]                  map_frame_win_kind,
-    input  wire [`ELD_ONU_W-1:0]       map_frame_win_onu,
-    input  wire [`ELD_POS_W-1:0]       map_frame_win_len,
-    input  wire                        map_frame_win_continued,
-    input  wire [`ELD_POS_W-1:0]       map_frame_usable_end,
-    input  wire [`ELD_POS_W-1:0]       map_frame_quiet_start,
-    input  wire [`ELD_POS_W-1:0]       map_frame_quiet_len,
-    input  wire [7:0]                  map_frame_guard,
-    output wire                        map_frame_withhold,
+    input  wire                    map_frame_valid,
+    output wire                    map_frame_ready,
+    input  wire [ `ELD_PORT_W-1:0] map_frame_port,
+    input  wire [`ELD_FRAME_W-1:0] map_frame_number,
+    input  wire [             1:0] map_frame_lead,
+    input  wire [             1:0] map_frame_win_kind,
+    input  wire [  `ELD_ONU_W-1:0] map_frame_win_onu,
+    input  wire [  `ELD_POS_W-1:0] map_frame_win_len,
+    input  wire                    map_frame_win_continued,
+    input  wire [  `ELD_POS_W-1:0] map_frame_usable_end,
+    input  wire [  `ELD_POS_W-1:0] map_frame_quiet_start,
+    input  wire [  `ELD_POS_W-1:0] map_frame_quiet_len,
+    input  wire [             7:0] map_frame_guard,
+    output wire                    map_frame_withhold,
 
     // Grants from DBA pass 2
-    input  wire                        map_grant_valid,
-    output wire                        map_grant_ready,
-    input  wire [`ELD_ALLOC_W-1:0]     map_grant_alloc,
-    input  wire [`ELD_ONU_W-1:0]       map_grant_onu,
-    input  wire [`ELD_RATE_W-1:0]      map_grant_len,
-    input  wire [5:0]                  map_grant_pre,
-    input  wire [1:0]                  map_grant_delim,
-    input  wire [`ELD_EQD_W-1:0]       map_grant_eqd,
-    input  wire                        map_grant_last,
+    input  wire                    map_grant_valid,
+    output wire                    map_grant_ready,
+    input  wire [`ELD_ALLOC_W-1:0] map_grant_alloc,
+    input  wire [  `ELD_ONU_W-1:0] map_grant_onu,
+    input  wire [ `ELD_RATE_W-1:0] map_grant_len,
+    input  wire [             5:0] map_grant_pre,
+    input  wire [             1:0] map_grant_delim,
+    input  wire [  `ELD_EQD_W-1:0] map_grant_eqd,
+    input  wire                    map_grant_last,
 
     // Map streams
-    output wire [NUM_PORTS-1:0]        m_axis_map_tvalid,
-    input  wire [NUM_PORTS-1:0]        m_axis_map_tready,
-    output wire [NUM_PORTS*64-1:0]     m_axis_map_tdata,
-    output wire [NUM_PORTS-1:0]        m_axis_map_tlast,
+    output wire [   NUM_PORTS-1:0] m_axis_map_tvalid,
+    input  wire [   NUM_PORTS-1:0] m_axis_map_tready,
+    output wire [NUM_PORTS*64-1:0] m_axis_map_tdata,
+    output wire [   NUM_PORTS-1:0] m_axis_map_tlast,
 
     // Timelines to the supervisor lanes
-    output wire [NUM_PORTS-1:0]        tl_valid,
-    input  wire [NUM_PORTS-1:0]        tl_ready,
+    output wire [          NUM_PORTS-1:0] tl_valid,
+    input  wire [          NUM_PORTS-1:0] tl_ready,
     output wire [NUM_PORTS*`ELD_TL_W-1:0] tl_data,
-    input  wire [NUM_PORTS-1:0]        tl_skip,
+    input  wire [          NUM_PORTS-1:0] tl_skip,
 
     // Per-port frame counters
-    output wire [NUM_PORTS*32-1:0]     maps_sent,
-    output wire [NUM_PORTS*32-1:0]     maps_withheld,
+    output wire [NUM_PORTS*32-1:0] maps_sent,
+    output wire [NUM_PORTS*32-1:0] maps_withheld,
 
     // Error events
-    output wire                        ev_valid,
-    input  wire                        ev_ready,
-    output wire [3:0]                  ev_record,
-    output wire [1:0]                  ev_sev,
-    output wire [7:0]                  ev_ierr,
-    output wire [63:0]                 ev_addr,
-    output wire                        ev_covered
+    output wire        ev_valid,
+    input  wire        ev_ready,
+    output wire [ 3:0] ev_record,
+    output wire [ 1:0] ev_sev,
+    output wire [ 7:0] ev_ierr,
+    output wire [63:0] ev_addr,
+    output wire        ev_covered
 );
 
   localparam MAP_COUNT_W = 11;
-  localparam TL_COUNT_W  = 13;
+  localparam TL_COUNT_W = 13;
 
-  wire                          desc_valid;
-  wire [`ELD_PORT_W-1:0]        desc_port;
-  wire                          desc_to_map;
-  wire                          desc_to_timeline;
-  wire                          frame_done;
-  wire [`ELD_PORT_W-1:0]        frame_done_port;
-  wire                          frame_done_withheld;
+  wire                             desc_valid;
+  wire [          `ELD_PORT_W-1:0] desc_port;
+  wire                             desc_to_map;
+  wire                             desc_to_timeline;
+  wire                             frame_done;
+  wire [          `ELD_PORT_W-1:0] frame_done_port;
+  wire                             frame_done_withheld;
   wire [NUM_PORTS*MAP_COUNT_W-1:0] map_count;
-  wire [NUM_PORTS*TL_COUNT_W-1:0]  tl_count;
-  wire [8*MAP_COUNT_W-1:0]      map_count_all;
-  wire [8*TL_COUNT_W-1:0]       tl_count_all;
+  wire [ NUM_PORTS*TL_COUNT_W-1:0] tl_count;
+  wire [        8*MAP_COUNT_W-1:0] map_count_all;
+  wire [         8*TL_COUNT_W-1:0] tl_count_all;
 
   // Only the bound checker reads the shared descriptor register, and small builds leave the
   // copies of the missing ports unread.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [63:0]                   desc_data;
-  wire [8*64-1:0]               map_desc_all;
-  wire [8*`ELD_TL_W-1:0]        tl_desc_all;
+  wire [                     63:0] desc_data;
+  wire [                 8*64-1:0] map_desc_all;
+  wire [          8*`ELD_TL_W-1:0] tl_desc_all;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Pad counts to eight ports
@@ -98,66 +98,66 @@ module eld_map #(
   eld_map_builder #(
       .NUM_PORTS(8)
   ) u_builder (
-      .clk                  (clk),
-      .rst                  (rst),
-      .map_frame_valid      (map_frame_valid),
-      .map_frame_ready      (map_frame_ready),
-      .map_frame_port       (map_frame_port),
-      .map_frame_number     (map_frame_number),
-      .map_frame_lead       (map_frame_lead),
-      .map_frame_win_kind   (map_frame_win_kind),
-      .map_frame_win_onu    (map_frame_win_onu),
-      .map_frame_win_len    (map_frame_win_len),
+      .clk                    (clk),
+      .rst                    (rst),
+      .map_frame_valid        (map_frame_valid),
+      .map_frame_ready        (map_frame_ready),
+      .map_frame_port         (map_frame_port),
+      .map_frame_number       (map_frame_number),
+      .map_frame_lead         (map_frame_lead),
+      .map_frame_win_kind     (map_frame_win_kind),
+      .map_frame_win_onu      (map_frame_win_onu),
+      .map_frame_win_len      (map_frame_win_len),
       .map_frame_win_continued(map_frame_win_continued),
-      .map_frame_usable_end (map_frame_usable_end),
-      .map_frame_quiet_start(map_frame_quiet_start),
-      .map_frame_quiet_len  (map_frame_quiet_len),
-      .map_frame_guard      (map_frame_guard),
-      .map_frame_withhold   (map_frame_withhold),
-      .map_grant_valid      (map_grant_valid),
-      .map_grant_ready      (map_grant_ready),
-      .map_grant_alloc      (map_grant_alloc),
-      .map_grant_onu        (map_grant_onu),
-      .map_grant_len        (map_grant_len),
-      .map_grant_pre        (map_grant_pre),
-      .map_grant_delim      (map_grant_delim),
-      .map_grant_eqd        (map_grant_eqd),
-      .map_grant_last       (map_grant_last),
-      .map_fifo_count       (map_count_all),
-      .tl_fifo_count        (tl_count_all),
-      .desc_valid           (desc_valid),
-      .desc_port            (desc_port),
-      .desc_data            (desc_data),
-      .desc_to_map          (desc_to_map),
-      .desc_to_timeline     (desc_to_timeline),
-      .map_desc             (map_desc_all),
-      .tl_desc              (tl_desc_all),
-      .frame_done           (frame_done),
-      .frame_done_port      (frame_done_port),
-      .frame_done_withheld  (frame_done_withheld),
-      .ev_valid             (ev_valid),
-      .ev_ready             (ev_ready),
-      .ev_record            (ev_record),
-      .ev_sev               (ev_sev),
-      .ev_ierr              (ev_ierr),
-      .ev_addr              (ev_addr),
-      .ev_covered           (ev_covered)
+      .map_frame_usable_end   (map_frame_usable_end),
+      .map_frame_quiet_start  (map_frame_quiet_start),
+      .map_frame_quiet_len    (map_frame_quiet_len),
+      .map_frame_guard        (map_frame_guard),
+      .map_frame_withhold     (map_frame_withhold),
+      .map_grant_valid        (map_grant_valid),
+      .map_grant_ready        (map_grant_ready),
+      .map_grant_alloc        (map_grant_alloc),
+      .map_grant_onu          (map_grant_onu),
+      .map_grant_len          (map_grant_len),
+      .map_grant_pre          (map_grant_pre),
+      .map_grant_delim        (map_grant_delim),
+      .map_grant_eqd          (map_grant_eqd),
+      .map_grant_last         (map_grant_last),
+      .map_fifo_count         (map_count_all),
+      .tl_fifo_count          (tl_count_all),
+      .desc_valid             (desc_valid),
+      .desc_port              (desc_port),
+      .desc_data              (desc_data),
+      .desc_to_map            (desc_to_map),
+      .desc_to_timeline       (desc_to_timeline),
+      .map_desc               (map_desc_all),
+      .tl_desc                (tl_desc_all),
+      .frame_done             (frame_done),
+      .frame_done_port        (frame_done_port),
+      .frame_done_withheld    (frame_done_withheld),
+      .ev_valid               (ev_valid),
+      .ev_ready               (ev_ready),
+      .ev_record              (ev_record),
+      .ev_sev                 (ev_sev),
+      .ev_ierr                (ev_ierr),
+      .ev_addr                (ev_addr),
+      .ev_covered             (ev_covered)
   );
 
   // Room for a whole frame is checked before the frame starts, so a write never meets a
   // full FIFO; the bound checker asserts this.
-  wire [NUM_PORTS-1:0]          map_write;
-  wire [NUM_PORTS-1:0]          tl_write;
+  wire [NUM_PORTS-1:0] map_write;
+  wire [NUM_PORTS-1:0] tl_write;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [NUM_PORTS-1:0]          map_in_ready;
-  wire [NUM_PORTS-1:0]          tl_in_ready;
+  wire [NUM_PORTS-1:0] map_in_ready;
+  wire [NUM_PORTS-1:0] tl_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar port;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
       assign map_write[port] = desc_valid && desc_to_map && (desc_port == port);
-      assign tl_write[port] = desc_valid && desc_to_timeline && (desc_port == port);
+      assign tl_write[port]  = desc_valid && desc_to_timeline && (desc_port == port);
       wire [63:0] map_out;
       reg  [31:0] sent_reg;
       reg  [31:0] withheld_reg;
