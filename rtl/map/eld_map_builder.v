@@ -5,137 +5,137 @@
 module eld_map_builder #(
     parameter NUM_PORTS = 8
 ) (
-    input  wire                       clk,
-    input  wire                       rst,
+    input wire clk,
+    input wire rst,
 
     // Frame start from the DBA
-    input  wire                       map_frame_valid,
-    output wire                       map_frame_ready,
-    input  wire [`ELD_PORT_W-1:0]     map_frame_port,
-    input  wire [`ELD_FRAME_W-1:0]    map_frame_number,
-    input  wire [1:0]                 map_frame_lead,
-    input  wire [1:0]                 map_frame_win_kind,
-    input  wire [`ELD_ONU_W-1:0]      map_frame_win_onu,
-    input  wire [`ELD_POS_W-1:0]      map_frame_win_len,
-    input  wire                       map_frame_win_continued,
-    input  wire [`ELD_POS_W-1:0]      map_frame_usable_end,
-    input  wire [`ELD_POS_W-1:0]      map_frame_quiet_start,
-    input  wire [`ELD_POS_W-1:0]      map_frame_quiet_len,
-    input  wire [7:0]                 map_frame_guard,
-    output wire                       map_frame_withhold,
+    input  wire                    map_frame_valid,
+    output wire                    map_frame_ready,
+    input  wire [ `ELD_PORT_W-1:0] map_frame_port,
+    input  wire [`ELD_FRAME_W-1:0] map_frame_number,
+    input  wire [             1:0] map_frame_lead,
+    input  wire [             1:0] map_frame_win_kind,
+    input  wire [  `ELD_ONU_W-1:0] map_frame_win_onu,
+    input  wire [  `ELD_POS_W-1:0] map_frame_win_len,
+    input  wire                    map_frame_win_continued,
+    input  wire [  `ELD_POS_W-1:0] map_frame_usable_end,
+    input  wire [  `ELD_POS_W-1:0] map_frame_quiet_start,
+    input  wire [  `ELD_POS_W-1:0] map_frame_quiet_len,
+    input  wire [             7:0] map_frame_guard,
+    output wire                    map_frame_withhold,
 
     // Grants from DBA pass 2
-    input  wire                       map_grant_valid,
-    output wire                       map_grant_ready,
-    input  wire [`ELD_ALLOC_W-1:0]    map_grant_alloc,
-    input  wire [`ELD_ONU_W-1:0]      map_grant_onu,
-    input  wire [`ELD_RATE_W-1:0]     map_grant_len,
-    input  wire [5:0]                 map_grant_pre,
-    input  wire [1:0]                 map_grant_delim,
-    input  wire [`ELD_EQD_W-1:0]      map_grant_eqd,
-    input  wire                       map_grant_last,
+    input  wire                    map_grant_valid,
+    output wire                    map_grant_ready,
+    input  wire [`ELD_ALLOC_W-1:0] map_grant_alloc,
+    input  wire [  `ELD_ONU_W-1:0] map_grant_onu,
+    input  wire [ `ELD_RATE_W-1:0] map_grant_len,
+    input  wire [             5:0] map_grant_pre,
+    input  wire [             1:0] map_grant_delim,
+    input  wire [  `ELD_EQD_W-1:0] map_grant_eqd,
+    input  wire                    map_grant_last,
 
     // Occupancy of the per-port FIFOs
-    input  wire [NUM_PORTS*11-1:0]    map_fifo_count,
-    input  wire [NUM_PORTS*13-1:0]    tl_fifo_count,
+    input wire [NUM_PORTS*11-1:0] map_fifo_count,
+    input wire [NUM_PORTS*13-1:0] tl_fifo_count,
 
     // Descriptor writes, one port at a time
-    output reg                        desc_valid,
-    output reg  [`ELD_PORT_W-1:0]     desc_port,
-    output reg  [63:0]                desc_data,
-    output reg                        desc_to_map,
-    output reg                        desc_to_timeline,
+    output reg                   desc_valid,
+    output reg [`ELD_PORT_W-1:0] desc_port,
+    output reg [           63:0] desc_data,
+    output reg                   desc_to_map,
+    output reg                   desc_to_timeline,
 
     // Descriptor copies for each port's map and timeline FIFOs
     output reg  [NUM_PORTS*64-1:0]    map_desc,
     output reg  [NUM_PORTS*`ELD_TL_W-1:0] tl_desc,
 
     // Frame results
-    output reg                        frame_done,
-    output reg  [`ELD_PORT_W-1:0]     frame_done_port,
-    output reg                        frame_done_withheld,
+    output reg                   frame_done,
+    output reg [`ELD_PORT_W-1:0] frame_done_port,
+    output reg                   frame_done_withheld,
 
     // Error events
-    output wire                       ev_valid,
-    input  wire                       ev_ready,
-    output wire [3:0]                 ev_record,
-    output wire [1:0]                 ev_sev,
-    output wire [7:0]                 ev_ierr,
-    output wire [63:0]                ev_addr,
-    output wire                       ev_covered
+    output wire        ev_valid,
+    input  wire        ev_ready,
+    output wire [ 3:0] ev_record,
+    output wire [ 1:0] ev_sev,
+    output wire [ 7:0] ev_ierr,
+    output wire [63:0] ev_addr,
+    output wire        ev_covered
 );
 
   localparam MAP_FIFO_DEPTH = `ELD_MAP_FIFO_DEPTH;
-  localparam TL_FIFO_DEPTH  = `ELD_TIMELINE_DEPTH;
-  localparam WORST          = `ELD_MAP_WORST_ENTRIES;
+  localparam TL_FIFO_DEPTH = `ELD_TIMELINE_DEPTH;
+  localparam WORST = `ELD_MAP_WORST_ENTRIES;
   localparam [`ELD_POS_W-1:0] FRAME_WORDS = `ELD_FRAME_WORDS;
 
-  localparam [2:0] S_IDLE    = 3'd0;
-  localparam [2:0] S_HEADER  = 3'd1;
-  localparam [2:0] S_WINDOW  = 3'd2;
-  localparam [2:0] S_GRANTS  = 3'd3;
-  localparam [2:0] S_TRIM    = 3'd4;
-  localparam [2:0] S_QUIET   = 3'd5;
+  localparam [2:0] S_IDLE = 3'd0;
+  localparam [2:0] S_HEADER = 3'd1;
+  localparam [2:0] S_WINDOW = 3'd2;
+  localparam [2:0] S_GRANTS = 3'd3;
+  localparam [2:0] S_TRIM = 3'd4;
+  localparam [2:0] S_QUIET = 3'd5;
   localparam [2:0] S_TRAILER = 3'd6;
 
-  reg  [2:0]                 state_reg;
-  reg  [2:0]                 state_next;
+  reg  [             2:0] state_reg;
+  reg  [             2:0] state_next;
 
   // Frame parameters
-  reg  [`ELD_PORT_W-1:0]     port_reg;
-  reg  [`ELD_FRAME_W-1:0]    frame_reg;
-  reg  [1:0]                 lead_reg;
-  reg  [1:0]                 win_kind_reg;
-  reg  [`ELD_ONU_W-1:0]      win_onu_reg;
-  reg  [`ELD_POS_W-1:0]      win_len_reg;
-  reg                        win_continued_reg;
-  reg  [`ELD_POS_W-1:0]      usable_end_reg;
-  reg  [`ELD_POS_W-1:0]      quiet_start_reg;
-  reg  [`ELD_POS_W-1:0]      quiet_len_reg;
-  reg  [7:0]                 guard_reg;
-  reg                        withheld_reg;
-  reg                        timeline_ok_reg;
+  reg  [ `ELD_PORT_W-1:0] port_reg;
+  reg  [`ELD_FRAME_W-1:0] frame_reg;
+  reg  [             1:0] lead_reg;
+  reg  [             1:0] win_kind_reg;
+  reg  [  `ELD_ONU_W-1:0] win_onu_reg;
+  reg  [  `ELD_POS_W-1:0] win_len_reg;
+  reg                     win_continued_reg;
+  reg  [  `ELD_POS_W-1:0] usable_end_reg;
+  reg  [  `ELD_POS_W-1:0] quiet_start_reg;
+  reg  [  `ELD_POS_W-1:0] quiet_len_reg;
+  reg  [             7:0] guard_reg;
+  reg                     withheld_reg;
+  reg                     timeline_ok_reg;
 
   // Layout state
-  reg  [`ELD_POS_W:0]        cursor_reg;
-  reg  [`ELD_ONU_W-1:0]      prev_onu_reg;
-  reg                        prev_valid_reg;
-  reg  [9:0]                 alloc_count_reg;
-  reg  [8:0]                 burst_count_reg;
-  reg                        last_seen_reg;
+  reg  [    `ELD_POS_W:0] cursor_reg;
+  reg  [  `ELD_ONU_W-1:0] prev_onu_reg;
+  reg                     prev_valid_reg;
+  reg  [             9:0] alloc_count_reg;
+  reg  [             8:0] burst_count_reg;
+  reg                     last_seen_reg;
 
   // Captured grant
-  reg                        grant_full_reg;
-  reg  [`ELD_ALLOC_W-1:0]    grant_alloc_reg;
-  reg  [`ELD_ONU_W-1:0]      grant_onu_reg;
-  reg  [`ELD_RATE_W-1:0]     grant_len_reg;
-  reg  [5:0]                 grant_pre_reg;
-  reg  [1:0]                 grant_delim_reg;
-  reg  [`ELD_EQD_W-1:0]      grant_eqd_reg;
-  reg  [`ELD_POS_W:0]        grant_overhead_reg;
-  reg  [`ELD_POS_W+1:0]      grant_cost_new_reg;
-  reg  [`ELD_POS_W+1:0]      grant_cost_old_reg;
+  reg                     grant_full_reg;
+  reg  [`ELD_ALLOC_W-1:0] grant_alloc_reg;
+  reg  [  `ELD_ONU_W-1:0] grant_onu_reg;
+  reg  [ `ELD_RATE_W-1:0] grant_len_reg;
+  reg  [             5:0] grant_pre_reg;
+  reg  [             1:0] grant_delim_reg;
+  reg  [  `ELD_EQD_W-1:0] grant_eqd_reg;
+  reg  [    `ELD_POS_W:0] grant_overhead_reg;
+  reg  [  `ELD_POS_W+1:0] grant_cost_new_reg;
+  reg  [  `ELD_POS_W+1:0] grant_cost_old_reg;
 
   // Pending allocation descriptor after a burst descriptor
-  reg                        alloc_pending_reg;
-  reg  [63:0]                alloc_desc_reg;
+  reg                     alloc_pending_reg;
+  reg  [            63:0] alloc_desc_reg;
 
   // Trim path
-  reg                        trim_new_reg;
-  reg  [`ELD_POS_W+1:0]      trim_alloc_start_reg;
-  reg  [`ELD_POS_W-1:0]      trim_burst_start_reg;
+  reg                     trim_new_reg;
+  reg  [  `ELD_POS_W+1:0] trim_alloc_start_reg;
+  reg  [  `ELD_POS_W-1:0] trim_burst_start_reg;
 
   // Error event
-  reg                        event_valid_reg;
-  reg  [7:0]                 event_ierr_reg;
-  reg  [63:0]                event_addr_reg;
-  reg  [`ELD_PORT_W-1:0]     event_port_reg;
+  reg                     event_valid_reg;
+  reg  [             7:0] event_ierr_reg;
+  reg  [            63:0] event_addr_reg;
+  reg  [ `ELD_PORT_W-1:0] event_port_reg;
 
-  wire                       event_busy = event_valid_reg && !ev_ready;
+  wire                    event_busy = event_valid_reg && !ev_ready;
 
   // Select the counts of the requesting port
-  wire [10:0] map_count_sel = map_fifo_count[map_frame_port*11+:11];
-  wire [12:0] tl_count_sel = tl_fifo_count[map_frame_port*13+:13];
+  wire [            10:0] map_count_sel = map_fifo_count[map_frame_port*11+:11];
+  wire [            12:0] tl_count_sel = tl_fifo_count[map_frame_port*13+:13];
 
   assign map_frame_withhold = (map_count_sel > (MAP_FIFO_DEPTH - WORST)) ||
                               (tl_count_sel > (TL_FIFO_DEPTH - WORST));
@@ -155,11 +155,11 @@ module eld_map_builder #(
   wire grant_accept = map_grant_valid && map_grant_ready;
 
   // Plan the captured grant
-  wire                    plan_new = !prev_valid_reg || (grant_onu_reg != prev_onu_reg);
-  wire [`ELD_POS_W:0]     plan_end_new = cursor_reg + grant_cost_new_reg[`ELD_POS_W:0];
-  wire [`ELD_POS_W:0]     plan_end_old = cursor_reg + grant_cost_old_reg[`ELD_POS_W:0];
-  wire [`ELD_POS_W:0]     plan_end = plan_new ? plan_end_new : plan_end_old;
-  wire [`ELD_POS_W-1:0]   plan_burst_start = cursor_reg[`ELD_POS_W-1:0] + {8'd0, guard_reg};
+  wire plan_new = !prev_valid_reg || (grant_onu_reg != prev_onu_reg);
+  wire [`ELD_POS_W:0] plan_end_new = cursor_reg + grant_cost_new_reg[`ELD_POS_W:0];
+  wire [`ELD_POS_W:0] plan_end_old = cursor_reg + grant_cost_old_reg[`ELD_POS_W:0];
+  wire [`ELD_POS_W:0] plan_end = plan_new ? plan_end_new : plan_end_old;
+  wire [`ELD_POS_W-1:0] plan_burst_start = cursor_reg[`ELD_POS_W-1:0] + {8'd0, guard_reg};
   wire [`ELD_POS_W+1:0]   plan_alloc_start = {1'b0, cursor_reg} +
                                              (plan_new ? {1'b0, grant_overhead_reg} : {`ELD_POS_W+2{1'b0}});
 
@@ -169,10 +169,10 @@ module eld_map_builder #(
     input [`ELD_POS_W+1:0] base;
     input [`ELD_POS_W+1:0] cost;
     input [`ELD_POS_W+1:0] limit;
-    reg   [`ELD_POS_W+1:0] spare;
-    reg   [`ELD_POS_W+1:0] partial;
-    reg   [`ELD_POS_W+1:0] carry;
-    reg   [`ELD_POS_W+3:0] total;
+    reg [`ELD_POS_W+1:0] spare;
+    reg [`ELD_POS_W+1:0] partial;
+    reg [`ELD_POS_W+1:0] carry;
+    reg [`ELD_POS_W+3:0] total;
     begin
       spare       = ~limit;
       partial     = base ^ cost ^ spare;
@@ -183,27 +183,25 @@ module eld_map_builder #(
   endfunction
 
   // Compare both burst cases at once and pick one late, since plan_new comes from an ONU compare
-  wire                    plan_fits_new = fits_within({1'b0, cursor_reg}, grant_cost_new_reg,
-                                                      {2'b00, usable_end_reg});
-  wire                    plan_fits_old = fits_within({1'b0, cursor_reg}, grant_cost_old_reg,
-                                                      {2'b00, usable_end_reg});
-  wire                    plan_fits = plan_new ? plan_fits_new : plan_fits_old;
+  wire plan_fits_new = fits_within({1'b0, cursor_reg}, grant_cost_new_reg, {2'b00, usable_end_reg});
+  wire plan_fits_old = fits_within({1'b0, cursor_reg}, grant_cost_old_reg, {2'b00, usable_end_reg});
+  wire plan_fits = plan_new ? plan_fits_new : plan_fits_old;
   wire                    plan_limit = (alloc_count_reg == `ELD_MAX_ALLOCS_FRAME) ||
                                        (plan_new && (burst_count_reg == `ELD_MAX_BURSTS_FRAME));
 
   // Discard grants of a withheld frame, since its timeline stays empty
-  wire                    plan_skip = withheld_reg;
-  wire                    plan_go = (state_reg == S_GRANTS) && grant_full_reg && !alloc_pending_reg && !event_busy;
+  wire plan_skip = withheld_reg;
+  wire plan_go = (state_reg == S_GRANTS) && grant_full_reg && !alloc_pending_reg && !event_busy;
   assign grant_take = plan_go;
 
   // Hold the captured grant over the trim cycle
   assign grant_free = plan_go && (plan_skip || plan_fits || plan_limit);
 
   // Trim arithmetic
-  wire [`ELD_POS_W+1:0]   trim_payload_end = trim_alloc_start_reg + `ELD_REPORT_WORDS;
-  wire                    trim_room_ok = trim_payload_end <= {2'b00, usable_end_reg};
-  wire [`ELD_POS_W+1:0]   trim_len = {2'b00, usable_end_reg} - trim_payload_end;
-  wire                    trim_keep = trim_room_ok && (trim_len >= `ELD_MIN_GRANT_FLOOR);
+  wire [`ELD_POS_W+1:0] trim_payload_end = trim_alloc_start_reg + `ELD_REPORT_WORDS;
+  wire                  trim_room_ok = trim_payload_end <= {2'b00, usable_end_reg};
+  wire [`ELD_POS_W+1:0] trim_len = {2'b00, usable_end_reg} - trim_payload_end;
+  wire                  trim_keep = trim_room_ok && (trim_len >= `ELD_MIN_GRANT_FLOOR);
 
   // Build descriptors
   function [63:0] burst_desc;
@@ -269,8 +267,13 @@ module eld_map_builder #(
           };
         end
         `ELD_DESC_HEADER: begin
-          timeline_entry = {1'b0, `ELD_TL_HEADER, 15'd0, desc[`ELD_HDR_WITHHELD],
-                            desc[`ELD_HDR_FRAME_MSB:`ELD_HDR_FRAME_LSB]};
+          timeline_entry = {
+            1'b0,
+            `ELD_TL_HEADER,
+            15'd0,
+            desc[`ELD_HDR_WITHHELD],
+            desc[`ELD_HDR_FRAME_MSB:`ELD_HDR_FRAME_LSB]
+          };
         end
         `ELD_DESC_WINDOW: begin
           timeline_entry = {
@@ -302,8 +305,15 @@ module eld_map_builder #(
   endfunction
 
   wire [63:0] header_desc = {`ELD_DESC_HEADER, port_reg, withheld_reg, lead_reg, 22'd0, frame_reg};
-  wire [63:0] trailer_desc = {`ELD_DESC_TRAILER, 2'b00, alloc_count_reg, 7'd0, burst_count_reg,
-                              16'd0, cursor_reg[`ELD_POS_W-1:0]};
+  wire [63:0] trailer_desc = {
+    `ELD_DESC_TRAILER,
+    2'b00,
+    alloc_count_reg,
+    7'd0,
+    burst_count_reg,
+    16'd0,
+    cursor_reg[`ELD_POS_W-1:0]
+  };
 
   // Sequence the frame
   always @* begin
@@ -334,33 +344,33 @@ module eld_map_builder #(
   // Latch frame parameters
   always @(posedge clk) begin
     if (rst) begin
-      port_reg        <= {`ELD_PORT_W{1'b0}};
-      frame_reg       <= {`ELD_FRAME_W{1'b0}};
-      lead_reg        <= 2'd0;
-      win_kind_reg    <= 2'd0;
-      win_onu_reg     <= {`ELD_ONU_W{1'b0}};
-      win_len_reg     <= {`ELD_POS_W{1'b0}};
+      port_reg          <= {`ELD_PORT_W{1'b0}};
+      frame_reg         <= {`ELD_FRAME_W{1'b0}};
+      lead_reg          <= 2'd0;
+      win_kind_reg      <= 2'd0;
+      win_onu_reg       <= {`ELD_ONU_W{1'b0}};
+      win_len_reg       <= {`ELD_POS_W{1'b0}};
       win_continued_reg <= 1'b0;
-      usable_end_reg  <= {`ELD_POS_W{1'b0}};
-      quiet_start_reg <= {`ELD_POS_W{1'b0}};
-      quiet_len_reg   <= {`ELD_POS_W{1'b0}};
-      guard_reg       <= 8'd0;
-      withheld_reg    <= 1'b0;
-      timeline_ok_reg <= 1'b0;
+      usable_end_reg    <= {`ELD_POS_W{1'b0}};
+      quiet_start_reg   <= {`ELD_POS_W{1'b0}};
+      quiet_len_reg     <= {`ELD_POS_W{1'b0}};
+      guard_reg         <= 8'd0;
+      withheld_reg      <= 1'b0;
+      timeline_ok_reg   <= 1'b0;
     end else if (frame_accept) begin
-      port_reg        <= map_frame_port;
-      frame_reg       <= map_frame_number;
-      lead_reg        <= map_frame_lead;
-      win_kind_reg    <= win_present ? map_frame_win_kind : `ELD_WIN_QUIET;
-      win_onu_reg     <= map_frame_win_onu;
-      win_len_reg     <= win_present ? map_frame_win_len : {`ELD_POS_W{1'b0}};
+      port_reg          <= map_frame_port;
+      frame_reg         <= map_frame_number;
+      lead_reg          <= map_frame_lead;
+      win_kind_reg      <= win_present ? map_frame_win_kind : `ELD_WIN_QUIET;
+      win_onu_reg       <= map_frame_win_onu;
+      win_len_reg       <= win_present ? map_frame_win_len : {`ELD_POS_W{1'b0}};
       win_continued_reg <= win_present && map_frame_win_continued;
-      usable_end_reg  <= map_frame_usable_end;
-      quiet_start_reg <= map_frame_quiet_start;
-      quiet_len_reg   <= map_frame_quiet_len;
-      guard_reg       <= map_frame_guard;
-      withheld_reg    <= map_frame_withhold;
-      timeline_ok_reg <= (tl_count_sel <= (TL_FIFO_DEPTH - 3));
+      usable_end_reg    <= map_frame_usable_end;
+      quiet_start_reg   <= map_frame_quiet_start;
+      quiet_len_reg     <= map_frame_quiet_len;
+      guard_reg         <= map_frame_guard;
+      withheld_reg      <= map_frame_withhold;
+      timeline_ok_reg   <= (tl_count_sel <= (TL_FIFO_DEPTH - 3));
     end
   end
 
@@ -378,9 +388,9 @@ module eld_map_builder #(
       grant_pre_reg      <= 6'd0;
       grant_delim_reg    <= 2'd0;
       grant_eqd_reg      <= {`ELD_EQD_W{1'b0}};
-      grant_overhead_reg <= {`ELD_POS_W+1{1'b0}};
-      grant_cost_new_reg <= {`ELD_POS_W+2{1'b0}};
-      grant_cost_old_reg <= {`ELD_POS_W+2{1'b0}};
+      grant_overhead_reg <= {`ELD_POS_W + 1{1'b0}};
+      grant_cost_new_reg <= {`ELD_POS_W + 2{1'b0}};
+      grant_cost_old_reg <= {`ELD_POS_W + 2{1'b0}};
     end else begin
       if (grant_accept && (map_grant_len != {`ELD_RATE_W{1'b0}})) begin
         grant_full_reg     <= 1'b1;
@@ -411,7 +421,7 @@ module eld_map_builder #(
   // Advance the layout
   always @(posedge clk) begin
     if (rst) begin
-      cursor_reg           <= {`ELD_POS_W+1{1'b0}};
+      cursor_reg           <= {`ELD_POS_W + 1{1'b0}};
       prev_onu_reg         <= {`ELD_ONU_W{1'b0}};
       prev_valid_reg       <= 1'b0;
       alloc_count_reg      <= 10'd0;
@@ -419,7 +429,7 @@ module eld_map_builder #(
       alloc_pending_reg    <= 1'b0;
       alloc_desc_reg       <= 64'd0;
       trim_new_reg         <= 1'b0;
-      trim_alloc_start_reg <= {`ELD_POS_W+2{1'b0}};
+      trim_alloc_start_reg <= {`ELD_POS_W + 2{1'b0}};
       trim_burst_start_reg <= {`ELD_POS_W{1'b0}};
     end else if (frame_accept) begin
       cursor_reg        <= {1'b0, win_present ? win_part : {`ELD_POS_W{1'b0}}};
@@ -438,9 +448,11 @@ module eld_map_builder #(
         prev_valid_reg  <= 1'b1;
         alloc_count_reg <= alloc_count_reg + 10'd1;
         if (plan_new) begin
-          burst_count_reg   <= burst_count_reg + 9'd1;
+          burst_count_reg <= burst_count_reg + 9'd1;
           alloc_pending_reg <= 1'b1;
-          alloc_desc_reg    <= alloc_desc(grant_alloc_reg, plan_alloc_start[`ELD_POS_W-1:0], grant_len_reg);
+          alloc_desc_reg <= alloc_desc(
+              grant_alloc_reg, plan_alloc_start[`ELD_POS_W-1:0], grant_len_reg
+          );
         end
       end
 
@@ -457,10 +469,11 @@ module eld_map_builder #(
         prev_valid_reg  <= 1'b1;
         alloc_count_reg <= alloc_count_reg + 10'd1;
         if (trim_new_reg) begin
-          burst_count_reg   <= burst_count_reg + 9'd1;
+          burst_count_reg <= burst_count_reg + 9'd1;
           alloc_pending_reg <= 1'b1;
-          alloc_desc_reg    <= alloc_desc(grant_alloc_reg, trim_alloc_start_reg[`ELD_POS_W-1:0],
-                                          trim_len[`ELD_RATE_W-1:0]);
+          alloc_desc_reg <= alloc_desc(
+              grant_alloc_reg, trim_alloc_start_reg[`ELD_POS_W-1:0], trim_len[`ELD_RATE_W-1:0]
+          );
         end
       end
     end
@@ -488,8 +501,8 @@ module eld_map_builder #(
         if (alloc_pending_reg) begin
           desc_next = alloc_desc_reg;
         end else if (plan_new) begin
-          desc_next = burst_desc(grant_onu_reg, plan_burst_start, grant_pre_reg,
-                                 grant_delim_reg, grant_eqd_reg);
+          desc_next = burst_desc(grant_onu_reg, plan_burst_start, grant_pre_reg, grant_delim_reg,
+                                 grant_eqd_reg);
         end else begin
           desc_next = alloc_desc(grant_alloc_reg, plan_alloc_start[`ELD_POS_W-1:0], grant_len_reg);
         end
@@ -506,7 +519,8 @@ module eld_map_builder #(
       end
       S_QUIET: begin
         desc_emit = 1'b1;
-        desc_next = window_desc(`ELD_WIN_QUIET, {`ELD_ONU_W{1'b0}}, quiet_start_reg, quiet_len_reg, 1'b0);
+        desc_next =
+            window_desc(`ELD_WIN_QUIET, {`ELD_ONU_W{1'b0}}, quiet_start_reg, quiet_len_reg, 1'b0);
       end
       S_TRAILER: begin
         desc_emit = 1'b1;
