@@ -7,63 +7,63 @@ module eld_top #(
     parameter ONUS_PER_PORT   = 256,
     parameter ALLOCS_PER_PORT = 1024
 ) (
-    input  wire                                 clk,
-    input  wire                                 rst,
-    input  wire                                 line_clk,
-    input  wire                                 line_rst,
-    output wire                                 frame_start,
+    input  wire clk,
+    input  wire rst,
+    input  wire line_clk,
+    input  wire line_rst,
+    output wire frame_start,
 
     // Host port
-    input  wire                                 s_axil_awvalid,
-    output wire                                 s_axil_awready,
-    input  wire [`ELD_AXIL_ADDR_W-1:0]          s_axil_awaddr,
-    input  wire [2:0]                           s_axil_awprot,
-    input  wire                                 s_axil_wvalid,
-    output wire                                 s_axil_wready,
-    input  wire [`ELD_AXIL_DATA_W-1:0]          s_axil_wdata,
-    input  wire [7:0]                           s_axil_wstrb,
-    output wire                                 s_axil_bvalid,
-    input  wire                                 s_axil_bready,
-    output wire [1:0]                           s_axil_bresp,
-    input  wire                                 s_axil_arvalid,
-    output wire                                 s_axil_arready,
-    input  wire [`ELD_AXIL_ADDR_W-1:0]          s_axil_araddr,
-    input  wire [2:0]                           s_axil_arprot,
-    output wire                                 s_axil_rvalid,
-    input  wire                                 s_axil_rready,
-    output wire [`ELD_AXIL_DATA_W-1:0]          s_axil_rdata,
-    output wire [1:0]                           s_axil_rresp,
+    input  wire                        s_axil_awvalid,
+    output wire                        s_axil_awready,
+    input  wire [`ELD_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  wire [                 2:0] s_axil_awprot,
+    input  wire                        s_axil_wvalid,
+    output wire                        s_axil_wready,
+    input  wire [`ELD_AXIL_DATA_W-1:0] s_axil_wdata,
+    input  wire [                 7:0] s_axil_wstrb,
+    output wire                        s_axil_bvalid,
+    input  wire                        s_axil_bready,
+    output wire [                 1:0] s_axil_bresp,
+    input  wire                        s_axil_arvalid,
+    output wire                        s_axil_arready,
+    input  wire [`ELD_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  wire [                 2:0] s_axil_arprot,
+    output wire                        s_axil_rvalid,
+    input  wire                        s_axil_rready,
+    output wire [`ELD_AXIL_DATA_W-1:0] s_axil_rdata,
+    output wire [                 1:0] s_axil_rresp,
 
     // Burst-mode receivers
-    input  wire [`ELD_PHY_DATA_W*NUM_PORTS-1:0] phy_data,
-    input  wire [NUM_PORTS-1:0]                 phy_valid,
-    input  wire [NUM_PORTS-1:0]                 phy_burst_start,
-    input  wire [NUM_PORTS-1:0]                 phy_delim_found,
-    input  wire [NUM_PORTS-1:0]                 phy_signal_detect,
-    input  wire [NUM_PORTS-1:0]                 phy_fec_valid,
-    input  wire [`ELD_FEC_CORR_W*NUM_PORTS-1:0] phy_fec_corrected,
-    input  wire [NUM_PORTS-1:0]                 phy_fec_uncorrectable,
+    input wire [`ELD_PHY_DATA_W*NUM_PORTS-1:0] phy_data,
+    input wire [                NUM_PORTS-1:0] phy_valid,
+    input wire [                NUM_PORTS-1:0] phy_burst_start,
+    input wire [                NUM_PORTS-1:0] phy_delim_found,
+    input wire [                NUM_PORTS-1:0] phy_signal_detect,
+    input wire [                NUM_PORTS-1:0] phy_fec_valid,
+    input wire [`ELD_FEC_CORR_W*NUM_PORTS-1:0] phy_fec_corrected,
+    input wire [                NUM_PORTS-1:0] phy_fec_uncorrectable,
 
     // Maps to the framers
-    output wire [NUM_PORTS-1:0]                 m_axis_map_tvalid,
-    input  wire [NUM_PORTS-1:0]                 m_axis_map_tready,
-    output wire [64*NUM_PORTS-1:0]              m_axis_map_tdata,
-    output wire [NUM_PORTS-1:0]                 m_axis_map_tlast,
+    output wire [   NUM_PORTS-1:0] m_axis_map_tvalid,
+    input  wire [   NUM_PORTS-1:0] m_axis_map_tready,
+    output wire [64*NUM_PORTS-1:0] m_axis_map_tdata,
+    output wire [   NUM_PORTS-1:0] m_axis_map_tlast,
 
     // Upstream payload
-    output wire                                 m_axis_up_tvalid,
-    input  wire                                 m_axis_up_tready,
-    output wire [255:0]                         m_axis_up_tdata,
-    output wire [31:0]                          m_axis_up_tkeep,
-    output wire                                 m_axis_up_tlast,
-    output wire [2:0]                           m_axis_up_tdest,
-    output wire [`ELD_GALLOC_W-1:0]             m_axis_up_tid,
-    output wire [7:0]                           m_axis_up_tuser,
+    output wire                     m_axis_up_tvalid,
+    input  wire                     m_axis_up_tready,
+    output wire [            255:0] m_axis_up_tdata,
+    output wire [             31:0] m_axis_up_tkeep,
+    output wire                     m_axis_up_tlast,
+    output wire [              2:0] m_axis_up_tdest,
+    output wire [`ELD_GALLOC_W-1:0] m_axis_up_tid,
+    output wire [              7:0] m_axis_up_tuser,
 
     // Interrupts
-    output wire                                 irq_fhi,
-    output wire                                 irq_eri,
-    output wire                                 irq_cri
+    output wire irq_fhi,
+    output wire irq_eri,
+    output wire irq_cri
 );
 
   localparam P = NUM_PORTS;
@@ -100,131 +100,130 @@ module eld_top #(
   );
 
   // Error event channels
-  wire [CHANNELS-1:0]    ev_valid;
-  wire [CHANNELS-1:0]    ev_ready;
-  wire [4*CHANNELS-1:0]  ev_record;
-  wire [2*CHANNELS-1:0]  ev_sev;
-  wire [8*CHANNELS-1:0]  ev_ierr;
+  wire [CHANNELS-1:0] ev_valid;
+  wire [CHANNELS-1:0] ev_ready;
+  wire [4*CHANNELS-1:0] ev_record;
+  wire [2*CHANNELS-1:0] ev_sev;
+  wire [8*CHANNELS-1:0] ev_ierr;
   wire [64*CHANNELS-1:0] ev_addr;
-  wire [CHANNELS-1:0]    ev_covered;
+  wire [CHANNELS-1:0] ev_covered;
 
   // Register block outputs
-  wire                                 dba_enable;
-  wire [1:0]                           map_lead;
-  wire [3:0]                           sup_tolerance;
-  wire [7:0]                           sup_margin;
-  wire [7:0]                           sup_release;
-  wire [11:0]                          sup_filter;
-  wire [1:0]                           sup_rogue_count;
-  wire [`ELD_POS_W-1:0]                quiet_words;
-  wire                                 scrub_enable;
-  wire [15:0]                          scrub_interval;
-  wire [`ELD_EQD_W-1:0]                eqd_target;
-  wire [MAXP-1:0]                      port_enable;
+  wire dba_enable;
+  wire [1:0] map_lead;
+  wire [3:0] sup_tolerance;
+  wire [7:0] sup_margin;
+  wire [7:0] sup_release;
+  wire [11:0] sup_filter;
+  wire [1:0] sup_rogue_count;
+  wire [`ELD_POS_W-1:0] quiet_words;
+  wire scrub_enable;
+  wire [15:0] scrub_interval;
+  wire [`ELD_EQD_W-1:0] eqd_target;
+  wire [MAXP-1:0] port_enable;
 
   // The register block always has eight port banks, so a smaller build leaves the upper ones unused
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [MAXP*`ELD_POS_W-1:0]           port_capacity;
-  wire [MAXP*8-1:0]                    port_guard;
-  wire [MAXP*`ELD_RATE_W-1:0]          port_min_grant;
-  wire [MAXP*`ELD_AGE_W-1:0]           port_age_limit;
-  wire [MAXP*`ELD_OFFSET_W-1:0]        port_offset;
-  wire [MAXP*`ELD_OCC_W-1:0]           port_occ_max;
-  wire [MAXP-1:0]                      port_active_all;
+  wire [MAXP*`ELD_POS_W-1:0] port_capacity;
+  wire [MAXP*8-1:0] port_guard;
+  wire [MAXP*`ELD_RATE_W-1:0] port_min_grant;
+  wire [MAXP*`ELD_AGE_W-1:0] port_age_limit;
+  wire [MAXP*`ELD_OFFSET_W-1:0] port_offset;
+  wire [MAXP*`ELD_OCC_W-1:0] port_occ_max;
+  wire [MAXP-1:0] port_active_all;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [MAXP*2-1:0]                    port_window_kind;
-  wire [MAXP*`ELD_ONU_W-1:0]           port_window_onu;
-  wire [MAXP*`ELD_POS_W-1:0]           port_window_length;
-  wire [MAXP-1:0]                      commit_pending;
-  wire [MAXP-1:0]                      commit_taken;
-  wire [MAXP-1:0]                      window_taken;
+  wire [MAXP*2-1:0] port_window_kind;
+  wire [MAXP*`ELD_ONU_W-1:0] port_window_onu;
+  wire [MAXP*`ELD_POS_W-1:0] port_window_length;
+  wire [MAXP-1:0] commit_pending;
+  wire [MAXP-1:0] commit_taken;
+  wire [MAXP-1:0] window_taken;
 
   // Host table port
-  wire                                 host_req_valid;
-  wire                                 host_req_ready;
-  wire                                 host_req_write;
-  wire [1:0]                           host_req_table;
-  wire                                 host_req_active;
-  wire [`ELD_PORT_W-1:0]               host_req_port;
-  wire [`ELD_ALLOC_W-1:0]              host_req_index;
-  wire                                 host_req_word;
-  wire [63:0]                          host_req_wdata;
-  wire [7:0]                           host_req_wstrb;
-  wire                                 host_rsp_valid;
-  wire [63:0]                          host_rsp_rdata;
-  wire [1:0]                           host_rsp_resp;
+  wire host_req_valid;
+  wire host_req_ready;
+  wire host_req_write;
+  wire [1:0] host_req_table;
+  wire host_req_active;
+  wire [`ELD_PORT_W-1:0] host_req_port;
+  wire [`ELD_ALLOC_W-1:0] host_req_index;
+  wire host_req_word;
+  wire [63:0] host_req_wdata;
+  wire [7:0] host_req_wstrb;
+  wire host_rsp_valid;
+  wire [63:0] host_rsp_rdata;
+  wire [1:0] host_rsp_resp;
 
   // Record register port
-  wire                                 rec_req_valid;
-  wire                                 rec_req_write;
-  wire [3:0]                           rec_req_record;
-  wire [2:0]                           rec_req_offset;
-  wire [63:0]                          rec_req_wdata;
-  wire [7:0]                           rec_req_wstrb;
-  wire                                 rec_rsp_valid;
-  wire [63:0]                          rec_rsp_rdata;
-  wire [`ELD_NUM_RECORDS-1:0]          errgsr;
-  wire [3:0]                           inject_arm;
-  wire [3:0]                           inject_double;
+  wire rec_req_valid;
+  wire rec_req_write;
+  wire [3:0] rec_req_record;
+  wire [2:0] rec_req_offset;
+  wire [63:0] rec_req_wdata;
+  wire [7:0] rec_req_wstrb;
+  wire rec_rsp_valid;
+  wire [63:0] rec_rsp_rdata;
+  wire [`ELD_NUM_RECORDS-1:0] errgsr;
+  wire [3:0] inject_arm;
+  wire [3:0] inject_double;
 
   // Frame timing
-  wire                                 line_up;
-  wire                                 line_running;
-  wire [P-1:0]                         line_boundary;
-  wire [P-1:0]                         line_valid;
-  wire [`ELD_LINE_ENTRY_W*P-1:0]       line_entry;
-  wire                                 pass_start;
-  wire [`ELD_FRAME_W-1:0]              frame_number;
-  wire [MAXP-1:0]                      commit_apply;
-  wire [MAXP*`ELD_FRAME_W-1:0]         commit_frame;
+  wire line_up;
+  wire line_running;
+  wire [P-1:0] line_boundary;
+  wire [P-1:0] line_valid;
+  wire [`ELD_LINE_ENTRY_W*P-1:0] line_entry;
+  wire pass_start;
+  wire [`ELD_FRAME_W-1:0] frame_number;
+  wire [MAXP-1:0] commit_apply;
+  wire [MAXP*`ELD_FRAME_W-1:0] commit_frame;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [MAXP*2-1:0]                    frame_window_kind;
-  wire [MAXP*`ELD_ONU_W-1:0]           frame_window_onu;
-  wire [MAXP*`ELD_POS_W-1:0]           frame_window_length;
+  wire [MAXP*2-1:0] frame_window_kind;
+  wire [MAXP*`ELD_ONU_W-1:0] frame_window_onu;
+  wire [MAXP*`ELD_POS_W-1:0] frame_window_length;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [P-1:0]                         port_active = port_active_all[P-1:0];
+  wire [P-1:0] port_active = port_active_all[P-1:0];
 
   // Table status
-  wire                                 sla_init_done;
-  wire                                 report_init_done;
-  wire                                 state_init_done;
-  wire                                 onu_init_done;
-  wire                                 init_done = sla_init_done && report_init_done &&
-                                                   state_init_done && onu_init_done;
-  wire [MAXP-1:0]                      active_bank;
-  wire [MAXP-1:0]                      copy_busy;
+  wire sla_init_done;
+  wire report_init_done;
+  wire state_init_done;
+  wire onu_init_done;
+  wire init_done = sla_init_done && report_init_done && state_init_done && onu_init_done;
+  wire [MAXP-1:0] active_bank;
+  wire [MAXP-1:0] copy_busy;
 
   // DBA status
-  wire                                 pass_running;
-  wire [P-1:0]                         port_hold;
-  wire [P-1:0]                         port_stale;
-  wire [31:0]                          pass_cycles_last;
-  wire [31:0]                          pass_cycles_max;
-  wire [31:0]                          dba_passes;
-  wire [15:0]                          dba_overruns;
-  wire [`ELD_ALLOC_W*P-1:0]            rotation;
+  wire pass_running;
+  wire [P-1:0] port_hold;
+  wire [P-1:0] port_stale;
+  wire [31:0] pass_cycles_last;
+  wire [31:0] pass_cycles_max;
+  wire [31:0] dba_passes;
+  wire [15:0] dba_overruns;
+  wire [`ELD_ALLOC_W*P-1:0] rotation;
 
   // Per-port counters
-  wire [32*P-1:0]                      burst_count;
-  wire [32*P-1:0]                      reports_written;
-  wire [32*P-1:0]                      reports_discarded;
-  wire [32*P-1:0]                      drift_written;
-  wire [32*P-1:0]                      ranging_ranged;
-  wire [32*P-1:0]                      ranging_failed;
-  wire [32*P-1:0]                      maps_sent;
-  wire [32*P-1:0]                      maps_withheld;
-  wire [32*P-1:0]                      packets_sent;
-  wire [32*P-1:0]                      packets_closed;
-  wire [32*P-1:0]                      lane_events_lost;
+  wire [32*P-1:0] burst_count;
+  wire [32*P-1:0] reports_written;
+  wire [32*P-1:0] reports_discarded;
+  wire [32*P-1:0] drift_written;
+  wire [32*P-1:0] ranging_ranged;
+  wire [32*P-1:0] ranging_failed;
+  wire [32*P-1:0] maps_sent;
+  wire [32*P-1:0] maps_withheld;
+  wire [32*P-1:0] packets_sent;
+  wire [32*P-1:0] packets_closed;
+  wire [32*P-1:0] lane_events_lost;
 
   // Discovery results
-  wire                                 disc_valid;
-  wire [63:0]                          disc_sn;
-  wire [`ELD_PORT_W-1:0]               disc_port;
-  wire [`ELD_POS_W-1:0]                disc_position;
-  wire [`ELD_FRAME_W-1:0]              disc_frame;
-  wire [15:0]                          disc_dropped;
-  wire                                 disc_pop;
+  wire disc_valid;
+  wire [63:0] disc_sn;
+  wire [`ELD_PORT_W-1:0] disc_port;
+  wire [`ELD_POS_W-1:0] disc_position;
+  wire [`ELD_FRAME_W-1:0] disc_frame;
+  wire [15:0] disc_dropped;
+  wire disc_pop;
 
   // Pad per-port vectors to the register block's eight ports
   function [MAXP*32-1:0] pad32;
@@ -468,20 +467,20 @@ module eld_top #(
   wire [2:0] host_table_select = (host_req_table == `ELD_TBL_SLA) ? {2'b00, host_req_active} :
                                  {1'b0, host_req_table} + 3'd1;
 
-  wire       sla_host_ready;
-  wire       sla_host_rsp_valid;
+  wire sla_host_ready;
+  wire sla_host_rsp_valid;
   wire [63:0] sla_host_rdata;
   wire [1:0] sla_host_resp;
-  wire       report_host_ready;
-  wire       report_host_rsp_valid;
+  wire report_host_ready;
+  wire report_host_rsp_valid;
   wire [63:0] report_host_rdata;
   wire [1:0] report_host_resp;
-  wire       state_host_ready;
-  wire       state_host_rsp_valid;
+  wire state_host_ready;
+  wire state_host_rsp_valid;
   wire [63:0] state_host_rdata;
   wire [1:0] state_host_resp;
-  wire       onu_host_ready;
-  wire       onu_host_rsp_valid;
+  wire onu_host_ready;
+  wire onu_host_rsp_valid;
   wire [63:0] onu_host_rdata;
   wire [1:0] onu_host_resp;
 
@@ -500,68 +499,68 @@ module eld_top #(
                          ({2{onu_host_rsp_valid}} & onu_host_resp);
 
   // DBA table ports
-  wire                           sla_rd_valid;
-  wire                           sla_rd_ready;
-  wire [`ELD_PORT_W-1:0]         sla_rd_port;
-  wire [`ELD_ALLOC_W-1:0]        sla_rd_index;
-  wire                           sla_rsp_valid;
-  wire [`ELD_SLA_DATA_W-1:0]     sla_rsp_data;
-  wire                           sla_rsp_ue;
-  wire                           rpt_rd_valid;
-  wire                           rpt_rd_ready;
-  wire [`ELD_PORT_W-1:0]         rpt_rd_port;
-  wire [`ELD_ALLOC_W-1:0]        rpt_rd_index;
-  wire                           rpt_rd_slot;
-  wire                           rpt_rsp_valid;
-  wire [`ELD_SLOT_DATA_W-1:0]    rpt_rsp_data;
-  wire                           rpt_rsp_ue;
-  wire                           rpt_wr_valid;
-  wire                           rpt_wr_ready;
-  wire                           rpt_wr_slot;
-  wire [`ELD_PORT_W-1:0]         rpt_wr_port;
-  wire [`ELD_ALLOC_W-1:0]        rpt_wr_index;
-  wire [`ELD_SLOT_DATA_W-1:0]    rpt_wr_data;
-  wire                           state_rd_valid;
-  wire                           state_rd_ready;
-  wire [`ELD_PORT_W-1:0]         state_rd_port;
-  wire [`ELD_ALLOC_W-1:0]        state_rd_index;
-  wire                           state_rsp_valid;
-  wire [`ELD_STATE_DATA_W-1:0]   state_rsp_data;
-  wire                           state_rsp_ue;
-  wire                           state_wr_valid;
-  wire                           state_wr_ready;
-  wire [`ELD_PORT_W-1:0]         state_wr_port;
-  wire [`ELD_ALLOC_W-1:0]        state_wr_index;
-  wire [`ELD_STATE_DATA_W-1:0]   state_wr_data;
-  wire                           onu_rd_valid;
-  wire                           onu_rd_ready;
-  wire [`ELD_PORT_W-1:0]         onu_rd_port;
-  wire [`ELD_ONU_W-1:0]          onu_rd_index;
-  wire                           onu_rsp_valid;
-  wire [`ELD_ONU_DATA_W-1:0]     onu_rsp_data;
-  wire                           onu_rsp_ue;
+  wire                         sla_rd_valid;
+  wire                         sla_rd_ready;
+  wire [      `ELD_PORT_W-1:0] sla_rd_port;
+  wire [     `ELD_ALLOC_W-1:0] sla_rd_index;
+  wire                         sla_rsp_valid;
+  wire [  `ELD_SLA_DATA_W-1:0] sla_rsp_data;
+  wire                         sla_rsp_ue;
+  wire                         rpt_rd_valid;
+  wire                         rpt_rd_ready;
+  wire [      `ELD_PORT_W-1:0] rpt_rd_port;
+  wire [     `ELD_ALLOC_W-1:0] rpt_rd_index;
+  wire                         rpt_rd_slot;
+  wire                         rpt_rsp_valid;
+  wire [ `ELD_SLOT_DATA_W-1:0] rpt_rsp_data;
+  wire                         rpt_rsp_ue;
+  wire                         rpt_wr_valid;
+  wire                         rpt_wr_ready;
+  wire                         rpt_wr_slot;
+  wire [      `ELD_PORT_W-1:0] rpt_wr_port;
+  wire [     `ELD_ALLOC_W-1:0] rpt_wr_index;
+  wire [ `ELD_SLOT_DATA_W-1:0] rpt_wr_data;
+  wire                         state_rd_valid;
+  wire                         state_rd_ready;
+  wire [      `ELD_PORT_W-1:0] state_rd_port;
+  wire [     `ELD_ALLOC_W-1:0] state_rd_index;
+  wire                         state_rsp_valid;
+  wire [`ELD_STATE_DATA_W-1:0] state_rsp_data;
+  wire                         state_rsp_ue;
+  wire                         state_wr_valid;
+  wire                         state_wr_ready;
+  wire [      `ELD_PORT_W-1:0] state_wr_port;
+  wire [     `ELD_ALLOC_W-1:0] state_wr_index;
+  wire [`ELD_STATE_DATA_W-1:0] state_wr_data;
+  wire                         onu_rd_valid;
+  wire                         onu_rd_ready;
+  wire [      `ELD_PORT_W-1:0] onu_rd_port;
+  wire [       `ELD_ONU_W-1:0] onu_rd_index;
+  wire                         onu_rsp_valid;
+  wire [  `ELD_ONU_DATA_W-1:0] onu_rsp_data;
+  wire                         onu_rsp_ue;
 
   // Ingest and drift writers
-  wire                           ing_wr_valid;
-  wire                           ing_wr_ready;
-  wire [`ELD_PORT_W-1:0]         ing_wr_port;
-  wire [`ELD_ALLOC_W-1:0]        ing_wr_index;
-  wire                           ing_wr_slot;
-  wire [`ELD_SLOT_DATA_W-1:0]    ing_wr_data;
-  wire                           rmw_valid;
-  wire                           rmw_ready;
-  wire [`ELD_PORT_W-1:0]         rmw_port;
-  wire [`ELD_ONU_W-1:0]          rmw_onu;
-  wire [`ELD_EQD_W-1:0]          rmw_eqd;
+  wire                         ing_wr_valid;
+  wire                         ing_wr_ready;
+  wire [      `ELD_PORT_W-1:0] ing_wr_port;
+  wire [     `ELD_ALLOC_W-1:0] ing_wr_index;
+  wire                         ing_wr_slot;
+  wire [ `ELD_SLOT_DATA_W-1:0] ing_wr_data;
+  wire                         rmw_valid;
+  wire                         rmw_ready;
+  wire [      `ELD_PORT_W-1:0] rmw_port;
+  wire [       `ELD_ONU_W-1:0] rmw_onu;
+  wire [       `ELD_EQD_W-1:0] rmw_eqd;
 
   // Table event losses are counted inside the controllers
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0]                     sla_ev_lost;
-  wire [1:0]                     report_ev_lost;
-  wire [1:0]                     state_ev_lost;
-  wire [1:0]                     onu_ev_lost;
-  wire                           rmw_rsp_valid;
-  wire                           rmw_rsp_dropped;
+  wire [                  1:0] sla_ev_lost;
+  wire [                  1:0] report_ev_lost;
+  wire [                  1:0] state_ev_lost;
+  wire [                  1:0] onu_ev_lost;
+  wire                         rmw_rsp_valid;
+  wire                         rmw_rsp_dropped;
   /* verilator lint_on UNUSEDSIGNAL */
 
   eld_table_sla #(
@@ -759,36 +758,36 @@ module eld_top #(
   // DBA engine and map builder
   wire                      map_frame_valid;
   wire                      map_frame_ready;
-  wire [`ELD_PORT_W-1:0]    map_frame_port;
-  wire [`ELD_FRAME_W-1:0]   map_frame_number;
-  wire [1:0]                map_frame_lead;
-  wire [1:0]                map_frame_window_kind;
-  wire [`ELD_ONU_W-1:0]     map_frame_window_onu;
-  wire [`ELD_POS_W-1:0]     map_frame_window_length;
+  wire [   `ELD_PORT_W-1:0] map_frame_port;
+  wire [  `ELD_FRAME_W-1:0] map_frame_number;
+  wire [               1:0] map_frame_lead;
+  wire [               1:0] map_frame_window_kind;
+  wire [    `ELD_ONU_W-1:0] map_frame_window_onu;
+  wire [    `ELD_POS_W-1:0] map_frame_window_length;
   wire                      map_frame_window_continued;
-  wire [`ELD_POS_W-1:0]     map_frame_usable_end;
-  wire [`ELD_POS_W-1:0]     map_frame_quiet_start;
-  wire [`ELD_POS_W-1:0]     map_frame_quiet_length;
-  wire [7:0]                map_frame_guard;
+  wire [    `ELD_POS_W-1:0] map_frame_usable_end;
+  wire [    `ELD_POS_W-1:0] map_frame_quiet_start;
+  wire [    `ELD_POS_W-1:0] map_frame_quiet_length;
+  wire [               7:0] map_frame_guard;
   wire                      map_frame_withhold;
   wire                      map_grant_valid;
   wire                      map_grant_ready;
-  wire [`ELD_ALLOC_W-1:0]   map_grant_alloc;
-  wire [`ELD_ONU_W-1:0]     map_grant_onu;
-  wire [`ELD_RATE_W-1:0]    map_grant_len;
-  wire [5:0]                map_grant_preamble;
-  wire [1:0]                map_grant_delim;
-  wire [`ELD_EQD_W-1:0]     map_grant_eqd;
+  wire [  `ELD_ALLOC_W-1:0] map_grant_alloc;
+  wire [    `ELD_ONU_W-1:0] map_grant_onu;
+  wire [   `ELD_RATE_W-1:0] map_grant_len;
+  wire [               5:0] map_grant_preamble;
+  wire [               1:0] map_grant_delim;
+  wire [    `ELD_EQD_W-1:0] map_grant_eqd;
   wire                      map_grant_last;
   wire [`ELD_FRAME_W*P-1:0] barrier_frame;
   wire                      dba_grant_valid;
   wire                      dba_grant_ready;
-  wire [`ELD_ALLOC_W-1:0]   dba_grant_alloc;
-  wire [`ELD_ONU_W-1:0]     dba_grant_onu;
-  wire [`ELD_RATE_W-1:0]    dba_grant_len;
-  wire [5:0]                dba_grant_preamble;
-  wire [1:0]                dba_grant_delim;
-  wire [`ELD_EQD_W-1:0]     dba_grant_eqd;
+  wire [  `ELD_ALLOC_W-1:0] dba_grant_alloc;
+  wire [    `ELD_ONU_W-1:0] dba_grant_onu;
+  wire [   `ELD_RATE_W-1:0] dba_grant_len;
+  wire [               5:0] dba_grant_preamble;
+  wire [               1:0] dba_grant_delim;
+  wire [    `ELD_EQD_W-1:0] dba_grant_eqd;
   wire                      dba_grant_last;
   localparam GRANT_W = `ELD_ALLOC_W + `ELD_ONU_W + `ELD_RATE_W + 6 + 2 + `ELD_EQD_W + 1;
 
@@ -797,115 +796,129 @@ module eld_top #(
       .ONUS_PER_PORT  (ONUS_PER_PORT),
       .ALLOCS_PER_PORT(ALLOCS_PER_PORT)
   ) u_dba (
-      .clk                    (clk),
-      .rst                    (core_rst),
-      .pass_start             (pass_start),
-      .frame_number           (frame_number),
-      .map_lead               (map_lead),
-      .port_active            (port_active),
-      .port_capacity          (port_capacity[P*`ELD_POS_W-1:0]),
-      .port_guard             (port_guard[P*8-1:0]),
-      .port_min_grant         (port_min_grant[P*`ELD_RATE_W-1:0]),
-      .port_age_limit         (port_age_limit[P*`ELD_AGE_W-1:0]),
-      .quiet_words            (quiet_words),
-      .window_kind            (frame_window_kind[P*2-1:0]),
-      .window_onu             (frame_window_onu[P*`ELD_ONU_W-1:0]),
-      .window_length          (frame_window_length[P*`ELD_POS_W-1:0]),
-      .barrier_frame          (barrier_frame),
-      .sla_rd_valid           (sla_rd_valid),
-      .sla_rd_ready           (sla_rd_ready),
-      .sla_rd_port            (sla_rd_port),
-      .sla_rd_index           (sla_rd_index),
-      .sla_rsp_valid          (sla_rsp_valid),
-      .sla_rsp_data           (sla_rsp_data),
-      .sla_rsp_ue             (sla_rsp_ue),
-      .rpt_rd_valid           (rpt_rd_valid),
-      .rpt_rd_ready           (rpt_rd_ready),
-      .rpt_rd_port            (rpt_rd_port),
-      .rpt_rd_index           (rpt_rd_index),
-      .rpt_rd_slot            (rpt_rd_slot),
-      .rpt_rsp_valid          (rpt_rsp_valid),
-      .rpt_rsp_data           (rpt_rsp_data),
-      .rpt_rsp_ue             (rpt_rsp_ue),
-      .rpt_wr_valid           (rpt_wr_valid),
-      .rpt_wr_ready           (rpt_wr_ready),
-      .rpt_wr_slot            (rpt_wr_slot),
-      .rpt_wr_port            (rpt_wr_port),
-      .rpt_wr_index           (rpt_wr_index),
-      .rpt_wr_data            (rpt_wr_data),
-      .state_rd_valid         (state_rd_valid),
-      .state_rd_ready         (state_rd_ready),
-      .state_rd_port          (state_rd_port),
-      .state_rd_index         (state_rd_index),
-      .state_rsp_valid        (state_rsp_valid),
-      .state_rsp_data         (state_rsp_data),
-      .state_rsp_ue           (state_rsp_ue),
-      .state_wr_valid         (state_wr_valid),
-      .state_wr_ready         (state_wr_ready),
-      .state_wr_port          (state_wr_port),
-      .state_wr_index         (state_wr_index),
-      .state_wr_data          (state_wr_data),
-      .onu_rd_valid           (onu_rd_valid),
-      .onu_rd_ready           (onu_rd_ready),
-      .onu_rd_port            (onu_rd_port),
-      .onu_rd_index           (onu_rd_index),
-      .onu_rsp_valid          (onu_rsp_valid),
-      .onu_rsp_data           (onu_rsp_data),
-      .onu_rsp_ue             (onu_rsp_ue),
-      .map_frame_valid        (map_frame_valid),
-      .map_frame_ready        (map_frame_ready),
-      .map_frame_port         (map_frame_port),
-      .map_frame_number       (map_frame_number),
-      .map_frame_lead         (map_frame_lead),
-      .map_frame_window_kind  (map_frame_window_kind),
-      .map_frame_window_onu   (map_frame_window_onu),
-      .map_frame_window_length(map_frame_window_length),
+      .clk                       (clk),
+      .rst                       (core_rst),
+      .pass_start                (pass_start),
+      .frame_number              (frame_number),
+      .map_lead                  (map_lead),
+      .port_active               (port_active),
+      .port_capacity             (port_capacity[P*`ELD_POS_W-1:0]),
+      .port_guard                (port_guard[P*8-1:0]),
+      .port_min_grant            (port_min_grant[P*`ELD_RATE_W-1:0]),
+      .port_age_limit            (port_age_limit[P*`ELD_AGE_W-1:0]),
+      .quiet_words               (quiet_words),
+      .window_kind               (frame_window_kind[P*2-1:0]),
+      .window_onu                (frame_window_onu[P*`ELD_ONU_W-1:0]),
+      .window_length             (frame_window_length[P*`ELD_POS_W-1:0]),
+      .barrier_frame             (barrier_frame),
+      .sla_rd_valid              (sla_rd_valid),
+      .sla_rd_ready              (sla_rd_ready),
+      .sla_rd_port               (sla_rd_port),
+      .sla_rd_index              (sla_rd_index),
+      .sla_rsp_valid             (sla_rsp_valid),
+      .sla_rsp_data              (sla_rsp_data),
+      .sla_rsp_ue                (sla_rsp_ue),
+      .rpt_rd_valid              (rpt_rd_valid),
+      .rpt_rd_ready              (rpt_rd_ready),
+      .rpt_rd_port               (rpt_rd_port),
+      .rpt_rd_index              (rpt_rd_index),
+      .rpt_rd_slot               (rpt_rd_slot),
+      .rpt_rsp_valid             (rpt_rsp_valid),
+      .rpt_rsp_data              (rpt_rsp_data),
+      .rpt_rsp_ue                (rpt_rsp_ue),
+      .rpt_wr_valid              (rpt_wr_valid),
+      .rpt_wr_ready              (rpt_wr_ready),
+      .rpt_wr_slot               (rpt_wr_slot),
+      .rpt_wr_port               (rpt_wr_port),
+      .rpt_wr_index              (rpt_wr_index),
+      .rpt_wr_data               (rpt_wr_data),
+      .state_rd_valid            (state_rd_valid),
+      .state_rd_ready            (state_rd_ready),
+      .state_rd_port             (state_rd_port),
+      .state_rd_index            (state_rd_index),
+      .state_rsp_valid           (state_rsp_valid),
+      .state_rsp_data            (state_rsp_data),
+      .state_rsp_ue              (state_rsp_ue),
+      .state_wr_valid            (state_wr_valid),
+      .state_wr_ready            (state_wr_ready),
+      .state_wr_port             (state_wr_port),
+      .state_wr_index            (state_wr_index),
+      .state_wr_data             (state_wr_data),
+      .onu_rd_valid              (onu_rd_valid),
+      .onu_rd_ready              (onu_rd_ready),
+      .onu_rd_port               (onu_rd_port),
+      .onu_rd_index              (onu_rd_index),
+      .onu_rsp_valid             (onu_rsp_valid),
+      .onu_rsp_data              (onu_rsp_data),
+      .onu_rsp_ue                (onu_rsp_ue),
+      .map_frame_valid           (map_frame_valid),
+      .map_frame_ready           (map_frame_ready),
+      .map_frame_port            (map_frame_port),
+      .map_frame_number          (map_frame_number),
+      .map_frame_lead            (map_frame_lead),
+      .map_frame_window_kind     (map_frame_window_kind),
+      .map_frame_window_onu      (map_frame_window_onu),
+      .map_frame_window_length   (map_frame_window_length),
       .map_frame_window_continued(map_frame_window_continued),
-      .map_frame_usable_end   (map_frame_usable_end),
-      .map_frame_quiet_start  (map_frame_quiet_start),
-      .map_frame_quiet_length (map_frame_quiet_length),
-      .map_frame_guard        (map_frame_guard),
-      .map_frame_withhold     (map_frame_withhold),
-      .map_grant_valid        (dba_grant_valid),
-      .map_grant_ready        (dba_grant_ready),
-      .map_grant_alloc        (dba_grant_alloc),
-      .map_grant_onu          (dba_grant_onu),
-      .map_grant_len          (dba_grant_len),
-      .map_grant_preamble     (dba_grant_preamble),
-      .map_grant_delim        (dba_grant_delim),
-      .map_grant_eqd          (dba_grant_eqd),
-      .map_grant_last         (dba_grant_last),
-      .pass_running           (pass_running),
-      .port_hold              (port_hold),
-      .port_stale             (port_stale),
-      .pass_cycles_last       (pass_cycles_last),
-      .pass_cycles_max        (pass_cycles_max),
-      .pass_count             (dba_passes),
-      .overrun_count          (dba_overruns),
-      .rotation               (rotation),
-      .ev_valid               (ev_valid[CH_DBA]),
-      .ev_ready               (ev_ready[CH_DBA]),
-      .ev_record              (ev_record[4*CH_DBA+:4]),
-      .ev_sev                 (ev_sev[2*CH_DBA+:2]),
-      .ev_ierr                (ev_ierr[8*CH_DBA+:8]),
-      .ev_addr                (ev_addr[64*CH_DBA+:64]),
-      .ev_covered             (ev_covered[CH_DBA])
+      .map_frame_usable_end      (map_frame_usable_end),
+      .map_frame_quiet_start     (map_frame_quiet_start),
+      .map_frame_quiet_length    (map_frame_quiet_length),
+      .map_frame_guard           (map_frame_guard),
+      .map_frame_withhold        (map_frame_withhold),
+      .map_grant_valid           (dba_grant_valid),
+      .map_grant_ready           (dba_grant_ready),
+      .map_grant_alloc           (dba_grant_alloc),
+      .map_grant_onu             (dba_grant_onu),
+      .map_grant_len             (dba_grant_len),
+      .map_grant_preamble        (dba_grant_preamble),
+      .map_grant_delim           (dba_grant_delim),
+      .map_grant_eqd             (dba_grant_eqd),
+      .map_grant_last            (dba_grant_last),
+      .pass_running              (pass_running),
+      .port_hold                 (port_hold),
+      .port_stale                (port_stale),
+      .pass_cycles_last          (pass_cycles_last),
+      .pass_cycles_max           (pass_cycles_max),
+      .pass_count                (dba_passes),
+      .overrun_count             (dba_overruns),
+      .rotation                  (rotation),
+      .ev_valid                  (ev_valid[CH_DBA]),
+      .ev_ready                  (ev_ready[CH_DBA]),
+      .ev_record                 (ev_record[4*CH_DBA+:4]),
+      .ev_sev                    (ev_sev[2*CH_DBA+:2]),
+      .ev_ierr                   (ev_ierr[8*CH_DBA+:8]),
+      .ev_addr                   (ev_addr[64*CH_DBA+:64]),
+      .ev_covered                (ev_covered[CH_DBA])
   );
 
   // Register the grants, so that the map builder's cost adders start from flops
   eld_reg_slice #(
       .WIDTH(GRANT_W)
   ) u_grant_slice (
-      .clk    (clk),
-      .rst    (core_rst),
+      .clk(clk),
+      .rst(core_rst),
       .s_valid(dba_grant_valid),
       .s_ready(dba_grant_ready),
-      .s_data ({dba_grant_alloc, dba_grant_onu, dba_grant_len, dba_grant_preamble, dba_grant_delim,
-                dba_grant_eqd, dba_grant_last}),
+      .s_data({
+        dba_grant_alloc,
+        dba_grant_onu,
+        dba_grant_len,
+        dba_grant_preamble,
+        dba_grant_delim,
+        dba_grant_eqd,
+        dba_grant_last
+      }),
       .m_valid(map_grant_valid),
       .m_ready(map_grant_ready),
-      .m_data ({map_grant_alloc, map_grant_onu, map_grant_len, map_grant_preamble, map_grant_delim,
-                map_grant_eqd, map_grant_last})
+      .m_data({
+        map_grant_alloc,
+        map_grant_onu,
+        map_grant_len,
+        map_grant_preamble,
+        map_grant_delim,
+        map_grant_eqd,
+        map_grant_last
+      })
   );
 
   wire [P-1:0]    tl_valid;
@@ -916,83 +929,83 @@ module eld_top #(
   eld_map #(
       .NUM_PORTS(NUM_PORTS)
   ) u_map (
-      .clk                  (clk),
-      .rst                  (core_rst),
-      .map_frame_valid      (map_frame_valid),
-      .map_frame_ready      (map_frame_ready),
-      .map_frame_port       (map_frame_port),
-      .map_frame_number     (map_frame_number),
-      .map_frame_lead       (map_frame_lead),
-      .map_frame_win_kind   (map_frame_window_kind),
-      .map_frame_win_onu    (map_frame_window_onu),
-      .map_frame_win_len    (map_frame_window_length),
+      .clk                    (clk),
+      .rst                    (core_rst),
+      .map_frame_valid        (map_frame_valid),
+      .map_frame_ready        (map_frame_ready),
+      .map_frame_port         (map_frame_port),
+      .map_frame_number       (map_frame_number),
+      .map_frame_lead         (map_frame_lead),
+      .map_frame_win_kind     (map_frame_window_kind),
+      .map_frame_win_onu      (map_frame_window_onu),
+      .map_frame_win_len      (map_frame_window_length),
       .map_frame_win_continued(map_frame_window_continued),
-      .map_frame_usable_end (map_frame_usable_end),
-      .map_frame_quiet_start(map_frame_quiet_start),
-      .map_frame_quiet_len  (map_frame_quiet_length),
-      .map_frame_guard      (map_frame_guard),
-      .map_frame_withhold   (map_frame_withhold),
-      .map_grant_valid      (map_grant_valid),
-      .map_grant_ready      (map_grant_ready),
-      .map_grant_alloc      (map_grant_alloc),
-      .map_grant_onu        (map_grant_onu),
-      .map_grant_len        (map_grant_len),
-      .map_grant_pre        (map_grant_preamble),
-      .map_grant_delim      (map_grant_delim),
-      .map_grant_eqd        (map_grant_eqd),
-      .map_grant_last       (map_grant_last),
-      .m_axis_map_tvalid    (m_axis_map_tvalid),
-      .m_axis_map_tready    (m_axis_map_tready),
-      .m_axis_map_tdata     (m_axis_map_tdata),
-      .m_axis_map_tlast     (m_axis_map_tlast),
-      .tl_valid             (tl_valid),
-      .tl_ready             (tl_ready),
-      .tl_data              (tl_data),
-      .tl_skip              (tl_skip),
-      .maps_sent            (maps_sent),
-      .maps_withheld        (maps_withheld),
-      .ev_valid             (ev_valid[CH_MAP]),
-      .ev_ready             (ev_ready[CH_MAP]),
-      .ev_record            (ev_record[4*CH_MAP+:4]),
-      .ev_sev               (ev_sev[2*CH_MAP+:2]),
-      .ev_ierr              (ev_ierr[8*CH_MAP+:8]),
-      .ev_addr              (ev_addr[64*CH_MAP+:64]),
-      .ev_covered           (ev_covered[CH_MAP])
+      .map_frame_usable_end   (map_frame_usable_end),
+      .map_frame_quiet_start  (map_frame_quiet_start),
+      .map_frame_quiet_len    (map_frame_quiet_length),
+      .map_frame_guard        (map_frame_guard),
+      .map_frame_withhold     (map_frame_withhold),
+      .map_grant_valid        (map_grant_valid),
+      .map_grant_ready        (map_grant_ready),
+      .map_grant_alloc        (map_grant_alloc),
+      .map_grant_onu          (map_grant_onu),
+      .map_grant_len          (map_grant_len),
+      .map_grant_pre          (map_grant_preamble),
+      .map_grant_delim        (map_grant_delim),
+      .map_grant_eqd          (map_grant_eqd),
+      .map_grant_last         (map_grant_last),
+      .m_axis_map_tvalid      (m_axis_map_tvalid),
+      .m_axis_map_tready      (m_axis_map_tready),
+      .m_axis_map_tdata       (m_axis_map_tdata),
+      .m_axis_map_tlast       (m_axis_map_tlast),
+      .tl_valid               (tl_valid),
+      .tl_ready               (tl_ready),
+      .tl_data                (tl_data),
+      .tl_skip                (tl_skip),
+      .maps_sent              (maps_sent),
+      .maps_withheld          (maps_withheld),
+      .ev_valid               (ev_valid[CH_MAP]),
+      .ev_ready               (ev_ready[CH_MAP]),
+      .ev_record              (ev_record[4*CH_MAP+:4]),
+      .ev_sev                 (ev_sev[2*CH_MAP+:2]),
+      .ev_ierr                (ev_ierr[8*CH_MAP+:8]),
+      .ev_addr                (ev_addr[64*CH_MAP+:64]),
+      .ev_covered             (ev_covered[CH_MAP])
   );
 
   // Supervisor lanes
-  wire [P-1:0]                  rpt_valid;
-  wire [P-1:0]                  rpt_ready;
-  wire [32*P-1:0]               rpt_word0;
-  wire [32*P-1:0]               rpt_word1;
-  wire [`ELD_FRAME_W*P-1:0]     rpt_frame;
-  wire [`ELD_GALLOC_W*P-1:0]    rpt_galloc;
-  wire [P-1:0]                  rpt_missing;
-  wire [P-1:0]                  rpt_fec;
-  wire [P-1:0]                  bnd_valid;
-  wire [P-1:0]                  bnd_ready;
-  wire [`ELD_FRAME_W*P-1:0]     bnd_frame;
-  wire [P-1:0]                  pl_valid;
-  wire [32*P-1:0]               pl_data;
-  wire [P-1:0]                  pl_poison;
-  wire [`ELD_GALLOC_W*P-1:0]    pl_galloc;
-  wire [P-1:0]                  pl_first;
-  wire [P-1:0]                  pl_last;
-  wire [P-1:0]                  pl_close;
-  wire [P-1:0]                  drift_valid;
-  wire [P-1:0]                  drift_ready;
-  wire [`ELD_GONU_W*P-1:0]      drift_onu;
-  wire [9*P-1:0]                drift_offset;
-  wire [`ELD_EQD_W*P-1:0]       drift_eqd;
+  wire [              P-1:0] rpt_valid;
+  wire [              P-1:0] rpt_ready;
+  wire [           32*P-1:0] rpt_word0;
+  wire [           32*P-1:0] rpt_word1;
+  wire [ `ELD_FRAME_W*P-1:0] rpt_frame;
+  wire [`ELD_GALLOC_W*P-1:0] rpt_galloc;
+  wire [              P-1:0] rpt_missing;
+  wire [              P-1:0] rpt_fec;
+  wire [              P-1:0] bnd_valid;
+  wire [              P-1:0] bnd_ready;
+  wire [ `ELD_FRAME_W*P-1:0] bnd_frame;
+  wire [              P-1:0] pl_valid;
+  wire [           32*P-1:0] pl_data;
+  wire [              P-1:0] pl_poison;
+  wire [`ELD_GALLOC_W*P-1:0] pl_galloc;
+  wire [              P-1:0] pl_first;
+  wire [              P-1:0] pl_last;
+  wire [              P-1:0] pl_close;
+  wire [              P-1:0] drift_valid;
+  wire [              P-1:0] drift_ready;
+  wire [  `ELD_GONU_W*P-1:0] drift_onu;
+  wire [            9*P-1:0] drift_offset;
+  wire [   `ELD_EQD_W*P-1:0] drift_eqd;
 
   // Window responses
-  wire [P-1:0]                  lane_disc_valid;
-  wire [64*P-1:0]               lane_disc_sn;
-  wire [`ELD_POS_W*P-1:0]       lane_disc_xr;
-  wire [`ELD_FRAME_W*P-1:0]     lane_disc_frame;
-  wire [P-1:0]                  lane_range_valid;
-  wire [`ELD_ONU_W*P-1:0]       lane_range_onu;
-  wire [`ELD_POS_W*P-1:0]       lane_range_xr;
+  wire [              P-1:0] lane_disc_valid;
+  wire [           64*P-1:0] lane_disc_sn;
+  wire [   `ELD_POS_W*P-1:0] lane_disc_xr;
+  wire [ `ELD_FRAME_W*P-1:0] lane_disc_frame;
+  wire [              P-1:0] lane_range_valid;
+  wire [   `ELD_ONU_W*P-1:0] lane_range_onu;
+  wire [   `ELD_POS_W*P-1:0] lane_range_xr;
 
   eld_sup #(
       .NUM_PORTS      (NUM_PORTS),
@@ -1130,7 +1143,7 @@ module eld_top #(
 
   // Upstream payload
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [8*P-1:0]  buffer_level;
+  wire [ 8*P-1:0] buffer_level;
   wire [16*P-1:0] payload_events_lost;
   /* verilator lint_on UNUSEDSIGNAL */
 
