@@ -12,6 +12,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 SBY ?= sby
+VERIBLE_FORMAT ?= verible-verilog-format
 
 TOP := eld_top
 TOP_F := rtl/eld_top.f
@@ -209,7 +210,8 @@ top_set = $(word 2,$(subst @, ,$(basename $(1))))
 
 help:
 	@echo "Targets:"
-	@echo "  lint         Verilator -Wall and slang on each build, slang on the testbenches"
+	@echo "  lint         Verilator -Wall and slang on each build, slang on the testbenches,"
+	@echo "               Verible's default format on the RTL"
 	@echo "  elab         synthesis tool's elaboration check of the full build"
 	@echo "  test         unit and top-level tests under both simulators"
 	@echo "  ci           lint, test, elab, coverage, formal and mutants"
@@ -233,11 +235,12 @@ clean:
 	rm -rf $(BUILD)
 
 check-tools:
-	@for tool in $(VERILATOR) $(SLANG) $(YOSYS) $(SBY) eqy g++ python3 $(TEAM_TOOLS); do \
+	@for tool in $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(YOSYS) $(SBY) eqy g++ python3 $(TEAM_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; \
 	done
 	$(TOOL_VERSIONS)
-	@printf '  %-10s %s\n' verilator "$$($(VERILATOR) --version)" slang "$$($(SLANG) --version)"
+	@printf '  %-10s %s\n' verilator "$$($(VERILATOR) --version)" slang "$$($(SLANG) --version)" \
+	  verible "$$($(VERIBLE_FORMAT) --version | head -n 2 | tr '\t\n' '  ')"
 
 # Run a command into a log and show the log's tail if it fails
 # $(call logged,log,label,command)
@@ -252,9 +255,9 @@ endef
 LINT_VL := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 LINT_TB := $(addprefix lint-tb-,$(UNIT_NAMES))
-.PHONY: $(LINT_VL) $(LINT_SLANG) $(LINT_TB)
+.PHONY: $(LINT_VL) $(LINT_SLANG) $(LINT_TB) lint-format
 
-lint: $(LINT_VL) $(LINT_SLANG) $(LINT_TB)
+lint: $(LINT_VL) $(LINT_SLANG) $(LINT_TB) lint-format
 
 $(LINT_VL): lint-verilator-%:
 	$(call logged,$(BUILD)/lint/verilator-$*.log,lint $* build with Verilator,\
@@ -265,6 +268,43 @@ $(LINT_SLANG): lint-slang-%:
 	$(call logged,$(BUILD)/lint/slang-$*.log,lint $* build and checkers with slang,\
 	$(SLANG) -Werror --top $(TOP) -F $(TOP_F) -F $(MACRO_F) -F $(CHECKERS_F) \
 	$(addprefix -G ,$(PARAMS_$*)))
+
+# Files named by a file list and by the -F lists it names, each relative to its own list
+# $(call list_files,file list)
+list_files = $(addprefix $(dir $(1)),$(shell grep -v '^[-+/]' $(1))) \
+	$(foreach list,$(shell sed -n 's/^-F *//p' $(1)),$(call list_files,$(dir $(1))$(list)))
+
+# Headers in the include folders of a file list and of the -F lists it names
+# $(call list_headers,file list)
+list_headers = $(wildcard $(addsuffix /*.vh,$(addprefix $(dir $(1)),$(shell sed -n 's/^+incdir+//p' $(1))))) \
+	$(foreach list,$(shell sed -n 's/^-F *//p' $(1)),$(call list_headers,$(dir $(1))$(list)))
+
+RTL_FORMAT_FILES = $(sort $(call list_files,$(TOP_F)) $(call list_files,$(MACRO_F)) $(call list_headers,$(TOP_F)))
+FORMAT_DIR := $(BUILD)/lint/format
+
+# Compare every shipped RTL file and header with Verible's output at its default settings
+lint-format:
+	@rm -rf $(FORMAT_DIR)
+	@mkdir -p $(FORMAT_DIR)
+	@echo "  check the RTL against Verible's default format"
+	@command -v $(VERIBLE_FORMAT) > /dev/null || { echo "FAILED: $(VERIBLE_FORMAT) is not on PATH"; exit 1; }
+	@files="$(RTL_FORMAT_FILES)"; \
+	[ -n "$$files" ] || { echo "FAILED: no RTL files found through $(TOP_F)"; exit 1; }; \
+	for file in $$files; do \
+	  out=$(FORMAT_DIR)/$$(echo $$file | tr / _); \
+	  if ! $(VERIBLE_FORMAT) $$file > $$out 2> $$out.err || [ -s $$out.err ]; then \
+	    echo "  cannot format $$file: $$(head -n 1 $$out.err)"; \
+	  elif ! cmp -s $$file $$out; then \
+	    echo "  not formatted: $$file ($$(diff $$file $$out | grep -c '^<') lines differ)"; \
+	  fi; \
+	done 2>&1 | tee $(FORMAT_DIR)/format.log; \
+	failed=$$(grep -c -e '^  not formatted: ' -e '^  cannot format ' $(FORMAT_DIR)/format.log); \
+	total=$$(echo $$files | wc -w); \
+	if [ $$failed -ne 0 ]; then \
+	  echo "FAILED: $$failed of $$total RTL files fail the format check" \
+	    "(verible-verilog-format --inplace FILE puts one into it)"; exit 1; \
+	fi; \
+	echo "  all $$total RTL files are in Verible's default format"
 
 # Testbenches are held to errors only
 $(LINT_TB): lint-tb-%:

@@ -20,8 +20,8 @@ Targets
      - What it runs
      - Output
    * - ``make lint``
-     - Verilator ``--lint-only -Wall`` and slang on each shipped build, and
-       slang on every unit testbench
+     - Verilator ``--lint-only -Wall`` and slang on each shipped build,
+       slang on every unit testbench, and Verible's format check of the RTL
      - ``build/lint/``
    * - ``make elab``
      - The synthesis tool's elaboration check of the full build
@@ -96,6 +96,13 @@ Verilator reads ``rtl/eld_top.f`` with the SRAM macro models. Slang reads the
 same files together with the bound checkers of ``dv/checkers.f``, and treats
 every warning as an error. Each testbench is compiled by slang on its own
 ``tb.f``, where only errors fail.
+
+Every RTL file of ``rtl/eld_top.f`` and ``rtl/macro_models.f``, and every
+header in their include folders, must be in the format that
+``verible-verilog-format`` gives at its default settings. The check formats a
+copy of each file and compares it with the file. It names every file that
+differs or that Verible cannot read, and fails if there is one. To format a
+file, run ``verible-verilog-format --inplace`` on it.
 
 Verilator waivers go in ``rtl/lint_waivers.vlt``, each with its reason in a
 comment on the line above it. A slang waiver is a ``-Wno-`` option, and needs a
