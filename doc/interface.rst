@@ -285,19 +285,24 @@ must be held high for at least ``LINE_RESET_MIN``, which is 16 line cycles.
        synchronized status (``STATUS.LINE_UP`` clear). Each lane closes an open
        burst as truncated, discards the timeline of every frame that has
        already begun and ends the port's frame for the pass (see Core frame
-       tick and the pass). An allocation of the open burst whose first report
-       word (position ``A + d``) arrived before the reset is handed to ingest
-       as usual, flagged missing when its second word did not arrive. The
-       burst's later allocations are discarded with the rest of the timeline
-       and hand no report, so they record no ``RPT_TRUNC`` and are not counted
-       in ``REPORTS``. Host accesses continue.
+       tick and the pass). A burst is open from its delimiter until its end
+       ``E + d`` or until the next burst's delimiter is found, whichever comes
+       first, also when a truncation or a second delimiter has already ended
+       its parsing. An allocation of the open burst whose first report word
+       position ``A + d`` came before the reset is handed to ingest as usual,
+       flagged missing when a word was not received. The burst's later
+       allocations are discarded with the rest of the timeline and hand no
+       report, so they record no ``RPT_TRUNC`` and are not counted in
+       ``REPORTS``. Host accesses continue.
    * - line reset released
      - The frame timer starts at word 0 with a ``frame_start`` pulse. The core
        continues its frame numbering from where it was. Ticks, passes and maps
        resume with the first frame start. After a reset of at least
        ``LINE_RESET_MIN``, each enabled port's lane checks the port's next
-       frame, whatever the port's offset, however full the timelines of the
-       frames that the reset ended and wherever it cut a burst.
+       frame after those that the reset ended, provided that frame's header
+       was written to the port's timeline before the reset. This holds
+       whatever the port's offset, however full the timelines of the ended
+       frames and wherever the reset cut a burst.
 
 A shorter line reset is outside this specification. The frame that follows it
 at a port may then be found stale and discarded unchecked, but no lane stops,
