@@ -2121,8 +2121,9 @@ module tb_sup_lane #(
   endtask
 
   // Line resets cut the walks of bursts of 60 and of 500 allocations at different
-  // allocations: in a payload, between the report words and at the first report word.
-  // The rest of each burst takes no report, and the next frame must be checked.
+  // allocations: in a payload, between the report words and at the first report word,
+  // and after a truncation or a second delimiter. The rest of each burst takes no
+  // report, and the next frame must be checked.
   task automatic phase_cut_burst();
     frame_t fr;
     burst_t b;
@@ -2167,6 +2168,24 @@ module tb_sup_lane #(
           fill_random(fr);
           frames.push_back(fr);
         end
+      end
+
+      // Bursts of 60 allocations whose parsing ends with the line up, by phy_valid low or
+      // by a second delimiter in their third allocation, cut by the line 20 words later
+      for (int w = 0; w < 2; w++) begin
+        fr = new_frame(0, 0);
+        b = add_burst(fr, 4, 0, 60, 0);
+        if (w == 0) b.trunc_at = b.alloc_start[2] + 5;
+        else b.delim2_at = b.alloc_start[2] + 5;
+        fr.cut = b.alloc_start[2] + b.offset + 25;
+        fr.down = downs[count%3];
+        fr.settle = (fr.down < 30) ? 1 : 2;
+        count++;
+        frames.push_back(fr);
+
+        fr = new_frame(0, 0);
+        fill_random(fr);
+        frames.push_back(fr);
       end
 
       foreach (long_cut_allocs[i]) begin
