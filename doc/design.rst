@@ -144,10 +144,15 @@ FIFO). The reader keeps two kinds of entry from a skip:
   descriptor stage is dropped instead).
 
 A walk that the reset cuts hands a report only for the allocation whose first
-report word came before the fall, flagged missing when its second word did not
-come. The parser then drains the rest of the burst's allocations without
-reports, as it drains a discarded burst, so the skip starts as soon as the fall
-is seen, whatever walk was cut and however many allocations its burst has left.
+report word position came before the fall, flagged missing when a word did not
+come. The parser walks a truncated burst by position up to its end, so this also
+holds for a burst that ``phy_valid`` or a second delimiter ended with the line
+up. A walk that the next burst's delimiter ended is drained with every report.
+The reader has then already passed every allocation of that burst, because the
+next burst's record follows them, so the skip drops none of them. After a cut
+walk the parser drains the rest of the burst's allocations without reports, as
+it drains a discarded burst, so the skip starts as soon as the fall is seen,
+whatever walk was cut and however many allocations its burst has left.
 Once the skip has started and no descriptor is in the reader's stage, the
 allocation that the reader holds back is handed to the parser as the last of its
 burst. The skip takes only a header, and without this the parser's drain would
