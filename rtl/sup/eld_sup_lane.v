@@ -304,50 +304,50 @@ module eld_sup_lane #(
 
   // Frame following, search and window responses
   eld_sup_track u_track (
-      .clk            (clk),
-      .rst            (rst),
-      .port_active    (port_active),
-      .line_up        (line_up),
-      .line_fall      (line_fall),
-      .ent_live       (ent_live),
-      .ent_boundary   (ent_boundary),
-      .ent_pos        (ent_pos_reg),
-      .ent_frame      (frame_count_reg),
-      .ent_port_frame (port_frame_reg),
-      .ent_begun      (begun_reg),
-      .ent_signal     (ent_reg[`ELD_LINE_SIGNAL]),
-      .ent_delim      (ent_reg[`ELD_LINE_DELIM]),
-      .rec_valid      (rec_valid),
-      .rec_ready      (rec_ready),
-      .rec_header     (rec_header),
-      .rec_window     (rec_window),
-      .rec_burst      (rec_burst),
-      .rec_quiet      (rec_quiet),
-      .rec_end        (rec_end),
-      .rec_frame      (rec_frame),
-      .rec_withheld   (rec_withheld),
-      .rec_continued  (rec_continued),
-      .rec_onu        (rec_onu),
-      .rec_eqd        (rec_eqd),
-      .rec_start      (rec_start),
-      .rec_limit      (rec_limit),
-      .rec_delim      (rec_delim),
-      .rec_search_low (rec_search_low),
-      .rec_search_high(rec_search_high),
-      .rec_free       (rec_free),
-      .rec_close      (rec_close),
-      .rec_close_valid(rec_close_valid),
-      .parse_drain_ready(parse_drain_ready),
-      .hand_walk      (hand_walk),
-      .hand_drain     (hand_drain),
-      .hand_offset    (hand_offset),
-      .hand_overlap   (hand_overlap),
-      .hand_delim     (hand_delim),
-      .hand_onu       (hand_onu),
-      .hand_eqd       (hand_eqd),
-      .frame          (check_frame),
-      .missing_valid  (missing_valid),
-      .monitor_active (monitor_active),
+      .clk               (clk),
+      .rst               (rst),
+      .port_active       (port_active),
+      .line_up           (line_up),
+      .line_fall         (line_fall),
+      .ent_live          (ent_live),
+      .ent_boundary      (ent_boundary),
+      .ent_pos           (ent_pos_reg),
+      .ent_frame         (frame_count_reg),
+      .ent_port_frame    (port_frame_reg),
+      .ent_begun         (begun_reg),
+      .ent_signal        (ent_reg[`ELD_LINE_SIGNAL]),
+      .ent_delim         (ent_reg[`ELD_LINE_DELIM]),
+      .rec_valid         (rec_valid),
+      .rec_ready         (rec_ready),
+      .rec_header        (rec_header),
+      .rec_window        (rec_window),
+      .rec_burst         (rec_burst),
+      .rec_quiet         (rec_quiet),
+      .rec_end           (rec_end),
+      .rec_frame         (rec_frame),
+      .rec_withheld      (rec_withheld),
+      .rec_continued     (rec_continued),
+      .rec_onu           (rec_onu),
+      .rec_eqd           (rec_eqd),
+      .rec_start         (rec_start),
+      .rec_limit         (rec_limit),
+      .rec_delim         (rec_delim),
+      .rec_search_low    (rec_search_low),
+      .rec_search_high   (rec_search_high),
+      .rec_free          (rec_free),
+      .rec_close         (rec_close),
+      .rec_close_valid   (rec_close_valid),
+      .parse_drain_ready (parse_drain_ready),
+      .hand_walk         (hand_walk),
+      .hand_drain        (hand_drain),
+      .hand_offset       (hand_offset),
+      .hand_overlap      (hand_overlap),
+      .hand_delim        (hand_delim),
+      .hand_onu          (hand_onu),
+      .hand_eqd          (hand_eqd),
+      .frame             (check_frame),
+      .missing_valid     (missing_valid),
+      .monitor_active    (monitor_active),
       .monitored         (monitored),
       .mark_hold         (mark_hold),
       .run_start         (run_start),
@@ -602,7 +602,9 @@ module eld_sup_lane #(
 
   // Error events, rogue first
   assign missing_addr = {check_frame[15:0], hand_delim, 21'd0, PORT_INDEX, hand_onu & ONU_MASK};
-  assign event_valid = {lost_valid, outcome_valid, fec_event_valid, report_drop, class_valid, missing_valid, rogue_valid};
+  assign event_valid = {
+    lost_valid, outcome_valid, fec_event_valid, report_drop, class_valid, missing_valid, rogue_valid
+  };
   assign event_sev[SOURCE_ROGUE*2+:2] = `ELD_SEV_CI;
   assign event_sev[SOURCE_MISSING*2+:2] = `ELD_SEV_CE;
   assign event_sev[SOURCE_CLASS*2+:2] = `ELD_SEV_CE;
@@ -617,7 +619,15 @@ module eld_sup_lane #(
   assign event_ierr[SOURCE_FEC*8+:8] = `ELD_IERR_FEC_CORRECTED;
   assign event_ierr[SOURCE_RANGING*8+:8] = outcome_ierr;
   assign event_ierr[SOURCE_LOST*8+:8] = `ELD_IERR_RNG_LOST;
-  assign event_addr = {lost_addr, outcome_addr, fec_event_addr, {51'd0, rpt_galloc}, class_addr, missing_addr, rogue_addr};
+  assign event_addr = {
+    lost_addr,
+    outcome_addr,
+    fec_event_addr,
+    {51'd0, rpt_galloc},
+    class_addr,
+    missing_addr,
+    rogue_addr
+  };
 
   eld_sup_events #(
       .RECORD (PORT),
