@@ -303,9 +303,6 @@ These weaknesses are known:
   injection flips bits only in a pass-1 read, so no stored bit error can be
   made from the ports, and the scrubber's corrections, its UE records and
   its cancelled write-backs are tested in the unit tests only.
-- **Format of the RTL.** `make lint` fails on `rtl/sup/eld_sup_lane.v`, the
-  only RTL file that is not yet in Verible's default format. Every other RTL
-  file and header passes the format check.
 - **Mutants.** One mutant is waived (see `dv/mutants/table.csv`).
 - **CI time.** The latest full `.ci/run` took 4,771 s on 8 cores, with a
   separate coverage run of three jobs beside it for most of that time,
