@@ -326,13 +326,16 @@ that covers it.
        (330 line words) after the truncation. A burst ended by a second
        delimiter walks the same way.
      - medium
-     - Open. The rule must say how a walk that is running at the fall ends.
-       Either it is cut like the walk of an open burst, its remaining
-       allocations discarded without reports and the specification's handover
-       rule changed to match, or the skip keeps the rest of that burst and
-       the minimum line reset is derived again for a walk of 511 allocations.
-     - proposed ``sup_lane_cut`` case: a burst of 60 truncated by
-       ``phy_valid`` in its third allocation, the line down 20 words later
+     - The walk is cut like that of any open burst. The specification's line
+       reset row calls a burst open until ``E + d`` or until the next burst's
+       delimiter is found, also after a truncation or a second delimiter ended
+       its parsing, and the report ingest text excepts the allocations whose
+       ``A + d`` comes after the reset. The parser walks a truncated burst by
+       position, so its allocations before the fall are reported and the rest
+       hand no report.
+     - ``sup_lane_cut`` unit test, both simulators: bursts of 60 truncated by
+       ``phy_valid`` or by a second delimiter 5 words into their third
+       allocation, the line down 20 words later
    * - L6
      - The line falls two line words after the first report word ``A + d``
        of the fifth allocation of an open burst. The new rule hands that
@@ -384,7 +387,7 @@ that covers it.
        port, whatever its offset, cannot hold at lead 0, and
        ``line_reset_short_lead0`` already takes that frame as stale.
      - low
-     - Open. The specification's rule for the minimum line reset names the
-       frame that must be checked as the first one whose header was in the
-       timeline FIFO at the fall.
+     - The specification's line reset row names the frame that must be
+       checked as the next one after those that the reset ended, provided its
+       header was written to the port's timeline before the reset.
      - top test ``line_reset_short_lead0``
