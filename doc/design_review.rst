@@ -257,10 +257,9 @@ that covers it.
        header)
    * - L3
      - A line reset of 16 line cycles falls at word 2 of frame ``F``, before
-       the boundary of every port (offsets 8 or more). Pass ``F`` starts at
-       the fall and reads port 7's allocations only after the passes of ports
-       0 to 6, about 15,000 core cycles (9,700 line words) later at full size.
-       Frame
+       the boundary of every port (offsets 8 or more). Pass ``F`` starts at the
+       fall and reads port 7's allocations only after the passes of ports 0 to
+       6, about 15,000 core cycles (9,700 line words) later at full size. Frame
        ``F + 1`` begins at port 7 about 26 words after the fall (offset 8), and
        its reports go to the slots of parity ``(F + 1) mod 2``, which are the
        slots that pass ``F`` reads for frame ``F - 1``. A report at position
@@ -391,3 +390,19 @@ that covers it.
        checked as the next one after those that the reset ended, provided its
        header was written to the port's timeline before the reset.
      - top test ``line_reset_short_lead0``
+   * - L9
+     - The host arms fault injection of kind 2 on the report table's record,
+       and the next pass-1 read is of a slot that already holds a valid
+       report of frame ``F + 1`` (the case of L3). Two bits of the read's
+       data are flipped before the check, so the pass sees an uncorrectable
+       slot and records a UE, and the report table's clear, which decides
+       from that read, empties the slot. The specification keeps a slot that
+       holds a valid report stamped ``(F + 1) mod 256`` and empties one that
+       is uncorrectable when the pass reads it, and this slot is both. The
+       report of frame ``F + 1`` is lost to an error that left the RAM intact.
+     - low
+     - Open. The specification says which rule wins for an injected read
+       error. Keeping the slot needs its stored data, which the clear does
+       not read again.
+     - proposed ``table_errors`` case with a report of frame ``F + 1`` in
+       the slot that the injection hits
