@@ -121,7 +121,7 @@ bind eld_sup_lane eld_sup_lane_checker u_lane_checker (
     .drift_load   (drift_load),
     .wrec_checked (wrec_checked),
     .ent_live     (ent_live),
-    .rec_valid    (rec_valid),
+    .rec_valid    (u_track.rec_valid),
     .parse_idle   (parse_idle),
     .rpt_can_wait (rpt_can_wait),
     .alc_last     (alc_last)

@@ -16,26 +16,27 @@ module eld_sup_track (
     input  wire                    ent_begun,
     input  wire                    ent_signal,
     input  wire                    ent_delim,
-    input  wire                    rec_valid,
-    output reg                     rec_ready,
-    input  wire                    rec_header,
-    input  wire                    rec_window,
-    input  wire                    rec_burst,
-    input  wire                    rec_quiet,
-    input  wire                    rec_end,
-    input  wire [`ELD_FRAME_W-1:0] rec_frame,
-    input  wire                    rec_withheld,
-    input  wire                    rec_continued,
-    input  wire [  `ELD_ONU_W-1:0] rec_onu,
-    input  wire [  `ELD_EQD_W-1:0] rec_eqd,
-    input  wire [    `ELD_POS_W:0] rec_start,
-    input  wire [    `ELD_POS_W:0] rec_limit,
-    input  wire [  `ELD_POS_W-1:0] rec_delim,
-    input  wire [    `ELD_POS_W:0] rec_search_low,
-    input  wire [    `ELD_POS_W:0] rec_search_high,
-    input  wire [    `ELD_POS_W:0] rec_free,
-    input  wire [    `ELD_POS_W:0] rec_close,
-    input  wire                    rec_close_valid,
+    input  wire                    s_rec_valid,
+    output wire                    s_rec_ready,
+    input  wire                    s_rec_header,
+    input  wire                    s_rec_window,
+    input  wire                    s_rec_burst,
+    input  wire                    s_rec_quiet,
+    input  wire                    s_rec_end,
+    input  wire [`ELD_FRAME_W-1:0] s_rec_frame,
+    input  wire [             1:0] s_rec_window_kind,
+    input  wire                    s_rec_withheld,
+    input  wire                    s_rec_continued,
+    input  wire [  `ELD_ONU_W-1:0] s_rec_onu,
+    input  wire [  `ELD_EQD_W-1:0] s_rec_eqd,
+    input  wire [    `ELD_POS_W:0] s_rec_start,
+    input  wire [    `ELD_POS_W:0] s_rec_limit,
+    input  wire [  `ELD_POS_W-1:0] s_rec_delim,
+    input  wire [    `ELD_POS_W:0] s_rec_search_low,
+    input  wire [    `ELD_POS_W:0] s_rec_search_high,
+    input  wire [    `ELD_POS_W:0] s_rec_free,
+    input  wire [    `ELD_POS_W:0] s_rec_close,
+    input  wire                    s_rec_close_valid,
     input  wire                    parse_drain_ready,
     output reg                     hand_walk,
     output reg                     hand_drain,
@@ -58,18 +59,48 @@ module eld_sup_track (
     output wire                    wrec_checked,
     output wire                    wrec_withheld,
     output wire [`ELD_FRAME_W-1:0] wrec_frame,
+    output wire [             1:0] wrec_kind,
+    output wire [  `ELD_ONU_W-1:0] wrec_onu,
+    output wire                    wrec_continued,
+    output wire [    `ELD_POS_W:0] wrec_limit,
     output wire                    fall_valid,
     output wire                    cut_valid,
     output wire [`ELD_FRAME_W-1:0] fall_frame
 );
 
   localparam POS_X_W = `ELD_POS_W + 1;
+  localparam REC_W = 5 + `ELD_FRAME_W + 2 + 2 + `ELD_ONU_W + `ELD_EQD_W + 6 * POS_X_W + `ELD_POS_W + 1;
 
   // Sequencer states
   localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_HOLD = 3'd1;
   localparam [2:0] STATE_RUN = 3'd2;
   localparam [2:0] STATE_DISCARD = 3'd3;
+
+  // Record head
+  wire [       REC_W-1:0] s_rec_data;
+  wire [       REC_W-1:0] rec_data;
+  wire                    rec_valid;
+  reg                     rec_ready;
+  wire                    rec_header;
+  wire                    rec_window;
+  wire                    rec_burst;
+  wire                    rec_quiet;
+  wire                    rec_end;
+  wire [`ELD_FRAME_W-1:0] rec_frame;
+  wire [             1:0] rec_window_kind;
+  wire                    rec_withheld;
+  wire                    rec_continued;
+  wire [  `ELD_ONU_W-1:0] rec_onu;
+  wire [  `ELD_EQD_W-1:0] rec_eqd;
+  wire [     POS_X_W-1:0] rec_start;
+  wire [     POS_X_W-1:0] rec_limit;
+  wire [  `ELD_POS_W-1:0] rec_delim;
+  wire [     POS_X_W-1:0] rec_search_low;
+  wire [     POS_X_W-1:0] rec_search_high;
+  wire [     POS_X_W-1:0] rec_free;
+  wire [     POS_X_W-1:0] rec_close;
+  wire                    rec_close_valid;
 
   reg  [             2:0] state_reg;
   reg  [             2:0] state_next;
@@ -128,6 +159,65 @@ module eld_sup_track (
   wire                    boundary;
   wire                    run_burst;
   wire                    use_head;
+
+  // Register the record head, so that the search and frame compares start from
+  // flops rather than from the timeline's head select
+  assign s_rec_data = {
+    s_rec_header,
+    s_rec_window,
+    s_rec_burst,
+    s_rec_quiet,
+    s_rec_end,
+    s_rec_frame,
+    s_rec_window_kind,
+    s_rec_withheld,
+    s_rec_continued,
+    s_rec_onu,
+    s_rec_eqd,
+    s_rec_start,
+    s_rec_limit,
+    s_rec_delim,
+    s_rec_search_low,
+    s_rec_search_high,
+    s_rec_free,
+    s_rec_close,
+    s_rec_close_valid
+  };
+
+  eld_reg_slice #(
+      .WIDTH(REC_W)
+  ) u_record_slice (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_rec_valid),
+      .s_ready(s_rec_ready),
+      .s_data (s_rec_data),
+      .m_valid(rec_valid),
+      .m_ready(rec_ready),
+      .m_data (rec_data)
+  );
+
+  assign {
+    rec_header,
+    rec_window,
+    rec_burst,
+    rec_quiet,
+    rec_end,
+    rec_frame,
+    rec_window_kind,
+    rec_withheld,
+    rec_continued,
+    rec_onu,
+    rec_eqd,
+    rec_start,
+    rec_limit,
+    rec_delim,
+    rec_search_low,
+    rec_search_high,
+    rec_free,
+    rec_close,
+    rec_close_valid
+  } = rec_data;
 
   assign pos = {1'b0, ent_pos};
   assign boundary = ent_live && ent_boundary;
@@ -409,6 +499,10 @@ module eld_sup_track (
   assign wrec_checked = (state_reg == STATE_RUN);
   assign wrec_withheld = withheld_reg;
   assign wrec_frame = (state_reg == STATE_RUN) ? frame_reg : held_frame_reg;
+  assign wrec_kind = rec_window_kind;
+  assign wrec_onu = rec_onu;
+  assign wrec_continued = rec_continued;
+  assign wrec_limit = rec_limit;
   assign fall_valid = fall_valid_reg;
   assign cut_valid = cut_valid_reg;
   assign fall_frame = cut_frame_reg;
