@@ -159,11 +159,11 @@ burst. The skip takes only a header, and without this the parser's drain would
 wait for a later map. The timeline checker asserts that a skip that is due waits
 at most 8 cycles while the FIFO offers a descriptor (``a_skip_prompt``).
 
-The records already built (at most five, with up to seven allocations) are
-discarded by the tracker one a cycle, in parallel with the skip. The parser
-takes a drain behind the one it is doing, up to seven of them but never behind
-a walk that waits, so a discarded burst does not wait for the parser to become
-idle.
+The records already built (at most seven, two of them in the tracker's register
+slice, with up to seven allocations) are discarded by the tracker one a cycle,
+in parallel with the skip. The parser takes a drain behind the one it is doing,
+up to seven of them but never behind a walk that waits, so a discarded burst
+does not wait for the parser to become idle.
 
 The shortest line reset of the specification, 16 line cycles, lasts 24.7 core
 cycles. The ``sup_lane`` (phase F) and ``sup_lane_cut`` unit tests drive the
@@ -172,8 +172,8 @@ entries sent as soon as the line returns, at boundary offsets of 0, 2, 4 and 5
 words. The ended frames carry a full timeline, walks cut in bursts of 2, 60 and
 500 allocations (in a payload, between the report words and at the first
 report word), or a frame cut before the boundary. In these runs the next
-frame's header reached the tracker at most 10 core cycles after the lane saw the
-line fall and its first record at most 14 cycles after it, while the boundary
+frame's header reached the tracker at most 11 core cycles after the lane saw the
+line fall and its first record at most 15 cycles after it, while the boundary
 came 25 cycles after the fall at the earliest. The testbench fails a reset of 24
 cycles or more whose header or first record is not at the tracker before the
 boundary. A shorter reset can bring the boundary ahead of them, and the frame is
@@ -328,6 +328,16 @@ burst ends. The tracker needs that record only from the end of the walked burst
 and treats the line as inside the burst until then. The lane checker asserts
 that a checked frame always has its next record at hand, except while the
 parser walks a burst short of its last allocation or drains one.
+
+The reader holds its record head in two slots and flips a select when the head
+is taken, so a record shows at the reader's head one cycle after it is built.
+The tracker takes that head into a register slice of two entries
+(``eld_reg_slice``) before any compare. The search window, frame and position
+compares then start from flops, and the slice's ready, which comes from a flop,
+is all that reaches the reader. A record therefore reaches the tracker two
+cycles after it is built, one more than without the slice, and the tracker
+still takes one record a cycle. The window unit takes the window fields of a
+record from the same slice, beside the tracker's window record strobe.
 
 Supervisor outputs
 ~~~~~~~~~~~~~~~~~~

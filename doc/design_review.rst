@@ -239,8 +239,9 @@ that covers it.
        3rd, 251st and 499th, line down 24, 25 and 30 core cycles, boundary
        offsets 5 and 0. ``sup_lane`` phase F: full timelines and bursts of 60
        cut with the line down 24 or 25 cycles at offsets 0, 2 and 4. The next
-       header reached the tracker at most 10 cycles after the fall and its
-       first record at most 14, with the boundary 25 or more.
+       header reached the tracker at most 11 cycles after the fall and its
+       first record at most 15 (10 and 14 before the tracker registered its
+       record head), with the boundary 25 or more.
    * - L2
      - A line reset cuts the walk of a burst of 20 allocations at its third,
        with no later frame header in the timeline FIFO (at lead 0 before the

@@ -23,8 +23,8 @@ This is not release 1.0. Every feature below is built, and every target of
 the requirements has its figure in the results table, but a release must
 hold no known data loss. After a line reset before a short boundary, a pass
 can empty a report of the next frame and grant an allocation only its fixed
-words, a case that the specification does not yet decide. The core clock
-misses at full size. These and the other open points are listed under
+words, a case that the specification does not yet decide. These and the
+other open points are listed under
 [Known issues](#known-issues).
 
 ## Features
@@ -99,8 +99,8 @@ accounting.
 | All ports at line rate, 20% random output backpressure | nothing lost, order kept per port | 0 beats lost or reordered, 12,288 packets compared | `make test-top-all_ports@max.1-vl` |
 | Injected burst faults in the right record class | at least 99.9% | 1,055 of 1,055 | `make test-top-faults@max.1-vl` |
 | Rogue transmitter flagged (CRI), worst of 10 | within 2 frames | 1.931 frames | `make test-top-rogue@max.1-vl` |
-| Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | not met: −95.7 ps on `clk`, +1,302.3 ps on `line_clk` | `make synth` |
-| Cell area, full build | none given | 305,431 µm², 346,730 cells | `make synth` |
+| Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | met: +45.2 ps on `clk`, +1,282.2 ps on `line_clk` | `make synth` |
+| Cell area, full build | none given | 306,708 µm², 355,147 cells | `make synth` |
 | Layout of `eld_top`, min set (1 port, 32 ONUs, 64 allocations; 136,944 cells, 47 SRAM macros), ASAP7 | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC | met: all 155,030 nets routed, 0 router DRC violations; with extracted parasitics, worst setup +494.1 ps (`clk`, WC) and worst hold +11.1 ps (`clk`, BC), no negative slack on either clock at either corner | `make pnr` |
 | Routed netlist of the min set equal to its RTL | proved | proved equivalent (exit 0) on the final netlist (`6_final.v`), 47 SRAM macros compared at their pins | `make pnr-eq` |
 | Synthesized netlist of the min set, `one_port` test under the harness | pass | pass (8 maps, 512 packets and 20,229 beats compared) | `make gates-test` |
@@ -111,9 +111,10 @@ accounting.
 
 The synthesis figures are estimates from the synthesis tool's own timing. The
 layout is of the min set only (see the known issues), and its slack figures
-are from the flow's extracted parasitics. The layout, equivalence and
-gate-level figures and the full-size synthesis were taken on the RTL as it
-stands, the former on a min-set netlist of 136,944 cells.
+are from the flow's extracted parasitics. The full-size synthesis was taken
+on the RTL as it stands. The layout, equivalence and gate-level figures were
+taken on a min-set netlist of 136,944 cells, before the tracker registered its
+record head, and have not been taken again since.
 
 ## Known issues
 
@@ -144,20 +145,15 @@ These weaknesses are known:
   moved, `make pnr` leaves no violation. The move follows the platform's track
   grids and the macros' pin geometry, so it must be checked again with a new
   macro or track grid. The worst hold slack, at BC, is +9.2 ps.
-- **Core clock at full size.** `make synth` misses the core clock by 95.7 ps
-  at the slow corner. The worst path runs in lane 6 from the timeline
-  reader's record select (`u_timeline.head_sel_reg`, fanout 154) through the
-  tracker's frame compare to the parser's frame and offset registers
-  (`u_parse.frame_reg`, `u_parse.offset_reg`), and lane 6 holds every
-  failing endpoint in the report. The lane's lost-event flags, registered a
-  cycle ahead of the waiting count, first gave +73.7 ps on `clk`. After the
-  timeline skip and the line-reset changes to the lane the worst slack was
-  −10.2 ps, on the timeline FIFO's ready register. Keeping the FIFO's pop out
-  of the adders ahead of that register removed that path, and the next run
-  gave the figure above on logic that the change did not touch. The
-  synthesis tool's own layout estimate meets the clock by 2 ps, and the min
-  set's layout meets it (`make pnr`). Registering the record head ahead of
-  the tracker would cut the path; that has not been done.
+- **Core clock margin at full size.** `make synth` meets the core clock by
+  45.2 ps at the slow corner. Before the tracker registered its record head,
+  the worst path ran in lane 6 from the timeline reader's record select
+  (`u_timeline.head_sel_reg`, fanout 154) through the tracker's search compare
+  to the parser's frame and offset registers, and missed by 95.7 ps. The
+  tracker's register slice holds a record of 186 bits twice in each lane and
+  cut that path. The worst path is now in lane 3, from the entry position
+  (`ent_pos_reg`) through the tracker's search compare and the report push to
+  the report queue's entry flops.
 - **Equivalence at reduced sets.** At the min set a few reads index a
   per-port vector past its end (the DBA engine's port select and the ingest
   occupancy limit), where the RTL gives an unknown value. The check compares
@@ -210,8 +206,8 @@ These weaknesses are known:
   them, including the rest of a burst whose walk the reset cut, which hands
   no report. After a reset of the specification's minimum (16 line cycles,
   driven as 24 or 25 core cycles) at boundary offsets of 0 to 5 words, the
-  next frame's header reached the tracker at most 10 core cycles after the
-  lane saw the line fall and its first record at most 14 cycles after it,
+  next frame's header reached the tracker at most 11 core cycles after the
+  lane saw the line fall and its first record at most 15 cycles after it,
   with the boundary 25 cycles or more after the fall (`sup_lane` phase F and
   `sup_lane_cut`, with full timelines and walks cut in bursts of 2, 60 and
   500 allocations). A shorter reset is outside the specification, and with
