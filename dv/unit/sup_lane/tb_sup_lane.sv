@@ -355,6 +355,8 @@ module tb_sup_lane #(
       .held_cut     (held_cut)
   );
 
+  bind eld_reg_slice eld_reg_slice_checker #(.WIDTH(WIDTH)) u_slice_checker (.*);
+
   `include "eld_tl_entry.svh"
 
   // Settings of the running phase
