@@ -147,13 +147,15 @@ These weaknesses are known:
   macro or track grid. The worst hold slack, at BC, is +9.2 ps.
 - **Core clock margin at full size.** `make synth` meets the core clock by
   45.2 ps at the slow corner. Before the tracker registered its record head,
-  the worst path ran in lane 6 from the timeline reader's record select
-  (`u_timeline.head_sel_reg`, fanout 154) through the tracker's search compare
-  to the parser's frame and offset registers, and missed by 95.7 ps. The
-  tracker's register slice holds a record of 186 bits twice in each lane and
-  cut that path. The worst path is now in lane 3, from the entry position
-  (`ent_pos_reg`) through the tracker's search compare and the report push to
-  the report queue's entry flops.
+  the worst path started at the timeline reader's record select
+  (`u_timeline.head_sel_reg`, fanout 154) and ran through the tracker's
+  search compare, first to the parser's frame and offset registers
+  (−95.7 ps) and, after the line-reset changes, to the report queue
+  (−43.2 ps). The tracker's register slice holds a record of 186 bits twice
+  in each lane (2,975 more registers in the full build) and cuts that path.
+  The worst path is now in lane 3, from the entry position (`ent_pos_reg`)
+  through the tracker's search compare and the report push to the report
+  queue's entry flops.
 - **Equivalence at reduced sets.** At the min set a few reads index a
   per-port vector past its end (the DBA engine's port select and the ingest
   occupancy limit), where the RTL gives an unknown value. The check compares
