@@ -302,7 +302,7 @@ module tb_sup_lane #(
       .drift_load    (drift_load),
       .wrec_checked  (wrec_checked),
       .ent_live      (ent_live),
-      .rec_valid     (rec_valid),
+      .rec_valid     (u_track.rec_valid),
       .parse_idle    (parse_idle),
       .rpt_can_wait  (rpt_can_wait),
       .alc_last      (alc_last)
@@ -354,6 +354,8 @@ module tb_sup_lane #(
       .missing_valid(missing_valid),
       .held_cut     (held_cut)
   );
+
+  bind eld_reg_slice eld_reg_slice_checker #(.WIDTH(WIDTH)) u_slice_checker (.*);
 
   `include "eld_tl_entry.svh"
 
