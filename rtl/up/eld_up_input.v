@@ -49,6 +49,12 @@ module eld_up_input #(
   wire                    read_rst;
   wire                    overflow_src_rst;
 
+  // Lockstep crossing
+  wire [   NUM_PORTS-1:0] write_ready;
+  wire                    write_all_ready;
+  wire [   NUM_PORTS-1:0] read_valid;
+  wire                    read_all_valid;
+
   // Overflow events
   wire [   NUM_PORTS-1:0] overflow_pulse;
   reg  [   NUM_PORTS-1:0] overflow_pending_reg;
@@ -142,14 +148,20 @@ module eld_up_input #(
   // A toggle reset by the line reset alone would give a false pulse
   assign overflow_src_rst = line_rst && write_down;
 
+  // Write every FIFO in the same line cycle and pop them all together, so the
+  // ports never differ by an entry whatever the skew of their pointer
+  // synchronizers. A sample that finds any FIFO full is dropped at every port.
+  assign write_all_ready  = &write_ready;
+  assign read_all_valid   = &read_valid;
+
   genvar port;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
       wire               capture_valid;
       wire [ENTRY_W-1:0] capture_entry;
-      wire               write_ready;
+      wire               write_valid;
       wire               write_overflow;
-      wire               read_valid;
+      reg                drop_reg;
       wire [ENTRY_W-1:0] read_entry;
       reg                line_valid_reg;
       reg  [ENTRY_W-1:0] line_entry_reg;
@@ -172,9 +184,20 @@ module eld_up_input #(
           .entry                (capture_entry)
       );
 
-      // The FIFO drops a sample offered while full and flags it
+      assign write_valid = capture_valid && write_all_ready;
+
+      // Flag a sample dropped because a FIFO was full
+      always @(posedge line_clk) begin
+        if (write_down) begin
+          drop_reg <= 1'b0;
+        end else begin
+          drop_reg <= capture_valid && !write_all_ready;
+        end
+      end
+
+      // The FIFO never sees a write while any FIFO is full, so its own flag stays low
       /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_write_ready = write_ready;
+      wire unused_write_overflow = write_overflow;
       /* verilator lint_on UNUSEDSIGNAL */
 
       eld_async_fifo #(
@@ -184,41 +207,41 @@ module eld_up_input #(
           .wr_clk     (line_clk),
           .wr_rst     (write_down),
           .wr_flush   (1'b0),
-          .wr_valid   (capture_valid),
-          .wr_ready   (write_ready),
+          .wr_valid   (write_valid),
+          .wr_ready   (write_ready[port]),
           .wr_data    (capture_entry),
           .wr_overflow(write_overflow),
           .rd_clk     (clk),
           .rd_rst     (read_rst),
           .rd_flush   (1'b0),
-          .rd_valid   (read_valid),
-          .rd_ready   (1'b1),
+          .rd_valid   (read_valid[port]),
+          .rd_ready   (read_all_valid),
           .rd_data    (read_entry)
       );
 
       eld_sync_pulse u_overflow_sync (
           .src_clk  (line_clk),
           .src_rst  (overflow_src_rst),
-          .src_pulse(write_overflow),
+          .src_pulse(drop_reg),
           .dst_clk  (clk),
           .dst_rst  (read_rst),
           .dst_pulse(overflow_pulse[port])
       );
 
-      // Pop every entry and present it for one cycle. Entries left from
-      // before a line reset are emptied while line_up is low; after the
-      // release line_up rises at least two core cycles before word 0 can
-      // come out of the FIFO, so nothing new is lost.
+      // Present each entry for one cycle. Entries left from before a line
+      // reset are emptied while line_up is low, at every port in the same
+      // cycle. After the release line_up rises at least two core cycles
+      // before word 0 can come out of the slowest FIFO, so nothing new is lost.
       always @(posedge clk) begin
         if (rst) begin
           line_valid_reg <= 1'b0;
         end else begin
-          line_valid_reg <= read_valid && line_up;
+          line_valid_reg <= read_all_valid && line_up;
         end
       end
 
       always @(posedge clk) begin
-        if (read_valid) begin
+        if (read_all_valid) begin
           line_entry_reg <= read_entry;
         end
       end
