@@ -181,7 +181,8 @@ bind eld_up_input eld_up_input_checker #(
     .rst       (rst),
     .line_up   (line_up),
     .hold_reg  (hold_reg),
-    .line_valid(line_valid)
+    .line_valid(line_valid),
+    .line_entry(line_entry)
 );
 
 bind eld_up_input eld_up_event_checker u_event_checker (

@@ -1,5 +1,7 @@
 // Checkers for the upstream path
 
+`include "eld_defs.vh"
+
 // Payload stream and its per-port packets
 module eld_up_stream_checker #(
     parameter NUM_PORTS = 8
@@ -185,11 +187,12 @@ endmodule
 module eld_up_input_checker #(
     parameter NUM_PORTS = 8
 ) (
-    input logic                 clk,
-    input logic                 rst,
-    input logic                 line_up,
-    input logic                 hold_reg,
-    input logic [NUM_PORTS-1:0] line_valid
+    input logic                                   clk,
+    input logic                                   rst,
+    input logic                                   line_up,
+    input logic                                   hold_reg,
+    input logic [                  NUM_PORTS-1:0] line_valid,
+    input logic [`ELD_LINE_ENTRY_W*NUM_PORTS-1:0] line_entry
 );
 
   // No entry reaches a lane while the line is down or the FIFOs restart
@@ -199,6 +202,18 @@ module eld_up_input_checker #(
   ) && !$past(
       hold_reg
   ));
+
+  // Every lane and the frame tick take the same entries in the same cycle
+  a_valid_lockstep :
+  assert property (@(posedge clk) disable iff (rst) line_valid == '0 || line_valid == '1);
+
+  genvar port;
+  generate
+    for (port = 1; port < NUM_PORTS; port++) begin : g_port
+      a_frame_start_agrees :
+      assert property (@(posedge clk) disable iff (rst) line_valid[0] |-> line_entry[`ELD_LINE_ENTRY_W*port+`ELD_LINE_FRAME_START] == line_entry[`ELD_LINE_FRAME_START]);
+    end
+  endgenerate
 
   c_line_down :
   cover property (@(posedge clk) disable iff (rst) $fell(line_up));
