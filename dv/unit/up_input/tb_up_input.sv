@@ -20,6 +20,18 @@ module tb_up_input;
   // Core cycles after a core reset in which the input FIFOs may still restart
   localparam int RESTART_CYCLES = 64;
 
+  // Line words before a line reset that the specification lets a lane miss
+  localparam int LOST_WORDS = 4;
+
+  // Width of a FIFO pointer, for the lagged synchronizer
+  localparam int PTR_W = $clog2(16) + 1;
+
+  // Line resets swept around a frame start, one core cycle apart
+  localparam int CORE_PERIOD_PS = 2 * CORE_HALF_PS;
+  localparam int SWEEP_STEPS = 13;
+  localparam int SWEEP_ROUNDS = 3;
+  localparam int SWEEP_RESET_CYCLES = 20;
+
   // Samples that may be missing: after a core reset the first ones are lost
   // up to a point and then every one arrives; while the FIFO overflows any
   // of them may be dropped
@@ -30,6 +42,8 @@ module tb_up_input;
   typedef struct {
     logic [ENTRY_W-1:0] entry;
     int                 kind;
+    longint unsigned    cycle;
+    longint unsigned    index;
   } sample_t;
 
   typedef logic [12*NUM_PORTS-1:0] bundle_t;
@@ -62,6 +76,8 @@ module tb_up_input;
   logic [                  7:0] ev_ierr;
   logic [                 63:0] ev_addr;
   logic                         ev_covered;
+  logic                         tick;
+  logic [                 31:0] core_frame_number;
 
   // Reset synchronizers as the top has them
   eld_sync_reset u_core_reset (
@@ -120,6 +136,38 @@ module tb_up_input;
       .ev_covered           (ev_covered)
   );
 
+  // Core frame tick from port 0's entries, with no pass to start
+  /* verilator lint_off PINCONNECTEMPTY */
+  eld_frame_core u_frame_core (
+      .clk                (clk),
+      .rst                (rst),
+      .line_valid         (line_valid[0]),
+      .line_entry         (line_entry[ENTRY_W-1:0]),
+      .init_done          (1'b1),
+      .dba_enable         (1'b0),
+      .commit_pending     ('0),
+      .copy_busy          ('0),
+      .commit_taken       (),
+      .port_enable        ('0),
+      .pass_busy          (1'b0),
+      .port_hold          ('0),
+      .port_stale         ('0),
+      .window_kind        ('0),
+      .window_onu         ('0),
+      .window_length      ('0),
+      .window_taken       (),
+      .tick               (tick),
+      .pass_start         (),
+      .frame_number       (core_frame_number),
+      .commit_apply       (),
+      .commit_frame       (),
+      .port_active        (),
+      .frame_window_kind  (),
+      .frame_window_onu   (),
+      .frame_window_length()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // Checkers
   bind eld_async_fifo eld_async_fifo_checker #(
       .WIDTH(WIDTH),
@@ -152,7 +200,8 @@ module tb_up_input;
       .rst       (rst),
       .line_up   (line_up),
       .hold_reg  (hold_reg),
-      .line_valid(line_valid)
+      .line_valid(line_valid),
+      .line_entry(line_entry)
   );
 
   bind eld_up_input eld_up_event_checker u_event_checker (
@@ -228,6 +277,42 @@ module tb_up_input;
   int              errors;
   bit              checking;
 
+  // Lockstep of the ports, as a lane and the frame tick take the entries
+  longint unsigned last_push_cycle;
+  longint unsigned push_count;
+  longint unsigned start_push_cycle;
+  int              starts_seen        [NUM_PORTS];
+  int              ticks_seen;
+  bit              sure_shown         [NUM_PORTS];
+  bit              shown;
+  longint unsigned shown_index;
+  longint unsigned kept_count;
+  int              lag_port;
+
+  // Make one FIFO show its writes a core cycle late by giving its write
+  // pointer synchronizer a third stage
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_lag
+    logic [PTR_W-1:0] synced;
+    logic [PTR_W-1:0] lagged_reg;
+
+    for (genvar bit_index = 0; bit_index < PTR_W; bit_index++) begin : g_bit
+      assign synced[bit_index] = u_dut.g_port[port].u_fifo.u_sync_wr_ptr.g_bit[bit_index].u_sync.sync_reg[1];
+    end
+
+    always @(posedge clk) lagged_reg <= synced;
+
+    // Start after time 0, so that no release meets a net never forced
+    initial begin
+      #(1ns);
+      forever begin
+        wait (lag_port == port);
+        force u_dut.g_port[port].u_fifo.rd_wr_ptr_gray = lagged_reg;
+        wait (lag_port != port);
+        release u_dut.g_port[port].u_fifo.rd_wr_ptr_gray;
+      end
+    end
+  end
+
   // Drive new PHY inputs after every line edge
   always @(posedge line_clk) begin
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -300,8 +385,13 @@ module tb_up_input;
               either_offset[port] : model_offset[port]);
           sample.entry[`ELD_LINE_FRAME_START] = model_word == 0;
           sample.kind = overflow_window ? DROPPABLE : core_window ? RESTART : SURE;
+          sample.cycle = line_cycle;
+          sample.index = push_count;
           expected[port].push_back(sample);
         end
+        last_push_cycle = line_cycle;
+        push_count++;
+        if (model_word == 0) start_push_cycle = line_cycle;
       end
 
       // Step the model; new offsets apply at word 0
@@ -339,18 +429,56 @@ module tb_up_input;
   // Take every entry the core presents and match it in order
   always @(posedge clk) begin
     ev_ready <= !ev_hold_low && ($urandom_range(99, 0) < 85);
+    if (rst) begin
+      for (int port = 0; port < NUM_PORTS; port++) sure_shown[port] = 1'b0;
+    end
     if (checking && !rst) begin
+
+      // A lane keeps an entry only while line_up is high in the next cycle
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (sure_shown[port] && !line_up) begin
+          $error(
+              "port %0d: a sample older than the last %0d words before the line reset came as line_up fell",
+              port, LOST_WORDS);
+          errors++;
+        end
+        sure_shown[port] = 1'b0;
+      end
+      if (shown && line_up) kept_count = shown_index + 1;
+      shown = 1'b0;
+
+      // Every port shows an entry of the same line cycle in the same core cycle
+      for (int port = 1; port < NUM_PORTS; port++) begin
+        logic [15:0] cycle_0;
+        logic [15:0] cycle_p;
+        cycle_0 = line_entry[`ELD_LINE_DATA_LSB+12+:16];
+        cycle_p = line_entry[ENTRY_W*port+`ELD_LINE_DATA_LSB+12+:16] - 16'(port * 4096);
+        if (line_valid[port] !== line_valid[0]) begin
+          $error("port %0d: line_valid %b, port 0 %b", port, line_valid[port], line_valid[0]);
+          errors++;
+        end else if (line_valid[0] && cycle_p !== cycle_0) begin
+          $error("port %0d: entry of line cycle %0d, port 0 of %0d", port, cycle_p, cycle_0);
+          errors++;
+        end
+      end
+
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (line_valid[port]) begin
           logic [ENTRY_W-1:0] got;
           bit matched;
           got     = line_entry[ENTRY_W*port+:ENTRY_W];
           matched = 1'b0;
+          if (got[`ELD_LINE_FRAME_START]) starts_seen[port]++;
           while (expected[port].size() > 0 && !matched) begin
             sample_t head;
             head = expected[port].pop_front();
             if (head.entry === got) begin
               matched = 1'b1;
+              sure_shown[port] = (head.kind == SURE);
+              if (port == 0) begin
+                shown       = 1'b1;
+                shown_index = head.index;
+              end
               if (head.kind == RESTART) resynced[port] = 1'b1;
             end else if (head.kind == DROPPABLE || (head.kind == RESTART && !resynced[port])) begin
               skipped[port]++;
@@ -368,6 +496,7 @@ module tb_up_input;
           delivered[port]++;
         end
       end
+      if (tick) ticks_seen++;
       if (ev_valid && ev_ready) begin
         if (ev_sev == `ELD_SEV_UE && ev_ierr == `ELD_IERR_IN_OVERFLOW && ev_addr == 64'd0 && !ev_covered && ev_record < 4'(NUM_PORTS) && overflow_window) begin
           overflow_events[int'(ev_record)]++;
@@ -443,6 +572,16 @@ module tb_up_input;
              skipped[0], errors);
   endtask
 
+  // Let a line reset empty the samples of the last words before it
+  function automatic void mark_fall();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int i = 0; i < expected[port].size(); i++) begin
+        if (expected[port][i].kind == SURE && expected[port][i].cycle + LOST_WORDS > last_push_cycle)
+          expected[port][i].kind = DROPPABLE;
+      end
+    end
+  endfunction
+
   function automatic void mark_restart();
     for (int port = 0; port < NUM_PORTS; port++) begin
       expected[port].delete();
@@ -495,9 +634,7 @@ module tb_up_input;
     end
     @(negedge line_clk);
     line_rst_in = 1'b1;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      for (int i = 0; i < expected[port].size(); i++) expected[port][i].kind = DROPPABLE;
-    end
+    mark_fall();
     fork
       if (write_ps >= 0) begin
         #(write_ps * 1ps);
@@ -619,6 +756,95 @@ module tb_up_input;
     if (errors != errors_before) $display("%s: %0d errors", label, errors - errors_before);
   endtask
 
+  // Check that every port and the frame tick have counted the same frame starts
+  task automatic check_starts(input string label);
+    repeat (8) @(posedge clk);
+    for (int port = 1; port < NUM_PORTS; port++) begin
+      if (starts_seen[port] != starts_seen[0]) begin
+        $error("%s: port %0d counted %0d frame starts, port 0 %0d", label, port, starts_seen[port],
+               starts_seen[0]);
+        errors++;
+      end
+    end
+    if (ticks_seen != starts_seen[0]) begin
+      $error("%s: %0d frame ticks, %0d frame starts on port 0", label, ticks_seen, starts_seen[0]);
+      errors++;
+    end
+  endtask
+
+  // Reset the line at each core cycle around the frame start that follows
+  // the previous release, with one FIFO crossing a core cycle late. The frame
+  // start must reach every port and the tick, or none of them, and it must
+  // arrive unless it was among the last words before the reset.
+  task automatic lockstep_sweep(input int port);
+    int              errors_before;
+    int              lost_starts;
+    int              sure_starts;
+    int              lost_words    [LOST_WORDS+2];
+    longint unsigned release_count;
+    errors_before = errors;
+    lost_starts   = 0;
+    sure_starts   = 0;
+    lost_words    = '{default: 0};
+    release_count = push_count;
+    lag_port      = port;
+    $display("lockstep: port %0d crosses a core cycle late", port);
+    for (int round = 0; round < SWEEP_ROUNDS; round++) begin
+      for (int step = 0; step < SWEEP_STEPS; step++) begin
+        int              starts_before;
+        bit              sampled;
+        bit              sure;
+        longint unsigned start_cycle;
+        longint unsigned missed;
+
+        // Reset the line step core cycles after the frame start's word
+        wait_word(0);
+        starts_before = starts_seen[0];
+        start_cycle   = line_cycle + 1;
+        #(step * CORE_PERIOD_PS * 1ps);
+        line_rst_in = 1'b1;
+        mark_fall();
+        sampled = (start_push_cycle == start_cycle);
+        sure    = sampled && (start_cycle + LOST_WORDS <= last_push_cycle);
+
+        // Compare the counts while the line is down and nothing moves
+        #(SWEEP_RESET_CYCLES * 2 * LINE_HALF_PS * 1ps);
+        check_starts($sformatf("lockstep port %0d step %0d", port, step));
+        if (sure) sure_starts++;
+        if (sure && starts_seen[0] == starts_before) begin
+          $error("lockstep port %0d step %0d: frame start %0d words before the reset was lost",
+                 port, step, last_push_cycle - start_cycle + 1);
+          errors++;
+        end
+        if (sampled && !sure && starts_seen[0] == starts_before) lost_starts++;
+        if (!sampled && starts_seen[0] != starts_before) begin
+          $error("lockstep port %0d step %0d: frame start seen that the line never sampled", port,
+                 step);
+          errors++;
+        end
+
+        // Count the words since the release that port 0's lane did not keep
+        if (push_count > release_count) begin
+          missed = push_count - ((kept_count > release_count) ? kept_count : release_count);
+          lost_words[(missed>LOST_WORDS)?LOST_WORDS+1 : int'(missed)]++;
+        end
+
+        line_rst_in   = 1'b0;
+        release_count = push_count;
+      end
+    end
+    wait_word(1000);
+    lag_port = -1;
+    check_drained($sformatf("lockstep port %0d", port));
+    check_starts($sformatf("lockstep port %0d", port));
+    $display(
+        "lockstep: port %0d late: %0d sure frame starts, %0d late ones lost, %0d frame starts, %0d ticks, errors %0d",
+        port, sure_starts, lost_starts, starts_seen[0], ticks_seen, errors - errors_before);
+    $display(
+        "lockstep: port %0d late: resets by the words before them that port 0's lane missed, 0 to %0d and more: %p",
+        port, LOST_WORDS + 1, lost_words);
+  endtask
+
   // Writes relative to the start of a 40 ns line reset, from crossing
   // before it to just after its release
   localparam int LINE_WRITE_PS[12] = '{
@@ -661,6 +887,14 @@ module tb_up_input;
     either_reported    = 1'b0;
     bundles_seen       = 0;
     last_bundle        = '0;
+    lag_port           = -1;
+    last_push_cycle    = 0;
+    start_push_cycle   = 0;
+    ticks_seen         = 0;
+    shown              = 1'b0;
+    shown_index        = 0;
+    kept_count         = 0;
+    push_count         = 0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       model_offset[port]    = 0;
       next_offset[port]     = 0;
@@ -671,6 +905,8 @@ module tb_up_input;
       overflow_events[port] = 0;
       record_valid[port]    = 1'b0;
       record_overflow[port] = 1'b0;
+      starts_seen[port]     = 0;
+      sure_shown[port]      = 1'b0;
     end
 
     // Power up with both resets, line released first. State is undefined
@@ -702,14 +938,12 @@ module tb_up_input;
     check_drained("offsets");
 
     // Line reset alone in mid-traffic: the timer restarts at word 0 and the
-    // offsets are kept. Samples still in flight may be emptied.
+    // offsets are kept. The samples of the last words before it may be lost.
     wait_word(30000);
     $display("line reset alone at word %0d", model_word);
     @(negedge line_clk);
     line_rst_in = 1'b1;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      for (int i = 0; i < expected[port].size(); i++) expected[port][i].kind = DROPPABLE;
-    end
+    mark_fall();
     #(20ns);
     if (line_up) begin
       $error("line_up still high 20 ns into a line reset");
@@ -827,6 +1061,10 @@ module tb_up_input;
     wait_word(100);
     wait_word(4100);
     check_drained("final");
+
+    // Line resets around a frame start with port 3 and then port 0 late
+    lockstep_sweep(3);
+    lockstep_sweep(0);
 
     // Drops with every event taken, then with the events held back. This
     // goes last because Verilator stops at the first error.
