@@ -198,11 +198,14 @@ domain.
 
 The PHY inputs are sampled on every line cycle. Each sample of each port, with a
 port-boundary flag and a global frame-start flag, enters the port's input FIFO,
-whether the port is enabled or not. The core takes one entry per core cycle, so
-a FIFO never fills in operation. A full FIFO drops the sample and records a UE
-(``IN_OVERFLOW``, not covered, ``ADDR`` 0) in the record of that port. Each
-dropped sample is one error, except that a drop that arrives while two
-``IN_OVERFLOW`` errors of the port are still waiting to be recorded merges
+whether the port is enabled or not. The FIFOs of all ports are written in the
+same line cycle and read in the same core cycle, so every lane and the core
+frame tick see exactly the same sequence of line entries, also around a line
+reset. The core takes one entry per core cycle, so a FIFO never fills in
+operation. When any FIFO is full, the sample is dropped at every port, and
+each port records a UE (``IN_OVERFLOW``, not covered, ``ADDR`` 0) in its own
+record. Each dropped sample is one error, except that a drop that arrives while
+two ``IN_OVERFLOW`` errors of the port are still waiting to be recorded merges
 with them. One drop therefore records one error, and two or more drops record
 at least two (the record shows OF).
 
@@ -285,12 +288,18 @@ must be held high for at least ``LINE_RESET_MIN``, which is 16 line cycles.
        synchronized status (``STATUS.LINE_UP`` clear). Each lane closes an open
        burst as truncated, discards the timeline of every frame that has
        already begun and ends the port's frame for the pass (see Core frame
-       tick and the pass). A burst is open from its delimiter until its end
-       ``E + d`` or until the next burst's delimiter is found, whichever comes
-       first, also when a truncation or a second delimiter has already ended
-       its parsing. An allocation of the open burst whose first report word
-       position ``A + d`` came before the reset is handed to ingest as usual,
-       flagged missing when a word was not received. The burst's later
+       tick and the pass). The samples of the last 4 line cycles before
+       ``line_rst`` rises may be emptied with the FIFOs, the same ones at
+       every port, and every earlier sample reaches every lane. Where a rule
+       refers to the last position before the line went down, that position
+       may therefore lie up to 4 words before the reset. A burst is open from
+       its delimiter until its end ``E + d`` or until the next burst's
+       delimiter is found, whichever comes first, also when a truncation or a
+       second delimiter has already ended its parsing. An allocation of the
+       open burst whose first report word position ``A + d`` came before the
+       reset is handed to ingest as usual, flagged missing when a word was not
+       received. For an allocation whose ``A + d`` lies in those last 4
+       words, the lane may hand the report or discard it. The burst's later
        allocations are discarded with the rest of the timeline and hand no
        report, so they record no ``RPT_TRUNC`` and are not counted in
        ``REPORTS``. Host accesses continue.
