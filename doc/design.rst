@@ -106,13 +106,36 @@ Line entries and frames
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The line capture writes one 44-bit entry per line cycle into each port's input
-FIFO, with the fields named ``ELD_LINE_*`` in ``eld_defs.vh``. The core side of
-the upstream unit pops every available entry and presents it to the port's lane
-as ``line_valid[p]`` and ``line_entry[44*p +: 44]`` for one cycle; nothing can
-stall it. Port 0's entries also drive ``eld_frame_core``: an entry with the
-frame-start flag is the core frame tick. Each lane counts frame-start flags in
-its own entry stream, starting from all ones after reset, so its frame number
-matches the core's without a race between the two crossings.
+FIFO, with the fields named ``ELD_LINE_*`` in ``eld_defs.vh``. Port 0's entries
+also drive ``eld_frame_core``: an entry with the frame-start flag is the core
+frame tick. Each lane counts frame-start flags in its own entry stream, starting
+from all ones after reset, so its frame number matches the core's only if every
+lane and port 0 take exactly the same entries.
+
+The FIFOs are therefore run in lockstep. The line side writes every FIFO in the
+same line cycle, and a sample that finds any FIFO full is dropped at every port
+(each port then records ``IN_OVERFLOW``). Each FIFO brings its write pointer into
+the core domain through its own synchronizer, and with asynchronous clocks two
+of them can show the same write a core cycle apart. The core side pops all
+FIFOs together, in the first cycle in which every one of them holds an entry,
+and presents the entries as ``line_valid[p]`` and ``line_entry[44*p +: 44]`` for
+one cycle, gated by the one ``line_up`` in the same cycle. Nothing can stall it.
+The lockstep adds no register. An entry leaves one core cycle later than from
+its own FIFO alone when the FIFOs' synchronizers resolve its write in different
+cycles, and never later than that. The all-valid AND (8 inputs at full size)
+lies in the read pointer loop, ahead of the pointer increment and the empty
+compare, and sets the enables of the presented entries.
+
+A line reset empties the entries still in the FIFOs, but every port loses the
+same ones. The last sample before the reset is written at the line edge at which
+the frame timer stops. Its write pointer takes two synchronizer stages, the
+empty flag and the presentation register to reach a lane, while the fall of
+``line_running`` takes the two stages of ``line_up``, and the lane keeps an
+entry only while ``line_up`` is still high in the cycle after it. At 480 and
+311.04 MHz this loses at most the samples of the last 4 line cycles before
+``line_rst`` rises, also when one synchronizer resolves a cycle late, which is
+the bound that the specification gives. In the ``up_input`` unit test, with one
+FIFO a core cycle late, port 0's lane missed up to 4 of them.
 
 A line reset that falls after a global frame start but before the port's
 boundary cuts that frame at the port. The frame never begins there, because the
