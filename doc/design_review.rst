@@ -347,10 +347,18 @@ that covers it.
        before the fall that may be lost, so the model cannot tell whether to
        expect the report.
      - low
-     - Open. The specification states how many line words before the fall
-       may be lost with the input FIFOs, and leaves free the report of an
-       allocation whose ``A + d`` lies in them.
-     - none (the line reset tests place the reset in a quiet window)
+     - The specification (Resets, line reset asserted) states that the
+       samples of the last 4 line cycles before ``line_rst`` rises may be
+       lost, the same ones at every port, and that every earlier sample
+       reaches every lane. A rule that depends on what came before the line
+       went down may count those 4 words as after it, so the report of an
+       allocation whose ``A + d`` lies in them is free. The model does not
+       use the bound yet.
+     - ``up_input`` unit test: at every line reset only the samples of the
+       last 4 line cycles may be missing, and a lane must keep every earlier
+       one (its entry presented while ``line_up`` is still high in the next
+       cycle). With one FIFO a core cycle late, port 0's lane missed up to 4.
+       The top-level tests still place the reset in a quiet window.
    * - L7
      - A line reset falls just after the frame start of frame ``F`` has been
        written to every input FIFO. Each FIFO brings its write pointer into
@@ -366,14 +374,23 @@ that covers it.
        previous map and hands each boundary to ingest a frame late, so every
        pass waits a frame for the port and every second tick is an overrun.
      - high
-     - Open. Either every entry written before the fall reaches its lane
-       (the core side drains each FIFO and only the line side stops), or each
-       lane takes its frame count from the core's while the line is down,
-       when neither count can change.
-     - none in simulation, where every FIFO crossing takes the same time;
-       proposed ``up_input`` unit test with one FIFO's pointer synchronizer a
-       cycle slower and a line reset at each of the cycles around a frame
-       start
+     - The input FIFOs run in lockstep. The line side writes every FIFO in
+       the same line cycle and drops a sample at every port when any FIFO is
+       full. The core side pops all FIFOs together once each holds an entry,
+       and gates all of them with ``line_up`` in the same cycle. Every lane
+       and the tick therefore take the same entries in the same cycle. This
+       adds no register, and an entry waits at most one core cycle for the
+       slowest synchronizer.
+     - ``up_input`` unit test, lockstep sweep: one FIFO's write pointer
+       synchronizer is given a third stage in the testbench (port 3, then
+       port 0), and the line is reset at each of 13 core cycles after a
+       frame start, three times. The frame start must reach every port and
+       the frame tick or none, and must arrive unless it was among the last
+       4 words. The checker asserts that ``line_valid`` is the same at every
+       port in every cycle and that the ports' frame-start flags agree. On
+       the previous input crossing, with those per-cycle checks taken out,
+       the sweep failed at its third reset with port 3 counting 44 frame
+       starts against port 0's 45.
    * - L8
      - At lead 0 a line reset cuts frame ``F`` at a port, or ends it while
        pass ``F`` runs. The map of frame ``F + 1`` is built by pass ``F``,
