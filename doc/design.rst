@@ -119,12 +119,14 @@ the core domain through its own synchronizer, and with asynchronous clocks two
 of them can show the same write a core cycle apart. The core side pops all
 FIFOs together, in the first cycle in which every one of them holds an entry,
 and presents the entries as ``line_valid[p]`` and ``line_entry[44*p +: 44]`` for
-one cycle, gated by the one ``line_up`` in the same cycle. Nothing can stall it.
-The lockstep adds no register. An entry leaves one core cycle later than from
-its own FIFO alone when the FIFOs' synchronizers resolve its write in different
-cycles, and never later than that. The all-valid AND (8 inputs at full size)
-lies in the read pointer loop, ahead of the pointer increment and the empty
-compare, and sets the enables of the presented entries.
+one cycle. All ports share one ``line_up``, which gates them in the same cycle.
+Nothing can stall the core side. The lockstep adds no register. An entry waits
+one core cycle more than it would in its own FIFO alone when the synchronizers
+resolve its write in different cycles, and never longer. The all-valid AND (8
+inputs at full size) lies in the read pointer loop, ahead of the pointer
+increment and the empty compare, and drives the enables of the presented
+entries. At the slow corner, after synthesis of the input block alone, that
+loop keeps about 800 ps of the 2,083 ps period.
 
 A line reset empties the entries still in the FIFOs, but every port loses the
 same ones. The last sample before the reset is written at the line edge at which
