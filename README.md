@@ -288,11 +288,16 @@ These weaknesses are known:
   silent loss in operation: a frame whose header reached the timeline
   before the frame began must be judged. The `max` set, with up to 772
   timeline entries a frame, has not been run.
-- **Line reset right after a frame start.** A frame start that is still in
-  the input FIFOs when a line reset empties them may or may not reach the
-  core, and the specification leaves this open. The line reset tests
-  therefore reset only after `FRAME` shows the tick, which took 8 or 9 line
-  words, so a boundary offset below that is not reached. In a trial with a
+- **Line words lost at a line reset.** The samples of the last 4 line
+  cycles before a line reset may be emptied with the input FIFOs, the same
+  ones at every port, so a frame start among them reaches the core and every
+  lane or none of them. The `up_input` unit test resets the line at each core
+  cycle around a frame start with one FIFO crossing a core cycle late, and
+  checks that bound and that the ports and the tick agree. The model does
+  not yet use the bound. The top-level line reset tests therefore reset only
+  after `FRAME` shows the tick, which took 8 or 9 line words, so a boundary
+  offset below that is not reached, and they place the reset in a quiet
+  window, so no report word lies among the lost ones. In a trial with a
   reset at word 0 before a boundary at word 1, the maps and report stamps
   that followed were those of a design that had not taken the tick.
 - **Scrubber.** The rate is given and tested from an interval of 5 cycles
