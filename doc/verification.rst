@@ -792,15 +792,17 @@ The weaknesses below are known and not yet covered.
   the model gives, and its corrections and UE records are tested in the
   ``table_scrub`` and ``table_scrub_dba`` unit tests only.
 * Line resets are placed after ``FRAME`` shows the tick of the frame being
-  cut, because a frame start still in the input FIFOs at the reset may or
-  may not reach the core. A boundary nearer the frame start than that (8 or
-  9 line words in the runs) is not cut before it.
+  cut, because a frame start sampled in the last 4 line cycles before the
+  reset may or may not reach the core (and every lane with it). A boundary
+  nearer the frame start than that (8 or 9 line words in the runs) is not
+  cut before it. The ``up_input`` unit test covers resets at each core cycle
+  around a frame start.
 * Line reset tests place the reset in the cut frame's quiet window. A reset
-  that cuts a burst leaves the last words before it free to be lost with the
-  input FIFOs. The model takes every word before the cut as received, so a
-  top-level test that cuts a burst must keep report words and allocation ends
-  away from the last words before the reset. The cut burst's rules are run in
-  the model's unit tests only.
+  that cuts a burst leaves the samples of its last 4 line cycles free to be
+  lost with the input FIFOs. The model takes every word before the cut as
+  received, so a top-level test that cuts a burst must keep report words and
+  allocation ends at least 4 words before the reset. The cut burst's rules
+  are run in the model's unit tests only.
 * A drift step of 1.5 guard cannot be found in one step, because the search
   margin must stay below the guard. ``drift_tracking`` applies it in steps no
   larger than the margin.
