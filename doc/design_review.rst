@@ -383,14 +383,14 @@ that covers it.
        slowest synchronizer.
      - ``up_input`` unit test, lockstep sweep: one FIFO's write pointer
        synchronizer is given a third stage in the testbench (port 3, then
-       port 0), and the line is reset at each of 13 core cycles after a
-       frame start, three times. The frame start must reach every port and
-       the frame tick or none, and must arrive unless it was among the last
-       4 words. The checker asserts that ``line_valid`` is the same at every
-       port in every cycle and that the ports' frame-start flags agree. On
-       the previous input crossing, with those per-cycle checks taken out,
-       the sweep failed at its third reset with port 3 counting 44 frame
-       starts against port 0's 45.
+       port 0), and the line is reset at each of 13 successive core cycles
+       from just before a frame start is sampled, in three rounds. The frame
+       start must reach every port and the frame tick or none, and must
+       arrive unless it was among the last 4 words. The checker asserts that
+       ``line_valid`` is the same at every port in every cycle and that the
+       ports' frame-start flags agree. On the previous input crossing, with
+       those per-cycle checks taken out, the sweep failed at its third reset
+       with port 3 counting 44 frame starts against port 0's 45.
    * - L8
      - At lead 0 a line reset cuts frame ``F`` at a port, or ends it while
        pass ``F`` runs. The map of frame ``F + 1`` is built by pass ``F``,
