@@ -20,7 +20,7 @@ module tb_up_input;
   // Core cycles after a core reset in which the input FIFOs may still restart
   localparam int RESTART_CYCLES = 64;
 
-  // Line words before a line reset that the specification lets a lane miss
+  // Line words before a line reset that a lane may miss
   localparam int LOST_WORDS = 4;
 
   // Width of a FIFO pointer, for the lagged synchronizer
