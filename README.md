@@ -252,16 +252,12 @@ These weaknesses are known:
   agree with the model. Pass 9 then finds no report for allocation 0 (its
   state entry shows age 1 and occupancy 829) and grants the fixed 40 words,
   where the model, whose pass 7 ends before any report of frame 8, keeps
-  the report (age 0, occupancy 1,355) and grants 700. The specification
-  does not decide this case. Pass 2 empties the slots of parity
-  `(F - 1) mod 2` and ingest writes the slot of its stamp's parity, and the
-  statement in the interface's state and report updates that a report never
-  meets the pass holds only while frame `F + 1` follows frame `F` at the
-  port. The design applies the two writes in the order in which they
-  happen, and the model assumes that pass `F` empties its slots before any
-  report of frame `F + 1` is written. The requirement that every
-  guaranteed allocation is served argues for keeping the report.
-  The `mid` difference at 16 words has the same cause one pass earlier.
+  the report (age 0, occupancy 1,355) and grants 700. Pass 2 empties the
+  slots of parity `(F - 1) mod 2` but keeps a valid report stamped
+  `(F + 1) mod 256`, whichever of the clear and the ingest write comes
+  first. The model follows that rule in either order, and the design, which
+  applies the two writes in time order, empties the report.
+  The `mid` difference at 16 words has a related cause one pass earlier.
   There `REPORTS` of ports 1 to 3 reads 768 written and none discarded at
   the end of frame 8, the model's 512 up to frame 6 plus the 256 of frame
   8, so the reports of frame 6 were written. Port 0's pass 7 still sees
@@ -272,7 +268,10 @@ These weaknesses are known:
   to 3 run after port 0's, while frame 8's reports of the same parity
   arrive, and only ingest and pass 2 write a slot, so frame 8's reports had
   most likely replaced frame 6's when those passes read them. The slot that
-  the pass read is not observable from the ports. Those maps (frame 10) grant the fixed 40 words, against
+  the pass read is not observable from the ports. The specification does
+  not say which report wins when a report of frame `F + 1` reaches a slot
+  before pass `F` reads the report of frame `F - 1` there, and the model
+  reads the report of frame `F - 1`. Those maps (frame 10) grant the fixed 40 words, against
   the model's 76, and the maps of pass 9 (frame 12) then differ on all four
   ports. `ELD_TRACE_SLOTS` prints these reads. The other offsets and the
   `mid` case at 499 words have not been traced.
