@@ -159,9 +159,10 @@ MODEL_TESTS := model_tests model_loop
 # Tests that are known to fail, one a line with its reason in a comment above,
 # as a test id (unit-common_fifo.3-vl) or a pattern (unit-common_fifo.3-%)
 KNOWN_FAILING :=
-# After a line reset of 20 core cycles before a port boundary at 16 words (min) or 16 to 250 words
-# (mid), maps grant only fixed words where the model grants more: on min in the pass after the first
-# frame, on mid in the pass whose boundary the reset took. Not traced to the design or the model.
+# After a line reset of 20 core cycles before a port boundary at 16 words (min) or at every offset
+# (mid), maps grant only fixed words where the model grants more. On min the running pass empties a
+# report of the next frame, which it must keep. On mid a report of the next frame most likely
+# replaces one of the previous frame before the pass reads it, which the specification leaves open.
 KNOWN_FAILING += top-line_reset_short@min.1-vl
 KNOWN_FAILING += top-line_reset_short@mid.1-vl
 
