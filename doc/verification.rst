@@ -111,11 +111,14 @@ boundary it takes never begins at that port. The harness hands the model the
 cut frame with the first word that the design did not sample (the word on the
 PHY inputs when the reset rose), and the model discards the other frame.
 Bursts that ended before that word are judged as usual. A burst still open
-there is closed as truncated, and only those of its allocations whose first
-report word came before the cut are handed to ingest, with ``RPT_TRUNC`` when
-the second word did not come. Its later allocations, a burst whose delimiter
-search had not ended, and every later burst of the frame give no record, no
-report, no count and no payload. When the reset comes before the frame's
+there, before its end ``E + d``, is closed as truncated, also when a
+truncation or a second delimiter had already ended its parsing. Only those
+of its allocations whose first report word came before the cut are handed to
+ingest, with ``RPT_TRUNC`` when a word did not come. Its later allocations, a
+burst whose delimiter search had not ended, and every later burst of the
+frame give no record, no report, no count and no payload. A burst that the
+next burst's delimiter closed keeps every report, which the same rule gives,
+because each of its report words lies before that delimiter. When the reset comes before the frame's
 hook, the model runs that frame's pass at the next tick that is not an
 overrun, so that the new tick does not replace it.
 

@@ -466,30 +466,28 @@ static void test_line_reset_cut() {
 
   struct Case {
     const char* name;
+    int lost_from;
     int cut;
-    bool line_up;
-    bool burst_cut;
+    bool truncated;
     int written, discarded, truncated_reports, outcomes, missing;
   };
+  const int third = map.allocs[3].start + offset;
   const Case cases[] = {
-      {"cut between the report words of the second allocation", second + 1, false, true, 2, 1, 1, 2, 0},
-      {"cut at the first report word of the second allocation", second, false, true, 2, 0, 0, 2, 0},
-      {"cut in the delimiter search of the later burst", map.bursts[2].delimiter_pos() + offset, false, false, 5, 0,
-       0, 2, 0},
-      {"same words lost with the line up", second + 1, true, true, 3, 3, 3, 3, 0},
+      {"cut between the report words of the second allocation", kFrameWords, second + 1, true, 2, 1, 1, 2, 0},
+      {"cut at the first report word of the second allocation", kFrameWords, second, true, 2, 0, 0, 2, 0},
+      {"cut in the delimiter search of the later burst", kFrameWords, map.bursts[2].delimiter_pos() + offset, false, 5,
+       0, 0, 2, 0},
+      {"same words lost with the line up", second + 1, kFrameWords, true, 3, 3, 3, 3, 0},
+      {"burst ended with the line up, then cut in its walk", second, third + 1, true, 2, 2, 2, 2, 0},
   };
   for (const Case& c : cases) {
     Model m(params);
     m.timeline[0][9] = map;
     std::vector<PhySample> seen = samples;
-    if (c.line_up) {
-      for (int q = c.cut; q < map.burst_end(1) + offset; ++q) seen[q].valid = false;
-      m.supervise(0, 9, seen, 0);
-    } else {
-      m.line_reset_supervision = true;
-      m.supervise(0, 9, seen, 0, c.cut);
-      m.line_reset_supervision = false;
-    }
+    for (int q = c.lost_from; q < map.burst_end(1) + offset; ++q) seen[q].valid = false;
+    m.line_reset_supervision = c.cut < kFrameWords;
+    m.supervise(0, 9, seen, 0, c.cut);
+    m.line_reset_supervision = false;
     std::string name = c.name;
     EXPECT_EQ(m.port[0].reports_written, c.written, (name + ": reports written").c_str());
     EXPECT_EQ(m.port[0].reports_discarded, c.discarded, (name + ": reports discarded").c_str());
@@ -497,10 +495,10 @@ static void test_line_reset_cut() {
     EXPECT_EQ(m.outcomes.size(), c.outcomes, (name + ": bursts judged").c_str());
     EXPECT_EQ(count_code(m, kCodeMissing), c.missing, (name + ": MISSING").c_str());
     if (m.outcomes.size() >= 2)
-      EXPECT_EQ(m.outcomes[1].cls, c.burst_cut ? kTruncated : kOnTime, (name + ": class of the second burst").c_str());
+      EXPECT_EQ(m.outcomes[1].cls, c.truncated ? kTruncated : kOnTime, (name + ": class of the second burst").c_str());
     EXPECT_EQ(m.slots[0][1][1].valid, 1, (name + ": report before the cut written").c_str());
     for (int a = 2; a < 5; ++a)
-      EXPECT_EQ(m.slots[0][a][1].valid, !c.burst_cut, (name + ": report of the second burst's later allocations").c_str());
+      EXPECT_EQ(m.slots[0][a][1].valid, !c.truncated, (name + ": report of the second burst's later allocations").c_str());
     EXPECT_EQ(m.slots[0][5][1].valid, c.outcomes == 3, (name + ": later burst's report").c_str());
   }
 }
