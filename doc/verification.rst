@@ -118,9 +118,9 @@ ingest, with ``RPT_TRUNC`` when a word did not come. Its later allocations, a
 burst whose delimiter search had not ended, and every later burst of the
 frame give no record, no report, no count and no payload. A burst that the
 next burst's delimiter closed keeps every report, which the same rule gives,
-because each of its report words lies before that delimiter. When the reset comes before the frame's
-hook, the model runs that frame's pass at the next tick that is not an
-overrun, so that the new tick does not replace it.
+because each of its report words lies before that delimiter. When the reset
+comes before the frame's hook, the model runs that frame's pass at the next
+tick that is not an overrun, so that the new tick does not replace it.
 
 Pass ``F`` empties the report slots of parity ``(F - 1) mod 2`` but keeps one
 that holds a valid report stamped ``(F + 1) mod 256``. The model runs a pass
@@ -873,5 +873,11 @@ can replace a report of frame ``F - 1`` that the pass has not yet read, so the
 pass finds no fresh report for that allocation. The specification gives no
 time at which a pass reads a slot and does not say which report wins. The
 model reads the report of frame ``F - 1``, because it runs pass ``F`` before
-it takes any report of frame ``F + 1``. The other readings that were open are
-settled in the specification, and the model follows them.
+it takes any report of frame ``F + 1``.
+
+When fault injection makes pass ``F``'s read of a slot uncorrectable and the
+stored slot holds a valid report stamped ``(F + 1) mod 256``, the
+specification does not say whether the clear keeps the report or empties the
+slot as uncorrectable. The model keeps the stored report. No test reaches this
+case. The other readings that were open are settled in the specification, and
+the model follows them.
