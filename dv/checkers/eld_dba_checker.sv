@@ -22,12 +22,7 @@ module eld_dba_checker #(
     input logic [      `ELD_PORT_W-1:0] rpt_rd_port,
     input logic [     `ELD_ALLOC_W-1:0] rpt_rd_index,
     input logic                         rpt_rd_slot,
-    input logic                         rpt_wr_valid,
-    input logic                         rpt_wr_ready,
-    input logic                         rpt_wr_slot,
-    input logic [      `ELD_PORT_W-1:0] rpt_wr_port,
-    input logic [     `ELD_ALLOC_W-1:0] rpt_wr_index,
-    input logic [ `ELD_SLOT_DATA_W-1:0] rpt_wr_data,
+    input logic [     `ELD_STAMP_W-1:0] rpt_rd_keep,
     input logic                         state_rd_valid,
     input logic                         state_rd_ready,
     input logic [      `ELD_PORT_W-1:0] state_rd_port,
@@ -142,6 +137,8 @@ module eld_dba_checker #(
       rpt_rd_port
   ) && $stable(
       rpt_rd_slot
+  ) && $stable(
+      rpt_rd_keep
   ));
   a_state_rd_hold :
   assert property (@(posedge clk) disable iff (rst)
@@ -156,17 +153,6 @@ module eld_dba_checker #(
       onu_rd_index
   ) && $stable(
       onu_rd_port
-  ));
-  a_rpt_wr_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      rpt_wr_valid && !rpt_wr_ready |=> rpt_wr_valid && $stable(
-      rpt_wr_index
-  ) && $stable(
-      rpt_wr_port
-  ) && $stable(
-      rpt_wr_slot
-  ) && $stable(
-      rpt_wr_data
   ));
   a_state_wr_hold :
   assert property (@(posedge clk) disable iff (rst)
@@ -204,25 +190,25 @@ module eld_dba_checker #(
       ev_addr
   ));
 
-  // Report slots are only ever emptied
-  a_rpt_wr_empty :
-  assert property (@(posedge clk) disable iff (rst) rpt_wr_valid |-> rpt_wr_data == '0);
+  // A pass keeps the reports of the frame after the one it reads
+  a_rpt_keep_next :
+  assert property (@(posedge clk) disable iff (rst) rpt_rd_valid |-> rpt_rd_keep[0] == rpt_rd_slot);
 
   // Table traffic only inside a pass
   a_reads_in_pass :
   assert property (@(posedge clk) disable iff (rst)
-      (sla_rd_valid || rpt_rd_valid || state_rd_valid || onu_rd_valid || rpt_wr_valid || state_wr_valid)
+      (sla_rd_valid || rpt_rd_valid || state_rd_valid || onu_rd_valid || state_wr_valid)
       |-> pass_running);
   a_ports_agree :
   assert property (@(posedge clk) disable iff (rst)
       sla_rd_port == state_rd_port && sla_rd_port == rpt_rd_port && sla_rd_port == onu_rd_port
-      && sla_rd_port == state_wr_port && sla_rd_port == rpt_wr_port);
+      && sla_rd_port == state_wr_port);
   a_sla_index_range :
   assert property (@(posedge clk) disable iff (rst) sla_rd_valid |-> int'(sla_rd_index) < ALLOCS_PER_PORT);
   a_state_index_range :
   assert property (@(posedge clk) disable iff (rst) state_wr_valid |-> int'(state_wr_index) < ALLOCS_PER_PORT);
   a_rpt_index_range :
-  assert property (@(posedge clk) disable iff (rst) rpt_wr_valid |-> int'(rpt_wr_index) < ALLOCS_PER_PORT);
+  assert property (@(posedge clk) disable iff (rst) rpt_rd_valid |-> int'(rpt_rd_index) < ALLOCS_PER_PORT);
 
   // One map frame per port pass, grants only inside it
   a_grant_in_frame :

@@ -210,6 +210,51 @@ module eld_table_port_checker (
 
 endmodule
 
+module eld_table_clear_checker #(
+    parameter int DEPTH   = 4,
+    parameter int PTR_W   = 2,
+    parameter int COUNT_W = 3
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic               read_fire,
+    input logic               dba_rsp_valid,
+    input logic               head_pop,
+    input logic               clear_wb_valid,
+    input logic               clear_wb_fire,
+    input logic [  DEPTH-1:0] ingest_hit,
+    input logic [  DEPTH-1:0] clear_live_reg,
+    input logic [  DEPTH-1:0] clear_read_reg,
+    input logic [  PTR_W-1:0] clear_head_reg,
+    input logic [  PTR_W-1:0] clear_answer_reg,
+    input logic [COUNT_W-1:0] clear_count_reg
+);
+
+  // The count matches the open entries, and a read needs room
+  a_clear_count :
+  assert property (@(posedge clk) disable iff (rst) clear_count_reg == $countones(clear_live_reg));
+  a_clear_room :
+  assert property (@(posedge clk) disable iff (rst) read_fire |-> clear_count_reg < DEPTH || head_pop);
+
+  // Every response finds its open entry, in order
+  a_clear_answer_open :
+  assert property (@(posedge clk) disable iff (rst) dba_rsp_valid |->
+      clear_live_reg[clear_answer_reg] && !clear_read_reg[clear_answer_reg]);
+
+  // Only a decided entry leaves, the oldest first
+  a_clear_pop_decided :
+  assert property (@(posedge clk) disable iff (rst) head_pop |->
+      clear_live_reg[clear_head_reg] && clear_read_reg[clear_head_reg]);
+
+  // A clear write holds until taken unless an ingest write settles the entry
+  a_clear_wb_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      clear_wb_valid && !clear_wb_fire && !ingest_hit[clear_head_reg] |=> clear_wb_valid && $stable(
+      clear_head_reg
+  ));
+
+endmodule
+
 module eld_table_commit_checker (
     input logic       clk,
     input logic       rst,
@@ -316,6 +361,22 @@ bind eld_table_report eld_table_port_checker u_table_port_checker (
     .ev_valid      (ev_valid),
     .ev_ready      (ev_ready),
     .ev_payload    ({ev_sev, ev_ierr, ev_addr})
+);
+
+bind eld_table_report eld_table_clear_checker u_table_clear_checker (
+    .clk             (clk),
+    .rst             (rst),
+    .read_fire       (read_fire),
+    .dba_rsp_valid   (dba_rsp_valid),
+    .head_pop        (head_pop),
+    .clear_wb_valid  (clear_wb_valid),
+    .clear_wb_fire   (clear_wb_fire),
+    .ingest_hit      (ingest_hit),
+    .clear_live_reg  (clear_live_reg),
+    .clear_read_reg  (clear_read_reg),
+    .clear_head_reg  (clear_head_reg),
+    .clear_answer_reg(clear_answer_reg),
+    .clear_count_reg (clear_count_reg)
 );
 
 bind eld_table_state eld_table_port_checker u_table_port_checker (

@@ -37,16 +37,10 @@ module eld_dba #(
     output wire [           `ELD_PORT_W-1:0] rpt_rd_port,
     output wire [          `ELD_ALLOC_W-1:0] rpt_rd_index,
     output wire                              rpt_rd_slot,
+    output wire [          `ELD_STAMP_W-1:0] rpt_rd_keep,
     input  wire                              rpt_rsp_valid,
     input  wire [      `ELD_SLOT_DATA_W-1:0] rpt_rsp_data,
     input  wire                              rpt_rsp_ue,
-    // Report table write
-    output wire                              rpt_wr_valid,
-    input  wire                              rpt_wr_ready,
-    output wire                              rpt_wr_slot,
-    output wire [           `ELD_PORT_W-1:0] rpt_wr_port,
-    output wire [          `ELD_ALLOC_W-1:0] rpt_wr_index,
-    output wire [      `ELD_SLOT_DATA_W-1:0] rpt_wr_data,
     // State table read
     output wire                              state_rd_valid,
     input  wire                              state_rd_ready,
@@ -311,7 +305,6 @@ module eld_dba #(
   wire                            p2_done;
   wire                            p2_refused_found;
   wire [             INDEX_W-1:0] p2_refused_run;
-  wire [        `ELD_ALLOC_W-1:0] p2_rpt_wr_index;
 
   assign port = port_reg[`ELD_PORT_W-1:0];
 
@@ -872,9 +865,6 @@ module eld_dba #(
       .state_wr_ready   (state_wr_ready),
       .state_wr_index   (state_wr_index),
       .state_wr_data    (state_wr_data),
-      .rpt_wr_valid     (rpt_wr_valid),
-      .rpt_wr_ready     (rpt_wr_ready),
-      .rpt_wr_index     (p2_rpt_wr_index),
       .done             (p2_done),
       .refused_found    (p2_refused_found),
       .refused_run_index(p2_refused_run)
@@ -884,10 +874,7 @@ module eld_dba #(
   assign sla_rd_port = port;
   assign rpt_rd_port = port;
   assign rpt_rd_slot = !frame_reg[0];
-  assign rpt_wr_slot = !frame_reg[0];
-  assign rpt_wr_port = port;
-  assign rpt_wr_index = p2_rpt_wr_index;
-  assign rpt_wr_data = {`ELD_SLOT_DATA_W{1'b0}};
+  assign rpt_rd_keep = frame_reg[`ELD_STAMP_W-1:0] + 1'b1;
   assign state_rd_port = port;
   assign state_wr_port = port;
   assign onu_rd_port = port;

@@ -60,10 +60,6 @@ module eld_dba_pass2 #(
     input  wire                         state_wr_ready,
     output wire [     `ELD_ALLOC_W-1:0] state_wr_index,
     output wire [`ELD_STATE_DATA_W-1:0] state_wr_data,
-    // Report table write
-    output wire                         rpt_wr_valid,
-    input  wire                         rpt_wr_ready,
-    output wire [     `ELD_ALLOC_W-1:0] rpt_wr_index,
     // Results
     output wire                         done,
     output wire                         refused_found,
@@ -342,7 +338,6 @@ module eld_dba_pass2 #(
 
   // Outputs
   reg                         last_sent_reg;
-  reg  [         COUNT_W-1:0] report_position_reg;
   reg                         done_reg;
   wire                        grant_push;
   wire                        state_push;
@@ -835,20 +830,6 @@ module eld_dba_pass2 #(
   assign {state_out_index, state_wr_data} = state_out;
   assign state_wr_index = {{(`ELD_ALLOC_W - INDEX_W) {1'b0}}, state_out_index};
 
-  // Empty every report slot of the port
-  always @(posedge clk) begin
-    if (rst) begin
-      report_position_reg <= ALLOC_COUNT;
-    end else if (start) begin
-      report_position_reg <= {COUNT_W{1'b0}};
-    end else if (rpt_wr_valid && rpt_wr_ready) begin
-      report_position_reg <= report_position_reg + ONE_COUNT;
-    end
-  end
-
-  assign rpt_wr_valid = (report_position_reg != ALLOC_COUNT);
-  assign rpt_wr_index = {{(`ELD_ALLOC_W - INDEX_W) {1'b0}}, report_position_reg[INDEX_W-1:0]};
-
   // Finish when the end marker is sent and every write is taken
   always @(posedge clk) begin
     if (rst) begin
@@ -861,7 +842,7 @@ module eld_dba_pass2 #(
       if (last_push) begin
         last_sent_reg <= 1'b1;
       end
-      done_reg <= last_sent_reg && !grant_valid && !state_wr_valid && !rpt_wr_valid;
+      done_reg <= last_sent_reg && !grant_valid && !state_wr_valid;
     end
   end
 

@@ -23,6 +23,8 @@ module eld_table_report #(
     input  wire [    `ELD_ALLOC_W-1:0] dba_rd_index,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                        dba_rd_slot,
+    input  wire                        dba_rd_clear,
+    input  wire [    `ELD_STAMP_W-1:0] dba_rd_keep,
     output wire                        dba_rsp_valid,
     output wire [`ELD_SLOT_DATA_W-1:0] dba_rsp_data,
     output wire                        dba_rsp_ue,
@@ -37,17 +39,6 @@ module eld_table_report #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                        ing_wr_slot,
     input  wire [`ELD_SLOT_DATA_W-1:0] ing_wr_data,
-
-    // DBA pass-2 write
-    input  wire                        dba_wr_valid,
-    output wire                        dba_wr_ready,
-    input  wire [     `ELD_PORT_W-1:0] dba_wr_port,
-    // Unused: index bits above the build's size
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [    `ELD_ALLOC_W-1:0] dba_wr_index,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                        dba_wr_slot,
-    input  wire [`ELD_SLOT_DATA_W-1:0] dba_wr_data,
 
     // Host
     input  wire                          host_req_valid,
@@ -93,6 +84,15 @@ module eld_table_report #(
   localparam ADDR_W = $clog2(DEPTH);
   localparam WIDE_W = PORT_W + LOCAL_W;
   localparam [3:0] RECORD = `ELD_REC_REPORT;
+  localparam STAMP_W = `ELD_STAMP_W;
+
+  // Reads whose clear is still open
+  localparam CLEAR_DEPTH = 4;
+  localparam CLEAR_PTR_W = 2;
+  localparam CLEAR_COUNT_W = 3;
+  localparam [CLEAR_COUNT_W-1:0] CLEAR_FULL = 3'd4;
+  localparam [CLEAR_COUNT_W-1:0] CLEAR_ONE = 3'd1;
+  localparam [CLEAR_PTR_W-1:0] CLEAR_STEP = 2'd1;
 
   // Host table select
   localparam [2:0] TABLE_REPORT = 3'd2;
@@ -101,64 +101,189 @@ module eld_table_report #(
   localparam [1:0] HOST_READ = 2'd0;
 
   genvar slot;
+  genvar entry;
 
   // Addresses
   // Unused: index bits above the build's size
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [WIDE_W-1:0] dba_rd_wide;
-  wire [WIDE_W-1:0] ing_wr_wide;
-  wire [WIDE_W-1:0] dba_wr_wide;
-  wire [WIDE_W-1:0] host_wide;
+  wire [       WIDE_W-1:0] dba_rd_wide;
+  wire [       WIDE_W-1:0] ing_wr_wide;
+  wire [       WIDE_W-1:0] host_wide;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [       1:0] dba_flip;
+  wire [              1:0] dba_flip;
+
+  // Clear queue
+  reg  [       ADDR_W-1:0] clear_addr_reg      [0:CLEAR_DEPTH-1];
+  reg  [      STAMP_W-1:0] clear_stamp_reg     [0:CLEAR_DEPTH-1];
+  reg  [  CLEAR_DEPTH-1:0] clear_live_reg;
+  reg  [  CLEAR_DEPTH-1:0] clear_slot_reg;
+  reg  [  CLEAR_DEPTH-1:0] clear_wanted_reg;
+  reg  [  CLEAR_DEPTH-1:0] clear_read_reg;
+  reg  [  CLEAR_DEPTH-1:0] clear_written_reg;
+  reg  [  CLEAR_DEPTH-1:0] clear_keep_reg;
+  reg  [  CLEAR_PTR_W-1:0] clear_head_reg;
+  reg  [  CLEAR_PTR_W-1:0] clear_tail_reg;
+  reg  [  CLEAR_PTR_W-1:0] clear_answer_reg;
+  reg  [CLEAR_COUNT_W-1:0] clear_count_reg;
+  wire                     clear_room;
+  wire                     read_fire;
+  wire                     ingest_fire;
+  wire [  CLEAR_DEPTH-1:0] ingest_hit;
+  wire [  CLEAR_DEPTH-1:0] ingest_keeps;
+  wire                     answer_keeps;
+  wire                     head_live;
+  wire                     head_slot;
+  wire                     head_wanted;
+  wire                     head_read;
+  wire                     head_keep;
+  wire                     clear_wb_valid;
+  wire                     clear_wb_fire;
+  wire                     head_pop;
 
   // Host
-  wire              host_in_range;
-  wire              host_error;
-  wire              host_ctrl_valid;
-  wire              host_ctrl_ready;
-  wire              ctrl_host_rsp_valid;
-  wire              ctrl_host_rsp_ue;
-  wire [DATA_W-1:0] host_rsp_data;
+  wire                     host_in_range;
+  wire                     host_error;
+  wire                     host_ctrl_valid;
+  wire                     host_ctrl_ready;
+  wire                     ctrl_host_rsp_valid;
+  wire                     ctrl_host_rsp_ue;
+  wire [       DATA_W-1:0] host_rsp_data;
 
   // Per-slot controller signals
-  wire [       1:0] slot_init_done;
-  wire [       1:0] slot_wa_valid;
-  wire [       1:0] slot_wa_ready;
-  wire [       1:0] slot_wb_valid;
-  wire [       1:0] slot_wb_ready;
-  wire [       1:0] slot_rd_valid;
-  wire [       1:0] slot_rd_ready;
-  wire [       1:0] slot_rd_rsp_valid;
-  wire [       1:0] slot_host_valid;
-  wire [       1:0] slot_host_ready;
-  wire [       1:0] slot_host_rsp_valid;
-  wire [       1:0] slot_host_rsp_ue;
-  wire [DATA_W-1:0] slot_rsp_data       [0:1];
-  wire [       1:0] slot_rsp_ue;
-  wire [       1:0] slot_scrub_tick;
-  wire [       1:0] slot_ev_valid;
-  wire [       1:0] slot_ev_ready;
-  wire [       1:0] slot_ev_sev         [0:1];
-  wire [       7:0] slot_ev_ierr        [0:1];
-  wire [      63:0] slot_ev_addr        [0:1];
-  wire [       1:0] slot_ev_covered;
-  wire [       1:0] slot_ev_lost;
+  wire [              1:0] slot_init_done;
+  wire [              1:0] slot_wa_valid;
+  wire [              1:0] slot_wa_ready;
+  wire [              1:0] slot_wb_valid;
+  wire [              1:0] slot_wb_ready;
+  wire [              1:0] slot_rd_valid;
+  wire [              1:0] slot_rd_ready;
+  wire [              1:0] slot_rd_rsp_valid;
+  wire [              1:0] slot_host_valid;
+  wire [              1:0] slot_host_ready;
+  wire [              1:0] slot_host_rsp_valid;
+  wire [              1:0] slot_host_rsp_ue;
+  wire [       DATA_W-1:0] slot_rsp_data       [            0:1];
+  wire [              1:0] slot_rsp_ue;
+  wire [              1:0] slot_scrub_tick;
+  wire [              1:0] slot_ev_valid;
+  wire [              1:0] slot_ev_ready;
+  wire [              1:0] slot_ev_sev         [            0:1];
+  wire [              7:0] slot_ev_ierr        [            0:1];
+  wire [             63:0] slot_ev_addr        [            0:1];
+  wire [              1:0] slot_ev_covered;
+  wire [              1:0] slot_ev_lost;
 
   assign init_done = &slot_init_done;
 
   // Form the RAM addresses
   assign dba_rd_wide = {dba_rd_port, dba_rd_index[LOCAL_W-1:0]};
   assign ing_wr_wide = {ing_wr_port, ing_wr_index[LOCAL_W-1:0]};
-  assign dba_wr_wide = {dba_wr_port, dba_wr_index[LOCAL_W-1:0]};
   assign host_wide = {host_req_port, host_req_index[LOCAL_W-1:0]};
 
   // Route every client to its slot's RAM
   assign ing_wr_ready = ing_wr_slot ? slot_wa_ready[1] : slot_wa_ready[0];
-  assign dba_wr_ready = dba_wr_slot ? slot_wb_ready[1] : slot_wb_ready[0];
-  assign dba_rd_ready = dba_rd_slot ? slot_rd_ready[1] : slot_rd_ready[0];
+  assign dba_rd_ready = clear_room && (dba_rd_slot ? slot_rd_ready[1] : slot_rd_ready[0]);
 
   assign dba_rsp_valid = |slot_rd_rsp_valid;
+
+  // Open an entry for every DBA read. An entry that leaves makes room in the
+  // same cycle, so reads that need no clear run back to back.
+  assign clear_room = (clear_count_reg != CLEAR_FULL) || head_pop;
+  assign read_fire = dba_rd_valid && dba_rd_ready;
+  assign ingest_fire = ing_wr_valid && ing_wr_ready;
+
+  // Keep a slot that answers with a valid report of the kept stamp
+  assign answer_keeps = !dba_rsp_ue && dba_rsp_data[`ELD_SLOT_VALID] &&
+      (dba_rsp_data[`ELD_SLOT_STAMP_LSB+:STAMP_W] == clear_stamp_reg[clear_answer_reg]);
+
+  // An ingest write after the read replaces what the read saw, so the
+  // entry then follows the written report instead.
+  generate
+    for (entry = 0; entry < CLEAR_DEPTH; entry = entry + 1) begin : g_clear
+      assign ingest_hit[entry] = ingest_fire && clear_live_reg[entry] &&
+          (ing_wr_slot == clear_slot_reg[entry]) &&
+          (ing_wr_wide[ADDR_W-1:0] == clear_addr_reg[entry]);
+      assign ingest_keeps[entry] = ing_wr_data[`ELD_SLOT_VALID] &&
+          (ing_wr_data[`ELD_SLOT_STAMP_LSB+:STAMP_W] == clear_stamp_reg[entry]);
+
+      always @(posedge clk) begin
+        if (rst) begin
+          clear_live_reg[entry] <= 1'b0;
+          clear_read_reg[entry] <= 1'b0;
+          clear_written_reg[entry] <= 1'b0;
+          clear_keep_reg[entry] <= 1'b0;
+        end else if (read_fire && (clear_tail_reg == entry)) begin
+          clear_live_reg[entry] <= 1'b1;
+          clear_read_reg[entry] <= 1'b0;
+          clear_written_reg[entry] <= 1'b0;
+          clear_keep_reg[entry] <= 1'b0;
+        end else begin
+          if (head_pop && (clear_head_reg == entry)) begin
+            clear_live_reg[entry] <= 1'b0;
+          end
+
+          // Follow the latest ingest write of the entry
+          if (ingest_hit[entry]) begin
+            clear_written_reg[entry] <= 1'b1;
+            clear_keep_reg[entry] <= ingest_keeps[entry];
+          end
+
+          // Decide from the read when nothing was written since
+          if (dba_rsp_valid && (clear_answer_reg == entry)) begin
+            clear_read_reg[entry] <= 1'b1;
+            if (!clear_written_reg[entry] && !ingest_hit[entry]) begin
+              clear_keep_reg[entry] <= answer_keeps;
+            end
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // Step the pointers and the count
+  always @(posedge clk) begin
+    if (rst) begin
+      clear_head_reg   <= {CLEAR_PTR_W{1'b0}};
+      clear_tail_reg   <= {CLEAR_PTR_W{1'b0}};
+      clear_answer_reg <= {CLEAR_PTR_W{1'b0}};
+      clear_count_reg  <= {CLEAR_COUNT_W{1'b0}};
+    end else begin
+      if (read_fire) begin
+        clear_tail_reg <= clear_tail_reg + CLEAR_STEP;
+      end
+      if (dba_rsp_valid) begin
+        clear_answer_reg <= clear_answer_reg + CLEAR_STEP;
+      end
+      if (head_pop) begin
+        clear_head_reg <= clear_head_reg + CLEAR_STEP;
+      end
+      if (read_fire && !head_pop) begin
+        clear_count_reg <= clear_count_reg + CLEAR_ONE;
+      end else if (!read_fire && head_pop) begin
+        clear_count_reg <= clear_count_reg - CLEAR_ONE;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_fire) begin
+      clear_addr_reg[clear_tail_reg]   <= dba_rd_wide[ADDR_W-1:0];
+      clear_stamp_reg[clear_tail_reg]  <= dba_rd_keep;
+      clear_slot_reg[clear_tail_reg]   <= dba_rd_slot;
+      clear_wanted_reg[clear_tail_reg] <= dba_rd_clear;
+    end
+  end
+
+  // Empty the head's slot unless it is kept, then retire it
+  assign head_live = clear_live_reg[clear_head_reg];
+  assign head_slot = clear_slot_reg[clear_head_reg];
+  assign head_wanted = clear_wanted_reg[clear_head_reg];
+  assign head_read = clear_read_reg[clear_head_reg];
+  assign head_keep = clear_keep_reg[clear_head_reg];
+
+  assign clear_wb_valid = head_live && head_read && head_wanted && !head_keep;
+  assign clear_wb_fire = clear_wb_valid && (head_slot ? slot_wb_ready[1] : slot_wb_ready[0]);
+  assign head_pop = head_live && head_read && (!head_wanted || head_keep || clear_wb_fire);
 
   // Arm the next DBA read for fault injection
   eld_table_inject u_inject (
@@ -229,11 +354,11 @@ module eld_table_report #(
   generate
     for (slot = 0; slot < 2; slot = slot + 1) begin : g_slot
       assign slot_wa_valid[slot]   = ing_wr_valid && (ing_wr_slot == slot);
-      assign slot_wb_valid[slot]   = dba_wr_valid && (dba_wr_slot == slot);
-      assign slot_rd_valid[slot]   = dba_rd_valid && (dba_rd_slot == slot);
+      assign slot_wb_valid[slot]   = clear_wb_valid && (head_slot == slot);
+      assign slot_rd_valid[slot]   = dba_rd_valid && clear_room && (dba_rd_slot == slot);
       assign slot_host_valid[slot] = host_ctrl_valid && (host_req_word == slot);
 
-      // The report table has no read-modify-write or copy client
+      // The clears use write port B, and there is no read-modify-write or copy client
       /* verilator lint_off PINCONNECTEMPTY */
       eld_table_ctrl #(
           .NUM_PORTS     (NUM_PORTS),
@@ -254,8 +379,8 @@ module eld_table_report #(
           .wa_data        (ing_wr_data),
           .wb_valid       (slot_wb_valid[slot]),
           .wb_ready       (slot_wb_ready[slot]),
-          .wb_addr        (dba_wr_wide[ADDR_W-1:0]),
-          .wb_data        (dba_wr_data),
+          .wb_addr        (clear_addr_reg[clear_head_reg]),
+          .wb_data        ({DATA_W{1'b0}}),
           .rd_valid       (slot_rd_valid[slot]),
           .rd_ready       (slot_rd_ready[slot]),
           .rd_addr        (dba_rd_wide[ADDR_W-1:0]),

@@ -511,15 +511,10 @@ module eld_top #(
   wire [      `ELD_PORT_W-1:0] rpt_rd_port;
   wire [     `ELD_ALLOC_W-1:0] rpt_rd_index;
   wire                         rpt_rd_slot;
+  wire [     `ELD_STAMP_W-1:0] rpt_rd_keep;
   wire                         rpt_rsp_valid;
   wire [ `ELD_SLOT_DATA_W-1:0] rpt_rsp_data;
   wire                         rpt_rsp_ue;
-  wire                         rpt_wr_valid;
-  wire                         rpt_wr_ready;
-  wire                         rpt_wr_slot;
-  wire [      `ELD_PORT_W-1:0] rpt_wr_port;
-  wire [     `ELD_ALLOC_W-1:0] rpt_wr_index;
-  wire [ `ELD_SLOT_DATA_W-1:0] rpt_wr_data;
   wire                         state_rd_valid;
   wire                         state_rd_ready;
   wire [      `ELD_PORT_W-1:0] state_rd_port;
@@ -620,6 +615,8 @@ module eld_top #(
       .dba_rd_port   (rpt_rd_port),
       .dba_rd_index  (rpt_rd_index),
       .dba_rd_slot   (rpt_rd_slot),
+      .dba_rd_clear  (1'b1),
+      .dba_rd_keep   (rpt_rd_keep),
       .dba_rsp_valid (rpt_rsp_valid),
       .dba_rsp_data  (rpt_rsp_data),
       .dba_rsp_ue    (rpt_rsp_ue),
@@ -629,12 +626,6 @@ module eld_top #(
       .ing_wr_index  (ing_wr_index),
       .ing_wr_slot   (ing_wr_slot),
       .ing_wr_data   (ing_wr_data),
-      .dba_wr_valid  (rpt_wr_valid),
-      .dba_wr_ready  (rpt_wr_ready),
-      .dba_wr_port   (rpt_wr_port),
-      .dba_wr_index  (rpt_wr_index),
-      .dba_wr_slot   (rpt_wr_slot),
-      .dba_wr_data   (rpt_wr_data),
       .host_req_valid(host_req_valid),
       .host_req_ready(report_host_ready),
       .host_req_write(host_req_write),
@@ -823,15 +814,10 @@ module eld_top #(
       .rpt_rd_port               (rpt_rd_port),
       .rpt_rd_index              (rpt_rd_index),
       .rpt_rd_slot               (rpt_rd_slot),
+      .rpt_rd_keep               (rpt_rd_keep),
       .rpt_rsp_valid             (rpt_rsp_valid),
       .rpt_rsp_data              (rpt_rsp_data),
       .rpt_rsp_ue                (rpt_rsp_ue),
-      .rpt_wr_valid              (rpt_wr_valid),
-      .rpt_wr_ready              (rpt_wr_ready),
-      .rpt_wr_slot               (rpt_wr_slot),
-      .rpt_wr_port               (rpt_wr_port),
-      .rpt_wr_index              (rpt_wr_index),
-      .rpt_wr_data               (rpt_wr_data),
       .state_rd_valid            (state_rd_valid),
       .state_rd_ready            (state_rd_ready),
       .state_rd_port             (state_rd_port),

@@ -50,15 +50,10 @@ module tb_dba #(
   logic [             2:0] rpt_rd_port;
   logic [             9:0] rpt_rd_index;
   logic                    rpt_rd_slot;
+  logic [             7:0] rpt_rd_keep;
   logic                    rpt_rsp_valid;
   logic [            31:0] rpt_rsp_data;
   logic                    rpt_rsp_ue;
-  logic                    rpt_wr_valid;
-  logic                    rpt_wr_ready;
-  logic                    rpt_wr_slot;
-  logic [             2:0] rpt_wr_port;
-  logic [             9:0] rpt_wr_index;
-  logic [            31:0] rpt_wr_data;
   logic                    state_rd_valid;
   logic                    state_rd_ready;
   logic [             2:0] state_rd_port;
@@ -153,15 +148,10 @@ module tb_dba #(
       .rpt_rd_port            (rpt_rd_port),
       .rpt_rd_index           (rpt_rd_index),
       .rpt_rd_slot            (rpt_rd_slot),
+      .rpt_rd_keep            (rpt_rd_keep),
       .rpt_rsp_valid          (rpt_rsp_valid),
       .rpt_rsp_data           (rpt_rsp_data),
       .rpt_rsp_ue             (rpt_rsp_ue),
-      .rpt_wr_valid           (rpt_wr_valid),
-      .rpt_wr_ready           (rpt_wr_ready),
-      .rpt_wr_slot            (rpt_wr_slot),
-      .rpt_wr_port            (rpt_wr_port),
-      .rpt_wr_index           (rpt_wr_index),
-      .rpt_wr_data            (rpt_wr_data),
       .state_rd_valid         (state_rd_valid),
       .state_rd_ready         (state_rd_ready),
       .state_rd_port          (state_rd_port),
@@ -241,21 +231,20 @@ module tb_dba #(
   int           rpt_reads         [       TOTAL];
   int           st_reads          [       TOTAL];
   int           st_writes         [       TOTAL];
-  int           rpt_writes        [       TOTAL];
   int           onu_reads         [   NUM_PORTS] [    $];
   int           wrong_slot_reads;
-  int           wrong_slot_writes;
+  int           wrong_keeps;
 
   int           stall_sla;
   int           stall_rpt_rd;
   int           stall_state_rd;
   int           stall_onu;
-  int           stall_rpt_wr;
   int           stall_state_wr;
   int           stall_frame;
   int           stall_grant;
   int           stall_ev;
   bit           expected_slot;
+  logic [  7:0] expected_keep;
 
   logic [  2:0] sla_pipe_valid;
   logic [ 95:0] sla_pipe_data     [           3];
@@ -314,9 +303,17 @@ module tb_dba #(
       if (rpt_rd_valid && rpt_rd_ready) begin
         index = int'(rpt_rd_port) * N + int'(rpt_rd_index);
         if (rpt_rd_slot != expected_slot) wrong_slot_reads++;
+        if (rpt_rd_keep != expected_keep) wrong_keeps++;
         rpt_pipe_data[0] <= rpt_bad[rpt_rd_slot][index] ? garbage() : rpt_mem[rpt_rd_slot][index];
         rpt_pipe_ue[0]   <= rpt_bad[rpt_rd_slot][index];
         rpt_reads[index]++;
+
+        // The table empties the slot after the read unless it keeps the report
+        if (rpt_bad[rpt_rd_slot][index] || !rpt_mem[rpt_rd_slot][index][31] ||
+            rpt_mem[rpt_rd_slot][index][30:23] != rpt_rd_keep) begin
+          rpt_mem[rpt_rd_slot][index] <= '0;
+          rpt_bad[rpt_rd_slot][index] <= 1'b0;
+        end
       end
       if (state_rd_valid && state_rd_ready) begin
         index = int'(state_rd_port) * N + int'(state_rd_index);
@@ -349,15 +346,7 @@ module tb_dba #(
   // Take writes; a write gives the entry good check bits again
   always @(posedge clk) begin
     int index;
-    rpt_wr_ready   <= ready_draw(stall_rpt_wr);
     state_wr_ready <= ready_draw(stall_state_wr);
-    if (!rst && rpt_wr_valid && rpt_wr_ready) begin
-      index = int'(rpt_wr_port) * N + int'(rpt_wr_index);
-      if (rpt_wr_slot != expected_slot) wrong_slot_writes++;
-      rpt_mem[rpt_wr_slot][index] <= rpt_wr_data;
-      rpt_bad[rpt_wr_slot][index] <= 1'b0;
-      rpt_writes[index]++;
-    end
     if (!rst && state_wr_valid && state_wr_ready) begin
       index = int'(state_wr_port) * N + int'(state_wr_index);
       st_mem[index] <= state_wr_data;
@@ -468,6 +457,7 @@ module tb_dba #(
   // Events seen by the model, used to show each case was reached
   int cov_fresh, cov_stale, cov_aged, cov_poll, cov_min_raised, cov_partial1, cov_defer_capacity;
   int cov_defer_allocs, cov_defer_bursts, cov_short_rotation, cov_refused_rotation, cov_excess;
+  int cov_next_kept;
   int cov_excess_partial, cov_refused, cov_slot_refused, cov_na_all, cov_na_share, cov_be_all;
   int cov_be_share, cov_withheld, cov_supp_sla, cov_supp_rpt, cov_supp_state, cov_supp_onu;
   int
@@ -745,7 +735,13 @@ module tb_dba #(
       a   = alloc_of[k];
       idx = p * N + a;
       if (run_start[k]) paid = 0;
-      exp_rpt[slot][idx] = '0;
+      // Empty the slot unless it holds a good report of the next frame
+      if (rpt_bad[slot][idx] || !rpt_mem[slot][idx][31] || rpt_mem[slot][idx][30:23] != 8'(frame + 1))
+      begin
+        exp_rpt[slot][idx] = '0;
+      end else begin
+        cov_next_kept++;
+      end
       exp_rpt_bad[slot][idx] = 0;
       if (!active[k]) begin
         if (zero_state[k]) begin
@@ -998,6 +994,7 @@ module tb_dba #(
   int          arrival_high     [TOTAL];
   int          report_percent;
   int          stale_percent;
+  int          next_percent;
   int          ue_percent;
   int          withhold_percent;
   int          barrier_max;
@@ -1096,6 +1093,7 @@ module tb_dba #(
     cfg_lead = 0;
     report_percent = 90;
     stale_percent = 0;
+    next_percent = 0;
     ue_percent = 0;
     withhold_percent = 0;
     barrier_max = 200;
@@ -1104,7 +1102,6 @@ module tb_dba #(
     stall_rpt_rd = 10;
     stall_state_rd = 10;
     stall_onu = 10;
-    stall_rpt_wr = 10;
     stall_state_wr = 10;
     stall_frame = 30;
     stall_grant = 20;
@@ -1485,6 +1482,7 @@ module tb_dba #(
       "stale": begin
         report_percent = 50;
         stale_percent  = 40;
+        next_percent   = 20;
         for (int p = 0; p < NUM_PORTS; p++) cfg_age[p] = $urandom_range(2);
       end
       "errors": ue_percent = 3;
@@ -1513,6 +1511,7 @@ module tb_dba #(
       "random": begin
         fill_onus(0, 63, 10);
         stale_percent = 20;
+        next_percent = 10;
         report_percent = 70;
         ue_percent = 1;
         withhold_percent = 15;
@@ -1522,7 +1521,6 @@ module tb_dba #(
         stall_rpt_rd = 40;
         stall_state_rd = 30;
         stall_onu = 50;
-        stall_rpt_wr = 40;
         stall_state_wr = 30;
         stall_frame = 60;
         stall_grant = 50;
@@ -1561,6 +1559,7 @@ module tb_dba #(
         logic [7:0] stamp;
         stamp = 8'(f - 1);
         if ($urandom_range(99) < stale_percent) stamp = 8'(f - 1 - $urandom_range(255, 1));
+        else if ($urandom_range(99) < next_percent) stamp = 8'(f + 1);
         rpt_mem[slot][i] = {1'b1, stamp, 1'b0, 22'(min2(queue_words[i], 4194303))};
         rpt_bad[slot][i] = 0;
       end else if ($urandom_range(9) == 0) begin
@@ -1638,11 +1637,10 @@ module tb_dba #(
       rpt_reads[i]  = 0;
       st_reads[i]   = 0;
       st_writes[i]  = 0;
-      rpt_writes[i] = 0;
     end
     for (int p = 0; p < NUM_PORTS; p++) onu_reads[p].delete();
     wrong_slot_reads = 0;
-    wrong_slot_writes = 0;
+    wrong_keeps = 0;
     frames_seen = 0;
     lasts_seen = 0;
   endtask
@@ -1682,9 +1680,9 @@ module tb_dba #(
              lasts_seen, active_ports);
       errors++;
     end
-    if (wrong_slot_reads != 0 || wrong_slot_writes != 0) begin
-      $error("frame %0d: %0d reads and %0d writes of the wrong report slot", f, wrong_slot_reads,
-             wrong_slot_writes);
+    if (wrong_slot_reads != 0 || wrong_keeps != 0) begin
+      $error("frame %0d: %0d reads of the wrong report slot, %0d with the wrong kept stamp", f,
+             wrong_slot_reads, wrong_keeps);
       errors++;
     end
     for (int i = 0; i < TOTAL; i++) begin
@@ -1693,11 +1691,6 @@ module tb_dba #(
       if (sla_reads[i] != expected_reads || rpt_reads[i] != expected_reads || st_reads[i] != expected_reads) begin
         $error("frame %0d entry %0d: read %0d/%0d/%0d times, expected %0d", f, i, sla_reads[i],
                rpt_reads[i], st_reads[i], expected_reads);
-        errors++;
-      end
-      if (rpt_writes[i] != expected_reads) begin
-        $error("frame %0d entry %0d: report slot written %0d times, expected %0d", f, i,
-               rpt_writes[i], expected_reads);
         errors++;
       end
       if (st_writes[i] != int'(exp_st_write[i])) begin
@@ -1754,6 +1747,7 @@ module tb_dba #(
     model_pass(f);
     clear_counts();
     expected_slot = 1'((f - 1) % 2);
+    expected_keep = 8'(f + 1);
     check_frames  = 1;
     passes_before = int'(pass_count);
     drive_config();
@@ -1817,7 +1811,7 @@ module tb_dba #(
     repeat ($urandom_range(N + 200, 50)) @(negedge clk);
     rst = 1'b1;
     repeat (3) @(negedge clk);
-    if (pass_running || map_frame_valid || map_grant_valid || sla_rd_valid || state_wr_valid || rpt_wr_valid
+    if (pass_running || map_frame_valid || map_grant_valid || sla_rd_valid || state_wr_valid || rpt_rd_valid
         || ev_valid || pass_count != 0 || rotation != '0 || pass_cycles_last != 0
         || pass_cycles_max != 0) begin
       $error("outputs not idle in reset");
@@ -1837,6 +1831,7 @@ module tb_dba #(
     model_pass(f);
     clear_counts();
     expected_slot = 1'((f - 1) % 2);
+    expected_keep = 8'(f + 1);
     check_frames = 1;
     rst = 1'b0;
     frame_number = f;
@@ -1866,7 +1861,6 @@ module tb_dba #(
     stall_rpt_rd = 10;
     stall_state_rd = 2;
     stall_onu = 2;
-    stall_rpt_wr = 10;
     stall_state_wr = 2;
     stall_frame = 2;
     stall_grant = 5;
@@ -2009,6 +2003,7 @@ module tb_dba #(
       // Every case must have been reached
       errors += require_case("fresh report", cov_fresh);
       errors += require_case("stale report", cov_stale);
+      errors += require_case("next frame's report kept", cov_next_kept);
       errors += require_case("aged report", cov_aged);
       errors += require_case("poll", cov_poll);
       errors += require_case("minimum grant raised", cov_min_raised);

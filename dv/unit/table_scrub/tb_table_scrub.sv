@@ -99,12 +99,6 @@ module tb_table_scrub;
   logic [ 9:0] ing_index;
   logic        ing_slot;
   logic [31:0] ing_data;
-  logic        wr_valid;
-  logic        wr_ready;
-  logic [ 2:0] wr_port;
-  logic [ 9:0] wr_index;
-  logic        wr_slot;
-  logic [31:0] wr_data;
   logic        rep_host_valid;
   logic        rep_host_ready;
   logic [ 2:0] rep_host_port;
@@ -182,6 +176,8 @@ module tb_table_scrub;
       .dba_rd_port   (rep_rd_port),
       .dba_rd_index  (rep_rd_index),
       .dba_rd_slot   (rep_rd_slot),
+      .dba_rd_clear  (1'b0),
+      .dba_rd_keep   (8'd0),
       .dba_rsp_valid (rep_rsp_valid),
       .dba_rsp_data  (rep_rsp_data),
       .dba_rsp_ue    (rep_rsp_ue),
@@ -191,12 +187,6 @@ module tb_table_scrub;
       .ing_wr_index  (ing_index),
       .ing_wr_slot   (ing_slot),
       .ing_wr_data   (ing_data),
-      .dba_wr_valid  (wr_valid),
-      .dba_wr_ready  (wr_ready),
-      .dba_wr_port   (wr_port),
-      .dba_wr_index  (wr_index),
-      .dba_wr_slot   (wr_slot),
-      .dba_wr_data   (wr_data),
       .host_req_valid(rep_host_valid),
       .host_req_ready(rep_host_ready),
       .host_req_write(1'b0),
@@ -252,7 +242,6 @@ module tb_table_scrub;
   int                     percent_host;
   int                     percent_rmw;
   int                     percent_ing;
-  int                     percent_wr;
   int                     percent_plant;
   int                     races            [     2];
   int                     scrub_corrected  [     2];
@@ -272,7 +261,6 @@ module tb_table_scrub;
   bit                     onu_host_fire;
   bit                     rep_rd_fire;
   bit                     ing_fire;
-  bit                     wr_fire;
   bit                     rep_host_fire;
 
   // Reference encoder: Hamming bit j at position 2**j, data bits at the other
@@ -506,18 +494,12 @@ module tb_table_scrub;
         $error("ingest write refused at cycle %0d", cycle);
         errors++;
       end
-      if (wr_valid && (wr_ready !== !(ing_valid && ing_slot == wr_slot))) begin
-        $error("pass-2 write ready %b at cycle %0d", wr_ready, cycle);
-        errors++;
-      end
-      if (rep_rd_valid && (rep_rd_ready !== !((ing_valid && ing_slot == rep_rd_slot) ||
-                                             (wr_valid && wr_slot == rep_rd_slot)))) begin
+      if (rep_rd_valid && (rep_rd_ready !== !(ing_valid && ing_slot == rep_rd_slot))) begin
         $error("report DBA read ready %b at cycle %0d", rep_rd_ready, cycle);
         errors++;
       end
       if (rep_host_valid && !rep_host_waiting &&
           (rep_host_ready !== !((ing_valid && ing_slot == rep_host_word) ||
-                                (wr_valid && wr_slot == rep_host_word) ||
                                 (rep_rd_valid && rep_rd_slot == rep_host_word)))) begin
         $error("report host ready %b at cycle %0d", rep_host_ready, cycle);
         errors++;
@@ -633,9 +615,6 @@ module tb_table_scrub;
       if (ing_valid && ing_ready) begin
         model_write(report_unit(ing_slot, ing_port, ing_index), ing_data);
       end
-      if (wr_valid && wr_ready) begin
-        model_write(report_unit(wr_slot, wr_port, wr_index), wr_data);
-      end
       if (rep_rd_valid && rep_rd_ready) begin
         int unit;
         unit = report_unit(rep_rd_slot, rep_rd_port, rep_rd_index);
@@ -675,7 +654,6 @@ module tb_table_scrub;
     onu_host_fire <= onu_host_valid && onu_host_ready;
     rep_rd_fire   <= rep_rd_valid && rep_rd_ready;
     ing_fire      <= ing_valid && ing_ready;
-    wr_fire       <= wr_valid && wr_ready;
     rep_host_fire <= rep_host_valid && rep_host_ready;
   end
 
@@ -695,8 +673,6 @@ module tb_table_scrub;
     end
     return (ing_valid && report_unit(
         ing_slot, ing_port, ing_index
-    ) == unit) || (wr_valid && report_unit(
-        wr_slot, wr_port, wr_index
     ) == unit) || (rep_rd_valid && report_unit(
         rep_rd_slot, rep_rd_port, rep_rd_index
     ) == unit) || (rep_host_valid && report_unit(
@@ -754,7 +730,7 @@ module tb_table_scrub;
         end
       end
 
-      // Report table: ingest and pass-2 writes, DBA reads and host reads
+      // Report table: ingest writes, DBA reads and host reads
       if (!ing_valid || ing_fire) begin
         int entry;
         entry = pick_entry(REPORT_ENTRIES);
@@ -763,15 +739,6 @@ module tb_table_scrub;
         ing_index = 10'(entry % ALLOCS);
         ing_slot = 1'($urandom_range(1));
         ing_data = $urandom();
-      end
-      if (!wr_valid || wr_fire) begin
-        int entry;
-        entry = pick_entry(REPORT_ENTRIES);
-        wr_valid = ($urandom_range(99) < percent_wr);
-        wr_port = 3'(entry / ALLOCS);
-        wr_index = 10'(entry % ALLOCS);
-        wr_slot = 1'($urandom_range(1));
-        wr_data = $urandom();
       end
       if (!rep_rd_valid || rep_rd_fire) begin
         int entry;
@@ -807,19 +774,18 @@ module tb_table_scrub;
     end
   endtask
 
-  task automatic set_load(int rd, int host, int rmw, int ing, int wr, int plant_rate);
+  task automatic set_load(int rd, int host, int rmw, int ing, int plant_rate);
     percent_rd = rd;
     percent_host = host;
     percent_rmw = rmw;
     percent_ing = ing;
-    percent_wr = wr;
     percent_plant = plant_rate;
   endtask
 
   task automatic quiesce();
-    set_load(0, 0, 0, 0, 0, 0);
+    set_load(0, 0, 0, 0, 0);
     drive(1);
-    while (onu_rd_valid || rmw_valid || onu_host_valid || ing_valid || wr_valid || rep_rd_valid ||
+    while (onu_rd_valid || rmw_valid || onu_host_valid || ing_valid || rep_rd_valid ||
            rep_host_valid || rmw_pending || onu_host_waiting || rep_host_waiting) begin
       drive(1);
     end
@@ -976,7 +942,7 @@ module tb_table_scrub;
     rst = 1'b1;
     scrub_enable = 1'b1;
     scrub_interval = 16'd5;
-    {onu_rd_valid, rmw_valid, onu_host_valid, ing_valid, wr_valid, rep_rd_valid, rep_host_valid} = '0;
+    {onu_rd_valid, rmw_valid, onu_host_valid, ing_valid, rep_rd_valid, rep_host_valid} = '0;
     onu_rd_port = '0;
     onu_rd_onu = '0;
     rmw_port = '0;
@@ -993,14 +959,10 @@ module tb_table_scrub;
     ing_index = '0;
     ing_slot = 1'b0;
     ing_data = '0;
-    wr_port = '0;
-    wr_index = '0;
-    wr_slot = 1'b0;
-    wr_data = '0;
     rep_host_port = '0;
     rep_host_index = '0;
     rep_host_word = 1'b0;
-    set_load(0, 0, 0, 0, 0, 0);
+    set_load(0, 0, 0, 0, 0);
     for (int unit = 0; unit < UNITS; unit++) begin
       model_data[unit]  = '0;
       model_state[unit] = CLEAN;
@@ -1056,10 +1018,10 @@ module tb_table_scrub;
       scrub_enable = 1'b1;
       monitor_on = 1'b1;
       case (phase)
-        0: set_load(30, 20, 15, 20, 20, 10);
-        1: set_load(60, 30, 20, 40, 40, 15);
-        2: set_load(10, 40, 10, 10, 10, 8);
-        default: set_load(40, 40, 20, 30, 30, 20);
+        0: set_load(30, 20, 15, 20, 10);
+        1: set_load(60, 30, 20, 40, 15);
+        2: set_load(10, 40, 10, 10, 8);
+        default: set_load(40, 40, 20, 30, 20);
       endcase
       $display("table_scrub: traffic phase %0d, interval %0d", phase, interval);
       drive(12000);
