@@ -616,8 +616,9 @@ active bank, the report slot ``r`` of parity ``(F - 1) mod 2``, the state entry
 * Otherwise it is active.
 
 A suppressed or inactive allocation gets no grant and takes no part in any sum.
-Pass 2 writes its report slot as empty, writes its state entry as zero if the
-state entry was uncorrectable, and leaves it unchanged otherwise.
+Its report slot is emptied as for every allocation (see State and report
+updates). Pass 2 writes its state entry as zero if the state entry was
+uncorrectable, and leaves it unchanged otherwise.
 
 For an active allocation, pass 1 computes (all values unsigned, ``sat0(x)`` is
 ``max(x, 0)``):
@@ -733,10 +734,20 @@ Pass 2 writes, for every active allocation:
    t.last = G
    t.since = (G > 0) ? 0 : min(t.since + 1, 255)
 
-and writes the report slot of parity ``(F - 1) mod 2`` as empty (all zero) for
-every allocation of the port. Report slots of parity ``F mod 2`` are written only
-by ingest during frame ``F``, so a report that arrives while the pass reads its
-allocation never meets the pass.
+The pass also empties (writes as all zero) the report slot of parity
+``(F - 1) mod 2`` of every allocation of the port, except a slot that holds a
+valid report stamped ``(F + 1) mod 256`` at the time it is emptied, which is
+kept as it is. Every other slot is emptied, among them one that holds a report
+of frame ``F - 1`` or an older one and one that is uncorrectable when the pass
+reads it.
+
+The time at which the pass empties a slot lies between the port's pass start
+and the end of its pass 2 and is not specified, and the outcome does not depend
+on it. Frame ``F + 1`` can begin at a port while pass ``F`` still runs, for
+example after a line reset that ends frame ``F`` before the port's boundary, and
+its reports are then written to the slots that pass ``F`` empties. Such a
+report is kept whether ingest writes it before the pass reads the slot, between
+that read and the clear, or after the clear, so pass ``F + 2`` finds it fresh.
 
 Rotation
 ~~~~~~~~
