@@ -242,9 +242,10 @@ global index in ``ev_addr``, so clients only act on ``dba_rsp_ue``. Responses ar
 never stalled.
 
 Write port (hardware), valid/ready with port, index and whole-entry data; the
-report table's write ports also carry the slot. The report table has one write
-port for ingest (highest priority) and one for DBA pass 2. The state table has
-one write port for pass 2. The ONU table has a read-modify-write port for drift
+report table's write port also carries the slot. The report table has one write
+port, for ingest (highest priority), and empties slots itself after the DBA
+reads them (see Report slot clear). The state table has one write port for
+pass 2. The ONU table has a read-modify-write port for drift
 and ranging (``eqd`` field only), which is dropped with ``RMW_DROPPED`` when the
 read fails.
 
@@ -253,8 +254,8 @@ Host port, one request at a time: ``host_req_valid``, ``host_req_ready``,
 register block), ``host_req_wdata``, ``host_req_wstrb``; ``host_rsp_valid``,
 ``host_rsp_rdata``, ``host_rsp_resp`` (AXI encoding).
 
-Arbitration is by fixed priority: for the report table, ingest writes, then DBA
-pass 2 writes, DBA reads, host, scrubber; elsewhere DBA reads and writes, then
+Arbitration is by fixed priority: for the report table, ingest writes, then the
+report slot clears, DBA reads, host, scrubber; elsewhere DBA reads and writes, then
 hardware writers, host, copy engine (SLA only, which runs in cycles the DBA
 leaves idle), scrubber.
 
@@ -266,6 +267,72 @@ answers a refused request itself, with DECERR out of range and SLVERR
 otherwise. The SLA table also answers a staged word 0 itself, with OKAY, and
 holds a write to a port whose copy-back runs. ``eld_table_inject`` arms the
 next accepted DBA read for fault injection.
+
+Report slot clear
+~~~~~~~~~~~~~~~~~
+
+The report table empties each slot that pass 1 reads, so pass 2 writes no
+report slot. Every DBA read of the report table carries ``dba_rd_clear`` and
+the stamp to keep, ``dba_rd_keep``, which the DBA sets to ``(F + 1) mod 256``
+for pass ``F``. The top level ties ``dba_rd_clear`` high. A read without it
+(used by testbenches) leaves the slot as it is.
+
+``eld_table_report`` opens an entry in a four-entry queue at the grant of each
+DBA read and retires the entries in order:
+
+1. When the read's data returns, three cycles after the grant, the entry is
+   marked kept if the data is a valid report with the kept stamp and no
+   uncorrectable error, and to be emptied otherwise.
+2. Every granted ingest write is compared with the slot and address of each
+   open entry. A write that hits an entry replaces its decision with that of
+   the written report, whether the read's data has returned or not, so the
+   entry follows the latest write.
+3. The oldest entry leaves once it is decided. A kept entry leaves at once. An
+   entry to be emptied writes zero through write port B of its slot's
+   controller and leaves in the cycle that write is granted.
+
+A read is granted only while the queue has room, or while its head leaves in
+the same cycle. Ingest writes come first on each slot's RAM, so an ingest write
+and a clear of the same slot are never granted in one cycle. An ingest write
+that lands after the read's grant and before the clear hits the entry, and one
+that lands after the clear simply overwrites the zero. A report of frame
+``F + 1`` is therefore kept whenever it is written, and the outcome does not
+depend on the timing. A report of frame ``F - 1`` cannot arrive during pass
+``F``, because the pass starts only after the port's barrier.
+
+The report window is read-only, so no host write reaches a slot. The scrubber
+cancels its write-back when any write is granted to its entry after its read,
+the clear's write included, so it never restores an emptied report. A scrub
+write-back that lands between a clear's read and its write holds the data that
+the clear's read decoded, so it changes no decision. A kept slot is not written
+by the clear and is scrubbed as any other entry.
+
+Each pass reads and may empty every allocation's slot in the RAM of parity
+``(F - 1) mod 2``. The RAM of parity ``F mod 2`` takes only ingest writes
+during the pass.
+
+.. list-table:: Report RAM use of parity ``(F - 1) mod 2`` per allocation
+   :header-rows: 1
+
+   * - Phase
+     - Before
+     - Now
+   * - pass 1
+     - one read
+     - one read, and one write unless the slot is kept
+   * - pass 2
+     - one write
+     - none
+   * - whole pass at 8,192 allocations
+     - 16,384 cycles
+     - at most 16,384 cycles
+
+The clears take the cycles that pass 2's writes took, but during pass 1, where
+the RAM now alternates a read and a write when no slot is kept. Pass 1 of a
+port with 1,024 allocations then takes about 2,048 cycles instead of 1,024,
+which adds about 8,200 cycles to a pass at the full size. During that time a
+host read of the same parity waits, as it did behind pass 1's reads before,
+and the scrubber runs only in the idle cycles of pass 2 and between passes.
 
 DBA to map builder
 ~~~~~~~~~~~~~~~~~~
