@@ -159,10 +159,9 @@ MODEL_TESTS := model_tests model_loop
 # Tests that are known to fail, one a line with its reason in a comment above,
 # as a test id (unit-common_fifo.3-vl) or a pattern (unit-common_fifo.3-%)
 KNOWN_FAILING :=
-# After a line reset of 20 core cycles before a port boundary at 16 words (min) or 16 to 250 words
-# (mid), maps grant only fixed words where the model grants more: on min in the pass after the first
-# frame, on mid in the pass whose boundary the reset took. Not traced to the design or the model.
-KNOWN_FAILING += top-line_reset_short@min.1-vl
+# After a line reset of 20 core cycles before a port boundary at 16 to 250 words on mid, the maps of
+# the pass whose boundary the reset took grant ports 1 to 3 only fixed words where the model grants
+# more: frame 8's reports most likely replace frame 6's before those ports' passes read them.
 KNOWN_FAILING += top-line_reset_short@mid.1-vl
 
 # Modules that elaboration keeps as black boxes besides the SRAM macros

@@ -21,10 +21,10 @@ failed its FEC.
 
 This is not release 1.0. Every feature below is built, and every target of
 the requirements has its figure in the results table, but a release must
-hold no known data loss. After a line reset before a short boundary, a pass
-can empty a report of the next frame and grant an allocation only its fixed
-words, a case that the specification does not yet decide. These and the
-other open points are listed under
+hold no known data loss. After a line reset before a short boundary, a report
+of the next frame can replace one that a later port's pass has not yet read,
+and that allocation is then granted only its fixed words. These and the other
+open points are listed under
 [Known issues](#known-issues).
 
 ## Features
@@ -121,11 +121,10 @@ record head, and have not been taken again since.
 This list is kept current with the test lists in the Makefile. Tests listed in
 `KNOWN_FAILING` run in every CI pass and are reported, but do not fail it.
 
-Two tests are listed in `KNOWN_FAILING`:
+One test is listed in `KNOWN_FAILING`:
 
-- **`line_reset_short@min.1` and `line_reset_short@mid.1`: the maps after a
-  line reset before a short boundary.** See the known issue on line resets
-  at a short offset below.
+- **`line_reset_short@mid.1`: the maps after a line reset before a short
+  boundary.** See the known issue on line resets at a short offset below.
 
 These weaknesses are known:
 
@@ -228,41 +227,23 @@ These weaknesses are known:
   bursts and 256 allocations): `BURST_COUNT` and the class counters did not
   rise and the frame's payload was not forwarded, although its map header
   had reached the timeline some 120,000 core cycles earlier. With the skip,
-  on `min`, every port judges that frame at every offset, but at 16 words
-  the map of the pass after it (frame 12, built in pass 9) grants port 0's
-  allocations only their fixed 40 words where the model grants 700, and the
-  guaranteed-grant invariant fails, so the test still fails. 64, 250 and
-  499 words pass on `min` with the skip. On `mid` with the
-  skip, at 16, 64 and 250 words, every port judges the frame after the
-  reset, but the maps of the pass whose boundary the reset took grant
+  on `min`, every port judges that frame at every offset. At 16 words the
+  map of the pass after it (frame 12, built in pass 9) granted port 0's
+  allocations only their fixed 40 words where the model granted 700,
+  because pass 7, still running when frame 8 began at the port, emptied
+  frame 8's reports in the slots of parity 0. A pass now keeps a valid
+  report of the frame after its own in a slot that it empties, whatever the
+  timing of the ingest write (see State and report updates in the
+  interface), and `line_reset_short@min.1` passes at every offset. On `mid`
+  at 16, 64 and 250 words every port judges the frame after the reset, but
+  the maps of the pass whose boundary the reset took (frame 10) grant
   ports 1 to 3 only their fixed 40 words where the model grants 76, which
-  the guaranteed-grant invariant also flags. At 499 words the run fails as
-  well, as it did before the skip, when the same showed on ports 2 and 3.
-  The `min` difference at 16 words is traced to a report that the pass
-  still running empties. The reset at word 15 of frame 7 takes pass 7's
-  boundary, and tick 8 comes at the first frame start after the release,
-  20 core cycles later, while pass 7 runs (an overrun). Frame 7 never
-  begins at the port, so the reports of frame 8
-  are written to the slots of parity 0, which pass 7's pass 2 empties. Read
-  through the table window at word 1,000 of frame 8, allocation 1 holds its
-  frame 8 report (valid, stamp 8, occupancy 1,355) but allocation 0's slot
-  is empty, although `REPORTS` reads 192 written and none discarded from word
-  12,000 of frame 8, the model's count once it has taken all 64 reports of
-  frame 8, and `ROTATION` is 0. The state entries after pass 7
-  agree with the model. Pass 9 then finds no report for allocation 0 (its
-  state entry shows age 1 and occupancy 829) and grants the fixed 40 words,
-  where the model, whose pass 7 ends before any report of frame 8, keeps
-  the report (age 0, occupancy 1,355) and grants 700. The specification
-  does not decide this case. Pass 2 empties the slots of parity
-  `(F - 1) mod 2` and ingest writes the slot of its stamp's parity, and the
-  statement in the interface's state and report updates that a report never
-  meets the pass holds only while frame `F + 1` follows frame `F` at the
-  port. The design applies the two writes in the order in which they
-  happen, and the model assumes that pass `F` empties its slots before any
-  report of frame `F + 1` is written. The requirement that every
-  guaranteed allocation is served argues for keeping the report.
-  The `mid` difference at 16 words has the same cause one pass earlier.
-  There `REPORTS` of ports 1 to 3 reads 768 written and none discarded at
+  the guaranteed-grant invariant also flags, and the maps of frame 12 then
+  differ as well. This first difference is the same with the kept slot as
+  before it. At 499 words the run fails as well, as it did before the skip,
+  when the same showed on ports 2 and 3.
+  The `mid` difference at 16 words is traced to reports of frame 6 that
+  frame 8's reports replace before the pass reads them. There `REPORTS` of ports 1 to 3 reads 768 written and none discarded at
   the end of frame 8, the model's 512 up to frame 6 plus the 256 of frame
   8, so the reports of frame 6 were written. Port 0's pass 7 still sees
   them (allocation 0 age 0, occupancy 146, as the model), but the state
@@ -270,9 +251,11 @@ These weaknesses are known:
   8, show allocation 0 at age 1 and occupancy 110 with its slot already
   empty, where the model has age 0 and occupancy 146. The passes of ports 1
   to 3 run after port 0's, while frame 8's reports of the same parity
-  arrive, and only ingest and pass 2 write a slot, so frame 8's reports had
-  most likely replaced frame 6's when those passes read them. The slot that
-  the pass read is not observable from the ports. Those maps (frame 10) grant the fixed 40 words, against
+  arrive, and only ingest and the pass's clear write a slot, so frame 8's
+  reports had most likely replaced frame 6's when those passes read them.
+  The slot that the pass read is not observable from the ports. Keeping the
+  report of frame 8 does not bring back that of frame 6, which two slots
+  chosen by parity cannot hold beside it. Those maps (frame 10) grant the fixed 40 words, against
   the model's 76, and the maps of pass 9 (frame 12) then differ on all four
   ports. `ELD_TRACE_SLOTS` prints these reads. The other offsets and the
   `mid` case at 499 words have not been traced.
