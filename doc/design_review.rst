@@ -419,8 +419,10 @@ that covers it.
        is uncorrectable when the pass reads it, and this slot is both. The
        report of frame ``F + 1`` is lost to an error that left the RAM intact.
      - low
-     - Open. The specification says which rule wins for an injected read
-       error. Keeping the slot needs its stored data, which the clear does
-       not read again.
-     - proposed ``table_errors`` case with a report of frame ``F + 1`` in
-       the slot that the injection hits
+     - The specification now says that the pass decides from the slot as it
+       reads it, so a read that injection makes uncorrectable empties the
+       slot, and one with a single injected error keeps it. The design does
+       this already.
+     - ``table_report`` unit test (reports of frame ``F + 1`` read with one
+       and with two injected errors); the proposed ``table_errors`` case has
+       not been written

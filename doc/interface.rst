@@ -739,7 +739,9 @@ The pass also empties (writes as all zero) the report slot of parity
 valid report stamped ``(F + 1) mod 256`` at the time it is emptied, which is
 kept as it is. Every other slot is emptied, among them one that holds a report
 of frame ``F - 1`` or an older one and one that is uncorrectable when the pass
-reads it.
+reads it. The pass decides from the slot as it reads it, so a read that fault
+injection makes uncorrectable also empties the slot, although the stored report
+is intact, and a read with one injected error is decided on its corrected data.
 
 The time at which the pass empties a slot lies between the port's pass start
 and the end of its pass 2 and is not specified, and the outcome does not depend

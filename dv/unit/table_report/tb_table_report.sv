@@ -171,6 +171,7 @@ module tb_table_report;
   bit               host_fire;
   bit               host_waiting;
   bit               plant_errors;
+  int               injected;
 
   function automatic int entry(logic [2:0] port, logic [9:0] index);
     return int'(port) * ALLOCS + int'(index);
@@ -187,19 +188,19 @@ module tb_table_report;
 
   `include "eld_tb_report_ram.svh"
 
-  task automatic expect_read(int slot, int addr, logic [7:0] ue_code, bit covered,
+  task automatic expect_read(int slot, int addr, int state, logic [7:0] ue_code, bit covered,
                              ref response_t queue[$]);
     response_t item;
     event_t report;
     item.due  = cycle + 3;
     item.data = model_data[slot][addr];
-    item.ue   = (model_state[slot][addr] == DOUBLE);
+    item.ue   = (state == DOUBLE);
     queue.push_back(item);
-    if (model_state[slot][addr] != CLEAN) begin
+    if (state != CLEAN) begin
       report.addr = (64'(addr / ALLOCS) << 10) | 64'(addr % ALLOCS);
-      report.sev = (model_state[slot][addr] == DOUBLE) ? `ELD_SEV_UE : `ELD_SEV_CE;
-      report.ierr = (model_state[slot][addr] == DOUBLE) ? ue_code : `ELD_IERR_SINGLE_BIT;
-      report.covered = (model_state[slot][addr] == DOUBLE) && covered;
+      report.sev = (state == DOUBLE) ? `ELD_SEV_UE : `ELD_SEV_CE;
+      report.ierr = (state == DOUBLE) ? ue_code : `ELD_IERR_SINGLE_BIT;
+      report.covered = (state == DOUBLE) && covered;
       events_expected.push_back(report);
     end
   endtask
@@ -297,7 +298,15 @@ module tb_table_report;
       end
       if (dba_rd_valid && dba_rd_ready) begin
         int addr;
-        addr = entry(dba_rd_port, dba_rd_index);
+        int state;
+        addr  = entry(dba_rd_port, dba_rd_index);
+
+        // An armed injection acts on this read only, and only on clean entries
+        state = model_state[dba_rd_slot][addr];
+        if (injected != CLEAN) begin
+          state = injected;
+          injected = CLEAN;
+        end
         if (dba_rd_clear) begin
           clear_t item;
           item.slot = int'(dba_rd_slot);
@@ -305,16 +314,17 @@ module tb_table_report;
           item.keep = dba_rd_keep;
           item.opened = cycle;
           item.seen = model_data[dba_rd_slot][addr];
-          item.seen_ue = (model_state[dba_rd_slot][addr] == DOUBLE);
+          item.seen_ue = (state == DOUBLE);
           item.written = 1'b0;
           item.latest = '0;
           clears_open.push_back(item);
         end
-        expect_read(int'(dba_rd_slot), addr, `ELD_IERR_DOUBLE_BIT, 1'b0, dba_expected);
+        expect_read(int'(dba_rd_slot), addr, state, `ELD_IERR_DOUBLE_BIT, 1'b0, dba_expected);
       end
       if (host_req_valid && host_req_ready) begin
-        expect_read(int'(host_req_word), entry(host_req_port, host_req_index), `ELD_IERR_HOST_READ,
-                    1'b1, host_expected);
+        expect_read(int'(host_req_word), entry(host_req_port, host_req_index),
+                    model_state[host_req_word][entry(host_req_port, host_req_index)],
+                    `ELD_IERR_HOST_READ, 1'b1, host_expected);
         host_waiting = 1'b1;
       end
 
@@ -519,6 +529,15 @@ module tb_table_report;
     while (host_waiting) @(negedge clk);
   endtask
 
+  // Arm fault injection for the next DBA read
+  task automatic arm_injection(bit double);
+    inject_arm = 1'b1;
+    inject_double = double;
+    @(negedge clk);
+    inject_arm = 1'b0;
+    injected   = double ? DOUBLE : SINGLE;
+  endtask
+
   // Check one directed entry against the value that the rule gives
   task automatic expect_entry(string name, int slot, int addr, logic [31:0] expected);
     if (model_data[slot][addr] !== expected) begin
@@ -609,6 +628,14 @@ module tb_table_report;
     model_state[1][91] = SINGLE;
     dba_read(1, 90, 1'b1, KEEP);
     dba_read(1, 91, 1'b1, KEEP);
+
+    // The clear decides from the read as the pass sees it, injected errors included
+    ingest(1, 92, next_report);
+    ingest(1, 93, next_report);
+    arm_injection(1'b1);
+    dba_read(1, 92, 1'b1, KEEP);
+    arm_injection(1'b0);
+    dba_read(1, 93, 1'b1, KEEP);
     quiesce();
 
     expect_entry("F + 1 report before the read", 1, 70, next_report);
@@ -629,6 +656,8 @@ module tb_table_report;
     expect_entry("read without a clear", 1, 89, previous_report);
     expect_entry("uncorrectable F + 1 report", 1, 90, '0);
     expect_entry("corrected F + 1 report", 1, 91, next_report);
+    expect_entry("F + 1 report read with two injected errors", 1, 92, '0);
+    expect_entry("F + 1 report read with one injected error", 1, 93, next_report);
     quiesce();
     check_events("directed clears");
   endtask
@@ -669,6 +698,7 @@ module tb_table_report;
     clears_written = 0;
     host_waiting = 1'b0;
     plant_errors = 1'b0;
+    injected = CLEAN;
     rst = 1'b1;
     {ing_wr_valid, dba_rd_valid, host_req_valid} = '0;
     ing_wr_port = '0;
