@@ -93,7 +93,7 @@ accounting.
 
 | Measure | Target | Result | Make target |
 |---|---|---|---|
-| DBA pass over 8,192 allocations | at most 48,000 cycles | 17,697 cycles | `make test-top-pass_cycles@max.1-vl` |
+| DBA pass over 8,192 allocations | at most 48,000 cycles | 25,858 cycles | `make test-top-pass_cycles@max.1-vl` |
 | New report reflected in grants | within 2 frames | 1.262 frames | `make test-top-latency@max.1-vl` |
 | Fixed plus assured bandwidth of every allocation over 64 frames, mixed SLA classes, 150% offered load, 10% of reports corrupted or missing | within 1% of its SLA | Total grant of the 264 allocations without excess weight 100.00% of fixed plus assured, lowest and highest; guaranteed words of the 760 others at least 100.00% of what their passes owed (237 of them owed less than fixed plus assured) | `make test-top-sla_mixed@max.1-vl` |
 | All ports at line rate, 20% random output backpressure | nothing lost, order kept per port | 0 beats lost or reordered, 12,288 packets compared | `make test-top-all_ports@max.1-vl` |
