@@ -751,6 +751,14 @@ its reports are then written to the slots that pass ``F`` empties. Such a
 report is kept whether ingest writes it before the pass reads the slot, between
 that read and the clear, or after the clear, so pass ``F + 2`` finds it fresh.
 
+A report of frame ``F + 1`` that ingest writes before pass ``F`` reads the slot
+replaces the allocation's report of frame ``F - 1`` there, because both have the
+same parity, and pass ``F`` then finds no fresh report for that allocation, as
+for a missing report. This can happen only when frame ``F + 1`` begins at the
+port before pass ``F`` has read the port's slots, after a line reset or an
+overrun. Which allocations it affects depends on when the pass reads them, which
+is not specified.
+
 Rotation
 ~~~~~~~~
 
