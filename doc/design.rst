@@ -331,7 +331,7 @@ The clears take the cycles that pass 2's writes took, but during pass 1, where
 the RAM now alternates a read and a write when no slot is kept. Pass 1 of a
 port with 1,024 allocations then takes about 2,048 cycles instead of 1,024.
 The ``pass_cycles`` test at the full size reads ``PASS_CYCLES`` as 25,858
-cycles at most, against 17,697 with the clears in pass 2, so a pass still ends
+cycles at most, against 17,698 with the clears in pass 2, so a pass still ends
 well within its 48,000 cycles. While pass 1 runs, a host read of the same
 parity waits, as it did behind pass 1's reads before, and the scrubber runs
 only in the idle cycles of pass 2 and between passes.
