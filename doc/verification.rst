@@ -868,16 +868,13 @@ Open questions
 
 After a line reset whose next tick is an overrun, frame ``F + 1`` can begin
 at a port before pass ``F`` has read that port's report slots. A report of
-frame ``F + 1`` is then written to the slot of parity ``(F - 1) mod 2`` and
-can replace a report of frame ``F - 1`` that the pass has not yet read, so the
-pass finds no fresh report for that allocation. The specification gives no
-time at which a pass reads a slot and does not say which report wins. The
-model reads the report of frame ``F - 1``, because it runs pass ``F`` before
-it takes any report of frame ``F + 1``.
-
-When fault injection makes pass ``F``'s read of a slot uncorrectable and the
-stored slot holds a valid report stamped ``(F + 1) mod 256``, the
-specification does not say whether the clear keeps the report or empties the
-slot as uncorrectable. The model keeps the stored report. No test reaches this
-case. The other readings that were open are settled in the specification, and
-the model follows them.
+frame ``F + 1`` that ingest writes before the pass reads the slot replaces the
+report of frame ``F - 1`` there, and the pass finds no fresh report. The
+specification allows this and gives no time at which a pass reads a slot, so
+which allocations it affects cannot be predicted. The model reads every report
+of frame ``F - 1``, because it runs pass ``F`` before it takes any report of
+frame ``F + 1``, and a design that reads a slot after such a write fails the
+map comparison although it meets the specification. The model does not flag
+these allocations as undecided. The other readings that were open are settled
+in the specification, and the model follows them, including an injected
+uncorrectable read of a slot, which empties a report of frame ``F + 1``.

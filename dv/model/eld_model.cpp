@@ -816,6 +816,7 @@ struct PassItem {
   SlaEntry s;
   StateEntry t;
   bool state_bad = false;
+  bool slot_bad = false;
   int64_t occ = 0, gsince = 0, age = 0, demand = 0, fc = 0, ac = 0, want = 0;
   int64_t pg = 0, na_dem = 0, be_dem = 0, xg = 0;
   bool is_short = false;
@@ -878,6 +879,7 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     item.s = sla[bank][p][a];
     item.t = state[p][a];
     item.state_bad = state_check == kReadUncorrectable;
+    item.slot_bad = slot_check == kReadUncorrectable;
     ReportSlot slot = slots[p][a][parity];
 
     if (sla_check == kReadUncorrectable) {
@@ -1037,11 +1039,12 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     }
 
   // State and report slot updates. A report of frame F + 1 shares the slot's parity and is kept,
-  // so the outcome does not depend on whether ingest wrote it before or after the clear.
+  // so the outcome does not depend on whether ingest wrote it before or after the clear. The pass
+  // decides from its read, so an injected uncorrectable read empties the slot all the same.
   for (auto& item : items) {
     int a = item.alloc;
     ReportSlot& cleared = slots[p][a][parity];
-    if (!(cleared.valid && cleared.stamp == stamp_next)) cleared = ReportSlot();
+    if (item.slot_bad || !(cleared.valid && cleared.stamp == stamp_next)) cleared = ReportSlot();
     if (!item.active) {
       if (item.state_bad) state[p][a] = StateEntry();
       continue;

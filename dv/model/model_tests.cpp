@@ -441,6 +441,42 @@ static void test_slot_clear() {
             "map of pass F + 2 the same in either order");
 }
 
+// An injected uncorrectable read of a slot that holds a report of frame F + 1 empties it; one
+// injected error is corrected and the report kept
+static void test_slot_clear_injected() {
+  std::printf("report slots: an injected read error on a kept slot\n");
+  BuildParams params{1, 32, 64};
+  const uint32_t frame = 3;
+  const int parity = (frame - 1) & 1;
+  for (int kind = 1; kind <= 2; ++kind) {
+    Model m(params);
+    m.set_init_done(true);
+    write_onu(m, 0, 0, 8, 1, 100);
+    SlaEntry s;
+    s.fixed = 20;
+    s.onu = 0;
+    s.enable = true;
+    for (int a = 0; a < 2; ++a) write_sla(m, 0, a, s);
+    m.write(kPortBase + kPregCtrl, 1, 0xFF, 0);
+    m.write(kRegCommit, 1, 0xFF, 0);
+    m.write(kRegCtrl, 1 | (1u << 1), 0xFF, 0);
+    for (uint32_t f = 0; f < frame; ++f) {
+      m.frame_start(f * kFrameWords, f * kCoreCyclesPerFrame);
+      m.run_passes(f * kFrameWords);
+    }
+    m.slots[0][0][parity] = ReportSlot{500, frame + 1, true};
+    m.slots[0][1][parity] = ReportSlot{510, frame + 1, true};
+    m.table_injection[1].kind = kind;
+    m.table_injection[1].at = 0;
+    m.frame_start(frame * kFrameWords, frame * kCoreCyclesPerFrame);
+    m.run_passes(frame * kFrameWords);
+    const std::string what = kind == 1 ? "corrected read" : "uncorrectable read";
+    EXPECT_EQ(count_code(m, kind == 1 ? kCodeSingleBit : kCodeDoubleBit), 1, (what + " recorded").c_str());
+    EXPECT_EQ(m.slots[0][0][parity].valid, kind == 1, (what + ": slot of frame F + 1 kept only when corrected").c_str());
+    EXPECT_EQ(m.slots[0][1][parity].valid, 1, (what + ": next slot's report of frame F + 1 kept").c_str());
+  }
+}
+
 // A line reset that cuts a burst: reports only for the allocations whose first report word came
 // before the cut, nothing for the bursts after it. The same words lost with the line up give
 // every allocation its report and judge the later burst.
@@ -794,6 +830,7 @@ int main() {
   test_lost_events_register();
   test_supervisor();
   test_slot_clear();
+  test_slot_clear_injected();
   test_line_reset_cut();
   test_windows();
   test_window_rogue();
