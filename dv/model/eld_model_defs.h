@@ -25,6 +25,7 @@ constexpr int kCodewordWords = 62;
 constexpr int kPayloadBufferBeats = 128;
 constexpr int kOutputStageBeats = 2;
 constexpr int kPayloadLatencyWords = 64;
+constexpr int kLineResetLostWords = 4;
 constexpr int kDiscoveryDepth = 16;
 constexpr int kWindowMax = 65535;
 

@@ -143,6 +143,15 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& recei
   if (was_cut) trimmed.assign(received.begin(), received.begin() + std::min<size_t>(received.size(), std::max(cut, 0)));
   const std::vector<PhySample>& samples = was_cut ? trimmed : received;
 
+  // Words that the reset may have emptied from the input FIFOs decide nothing the model can predict
+  const int lost_from = was_cut ? cut - kLineResetLostWords : kFrameWords;
+  auto in_lost_words = [&](int from, int to) { return was_cut && from < cut && to >= lost_from; };
+  auto lost_words_undecided = [&](const std::string& what) {
+    undecided.push_back("port " + std::to_string(p) + " frame " + std::to_string(frame) + ": " + what +
+                        " lies in the last " + std::to_string(kLineResetLostWords) +
+                        " words before the line reset at position " + std::to_string(cut));
+  };
+
   // Finish a window begun in the previous frame with its remainder, or lose the remainder
   OpenWindow& open = open_window_[p];
   if (open.valid) {
@@ -249,6 +258,9 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& recei
       }
 
     // Discard a burst whose search had not ended when the line went down
+    const int span_to = found_delim ? end - 1 + offset + release : x + margin;
+    if (in_lost_words(x - margin, span_to))
+      lost_words_undecided("the burst with its delimiter at position " + std::to_string(x));
     if (!found_delim && x + margin >= cut) break;
     if (!found_delim) {
       outcome.cls = kMissing;
@@ -467,6 +479,11 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& recei
   const bool quiet_held = window > line.quiet_start;
   int run_length = 0;
   int marked_at = -1;
+  for (int q = std::max(0, lost_from); q < std::min(cut, kFrameWords); ++q)
+    if (monitored[q] && sample_at(samples, q).signal) {
+      lost_words_undecided("a monitored position with signal");
+      break;
+    }
   for (int q = 0; q < kFrameWords; ++q) {
     if (monitored[q] && sample_at(samples, q).signal) {
       run_length++;

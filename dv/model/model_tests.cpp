@@ -506,15 +506,17 @@ static void test_line_reset_cut() {
     int cut;
     bool truncated;
     int written, discarded, truncated_reports, outcomes, missing;
+    bool undecided;
   };
   const int third = map.allocs[3].start + offset;
   const Case cases[] = {
-      {"cut between the report words of the second allocation", kFrameWords, second + 1, true, 2, 1, 1, 2, 0},
-      {"cut at the first report word of the second allocation", kFrameWords, second, true, 2, 0, 0, 2, 0},
+      {"cut between the report words of the second allocation", kFrameWords, second + 1, true, 2, 1, 1, 2, 0, true},
+      {"cut at the first report word of the second allocation", kFrameWords, second, true, 2, 0, 0, 2, 0, true},
       {"cut in the delimiter search of the later burst", kFrameWords, map.bursts[2].delimiter_pos() + offset, false, 5,
-       0, 0, 2, 0},
-      {"same words lost with the line up", second + 1, kFrameWords, true, 3, 3, 3, 3, 0},
-      {"burst ended with the line up, then cut in its walk", second, third + 1, true, 2, 2, 2, 2, 0},
+       0, 0, 2, 0, true},
+      {"cut in the gap before the later burst", kFrameWords, map.burst_end(1) + 50, false, 5, 0, 0, 2, 0, false},
+      {"same words lost with the line up", second + 1, kFrameWords, true, 3, 3, 3, 3, 0, false},
+      {"burst ended with the line up, then cut in its walk", second, third + 1, true, 2, 2, 2, 2, 0, true},
   };
   for (const Case& c : cases) {
     Model m(params);
@@ -530,6 +532,7 @@ static void test_line_reset_cut() {
     EXPECT_EQ(count_code(m, kCodeRptTrunc), c.truncated_reports, (name + ": RPT_TRUNC").c_str());
     EXPECT_EQ(m.outcomes.size(), c.outcomes, (name + ": bursts judged").c_str());
     EXPECT_EQ(count_code(m, kCodeMissing), c.missing, (name + ": MISSING").c_str());
+    EXPECT_EQ(!m.undecided.empty(), c.undecided, (name + ": undecided for the words the reset may empty").c_str());
     if (m.outcomes.size() >= 2)
       EXPECT_EQ(m.outcomes[1].cls, c.truncated ? kTruncated : kOnTime, (name + ": class of the second burst").c_str());
     EXPECT_EQ(m.slots[0][1][1].valid, 1, (name + ": report before the cut written").c_str());
