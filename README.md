@@ -274,8 +274,9 @@ These weaknesses are known:
   ones at every port, so a frame start among them reaches the core and every
   lane or none of them. The `up_input` unit test resets the line at each core
   cycle around a frame start with one FIFO crossing a core cycle late, and
-  checks that bound and that the ports and the tick agree. The model does
-  not yet use the bound. The top-level line reset tests therefore reset only
+  checks that bound and that the ports and the tick agree. The model
+  reports any burst that reaches into those 4 words as undecided, which
+  fails the run. The top-level line reset tests reset only
   after `FRAME` shows the tick, which took 8 or 9 line words, so a boundary
   offset below that is not reached, and they place the reset in a quiet
   window, so no report word lies among the lost ones. In a trial with a
