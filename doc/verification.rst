@@ -802,10 +802,12 @@ The weaknesses below are known and not yet covered.
   around a frame start.
 * Line reset tests place the reset in the cut frame's quiet window. A reset
   that cuts a burst leaves the samples of its last 4 line cycles free to be
-  lost with the input FIFOs. The model takes every word before the cut as
-  received, so a top-level test that cuts a burst must keep report words and
-  allocation ends at least 4 words before the reset. The cut burst's rules
-  are run in the model's unit tests only.
+  lost with the input FIFOs. The model takes every earlier word as received
+  and reports a burst that reaches into those 4 words, or a monitored
+  position with signal among them, as undecided, which fails the run. A
+  cut inside a burst always reaches them, so a top-level test can cut a frame
+  only between bursts. The cut burst's rules are run in the model's unit
+  tests only.
 * A drift step of 1.5 guard cannot be found in one step, because the search
   margin must stay below the guard. ``drift_tracking`` applies it in steps no
   larger than the margin.
