@@ -802,10 +802,12 @@ The weaknesses below are known and not yet covered.
   around a frame start.
 * Line reset tests place the reset in the cut frame's quiet window. A reset
   that cuts a burst leaves the samples of its last 4 line cycles free to be
-  lost with the input FIFOs. The model takes every word before the cut as
-  received, so a top-level test that cuts a burst must keep report words and
-  allocation ends at least 4 words before the reset. The cut burst's rules
-  are run in the model's unit tests only.
+  lost with the input FIFOs. The model takes every earlier word as received
+  and reports a burst that reaches into those 4 words, or a monitored
+  position with signal among them, as undecided, which fails the run. A
+  cut inside a burst always reaches them, so a top-level test can cut a frame
+  only between bursts. The cut burst's rules are run in the model's unit
+  tests only.
 * A drift step of 1.5 guard cannot be found in one step, because the search
   margin must stay below the guard. ``drift_tracking`` applies it in steps no
   larger than the margin.
@@ -868,16 +870,13 @@ Open questions
 
 After a line reset whose next tick is an overrun, frame ``F + 1`` can begin
 at a port before pass ``F`` has read that port's report slots. A report of
-frame ``F + 1`` is then written to the slot of parity ``(F - 1) mod 2`` and
-can replace a report of frame ``F - 1`` that the pass has not yet read, so the
-pass finds no fresh report for that allocation. The specification gives no
-time at which a pass reads a slot and does not say which report wins. The
-model reads the report of frame ``F - 1``, because it runs pass ``F`` before
-it takes any report of frame ``F + 1``.
-
-When fault injection makes pass ``F``'s read of a slot uncorrectable and the
-stored slot holds a valid report stamped ``(F + 1) mod 256``, the
-specification does not say whether the clear keeps the report or empties the
-slot as uncorrectable. The model keeps the stored report. No test reaches this
-case. The other readings that were open are settled in the specification, and
-the model follows them.
+frame ``F + 1`` that ingest writes before the pass reads the slot replaces the
+report of frame ``F - 1`` there, and the pass finds no fresh report. The
+specification allows this and gives no time at which a pass reads a slot, so
+which allocations it affects cannot be predicted. The model reads every report
+of frame ``F - 1``, because it runs pass ``F`` before it takes any report of
+frame ``F + 1``, and a design that reads a slot after such a write fails the
+map comparison although it meets the specification. The model does not flag
+these allocations as undecided. The other readings that were open are settled
+in the specification, and the model follows them, including an injected
+uncorrectable read of a slot, which empties a report of frame ``F + 1``.
