@@ -156,17 +156,20 @@ module eld_sup_parse_checker (
 endmodule
 
 module eld_sup_track_checker (
-    input logic       clk,
-    input logic       rst,
-    input logic [2:0] state_reg,
-    input logic       ent_live,
-    input logic       hand_walk,
-    input logic       hand_drain,
-    input logic       missing_valid,
-    input logic       held_cut
+    input logic        clk,
+    input logic        rst,
+    input logic [ 2:0] state_reg,
+    input logic [31:0] frame_reg,
+    input logic [31:0] held_frame_reg,
+    input logic        ent_live,
+    input logic        hand_walk,
+    input logic        hand_drain,
+    input logic        missing_valid,
+    input logic        held_cut
 );
 
   localparam logic [2:0] STATE_HOLD = 3'd1;
+  localparam logic [2:0] STATE_RUN = 3'd2;
   localparam logic [2:0] STATE_DISCARD = 3'd3;
 
   // A burst is handed once, either walked or drained
@@ -174,6 +177,10 @@ module eld_sup_track_checker (
   assert property (@(posedge clk) disable iff (rst) !(hand_walk && hand_drain));
   a_missing_drains :
   assert property (@(posedge clk) disable iff (rst) missing_valid |-> hand_drain);
+
+  // A run keeps the header it started from, which the window records take as their frame
+  a_run_frame_held :
+  assert property (@(posedge clk) disable iff (rst) state_reg == STATE_RUN |-> frame_reg == held_frame_reg);
 
   // A header of a frame cut by a line reset is dropped without a boundary
   c_cut_dropped :

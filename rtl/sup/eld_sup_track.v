@@ -498,7 +498,10 @@ module eld_sup_track (
   assign wrec_valid = rec_valid && rec_ready && rec_window;
   assign wrec_checked = (state_reg == STATE_RUN);
   assign wrec_withheld = withheld_reg;
-  assign wrec_frame = (state_reg == STATE_RUN) ? frame_reg : held_frame_reg;
+  // A run starts from the held header and takes no other, so the held frame is
+  // the running one too. Using it keeps the state decode out of the window's
+  // frame increment.
+  assign wrec_frame = held_frame_reg;
   assign wrec_kind = rec_window_kind;
   assign wrec_onu = rec_onu;
   assign wrec_continued = rec_continued;

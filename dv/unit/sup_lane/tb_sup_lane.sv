@@ -345,14 +345,16 @@ module tb_sup_lane #(
   );
   
   bind eld_sup_track eld_sup_track_checker u_track_checker (
-      .clk          (clk),
-      .rst          (rst),
-      .state_reg    (state_reg),
-      .ent_live     (ent_live),
-      .hand_walk    (hand_walk),
-      .hand_drain   (hand_drain),
-      .missing_valid(missing_valid),
-      .held_cut     (held_cut)
+      .clk           (clk),
+      .rst           (rst),
+      .state_reg     (state_reg),
+      .frame_reg     (frame_reg),
+      .held_frame_reg(held_frame_reg),
+      .ent_live      (ent_live),
+      .hand_walk     (hand_walk),
+      .hand_drain    (hand_drain),
+      .missing_valid (missing_valid),
+      .held_cut      (held_cut)
   );
 
   bind eld_reg_slice eld_reg_slice_checker #(.WIDTH(WIDTH)) u_slice_checker (.*);
