@@ -431,7 +431,8 @@ compares then start from flops, and the slice's ready, which comes from a flop,
 is all that reaches the reader. A record therefore reaches the tracker two
 cycles after it is built, one more than without the slice, and the tracker
 still takes one record a cycle. The window unit takes the window fields of a
-record from the same slice, beside the tracker's window record strobe.
+record from the same slice, beside the tracker's window record strobe, and the
+frame from the held header, which a run keeps.
 
 Supervisor outputs
 ~~~~~~~~~~~~~~~~~~
