@@ -107,16 +107,18 @@ module eld_sup_lane_checker (
 endmodule
 
 module eld_sup_parse_checker (
-    input logic       clk,
-    input logic       rst,
-    input logic [1:0] state_reg,
-    input logic       hand_walk,
-    input logic       hand_drain,
-    input logic       pend_reg,
-    input logic       alc_valid,
-    input logic       ent_live,
-    input logic       start_walk,
-    input logic       class_fire
+    input logic        clk,
+    input logic        rst,
+    input logic [ 1:0] state_reg,
+    input logic        hand_walk,
+    input logic        hand_drain,
+    input logic        pend_reg,
+    input logic        alc_valid,
+    input logic        ent_live,
+    input logic        start_walk,
+    input logic        class_fire,
+    input logic [16:0] word_reg,
+    input logic [16:0] word_before_reg
 );
 
   localparam logic [1:0] STATE_IDLE = 2'd0;
@@ -134,6 +136,10 @@ module eld_sup_parse_checker (
   // A new burst never waits behind a drain while its words arrive
   a_no_pending_word :
   assert property (@(posedge clk) disable iff (rst) pend_reg |-> !ent_live);
+
+  // The count less one follows the word count
+  a_word_before :
+  assert property (@(posedge clk) disable iff (rst) word_before_reg == word_reg - 17'd1);
 
   // The allocation under walk is present
   a_alloc_present :

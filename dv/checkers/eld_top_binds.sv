@@ -128,16 +128,18 @@ bind eld_sup_lane eld_sup_lane_checker u_lane_checker (
 );
 
 bind eld_sup_parse eld_sup_parse_checker u_parse_checker (
-    .clk       (clk),
-    .rst       (rst),
-    .state_reg (state_reg),
-    .hand_walk (hand_walk),
-    .hand_drain(hand_drain),
-    .pend_reg  (pend_reg),
-    .alc_valid (alc_valid),
-    .ent_live  (ent_live),
-    .start_walk(start_walk),
-    .class_fire(class_fire)
+    .clk            (clk),
+    .rst            (rst),
+    .state_reg      (state_reg),
+    .hand_walk      (hand_walk),
+    .hand_drain     (hand_drain),
+    .pend_reg       (pend_reg),
+    .alc_valid      (alc_valid),
+    .ent_live       (ent_live),
+    .start_walk     (start_walk),
+    .class_fire     (class_fire),
+    .word_reg       (word_reg),
+    .word_before_reg(word_before_reg)
 );
 
 bind eld_sup_window eld_sup_window_checker u_window_checker (

@@ -117,6 +117,8 @@ module eld_sup_parse #(
   reg                     codeword_bad_next;
   reg  [     POS_X_W-1:0] word_reg;
   reg  [     POS_X_W-1:0] word_next;
+  reg  [     POS_X_W-1:0] word_before_reg;
+  reg  [     POS_X_W-1:0] word_before_next;
   reg                     started_reg;
   reg                     started_next;
   reg  [            31:0] word0_reg;
@@ -141,7 +143,6 @@ module eld_sup_parse #(
 
   wire                    walking;
   wire                    walk_entry;
-  wire [     POS_X_W-1:0] last_word;
   wire                    alloc_end;
   wire                    data_ok;
   wire                    cut_now;
@@ -161,8 +162,9 @@ module eld_sup_parse #(
 
   assign walking = (state_reg == STATE_WALK);
   assign walk_entry = walking && ent_live;
-  assign last_word = {1'b0, alc_length} + ONE_WORD;
-  assign alloc_end = (word_reg == last_word);
+  // Keep the word count less one beside it, so the allocation's end is an equality
+  // with its length and no adder lies ahead of the walk's load enables
+  assign alloc_end = (word_before_reg == {1'b0, alc_length});
   assign data_ok = !cut_reg && ent_word_valid && !ent_delim;
   assign cut_now = walk_entry && !cut_reg && !data_ok;
   assign poison = ent_fec_valid ? ent_fec_uncorrectable : codeword_bad_reg;
@@ -207,6 +209,7 @@ module eld_sup_parse #(
     cut_next = cut_reg || cut_now;
     codeword_bad_next = (walk_entry && data_ok) ? poison : codeword_bad_reg;
     word_next = walk_entry ? word_reg + ONE_WORD : word_reg;
+    word_before_next = walk_entry ? word_reg : word_before_reg;
     started_next = started_reg || (walk_entry && data_ok && (word_reg >= PAYLOAD_FIRST));
     case (state_reg)
       STATE_IDLE: begin
@@ -229,6 +232,7 @@ module eld_sup_parse #(
         end else if (advance) begin
           alc_ready = 1'b1;
           word_next = {POS_X_W{1'b0}};
+          word_before_next = {POS_X_W{1'b1}};
           started_next = 1'b0;
         end
         // End the walk early. A walk that the line cuts reports only an
@@ -302,6 +306,7 @@ module eld_sup_parse #(
       cut_next = 1'b0;
       codeword_bad_next = 1'b0;
       word_next = {POS_X_W{1'b0}};
+      word_before_next = {POS_X_W{1'b1}};
       started_next = 1'b0;
     end
   end
@@ -317,6 +322,7 @@ module eld_sup_parse #(
       cut_reg <= 1'b0;
       codeword_bad_reg <= 1'b0;
       word_reg <= {POS_X_W{1'b0}};
+      word_before_reg <= {POS_X_W{1'b1}};
       started_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
@@ -328,6 +334,7 @@ module eld_sup_parse #(
       cut_reg <= cut_next;
       codeword_bad_reg <= codeword_bad_next;
       word_reg <= word_next;
+      word_before_reg <= word_before_next;
       started_reg <= started_next;
     end
   end
