@@ -432,7 +432,9 @@ is all that reaches the reader. A record therefore reaches the tracker two
 cycles after it is built, one more than without the slice, and the tracker
 still takes one record a cycle. The window unit takes the window fields of a
 record from the same slice, beside the tracker's window record strobe, and the
-frame from the held header, which a run keeps.
+frame from the held header, which a run keeps. The parser finds the end of an
+allocation by comparing its word count less one, kept in a register of its own,
+with the allocation's length, so no adder lies ahead of its load enables.
 
 Supervisor outputs
 ~~~~~~~~~~~~~~~~~~

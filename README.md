@@ -99,8 +99,8 @@ accounting.
 | All ports at line rate, 20% random output backpressure | nothing lost, order kept per port | 0 beats lost or reordered, 12,288 packets compared | `make test-top-all_ports@max.1-vl` |
 | Injected burst faults in the right record class | at least 99.9% | 1,055 of 1,055 | `make test-top-faults@max.1-vl` |
 | Rogue transmitter flagged (CRI), worst of 10 | within 2 frames | 1.931 frames | `make test-top-rogue@max.1-vl` |
-| Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | met: +138.8 ps on `clk`, +1,313.8 ps on `line_clk` | `make synth` |
-| Cell area, full build | none given | 306,717 µm², 355,435 cells | `make synth` |
+| Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | met: +98.4 ps on `clk`, +1,280.8 ps on `line_clk` | `make synth` |
+| Cell area, full build | none given | 306,699 µm², 354,320 cells | `make synth` |
 | Layout of `eld_top`, min set (1 port, 32 ONUs, 64 allocations; 136,944 cells, 47 SRAM macros), ASAP7 | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC | met: all 155,030 nets routed, 0 router DRC violations; with extracted parasitics, worst setup +494.1 ps (`clk`, WC) and worst hold +11.1 ps (`clk`, BC), no negative slack on either clock at either corner | `make pnr` |
 | Routed netlist of the min set equal to its RTL | proved | proved equivalent (exit 0) on the final netlist (`6_final.v`), 47 SRAM macros compared at their pins | `make pnr-eq` |
 | Synthesized netlist of the min set, `one_port` test under the harness | pass | pass (8 maps, 512 packets and 20,229 beats compared) | `make gates-test` |
@@ -145,23 +145,24 @@ These weaknesses are known:
   grids and the macros' pin geometry, so it must be checked again with a new
   macro or track grid. The worst hold slack, at BC, is +9.2 ps.
 - **Core clock margin at full size.** `make synth` meets the core clock by
-  138.8 ps at the slow corner. Before the tracker registered its record head,
+  98.4 ps at the slow corner. Before the tracker registered its record head,
   the worst path started at the timeline reader's record select
   (`u_timeline.head_sel_reg`, fanout 154) and ran through the tracker's
   search compare, first to the parser's frame and offset registers
   (−95.7 ps) and, after the line-reset changes, to the report queue
   (−43.2 ps). The tracker's register slice holds a record of 186 bits twice
-  in each lane and cuts that path (+45.2 ps). A later change outside the
-  supervisor moved the synthesis enough to expose a path from the tracker's
-  state decode through the window records' frame select to the window's
-  frame increment (`u_window.ctx_next_frame_reg`, −45.6 ps). The window
-  records now take the held header's frame, which a run keeps, and the
-  track checker asserts that the two agree in a run. The worst path is now
-  from a lane's timeline descriptor (`u_timeline.desc_reg`) to the occupancy
-  count of the port's timeline FIFO, and the next ones within 10 ps of it
-  include a lane's entry position to the record slice. The supervisor's RTL
-  was the same in the +45.2 ps and −45.6 ps runs, so a change elsewhere can
-  move these figures by some 90 ps.
+  in each lane and cuts that path (+45.2 ps). Later changes outside the
+  supervisor then moved the synthesis enough to expose two more lane paths,
+  which were cut in turn: from the tracker's state decode through the window
+  records' frame select to the window's frame increment (−45.6 ps), and from
+  the allocation length through the parser's end-of-allocation increment and
+  compare to the walk's load enables (−47.6 ps). The window records now take
+  the held header's frame, which a run keeps, and the parser keeps its word
+  count less one in a register of its own, and the lane checkers assert both.
+  The worst path now runs from a lane's entry position (`ent_pos_reg`)
+  through the tracker's search compare to the parser's word count. The
+  supervisor's RTL was the same in the +45.2 ps and −45.6 ps runs, so a
+  change elsewhere can move these figures by some 90 ps.
 - **Equivalence at reduced sets.** At the min set a few reads index a
   per-port vector past its end (the DBA engine's port select and the ingest
   occupancy limit), where the RTL gives an unknown value. The check compares
