@@ -18,9 +18,10 @@ using TestFunction = void (*)(Harness&);
 
 namespace {
 
-// Line resets in core cycles: one shorter than a full frame's drain, one longer than a pass
-constexpr int64_t kShortReset = 20;
-constexpr int64_t kLongReset = 52000;
+// Line resets in line cycles: the shortest that the specification allows, and one longer than a
+// pass (52,000 core cycles)
+constexpr int64_t kMinimumReset = 16;
+constexpr int64_t kLongReset = 33696;
 
 // Boundary offsets of port 0 below the drain time of a full timeline frame
 const int kCutOffsets[] = {16, 64, 250, 499};
@@ -31,7 +32,17 @@ constexpr int kCutQuiet = 640;
 // Core cycles either side of a boundary in which a map header's arrival decides nothing
 constexpr int64_t kHeaderMargin = 32;
 
+
 uint32_t every_port(const Harness& h) { return (1u << h.params.ports) - 1; }
+
+// Hold the line reset over exactly the given number of rising line clock edges
+void hold_line_reset(Harness& h, int64_t line_cycles) {
+  h.line_reset_assert();
+  const int64_t from = h.line_cycle;
+  h.run_until([&] { return h.line_cycle >= from + line_cycles; }, 2 * line_cycles + 16,
+              "the end of the line reset");
+  h.line_reset_release();
+}
 
 struct FrameCounts {
   int bursts = 0;
@@ -109,52 +120,12 @@ void trace_slots(Harness& h, const std::string& label) {
   }
 }
 
-// One line reset at a position before every port's boundary, then the frames after it
-void cut_frame(Harness& h, std::map<std::pair<int, uint32_t>, FrameCounts>& counts, int position,
-               int64_t reset_cycles, int& cuts, int& overruns) {
-  h.wait_line_position(30000);
-  uint64_t overruns_before = bits(h.read(kRegDbaStats, false), 47, 32);
-
-  // Poll FRAME from the frame start until the core shows the tick. A frame start still on its
-  // way to the core when the input FIFOs are emptied may or may not be seen, and the
-  // specification leaves that open, so the reset waits for the tick.
-  h.wait_line_position(0);
-  const uint32_t cut = h.model.frame();
-  int polls = 0;
-  while (true) {
-    auto op = h.queue_read_first(kRegFrame);
-    h.run_until([&] { return op->done; }, 1000, "a FRAME read");
-    polls++;
-    if (static_cast<uint32_t>(op->result) == cut) break;
-  }
-  int tick_seen = h.line_position;
-  if (h.line_position < position) h.wait_line_position(position);
-  for (int p = 0; p < h.params.ports; ++p)
-    if (h.line_position >= h.offset[p])
-      h.fail("port " + std::to_string(p) + "'s boundary at word " + std::to_string(h.offset[p]) +
-             " came before FRAME showed the tick at word " + std::to_string(tick_seen) +
-             "; the test did not reach its case");
-
-  // Check that the frame whose boundary the reset takes is full on every port
-  for (int p = 0; p < h.params.ports; ++p) {
-    FrameCounts full;
-    full.bursts = std::min(h.params.onus, kMaxBurstsFrame);
-    full.allocs = std::min(h.params.allocs, kMaxAllocsFrame);
-    const FrameCounts& seen = counts[{p, cut}];
-    if (seen.bursts != full.bursts || seen.allocs != full.allocs)
-      h.fail(port_frame(p, cut) + " mapped " + std::to_string(seen.bursts) + " bursts and " +
-             std::to_string(seen.allocs) + " allocations, not the full " + std::to_string(full.bursts) +
-             " and " + std::to_string(full.allocs) + "; the test did not reach its case");
-  }
-  h.note("FRAME showed tick " + std::to_string(cut) + " at word " + std::to_string(tick_seen) + " after " +
-         std::to_string(polls) + " reads; line reset of " + std::to_string(reset_cycles) + " core cycles at word " +
-         std::to_string(h.line_position) + ", before port 0's boundary at word " + std::to_string(h.offset[0]));
-  size_t outcomes_from = h.model.outcomes.size();
-  if (h.model.lead() == 0) h.late_maps_allowed = every_port(h);
-  h.line_reset_pulse(reset_cycles);
+// Check the frames after a line reset that ended frame cut: the first frame judged at every
+// port, then every later one through the records
+void check_after_reset(Harness& h, std::map<std::pair<int, uint32_t>, FrameCounts>& counts, uint32_t cut,
+                       uint64_t overruns_before, size_t outcomes_from, int& overruns) {
   h.run_until([&] { return h.line_known && h.model.frame_valid() && h.model.frame() == cut + 1; }, 4000,
               "the frame start after the line reset");
-  cuts++;
 
   // Read each port's judged bursts before the first frame's and at its next boundary
   std::vector<std::shared_ptr<AxiOp>> count_from(h.params.ports), count_to(h.params.ports);
@@ -262,6 +233,53 @@ void cut_frame(Harness& h, std::map<std::pair<int, uint32_t>, FrameCounts>& coun
   h.note(std::to_string(h.beats_compared) + " payload beats compared so far");
 }
 
+// One line reset at a position before every port's boundary, then the frames after it
+void cut_frame(Harness& h, std::map<std::pair<int, uint32_t>, FrameCounts>& counts, int position,
+               int64_t reset_lines, int& cuts, int& overruns) {
+  h.wait_line_position(30000);
+  uint64_t overruns_before = bits(h.read(kRegDbaStats, false), 47, 32);
+
+  // Poll FRAME from the frame start until the core shows the tick. A frame start still on its
+  // way to the core when the input FIFOs are emptied may or may not be seen, and the
+  // specification leaves that open, so the reset waits for the tick.
+  h.wait_line_position(0);
+  const uint32_t cut = h.model.frame();
+  int polls = 0;
+  while (true) {
+    auto op = h.queue_read_first(kRegFrame);
+    h.run_until([&] { return op->done; }, 1000, "a FRAME read");
+    polls++;
+    if (static_cast<uint32_t>(op->result) == cut) break;
+  }
+  int tick_seen = h.line_position;
+  if (h.line_position < position) h.wait_line_position(position);
+  for (int p = 0; p < h.params.ports; ++p)
+    if (h.line_position >= h.offset[p])
+      h.fail("port " + std::to_string(p) + "'s boundary at word " + std::to_string(h.offset[p]) +
+             " came before FRAME showed the tick at word " + std::to_string(tick_seen) +
+             "; the test did not reach its case");
+
+  // Check that the frame whose boundary the reset takes is full on every port
+  for (int p = 0; p < h.params.ports; ++p) {
+    FrameCounts full;
+    full.bursts = std::min(h.params.onus, kMaxBurstsFrame);
+    full.allocs = std::min(h.params.allocs, kMaxAllocsFrame);
+    const FrameCounts& seen = counts[{p, cut}];
+    if (seen.bursts != full.bursts || seen.allocs != full.allocs)
+      h.fail(port_frame(p, cut) + " mapped " + std::to_string(seen.bursts) + " bursts and " +
+             std::to_string(seen.allocs) + " allocations, not the full " + std::to_string(full.bursts) +
+             " and " + std::to_string(full.allocs) + "; the test did not reach its case");
+  }
+  h.note("FRAME showed tick " + std::to_string(cut) + " at word " + std::to_string(tick_seen) + " after " +
+         std::to_string(polls) + " reads; line reset of " + std::to_string(reset_lines) + " line cycles at word " +
+         std::to_string(h.line_position) + ", before port 0's boundary at word " + std::to_string(h.offset[0]));
+  size_t outcomes_from = h.model.outcomes.size();
+  if (h.model.lead() == 0) h.late_maps_allowed = every_port(h);
+  hold_line_reset(h, reset_lines);
+  cuts++;
+  check_after_reset(h, counts, cut, overruns_before, outcomes_from, overruns);
+}
+
 void line_reset_rounds(Harness& h, int lead) {
   int cuts = 0, overruns = 0;
   std::vector<int> offsets(std::begin(kCutOffsets), std::end(kCutOffsets));
@@ -294,9 +312,9 @@ void line_reset_rounds(Harness& h, int lead) {
     // Go on to the next offset after a failure, since each round starts from power-on
     const int failures_before = h.failure_count();
     try {
-      cut_frame(h, counts, offset - 1, kShortReset, cuts, overruns);
+      cut_frame(h, counts, offset - 1, kMinimumReset, cuts, overruns);
       cut_frame(h, counts, offset / 2, kLongReset, cuts, overruns);
-      cut_frame(h, counts, 0, kShortReset, cuts, overruns);
+      cut_frame(h, counts, 0, kMinimumReset, cuts, overruns);
       h.finish_traffic();
     } catch (const std::exception& error) {
       h.note(std::string("round stopped: ") + error.what());

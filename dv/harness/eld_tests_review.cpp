@@ -677,9 +677,9 @@ static void test_poisoned_unsent(Harness& h) {
   h.finish_traffic();
 }
 
-// A short line reset just before port 0's boundary brings the next tick a few cycles after the
-// pass starts. Whether that tick is an overrun is free, so the test reads it from DBA_STATS and
-// the model checks the record, the count and the maps that follow.
+// A line reset of the minimum length just before port 0's boundary brings the next tick a few
+// cycles after the pass starts. Whether that tick is an overrun is free, so the test reads it from
+// DBA_STATS and the model checks the record, the count and the maps that follow.
 static void test_pass_overrun(Harness& h) {
   h.power_on();
   h.wait_init_done();
@@ -695,7 +695,8 @@ static void test_pass_overrun(Harness& h) {
     h.wait_line_position(2950);
     uint64_t before = bits(h.read(kRegDbaStats, false), 47, 32);
     h.note("line reset 50 words before port 0's boundary");
-    h.line_reset_pulse(20);
+    // Hold it over at least 16 line clock edges, the shortest line reset allowed
+    h.line_reset_pulse(26);
     h.run_until([&] { return h.model.tick_open(); }, 4000, "the tick after the line reset");
     h.run_core_cycles(200);
     uint64_t after = bits(h.read(kRegDbaStats, false), 47, 32);
