@@ -101,6 +101,7 @@ TOP_TESTS += map_lead_held_lead1@min.1
 TOP_TESTS += table_errors_busy@min.1
 TOP_TESTS += line_reset_short@min.1
 TOP_TESTS += line_reset_short_lead0@min.1
+TOP_TESTS += line_reset_walk@min.1
 TOP_TESTS += scrub_traffic@min.1
 TOP_TESTS += one_port@mid.1
 TOP_TESTS += all_ports@mid.1

@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstdlib>
+#include <functional>
 #include <iterator>
 #include <map>
 #include <stdexcept>
@@ -32,6 +33,15 @@ constexpr int kCutQuiet = 640;
 // Core cycles either side of a boundary in which a map header's arrival decides nothing
 constexpr int64_t kHeaderMargin = 32;
 
+// Boundary offsets of the walk rounds: the next boundary at the release, a word after it and
+// 16 words after it
+const int kWalkOffsets[] = {0, 1, 16};
+
+// Payload words kept between the cut and the cut allocation's report words or next allocation
+constexpr int kWalkMargin = 8;
+
+// Line position in the quiet end of a frame, after every report of it has been taken
+constexpr int kWalkReadPosition = 38400;
 
 uint32_t every_port(const Harness& h) { return (1u << h.params.ports) - 1; }
 
@@ -47,6 +57,8 @@ void hold_line_reset(Harness& h, int64_t line_cycles) {
 struct FrameCounts {
   int bursts = 0;
   int allocs = 0;
+  bool stale = false;
+  bool late = false;
 };
 
 // Every ONU and allocation granted in every frame, up to the map's limits
@@ -123,7 +135,8 @@ void trace_slots(Harness& h, const std::string& label) {
 // Check the frames after a line reset that ended frame cut: the first frame judged at every
 // port, then every later one through the records
 void check_after_reset(Harness& h, std::map<std::pair<int, uint32_t>, FrameCounts>& counts, uint32_t cut,
-                       uint64_t overruns_before, size_t outcomes_from, int& overruns) {
+                       uint64_t overruns_before, size_t outcomes_from, int& overruns,
+                       const std::function<void()>& at_first_frame_end = nullptr) {
   h.run_until([&] { return h.line_known && h.model.frame_valid() && h.model.frame() == cut + 1; }, 4000,
               "the frame start after the line reset");
 
@@ -151,6 +164,12 @@ void check_after_reset(Harness& h, std::map<std::pair<int, uint32_t>, FrameCount
                   "a slot trace point");
       if (h.model.frame() == cut + 1) trace_slots(h, "in the frame after the cut");
     }
+  }
+  if (at_first_frame_end) {
+    h.run_until([&] { return h.model.frame() != cut + 1 || h.line_position >= kWalkReadPosition; },
+                2 * kCoreCyclesPerFrame, "the end of the first frame after the line reset");
+    if (h.model.frame() != cut + 1) h.fail("the first frame after the line reset ended before its counters were read");
+    at_first_frame_end();
   }
   for (int p = 0; p < h.params.ports; ++p) {
     h.run_until([&] { return h.model.frame() == cut + 2 && h.line_position > h.offset[p]; }, 2 * kCoreCyclesPerFrame,
@@ -201,6 +220,7 @@ void check_after_reset(Harness& h, std::map<std::pair<int, uint32_t>, FrameCount
       h.note(port_frame(p, cut + 1) + ": map header after the boundary, frame stale");
       h.model.timeline[p].erase(cut + 1);
       h.invariants.frame_unchecked(p, cut + 1);
+      counts[{p, cut + 1}].stale = true;
     } else if (!saturated && judged != mapped) {
       h.fail(port_frame(p, cut + 1) + ", the first after the line reset: the port judged " + std::to_string(judged) +
              " of its " + std::to_string(mapped) + " bursts");
@@ -280,6 +300,329 @@ void cut_frame(Harness& h, std::map<std::pair<int, uint32_t>, FrameCounts>& coun
   check_after_reset(h, counts, cut, overruns_before, outcomes_from, overruns);
 }
 
+// Allocations of the walk's burst: every allocation of the set, up to the map's limit
+int walk_allocs(const Harness& h) { return std::min(h.params.allocs, kMaxAllocsFrame); }
+
+// One ONU holding every allocation, each granted its fixed and assured words every frame, with the
+// same framing on every port so that one reset cuts the same allocation at each
+PortSetup walk_setup(const Harness& h, int offset) {
+  PortSetup setup;
+  setup.onus = 1;
+  setup.offset = offset;
+  for (int a = 0; a < walk_allocs(h); ++a) {
+    AllocSetup alloc;
+    alloc.fixed = 40;
+    alloc.assured = 24;
+    alloc.nonassured = 0;
+    alloc.max = 64;
+    alloc.weight = 0;
+    alloc.poll = 4;
+    alloc.be = false;
+    alloc.rate = 80.0;
+    alloc.onu = 0;
+    setup.allocations.push_back(alloc);
+  }
+  return setup;
+}
+
+// Packet of an allocation whose payload ended after count words, as the specification closes it
+std::vector<Beat> closed_packet(const std::vector<uint32_t>& words, int count, int tid, int port) {
+  std::vector<Beat> packet;
+  if (count == 0) return packet;
+  Beat beat;
+  int lane = 0;
+  for (int k = 0; k < count; ++k) {
+    beat.data[lane++] = words[k];
+    if (lane == 8) {
+      beat.keep = 0xFFFFFFFFu;
+      beat.tid = tid;
+      beat.dest = port;
+      packet.push_back(beat);
+      beat = Beat();
+      lane = 0;
+    }
+  }
+  if (lane == 0) {
+    beat.data[0] = 0;
+    lane = 1;
+  }
+  beat.keep = (1u << (4 * lane)) - 1;
+  beat.user = 0xFF;
+  beat.last = true;
+  beat.tid = tid;
+  beat.dest = port;
+  packet.push_back(beat);
+  return packet;
+}
+
+bool same_beat(const Beat& a, const Beat& b) {
+  if (a.keep != b.keep || a.last != b.last || a.tid != b.tid || a.user != b.user) return false;
+  for (int i = 0; i < __builtin_popcount(a.keep) / 4; ++i)
+    if (a.data[i] != b.data[i]) return false;
+  return true;
+}
+
+// Words of an allocation's payload whose closed packet is the given one, or -1
+int packet_words(const std::vector<Beat>& packet, const std::vector<uint32_t>& words, int tid, int port) {
+  for (int count = static_cast<int>(words.size()); count > 0; --count) {
+    std::vector<Beat> expected = closed_packet(words, count, tid, port);
+    if (expected.size() != packet.size()) continue;
+    bool equal = true;
+    for (size_t i = 0; i < packet.size() && equal; ++i) equal = same_beat(packet[i], expected[i]);
+    if (equal) return count;
+  }
+  return -1;
+}
+
+// The cut allocation of one port: its payload as sent and the words received before the line fell
+struct CutAllocation {
+  int tid = 0;
+  int received = 0;
+  std::vector<uint32_t> words;
+};
+
+// Take the design's packet of the cut allocation. The input FIFOs are emptied when the line
+// falls, so the last words that the model counts as received may be lost on their way to the
+// core; the specification gives no count. The design's packet must be the model's cut short by
+// at most the cut's margin, and the model then expects that packet.
+int settle_cut_packet(Harness& h, int p, const CutAllocation& cut, int margin) {
+  auto& seen = h.dut_beats[p];
+  auto closed = [&] {
+    for (auto it = seen.rbegin(); it != seen.rend(); ++it)
+      if (it->beat.tid == cut.tid && it->beat.last) return true;
+    return false;
+  };
+  h.run_until(closed, 4000, "the cut allocation's last beat");
+  size_t end = seen.size();
+  while (!(seen[end - 1].beat.tid == cut.tid && seen[end - 1].beat.last)) end--;
+  size_t begin = end - 1;
+  while (begin > 0 && seen[begin - 1].beat.tid == cut.tid && !seen[begin - 1].beat.last) begin--;
+  std::vector<Beat> design;
+  for (size_t i = begin; i < end; ++i) design.push_back(seen[i].beat);
+
+  auto& want = h.model.expected_beats[p];
+  size_t model_end = want.size(), model_begin = model_end;
+  while (model_begin > 0 && want[model_begin - 1].tid == cut.tid) model_begin--;
+  std::vector<Beat> model(want.begin() + model_begin, want.begin() + model_end);
+
+  const int design_words = packet_words(design, cut.words, cut.tid, p);
+  const int model_words = packet_words(model, cut.words, cut.tid, p);
+  const std::string which = "port " + std::to_string(p) + " cut allocation " + std::to_string(cut.tid);
+  if (model_words != cut.received) {
+    h.fail(which + ": the model's packet holds " + std::to_string(model_words) + " words, not the " +
+           std::to_string(cut.received) + " sent before the line fell");
+    return 0;
+  }
+  if (design_words < 0) {
+    h.fail(which + ": the design's packet of " + std::to_string(design.size()) +
+           " beats is not the payload closed early");
+    return 0;
+  }
+  const int lost = model_words - design_words;
+  if (lost < 0 || lost > margin) {
+    h.fail(which + ": the design forwarded " + std::to_string(design_words) + " words where " +
+           std::to_string(model_words) + " came before the line fell, beyond the margin of " + std::to_string(margin));
+    return 0;
+  }
+  if (lost > 0) {
+    std::vector<Beat> expected = closed_packet(cut.words, design_words, cut.tid, p);
+    want.erase(want.begin() + model_begin, want.begin() + model_end);
+    want.insert(want.begin() + model_begin, expected.begin(), expected.end());
+  }
+  h.note(which + ": " + std::to_string(design_words) + " of " + std::to_string(model_words) +
+         " payload words received before the line fell were forwarded");
+  return lost;
+}
+
+struct WalkTotals {
+  int cuts = 0;
+  int overruns = 0;
+  int lost_words = 0;
+  int reports = 0;
+};
+
+// Read a register of every port ahead of any other host access
+std::vector<uint64_t> read_every_port(Harness& h, uint32_t offset) {
+  std::vector<uint64_t> values(h.params.ports);
+  for (int p = 0; p < h.params.ports; ++p) {
+    auto op = h.queue_read_first(port_block(p) + offset);
+    h.run_until([&] { return op->done; }, 1000, "a port register read");
+    values[p] = op->result;
+  }
+  return values;
+}
+
+// One line reset of the minimum length that cuts the long burst's walk inside the payload of
+// allocation index, then the frames after it
+void walk_cut(Harness& h, std::map<std::pair<int, uint32_t>, FrameCounts>& counts,
+              std::map<std::pair<int, uint32_t>, MapFrame>& maps, int index, WalkTotals& totals) {
+  // Read the counters in the quiet end of the frame before the cut one
+  h.wait_line_position(kWalkReadPosition);
+  const uint32_t cut = h.model.frame() + 1;
+  auto stats_op = h.queue_read_first(kRegDbaStats);
+  h.run_until([&] { return stats_op->done; }, 1000, "a DBA_STATS read");
+  const uint64_t overruns_before = bits(stats_op->result, 47, 32);
+  const std::vector<uint64_t> reports_before = read_every_port(h, kPregReports);
+  const std::vector<uint64_t> payload_before = read_every_port(h, kPregPayload);
+
+  // Find the cut allocation's payload on every port once every boundary has passed
+  int max_offset = 0;
+  for (int p = 0; p < h.params.ports; ++p) max_offset = std::max(max_offset, h.offset[p]);
+  h.wait_line_position(max_offset + 1);
+  if (h.model.frame() != cut) h.fail("the frame to cut did not follow the counter reads");
+  int64_t low = 0, high = kFrameWords;
+  std::vector<CutAllocation> cut_allocs(h.params.ports);
+  std::vector<int> payload_start(h.params.ports);
+  for (int p = 0; p < h.params.ports; ++p) {
+    auto map = maps.find({p, cut});
+    auto plan = h.plans.find({p, cut});
+    if (map == maps.end() || plan == h.plans.end() || map->second.bursts.size() != 1 ||
+        map->second.bursts[0].num_allocs != walk_allocs(h)) {
+      h.fail(port_frame(p, cut) + " is not one burst of " + std::to_string(walk_allocs(h)) +
+             " allocations; the test did not reach its case");
+      throw std::runtime_error("walk");
+    }
+    const MapBurst& burst = map->second.bursts[0];
+    const int x = burst.delimiter_pos();
+    int d = 0;
+    bool found = false;
+    for (int q = std::max(0, x - 32); q <= x + 32 && !found; ++q)
+      if (plan->second[q].delim) {
+        d = q - x;
+        found = true;
+      }
+    if (!found) {
+      h.fail(port_frame(p, cut) + ": the ONU sends no delimiter; the test did not reach its case");
+      throw std::runtime_error("walk");
+    }
+    const MapAlloc& alloc = map->second.allocs[burst.first_alloc + index];
+    payload_start[p] = alloc.start + 2 + d;
+    low = std::max<int64_t>(low, h.offset[p] + payload_start[p]);
+    high = std::min<int64_t>(high, h.offset[p] + payload_start[p] + alloc.len);
+    cut_allocs[p].tid = p * kAllocStride + alloc.alloc;
+    for (int k = 0; k < alloc.len; ++k) cut_allocs[p].words.push_back(plan->second[payload_start[p] + k].data);
+  }
+  const int position = static_cast<int>((low + high) / 2);
+  const int margin = static_cast<int>(std::min(position - low, high - position));
+  if (margin < kWalkMargin || position <= h.line_position) {
+    h.fail("the cut allocation's payload leaves a margin of " + std::to_string(margin) +
+           " words on some port; the test did not reach its case");
+    throw std::runtime_error("walk");
+  }
+  for (int p = 0; p < h.params.ports; ++p) cut_allocs[p].received = position - h.offset[p] - payload_start[p];
+
+  // Cut the walk
+  h.wait_line_position(position);
+  h.note("line reset of " + std::to_string(kMinimumReset) + " line cycles at word " + std::to_string(position) +
+         " of frame " + std::to_string(cut) + ", inside allocation " + std::to_string(index) + " of " +
+         std::to_string(walk_allocs(h)) + " of the burst (payload word " + std::to_string(cut_allocs[0].received) +
+         " of " + std::to_string(cut_allocs[0].words.size()) + " on port 0), margin " + std::to_string(margin) +
+         " words");
+  const size_t outcomes_from = h.model.outcomes.size();
+  if (h.model.lead() == 0) h.late_maps_allowed = every_port(h);
+
+  // Hold the payload comparison until the cut packets are settled. A cut packet is closed when
+  // its lane closes the cut burst, so the burst's class is counted before the next frame's
+  // first reads, which follow at once.
+  h.relaxed_payload = true;
+  hold_line_reset(h, kMinimumReset);
+  totals.cuts++;
+  for (int p = 0; p < h.params.ports; ++p) totals.lost_words += settle_cut_packet(h, p, cut_allocs[p], margin);
+  h.relaxed_payload = false;
+
+  // Only the allocations before the cut report, and the first frame after it reports whole
+  // unless it was stale; every payload of both is forwarded, the cut one closed early
+  std::vector<uint64_t> reports_after, payload_after;
+  auto first_frame_end = [&] {
+    reports_after = read_every_port(h, kPregReports);
+    payload_after = read_every_port(h, kPregPayload);
+  };
+  check_after_reset(h, counts, cut, overruns_before, outcomes_from, totals.overruns, first_frame_end);
+  for (int p = 0; p < static_cast<int>(reports_after.size()); ++p) {
+    const FrameCounts& next = counts[{p, cut + 1}];
+    const int next_allocs = next.stale || next.late ? 0 : next.allocs;
+    const uint64_t written = bits(reports_after[p] - reports_before[p], 31, 0);
+    const uint64_t discarded = bits(reports_after[p], 63, 32) - bits(reports_before[p], 63, 32);
+    const uint64_t sent = bits(payload_after[p] - payload_before[p], 31, 0);
+    const uint64_t closed = bits(payload_after[p], 63, 32) - bits(payload_before[p], 63, 32);
+    const uint64_t want_written = index + 1 + next_allocs;
+    const uint64_t want_sent = index + next_allocs;
+    h.note(port_frame(p, cut) + " and the next: REPORTS written " + std::to_string(written) + " discarded " +
+           std::to_string(discarded) + ", PAYLOAD sent " + std::to_string(sent) + " closed " + std::to_string(closed) +
+           "; expected " + std::to_string(want_written) + ", 0, " + std::to_string(want_sent) + " and 1");
+    totals.reports += static_cast<int>(written);
+    if (written != want_written || discarded != 0)
+      h.fail(port_frame(p, cut) + ", walk cut at allocation " + std::to_string(index) + ": REPORTS rose by " +
+             std::to_string(written) + " written and " + std::to_string(discarded) +
+             " discarded over it and the next frame, where " + std::to_string(index + 1) +
+             " allocations reported before the line fell and the next frame holds " + std::to_string(next_allocs) +
+             " reports" + (next.late ? " (its map came late and reached no ONU)" : ""));
+    if (sent != want_sent || closed != 1)
+      h.fail(port_frame(p, cut) + ", walk cut at allocation " + std::to_string(index) + ": PAYLOAD rose by " +
+             std::to_string(sent) + " sent and " + std::to_string(closed) + " closed, where " +
+             std::to_string(want_sent) + " and 1 were due");
+  }
+  if (reports_after.empty()) h.fail("the counters of the first frame after the line reset were not read");
+
+  // Forget maps that no check reads any more
+  for (auto it = maps.begin(); it != maps.end();)
+    it = it->first.second + 2 < cut ? maps.erase(it) : std::next(it);
+}
+
+void line_reset_walk_round(Harness& h, int lead, WalkTotals& totals) {
+  h.power_on();
+  h.wait_init_done();
+  std::map<std::pair<int, uint32_t>, FrameCounts> counts;
+  std::map<std::pair<int, uint32_t>, MapFrame> maps;
+  auto keep = [&](int p, const MapFrame& map) {
+    counts[{p, map.frame}] = {static_cast<int>(map.bursts.size()), static_cast<int>(map.allocs.size())};
+    maps[{p, map.frame}] = map;
+  };
+  h.on_map = [&](int p, const MapFrame& map, const std::vector<int64_t>&) { keep(p, map); };
+
+  // A map completed after its frame began reaches no ONU, so its burst sends nothing
+  h.on_late_map = [&](int p, const MapFrame& map) {
+    keep(p, map);
+    counts[{p, map.frame}].late = true;
+  };
+
+  // Give ONU 0 of every port the same framing, so that the ports' maps agree
+  std::string offsets;
+  for (int p = 0; p < h.params.ports; ++p) {
+    const int offset = kWalkOffsets[(lead + p) % 3];
+    setup_port(h, p, walk_setup(h, offset));
+    OnuState& onu = h.onus.onus[p][0];
+    onu.pre = 8;
+    onu.delim = 1;
+    OnuEntry entry;
+    entry.eqd = onu.eqd;
+    entry.pre = onu.pre;
+    entry.delim = onu.delim;
+    entry.active = true;
+    h.queue_write(onu_addr(p, 0), entry.pack());
+    h.map_ready_probability[p] = lead == 0 ? 1.0 : 0.75;
+    offsets += (p ? ", " : "") + std::to_string(offset);
+  }
+  h.start_scheduler(every_port(h), lead);
+  h.note("map lead " + std::to_string(lead) + ", port offsets " + offsets + ", one burst of " +
+         std::to_string(walk_allocs(h)) + " allocations a port");
+  h.wait_frames(lead + 4);
+
+  const int failures_before = h.failure_count();
+  try {
+    for (int index : {0, 2, walk_allocs(h) - 4}) walk_cut(h, counts, maps, index, totals);
+    h.finish_traffic();
+  } catch (const std::exception& error) {
+    h.note(std::string("round stopped: ") + error.what());
+  }
+  h.relaxed_payload = false;
+  h.on_map = nullptr;
+  h.on_late_map = nullptr;
+  h.late_maps_allowed = 0;
+  const int failures = h.failure_count() - failures_before;
+  h.note("map lead " + std::to_string(lead) + ": " + (failures ? std::to_string(failures) + " errors" : "passed"));
+}
+
 void line_reset_rounds(Harness& h, int lead) {
   int cuts = 0, overruns = 0;
   std::vector<int> offsets(std::begin(kCutOffsets), std::end(kCutOffsets));
@@ -334,6 +677,22 @@ void line_reset_rounds(Harness& h, int lead) {
 static void test_line_reset_short(Harness& h) { line_reset_rounds(h, 2); }
 
 static void test_line_reset_short_lead0(Harness& h) { line_reset_rounds(h, 0); }
+
+// A line reset of the minimum length that cuts the walk of a burst of every allocation at its
+// first, third and a late allocation, with the next boundary at the release, a word after it and
+// 16 words after it, at every map lead
+static void test_line_reset_walk(Harness& h) {
+  WalkTotals totals;
+  std::vector<int> leads = {0, 1, 2};
+  if (const char* only = std::getenv("ELD_WALK_LEAD")) {
+    leads.assign(1, std::atoi(only));
+    h.note("NOTE: only the round at map lead " + std::to_string(leads[0]));
+  }
+  for (int lead : leads) line_reset_walk_round(h, lead, totals);
+  std::printf("RESULT line_reset_walk allocations %d cuts %d overruns %d words lost %d reports %d beats %llu packets %llu\n",
+              walk_allocs(h), totals.cuts, totals.overruns, totals.lost_words, totals.reports,
+              static_cast<unsigned long long>(h.beats_compared), static_cast<unsigned long long>(h.packets_compared));
+}
 
 // Read sampled entries of both SLA banks against the model. Only host writes and commits
 // change them, so they can be compared while traffic runs.
@@ -412,6 +771,7 @@ static void test_scrub_traffic(Harness& h) {
 void register_line_tests(std::map<std::string, TestFunction>& tests) {
   tests["line_reset_short"] = test_line_reset_short;
   tests["line_reset_short_lead0"] = test_line_reset_short_lead0;
+  tests["line_reset_walk"] = test_line_reset_walk;
   tests["scrub_traffic"] = test_scrub_traffic;
 }
 
