@@ -319,6 +319,8 @@ add output. A run with a stimulus option prints a note. CI uses none of them.
        (2,000 by default; ``resets`` also checks a release after 8 cycles)
    * - ``ELD_LINE_OFFSET=N``
      - the line reset tests run only the round at boundary offset N
+   * - ``ELD_WALK_LEAD=N``
+     - ``line_reset_walk`` runs only the round at map lead N
    * - ``ELD_TRACE_AXI``, ``ELD_TRACE_FRAMES``
      - print every host transaction with the frame and line position of its
        response, or stream counts at every frame
@@ -465,8 +467,8 @@ Tests
        effective values, and no bound assertion
      - field limits
    * - ``pass_overrun``
-     - two short line resets just before port 0's boundary, with every
-       allocation of the port enabled: the next tick is an overrun or not as
+     - two line resets of 16 line cycles (26 core cycles) just before port
+       0's boundary, with every allocation of the port enabled: the next tick is an overrun or not as
        ``DBA_STATS`` shows, and at least one is; ``PASS_OVERRUN`` with its
        frame, the count, the maps and payload after it as the model gives them
      - pass timing
@@ -476,8 +478,9 @@ Tests
        boundary at 16, 64, 250 and 499 words and every other port 7 words
        further per port. Per offset, three line resets cut a full frame, each
        after ``FRAME`` has shown the frame's tick and in the cut frame's quiet
-       window: 20 core cycles one word before the boundary, 52,000 cycles
-       halfway to it, and 20 cycles as soon as the tick shows. The overrun
+       window: 16 line cycles (the minimum) one word before the boundary,
+       33,696 line cycles (52,000 core cycles) halfway to it, and 16 line
+       cycles as soon as the tick shows. The overrun
        of the next tick is read from ``DBA_STATS``. The first frame after the
        release must be judged on every port (``BURST_COUNT`` and the class
        counters of ``MISC1`` rise by its bursts), and every burst after the
@@ -492,6 +495,28 @@ Tests
        judged, all or none, and otherwise fails as undecided. Every later
        frame is checked as above
      - line reset
+   * - ``line_reset_walk``
+     - one ONU per port holding every allocation of the set up to the map's
+       limit (64 at ``min``, 256 at ``mid``, 512 at ``max``), each granted 40
+       fixed and 24 assured words, the same framing on every port, and port
+       offsets of 0, 1 and 16 words, at map leads 0, 1 and 2. Each lead has a
+       round of its own, in which port ``p`` takes entry ``(LEAD + p) mod 3``
+       of that list of offsets. In every round, line resets of exactly 16
+       line cycles cut the burst's walk inside the payload of its first,
+       third and fourth-last allocation, at least 8 words from its report
+       words and from the next allocation on every port. The cut allocation's
+       packet must be its payload up to the fall, closed early, less at most
+       that margin of words lost with the input FIFOs. From the quiet end of
+       the frame before the cut to that of the frame after it, ``REPORTS``
+       must count as written the cut allocation, those before it and those of
+       the next frame, and none as discarded. ``PAYLOAD`` must count one
+       packet sent for each allocation before the cut one and each of the
+       next frame, and one closed. A next frame that was stale, or whose map
+       came too late to reach the ONU, counts none. The first frame after the
+       release must be judged on every port, or be stale at lead 0 as in
+       ``line_reset_short_lead0``, and the records, maps and payload after it
+       are those of the model
+     - line reset, cut walk
    * - ``scrub_traffic``
      - the scrubber at an interval of 0 (acting as 5), then 5, under traffic
        on every port with map lead 1: single- and double-bit injections into
