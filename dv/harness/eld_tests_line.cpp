@@ -40,6 +40,9 @@ const int kWalkOffsets[] = {0, 1, 16};
 // Payload words kept between the cut and the cut allocation's report words or next allocation
 constexpr int kWalkMargin = 8;
 
+// Line words before a line reset whose samples may be emptied with the input FIFOs
+constexpr int kFallWords = 4;
+
 // Line position in the quiet end of a frame, after every report of it has been taken
 constexpr int kWalkReadPosition = 38400;
 
@@ -381,11 +384,10 @@ struct CutAllocation {
   std::vector<uint32_t> words;
 };
 
-// Take the design's packet of the cut allocation. The input FIFOs are emptied when the line
-// falls, so the last words that the model counts as received may be lost on their way to the
-// core; the specification gives no count. The design's packet must be the model's cut short by
-// at most the cut's margin, and the model then expects that packet.
-int settle_cut_packet(Harness& h, int p, const CutAllocation& cut, int margin) {
+// Take the design's packet of the cut allocation. The samples of the last line words before the
+// fall may be emptied with the input FIFOs, so the design's packet must be the model's cut short
+// by at most those words, and the model then expects that packet.
+int settle_cut_packet(Harness& h, int p, const CutAllocation& cut) {
   auto& seen = h.dut_beats[p];
   auto closed = [&] {
     for (auto it = seen.rbegin(); it != seen.rend(); ++it)
@@ -419,9 +421,10 @@ int settle_cut_packet(Harness& h, int p, const CutAllocation& cut, int margin) {
     return 0;
   }
   const int lost = model_words - design_words;
-  if (lost < 0 || lost > margin) {
+  if (lost < 0 || lost > kFallWords) {
     h.fail(which + ": the design forwarded " + std::to_string(design_words) + " words where " +
-           std::to_string(model_words) + " came before the line fell, beyond the margin of " + std::to_string(margin));
+           std::to_string(model_words) + " came before the line fell, of which the last " +
+           std::to_string(kFallWords) + " may be lost");
     return 0;
   }
   if (lost > 0) {
@@ -527,7 +530,7 @@ void walk_cut(Harness& h, std::map<std::pair<int, uint32_t>, FrameCounts>& count
   h.relaxed_payload = true;
   hold_line_reset(h, kMinimumReset);
   totals.cuts++;
-  for (int p = 0; p < h.params.ports; ++p) totals.lost_words += settle_cut_packet(h, p, cut_allocs[p], margin);
+  for (int p = 0; p < h.params.ports; ++p) totals.lost_words += settle_cut_packet(h, p, cut_allocs[p]);
   h.relaxed_payload = false;
 
   // Only the allocations before the cut report, and the first frame after it reports whole
