@@ -506,7 +506,7 @@ Tests
        third and fourth-last allocation, at least 8 words from its report
        words and from the next allocation on every port. The cut allocation's
        packet must be its payload up to the fall, closed early, less at most
-       that margin of words lost with the input FIFOs. From the quiet end of
+       the last 4 words, which the input FIFOs may lose. From the quiet end of
        the frame before the cut to that of the frame after it, ``REPORTS``
        must count as written the cut allocation, those before it and those of
        the next frame, and none as discarded. ``PAYLOAD`` must count one
@@ -825,14 +825,19 @@ The weaknesses below are known and not yet covered.
   nearer the frame start than that (8 or 9 line words in the runs) is not
   cut before it. The ``up_input`` unit test covers resets at each core cycle
   around a frame start.
-* Line reset tests place the reset in the cut frame's quiet window. A reset
-  that cuts a burst leaves the samples of its last 4 line cycles free to be
-  lost with the input FIFOs. The model takes every earlier word as received
-  and reports a burst that reaches into those 4 words, or a monitored
-  position with signal among them, as undecided, which fails the run. A
-  cut inside a burst always reaches them, so a top-level test can cut a frame
-  only between bursts. The cut burst's rules are run in the model's unit
-  tests only.
+* ``line_reset_short`` and ``line_reset_short_lead0`` place the reset in the
+  cut frame's quiet window. A reset that cuts a burst leaves the samples of
+  its last 4 line cycles free to be lost with the input FIFOs. The model
+  takes every earlier word as received and reports a burst that reaches into
+  those 4 words, or a monitored position with signal among them, as
+  undecided, which fails the run. ``line_reset_walk`` cuts inside a burst,
+  with every report word and allocation end at least 8 words from the
+  reset. It takes the cut allocation's packet as the design closes it when
+  it is short by 4 words or fewer, and then clears the model's undecided
+  entry for that burst alone, since its class, its reports and its other
+  payload do not depend on those words. A reset with a report word among
+  the last 4 words, where the lane may hand the report or discard it, is
+  not run at the top level.
 * A drift step of 1.5 guard cannot be found in one step, because the search
   margin must stay below the guard. ``drift_tracking`` applies it in steps no
   larger than the margin.
