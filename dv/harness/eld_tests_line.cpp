@@ -297,7 +297,10 @@ void cut_frame(Harness& h, std::map<std::pair<int, uint32_t>, FrameCounts>& coun
          std::to_string(polls) + " reads; line reset of " + std::to_string(reset_lines) + " line cycles at word " +
          std::to_string(h.line_position) + ", before port 0's boundary at word " + std::to_string(h.offset[0]));
   size_t outcomes_from = h.model.outcomes.size();
-  if (h.model.lead() == 0) h.late_maps_allowed = every_port(h);
+
+  // The next tick may find the pass running, whose maps then leave after the next frame's hook,
+  // so the maps are compared as they come until the checks after the reset end
+  h.late_maps_allowed = every_port(h);
   hold_line_reset(h, reset_lines);
   cuts++;
   check_after_reset(h, counts, cut, overruns_before, outcomes_from, overruns);
@@ -307,15 +310,18 @@ void cut_frame(Harness& h, std::map<std::pair<int, uint32_t>, FrameCounts>& coun
 int walk_allocs(const Harness& h) { return std::min(h.params.allocs, kMaxAllocsFrame); }
 
 // One ONU holding every allocation, each granted its fixed and assured words every frame, with the
-// same framing on every port so that one reset cuts the same allocation at each
+// same framing on every port so that one reset cuts the same allocation at each. Above 256
+// allocations the grants are smaller, because assured credit that builds up after a cut would
+// otherwise push allocations out of the frame.
 PortSetup walk_setup(const Harness& h, int offset) {
   PortSetup setup;
   setup.onus = 1;
   setup.offset = offset;
+  const bool large = walk_allocs(h) > 256;
   for (int a = 0; a < walk_allocs(h); ++a) {
     AllocSetup alloc;
-    alloc.fixed = 40;
-    alloc.assured = 24;
+    alloc.fixed = large ? 32 : 40;
+    alloc.assured = large ? 16 : 24;
     alloc.nonassured = 0;
     alloc.max = 64;
     alloc.weight = 0;
@@ -382,6 +388,7 @@ struct CutAllocation {
   int tid = 0;
   int received = 0;
   std::vector<uint32_t> words;
+  size_t beats_from = 0;
 };
 
 // Take the design's packet of the cut allocation. The samples of the last line words before the
@@ -389,18 +396,16 @@ struct CutAllocation {
 // by at most those words, and the model then expects that packet.
 int settle_cut_packet(Harness& h, int p, const CutAllocation& cut) {
   auto& seen = h.dut_beats[p];
-  auto closed = [&] {
-    for (auto it = seen.rbegin(); it != seen.rend(); ++it)
-      if (it->beat.tid == cut.tid && it->beat.last) return true;
-    return false;
+  auto closing = [&]() -> size_t {
+    for (size_t i = cut.beats_from; i < seen.size(); ++i)
+      if (seen[i].beat.tid == cut.tid && seen[i].beat.last) return i + 1;
+    return 0;
   };
-  h.run_until(closed, 4000, "the cut allocation's last beat");
-  size_t end = seen.size();
-  while (!(seen[end - 1].beat.tid == cut.tid && seen[end - 1].beat.last)) end--;
-  size_t begin = end - 1;
-  while (begin > 0 && seen[begin - 1].beat.tid == cut.tid && !seen[begin - 1].beat.last) begin--;
+  h.run_until([&] { return closing() != 0; }, 8000, "the cut allocation's last beat");
+  const size_t end = closing();
   std::vector<Beat> design;
-  for (size_t i = begin; i < end; ++i) design.push_back(seen[i].beat);
+  for (size_t i = cut.beats_from; i < end; ++i)
+    if (seen[i].beat.tid == cut.tid) design.push_back(seen[i].beat);
 
   auto& want = h.model.expected_beats[p];
   size_t model_end = want.size(), model_begin = model_end;
@@ -481,8 +486,12 @@ void walk_cut(Harness& h, std::map<std::pair<int, uint32_t>, FrameCounts>& count
     auto plan = h.plans.find({p, cut});
     if (map == maps.end() || plan == h.plans.end() || map->second.bursts.size() != 1 ||
         map->second.bursts[0].num_allocs != walk_allocs(h)) {
-      h.fail(port_frame(p, cut) + " is not one burst of " + std::to_string(walk_allocs(h)) +
-             " allocations; the test did not reach its case");
+      std::string seen = map == maps.end() ? "no map"
+                                           : std::to_string(map->second.bursts.size()) + " bursts and " +
+                                                 std::to_string(map->second.allocs.size()) + " allocations";
+      if (plan == h.plans.end()) seen += ", no plan for the ONUs";
+      h.fail(port_frame(p, cut) + " is not one burst of " + std::to_string(walk_allocs(h)) + " allocations (" +
+             seen + " at word " + std::to_string(h.line_position) + "); the test did not reach its case");
       throw std::runtime_error("walk");
     }
     const MapBurst& burst = map->second.bursts[0];
@@ -514,6 +523,11 @@ void walk_cut(Harness& h, std::map<std::pair<int, uint32_t>, FrameCounts>& count
   }
   for (int p = 0; p < h.params.ports; ++p) cut_allocs[p].received = position - h.offset[p] - payload_start[p];
 
+  // Hold the payload comparison until the cut packets are settled, and find each cut packet
+  // after the beats already taken, which hold the allocation's packet of the frame before
+  h.relaxed_payload = true;
+  for (int p = 0; p < h.params.ports; ++p) cut_allocs[p].beats_from = h.dut_beats[p].size();
+
   // Cut the walk
   h.wait_line_position(position);
   h.note("line reset of " + std::to_string(kMinimumReset) + " line cycles at word " + std::to_string(position) +
@@ -522,12 +536,13 @@ void walk_cut(Harness& h, std::map<std::pair<int, uint32_t>, FrameCounts>& count
          " of " + std::to_string(cut_allocs[0].words.size()) + " on port 0), margin " + std::to_string(margin) +
          " words");
   const size_t outcomes_from = h.model.outcomes.size();
-  if (h.model.lead() == 0) h.late_maps_allowed = every_port(h);
 
-  // Hold the payload comparison until the cut packets are settled. A cut packet is closed when
-  // its lane closes the cut burst, so the burst's class is counted before the next frame's
-  // first reads, which follow at once.
-  h.relaxed_payload = true;
+  // The next tick may find the pass running, whose maps then leave after the next frame's hook,
+  // so the maps are compared as they come until the checks after the reset end
+  h.late_maps_allowed = every_port(h);
+
+  // A cut packet is closed when its lane closes the cut burst, so the burst's class is counted
+  // before the next frame's first reads, which follow at once
   hold_line_reset(h, kMinimumReset);
   totals.cuts++;
   for (int p = 0; p < h.params.ports; ++p) totals.lost_words += settle_cut_packet(h, p, cut_allocs[p]);
@@ -583,10 +598,13 @@ void line_reset_walk_round(Harness& h, int lead, WalkTotals& totals) {
   };
   h.on_map = [&](int p, const MapFrame& map, const std::vector<int64_t>&) { keep(p, map); };
 
-  // A map completed after its frame began reaches no ONU, so its burst sends nothing
+  // A map completed after its frame began reaches no ONU, so its burst sends nothing. Only at lead
+  // 0, where the pass that the reset found running builds the next frame's map, may one come late.
   h.on_late_map = [&](int p, const MapFrame& map) {
     keep(p, map);
     counts[{p, map.frame}].late = true;
+    if (h.model.lead() > 0) h.fail("port " + std::to_string(p) + " map for frame " + std::to_string(map.frame) +
+                                   " completed after its frame began");
   };
 
   // Give ONU 0 of every port the same framing, so that the ports' maps agree
@@ -606,6 +624,9 @@ void line_reset_walk_round(Harness& h, int lead, WalkTotals& totals) {
     h.map_ready_probability[p] = lead == 0 ? 1.0 : 0.75;
     offsets += (p ? ", " : "") + std::to_string(offset);
   }
+  // End every burst early enough for the counters to be read in the quiet end of the frame, when
+  // early frames grant the credit that built up before the first reports
+  h.queue_write(kRegQuiet, kCutQuiet);
   h.start_scheduler(every_port(h), lead);
   h.note("map lead " + std::to_string(lead) + ", port offsets " + offsets + ", one burst of " +
          std::to_string(walk_allocs(h)) + " allocations a port");
@@ -641,7 +662,12 @@ void line_reset_rounds(Harness& h, int lead) {
       counts[{p, map.frame}] = {static_cast<int>(map.bursts.size()), static_cast<int>(map.allocs.size())};
     };
     h.on_map = [&](int p, const MapFrame& map, const std::vector<int64_t>&) { count(p, map); };
-    h.on_late_map = count;
+    h.on_late_map = [&](int p, const MapFrame& map) {
+      count(p, map);
+      if (lead > 0)
+        h.fail("port " + std::to_string(p) + " map for frame " + std::to_string(map.frame) +
+               " completed after its frame began");
+    };
 
     // Port 0 at the round's offset, later ports a few words after it
     for (int p = 0; p < h.params.ports; ++p) {
