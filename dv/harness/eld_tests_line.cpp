@@ -43,6 +43,9 @@ constexpr int kWalkMargin = 8;
 // Line words before a line reset whose samples may be emptied with the input FIFOs
 constexpr int kFallWords = 4;
 
+// Frames that a walk cut waits for one that holds the whole burst
+constexpr int kWalkTries = 8;
+
 // Line position in the quiet end of a frame, after every report of it has been taken
 constexpr int kWalkReadPosition = 38400;
 
@@ -464,20 +467,35 @@ std::vector<uint64_t> read_every_port(Harness& h, uint32_t offset) {
 // allocation index, then the frames after it
 void walk_cut(Harness& h, std::map<std::pair<int, uint32_t>, FrameCounts>& counts,
               std::map<std::pair<int, uint32_t>, MapFrame>& maps, int index, WalkTotals& totals) {
-  // Read the counters in the quiet end of the frame before the cut one
-  h.wait_line_position(kWalkReadPosition);
-  const uint32_t cut = h.model.frame() + 1;
-  auto stats_op = h.queue_read_first(kRegDbaStats);
-  h.run_until([&] { return stats_op->done; }, 1000, "a DBA_STATS read");
-  const uint64_t overruns_before = bits(stats_op->result, 47, 32);
-  const std::vector<uint64_t> reports_before = read_every_port(h, kPregReports);
-  const std::vector<uint64_t> payload_before = read_every_port(h, kPregPayload);
-
-  // Find the cut allocation's payload on every port once every boundary has passed
+  // Read the counters in the quiet end of the frame before the cut one. Credit built up while
+  // reports were missing can defer allocations for a few frames, so the cut waits for a frame
+  // that holds the whole burst on every port.
   int max_offset = 0;
   for (int p = 0; p < h.params.ports; ++p) max_offset = std::max(max_offset, h.offset[p]);
-  h.wait_line_position(max_offset + 1);
-  if (h.model.frame() != cut) h.fail("the frame to cut did not follow the counter reads");
+  uint32_t cut = 0;
+  uint64_t overruns_before = 0;
+  std::vector<uint64_t> reports_before, payload_before;
+  for (int tries = 0;; ++tries) {
+    h.wait_line_position(kWalkReadPosition);
+    cut = h.model.frame() + 1;
+    auto stats_op = h.queue_read_first(kRegDbaStats);
+    h.run_until([&] { return stats_op->done; }, 1000, "a DBA_STATS read");
+    overruns_before = bits(stats_op->result, 47, 32);
+    reports_before = read_every_port(h, kPregReports);
+    payload_before = read_every_port(h, kPregPayload);
+    h.wait_line_position(max_offset + 1);
+    if (h.model.frame() != cut) h.fail("the frame to cut did not follow the counter reads");
+    bool whole = true;
+    for (int p = 0; p < h.params.ports; ++p) {
+      auto map = maps.find({p, cut});
+      whole = whole && map != maps.end() && map->second.bursts.size() == 1 &&
+              map->second.bursts[0].num_allocs == walk_allocs(h);
+    }
+    if (whole || tries == kWalkTries) break;
+    h.note("frame " + std::to_string(cut) + " does not hold the whole burst on every port; the cut waits a frame");
+  }
+
+  // Find the cut allocation's payload on every port
   int64_t low = 0, high = kFrameWords;
   std::vector<CutAllocation> cut_allocs(h.params.ports);
   std::vector<int> payload_start(h.params.ports);
