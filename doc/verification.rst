@@ -485,7 +485,10 @@ Tests
        release must be judged on every port (``BURST_COUNT`` and the class
        counters of ``MISC1`` rise by its bursts), and every burst after the
        release is recorded and counted, every payload word forwarded in order
-       with its poison, and every map as the model gives
+       with its poison, and every map as the model gives. Maps are compared
+       as they arrive until two frames after each reset, because a pass that
+       the next tick finds running sends them after the next frame's hook, and
+       at leads 1 and 2 a map completed after its frame began fails the run
      - line reset, S4
    * - ``line_reset_short_lead0``
      - the same at map lead 0, where the first frame's map is built after the
@@ -498,24 +501,25 @@ Tests
    * - ``line_reset_walk``
      - one ONU per port holding every allocation of the set up to the map's
        limit (64 at ``min``, 256 at ``mid``, 512 at ``max``), each granted 40
-       fixed and 24 assured words, the same framing on every port, and port
+       fixed and 24 assured words (32 and 16 above 256 allocations, so that the
+       credit built up after a cut cannot push allocations out of the frame), a
+       quiet interval of 640 words, the same framing on every port, and port
        offsets of 0, 1 and 16 words, at map leads 0, 1 and 2. Each lead has a
        round of its own, in which port ``p`` takes entry ``(LEAD + p) mod 3``
-       of that list of offsets. In every round, line resets of exactly 16
-       line cycles cut the burst's walk inside the payload of its first,
-       third and fourth-last allocation, at least 8 words from its report
-       words and from the next allocation on every port. The cut allocation's
-       packet must be its payload up to the fall, closed early, less at most
-       the last 4 words, which the input FIFOs may lose. From the quiet end of
-       the frame before the cut to that of the frame after it, ``REPORTS``
-       must count as written the cut allocation, those before it and those of
-       the next frame, and none as discarded. ``PAYLOAD`` must count one
-       packet sent for each allocation before the cut one and each of the
-       next frame, and one closed. A next frame that was stale, or whose map
-       came too late to reach the ONU, counts none. The first frame after the
-       release must be judged on every port, or be stale at lead 0 as in
-       ``line_reset_short_lead0``, and the records, maps and payload after it
-       are those of the model
+       of that list of offsets. In every round, line resets of exactly 16 line
+       cycles cut the burst's walk inside the payload of its first, third and
+       fourth-last allocation, at least 8 words from its report words and from
+       the next allocation on every port. The cut allocation's packet must be
+       its payload up to the fall, closed early, less at most the last 4 words,
+       which the input FIFOs may lose. From the quiet end of the frame before
+       the cut to that of the frame after it, ``REPORTS`` must count as written
+       the cut allocation, those before it and those of the next frame, and
+       none as discarded. ``PAYLOAD`` must count one packet sent for each
+       allocation before the cut one and each of the next frame, and one
+       closed. A next frame that was stale, or whose map came too late to reach
+       the ONU, counts none. The first frame after the release must be judged
+       on every port, or be stale at lead 0 as in ``line_reset_short_lead0``,
+       and the records, maps and payload after it are those of the model
      - line reset, cut walk
    * - ``scrub_traffic``
      - the scrubber at an interval of 0 (acting as 5), then 5, under traffic
@@ -763,16 +767,27 @@ third ``RESULT`` line counts no pass that granted less than it owed).
 Known issues
 ~~~~~~~~~~~~
 
-``line_reset_short@min.1`` and ``line_reset_short@mid.1`` are listed in
+``line_reset_short@mid.1`` and ``line_reset_walk@mid.1`` are listed in
 ``KNOWN_FAILING``. Before the
 timeline skip, after a line reset of 20 core cycles before a boundary at 16 or
 64 words (and 250 at ``mid``), the port judged none of the next frame's
 bursts and forwarded none of its payload. With the skip, on ``min``, every
 port judges that frame, but at 16 words the map built by the pass after it
-grants port 0's allocations only their fixed words, against the model and
+granted port 0's allocations only their fixed words, against the model and
 the guaranteed-grant invariant. On ``mid`` with the skip, at 16, 64 and 250
 words, the maps of the pass whose boundary the reset took do the same on
 ports 1 to 3. ``line_reset_short_lead0`` passes on both sets with the skip.
+
+The line reset tests now hold every short reset for exactly 16 line cycles,
+the minimum, instead of 20 core cycles (about 13 line cycles). With that
+length ``line_reset_short`` passes on ``min`` at every offset and still
+fails on ``mid`` at all four offsets, with every port judging the first
+frame after each reset and the maps of frame 10 granting ports 1 to 3 their
+fixed 40 words against the model's 76. ``line_reset_walk`` passes on
+``min``. On ``mid`` its round at lead 1 fails in the same way: the cut
+inside the first allocation of frame 7 finds pass 7 running, and the maps
+of frame 9 grant ports 1 to 3 their fixed 40 words against the model's 80,
+because those ports' pass found no report of frame 6.
 
 The ``min`` case is traced with ``ELD_TRACE_SLOTS``. The reset of 20 core
 cycles at word 15 of frame 7 takes pass 7's boundary, tick 8 is an overrun,

@@ -121,10 +121,13 @@ record head, and have not been taken again since.
 This list is kept current with the test lists in the Makefile. Tests listed in
 `KNOWN_FAILING` run in every CI pass and are reported, but do not fail it.
 
-One test is listed in `KNOWN_FAILING`:
+Two tests are listed in `KNOWN_FAILING`:
 
 - **`line_reset_short@mid.1`: the maps after a line reset before a short
   boundary.** See the known issue on line resets at a short offset below.
+- **`line_reset_walk@mid.1`: the maps after a line reset that cuts a walk
+  while the pass runs.** See the known issue on a line reset that cuts a
+  walk below.
 
 These weaknesses are known:
 
@@ -234,7 +237,8 @@ These weaknesses are known:
   frame 8's reports in the slots of parity 0. A pass now keeps a valid
   report of the frame after its own in a slot that it empties, whatever the
   timing of the ingest write (see State and report updates in the
-  interface), and `line_reset_short@min.1` passes at every offset. On `mid`
+  interface), and `line_reset_short@min.1` passes at every offset, also
+  with resets of 16 line cycles (see below). On `mid`
   at 16, 64 and 250 words every port judges the frame after the reset, but
   the maps of the pass whose boundary the reset took (frame 10) grant
   ports 1 to 3 only their fixed 40 words where the model grants 76, which
@@ -267,8 +271,12 @@ These weaknesses are known:
   the boundary and the port judged none of the frame's 128 bursts. The specification gives no time for a lane to leave a cut
   frame's entries, so these expectations rest on the requirement of no
   silent loss in operation: a frame whose header reached the timeline
-  before the frame began must be judged. The `max` set, with up to 772
-  timeline entries a frame, has not been run.
+  before the frame began must be judged. At the `max` set, with up to 772
+  timeline entries a frame, `line_reset_short_lead0` passed at all four
+  offsets (964 s), and `line_reset_short` passed at 16 words, in runs by
+  hand on the RTL before the lockstep input crossing. Neither is in
+  `TOP_TESTS`, because `line_reset_short_lead0` took 964 s and
+  `line_reset_short` about 12 minutes an offset.
 - **Line words lost at a line reset.** The samples of the last 4 line
   cycles before a line reset may be emptied with the input FIFOs, the same
   ones at every port, so a frame start among them reaches the core and every
@@ -279,9 +287,54 @@ These weaknesses are known:
   fails the run. The top-level line reset tests reset only
   after `FRAME` shows the tick, which took 8 or 9 line words, so a boundary
   offset below that is not reached, and they place the reset in a quiet
-  window, so no report word lies among the lost ones. In a trial with a
+  window, so no report word lies among the lost ones. `line_reset_walk`
+  cuts bursts instead, with every report word at least 8 words before the
+  reset (see below). In a trial with a
   reset at word 0 before a boundary at word 1, the maps and report stamps
   that followed were those of a design that had not taken the tick.
+- **Line reset that cuts a walk, at the top level.** `line_reset_walk`
+  gives one ONU per port every allocation of the set up to the map's limit
+  (64 at `min`, 256 at `mid`, 512 at `max`) in one burst, and cuts that
+  burst's walk with line resets of exactly 16 line cycles inside the
+  payload of its first, third and fourth-last allocation, at port offsets
+  of 0, 1 and 16 words and map leads 0, 1 and 2. It checks the next frame's
+  judgement, `REPORTS` and `PAYLOAD` against the allocations before the cut,
+  and the records, maps and payload against the model. It passes on `min`
+  (`make test-top-line_reset_walk@min.1-vl`, 9 cuts, about 5 minutes here).
+  On `mid` the round at lead 0 passes, but at lead 1 a cut inside the first
+  allocation at word 76 of frame 7 finds pass 7 running (the next tick is an
+  overrun), and the maps of frame 9 that pass 7 builds grant ports 1 to 3
+  only their fixed 40 words where the model grants 80. A slot trace
+  (`ELD_TRACE_SLOTS`) at words 1,000 to 1,500 of frame 8 shows the report
+  slots of allocation 0 empty on every port and the state entries of ports
+  1 to 3 at age 1, so those passes found no report of frame 6, as in
+  `line_reset_short@mid.1` below. `line_reset_walk@mid.1` is therefore
+  listed in `KNOWN_FAILING`. At every cut the design forwarded 2 or 3 fewer
+  words of the cut allocation than came before the fall, within the 4 that
+  the specification lets the input FIFOs lose. Only the diagonal of offsets
+  and leads runs at `min`, whose one port takes one offset a lead. The
+  `max` set was run once by hand on the RTL before the lockstep input
+  crossing, one round a lead, and is not in `TOP_TESTS`, because a round
+  takes several minutes here and a whole run was not timed. The round at
+  lead 0 passed, and at lead 1 the first cut passed its checks after the
+  test waited a frame for a map that held all 512 allocations. At lead 2 the maps of frame 14 grant ports 1 to 7
+  their fixed 32 words where the model grants 48, the same pattern as on
+  `mid`.
+- **Line reset lengths in the tests.** Every line reset that the top-level
+  tests drive is now held for at least 16 line cycles, the specification's
+  minimum: exactly 16 for the short resets of `line_reset_short`,
+  `line_reset_short_lead0` and `line_reset_walk` and 26 core cycles for
+  `pass_overrun`. The short resets of those tests were 20 core cycles (about
+  13 line cycles) before, which is below the minimum, and were raised rather
+  than kept, since the tests check that the next frame is judged, which the
+  specification states only for resets of the minimum or longer. No
+  top-level test drives a shorter reset. With these lengths
+  `line_reset_short` passes on `min` and `line_reset_short_lead0` on `min`
+  and `mid`. `line_reset_short@mid.1` still fails at all four offsets, as
+  described above, although every port judges the first frame after each
+  reset. After a reset the tests compare maps as they arrive, because at
+  the `max` set the pass that the next tick finds running sends its maps
+  after the next frame's hook.
 - **Scrubber.** The rate is given and tested from an interval of 5 cycles
   in the unit tests, which run it on every table in isolation (`table_scrub`
   and `table_scrub_dba`). `scrub_traffic` runs it at the top level at the
