@@ -309,7 +309,11 @@ These weaknesses are known:
   slots of allocation 0 empty on every port and the state entries of ports
   1 to 3 at age 1, so those passes found no report of frame 6, as in
   `line_reset_short@mid.1` below. `line_reset_walk@mid.1` is therefore
-  listed in `KNOWN_FAILING`. At every cut the design forwarded 2 or 3 fewer
+  listed in `KNOWN_FAILING`. The specification now lets a report of frame
+  `F + 1` written before pass `F` reads the slot replace the report of
+  frame `F - 1`, with the allocations affected left open, while the model
+  reads the report of frame `F - 1`, so the model must follow that rule
+  before these runs can pass. At every cut the design forwarded 2 or 3 fewer
   words of the cut allocation than came before the fall, within the 4 that
   the specification lets the input FIFOs lose. Only the diagonal of offsets
   and leads runs at `min`, whose one port takes one offset a lead. The
