@@ -273,10 +273,9 @@ These weaknesses are known:
   silent loss in operation: a frame whose header reached the timeline
   before the frame began must be judged. At the `max` set, with up to 772
   timeline entries a frame, `line_reset_short_lead0` passed at all four
-  offsets (964 s), and `line_reset_short` passed at 16 words, in runs by
+  offsets (964 s), and so did `line_reset_short` (1,118 s), in runs by
   hand on the RTL before the lockstep input crossing. Neither is in
-  `TOP_TESTS`, because `line_reset_short_lead0` took 964 s and
-  `line_reset_short` about 12 minutes an offset.
+  `TOP_TESTS`, because each takes over 10 minutes here.
 - **Line words lost at a line reset.** The samples of the last 4 line
   cycles before a line reset may be emptied with the input FIFOs, the same
   ones at every port, so a frame start among them reaches the core and every
@@ -318,12 +317,13 @@ These weaknesses are known:
   the specification lets the input FIFOs lose. Only the diagonal of offsets
   and leads runs at `min`, whose one port takes one offset a lead. The
   `max` set was run once by hand on the RTL before the lockstep input
-  crossing, one round a lead, and is not in `TOP_TESTS`, because a round
-  takes several minutes here and a whole run was not timed. The round at
-  lead 0 passed, and at lead 1 the first cut passed its checks after the
-  test waited a frame for a map that held all 512 allocations. At lead 2 the maps of frame 14 grant ports 1 to 7
+  crossing, one round a lead, and is not in `TOP_TESTS`, because the rounds
+  at leads 1 and 2 took 245 s and 283 s here, so a whole run takes over 10
+  minutes. The rounds at leads 0 and 1 passed, the latter after waiting a
+  frame for a map that held all 512 allocations. At lead 2 the maps of frame 14 grant ports 1 to 7
   their fixed 32 words where the model grants 48, the same pattern as on
-  `mid`.
+  `mid`. That RTL did not yet keep a report of the next frame at the slot
+  clear, so the `max` runs must be repeated on the current RTL.
 - **Line reset lengths in the tests.** Every line reset that the top-level
   tests drive is now held for at least 16 line cycles, the specification's
   minimum: exactly 16 for the short resets of `line_reset_short`,
