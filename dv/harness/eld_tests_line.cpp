@@ -392,6 +392,7 @@ struct CutAllocation {
   int received = 0;
   std::vector<uint32_t> words;
   size_t beats_from = 0;
+  int delimiter = 0;
 };
 
 // Take the design's packet of the cut allocation. The samples of the last line words before the
@@ -514,6 +515,7 @@ void walk_cut(Harness& h, std::map<std::pair<int, uint32_t>, FrameCounts>& count
     }
     const MapBurst& burst = map->second.bursts[0];
     const int x = burst.delimiter_pos();
+    cut_allocs[p].delimiter = x;
     int d = 0;
     bool found = false;
     for (int q = std::max(0, x - 32); q <= x + 32 && !found; ++q)
@@ -565,6 +567,18 @@ void walk_cut(Harness& h, std::map<std::pair<int, uint32_t>, FrameCounts>& count
   totals.cuts++;
   for (int p = 0; p < h.params.ports; ++p) totals.lost_words += settle_cut_packet(h, p, cut_allocs[p]);
   h.relaxed_payload = false;
+
+  // The model leaves a burst that reaches into the last words before the reset undecided. The cut
+  // packets are settled above, and no report word or allocation end lies in those words, so clear
+  // the entry of each cut burst and no other.
+  for (int p = 0; p < h.params.ports; ++p) {
+    const std::string entry = port_frame(p, cut) + ": the burst with its delimiter at position " +
+                              std::to_string(cut_allocs[p].delimiter) + " lies in the last";
+    auto& undecided = h.model.undecided;
+    auto found = std::find_if(undecided.begin(), undecided.end(),
+                              [&](const std::string& text) { return text.compare(0, entry.size(), entry) == 0; });
+    if (found != undecided.end()) undecided.erase(found);
+  }
 
   // Only the allocations before the cut report, and the first frame after it reports whole
   // unless it was stale; every payload of both is forwarded, the cut one closed early
