@@ -369,10 +369,6 @@ module eld_sup_lane #(
       .wrec_limit        (wrec_limit),
       .wrec_frame        (wrec_frame),
       .fall_valid        (fall_valid),
-      // The timeline skips a cut frame as any other ended frame
-      /* verilator lint_off PINCONNECTEMPTY */
-      .cut_valid         (),
-      /* verilator lint_on PINCONNECTEMPTY */
       .fall_frame        (fall_frame)
   );
 

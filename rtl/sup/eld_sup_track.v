@@ -64,7 +64,6 @@ module eld_sup_track (
     output wire                    wrec_continued,
     output wire [    `ELD_POS_W:0] wrec_limit,
     output wire                    fall_valid,
-    output wire                    cut_valid,
     output wire [`ELD_FRAME_W-1:0] fall_frame
 );
 
@@ -507,7 +506,6 @@ module eld_sup_track (
   assign wrec_continued = rec_continued;
   assign wrec_limit = rec_limit;
   assign fall_valid = fall_valid_reg;
-  assign cut_valid = cut_valid_reg;
   assign fall_frame = cut_frame_reg;
 
 endmodule
