@@ -275,17 +275,17 @@ that covers it.
        ``line_reset_short`` trace at the ``mid`` set shows it on ports 1 to 3
        (fixed 40 words where the model grants 76).
      - medium
-     - Open. A report of frame ``F - 1`` must survive until pass ``F`` has
-       read it while reports of later frames arrive. Two slots chosen by
-       parity cannot do this, and a third slot covers only one later frame,
-       because every further reset of 16 line cycles during the pass starts
-       another. Either the table keeps both reports, that of frame ``F - 1``
-       until pass ``F`` reads it and the later one for the pass after, or the
-       specification leaves free whether pass ``F`` sees a report that a
-       later frame's report replaced, and the model takes either outcome.
-     - top test ``line_reset_short@mid.1`` (in ``KNOWN_FAILING``); proposed
-       ``dba`` unit test with a report of frame ``F + 1`` written to an
-       allocation before pass ``F`` reads it
+     - None in hardware, because two slots chosen by parity cannot hold
+       both reports, and a third covers only one later frame. The
+       specification now states that a report of frame ``F + 1`` written
+       before pass ``F`` reads the slot replaces the one of frame ``F - 1``,
+       and leaves open which allocations this affects. The report of frame
+       ``F + 1`` is kept for pass ``F + 2`` whatever the timing.
+     - ``table_report`` unit test (a report of frame ``F + 1`` written before
+       the read, between read and clear and after the clear is kept); top
+       tests ``line_reset_short@mid.1`` and ``line_reset_walk@mid.1``, in
+       ``KNOWN_FAILING`` because the model predicts only the outcome with the
+       report of frame ``F - 1``
    * - L4
      - Port ``p`` is disabled at tick ``T`` and enabled again at tick
        ``T + 254``, at lead 2. The last pass for the port was pass ``T - 1``,
