@@ -100,7 +100,7 @@ accounting.
 | Rogue transmitter flagged (CRI), worst of 10 | within 2 frames | 1.931 frames | `make test-top-rogue@max.1-vl` |
 | Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | met: +98.4 ps on `clk`, +1,280.8 ps on `line_clk` | `make synth` |
 | Cell area, full build | none given | 306,699 µm², 354,320 cells | `make synth` |
-| Layout of `eld_top`, min set (1 port, 32 ONUs, 64 allocations; 136,944 cells, 47 SRAM macros), ASAP7 | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC | met: all 155,030 nets routed, 0 router DRC violations; with extracted parasitics, worst setup +494.1 ps (`clk`, WC) and worst hold +11.1 ps (`clk`, BC), no negative slack on either clock at either corner | `make pnr` |
+| Layout of `eld_top`, min set (1 port, 32 ONUs, 64 allocations; 140,047 cells, 47 SRAM macros), ASAP7 | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC | met: all 158,500 nets routed, 0 router DRC violations; with extracted parasitics, worst setup +393.9 ps (`clk`, WC) and worst hold +15.1 ps (`clk`, BC), no negative slack on either clock at either corner | `make pnr` |
 | Routed netlist of the min set equal to its RTL | proved | proved equivalent (exit 0) on the final netlist (`6_final.v`), 47 SRAM macros compared at their pins | `make pnr-eq` |
 | Synthesized netlist of the min set, `one_port` test under the harness | pass | pass (8 maps, 512 packets and 20,229 beats compared) | `make gates-test` |
 | Netlist of the min set from unknown state through reset | every control output known | known from 16 core cycles after release, checked for 64 cycles | `make gates-reset` |
@@ -111,9 +111,8 @@ accounting.
 The synthesis figures are estimates from the synthesis tool's own timing. The
 layout is of the min set only (see the known issues), and its slack figures
 are from the flow's extracted parasitics. The full-size synthesis was taken
-on the RTL as it stands. The layout, equivalence and gate-level figures were
-taken on a min-set netlist of 136,944 cells, before the tracker registered its
-record head, and have not been taken again since.
+on the RTL as it stands, and so were the layout, equivalence and gate-level
+figures, on a min-set netlist of 140,047 cells.
 
 ## Known issues
 
@@ -144,7 +143,7 @@ These weaknesses are known:
   column or within 2 nm of it. With the same 10 um at 25% and the macros
   moved, `make pnr` leaves no violation. The move follows the platform's track
   grids and the macros' pin geometry, so it must be checked again with a new
-  macro or track grid. The worst hold slack, at BC, is +9.2 ps.
+  macro or track grid. The worst hold slack, at BC, is +15.1 ps.
 - **Core clock margin at full size.** `make synth` meets the core clock by
   98.4 ps at the slow corner. Before the tracker registered its record head,
   the worst path started at the timeline reader's record select
