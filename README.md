@@ -104,8 +104,8 @@ accounting.
 | Routed netlist of the min set equal to its RTL | proved | proved equivalent (exit 0) on the final netlist (`6_final.v`), 47 SRAM macros compared at their pins | `make pnr-eq` |
 | Synthesized netlist of the min set, `one_port` test under the harness | pass | pass (8 maps, 512 packets and 20,229 beats compared) | `make gates-test` |
 | Netlist of the min set from unknown state through reset | every control output known | known from 16 core cycles after release, checked for 64 cycles | `make gates-reset` |
-| Line and branch coverage of the RTL | at least 90% each | 98.4% of 2,124 line points, 98.1% of 1,771 branch points; all 31 cover points of the test plan hit | `make coverage` |
-| Mutants killed or proved equivalent | 30, at most 2 waived | 25 killed, 4 proved equivalent, 1 waived (two rows removed with their lines, and their replacements drawn) | `make mutants` |
+| Line and branch coverage of the RTL | at least 90% each | 98.4% of 2,143 line points, 98.1% of 1,787 branch points; all 31 cover points of the test plan hit | `make coverage` |
+| Mutants killed or proved equivalent | 30, at most 2 waived | 29 killed, 4 proved equivalent, 1 waived of 34 rows (two rows removed with their lines and replaced, four drawn on the report slot clear) | `make mutants` |
 | Formal proofs (map layout, error record, asynchronous FIFO), unbounded | pass | 3 of 3 proved, 3 of 3 cover tasks reached | `make formal` |
 
 The synthesis figures are estimates from the synthesis tool's own timing. The
@@ -290,10 +290,14 @@ These weaknesses are known:
   made from the ports, and the scrubber's corrections, its UE records and
   its cancelled write-backs are tested in the unit tests only.
 - **Mutants.** One mutant is waived (see `dv/mutants/table.csv`).
-- **CI time.** The latest full `.ci/run` took 4,771 s on 8 cores, with a
-  separate coverage run of three jobs beside it for most of that time,
-  against an aim of half an hour. The nine harness builds (three sets under
-  Verilator, under the simulator and with coverage) take the first half hour
-  before any top-level test starts. `make ci` is stopped after 6,600 s.
+- **CI time.** The latest full `.ci/run` took 4,070 s on 8 cores, with the
+  layout, equivalence and synthesis runs beside it for its first half hour,
+  against an aim of half an hour. In that run every target passed except
+  `make coverage`, whose exclusion of the map builder's default arm named a
+  line that the format had moved; with the line mended, `make coverage` was
+  run again alone (see the results table). The nine harness builds (three
+  sets under Verilator, under the simulator and with coverage) take the
+  first half hour before any top-level test starts. `make ci` is stopped
+  after 6,600 s.
 - **Open readings of the specification** are listed in
   [doc/verification.rst](doc/verification.rst).
