@@ -8,9 +8,14 @@ EQUIVALENCE := eqcheck
 # Tools that CI needs on PATH
 TEAM_TOOLS := $(SIMULATOR) $(SYNTHESIZER)
 
-# Unit testbench, compiled and run at once, from a random two-state start
+# Unit testbench, compiled and run at once, from a random two-state start, ended
+# by its first error as under Verilator
 # $(call SIM_RUN,file list,top,seed)
-SIM_RUN = $(SIMULATOR) sim -F $(1) --top $(2) --seed $(3) --two-state=random:$(3)
+SIM_RUN = $(SIMULATOR) sim -F $(1) --top $(2) --seed $(3) --two-state=random:$(3) --stop-after-errors 1
+
+# Elaboration of a unit testbench alone, the build step of a mutant's run
+# $(call SIM_ELAB,file list,top)
+SIM_ELAB = $(SIMULATOR) elab -F $(1) --top $(2)
 
 # Harness build through the simulator, which takes Verilator's options
 SIM_VERILATE = $(SIMULATOR) verilate
