@@ -129,28 +129,34 @@ TOP_TESTS += faults@mid.2
 TOP_TESTS += sla_64@mid.2
 TOP_TESTS += stamped_reports@mid.2
 TOP_TESTS += report_faults@mid.2
-TOP_TESTS += one_port@max.1
 TOP_TESTS += all_ports@max.1
 TOP_TESTS += latency@max.1
 TOP_TESTS += pass_cycles@max.1
-TOP_TESTS += resets@max.1
 TOP_TESTS += sla_64@max.1
 TOP_TESTS += faults@max.1
 TOP_TESTS += rogue@max.1
-TOP_TESTS += stamped_reports@max.1
-TOP_TESTS += min_grant_burst@max.1
-TOP_TESTS += drift_all_onus@max.1
-TOP_TESTS += port_disable@max.1
-TOP_TESTS += table_errors@max.1
-TOP_TESTS += sla_uncorrectable@max.1
-TOP_TESTS += map_lead@max.1
-TOP_TESTS += report_faults@max.1
-TOP_TESTS += ranging@max.1
-TOP_TESTS += drift_full_load@max.1
 TOP_TESTS += sla_mixed@max.1
-TOP_TESTS += fec_corrected@max.1
-TOP_TESTS += rogue_stays_on@max.1
-TOP_TESTS += map_lead_held@max.1
+# Runs of make regress only, outside CI: the max-set runs that measure no target
+# of the requirements. make regress runs these and every test of make test.
+REGRESS_TESTS += one_port@max.1
+REGRESS_TESTS += resets@max.1
+REGRESS_TESTS += stamped_reports@max.1
+REGRESS_TESTS += min_grant_burst@max.1
+REGRESS_TESTS += drift_all_onus@max.1
+REGRESS_TESTS += port_disable@max.1
+REGRESS_TESTS += table_errors@max.1
+REGRESS_TESTS += sla_uncorrectable@max.1
+REGRESS_TESTS += map_lead@max.1
+REGRESS_TESTS += report_faults@max.1
+REGRESS_TESTS += ranging@max.1
+REGRESS_TESTS += drift_full_load@max.1
+REGRESS_TESTS += fec_corrected@max.1
+REGRESS_TESTS += rogue_stays_on@max.1
+REGRESS_TESTS += map_lead_held@max.1
+REGRESS_TESTS += line_reset_short@max.1
+REGRESS_TESTS += line_reset_short_lead0@max.1
+REGRESS_TESTS += line_reset_walk@max.1
+
 TOP_TESTS_SIM += one_port@min.1
 TOP_TESTS_SIM += resets@min.1
 TOP_TESTS_SIM += axil_rules@min.1
@@ -177,9 +183,16 @@ ELAB_BLACKBOXES :=
 DEFAULT_SEED := 1
 TEST_TIMEOUT ?= 1800
 VL_FLAGS := --assert --x-assign unique --x-initial unique -Wno-fatal
-UNIT_BUILD_JOBS ?= 2
-HARNESS_BUILD_JOBS ?= 4
 VL_RUN_ARGS = +verilator+rand+reset+2 +verilator+seed+$(1)
+
+# Verilator builds compile under this make's own job slots, through a compiler
+# cache in the build folder where ccache is installed. Unit testbenches run for
+# seconds, so their C++ is compiled without optimization.
+CCACHE := $(shell command -v ccache 2> /dev/null)
+export CCACHE_DIR := $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+VL_MAKE = $(MAKE) --no-print-directory -C $(1) -f $(2).mk $(if $(CCACHE),OBJCACHE=ccache)
+UNIT_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 # Synthesis libraries: ASAP7 slow corner, macros last
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
@@ -212,7 +225,7 @@ top_set = $(word 2,$(subst @, ,$(basename $(1))))
 .DEFAULT_GOAL := help
 .SECONDEXPANSION:
 
-.PHONY: help ci lint elab test coverage synth check-tools clean
+.PHONY: help ci lint elab test regress coverage synth check-tools clean
 
 help:
 	@echo "Targets:"
@@ -220,6 +233,7 @@ help:
 	@echo "               Verible's default format on the RTL"
 	@echo "  elab         synthesis tool's elaboration check of the full build"
 	@echo "  test         unit and top-level tests under both simulators"
+	@echo "  regress      every test of make test and the max-set runs outside CI"
 	@echo "  ci           lint, test, elab, coverage, formal and mutants"
 	@echo "  coverage     line and branch coverage of the RTL over the unit and top-level tests"
 	@echo "  formal       SymbiYosys proofs and covers in dv/formal"
@@ -235,7 +249,25 @@ help:
 	@echo "  clean        remove $(BUILD)/"
 	@echo "Single tests: test-unit-<entry>-sim, test-unit-<entry>-vl, test-top-<entry>-sim, test-top-<entry>-vl"
 
-ci: lint test elab coverage formal mutants
+# Every step in one make, so that each test runs once for the test and coverage
+# reports alike, with the harness builds and the longest runs started first
+HARNESS_USED = $(sort $(foreach t,$(TOP_TESTS),$(BUILD)/harness/$(call top_set,$(t))-vl/eld_harness) \
+	$(foreach t,$(TOP_TESTS_SIM),$(BUILD)/harness/$(call top_set,$(t))-sim/eld_harness))
+CI_GOALS = $(HARNESS_USED) \
+	$(addprefix test-,$(foreach set,max mid min,$(foreach id,$(TOP_IDS),$(if $(findstring @$(set).,$(id)),$(id))))) \
+	lint elab formal mutants test-all $(COV)/reference.dat
+
+ci:
+	@rm -rf $(RESULTS)
+	@mkdir -p $(COV)
+	@touch $(COV)/started
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k $(CI_GOALS) || status=1; \
+	$(MAKE) --no-print-directory test-report || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
+	echo "make ci took $$(( $$(date +%s) - start )) s on $(JOBS) jobs"; \
+	if [ $$status -ne 0 ]; then echo "make ci: FAILED"; exit 1; fi; \
+	echo "make ci: passed"
 
 clean:
 	rm -rf $(BUILD)
@@ -335,61 +367,104 @@ UNIT_IDS := $(foreach t,$(UNIT_TESTS),unit-$(t)-sim unit-$(t)-vl)
 TOP_IDS := $(foreach t,$(TOP_TESTS),top-$(t)-vl) $(foreach t,$(TOP_TESTS_SIM),top-$(t)-sim)
 MODEL_IDS := $(addprefix model-,$(MODEL_TESTS))
 TEST_IDS := $(MODEL_IDS) $(UNIT_IDS) $(TOP_IDS)
+REGRESS_IDS := $(TEST_IDS) $(foreach t,$(REGRESS_TESTS),top-$(t)-vl)
 RESULTS := $(BUILD)/test/results
+COV := $(BUILD)/coverage
 
-# Run one test, then record and print its result; only an unlisted failure fails
-# $(call run_test,id,command)
+# Processor time of each run, where the time command is installed
+TIME_CMD := $(wildcard /usr/bin/time)
+
+# Run one test, then record and print its result; only an unlisted failure fails.
+# A run given a coverage file keeps it only when it passes.
+# $(call run_test,id,command[,coverage file])
 define run_test
-	@mkdir -p $(RESULTS)
+	@mkdir -p $(RESULTS) $(COV)
 	@echo "  run   $(1)"
-	@log=$(BUILD)/test/$(1).log; start=$$(date +%s); \
-	timeout $(TEST_TIMEOUT) $(2) > $$log 2>&1; status=$$?; \
+	@log=$(BUILD)/test/$(1).log; start=$$(date +%s); $(if $(3),rm -f $(3);) rm -f $(RESULTS)/$(1).cpu; \
+	$(if $(TIME_CMD),$(TIME_CMD) -q -f '%U %S' -o $(RESULTS)/$(1).cpu) \
+	timeout $(TEST_TIMEOUT) $(2) $(if $(3),+verilator+coverage+file+$(3)) > $$log 2>&1; status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
+	cpu=$$(awk '{ printf "%d", $$1 + $$2 }' $(RESULTS)/$(1).cpu 2> /dev/null); \
 	known=$(if $(filter $(KNOWN_FAILING),$(1)),yes,no); \
 	if [ $$status -eq 0 ] && grep -q "TEST PASSED" $$log; then \
 	  result=PASS; [ $$known = no ] || result="PASS, listed in KNOWN_FAILING"; \
 	else \
+	  $(if $(3),rm -f $(3);) \
 	  why="exit $$status"; [ $$status -ne 124 ] || why="timed out after $(TEST_TIMEOUT) s"; \
 	  [ $$status -ne 0 ] || why="no TEST PASSED"; \
 	  result="FAIL ($$why)"; [ $$known = no ] || result="known failure ($$why)"; \
 	fi; \
 	echo "$$result" > $(RESULTS)/$(1); \
+	echo "$$seconds" > $(RESULTS)/$(1).seconds; \
 	case $$result in \
 	  FAIL*) tail -n 20 $$log; echo "  $$result  $(1), see $$log"; exit 1;; \
-	  *) echo "  $$result  $(1) ($$seconds s)";; \
+	  *) echo "  $$result  $(1) ($$seconds s$${cpu:+, $$cpu s of processor time})";; \
 	esac
 endef
 
+# Print the result of every test of a list; a failure or a test not run fails
+# $(call test_summary,ids,target)
+define test_summary
+	@echo "Test summary:"; \
+	passed=0; failed=0; known=0; \
+	for id in $(1); do \
+	  result="$$(cat $(RESULTS)/$$id 2>/dev/null || echo 'NOT RUN')"; \
+	  printf '  %-48s %s\n' "$$id" "$$result"; \
+	  case "$$result" in \
+	    PASS*) passed=$$((passed + 1));; \
+	    known*) known=$$((known + 1));; \
+	    *) failed=$$((failed + 1));; \
+	  esac; \
+	done; \
+	echo "  $$passed passed, $$failed failed, $$known listed in KNOWN_FAILING"; \
+	if [ $$failed -ne 0 ]; then echo "make $(2): FAILED"; exit 1; fi; \
+	echo "make $(2): passed"
+endef
+
+.PHONY: test-all test-report regress regress-all
+
 test:
 	@rm -rf $(RESULTS)
-	@$(MAKE) --no-print-directory -k test-all; status=$$?; \
-	echo "Test summary:"; \
-	for id in $(TEST_IDS); do \
-	  printf '  %-48s %s\n' "$$id" "$$(cat $(RESULTS)/$$id 2>/dev/null || echo 'NOT RUN')"; \
-	done; \
-	if [ $$status -ne 0 ]; then echo "make test: FAILED"; exit 1; fi; \
-	echo "make test: passed"
+	@$(MAKE) --no-print-directory -k test-all || true
+	@$(MAKE) --no-print-directory test-report
 
-.PHONY: test-all
 test-all: $(addprefix test-,$(TEST_IDS))
+
+test-report:
+	$(call test_summary,$(TEST_IDS),test)
+
+# Every test of the project, the runs that CI leaves out among them
+regress:
+	@rm -rf $(RESULTS)
+	@$(MAKE) --no-print-directory -k regress-all || true
+	$(call test_summary,$(REGRESS_IDS),regress)
+
+regress-all: $(addprefix test-,$(REGRESS_IDS))
 
 UNIT_SIM := $(patsubst %,test-unit-%-sim,$(UNIT_TESTS))
 UNIT_VL := $(patsubst %,test-unit-%-vl,$(UNIT_TESTS))
 TOP_SIM := $(patsubst %,test-top-%-sim,$(TOP_TESTS_SIM))
-TOP_VL := $(patsubst %,test-top-%-vl,$(TOP_TESTS))
+TOP_VL := $(patsubst %,test-top-%-vl,$(sort $(TOP_TESTS) $(REGRESS_TESTS)))
 .PHONY: $(UNIT_SIM) $(UNIT_VL) $(TOP_SIM) $(TOP_VL)
 
 $(UNIT_SIM): test-unit-%-sim:
 	$(call run_test,unit-$*-sim,$(call SIM_RUN,dv/unit/$(call test_name,$*)/tb.f,tb_$(call test_name,$*),$(call test_seed,$*)))
 
+# Elaborate a unit testbench under the simulator without running it
+UNIT_ELAB := $(patsubst %,elab-unit-%-sim,$(UNIT_NAMES))
+.PHONY: $(UNIT_ELAB)
+$(UNIT_ELAB): elab-unit-%-sim:
+	$(call logged,$(BUILD)/unit/$*/sim/elab.log,elaborate tb_$* with the simulator,\
+	$(call SIM_ELAB,dv/unit/$*/tb.f,tb_$*))
+
 $(UNIT_VL): test-unit-%-vl: $$(BUILD)/unit/$$(call test_name,$$*)/vl/sim
-	$(call run_test,unit-$*-vl,$< $(call VL_RUN_ARGS,$(call test_seed,$*)))
+	$(call run_test,unit-$*-vl,$< $(call VL_RUN_ARGS,$(call test_seed,$*)),$(COV)/unit-$*-vl.dat)
 
 $(TOP_SIM): test-top-%-sim: $$(BUILD)/harness/$$(call top_set,$$*)-sim/eld_harness
 	$(call run_test,top-$*-sim,$< +test=$(call top_name,$*) +seed=$(call test_seed,$*) $(call VL_RUN_ARGS,$(call test_seed,$*)))
 
 $(TOP_VL): test-top-%-vl: $$(BUILD)/harness/$$(call top_set,$$*)-vl/eld_harness
-	$(call run_test,top-$*-vl,$< +test=$(call top_name,$*) +seed=$(call test_seed,$*) $(call VL_RUN_ARGS,$(call test_seed,$*)))
+	$(call run_test,top-$*-vl,$< +test=$(call top_name,$*) +seed=$(call test_seed,$*) $(call VL_RUN_ARGS,$(call test_seed,$*)),$(if $(HARNESS_COV_$(call top_set,$*)),$(COV)/top-$*-vl.dat))
 
 .PHONY: $(addprefix test-,$(MODEL_IDS))
 test-model-model_tests: $(BUILD)/model/model_tests
@@ -411,21 +486,26 @@ $(BUILD)/model/model_loop: $(MODEL_SRCS) dv/harness/model_loop.cpp dv/harness/on
 	@$(CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SRCS) dv/harness/model_loop.cpp dv/harness/onu_population.cpp \
 	  > $@.log 2>&1 || { cat $@.log; rm -f $@; }
 
+# Coverage instrumentation of the unit testbenches and the min harness, whose
+# runs under Verilator are the coverage runs as well
+COV_FLAGS := --coverage-line --coverage-user
+HARNESS_COV_min := $(COV_FLAGS)
+
 # A build that fails leaves no binary, so its tests fail and the others still run
 UNIT_BINS := $(foreach n,$(UNIT_NAMES),$(BUILD)/unit/$(n)/vl/sim)
 $(UNIT_BINS): $(BUILD)/unit/%/vl/sim: $(SOURCES)
 	@mkdir -p $(dir $@)
 	@echo "  build tb_$* with Verilator"
 	@rm -f $@
-	@$(VERILATOR) --binary --timing $(VL_FLAGS) --build-jobs $(UNIT_BUILD_JOBS) --Mdir $(dir $@) -o sim \
-	  -F dv/unit/$*/tb.f --top-module tb_$* > $(dir $@)build.log 2>&1 \
-	  || echo "  build of tb_$* failed, see $(dir $@)build.log"
+	+@{ $(VERILATOR) --cc --exe --main --timing $(VL_FLAGS) $(COV_FLAGS) --Mdir $(dir $@) -o sim \
+	  -F dv/unit/$*/tb.f --top-module tb_$* && $(call VL_MAKE,$(dir $@),Vtb_$*) $(UNIT_OPT); } \
+	  > $(dir $@)build.log 2>&1 || echo "  build of tb_$* failed, see $(dir $@)build.log"
 
 MODEL_CXXFLAGS := -O2 -std=c++17 -Wall -Idv/model -Idv/harness
 
 # Verilator options of one parameter set
 # $(call harness_flags,set)
-harness_flags = --cc --exe --build $(VL_FLAGS) --build-jobs $(HARNESS_BUILD_JOBS) --top-module $(TOP) \
+harness_flags = --cc --exe $(VL_FLAGS) --top-module $(TOP) \
 	-F $(TOP_F) -F $(MACRO_F) -F $(CHECKERS_F) -o eld_harness \
 	-GNUM_PORTS=$(word 1,$(HARNESS_PARAMS_$(1))) -GONUS_PER_PORT=$(word 2,$(HARNESS_PARAMS_$(1))) \
 	-GALLOCS_PER_PORT=$(word 3,$(HARNESS_PARAMS_$(1))) \
@@ -440,94 +520,84 @@ $(HARNESS_VL): $(BUILD)/harness/%-vl/eld_harness: $(SOURCES)
 	@mkdir -p $(dir $@)
 	@echo "  build the $* harness with Verilator"
 	@rm -f $@
-	@$(VERILATOR) $(call harness_flags,$*) --Mdir $(dir $@) $(HARNESS_SRCS) > $(dir $@)build.log 2>&1 \
+	+@{ $(VERILATOR) $(call harness_flags,$*) $(HARNESS_COV_$*) --Mdir $(dir $@) $(HARNESS_SRCS) \
+	  && $(call VL_MAKE,$(dir $@),V$(TOP)); } > $(dir $@)build.log 2>&1 \
 	  || echo "  harness build failed, see $(dir $@)build.log"
 
 $(HARNESS_SIM): $(BUILD)/harness/%-sim/eld_harness: $(SOURCES)
 	@mkdir -p $(dir $@)
 	@echo "  build the $* harness with the simulator"
 	@rm -f $@
-	@$(SIM_VERILATE) $(call harness_flags,$*) --Mdir $(dir $@) $(HARNESS_SRCS) > $(dir $@)build.log 2>&1 \
+	+@{ $(SIM_VERILATE) $(call harness_flags,$*) --Mdir $(dir $@) $(HARNESS_SRCS) \
+	  && $(call VL_MAKE,$(dir $@),V$(TOP)); } > $(dir $@)build.log 2>&1 \
 	  || echo "  harness build failed, see $(dir $@)build.log"
 
 # Coverage
 
-COV := $(BUILD)/coverage
-COV_FLAGS := --coverage-line --coverage-user
 COV_MIN := 90
 COV_EXCLUSIONS := dv/coverage/exclusions
 VERILATOR_COVERAGE ?= verilator_coverage
 
-# Top-level entries run with coverage: the min ones, because a mid or max harness built
-# with coverage added one branch and no cover point for a build longer than the runs
-# Known failures, unit and top-level, are left out, because a failed run leaves no coverage file
+# Top-level entries counted for coverage: those of the min set, the one harness
+# built with coverage, because a mid or max harness built with coverage added one
+# branch and no cover point for a build longer than the runs. Known failures,
+# unit and top-level, are left out, because a failed run leaves no coverage file.
 COV_TOP_TESTS := $(foreach t,$(TOP_TESTS),$(if $(filter min,$(call top_set,$(t))),\
 	$(if $(filter top-$(t)-vl,$(KNOWN_FAILING)),,$(t))))
 
 COV_UNIT_TESTS := $(foreach t,$(UNIT_TESTS),$(if $(filter $(KNOWN_FAILING),unit-$(t)-vl),,$(t)))
 
-COV_DATS := $(patsubst %,$(COV)/unit-%.dat,$(COV_UNIT_TESTS)) $(patsubst %,$(COV)/top-%.dat,$(COV_TOP_TESTS))
+COV_IDS := $(patsubst %,unit-%-vl,$(COV_UNIT_TESTS)) $(patsubst %,top-%-vl,$(COV_TOP_TESTS))
+COV_DATS := $(patsubst %,$(COV)/%.dat,$(COV_IDS))
 
 # The coverage scripts do not go into any build
 COV_SOURCES := $(filter-out dv/coverage/%,$(SOURCES))
 
-# Every build and run is tried, and any that fails fails the target before the summary.
-# Both checks run, so that one failing still shows the other's figures.
-coverage: $(COV_EXCLUSIONS)
+.PHONY: coverage-runs coverage-report
+
+# The coverage runs are the Verilator runs of make test, so make ci runs each once
+coverage:
 	@mkdir -p $(COV)
-	@rm -f $(COV)/summary.txt $(COV)/cover_points.txt
 	@touch $(COV)/started
-	@$(MAKE) --no-print-directory -k $(COV)/merged.dat || { echo "make coverage: FAILED"; exit 1; }
-	@# Refuse figures merged from builds of different RTL
+	@$(MAKE) --no-print-directory -k coverage-runs || true
+	@$(MAKE) --no-print-directory coverage-report
+
+coverage-runs: $(COV)/reference.dat $(addprefix test-,$(COV_IDS))
+
+# Every run must have left its coverage file, and the RTL must not have changed
+# since the runs started. Both checks run, so that one failing still shows the
+# other's figures.
+coverage-report: $(COV_EXCLUSIONS)
+	@rm -f $(COV)/summary.txt $(COV)/cover_points.txt $(COV)/merged.dat
+	@missing=0; for file in $(COV)/reference.dat $(COV_DATS); do \
+	  [ -s $$file ] || { echo "  no coverage file $$file"; missing=1; }; \
+	done; \
+	[ $$missing -eq 0 ] || { echo "make coverage: FAILED"; exit 1; }
+	@[ -f $(COV)/started ] || { echo "no start stamp in $(COV)"; echo "make coverage: FAILED"; exit 1; }
 	@changed="$$(find $(filter rtl/%,$(COV_SOURCES)) -newer $(COV)/started 2> /dev/null)"; \
 	if [ -n "$$changed" ]; then echo "RTL changed during the run:" $$changed; \
 	  echo "make coverage: FAILED"; exit 1; fi
+	$(call logged,$(COV)/merge.log,merge $(words $(COV_DATS) reference) coverage files,\
+	$(VERILATOR_COVERAGE) --write $(COV)/merged.dat $(COV)/reference.dat $(COV_DATS))
 	@$(VERILATOR_COVERAGE) --annotate $(COV)/annotated --annotate-min 1 $(COV)/merged.dat > /dev/null
 	@status=0; \
 	python3 dv/coverage/summary.py $(COV)/merged.dat --exclusions $(COV_EXCLUSIONS) --macros $(MACRO_F) \
 	  --minimum $(COV_MIN) --out $(COV)/summary.txt || status=1; \
 	python3 dv/coverage/cover_points.py --specification doc/interface.rst --out $(COV)/cover_points.txt \
-	  $(patsubst %,$(COV)/top-%.log,$(COV_TOP_TESTS)) || status=1; \
+	  $(patsubst %,$(BUILD)/test/top-%-vl.log,$(COV_TOP_TESTS)) || status=1; \
 	if [ $$status -ne 0 ]; then echo "make coverage: FAILED"; exit 1; fi; \
 	echo "make coverage: passed"
-
-.PHONY: $(COV)/merged.dat
-$(COV)/merged.dat: $(COV)/reference.dat $(COV_DATS)
-	$(call logged,$(COV)/merge.log,merge $(words $^) coverage files,$(VERILATOR_COVERAGE) --write $@ $^)
-
-# Run one test with coverage; a failed run leaves no coverage file
-# $(call cov_run,id,command)
-define cov_run
-	@echo "  run   $(1) with coverage"
-	@rm -f $@
-	@timeout $(TEST_TIMEOUT) $(2) +verilator+coverage+file+$@ > $(COV)/$(1).log 2>&1 \
-	  && grep -q "TEST PASSED" $(COV)/$(1).log && [ -s $@ ] \
-	  || { rm -f $@; tail -n 20 $(COV)/$(1).log; echo "FAILED: $(1), see $(COV)/$(1).log"; exit 1; }
-endef
-
-$(COV)/unit-%.dat: $$(COV)/unit/$$(call test_name,$$*)/sim
-	$(call cov_run,unit-$*,$< $(call VL_RUN_ARGS,$(call test_seed,$*)))
-
-$(COV)/top-%.dat: $$(COV)/harness/$$(call top_set,$$*)/eld_harness
-	$(call cov_run,top-$*,$< +test=$(call top_name,$*) +seed=$(call test_seed,$*) $(call VL_RUN_ARGS,$(call test_seed,$*)))
-
-$(COV)/unit/%/sim: $(COV_SOURCES)
-	$(call logged,$(dir $@)build.log,build tb_$* with coverage,\
-	$(VERILATOR) --binary --timing $(VL_FLAGS) $(COV_FLAGS) --build-jobs $(UNIT_BUILD_JOBS) \
-	--Mdir $(dir $@) -o sim -F dv/unit/$*/tb.f --top-module tb_$*)
-
-$(foreach s,$(HARNESS_SETS),$(COV)/harness/$(s)/eld_harness): $(COV)/harness/%/eld_harness: $(COV_SOURCES)
-	$(call logged,$(dir $@)build.log,build the $* harness with coverage,\
-	$(VERILATOR) $(call harness_flags,$*) $(COV_FLAGS) --Mdir $(dir $@) $(HARNESS_SRCS))
 
 # Every point of every module in rtl/ with a count of zero, so that code no test reaches
 # counts as missed. The modules that nothing instantiates all become tops. The counts are
 # cleared because the run at time 0 settles the combinational blocks.
 $(COV)/reference.dat: $(COV_SOURCES)
-	$(call logged,$(COV)/reference/build.log,build every RTL module with coverage,\
-	$(VERILATOR) --binary -Wno-fatal -Wno-MULTITOP $(COV_FLAGS) --build-jobs $(JOBS) \
-	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" --Mdir $(COV)/reference -o reference \
-	+incdir+rtl/include +incdir+rtl/common $(shell find rtl -name '*.v'))
+	@mkdir -p $(COV)/reference
+	@echo "  build every RTL module with coverage"
+	+@{ $(VERILATOR) --cc --exe --main -Wno-fatal -Wno-MULTITOP $(COV_FLAGS) --Mdir $(COV)/reference \
+	  --prefix Vreference -o reference +incdir+rtl/include +incdir+rtl/common $(shell find rtl -name '*.v') \
+	  && $(call VL_MAKE,$(COV)/reference,Vreference) $(UNIT_OPT); } > $(COV)/reference/build.log 2>&1 \
+	  || { tail -n 40 $(COV)/reference/build.log; echo "FAILED: coverage reference build"; exit 1; }
 	$(call logged,$(COV)/reference/run.log,write the reference points,\
 	$(COV)/reference/reference +verilator+coverage+file+$(COV)/reference/run.dat)
 	@sed -E "s/' [0-9]+$$/' 0/" $(COV)/reference/run.dat > $@

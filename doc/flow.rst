@@ -30,8 +30,13 @@ Targets
      - Every unit test and top-level test under the simulator and under
        Verilator
      - ``build/test/``, ``build/unit/``, ``build/harness/``
+   * - ``make regress``
+     - Every test of ``make test`` and the runs of ``REGRESS_TESTS``, which
+       CI leaves out, outside CI
+     - as above
    * - ``make ci``
      - ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants``
+       in one make, each test run once
      - as above
    * - ``make coverage``
      - Line and branch coverage of the RTL over the unit tests and a chosen
@@ -69,7 +74,21 @@ Targets
      -
 
 CI runs ``.ci/run``, which installs the Debian packages that the flow needs,
-checks the tools, and runs ``make -k ci`` from an empty home folder.
+checks the tools, and runs ``make -k ci`` from an empty home folder with as
+many jobs as the machine has cores.
+
+``make ci`` runs every step in one make, so that each test runs once and serves
+both the test summary and the coverage figures. It starts the harness builds
+and the top-level runs of the ``max`` set first, because they are the longest.
+Every Verilator build compiles its C++ in the job slots of that make, through
+ccache with its cache in ``build/ccache`` where ccache is installed, so that
+the Verilator runtime is compiled once for all builds. The unit testbenches are
+compiled without optimization, because they run for seconds.
+
+A release must also pass ``make regress``, which runs every test of the
+project: those of ``make test`` and the runs of ``REGRESS_TESTS``, the
+``max``-set runs that measure no target of the requirements. No test is left
+out of both.
 
 Lint
 ----
@@ -122,10 +141,12 @@ Tests
 
 A unit test lives in ``dv/unit/<name>/`` with its top ``tb_<name>`` and its
 file list ``tb.f``. It is compiled and run by the simulator, and built by
-Verilator with ``--binary --timing --assert`` and run with a random initial
-state. A top-level test is a run of the C++ harness, which is built once with
-Verilator and once with the simulator from ``dv/harness/*.cpp`` and
-``dv/model/*.cpp`` around ``eld_top`` with its bound checkers. Each run is
+Verilator with ``--main --timing --assert`` and line and branch coverage and run
+with a random initial state. A top-level test is a run of the C++ harness,
+which is built with Verilator for each parameter set that a test names, and
+with the simulator for the ``min`` set, from ``dv/harness/*.cpp`` and
+``dv/model/*.cpp`` around ``eld_top`` with its bound checkers. The ``min``
+harness of Verilator is built with coverage. Each run is
 started as follows, where ``NAME`` and ``SEED`` come from the test's entry::
 
    eld_harness +test=NAME +seed=SEED +verilator+rand+reset+2 +verilator+seed+SEED
@@ -144,13 +165,15 @@ line:
    TOP_TESTS += one_port@mid.3
 
 A test passes when it exits with 0 and its log contains ``TEST PASSED``. A run
-that takes longer than ``TEST_TIMEOUT`` seconds (900 by default) fails. Every
-run writes ``build/test/<id>.log``, where the id is ``unit-<entry>-sim``,
+that takes longer than ``TEST_TIMEOUT`` seconds (1,800 by default) fails.
+Every run writes ``build/test/<id>.log``, where the id is ``unit-<entry>-sim``,
 ``unit-<entry>-vl``, ``top-<entry>-sim`` or ``top-<entry>-vl``. You can run
 one test by its id, for example ``make test-unit-common_fifo-vl``.
 
 ``make test`` runs all tests, prints a summary of every result and fails if
-any test has failed that is not listed in ``KNOWN_FAILING``. A listed test
+any test has failed or was not run that is not listed in ``KNOWN_FAILING``.
+Each result line gives the run's wall time and, where ``/usr/bin/time`` is
+installed, its processor time. A listed test
 still runs and is reported as a known failure. Give each entry of
 ``KNOWN_FAILING`` its reason in a comment above it, as an id or as a pattern
 such as ``top-smoke.1-%``. A build that fails leaves no binary, so the tests
@@ -160,10 +183,13 @@ Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of the RTL with Verilator.
-Every unit test, and every top-level test of ``COV_TOP_TESTS`` (the entries of
-the ``min`` set, to keep CI short), is built again with ``--coverage-line
---coverage-user`` and run with its own seed and the run options of ``make
-test``. The coverage files of the runs are merged with ``verilator_coverage``,
+The Verilator builds of the unit tests and the ``min`` harness carry
+``--coverage-line --coverage-user``, so the runs of ``make test`` under
+Verilator write the coverage files. Every unit test and every top-level test of
+``COV_TOP_TESTS`` (the entries of the ``min`` set) counts, and ``make
+coverage`` runs those that have not yet run. A run keeps its coverage file
+only when it passes. The coverage files of the runs are merged with
+``verilator_coverage``,
 and the figures are printed and written to ``build/coverage/summary.txt``.
 ``dv/coverage/cover_points.py`` then checks the test plan's cover points in the
 logs of the top-level runs (see ``doc/verification.rst``) and writes
@@ -210,10 +236,11 @@ The target fails in the following cases:
      - Sources annotated with the count of each point
    * - ``merged.dat``
      - Merged coverage of all runs
-   * - ``<id>.log``, ``<id>.dat``
-     - Log and coverage of each run (``unit-<entry>`` or ``top-<entry>``)
-   * - ``unit/<name>/build.log``, ``harness/build.log``, ``reference/build.log``
-     - Build logs
+   * - ``<id>.dat``
+     - Coverage of each run (``unit-<entry>-vl`` or ``top-<entry>-vl``), whose
+       log is ``build/test/<id>.log``
+   * - ``reference/build.log``
+     - Build log of the reference points
 
 A top-level run writes its coverage through the harness, which must call the
 coverage write of the Verilated context at the end of every run when it is
@@ -284,8 +311,10 @@ Mutants
 line, the old and new text and the unit test that must catch it. ``make
 mutants`` runs ``dv/mutants/run.py``, which first runs every named test
 unchanged, then applies each mutant to a copy of the tree and runs its test
-there. A row passes when the test fails on the mutant. A build error or a
-wall-clock time-out is not a kill. A row whose status is ``equivalent (eqy):
+there under the simulator, after elaborating the testbench on its own. A row
+passes when the test fails on the mutant. An elaboration error or a wall-clock
+time-out is not a kill. ``run.py --simulator vl`` runs the tests under
+Verilator instead. A row whose status is ``equivalent (eqy):
 FILE`` is instead proved equal to the original by eqy with the file in
 ``dv/mutants/proofs``. At most two rows may be waived, each with its reason.
 The table must be committed before a run.

@@ -99,16 +99,26 @@ def apply(folder, row):
     return f"line {line + 1}"
 
 
-def run_test(folder, test, timeout):
-    """Run one unit test under Verilator with the project's own rule."""
+def make(folder, target, timeout):
+    """Run one make target in the copy; return its exit status."""
+    command = ["make", "-C", folder, "--no-print-directory", target, "BUILD=build",
+               f"TEST_TIMEOUT={timeout}"]
+    with open(os.path.join(folder, "run.log"), "a") as handle:
+        return subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode
+
+
+def run_test(folder, test, timeout, simulator):
+    """Build and run one unit test with the project's own rule."""
     name = test.split(".")[0]
-    command = ["make", "-C", folder, "--no-print-directory", f"test-unit-{test}-vl",
-               "BUILD=build", f"TEST_TIMEOUT={timeout}", "UNIT_BUILD_JOBS=2"]
-    with open(os.path.join(folder, "run.log"), "w") as handle:
-        subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
-    if not os.path.exists(os.path.join(folder, "build", "unit", name, "vl", "sim")):
+    if simulator == "sim":
+        built = make(folder, f"elab-unit-{name}-sim", timeout) == 0
+    else:
+        make(folder, os.path.join("build", "unit", name, "vl", "sim"), timeout)
+        built = os.path.exists(os.path.join(folder, "build", "unit", name, "vl", "sim"))
+    if not built:
         return "no build"
-    result_file = os.path.join(folder, "build", "test", "results", f"unit-{test}-vl")
+    make(folder, f"test-unit-{test}-{simulator}", timeout)
+    result_file = os.path.join(folder, "build", "test", "results", f"unit-{test}-{simulator}")
     if not os.path.exists(result_file):
         return "not run"
     with open(result_file) as handle:
@@ -122,19 +132,19 @@ def run_test(folder, test, timeout):
     return "unexpected: " + result
 
 
-def baseline(work, test, timeout):
+def baseline(work, test, timeout, simulator):
     folder = os.path.join(work, "baseline-" + test)
     make_copy(folder)
-    return test, run_test(folder, test, timeout)
+    return test, run_test(folder, test, timeout, simulator)
 
 
-def mutant(work, row, timeout):
+def mutant(work, row, timeout, simulator):
     folder = os.path.join(work, row["id"])
     make_copy(folder)
     where = apply(folder, row)
     if where is None:
         return row, "line gone", ""
-    outcome = run_test(folder, row["test"], timeout)
+    outcome = run_test(folder, row["test"], timeout, simulator)
     verdict = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
     return row, verdict, where
 
@@ -179,6 +189,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit of a test")
     parser.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--rows", help="comma-separated ids of the rows to run, all when absent")
+    parser.add_argument("--simulator", choices=["sim", "vl"], default="sim",
+                        help="run the unit tests under the simulator (sim) or Verilator (vl)")
     args = parser.parse_args()
 
     # A row is active, "removed: why" or "waived: reason"
@@ -207,15 +219,16 @@ def main():
             sys.exit(f"no such rows in {TABLE}: {' '.join(missing)}")
         active = [row for row in active if row["id"] in selected]
         proved = [row for row in proved if row["id"] in selected]
-    log(f"{len(active)} mutants to run and {len(proved)} proofs of {len(rows)} rows, "
-        f"{args.jobs} at a time")
+    log(f"{len(active)} mutants to run under {args.simulator} and {len(proved)} proofs of "
+        f"{len(rows)} rows, {args.jobs} at a time")
 
     os.makedirs(args.work, exist_ok=True)
     tests = sorted({row["test"] for row in active})
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         log(f"Running the unchanged tests first: {' '.join(tests)}")
         broken = []
-        for test, outcome in pool.map(lambda t: baseline(args.work, t, args.timeout), tests):
+        runs = pool.map(lambda test: baseline(args.work, test, args.timeout, args.simulator), tests)
+        for test, outcome in runs:
             log(f"  {test:24} {outcome}")
             if outcome != "passed":
                 broken.append(test)
@@ -224,7 +237,7 @@ def main():
 
         failures = []
         results = []
-        jobs = [pool.submit(mutant, args.work, row, args.timeout) for row in active]
+        jobs = [pool.submit(mutant, args.work, row, args.timeout, args.simulator) for row in active]
         jobs += [pool.submit(prove, args.work, row) for row in proved]
         for job in concurrent.futures.as_completed(jobs):
             row, verdict, where = job.result()
