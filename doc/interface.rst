@@ -311,7 +311,9 @@ must be held high for at least ``LINE_RESET_MIN``, which is 16 line cycles.
        frame after those that the reset ended, provided that frame's header
        was written to the port's timeline before the reset. This holds
        whatever the port's offset, however full the timelines of the ended
-       frames and wherever the reset cut a burst.
+       frames and wherever the reset cut a burst. The frame of the first
+       frame start after the release is the one that the reset starts, and
+       ingest writes none of its reports (see Report ingest).
 
 A shorter line reset is outside this specification. The frame that follows it
 at a port may then be found stale and discarded unchecked, but no lane stops,
@@ -745,19 +747,14 @@ is intact, and a read with one injected error is decided on its corrected data.
 
 The time at which the pass empties a slot lies between the port's pass start
 and the end of its pass 2 and is not specified, and the outcome does not depend
-on it. Frame ``F + 1`` can begin at a port while pass ``F`` still runs, for
-example after a line reset that ends frame ``F`` before the port's boundary, and
-its reports are then written to the slots that pass ``F`` empties. Such a
-report is kept whether ingest writes it before the pass reads the slot, between
-that read and the clear, or after the clear, so pass ``F + 2`` finds it fresh.
-
-A report of frame ``F + 1`` that ingest writes before pass ``F`` reads the slot
-replaces the allocation's report of frame ``F - 1`` there, because both have the
-same parity, and pass ``F`` then finds no fresh report for that allocation, as
-for a missing report. This can happen only when frame ``F + 1`` begins at the
-port before pass ``F`` has read the port's slots, after a line reset or an
-overrun. Which allocations it affects depends on when the pass reads them, which
-is not specified.
+on it. Frame ``F + 1`` can begin at a port while pass ``F`` still runs only
+when a line reset starts it, for example a reset that ends frame ``F`` before
+the port's boundary. Ingest writes none of that frame's reports (see Report
+ingest), so no report reaches the slots of parity ``(F - 1) mod 2`` while pass
+``F`` runs. Pass ``F`` therefore reads every slot as ingest left it at the
+port's boundary of frame ``F`` (or at the line reset that took its place),
+whatever the port, its offset and ``LEAD``, and pass ``F + 2`` finds no fresh
+report of frame ``F + 1``, as for a missing report.
 
 Rotation
 ~~~~~~~~
@@ -824,6 +821,18 @@ occupancy}``. A report that the lane cannot queue for ingest is dropped with a
 UE (``RPT_DROPPED``, not covered) in the port's record, with ``ADDR`` the
 expected global allocation index. A dropped report is not checked, not written
 and counted in neither ``REPORTS`` field. This does not happen in operation.
+
+Ingest writes no report of a frame that a line reset starts. That frame is
+the one of the first frame start that the core sees after the line went down
+(frame ``F + 1`` when the reset ends frame ``F``), at every port, enabled or
+not, whatever its offset, and whether or not a pass runs. Two resets with no
+frame start between them start the same frame. Such a report is checked as
+above, and a bad one records its CE as usual. A good one is discarded instead
+of written, with no record and no clamp. Every report of the frame, good or
+bad, counts once in the discarded field of ``REPORTS``. A frame start whose
+sample lies in the last 4 line cycles before ``line_rst`` rises may be emptied
+with the FIFOs (see Resets). If the core sees it, the reset ends that frame
+and starts the next one.
 
 Burst supervisor
 ----------------
