@@ -19,7 +19,11 @@ module eld_ingest_checker #(
     input logic                    m_ev_ready,
     input logic [             7:0] m_ev_ierr,
     input logic [            63:0] m_ev_addr,
-    input logic [32*NUM_PORTS-1:0] barrier_frame
+    input logic [32*NUM_PORTS-1:0] barrier_frame,
+    input logic [            31:0] frame_number,
+    input logic                    a_valid,
+    input logic                    a_boundary,
+    input logic [            31:0] a_frame
 );
 
   // One grant per cycle, to one channel of one port
@@ -41,6 +45,11 @@ module eld_ingest_checker #(
   // A written slot is valid and its parity follows its stamp
   a_slot_valid :
   assert property (@(posedge clk) disable iff (rst) m_wr_valid |-> m_wr_data[31] && (m_wr_slot == m_wr_data[23]) && !m_wr_data[22]);
+
+  // A report in the check stage is of one of the last 16 frames, which the
+  // line reset marks tell apart by the low four bits of the frame number
+  a_report_recent :
+  assert property (@(posedge clk) disable iff (rst) a_valid && !a_boundary |-> (frame_number - a_frame) < 32'd16);
 
   // Barriers only move forward by whole frames
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port

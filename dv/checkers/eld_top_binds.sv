@@ -283,5 +283,9 @@ bind eld_ingest eld_ingest_checker #(
     .m_ev_ready   (m_ev_ready),
     .m_ev_ierr    (m_ev_ierr),
     .m_ev_addr    (m_ev_addr),
-    .barrier_frame(barrier_frame)
+    .barrier_frame(barrier_frame),
+    .frame_number (frame_number),
+    .a_valid      (a_valid_reg),
+    .a_boundary   (a_boundary_reg),
+    .a_frame      (a_frame_reg)
 );

@@ -19,6 +19,9 @@ module eld_ingest #(
     output wire [              NUM_PORTS-1:0] s_bnd_ready,
     input  wire [ `ELD_FRAME_W*NUM_PORTS-1:0] s_bnd_frame,
     input  wire [   `ELD_OCC_W*NUM_PORTS-1:0] occ_max,
+    input  wire                               line_up,
+    input  wire                               frame_tick,
+    input  wire [           `ELD_FRAME_W-1:0] frame_number,
     output wire                               m_wr_valid,
     input  wire                               m_wr_ready,
     output wire [            `ELD_PORT_W-1:0] m_wr_port,
@@ -39,6 +42,11 @@ module eld_ingest #(
 
   localparam PORT_W = `ELD_PORT_W;
   localparam [`ELD_REPORT_OCC_W-1:0] OCC_ZERO = {`ELD_REPORT_OCC_W{1'b0}};
+
+  // Frames remembered by the low bits of their number
+  localparam RESTART_W = 4;
+  localparam RESTART_DEPTH = 16;
+  localparam RESTART_DELAY = 3;
 
   // Arbiter
   reg  [           PORT_W-1:0] last_grant_reg;
@@ -86,6 +94,13 @@ module eld_ingest #(
   reg                          a_good;
   reg                          a_event;
   reg  [                  7:0] a_ierr;
+
+  // Frames that a line reset started
+  reg  [    RESTART_DELAY-1:0] down_delay_reg;
+  reg                          down_seen_reg;
+  reg  [    RESTART_DEPTH-1:0] restarted_reg;
+  wire                         down_before_start;
+  wire                         a_restarted;
 
   // Per-port counters and barriers
   reg  [     32*NUM_PORTS-1:0] written_reg;
@@ -188,6 +203,29 @@ module eld_ingest #(
     end
   end
 
+  // Mark every frame whose start follows a line reset. The tick comes two
+  // cycles after its frame-start entry, and an entry in the cycle that line_up
+  // falls still belongs to the frame before the reset, so line_up is taken
+  // three cycles late.
+  assign down_before_start = down_seen_reg || down_delay_reg[RESTART_DELAY-1];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      down_delay_reg <= {RESTART_DELAY{1'b0}};
+      down_seen_reg  <= 1'b0;
+      restarted_reg  <= {RESTART_DEPTH{1'b0}};
+    end else begin
+      down_delay_reg <= {down_delay_reg[RESTART_DELAY-2:0], !line_up};
+      down_seen_reg  <= !frame_tick && down_before_start;
+      if (frame_tick) begin
+        restarted_reg[frame_number[RESTART_W-1:0]] <= down_before_start;
+      end
+    end
+  end
+
+  // Reports reach ingest within a few frames of their own, so the low bits name the frame
+  assign a_restarted = restarted_reg[a_frame_reg[RESTART_W-1:0]];
+
   // Check the report in order: words present, codewords, CRC, allocation
   assign crc = crc16_48({a_word0_reg, a_word1_reg[31:16]});
   assign crc_bad = (crc != a_word1_reg[`ELD_RPT_CRC_MSB:`ELD_RPT_CRC_LSB]);
@@ -212,8 +250,9 @@ module eld_ingest #(
     end else if (alloc_bad) begin
       a_ierr = `ELD_IERR_RPT_ALLOC;
     end else begin
-      a_good  = 1'b1;
-      a_event = clamp;
+      // Discard a good report of a frame that a line reset started, unrecorded
+      a_good  = !a_restarted;
+      a_event = clamp && !a_restarted;
     end
     if (a_boundary_reg) begin
       a_good  = 1'b0;

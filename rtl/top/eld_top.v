@@ -174,6 +174,7 @@ module eld_top #(
   wire [P-1:0] line_valid;
   wire [`ELD_LINE_ENTRY_W*P-1:0] line_entry;
   wire pass_start;
+  wire frame_tick;
   wire [`ELD_FRAME_W-1:0] frame_number;
   wire [MAXP-1:0] commit_apply;
   wire [MAXP*`ELD_FRAME_W-1:0] commit_frame;
@@ -450,9 +451,7 @@ module eld_top #(
       .window_onu         (port_window_onu),
       .window_length      (port_window_length),
       .window_taken       (window_taken),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .tick               (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .tick               (frame_tick),
       .pass_start         (pass_start),
       .frame_number       (frame_number),
       .commit_apply       (commit_apply),
@@ -1074,6 +1073,9 @@ module eld_top #(
       .s_bnd_ready      (bnd_ready),
       .s_bnd_frame      (bnd_frame),
       .occ_max          (port_occ_max[P*`ELD_OCC_W-1:0]),
+      .line_up          (line_up),
+      .frame_tick       (frame_tick),
+      .frame_number     (frame_number),
       .m_wr_valid       (ing_wr_valid),
       .m_wr_ready       (ing_wr_ready),
       .m_wr_port        (ing_wr_port),

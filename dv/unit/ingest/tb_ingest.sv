@@ -70,6 +70,9 @@ module tb_ingest;
   logic [32*P-1:0] reports_written;
   logic [32*P-1:0] reports_discarded;
   logic [32*P-1:0] barrier_frame;
+  logic            line_up;
+  logic            frame_tick;
+  logic [    31:0] frame_number;
 
   eld_ingest #(
       .NUM_PORTS(P)
@@ -88,6 +91,9 @@ module tb_ingest;
       .s_bnd_ready      (s_bnd_ready),
       .s_bnd_frame      (s_bnd_frame),
       .occ_max          (occ_max),
+      .line_up          (line_up),
+      .frame_tick       (frame_tick),
+      .frame_number     (frame_number),
       .m_wr_valid       (m_wr_valid),
       .m_wr_ready       (m_wr_ready),
       .m_wr_port        (m_wr_port),
@@ -125,7 +131,11 @@ module tb_ingest;
       .m_ev_ready   (m_ev_ready),
       .m_ev_ierr    (m_ev_ierr),
       .m_ev_addr    (m_ev_addr),
-      .barrier_frame(barrier_frame)
+      .barrier_frame(barrier_frame),
+      .frame_number (frame_number),
+      .a_valid      (a_valid_reg),
+      .a_boundary   (a_boundary_reg),
+      .a_frame      (a_frame_reg)
   );
 
   // Grant order and fairness on the eight-port instance
@@ -181,6 +191,13 @@ module tb_ingest;
   int             valid_percent;
   logic    [31:0] barrier_seen  [    P];
   int             drain_cycles;
+  bit             restarted     [int];
+  bit             line_was_down;
+  bit             follow_boundaries;
+  logic           entry_start;
+  logic           entry_start_reg;
+  int             restart_written;
+  int             restart_discarded;
 
   initial clk = 1'b0;
   always #1.0415 clk = !clk;
@@ -196,6 +213,66 @@ module tb_ingest;
       if (feedback) value = value ^ 16'h1021;
     end
     return value;
+  endfunction
+
+  // Give the core's frame number and tick as the frame core does: the tick
+  // two cycles after the frame-start entry. While the earlier phases run, the
+  // number follows the latest boundary taken instead.
+  always @(posedge clk) begin
+    if (rst) begin
+      entry_start_reg <= 1'b0;
+      frame_tick <= 1'b0;
+      frame_number <= '1;
+    end else begin
+      entry_start_reg <= entry_start;
+      frame_tick <= entry_start_reg;
+      if (entry_start_reg) begin
+        frame_number <= frame_number + 32'd1;
+      end else if (follow_boundaries) begin
+        for (int p = 0; p < P; p++) begin
+          if (s_bnd_valid[p] && s_bnd_ready[p] && (s_bnd_frame[32*p+:32] - frame_number) < 32'h8000_0000) begin
+            frame_number <= s_bnd_frame[32*p+:32];
+          end
+        end
+      end
+    end
+  end
+
+  // Start the next frame. A line reset since the last start makes it a
+  // restarted frame, unless the entry comes in the cycle that the line falls.
+  task automatic start_frame(bit fall_now);
+    logic [31:0] frame;
+    string note;
+    frame = frame_number + 32'd1;
+    restarted[int'(frame)] = line_was_down;
+    line_was_down = fall_now;
+    entry_start = 1'b1;
+    if (fall_now) line_up = 1'b0;
+    @(negedge clk);
+    entry_start = 1'b0;
+    @(negedge clk);
+    @(negedge clk);
+    if (frame_number !== frame) begin
+      $error("testbench frame number %0d, expected %0d", frame_number, frame);
+      errors++;
+    end
+    note = "";
+    if (restarted[int'(frame)]) note = {note, " after a line reset"};
+    if (fall_now) note = {note, ", and the line falls with its entry"};
+    $display("[%0t] frame %0d starts%s", $time, frame, note);
+  endtask
+
+  // Hold the line down, then give the entries one cycle to come back
+  task automatic line_reset(int cycles);
+    line_up = 1'b0;
+    line_was_down = 1'b1;
+    repeat (cycles) @(negedge clk);
+    line_up = 1'b1;
+    @(negedge clk);
+  endtask
+
+  function automatic bit is_restarted(logic [31:0] frame);
+    return restarted.exists(int'(frame)) && restarted[int'(frame)];
   endfunction
 
   // Build one report of a kind and its expected outcome
@@ -238,11 +315,11 @@ module tb_ingest;
 
     ex.boundary = 1'b0;
     ex.frame = frame;
-    ex.need_write = (kind == GOOD || kind == CLAMP);
+    ex.need_write = (kind == GOOD || kind == CLAMP) && !is_restarted(frame);
     ex.index = galloc[9:0];
     ex.slot = frame[0];
     ex.data = {1'b1, frame[7:0], 1'b0, (kind == CLAMP) ? limit : occupancy[21:0]};
-    ex.need_event = (kind != GOOD);
+    ex.need_event = (kind != GOOD) && !(kind == CLAMP && is_restarted(frame));
     ex.addr = 64'(galloc);
     case (kind)
       MISSING, MISSING_AND_CRC: ex.ierr = `ELD_IERR_RPT_TRUNC;
@@ -252,9 +329,12 @@ module tb_ingest;
       CLAMP: ex.ierr = `ELD_IERR_RPT_CLAMP;
       default: ex.ierr = 8'h00;
     endcase
-    expected[port].push_back(ex);
+    // A report that neither writes nor records leaves no trace but the count
+    if (ex.need_write || ex.need_event) expected[port].push_back(ex);
     if (ex.need_write) written[port]++;
     else discarded[port]++;
+    if (is_restarted(frame)) restart_discarded++;
+    else if (ex.need_write) restart_written++;
   endfunction
 
   function automatic void add_boundary(int port, logic [31:0] frame);
@@ -399,6 +479,10 @@ module tb_ingest;
     write_percent = 100;
     event_percent = 100;
     valid_percent = 100;
+    line_up = 1'b1;
+    line_was_down = 1'b0;
+    follow_boundaries = 1'b1;
+    entry_start = 1'b0;
     for (int p = 0; p < P; p++) begin
       occ_max[22*p+:22] = (p == 3) ? 22'd5000 : 22'h3FFFFF - 22'(p);
       written[p] = 0;
@@ -461,6 +545,93 @@ module tb_ingest;
       errors++;
     end
 
+    // Line resets: the frame of the first frame start after each is discarded
+    $display("[%0t] line resets", $time);
+    follow_boundaries = 1'b0;
+    restart_written = 0;
+    restart_discarded = 0;
+    write_percent = 80;
+    event_percent = 70;
+    valid_percent = 30;
+    start_frame(1'b0);
+    for (int p = 0; p < P; p++) begin
+      if (p % 2 == 0) add_boundary(p, 32'd41);
+      for (int k = 0; k < KINDS; k++) add_report(p, k, 32'd41);
+    end
+
+    // Reports of frame 41 still queued when the line falls are written. Even
+    // ports had their boundary of 41, odd ones a cut marker in its place.
+    line_reset(16);
+    start_frame(1'b0);
+    for (int p = 0; p < P; p++) begin
+      if (p % 2 == 1) add_boundary(p, 32'd41);
+      add_boundary(p, 32'd42);
+      for (int k = 0; k < KINDS; k++) add_report(p, k, 32'd42);
+      for (int k = 0; k < 3; k++) add_report(p, GOOD, 32'd42);
+    end
+
+    // Frame 43 follows while frame 42's reports still drain
+    repeat (20) @(negedge clk);
+    start_frame(1'b0);
+    for (int p = 0; p < P; p++) begin
+      add_boundary(p, 32'd43);
+      for (int k = 0; k < KINDS; k++) add_report(p, k, 32'd43);
+    end
+    wait_drain("frames 41 to 43", 20000);
+
+    // Two resets with no frame start between them start one frame
+    line_reset(16);
+    repeat (10) @(negedge clk);
+    line_reset(30);
+    start_frame(1'b0);
+    repeat (30) @(negedge clk);
+    start_frame(1'b0);
+    for (int p = 0; p < P; p++) begin
+      add_boundary(p, 32'd44);
+      for (int k = 0; k < 4; k++) add_report(p, GOOD, 32'd44);
+      add_report(p, CLAMP, 32'd44);
+      add_boundary(p, 32'd45);
+      for (int k = 0; k < 4; k++) add_report(p, GOOD, 32'd45);
+      add_report(p, CLAMP, 32'd45);
+    end
+    wait_drain("frames 44 and 45", 20000);
+
+    // A frame start whose entry comes as the line falls belongs before the reset
+    start_frame(1'b1);
+    repeat (16) @(negedge clk);
+    line_up = 1'b1;
+    @(negedge clk);
+    start_frame(1'b0);
+    for (int p = 0; p < P; p++) begin
+      add_boundary(p, 32'd46);
+      for (int k = 0; k < 4; k++) add_report(p, GOOD, 32'd46);
+      add_boundary(p, 32'd47);
+      for (int k = 0; k < 4; k++) add_report(p, GOOD, 32'd47);
+    end
+    wait_drain("frames 46 and 47", 20000);
+
+    // The marks are kept by the low four bits of the frame number, so check
+    // that frames 16 later are written
+    for (int f = 48; f < 64; f++) begin
+      start_frame(1'b0);
+      for (int p = 0; p < P; p++) begin
+        add_boundary(p, 32'(f));
+        for (int k = 0; k < 2; k++) add_report(p, GOOD, 32'(f));
+        add_report(p, CLAMP, 32'(f));
+      end
+      wait_drain($sformatf("frame %0d", f), 5000);
+    end
+    foreach (restarted[f]) begin
+      if (restarted[f]) $display("  frame %0d was started by a line reset", f);
+    end
+    $display("[%0t] line resets: %0d reports of restarted frames discarded, %0d others written",
+             $time, restart_discarded, restart_written);
+    if (restart_discarded != P * (KINDS + 3 + 5 + 4) || restart_written == 0) begin
+      $error("line resets: %0d reports of restarted frames, expected %0d", restart_discarded,
+             P * (KINDS + 3 + 5 + 4));
+      errors++;
+    end
+
     // Counters, once the last count has landed
     repeat (4) @(posedge clk);
     for (int p = 0; p < P; p++) begin
@@ -469,8 +640,8 @@ module tb_ingest;
                reports_written[32*p+:32], reports_discarded[32*p+:32], written[p], discarded[p]);
         errors++;
       end
-      if (barrier_frame[32*p+:32] !== 32'd40) begin
-        $error("port %0d: barrier %0d, expected 40", p, barrier_frame[32*p+:32]);
+      if (barrier_frame[32*p+:32] !== 32'd63) begin
+        $error("port %0d: barrier %0d, expected 63", p, barrier_frame[32*p+:32]);
         errors++;
       end
     end

@@ -57,6 +57,7 @@ module tb_ingest_rotation #(
   logic [                     32*N-1:0] reports_written;
   logic [                     32*N-1:0] reports_discarded;
   logic [           `ELD_FRAME_W*N-1:0] barrier_frame;
+  logic [             `ELD_FRAME_W-1:0] frame_number;
 
   eld_ingest #(
       .NUM_PORTS(N)
@@ -75,6 +76,9 @@ module tb_ingest_rotation #(
       .s_bnd_ready      (s_bnd_ready),
       .s_bnd_frame      (s_bnd_frame),
       .occ_max          (occ_max),
+      .line_up          (1'b1),
+      .frame_tick       (1'b0),
+      .frame_number     (frame_number),
       .m_wr_valid       (m_wr_valid),
       .m_wr_ready       (m_wr_ready),
       .m_wr_port        (m_wr_port),
@@ -165,6 +169,19 @@ module tb_ingest_rotation #(
     source[port].push_back(it);
     reference[port].push_back(it);
   endfunction
+
+  // Follow the latest boundary taken as the core's frame number
+  always @(posedge clk) begin
+    if (rst) begin
+      frame_number <= '0;
+    end else begin
+      for (int p = 0; p < N; p++) begin
+        if (s_bnd_valid[p] && s_bnd_ready[p] && s_bnd_frame[32*p+:32] > frame_number) begin
+          frame_number <= s_bnd_frame[32*p+:32];
+        end
+      end
+    end
+  end
 
   // Offer every port's next item as soon as the last one is taken
   always @(posedge clk) begin
