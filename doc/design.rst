@@ -300,6 +300,20 @@ that lands after the clear simply overwrites the zero. A report of frame
 depend on the timing. A report of frame ``F - 1`` cannot arrive during pass
 ``F``, because the pass starts only after the port's barrier.
 
+Frame ``F + 1`` can begin at a port while pass ``F`` runs only after a line
+reset, and ingest writes none of that frame's reports, so pass ``F`` finds the
+slots as they were at the port's barrier. Ingest keeps one mark per frame
+number modulo 16. At each tick of the frame core it marks the new frame if
+``line_up`` was low in any cycle from the previous frame-start entry up to the
+cycle before the new one. The tick comes two cycles after its entry, so ingest
+takes ``line_up`` three cycles late. An entry in the cycle that ``line_up``
+falls, which the lanes count before the reset, leaves its frame unmarked. The
+check stage looks up the mark of the report's frame. A marked report that
+passes the checks is neither written nor recorded, a marked bad one records
+its CE as usual, and both count as discarded. A report reaches the check stage
+within a few frames of its own, and the ingest checker asserts that it is
+within 16.
+
 The report window is read-only, so no host write reaches a slot. The scrubber
 cancels its write-back when any write is granted to its entry after its read,
 the clear's write included, so it never restores an emptied report. A scrub

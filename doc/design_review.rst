@@ -275,17 +275,25 @@ that covers it.
        ``line_reset_short`` trace at the ``mid`` set shows it on ports 1 to 3
        (fixed 40 words where the model grants 76).
      - medium
-     - None in hardware, because two slots chosen by parity cannot hold
-       both reports, and a third covers only one later frame. The
-       specification now states that a report of frame ``F + 1`` written
-       before pass ``F`` reads the slot replaces the one of frame ``F - 1``,
-       and leaves open which allocations this affects. The report of frame
-       ``F + 1`` is kept for pass ``F + 2`` whatever the timing.
-     - ``table_report`` unit test (a report of frame ``F + 1`` written before
-       the read, between read and clear and after the clear is kept); top
-       tests ``line_reset_short@mid.1`` and ``line_reset_walk@mid.1``, in
-       ``KNOWN_FAILING`` because the model predicts only the outcome with the
-       report of frame ``F - 1``
+     - Ingest writes no report of the frame that a line reset starts (the
+       frame of the first frame start after the reset), at any port, and
+       counts each in the discarded field of ``REPORTS``. A bad one records
+       its CE as before, and a good one records nothing. No report of frame
+       ``F + 1`` then reaches the slots of parity ``(F + 1) mod 2`` while
+       pass ``F`` runs, so pass ``F`` reads the report of frame ``F - 1``
+       whatever the port, its offset, ``LEAD`` and the time of the read, and
+       pass ``F + 2`` finds no fresh report of frame ``F + 1``. The cost is
+       one frame of reports at every port for each line reset, for which the
+       pass two frames later takes the occupancy from the state entry, as for
+       a missing report. The specification states the rule and no longer
+       leaves the outcome open.
+     - ``ingest`` unit test, line reset phase (a reset between frame starts,
+       two resets with no frame start between them, a frame start whose
+       entry comes in the cycle of the fall, reports of the ended frame still
+       queued at the fall, every check outcome in the started frame, and
+       frames 16 later written); top tests ``line_reset_short`` and
+       ``line_reset_walk`` at ``min``, and at ``mid`` once the model takes
+       the rule
    * - L4
      - Port ``p`` is disabled at tick ``T`` and enabled again at tick
        ``T + 254``, at lead 2. The last pass for the port was pass ``T - 1``,
