@@ -272,10 +272,9 @@ Report slot clear
 ~~~~~~~~~~~~~~~~~
 
 The report table empties each slot that pass 1 reads, so pass 2 writes no
-report slot. Every DBA read of the report table carries ``dba_rd_clear`` and
-the stamp to keep, ``dba_rd_keep``, which the DBA sets to ``(F + 1) mod 256``
-for pass ``F``. The top level ties ``dba_rd_clear`` high. A read without it
-(used by testbenches) leaves the slot as it is.
+report slot. Every DBA read of the report table carries the stamp to keep,
+``dba_rd_keep``, which the DBA sets to ``(F + 1) mod 256`` for pass ``F``, and
+empties its slot unless the slot is kept.
 
 ``eld_table_report`` opens an entry in a four-entry queue at the grant of each
 DBA read and retires the entries in order:

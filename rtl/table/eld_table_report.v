@@ -23,7 +23,6 @@ module eld_table_report #(
     input  wire [    `ELD_ALLOC_W-1:0] dba_rd_index,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                        dba_rd_slot,
-    input  wire                        dba_rd_clear,
     input  wire [    `ELD_STAMP_W-1:0] dba_rd_keep,
     output wire                        dba_rsp_valid,
     output wire [`ELD_SLOT_DATA_W-1:0] dba_rsp_data,
@@ -117,7 +116,6 @@ module eld_table_report #(
   reg  [      STAMP_W-1:0] clear_stamp_reg     [0:CLEAR_DEPTH-1];
   reg  [  CLEAR_DEPTH-1:0] clear_live_reg;
   reg  [  CLEAR_DEPTH-1:0] clear_slot_reg;
-  reg  [  CLEAR_DEPTH-1:0] clear_wanted_reg;
   reg  [  CLEAR_DEPTH-1:0] clear_read_reg;
   reg  [  CLEAR_DEPTH-1:0] clear_written_reg;
   reg  [  CLEAR_DEPTH-1:0] clear_keep_reg;
@@ -133,7 +131,6 @@ module eld_table_report #(
   wire                     answer_keeps;
   wire                     head_live;
   wire                     head_slot;
-  wire                     head_wanted;
   wire                     head_read;
   wire                     head_keep;
   wire                     clear_wb_valid;
@@ -187,7 +184,7 @@ module eld_table_report #(
   assign dba_rsp_valid = |slot_rd_rsp_valid;
 
   // Open an entry for every DBA read. An entry that leaves makes room in the
-  // same cycle, so reads that need no clear run back to back.
+  // same cycle, so reads of kept slots run back to back.
   assign clear_room = (clear_count_reg != CLEAR_FULL) || head_pop;
   assign read_fire = dba_rd_valid && dba_rd_ready;
   assign ingest_fire = ing_wr_valid && ing_wr_ready;
@@ -267,23 +264,21 @@ module eld_table_report #(
 
   always @(posedge clk) begin
     if (read_fire) begin
-      clear_addr_reg[clear_tail_reg]   <= dba_rd_wide[ADDR_W-1:0];
-      clear_stamp_reg[clear_tail_reg]  <= dba_rd_keep;
-      clear_slot_reg[clear_tail_reg]   <= dba_rd_slot;
-      clear_wanted_reg[clear_tail_reg] <= dba_rd_clear;
+      clear_addr_reg[clear_tail_reg]  <= dba_rd_wide[ADDR_W-1:0];
+      clear_stamp_reg[clear_tail_reg] <= dba_rd_keep;
+      clear_slot_reg[clear_tail_reg]  <= dba_rd_slot;
     end
   end
 
   // Empty the head's slot unless it is kept, then retire it
   assign head_live = clear_live_reg[clear_head_reg];
   assign head_slot = clear_slot_reg[clear_head_reg];
-  assign head_wanted = clear_wanted_reg[clear_head_reg];
   assign head_read = clear_read_reg[clear_head_reg];
   assign head_keep = clear_keep_reg[clear_head_reg];
 
-  assign clear_wb_valid = head_live && head_read && head_wanted && !head_keep;
+  assign clear_wb_valid = head_live && head_read && !head_keep;
   assign clear_wb_fire = clear_wb_valid && (head_slot ? slot_wb_ready[1] : slot_wb_ready[0]);
-  assign head_pop = head_live && head_read && (!head_wanted || head_keep || clear_wb_fire);
+  assign head_pop = head_live && head_read && (head_keep || clear_wb_fire);
 
   // Arm the next DBA read for fault injection
   eld_table_inject u_inject (

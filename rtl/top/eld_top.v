@@ -614,7 +614,6 @@ module eld_top #(
       .dba_rd_port   (rpt_rd_port),
       .dba_rd_index  (rpt_rd_index),
       .dba_rd_slot   (rpt_rd_slot),
-      .dba_rd_clear  (1'b1),
       .dba_rd_keep   (rpt_rd_keep),
       .dba_rsp_valid (rpt_rsp_valid),
       .dba_rsp_data  (rpt_rsp_data),

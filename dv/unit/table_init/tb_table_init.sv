@@ -17,6 +17,7 @@ module tb_table_init;
   logic                  rst;
   logic [NUM_TABLES-1:0] init_done;
   logic [NUM_TABLES-1:0] rd_valid;
+  logic [NUM_TABLES-1:0] rd_fire;
   logic [NUM_TABLES-1:0] rd_ready;
   logic [NUM_TABLES-1:0] rsp_valid;
   logic [NUM_TABLES-1:0] rsp_ue;
@@ -107,7 +108,6 @@ module tb_table_init;
       .dba_rd_port   (rd_port),
       .dba_rd_index  (rd_index),
       .dba_rd_slot   (rd_slot),
-      .dba_rd_clear  (1'b0),
       .dba_rd_keep   (8'd0),
       .dba_rsp_valid (rsp_valid[REPORT]),
       .dba_rsp_data  (report_data),
@@ -274,21 +274,26 @@ module tb_table_init;
     end
   end
 
-  // Read every entry of one table on its DBA port
+  // Note each accepted DBA read for the next negative edge
+  always @(posedge clk) begin
+    rd_fire <= rd_valid & rd_ready;
+  end
+
+  // Read every entry of one table on its DBA port, each read held until
+  // taken, since a report read waits for the clear of the one before
   task automatic read_all(int table_index, int ports, int per_port, int slots);
     for (int slot = 0; slot < slots; slot++) begin
       for (int port = 0; port < ports; port++) begin
         for (int index = 0; index < per_port; index++) begin
-          @(negedge clk);
           rd_valid = '0;
           rd_valid[table_index] = 1'b1;
           rd_port = 3'(port);
           rd_index = 10'(index);
           rd_slot = 1'(slot);
+          do @(negedge clk); while (!rd_fire[table_index]);
         end
       end
     end
-    @(negedge clk);
     rd_valid = '0;
     repeat (6) @(negedge clk);
   endtask

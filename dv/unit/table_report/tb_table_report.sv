@@ -26,7 +26,7 @@ module tb_table_report;
     bit          ue;
   } response_t;
 
-  // A read with a clear, from its grant until the testbench settles it
+  // A DBA read, from its grant until the testbench settles its clear
   typedef struct {
     int          slot;
     int          addr;
@@ -46,7 +46,6 @@ module tb_table_report;
   logic [ 2:0] dba_rd_port;
   logic [ 9:0] dba_rd_index;
   logic        dba_rd_slot;
-  logic        dba_rd_clear;
   logic [ 7:0] dba_rd_keep;
   logic        dba_rsp_valid;
   logic [31:0] dba_rsp_data;
@@ -95,7 +94,6 @@ module tb_table_report;
       .dba_rd_port   (dba_rd_port),
       .dba_rd_index  (dba_rd_index),
       .dba_rd_slot   (dba_rd_slot),
-      .dba_rd_clear  (dba_rd_clear),
       .dba_rd_keep   (dba_rd_keep),
       .dba_rsp_valid (dba_rsp_valid),
       .dba_rsp_data  (dba_rsp_data),
@@ -158,7 +156,6 @@ module tb_table_report;
   int               cycle;
   int               errors;
   int               percent_ing;
-  int               percent_clear;
   int               percent_rd;
   int               percent_host;
   int               same_slot_cycles;
@@ -307,7 +304,7 @@ module tb_table_report;
           state = injected;
           injected = CLEAN;
         end
-        if (dba_rd_clear) begin
+        begin
           clear_t item;
           item.slot = int'(dba_rd_slot);
           item.addr = addr;
@@ -404,7 +401,6 @@ module tb_table_report;
         dba_rd_index = pick_index();
         dba_rd_slot = 1'($urandom_range(1));
         addr = entry(dba_rd_port, dba_rd_index);
-        dba_rd_clear = ($urandom_range(99) < percent_clear);
         dba_rd_keep = pick_keep(int'(dba_rd_slot), addr);
         dba_rd_valid = ($urandom_range(99) < percent_rd) && !clear_open(int'(dba_rd_slot), addr) &&
             !(host_req_valid && !host_fire && host_req_word == dba_rd_slot &&
@@ -418,7 +414,7 @@ module tb_table_report;
         host_req_word = 1'($urandom_range(1));
         host_req_valid = !host_waiting && !host_fire && ($urandom_range(99) < percent_host) &&
             !clear_open(int'(host_req_word), entry(host_req_port, host_req_index)) &&
-            !(dba_rd_valid && dba_rd_clear && dba_rd_slot == host_req_word &&
+            !(dba_rd_valid && dba_rd_slot == host_req_word &&
               entry(dba_rd_port, dba_rd_index) == entry(host_req_port, host_req_index));
       end
 
@@ -448,9 +444,8 @@ module tb_table_report;
     end
   endtask
 
-  task automatic set_load(int ing, int clear, int rd, int host);
+  task automatic set_load(int ing, int rd, int host);
     percent_ing   = ing;
-    percent_clear = clear;
     percent_rd    = rd;
     percent_host  = host;
   endtask
@@ -484,7 +479,7 @@ module tb_table_report;
 
   // Let every request finish and every clear settle
   task automatic quiesce();
-    set_load(0, 0, 0, 0);
+    set_load(0, 0, 0);
     drive(1);
     while (ing_wr_valid || dba_rd_valid || host_req_valid || host_waiting ||
            clears_open.size() != 0) begin
@@ -505,12 +500,11 @@ module tb_table_report;
     ing_wr_valid = 1'b0;
   endtask
 
-  task automatic dba_read(int slot, int addr, bit clear, logic [7:0] keep);
+  task automatic dba_read(int slot, int addr, logic [7:0] keep);
     dba_rd_valid = 1'b1;
     dba_rd_port  = 3'(addr / ALLOCS);
     dba_rd_index = 10'(addr % ALLOCS);
     dba_rd_slot  = 1'(slot);
-    dba_rd_clear = clear;
     dba_rd_keep  = keep;
     do @(negedge clk); while (!rd_fire);
     dba_rd_valid = 1'b0;
@@ -565,7 +559,7 @@ module tb_table_report;
     // Frame F + 1 report written before the read
     ingest(1, 70, previous_report);
     ingest(1, 70, next_report);
-    dba_read(1, 70, 1'b1, KEEP);
+    dba_read(1, 70, KEEP);
 
     // Frame F + 1 report written between the read and the clear. A write
     // up to three cycles after the grant lands before the read's data is
@@ -573,49 +567,45 @@ module tb_table_report;
     for (int delay = 1; delay <= 8; delay++) begin
       addr = 70 + delay;
       ingest(1, addr, previous_report);
-      dba_read(1, addr, 1'b1, KEEP);
+      dba_read(1, addr, KEEP);
       repeat (delay - 1) @(negedge clk);
       ingest(1, addr, next_report);
     end
 
     // Frame F + 1 report written after the clear
-    dba_read(1, 80, 1'b1, KEEP);
+    dba_read(1, 80, KEEP);
     repeat (CLEAR_WINDOW) @(negedge clk);
     ingest(1, 80, next_report);
 
     // Frame F - 1, older and invalid reports are emptied
     ingest(1, 81, previous_report);
-    dba_read(1, 81, 1'b1, KEEP);
+    dba_read(1, 81, KEEP);
     ingest(1, 82, older_report);
-    dba_read(1, 82, 1'b1, KEEP);
+    dba_read(1, 82, KEEP);
     ingest(1, 83, report(1'b0, KEEP, 900));
-    dba_read(1, 83, 1'b1, KEEP);
+    dba_read(1, 83, KEEP);
     ingest(1, 84, other_report);
-    dba_read(1, 84, 1'b1, KEEP);
+    dba_read(1, 84, KEEP);
 
     // A frame F - 1 report written right after the read is what the clear finds
     ingest(1, 85, next_report);
-    dba_read(1, 85, 1'b1, KEEP);
+    dba_read(1, 85, KEEP);
     ingest(1, 85, previous_report);
 
     // The latest write before the clear decides
     ingest(1, 86, previous_report);
-    dba_read(1, 86, 1'b1, KEEP);
+    dba_read(1, 86, KEEP);
     ingest(1, 86, next_report);
     ingest(1, 86, previous_report);
     ingest(1, 87, next_report);
-    dba_read(1, 87, 1'b1, KEEP);
+    dba_read(1, 87, KEEP);
     ingest(1, 87, previous_report);
     ingest(1, 87, next_report);
 
     // A write of the other slot leaves the clear alone
     ingest(1, 88, previous_report);
-    dba_read(1, 88, 1'b1, KEEP);
+    dba_read(1, 88, KEEP);
     ingest(0, 88, next_report);
-
-    // A read without a clear leaves the slot as it is
-    ingest(1, 89, previous_report);
-    dba_read(1, 89, 1'b0, KEEP);
 
     // An uncorrectable frame F + 1 report is emptied, a corrected one kept
     ingest(1, 90, next_report);
@@ -626,16 +616,16 @@ module tb_table_report;
     model_state[1][90] = DOUBLE;
     report_raw_flip(1, 91, 5);
     model_state[1][91] = SINGLE;
-    dba_read(1, 90, 1'b1, KEEP);
-    dba_read(1, 91, 1'b1, KEEP);
+    dba_read(1, 90, KEEP);
+    dba_read(1, 91, KEEP);
 
     // The clear decides from the read as the pass sees it, injected errors included
     ingest(1, 92, next_report);
     ingest(1, 93, next_report);
     arm_injection(1'b1);
-    dba_read(1, 92, 1'b1, KEEP);
+    dba_read(1, 92, KEEP);
     arm_injection(1'b0);
-    dba_read(1, 93, 1'b1, KEEP);
+    dba_read(1, 93, KEEP);
     quiesce();
 
     expect_entry("F + 1 report before the read", 1, 70, next_report);
@@ -653,7 +643,6 @@ module tb_table_report;
     expect_entry("F + 1 report written last", 1, 87, next_report);
     expect_entry("F - 1 report beside a write of the other slot", 1, 88, '0);
     expect_entry("other slot", 0, 88, next_report);
-    expect_entry("read without a clear", 1, 89, previous_report);
     expect_entry("uncorrectable F + 1 report", 1, 90, '0);
     expect_entry("corrected F + 1 report", 1, 91, next_report);
     expect_entry("F + 1 report read with two injected errors", 1, 92, '0);
@@ -671,7 +660,6 @@ module tb_table_report;
     taken = 0;
     dba_rd_valid = 1'b1;
     dba_rd_slot = 1'b0;
-    dba_rd_clear = 1'b1;
     dba_rd_keep = KEEP;
     while (taken < 16) begin
       dba_rd_port  = 3'((100 + taken) / ALLOCS);
@@ -708,7 +696,6 @@ module tb_table_report;
     dba_rd_port = '0;
     dba_rd_index = '0;
     dba_rd_slot = 1'b0;
-    dba_rd_clear = 1'b0;
     dba_rd_keep = '0;
     host_req_write = 1'b0;
     host_req_table = TABLE_REPORT;
@@ -722,7 +709,7 @@ module tb_table_report;
     inject_arm = 1'b0;
     inject_double = 1'b0;
     ev_ready = 1'b1;
-    set_load(0, 0, 0, 0);
+    set_load(0, 0, 0);
     for (int slot = 0; slot < 2; slot++) begin
       for (int addr = 0; addr < ENTRIES; addr++) begin
         model_data[slot][addr]  = '0;
@@ -744,7 +731,6 @@ module tb_table_report;
     dba_rd_port  = 3'd1;
     dba_rd_index = 10'd8;
     dba_rd_slot  = 1'b0;
-    dba_rd_clear = 1'b0;
     @(negedge clk);
     if (!ing_fire || rd_fire) begin
       $error("same slot: ingest fired %b, read fired %b", ing_fire, rd_fire);
@@ -776,11 +762,12 @@ module tb_table_report;
     {ing_wr_valid, dba_rd_valid} = '0;
     quiesce();
 
-    // Read both slots of the touched entries on both ports of access
+    // Read both slots of the touched entries on both ports of access, the
+    // host first, since the DBA read empties the slot
     for (int index = 7; index <= 9; index++) begin
       for (int slot = 0; slot < 2; slot++) begin
-        dba_read(slot, ALLOCS + index, 1'b0, '0);
         host_read(slot, ALLOCS + index);
+        dba_read(slot, ALLOCS + index, '0);
       end
     end
     quiesce();
@@ -793,10 +780,10 @@ module tb_table_report;
     plant_errors = 1'b1;
     for (int phase = 0; phase < 4; phase++) begin
       case (phase)
-        0: set_load(30, 60, 50, 20);
-        1: set_load(70, 80, 80, 30);
-        2: set_load(10, 50, 90, 50);
-        default: set_load(60, 90, 40, 60);
+        0: set_load(30, 50, 20);
+        1: set_load(70, 80, 30);
+        2: set_load(10, 90, 50);
+        default: set_load(60, 40, 60);
       endcase
       $display("table_report: random phase %0d", phase);
       drive(4000);
@@ -809,8 +796,7 @@ module tb_table_report;
         dba_rd_port  = 3'(addr / ALLOCS);
         dba_rd_index = 10'(addr % ALLOCS);
         dba_rd_slot  = 1'(slot);
-        dba_rd_clear = 1'b0;
-        do @(negedge clk); while (!rd_fire);
+            do @(negedge clk); while (!rd_fire);
       end
     end
     dba_rd_valid = 1'b0;

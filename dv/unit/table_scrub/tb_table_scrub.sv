@@ -176,7 +176,6 @@ module tb_table_scrub;
       .dba_rd_port   (rep_rd_port),
       .dba_rd_index  (rep_rd_index),
       .dba_rd_slot   (rep_rd_slot),
-      .dba_rd_clear  (1'b0),
       .dba_rd_keep   (8'd0),
       .dba_rsp_valid (rep_rsp_valid),
       .dba_rsp_data  (rep_rsp_data),
@@ -230,6 +229,13 @@ module tb_table_scrub;
   response_t              rep_rd_expected  [     $];
   response_t              onu_host_expected[     $];
   response_t              rep_host_expected[     $];
+
+  // Report slots that a DBA read will empty or keep, until settled
+  int                     clear_unit       [     $];
+  int                     clear_opened     [     $];
+  bit                     clear_wanted     [     $];
+  bit                     clear_done       [     $];
+  int                     clears_seen;
 
   // Scrub reads seen per table, as cycle and unit
   int                     visit_cycle      [     2] [$];
@@ -374,6 +380,51 @@ module tb_table_scrub;
     scrub_open[unit]  = 1'b0;
   endtask
 
+  // A DBA read of the report table keeps only a valid report of stamp 0, the
+  // stamp that the testbench gives, and empties the slot otherwise
+  function automatic bit clear_open(int unit);
+    foreach (clear_unit[i]) if (clear_unit[i] == unit) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic open_clear(int unit);
+    clear_unit.push_back(unit);
+    clear_opened.push_back(cycle);
+    clear_wanted.push_back(!(model_state[unit] != DOUBLE && model_data[unit][31] &&
+                             model_data[unit][30:23] == 8'd0));
+    clear_done.push_back(1'b0);
+  endtask
+
+  task automatic take_clear(int unit);
+    int found;
+    found = -1;
+    foreach (clear_unit[i]) begin
+      if (found < 0 && clear_unit[i] == unit && clear_wanted[i] && !clear_done[i]) found = i;
+    end
+    if (found < 0) begin
+      $error("report slot clear of unit %0d that no read asked for, cycle %0d", unit, cycle);
+      errors++;
+    end else begin
+      clear_done[found] = 1'b1;
+      clears_seen++;
+    end
+    model_write(unit, '0);
+  endtask
+
+  // Settle the clears whose time has passed
+  task automatic settle_clears();
+    while (clear_unit.size() != 0 && cycle - clear_opened[0] >= 64) begin
+      if (clear_wanted[0] && !clear_done[0]) begin
+        $error("report slot of unit %0d not emptied after its read", clear_unit[0]);
+        errors++;
+      end
+      void'(clear_unit.pop_front());
+      void'(clear_opened.pop_front());
+      void'(clear_wanted.pop_front());
+      void'(clear_done.pop_front());
+    end
+  endtask
+
   function automatic response_t read_response(int unit);
     response_t item;
     item.due  = cycle + `ELD_TABLE_RD_LATENCY;
@@ -494,13 +545,17 @@ module tb_table_scrub;
         $error("ingest write refused at cycle %0d", cycle);
         errors++;
       end
-      if (rep_rd_valid && (rep_rd_ready !== !(ing_valid && ing_slot == rep_rd_slot))) begin
+      // A DBA read also waits for room among the open clears and for a clear's write
+      if (rep_rd_valid && (rep_rd_ready !== !((ing_valid && ing_slot == rep_rd_slot) ||
+                                              !u_report.clear_room ||
+                                              (u_report.clear_wb_valid && u_report.head_slot == rep_rd_slot)))) begin
         $error("report DBA read ready %b at cycle %0d", rep_rd_ready, cycle);
         errors++;
       end
       if (rep_host_valid && !rep_host_waiting &&
           (rep_host_ready !== !((ing_valid && ing_slot == rep_host_word) ||
-                                (rep_rd_valid && rep_rd_slot == rep_host_word)))) begin
+                                (u_report.clear_wb_valid && u_report.head_slot == rep_host_word) ||
+                                (rep_rd_valid && u_report.clear_room && rep_rd_slot == rep_host_word)))) begin
         $error("report host ready %b at cycle %0d", rep_host_ready, cycle);
         errors++;
       end
@@ -615,11 +670,17 @@ module tb_table_scrub;
       if (ing_valid && ing_ready) begin
         model_write(report_unit(ing_slot, ing_port, ing_index), ing_data);
       end
+      if (u_report.clear_wb_fire) begin
+        take_clear(REPORT_BASE + int'(u_report.head_slot) * REPORT_ENTRIES +
+                   int'(u_report.clear_addr_reg[u_report.clear_head_reg]));
+      end
+      settle_clears();
       if (rep_rd_valid && rep_rd_ready) begin
         int unit;
         unit = report_unit(rep_rd_slot, rep_rd_port, rep_rd_index);
         rep_rd_expected.push_back(read_response(unit));
         expect_read_event(unit, `ELD_IERR_DOUBLE_BIT, 1'b0);
+        open_clear(unit);
       end
       if (rep_host_valid && rep_host_ready) begin
         int unit;
@@ -664,7 +725,7 @@ module tb_table_scrub;
 
   // A unit that a request or a write-back may still touch
   function automatic bit busy_unit(int unit);
-    if (scrub_open[unit]) return 1'b1;
+    if (scrub_open[unit] || clear_open(unit)) return 1'b1;
     if (rmw_pending && rmw_pending_unit == unit) return 1'b1;
     if (unit < REPORT_BASE) begin
       return (onu_rd_valid && onu_unit(onu_rd_port, onu_rd_onu) == unit) ||
@@ -734,27 +795,30 @@ module tb_table_scrub;
       if (!ing_valid || ing_fire) begin
         int entry;
         entry = pick_entry(REPORT_ENTRIES);
-        ing_valid = ($urandom_range(99) < percent_ing);
         ing_port = 3'(entry / ALLOCS);
         ing_index = 10'(entry % ALLOCS);
         ing_slot = 1'($urandom_range(1));
         ing_data = $urandom();
+        ing_valid = ($urandom_range(99) < percent_ing) &&
+            !clear_open(report_unit(ing_slot, ing_port, ing_index));
       end
       if (!rep_rd_valid || rep_rd_fire) begin
         int entry;
         entry = pick_entry(REPORT_ENTRIES);
-        rep_rd_valid = ($urandom_range(99) < percent_rd);
         rep_rd_port = 3'(entry / ALLOCS);
         rep_rd_index = 10'(entry % ALLOCS);
         rep_rd_slot = 1'($urandom_range(1));
+        rep_rd_valid = ($urandom_range(99) < percent_rd) &&
+            !clear_open(report_unit(rep_rd_slot, rep_rd_port, rep_rd_index));
       end
       if (!rep_host_valid || rep_host_fire) begin
         int entry;
         entry = pick_entry(REPORT_ENTRIES);
-        rep_host_valid = !rep_host_waiting && !rep_host_fire && ($urandom_range(99) < percent_host);
         rep_host_port = 3'(entry / ALLOCS);
         rep_host_index = 10'(entry % ALLOCS);
         rep_host_word = 1'($urandom_range(1));
+        rep_host_valid = !rep_host_waiting && !rep_host_fire && ($urandom_range(99) < percent_host) &&
+            !clear_open(report_unit(rep_host_word, rep_host_port, rep_host_index));
       end
 
       // Corrupt an idle clean codeword now and then, mostly a hot one
@@ -786,7 +850,8 @@ module tb_table_scrub;
     set_load(0, 0, 0, 0, 0);
     drive(1);
     while (onu_rd_valid || rmw_valid || onu_host_valid || ing_valid || rep_rd_valid ||
-           rep_host_valid || rmw_pending || onu_host_waiting || rep_host_waiting) begin
+           rep_host_valid || rmw_pending || onu_host_waiting || rep_host_waiting ||
+           clear_unit.size() != 0) begin
       drive(1);
     end
     drive(16);
@@ -931,6 +996,7 @@ module tb_table_scrub;
 
   initial begin
     errors = 0;
+    clears_seen = 0;
     cycle = 0;
     monitor_on = 1'b0;
     rmw_pending = 1'b0;
@@ -1035,6 +1101,11 @@ module tb_table_scrub;
              races[REPORT]);
     if (races[ONU] == 0 || races[REPORT] == 0) begin
       $error("a write never met an open scrub on one table");
+      errors++;
+    end
+    $display("table_scrub: report slots emptied after a DBA read: %0d", clears_seen);
+    if (clears_seen == 0) begin
+      $error("no DBA read emptied a report slot");
       errors++;
     end
 
