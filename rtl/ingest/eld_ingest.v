@@ -21,7 +21,10 @@ module eld_ingest #(
     input  wire [   `ELD_OCC_W*NUM_PORTS-1:0] occ_max,
     input  wire                               line_up,
     input  wire                               frame_tick,
+    // Unused: frame bits above the line reset marks, which the checker reads
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [           `ELD_FRAME_W-1:0] frame_number,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire                               m_wr_valid,
     input  wire                               m_wr_ready,
     output wire [            `ELD_PORT_W-1:0] m_wr_port,
