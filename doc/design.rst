@@ -272,10 +272,9 @@ Report slot clear
 ~~~~~~~~~~~~~~~~~
 
 The report table empties each slot that pass 1 reads, so pass 2 writes no
-report slot. Every DBA read of the report table carries ``dba_rd_clear`` and
-the stamp to keep, ``dba_rd_keep``, which the DBA sets to ``(F + 1) mod 256``
-for pass ``F``. The top level ties ``dba_rd_clear`` high. A read without it
-(used by testbenches) leaves the slot as it is.
+report slot. Every DBA read of the report table carries the stamp to keep,
+``dba_rd_keep``, which the DBA sets to ``(F + 1) mod 256`` for pass ``F``, and
+empties its slot unless the slot is kept.
 
 ``eld_table_report`` opens an entry in a four-entry queue at the grant of each
 DBA read and retires the entries in order:
@@ -299,6 +298,20 @@ that lands after the clear simply overwrites the zero. A report of frame
 ``F + 1`` is therefore kept whenever it is written, and the outcome does not
 depend on the timing. A report of frame ``F - 1`` cannot arrive during pass
 ``F``, because the pass starts only after the port's barrier.
+
+Frame ``F + 1`` can begin at a port while pass ``F`` runs only after a line
+reset, and ingest writes none of that frame's reports, so pass ``F`` finds the
+slots as they were at the port's barrier. Ingest keeps one mark per frame
+number modulo 16. At each tick of the frame core it marks the new frame if
+``line_up`` was low in any cycle from the previous frame-start entry up to the
+cycle before the new one. The tick comes two cycles after its entry, so ingest
+takes ``line_up`` three cycles late. An entry in the cycle that ``line_up``
+falls, which the lanes count before the reset, leaves its frame unmarked. The
+check stage looks up the mark of the report's frame. A marked report that
+passes the checks is neither written nor recorded, a marked bad one records
+its CE as usual, and both count as discarded. A report reaches the check stage
+within a few frames of its own, and the ingest checker asserts that it is
+within 16.
 
 The report window is read-only, so no host write reaches a slot. The scrubber
 cancels its write-back when any write is granted to its entry after its read,

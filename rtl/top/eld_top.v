@@ -174,6 +174,7 @@ module eld_top #(
   wire [P-1:0] line_valid;
   wire [`ELD_LINE_ENTRY_W*P-1:0] line_entry;
   wire pass_start;
+  wire frame_tick;
   wire [`ELD_FRAME_W-1:0] frame_number;
   wire [MAXP-1:0] commit_apply;
   wire [MAXP*`ELD_FRAME_W-1:0] commit_frame;
@@ -450,9 +451,7 @@ module eld_top #(
       .window_onu         (port_window_onu),
       .window_length      (port_window_length),
       .window_taken       (window_taken),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .tick               (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .tick               (frame_tick),
       .pass_start         (pass_start),
       .frame_number       (frame_number),
       .commit_apply       (commit_apply),
@@ -615,7 +614,6 @@ module eld_top #(
       .dba_rd_port   (rpt_rd_port),
       .dba_rd_index  (rpt_rd_index),
       .dba_rd_slot   (rpt_rd_slot),
-      .dba_rd_clear  (1'b1),
       .dba_rd_keep   (rpt_rd_keep),
       .dba_rsp_valid (rpt_rsp_valid),
       .dba_rsp_data  (rpt_rsp_data),
@@ -1074,6 +1072,9 @@ module eld_top #(
       .s_bnd_ready      (bnd_ready),
       .s_bnd_frame      (bnd_frame),
       .occ_max          (port_occ_max[P*`ELD_OCC_W-1:0]),
+      .line_up          (line_up),
+      .frame_tick       (frame_tick),
+      .frame_number     (frame_number),
       .m_wr_valid       (ing_wr_valid),
       .m_wr_ready       (ing_wr_ready),
       .m_wr_port        (ing_wr_port),
