@@ -625,7 +625,7 @@ For an active allocation, pass 1 computes (all values unsigned, ``sat0(x)`` is
 
 .. code-block:: text
 
-   fresh  = r.valid and r.stamp == (F - 1) mod 256
+   fresh  = r.valid and r.stamp == (F - 1) mod 256 and not gap
    occ    = fresh ? r.occupancy : t.occ
    gsince = fresh ? t.last      : t.gsince
    age    = fresh ? 0           : min(t.age + 1, 15)
@@ -635,6 +635,21 @@ For an active allocation, pass 1 computes (all values unsigned, ``sat0(x)`` is
    due    = s.poll != 0 and t.since + 1 >= s.poll
    want   = fc + min(ac, sat0(demand - fc))
    want   = (want > 0) ? max(want, MIN_GRANT) : (due ? MIN_GRANT : 0)
+
+``gap`` guards the 8-bit stamp against a report left in a slot from 256 frames
+before. Each port counts, for each slot parity, the frame starts since the tick
+of its last pass that read the slots of that parity, saturating at 254. Every
+frame start counts, also one whose tick is an overrun, one at which
+``CTRL.DBA_ENABLE`` is clear or initialization runs, and one at which the port
+is disabled or skipped. A core reset sets both counts of every port to 0. Pass
+``F`` takes the count of parity ``(F - 1) mod 2`` at the tick of frame ``F``,
+with that frame start counted, and ``gap`` is set for the whole of the port's
+pass when the count is 254. In frame numbers, ``gap`` is set when the port's
+last pass that read parity ``(F - 1) mod 2`` was pass ``S`` with ``F - S`` at
+least 254, or when the port has run no such pass since the core reset and
+``F`` is at least 253. A port that runs no pass at 252 or more frame starts in
+a row therefore finds no fresh report in its next pass of each parity, whatever
+the reason.
 
 ``MIN_GRANT`` is the port's minimum grant, never less than 16. The budget of a
 port is ``B = max(U - W, 0)``, with ``W`` as in Frame layout, so a window that
@@ -743,13 +758,19 @@ reads it. The pass decides from the slot as it reads it, so a read that fault
 injection makes uncorrectable also empties the slot, although the stored report
 is intact, and a read with one injected error is decided on its corrected data.
 
+A pass with ``gap`` set keeps no slot. It empties every slot of parity
+``(F - 1) mod 2`` of the port, whatever the slot holds when the pass reads it.
+
 The time at which the pass empties a slot lies between the port's pass start
 and the end of its pass 2 and is not specified, and the outcome does not depend
-on it. Frame ``F + 1`` can begin at a port while pass ``F`` still runs, for
-example after a line reset that ends frame ``F`` before the port's boundary, and
-its reports are then written to the slots that pass ``F`` empties. Such a
-report is kept whether ingest writes it before the pass reads the slot, between
-that read and the clear, or after the clear, so pass ``F + 2`` finds it fresh.
+on it, except in a pass with ``gap`` set. Frame ``F + 1`` can begin at a port
+while pass ``F`` still runs, for example after a line reset that ends frame
+``F`` before the port's boundary, and its reports are then written to the slots
+that pass ``F`` empties. Such a report is kept whether ingest writes it before
+the pass reads the slot, between that read and the clear, or after the clear,
+so pass ``F + 2`` finds it fresh. When pass ``F`` has ``gap`` set, such a
+report is emptied if ingest writes it before the slot's clear and stays if
+ingest writes it after the clear.
 
 A report of frame ``F + 1`` that ingest writes before pass ``F`` reads the slot
 replaces the allocation's report of frame ``F - 1`` there, because both have the
