@@ -7,8 +7,12 @@ bind eld_dba eld_dba_checker #(
 ) u_dba_checker (
     .clk                    (clk),
     .rst                    (rst),
+    .frame_tick             (frame_tick),
     .pass_start             (pass_start),
     .pass_running           (pass_running),
+    .frame_number           (frame_number),
+    .port_active            (port_active),
+    .port_stale             (port_stale),
     .sla_rd_valid           (sla_rd_valid),
     .sla_rd_ready           (sla_rd_ready),
     .sla_rd_port            (sla_rd_port),

@@ -10,8 +10,12 @@ module eld_dba_checker #(
 ) (
     input logic                         clk,
     input logic                         rst,
+    input logic                         frame_tick,
     input logic                         pass_start,
     input logic                         pass_running,
+    input logic [     `ELD_FRAME_W-1:0] frame_number,
+    input logic [        NUM_PORTS-1:0] port_active,
+    input logic [        NUM_PORTS-1:0] port_stale,
     // Table requests
     input logic                         sla_rd_valid,
     input logic                         sla_rd_ready,
@@ -80,6 +84,14 @@ module eld_dba_checker #(
   int                    grant_cursor;
   int                    window;
   int                    pass_cycles;
+  logic                  running_before;
+  logic                  accepted;
+  longint                ticks;
+  longint                ticks_now;
+  longint                last_read      [NUM_PORTS] [2];
+  logic [ NUM_PORTS-1:0] gap_expected;
+  logic [`ELD_FRAME_W-1:0] pass_frame;
+  logic [`ELD_STAMP_W-1:0] keep_expected;
 
   assign frame_fire = map_frame_valid && map_frame_ready;
   assign grant_fire = map_grant_valid && map_grant_ready;
@@ -190,9 +202,50 @@ module eld_dba_checker #(
       ev_addr
   ));
 
-  // A pass keeps the reports of the frame after the one it reads
+  // Count frame starts and note the tick of each port's last pass of each
+  // parity, as the specification defines the gap
+  assign accepted = pass_start && !running_before;
+  assign ticks_now = ticks + (frame_tick ? 1 : 0);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      running_before <= 1'b0;
+      ticks <= 0;
+      gap_expected <= '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        last_read[p][0] <= 0;
+        last_read[p][1] <= 0;
+      end
+    end else begin
+      running_before <= pass_running;
+      ticks <= ticks_now;
+      if (accepted) begin
+        pass_frame <= frame_number;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (port_active[p] && !port_stale[p]) begin
+            gap_expected[p] <= (ticks_now - last_read[p][!frame_number[0]]) >= 254;
+            last_read[p][!frame_number[0]] <= ticks_now;
+          end
+        end
+      end
+    end
+  end
+
+  // A pass keeps the reports of the frame after the one it reads, and after a
+  // gap it offers the stamp of its own frame, which no report in the slot has
+  assign keep_expected = gap_expected[rpt_rd_port] ? pass_frame[`ELD_STAMP_W-1:0]
+      : pass_frame[`ELD_STAMP_W-1:0] + 1'b1;
+
+  a_rpt_read_parity :
+  assert property (@(posedge clk) disable iff (rst) rpt_rd_valid |-> rpt_rd_slot == !pass_frame[0]);
   a_rpt_keep_next :
-  assert property (@(posedge clk) disable iff (rst) rpt_rd_valid |-> rpt_rd_keep[0] == rpt_rd_slot);
+  assert property (@(posedge clk) disable iff (rst)
+      rpt_rd_valid && !gap_expected[rpt_rd_port] |-> rpt_rd_keep == keep_expected);
+  a_rpt_keep_none_after_gap :
+  assert property (@(posedge clk) disable iff (rst)
+      rpt_rd_valid && gap_expected[rpt_rd_port] |-> rpt_rd_keep == keep_expected);
+  c_rpt_gap :
+  cover property (@(posedge clk) disable iff (rst) rpt_rd_valid && gap_expected[rpt_rd_port]);
 
   // Table traffic only inside a pass
   a_reads_in_pass :

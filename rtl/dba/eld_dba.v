@@ -10,6 +10,7 @@ module eld_dba #(
     input  wire                              clk,
     input  wire                              rst,
     // Pass control
+    input  wire                              frame_tick,
     input  wire                              pass_start,
     input  wire [          `ELD_FRAME_W-1:0] frame_number,
     input  wire [                       1:0] map_lead,
@@ -122,6 +123,10 @@ module eld_dba #(
   localparam [FRAME_W-1:0] ONE_FRAME = 1;
   localparam [FRAME_W-1:0] TWO_FRAMES = 2;
   localparam [RATE_W-1:0] MIN_GRANT_FLOOR = `ELD_MIN_GRANT_FLOOR;
+  localparam STAMP_W = `ELD_STAMP_W;
+  localparam UNREAD_W = 8;
+  localparam [UNREAD_W-1:0] GAP_FRAMES = 8'd254;
+  localparam [UNREAD_W-1:0] GAP_FRAMES_BEFORE = 8'd253;
   localparam SCRATCH_W = 3 + INDEX_W + 3 * RATE_W + `ELD_WEIGHT_W + `ELD_ONU_W + 6 + 2 +
   `ELD_EQD_W
   + 2 * `ELD_CREDIT_W + 2 * `ELD_OCC_W + `ELD_AGE_W + `ELD_SINCE_W;
@@ -207,6 +212,17 @@ module eld_dba #(
   reg  [           NUM_PORTS-1:0] stale_ahead_reg;
   reg  [           NUM_PORTS-1:0] hold_reg;
   reg  [           NUM_PORTS-1:0] stale_reg;
+
+  // Frames since each port last read each slot parity
+  reg  [UNREAD_W*2*NUM_PORTS-1:0] unread_reg;
+  wire [           NUM_PORTS-1:0] sweep;
+  wire [           NUM_PORTS-1:0] gap_found;
+  reg  [           NUM_PORTS-1:0] gap_all_reg;
+  // Only bit 0 of the shifted flags is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [           NUM_PORTS-1:0] gap_shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg                             gap_reg;
 
   // Status
   reg  [   INDEX_W*NUM_PORTS-1:0] rotation_reg;
@@ -386,6 +402,60 @@ module eld_dba #(
     end
   end
 
+  // Count the frames since each port's last pass of each slot parity. A pass
+  // that finds its parity unread for 254 frames may see a stamp from 256 frames
+  // before, so it takes no report as fresh and keeps none. The count restarts
+  // at the tick, for every port that the pass will visit.
+  assign sweep = port_active & ~stale_ahead_reg;
+
+  genvar unread_port;
+  generate
+    for (unread_port = 0; unread_port < NUM_PORTS; unread_port = unread_port + 1) begin : g_unread
+      wire [UNREAD_W-1:0] count_even = unread_reg[(2*unread_port)*UNREAD_W+:UNREAD_W];
+      wire [UNREAD_W-1:0] count_odd = unread_reg[(2*unread_port+1)*UNREAD_W+:UNREAD_W];
+      wire [UNREAD_W-1:0] count_read;
+      wire read_odd;
+      wire swept_even;
+      wire swept_odd;
+
+      // Pass F reads parity (F - 1) mod 2
+      assign read_odd = !frame_number[0];
+      assign count_read = read_odd ? count_odd : count_even;
+      assign gap_found[unread_port] = (count_read == GAP_FRAMES)
+          || (frame_tick && (count_read == GAP_FRAMES_BEFORE));
+      assign swept_even = pass_accept && sweep[unread_port] && !read_odd;
+      assign swept_odd = pass_accept && sweep[unread_port] && read_odd;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          unread_reg[(2*unread_port)*UNREAD_W+:UNREAD_W]   <= {UNREAD_W{1'b0}};
+          unread_reg[(2*unread_port+1)*UNREAD_W+:UNREAD_W] <= {UNREAD_W{1'b0}};
+        end else begin
+          if (swept_even) begin
+            unread_reg[(2*unread_port)*UNREAD_W+:UNREAD_W] <= {UNREAD_W{1'b0}};
+          end else if (frame_tick && (count_even != GAP_FRAMES)) begin
+            unread_reg[(2*unread_port)*UNREAD_W+:UNREAD_W] <= count_even + 1'b1;
+          end
+          if (swept_odd) begin
+            unread_reg[(2*unread_port+1)*UNREAD_W+:UNREAD_W] <= {UNREAD_W{1'b0}};
+          end else if (frame_tick && (count_odd != GAP_FRAMES)) begin
+            unread_reg[(2*unread_port+1)*UNREAD_W+:UNREAD_W] <= count_odd + 1'b1;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      gap_all_reg <= {NUM_PORTS{1'b0}};
+    end else if (pass_accept) begin
+      gap_all_reg <= gap_found;
+    end
+  end
+
+  assign gap_shifted = gap_all_reg >> port;
+
   always @(posedge clk) begin
     if (pass_accept) begin
       frame_reg <= frame_number;
@@ -421,6 +491,7 @@ module eld_dba #(
       guard_reg <= guard_all_reg[port*8+:8];
       min_grant_reg <= (select_min_grant < MIN_GRANT_FLOOR) ? MIN_GRANT_FLOOR : select_min_grant;
       age_limit_reg <= age_limit_all_reg[port*`ELD_AGE_W+:`ELD_AGE_W];
+      gap_reg <= gap_shifted[0];
       port_rotation_reg <= rotation_reg[port*INDEX_W+:INDEX_W];
 
       // Place the remainder carried from the frame before, the port's own window, or none
@@ -673,6 +744,7 @@ module eld_dba #(
       .rst            (rst),
       .start          (pass1_start),
       .prev_stamp     (frame_reg[`ELD_STAMP_W-1:0] - 1'b1),
+      .gap            (gap_reg),
       .age_limit      (age_limit_reg),
       .min_grant      (min_grant_reg),
       .guard          (guard_reg),
@@ -874,7 +946,10 @@ module eld_dba #(
   assign sla_rd_port = port;
   assign rpt_rd_port = port;
   assign rpt_rd_slot = !frame_reg[0];
-  assign rpt_rd_keep = frame_reg[`ELD_STAMP_W-1:0] + 1'b1;
+  // Keep the next frame's reports, or none after a gap. The pass's own frame
+  // has the parity of no report in the slots it reads, since ingest writes
+  // each report to the slot of its stamp's parity.
+  assign rpt_rd_keep = gap_reg ? frame_reg[STAMP_W-1:0] : frame_reg[STAMP_W-1:0] + 1'b1;
   assign state_rd_port = port;
   assign state_wr_port = port;
   assign onu_rd_port = port;

@@ -13,6 +13,7 @@ module eld_dba_pass1 #(
     input  wire                         rst,
     input  wire                         start,
     input  wire [     `ELD_STAMP_W-1:0] prev_stamp,
+    input  wire                         gap,
     input  wire [       `ELD_AGE_W-1:0] age_limit,
     input  wire [      `ELD_RATE_W-1:0] min_grant,
     input  wire [                  7:0] guard,
@@ -361,7 +362,7 @@ module eld_dba_pass1 #(
   assign a_active_in = !a_suppressed && s_enable && o_active;
 
   // Pick the report or the state copy
-  assign a_fresh = r_valid && (r_stamp == prev_stamp);
+  assign a_fresh = r_valid && (r_stamp == prev_stamp) && !gap;
   assign a_occ_in = a_fresh ? r_occ : t_occ;
   assign a_gsince_in = a_fresh ? {{(OCC_W - RATE_W) {1'b0}}, t_last} : t_gsince;
   assign a_age_in = a_fresh ? {AGE_W{1'b0}} : (t_age == AGE_MAX) ? AGE_MAX : t_age + 1'b1;

@@ -173,6 +173,7 @@ module eld_top #(
   wire [P-1:0] line_boundary;
   wire [P-1:0] line_valid;
   wire [`ELD_LINE_ENTRY_W*P-1:0] line_entry;
+  wire frame_tick;
   wire pass_start;
   wire [`ELD_FRAME_W-1:0] frame_number;
   wire [MAXP-1:0] commit_apply;
@@ -450,9 +451,7 @@ module eld_top #(
       .window_onu         (port_window_onu),
       .window_length      (port_window_length),
       .window_taken       (window_taken),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .tick               (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .tick               (frame_tick),
       .pass_start         (pass_start),
       .frame_number       (frame_number),
       .commit_apply       (commit_apply),
@@ -789,6 +788,7 @@ module eld_top #(
   ) u_dba (
       .clk                       (clk),
       .rst                       (core_rst),
+      .frame_tick                (frame_tick),
       .pass_start                (pass_start),
       .frame_number              (frame_number),
       .map_lead                  (map_lead),

@@ -23,6 +23,7 @@ module tb_dba #(
   always #1 clk = !clk;
 
   // Pass control
+  logic                    frame_tick;
   logic                    pass_start;
   logic [            31:0] frame_number;
   logic [             1:0] map_lead;
@@ -123,6 +124,7 @@ module tb_dba #(
   ) u_dut (
       .clk                    (clk),
       .rst                    (rst),
+      .frame_tick             (frame_tick),
       .pass_start             (pass_start),
       .frame_number           (frame_number),
       .map_lead               (map_lead),
@@ -244,7 +246,7 @@ module tb_dba #(
   int           stall_grant;
   int           stall_ev;
   bit           expected_slot;
-  logic [  7:0] expected_keep;
+  logic [  7:0] expected_keep     [   NUM_PORTS];
 
   logic [  2:0] sla_pipe_valid;
   logic [ 95:0] sla_pipe_data     [           3];
@@ -303,7 +305,7 @@ module tb_dba #(
       if (rpt_rd_valid && rpt_rd_ready) begin
         index = int'(rpt_rd_port) * N + int'(rpt_rd_index);
         if (rpt_rd_slot != expected_slot) wrong_slot_reads++;
-        if (rpt_rd_keep != expected_keep) wrong_keeps++;
+        if (rpt_rd_keep != expected_keep[rpt_rd_port]) wrong_keeps++;
         rpt_pipe_data[0] <= rpt_bad[rpt_rd_slot][index] ? garbage() : rpt_mem[rpt_rd_slot][index];
         rpt_pipe_ue[0]   <= rpt_bad[rpt_rd_slot][index];
         rpt_reads[index]++;
@@ -452,12 +454,16 @@ module tb_dba #(
   logic   [ 31:0] exp_rpt      [        2] [TOTAL];
   bit             exp_rpt_bad  [        2] [TOTAL];
   int             model_rot    [NUM_PORTS];
+  // Frame starts since each port's last pass of each slot parity, and the gap it gives
+  int             model_unread [NUM_PORTS] [2];
+  bit             exp_gap      [NUM_PORTS];
   int             granted_words[    TOTAL];
 
   // Events seen by the model, used to show each case was reached
   int cov_fresh, cov_stale, cov_aged, cov_poll, cov_min_raised, cov_partial1, cov_defer_capacity;
   int cov_defer_allocs, cov_defer_bursts, cov_short_rotation, cov_refused_rotation, cov_excess;
   int cov_next_kept;
+  int cov_gap, cov_gap_refused;
   int cov_excess_partial, cov_refused, cov_slot_refused, cov_na_all, cov_na_share, cov_be_all;
   int cov_be_share, cov_withheld, cov_supp_sla, cov_supp_rpt, cov_supp_state, cov_supp_onu;
   int
@@ -616,7 +622,8 @@ module tb_dba #(
       maxrate = s[63:48];
       weight = s[71:64];
       poll = s[87:80];
-      fresh = r[31] && (r[30:23] == 8'(frame - 1));
+      fresh = r[31] && (r[30:23] == 8'(frame - 1)) && !exp_gap[p];
+      if (exp_gap[p] && r[31] && (r[30:23] == 8'(frame - 1))) cov_gap_refused++;
       occ = fresh ? longint'(r[21:0]) : longint'(t[57:36]);
       gsince = fresh ? longint'(t[99:84]) : longint'(t[83:62]);
       age = fresh ? 0 : min2(longint'(t[61:58]) + 1, 15);
@@ -735,11 +742,12 @@ module tb_dba #(
       a   = alloc_of[k];
       idx = p * N + a;
       if (run_start[k]) paid = 0;
-      // Empty the slot unless it holds a good report of the next frame
-      if (rpt_bad[slot][idx] || !rpt_mem[slot][idx][31] || rpt_mem[slot][idx][30:23] != 8'(frame + 1))
+      // Empty the slot unless it holds a good report of the kept stamp, which
+      // after a gap is the pass's own frame and matches no report of the slot
+      if (rpt_bad[slot][idx] || !rpt_mem[slot][idx][31] || rpt_mem[slot][idx][30:23] != expected_keep[p])
       begin
         exp_rpt[slot][idx] = '0;
-      end else begin
+      end else if (!exp_gap[p]) begin
         cov_next_kept++;
       end
       exp_rpt_bad[slot][idx] = 0;
@@ -832,7 +840,23 @@ module tb_dba #(
     end
   endtask
 
+  // Count a frame start for every port and parity
+  task automatic model_tick();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int q = 0; q < 2; q++) model_unread[p][q] = (model_unread[p][q] < 254) ? model_unread[p][q] + 1 : 254;
+    end
+  endtask
+
+  task automatic model_reset_unread();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      model_unread[p][0] = 0;
+      model_unread[p][1] = 0;
+      exp_gap[p] = 0;
+    end
+  endtask
+
   task automatic model_pass(int unsigned frame);
+    model_tick();
     exp_st = st_mem;
     exp_st_bad = st_bad;
     exp_rpt = rpt_mem;
@@ -854,6 +878,12 @@ module tb_dba #(
       exp_run[p] = cfg_active[p] && !stale;
       if (cfg_active[p] && stale) cov_skip++;
       if (!exp_run[p]) continue;
+
+      // Take the gap of the parity this pass reads, and restart its count
+      exp_gap[p] = (model_unread[p][(frame-1)%2] == 254);
+      model_unread[p][(frame-1)%2] = 0;
+      expected_keep[p] = exp_gap[p] ? 8'(frame) : 8'(frame + 1);
+      if (exp_gap[p]) cov_gap++;
 
       // Place the remainder due for this frame, the own window, or none
       own = (cfg_wkind[p] == 1 || cfg_wkind[p] == 2) && (cfg_wlen[p] >= 21);
@@ -993,6 +1023,8 @@ module tb_dba #(
   int          arrival_low      [TOTAL];
   int          arrival_high     [TOTAL];
   int          report_percent;
+  // Ports that receive no reports, as while they have no maps
+  bit          quiet_port[NUM_PORTS];
   int          stale_percent;
   int          next_percent;
   int          ue_percent;
@@ -1554,6 +1586,7 @@ module tb_dba #(
     int slot;
     slot = (f - 1) % 2;
     for (int i = 0; i < TOTAL; i++) begin
+      if (quiet_port[i/N]) continue;
       queue_words[i] += $urandom_range(arrival_high[i], arrival_low[i]);
       if ($urandom_range(99) < report_percent) begin
         logic [7:0] stamp;
@@ -1747,7 +1780,6 @@ module tb_dba #(
     model_pass(f);
     clear_counts();
     expected_slot = 1'((f - 1) % 2);
-    expected_keep = 8'(f + 1);
     check_frames  = 1;
     passes_before = int'(pass_count);
     drive_config();
@@ -1756,8 +1788,10 @@ module tb_dba #(
     frame_number = f - 1;
     repeat (4) @(negedge clk);
     frame_number = f;
+    frame_tick   = 1'b1;
     pass_start   = 1'b1;
     @(negedge clk);
+    frame_tick = 1'b0;
     pass_start = 1'b0;
     raise_barriers(f);
     if (scramble) scramble_config();
@@ -1768,8 +1802,11 @@ module tb_dba #(
       if (!pass_running) $fatal(1, "overrun test: the pass ended too early");
       expected_event_frame = $urandom();
       frame_number = expected_event_frame;
+      frame_tick = 1'b1;
       pass_start = 1'b1;
+      model_tick();
       @(negedge clk);
+      frame_tick = 1'b0;
       pass_start = 1'b0;
       if (int'(overrun_count) != overruns_before + 1) begin
         $error("overrun not counted");
@@ -1804,8 +1841,10 @@ module tb_dba #(
     frame_number = f - 1;
     repeat (4) @(negedge clk);
     frame_number = f;
+    frame_tick   = 1'b1;
     pass_start   = 1'b1;
     @(negedge clk);
+    frame_tick = 1'b0;
     pass_start = 1'b0;
     raise_barriers(f);
     repeat ($urandom_range(N + 200, 50)) @(negedge clk);
@@ -1822,6 +1861,7 @@ module tb_dba #(
       m_seen[p] = 0;
       m_rest[p] = 0;
     end
+    model_reset_unread();
     frame++;
 
     // The tables hold what the pass wrote before the reset; the next pass
@@ -1831,12 +1871,13 @@ module tb_dba #(
     model_pass(f);
     clear_counts();
     expected_slot = 1'((f - 1) % 2);
-    expected_keep = 8'(f + 1);
     check_frames = 1;
     rst = 1'b0;
     frame_number = f;
+    frame_tick = 1'b1;
     pass_start = 1'b1;
     @(negedge clk);
+    frame_tick = 1'b0;
     pass_start = 1'b0;
     raise_barriers(f);
     @(negedge clk);
@@ -1850,6 +1891,95 @@ module tb_dba #(
     check_pass(f);
     for (int i = 0; i < TOTAL; i++) queue_words[i] = sat0(queue_words[i] - granted_words[i]);
     frame++;
+  endtask
+
+  // Count a frame start at which no pass runs, as with DBA_ENABLE clear
+  task automatic idle_tick();
+    frame_number = frame - 1;
+    repeat (4) @(negedge clk);
+    frame_number = frame;
+    frame_tick = 1'b1;
+    model_tick();
+    @(negedge clk);
+    frame_tick = 1'b0;
+    frame++;
+  endtask
+
+  // Leave reports in both slots of the ports that then run no pass for a
+  // number of frames, stamped as the two passes after the gap look for them.
+  // They keep the parity of their stamp, as ingest writes them.
+  task automatic gap_test(int gap_frames, bit dba_off, int lead);
+    int unsigned first;
+    bit gone[NUM_PORTS];
+    bit expect_gap;
+    int unread;
+    string idle;
+    idle = dba_off ? "DBA disabled" : "port 0 disabled";
+    $display("[%0t] case %0d frames without a pass, %s, lead %0d", $time, gap_frames, idle, lead);
+    setup_case("mixed");
+    cfg_lead = lead;
+    // A lowered lead skips the port for up to two frames, so end on two passes
+    for (int i = 0; i < 5; i++) run_frame(0);
+
+    first = frame + gap_frames;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      gone[p] = dba_off || (p == 0);
+      quiet_port[p] = gone[p];
+      if (!gone[p]) continue;
+      for (int a = 0; a < N; a++) begin
+        for (int q = 0; q < 2; q++) begin
+          int unsigned stamp;
+          stamp = (q == (first - 1) % 2) ? first - 1 : first;
+          if ($urandom_range(1) != 0) stamp += 2;
+          rpt_mem[q][p*N+a] = {1'b1, 8'(stamp), 1'b0, 22'($urandom_range(4194303, 100000))};
+          rpt_bad[q][p*N+a] = 0;
+        end
+      end
+    end
+
+    // Run the gap
+    if (dba_off) begin
+      repeat (gap_frames) idle_tick();
+    end else begin
+      cfg_active[0] = 0;
+      repeat (gap_frames) run_frame(0);
+      cfg_active[0] = 1;
+    end
+
+    // Check the two passes after it, which read one parity each. The two passes
+    // before the gap read that parity last, one or two frames before it.
+    for (int k = 0; k < 2; k++) begin
+      int unsigned f;
+      int slot;
+      f = frame;
+      slot = (f - 1) % 2;
+      unread = gap_frames + 1 + k + (((gap_frames + k) % 2 == 0) ? 1 : 0);
+      expect_gap = (unread >= 254);
+      run_frame(0);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (!gone[p]) continue;
+        if (exp_gap[p] != expect_gap) begin
+          $error("frame %0d port %0d: model gap %0d after %0d frames, expected %0d", f, p,
+                 exp_gap[p], gap_frames, expect_gap);
+          errors++;
+        end
+        if (!expect_gap) continue;
+        for (int a = 0; a < N; a++) begin
+          if (rpt_mem[slot][p*N+a] != '0) begin
+            $error("frame %0d port %0d alloc %0d: slot %0d kept %h after the gap", f, p, a, slot,
+                   rpt_mem[slot][p*N+a]);
+            errors++;
+          end
+          if (sla_mem[p*N+a][89] && st_mem[p*N+a][61:58] == 4'd0) begin
+            $error("frame %0d port %0d alloc %0d: a report left before the gap was taken as fresh",
+                   f, p, a);
+            errors++;
+          end
+        end
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) quiet_port[p] = 0;
+    for (int i = 0; i < 2; i++) run_frame(0);
   endtask
 
   // Full-size case: 256 fixed and 768 best-effort allocations per port
@@ -1918,8 +2048,10 @@ module tb_dba #(
     pass_cycles_seen = 0;
     directed_mode = 0;
     rst = 1'b1;
+    frame_tick = 1'b0;
     pass_start = 1'b0;
     frame_number = '0;
+    model_reset_unread();
     check_frames = 0;
     expected_event_frame = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -2000,6 +2132,15 @@ module tb_dba #(
       barrier_skip = 0;
       for (int i = 0; i < 2; i++) run_frame(0);
 
+      // Ports that run no pass for about 256 frames, and one just short of a gap
+      gap_test(251, 0, 0);
+      gap_test(253, 0, 0);
+      gap_test(254, 0, 1);
+      gap_test(255, 0, 2);
+      gap_test(256, 0, 0);
+      gap_test(254, 1, 2);
+      gap_test(255, 1, 1);
+
       // Every case must have been reached
       errors += require_case("fresh report", cov_fresh);
       errors += require_case("stale report", cov_stale);
@@ -2037,6 +2178,8 @@ module tb_dba #(
       errors += require_case("non-assured demand exactly fills the excess", cov_na_exact);
       errors += require_case("best-effort demand exactly fills the excess", cov_be_exact);
       errors += require_case("gsince at its limit", cov_gsince_max);
+      errors += require_case("pass after a gap", cov_gap);
+      errors += require_case("report of the compared stamp refused after a gap", cov_gap_refused);
       if (events_seen != cov_overrun) begin
         $error("%0d overrun events for %0d overruns", events_seen, cov_overrun);
         errors++;
