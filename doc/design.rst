@@ -274,8 +274,9 @@ Report slot clear
 The report table empties each slot that pass 1 reads, so pass 2 writes no
 report slot. Every DBA read of the report table carries ``dba_rd_clear`` and
 the stamp to keep, ``dba_rd_keep``, which the DBA sets to ``(F + 1) mod 256``
-for pass ``F``. The top level ties ``dba_rd_clear`` high. A read without it
-(used by testbenches) leaves the slot as it is.
+for pass ``F``, or to ``F mod 256`` in a pass with ``gap`` set (see Gap count).
+The top level ties ``dba_rd_clear`` high. A read without it (used by
+testbenches) leaves the slot as it is.
 
 ``eld_table_report`` opens an entry in a four-entry queue at the grant of each
 DBA read and retires the entries in order:
@@ -335,6 +336,34 @@ cycles at most, against 17,698 with the clears in pass 2, so a pass still ends
 well within its 48,000 cycles. While pass 1 runs, a host read of the same
 parity waits, as it did behind pass 1's reads before, and the scrubber runs
 only in the idle cycles of pass 2 and between passes.
+
+Gap count
+~~~~~~~~~
+
+The DBA keeps an 8-bit count per port and slot parity, reset to 0, that adds
+one at every frame start (the frame core's ``tick``, which comes whether or not
+a pass starts) and saturates at 254. At a tick that starts a pass, the count of
+parity ``(F - 1) mod 2`` of every port that the pass will visit (enabled and
+not skipped) goes back to 0, and ``gap_all_reg`` takes for each port whether
+that count, with the tick counted, has reached 254. The compares are against
+constants (254, or 253 with the tick), so the flag costs no adder in the path.
+The port's flag is copied into ``gap_reg`` when the pass selects the port.
+
+With ``gap_reg`` set, pass 1 takes no report as fresh, and the DBA offers
+``F mod 256`` as the stamp to keep. Ingest writes a report of frame ``X`` to
+the slot of parity ``X mod 2`` with stamp ``X mod 256``, so no report in the
+slots of parity ``(F - 1) mod 2`` has that stamp, and the table empties every
+slot it reads without a change to ``eld_table_report``. The bound checker
+counts the frame starts itself and asserts the stamp offered at every report
+read.
+
+Counting per parity rather than per port also covers a port whose passes keep
+to one parity, for example one disabled at every other tick, which never reads
+the other parity's slots. When pass ``S`` last read a parity, its slots hold
+only reports of frames after ``S``, those that ``S`` kept among them. While
+``F - S`` is at most 252, a stamp there that equals
+``(F - 1) mod 256`` or ``(F + 1) mod 256`` can only belong to frame ``F - 1`` or
+``F + 1``.
 
 DBA to map builder
 ~~~~~~~~~~~~~~~~~~

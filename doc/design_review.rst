@@ -301,13 +301,20 @@ that covers it.
        port. The rule that a stamp never aliases holds only while the port's
        passes run.
      - low
-     - Open. A pass must not take a report as fresh when its port ran no pass
-       for 253 or more ticks before it, for example by emptying both slots of
-       every allocation in the port's first pass after such a gap, or by a
-       saturating count of ticks without a pass per port that fails the stamp
-       compare.
-     - proposed ``dba`` unit test: a port disabled for 253, 254, 255 and 256
-       ticks with reports left in both slots
+     - Each port counts, per slot parity, the frame starts since its last pass
+       that read that parity, saturating at 254, whatever stopped the passes.
+       A pass that finds its parity's count at 254 (``gap``) takes no report
+       as fresh and offers the stamp of its own frame to keep, which no report
+       of that parity has, so the table empties every slot it reads. A port
+       idle for 252 ticks or more thus takes no report as fresh in its next
+       pass of each parity. A count per parity also covers a port whose
+       passes keep to one parity, which a count per port would miss. The
+       bound DBA checker counts the frame starts itself and asserts the kept
+       stamp of every report read.
+     - ``dba`` unit test (a port disabled for 251, 253, 254, 255 and 256
+       ticks at leads 0 to 2, and ``DBA_ENABLE`` cleared for 254 and 255
+       ticks, with reports left in both slots that match the stamps the next
+       two passes compare)
    * - L5
      - An ONU ends a burst of 60 allocations of 18 words early, in its third
        allocation's payload, with the line up, so the parse ends there and the
