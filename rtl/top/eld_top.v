@@ -173,8 +173,8 @@ module eld_top #(
   wire [P-1:0] line_boundary;
   wire [P-1:0] line_valid;
   wire [`ELD_LINE_ENTRY_W*P-1:0] line_entry;
-  wire pass_start;
   wire frame_tick;
+  wire pass_start;
   wire [`ELD_FRAME_W-1:0] frame_number;
   wire [MAXP-1:0] commit_apply;
   wire [MAXP*`ELD_FRAME_W-1:0] commit_frame;
@@ -787,6 +787,7 @@ module eld_top #(
   ) u_dba (
       .clk                       (clk),
       .rst                       (core_rst),
+      .frame_tick                (frame_tick),
       .pass_start                (pass_start),
       .frame_number              (frame_number),
       .map_lead                  (map_lead),
