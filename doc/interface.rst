@@ -1170,12 +1170,15 @@ Registers of record ``n`` at ``0x01000 + 0x40 * n``:
      - RW
      - 0
      - port records: class counters, 8 bits each, saturating: missing [7:0],
-       overlapping [15:8], truncated [23:16], early [31:24], late [39:32]
+       overlapping [15:8], truncated [23:16], early [31:24], late [39:32];
+       table records: target entry of a stored error [16:0] (see Fault
+       injection)
    * - 0x30
      - PFGCTL
      - RW
      - 0
-     - fault injection: bit 0 armed, bits 3:1 kind (1 CE, 2 UE, 3 DE, 4 CI)
+     - fault injection: bit 0 armed, bits 3:1 kind, bit 4 ``PENDING`` (RO,
+       table records only)
    * - 0x38
      - PFGCDN
      - RW
@@ -1372,10 +1375,94 @@ Fault injection
 Writing PFGCTL with bit 0 set arms the record and loads its countdown from
 PFGCDN. The countdown decrements every core cycle; at zero, bit 0 clears and the
 error is injected. A port record records a synthetic error of the selected kind
-with code ``INJECTED`` and ADDR 0; an injected UE is not covered. A table record arms its table: the next read
-of that table by DBA pass 1 has data bit 0 (kind 1) or data bits 0 and 1 (kind
-2) flipped before the check, so the normal path records a CE or a UE against
-the real index. Kinds 3 and 4 on a table record do nothing.
+(1 CE, 2 UE, 3 DE, 4 CI) with code ``INJECTED`` and ADDR 0; an injected UE is
+not covered. Other kinds on a port record do nothing.
+
+A table record injects into its own table instead, and records nothing itself.
+The error is recorded later by the read that finds it, against the real index:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - At the countdown's zero
+   * - 1
+     - the next read of the table by DBA pass 1 has data bit 0 flipped before
+       the check, so the normal path records a CE
+   * - 2
+     - the same with data bits 0 and 1 flipped, recorded as a UE
+   * - 3
+     - the next write stored into the target entry has data bit 0 flipped
+   * - 4
+     - the same with data bits 0 and 1 flipped
+   * - 0, 5 to 7
+     - nothing
+
+Kinds 3 and 4 store the flipped data with the check bits of the data as
+written, so the entry then holds a real single-bit (kind 3) or double-bit
+(kind 4) error until it is next written. Every later read of it follows Table
+errors: a read of a kind 3 entry returns the written data and records a CE
+(``SINGLE_BIT``), and a read of a kind 4 entry records a UE with the code of
+its reader (``DOUBLE_BIT``, ``COPY_FORCED``, ``RMW_DROPPED`` or
+``HOST_READ``). Data bit 0 is the entry's bit 0 in the table layouts (bit 0 of
+``fixed``, of the occupancy, of ``fc`` and of the equalization delay).
+
+The host names the target entry in the table record's MISC1, so that a test
+knows the entry and the data stored without knowing the order in which the
+table's clients reach it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - MISC1 bits
+     - Field
+   * - 15:0
+     - global index of the entry, as in ADDR (``port * 1024 + local``, or
+       ``port * 256 + onu`` for the ONU table)
+   * - 16
+     - SLA table: bank, as in ADDR (``COMMIT_STATUS`` bit 33 gives the active
+       one); report table: slot; ignored by the state and ONU tables
+   * - 63:17
+     - zero
+
+At the countdown's zero with kind 3 or 4, ``PENDING`` sets and the injection
+waits for the target entry's next write. The first write that the table stores
+into the entry takes it, whichever client makes it, and ``PENDING`` clears
+within 2 core cycles after that write. Exactly one write takes an injection.
+MISC1 is compared at each write, so writing it while ``PENDING`` is set moves
+the target. A write to PFGCTL clears ``PENDING`` and drops a waiting
+injection. A target outside the build's tables is never written, so its
+injection waits until PFGCTL is written. Whether a write stored within 4 core
+cycles after the countdown's zero takes the injection is free.
+
+These writes are stored, and take a waiting injection:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Writes
+   * - SLA
+     - a host write of a whole shadow entry (word 1 after a staged word 0),
+       the write-back of a host word-1 read-modify-write, the copy engine's
+       write of an entry that passed its check, the scrubber's write-back
+   * - report
+     - ingest's write of a report, a pass's clear of a slot, the scrubber's
+       write-back
+   * - state
+     - the pass's state write-back, the scrubber's write-back
+   * - ONU
+     - a host window write, the write-back of a drift update, the scrubber's
+       write-back
+
+These are not stored with data, so the injection goes on waiting: the
+initialization after reset, the copy engine's forced-uncorrectable pattern
+(``COPY_FORCED``), a host word 0 write that is only staged, a host write
+answered with SLVERR or DECERR, a read-modify-write dropped on a bad entry
+(``RMW_DROPPED``) or whose write-back another write cancelled, a scrubber
+write-back that another write cancelled, and a report clear left out because
+the slot is kept. When another write cancels a write-back, that other write is
+stored and takes the injection.
 
 Sources by record
 ~~~~~~~~~~~~~~~~~
@@ -1418,6 +1505,9 @@ the check is never written back with fresh check bits:
   covered).
 
 A DBA read of a bad entry suppresses the allocation (see DBA).
+
+A stored error made by fault injection (kinds 3 and 4) is a real stored
+error, and every rule of this section applies to it.
 
 The errors of one table are recorded in the order in which the table reads the
 entries, except that two errors found within 4 core cycles of each other may be
