@@ -266,7 +266,19 @@ one request at a time, checks the port and index against the build's size and
 answers a refused request itself, with DECERR out of range and SLVERR
 otherwise. The SLA table also answers a staged word 0 itself, with OKAY, and
 holds a write to a port whose copy-back runs. ``eld_table_inject`` arms the
-next accepted DBA read for fault injection.
+next accepted DBA read for fault injection (kinds 1 and 2).
+
+For a stored error (kinds 3 and 4) the error record holds the wait
+(``store_wait``), the kind and the target from MISC1, and ``eld_table_inject``
+turns the target into a RAM address and selects the bank or slot RAM. That
+RAM's ``eld_table_ctrl`` flips data bits 0 (and 1) of the codeword after the
+encoder on the first granted data write to the address, so the check bits stay
+those of the data as written. The walk after reset and the forced pattern do
+not count. The take is reported back to the record (``store_taken``), which
+clears ``PENDING`` two cycles after the write, and ``eld_table_inject`` holds
+off any other write until then. The target is registered once in the table, so
+the compare beside the RAM address does not reach back into the register
+block.
 
 Report slot clear
 ~~~~~~~~~~~~~~~~~

@@ -1,7 +1,8 @@
 // Checkers for the table controllers
 
 module eld_table_ctrl_checker #(
-    parameter int ADDR_W = 8
+    parameter int ADDR_W = 8,
+    parameter int CODE_W = 16
 ) (
     input logic clk,
     input logic rst,
@@ -36,6 +37,15 @@ module eld_table_ctrl_checker #(
     input logic              ram_en,
     input logic              ram_we,
     input logic [ADDR_W-1:0] ram_addr,
+    input logic [CODE_W-1:0] ram_wdata,
+    input logic [CODE_W-1:0] write_code,
+    input logic              cw_poison,
+
+    // Stored error injection
+    input logic              store_valid,
+    input logic [ADDR_W-1:0] store_addr,
+    input logic [       1:0] store_flip,
+    input logic              store_taken,
 
     // Events
     input logic        ev_valid,
@@ -140,9 +150,59 @@ module eld_table_ctrl_checker #(
     end
   end
 
+  // A stored error is taken only by a data write to its entry, and the stored
+  // codeword is the clean one with exactly the flipped data bits
+  a_store_taken_by_data_write :
+  assert property (@(posedge clk) disable iff (rst) store_taken |-> store_valid && ram_we &&
+      !grant_init && !(grant_cw && cw_poison) && ram_addr == store_addr);
+  a_store_taken_when_due :
+  assert property (@(posedge clk) disable iff (rst) store_valid && ram_we && !grant_init &&
+      !(grant_cw && cw_poison) && ram_addr == store_addr |-> store_taken);
+  a_store_flips_data_only :
+  assert property (@(posedge clk) disable iff (rst) ram_we && !grant_init &&
+      !(grant_cw && cw_poison) |-> (ram_wdata ^ write_code) ==
+      (store_taken ? CODE_W'(store_flip) : '0));
+  a_store_flip_kind :
+  assert property (@(posedge clk) disable iff (rst) store_valid |-> store_flip inside {2'b01, 2'b11});
+
   a_rmw_writeback_atomic :
   assert property (@(posedge clk) disable iff (rst) grant_rmw_wb |-> rmw_tracking && !rmw_dirty &&
       ram_addr == rmw_addr);
+
+endmodule
+
+module eld_table_inject_checker #(
+    parameter int NUM_RAMS = 1
+) (
+    input logic                clk,
+    input logic                rst,
+    input logic                store_wait,
+    input logic                store_taken,
+    input logic [NUM_RAMS-1:0] ram_store_valid,
+    input logic [NUM_RAMS-1:0] ram_store_taken
+);
+
+  logic taken_in_wait;
+
+  // Exactly one write takes a wait: none after the first until the wait ends
+  always_ff @(posedge clk) begin
+    if (rst || !store_wait) begin
+      taken_in_wait <= 1'b0;
+    end else if (ram_store_taken != '0) begin
+      taken_in_wait <= 1'b1;
+    end
+  end
+
+  a_one_take_per_wait :
+  assert property (@(posedge clk) disable iff (rst) taken_in_wait |-> ram_store_valid == '0);
+  a_take_needs_valid :
+  assert property (@(posedge clk) disable iff (rst) (ram_store_taken & ~ram_store_valid) == '0);
+  a_one_ram_armed :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(ram_store_valid));
+  a_valid_needs_wait :
+  assert property (@(posedge clk) disable iff (rst) ram_store_valid != '0 |-> store_wait);
+  a_taken_reported :
+  assert property (@(posedge clk) disable iff (rst) ram_store_taken != '0 |=> store_taken);
 
 endmodule
 
@@ -284,7 +344,8 @@ module eld_table_commit_checker (
 endmodule
 
 bind eld_table_ctrl eld_table_ctrl_checker #(
-    .ADDR_W(ADDR_W)
+    .ADDR_W(ADDR_W),
+    .CODE_W(CODE_W)
 ) u_table_ctrl_checker (
     .clk            (clk),
     .rst            (rst),
@@ -315,6 +376,13 @@ bind eld_table_ctrl eld_table_ctrl_checker #(
     .ram_en         (ram_en),
     .ram_we         (ram_we),
     .ram_addr       (ram_addr),
+    .ram_wdata      (ram_wdata),
+    .write_code     (write_code),
+    .cw_poison      (cw_poison),
+    .store_valid    (store_valid),
+    .store_addr     (store_addr),
+    .store_flip     (store_flip),
+    .store_taken    (store_taken),
     .ev_valid       (ev_valid),
     .ev_ready       (ev_ready),
     .ev_sev         (ev_sev),
@@ -409,4 +477,15 @@ bind eld_table_onu eld_table_port_checker u_table_port_checker (
     .ev_valid      (ev_valid),
     .ev_ready      (ev_ready),
     .ev_payload    ({ev_sev, ev_ierr, ev_addr})
+);
+
+bind eld_table_inject eld_table_inject_checker #(
+    .NUM_RAMS(NUM_RAMS)
+) u_table_inject_checker (
+    .clk            (clk),
+    .rst            (rst),
+    .store_wait     (store_wait),
+    .store_taken    (store_taken),
+    .ram_store_valid(ram_store_valid),
+    .ram_store_taken(ram_store_taken)
 );

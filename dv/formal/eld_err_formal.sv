@@ -30,6 +30,10 @@ module eld_err_formal #(
   logic                          irq_cri;
   logic [                   3:0] inject_arm;
   logic [                   3:0] inject_double;
+  logic [3:0] store_wait;
+  logic [3:0] store_double;
+  logic [67:0] store_target;
+  logic [3:0] store_taken;
 
   eld_err_records #(
       .NUM_EVENT_CHANNELS(NUM_EVENT_CHANNELS)
@@ -56,7 +60,11 @@ module eld_err_formal #(
       .irq_eri       (irq_eri),
       .irq_cri       (irq_cri),
       .inject_arm    (inject_arm),
-      .inject_double (inject_double)
+      .inject_double(inject_double),
+      .store_wait(store_wait),
+      .store_double(store_double),
+      .store_target(store_target),
+      .store_taken(store_taken)
   );
 
   // Start in reset

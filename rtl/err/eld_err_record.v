@@ -35,7 +35,11 @@ module eld_err_record #(
     output reg                  inject_valid,
     output reg  [          1:0] inject_sev,
     output reg                  inject_arm,
-    output reg                  inject_double
+    output reg                  inject_double,
+    output wire                 store_wait,
+    output wire                 store_double,
+    output wire [         16:0] store_target,
+    input  wire                 store_taken
 );
 
   localparam PORT_RECORD = (RECORD < `ELD_REC_SLA);
@@ -74,6 +78,8 @@ module eld_err_record #(
   localparam [2:0] KIND_UE = 3'd2;
   localparam [2:0] KIND_DE = 3'd3;
   localparam [2:0] KIND_CI = 3'd4;
+  localparam [2:0] KIND_STORE_SINGLE = 3'd3;
+  localparam [2:0] KIND_STORE_DOUBLE = 3'd4;
 
   // Record state
   reg     [ 9:0] ctlr_reg;
@@ -116,6 +122,10 @@ module eld_err_record #(
   reg     [31:0] countdown_value_next;
   reg     [31:0] countdown_reg;
   reg     [31:0] countdown_next;
+  reg            pending_reg;
+  reg            pending_next;
+  reg     [16:0] target_reg;
+  reg     [16:0] target_next;
 
   wire    [63:0] byte_mask;
   wire    [63:0] merged_write;
@@ -129,6 +139,7 @@ module eld_err_record #(
   wire           write_addr;
   wire           write_misc0;
   wire           write_misc1;
+  wire           write_target;
   wire           write_pfgctl;
   wire           write_pfgcdn;
   wire           status_ignored;
@@ -156,6 +167,7 @@ module eld_err_record #(
   assign write_addr = write_en && (reg_index == INDEX_ADDR);
   assign write_misc0 = write_en && (reg_index == INDEX_MISC0);
   assign write_misc1 = write_en && (reg_index == INDEX_MISC1) && PORT_RECORD;
+  assign write_target = write_en && (reg_index == INDEX_MISC1) && !PORT_RECORD;
   assign write_pfgctl = write_en && (reg_index == INDEX_PFGCTL);
   assign write_pfgcdn = write_en && (reg_index == INDEX_PFGCDN);
 
@@ -190,6 +202,8 @@ module eld_err_record #(
     kind_next            = kind_reg;
     countdown_value_next = countdown_value_reg;
     countdown_next       = countdown_reg;
+    pending_next         = pending_reg;
+    target_next          = target_reg;
     recorded_rank        = 2'd0;
     recorded_any         = 1'b0;
     ce_sum               = 9'd0;
@@ -226,6 +240,9 @@ module eld_err_record #(
     if (write_misc1) begin
       class_next = merged_write[39:0];
     end
+    if (write_target) begin
+      target_next = merged_write[16:0];
+    end
     if (write_pfgcdn) begin
       countdown_value_next = merged_write[31:0];
     end
@@ -238,7 +255,17 @@ module eld_err_record #(
         countdown_next = countdown_reg - 32'd1;
       end
     end
+
+    // Wait for the target entry's write; a PFGCTL write drops the wait
+    if (store_taken) begin
+      pending_next = 1'b0;
+    end
+    if (fire && !PORT_RECORD &&
+        ((kind_reg == KIND_STORE_SINGLE) || (kind_reg == KIND_STORE_DOUBLE))) begin
+      pending_next = 1'b1;
+    end
     if (write_pfgctl) begin
+      pending_next = 1'b0;
       kind_next = merged_write[3:1];
       if (wstrb[0]) begin
         armed_next = wdata[0];
@@ -334,6 +361,8 @@ module eld_err_record #(
       kind_reg            <= 3'd0;
       countdown_value_reg <= 32'd0;
       countdown_reg       <= 32'd0;
+      pending_reg         <= 1'b0;
+      target_reg          <= 17'd0;
     end else begin
       ctlr_reg            <= ctlr_next;
       av_reg              <= av_next;
@@ -355,8 +384,15 @@ module eld_err_record #(
       kind_reg            <= kind_next;
       countdown_value_reg <= countdown_value_next;
       countdown_reg       <= countdown_next;
+      pending_reg         <= pending_next;
+      target_reg          <= target_next;
     end
   end
+
+  // Hold a stored error for the table until its write is taken
+  assign store_wait   = pending_reg;
+  assign store_double = (kind_reg == KIND_STORE_DOUBLE);
+  assign store_target = target_reg;
 
   // Inject at the end of the countdown
   always @(posedge clk) begin
@@ -411,8 +447,8 @@ module eld_err_record #(
       INDEX_STATUS: rdata = {32'd0, status_image};
       INDEX_ADDR:   rdata = addr_reg;
       INDEX_MISC0:  rdata = {16'd0, ofo_reg, 7'd0, ce_count_reg, 32'd0};
-      INDEX_MISC1:  rdata = PORT_RECORD ? {24'd0, class_reg} : 64'd0;
-      INDEX_PFGCTL: rdata = {60'd0, kind_reg, armed_reg};
+      INDEX_MISC1:  rdata = PORT_RECORD ? {24'd0, class_reg} : {47'd0, target_reg};
+      INDEX_PFGCTL: rdata = {59'd0, pending_reg, kind_reg, armed_reg};
       INDEX_PFGCDN: rdata = {32'd0, countdown_value_reg};
       default:      rdata = 64'd0;
     endcase

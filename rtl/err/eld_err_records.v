@@ -31,7 +31,11 @@ module eld_err_records #(
     output reg                              irq_cri,
     // Table fault injection: SLA, report, state, ONU
     output wire [                      3:0] inject_arm,
-    output wire [                      3:0] inject_double
+    output wire [                      3:0] inject_double,
+    output wire [                      3:0] store_wait,
+    output wire [                      3:0] store_double,
+    output wire [                     67:0] store_target,
+    input  wire [                      3:0] store_taken
 );
 
   localparam CHANNELS = NUM_EVENT_CHANNELS;
@@ -56,7 +60,11 @@ module eld_err_records #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [    RECORDS-1:0] record_inject_arm;
   wire    [    RECORDS-1:0] record_inject_double;
+  wire    [    RECORDS-1:0] record_store_wait;
+  wire    [    RECORDS-1:0] record_store_double;
+  wire    [ 17*RECORDS-1:0] record_store_target;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire    [    RECORDS-1:0] record_store_taken;
   wire    [           63:0] record_rdata         [0:RECORDS-1];
   reg     [           63:0] record_read;
   integer                   k;
@@ -153,7 +161,11 @@ module eld_err_records #(
           .inject_valid       (record_inject_valid[r]),
           .inject_sev         (record_inject_sev[2*r+:2]),
           .inject_arm         (record_inject_arm[r]),
-          .inject_double      (record_inject_double[r])
+          .inject_double      (record_inject_double[r]),
+          .store_wait         (record_store_wait[r]),
+          .store_double       (record_store_double[r]),
+          .store_target       (record_store_target[17*r+:17]),
+          .store_taken        (record_store_taken[r])
       );
     end
   endgenerate
@@ -201,5 +213,11 @@ module eld_err_records #(
   assign errgsr = record_valid;
   assign inject_arm = record_inject_arm[`ELD_REC_ONU:`ELD_REC_SLA];
   assign inject_double = record_inject_double[`ELD_REC_ONU:`ELD_REC_SLA];
+  assign store_wait = record_store_wait[`ELD_REC_ONU:`ELD_REC_SLA];
+  assign store_double = record_store_double[`ELD_REC_ONU:`ELD_REC_SLA];
+  assign store_target = record_store_target[17*`ELD_REC_ONU+17-1:17*`ELD_REC_SLA];
+
+  // Only the table records wait for a stored write
+  assign record_store_taken = {store_taken, {`ELD_REC_SLA{1'b0}}};
 
 endmodule

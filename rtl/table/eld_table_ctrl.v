@@ -74,6 +74,12 @@ module eld_table_ctrl #(
     // Scrubber pacing
     input wire scrub_tick,
 
+    // Stored error injection
+    input  wire              store_valid,
+    input  wire [ADDR_W-1:0] store_addr,
+    input  wire [       1:0] store_flip,
+    output wire              store_taken,
+
     // Error events
     output wire        ev_valid,
     input  wire        ev_ready,
@@ -162,6 +168,8 @@ module eld_table_ctrl #(
   wire [       CODE_W-1:0] write_code;
   wire [       CODE_W-1:0] zero_code;
   wire [       CODE_W-1:0] forced_code;
+  wire                     data_write;
+  wire [       CODE_W-1:0] store_code;
   wire                     rmw_hit;
   wire                     rmw_cancel;
   wire                     rmw_cancel_done;
@@ -338,7 +346,14 @@ module eld_table_ctrl #(
   // flipped, so the entry decodes as a double error until rewritten.
   assign forced_code = zero_code ^ {{(CODE_W - 2) {1'b0}}, 2'b11};
 
-  assign ram_wdata   = grant_init ? zero_code : (grant_cw && cw_poison) ? forced_code : write_code;
+  // Take an armed stored error with the first data write to its entry. The
+  // check bits stay those of the data as written, so the entry holds a real
+  // error. The walk after reset and the forced pattern carry no data.
+  assign data_write  = ram_we && !grant_init && !(grant_cw && cw_poison);
+  assign store_taken = store_valid && data_write && (ram_addr == store_addr);
+  assign store_code  = write_code ^ {{(CODE_W - 2) {1'b0}}, store_taken ? store_flip : 2'b00};
+
+  assign ram_wdata   = grant_init ? zero_code : (grant_cw && cw_poison) ? forced_code : store_code;
 
   eld_ram_1rw #(
       .DEPTH (DEPTH),

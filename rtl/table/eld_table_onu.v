@@ -60,8 +60,12 @@ module eld_table_onu #(
     input wire [15:0] scrub_interval,
 
     // Fault injection
-    input wire inject_arm,
-    input wire inject_double,
+    input  wire        inject_arm,
+    input  wire        inject_double,
+    input  wire        store_wait,
+    input  wire        store_double,
+    input  wire [16:0] store_target,
+    output wire        store_taken,
 
     // Error events
     output wire        ev_valid,
@@ -101,6 +105,10 @@ module eld_table_onu #(
   wire [WIDE_W-1:0] host_wide;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [       1:0] dba_flip;
+  wire              ram_store_valid;
+  wire [ADDR_W-1:0] ram_store_addr;
+  wire [       1:0] ram_store_flip;
+  wire              ram_store_taken;
 
   // Host
   wire              host_in_range;
@@ -125,15 +133,29 @@ module eld_table_onu #(
   assign dba_rsp_data = ctrl_rsp_data;
   assign dba_rsp_ue = ctrl_rsp_ue;
 
-  // Arm the next DBA read for fault injection
-  eld_table_inject u_inject (
-      .clk          (clk),
-      .rst          (rst),
-      .inject_arm   (inject_arm),
-      .inject_double(inject_double),
-      .rd_valid     (dba_rd_valid),
-      .rd_ready     (dba_rd_ready),
-      .rd_flip      (dba_flip)
+  // Arm the next DBA read or the target entry's write for fault injection
+  eld_table_inject #(
+      .NUM_PORTS     (NUM_PORTS),
+      .LOCAL_W       (LOCAL_W),
+      .GLOBAL_LOCAL_W(`ELD_ONU_W),
+      .NUM_RAMS      (1),
+      .ADDR_W        (ADDR_W)
+  ) u_inject (
+      .clk            (clk),
+      .rst            (rst),
+      .inject_arm     (inject_arm),
+      .inject_double  (inject_double),
+      .rd_valid       (dba_rd_valid),
+      .rd_ready       (dba_rd_ready),
+      .rd_flip        (dba_flip),
+      .store_wait     (store_wait),
+      .store_double   (store_double),
+      .store_target   (store_target),
+      .store_taken    (store_taken),
+      .ram_store_valid(ram_store_valid),
+      .ram_store_addr (ram_store_addr),
+      .ram_store_flip (ram_store_flip),
+      .ram_store_taken(ram_store_taken)
   );
 
   // Decode the host request, a write replacing the whole entry
@@ -230,6 +252,10 @@ module eld_table_onu #(
       .rsp_data       (ctrl_rsp_data),
       .rsp_ue         (ctrl_rsp_ue),
       .scrub_tick     (scrub_tick),
+      .store_valid    (ram_store_valid),
+      .store_addr     (ram_store_addr),
+      .store_flip     (ram_store_flip),
+      .store_taken    (ram_store_taken),
       .ev_valid       (ev_valid),
       .ev_ready       (ev_ready),
       .ev_sev         (ev_sev),

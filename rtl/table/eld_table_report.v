@@ -62,8 +62,12 @@ module eld_table_report #(
     input wire [15:0] scrub_interval,
 
     // Fault injection
-    input wire inject_arm,
-    input wire inject_double,
+    input  wire        inject_arm,
+    input  wire        inject_double,
+    input  wire        store_wait,
+    input  wire        store_double,
+    input  wire [16:0] store_target,
+    output wire        store_taken,
 
     // Error events
     output wire        ev_valid,
@@ -111,6 +115,10 @@ module eld_table_report #(
   wire [       WIDE_W-1:0] host_wide;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [              1:0] dba_flip;
+  wire [              1:0] ram_store_valid;
+  wire [       ADDR_W-1:0] ram_store_addr;
+  wire [              1:0] ram_store_flip;
+  wire [              1:0] ram_store_taken;
 
   // Clear queue
   reg  [       ADDR_W-1:0] clear_addr_reg      [0:CLEAR_DEPTH-1];
@@ -285,15 +293,29 @@ module eld_table_report #(
   assign clear_wb_fire = clear_wb_valid && (head_slot ? slot_wb_ready[1] : slot_wb_ready[0]);
   assign head_pop = head_live && head_read && (!head_wanted || head_keep || clear_wb_fire);
 
-  // Arm the next DBA read for fault injection
-  eld_table_inject u_inject (
-      .clk          (clk),
-      .rst          (rst),
-      .inject_arm   (inject_arm),
-      .inject_double(inject_double),
-      .rd_valid     (dba_rd_valid),
-      .rd_ready     (dba_rd_ready),
-      .rd_flip      (dba_flip)
+  // Arm the next DBA read or the target entry's write for fault injection
+  eld_table_inject #(
+      .NUM_PORTS     (NUM_PORTS),
+      .LOCAL_W       (LOCAL_W),
+      .GLOBAL_LOCAL_W(`ELD_ALLOC_W),
+      .NUM_RAMS      (2),
+      .ADDR_W        (ADDR_W)
+  ) u_inject (
+      .clk            (clk),
+      .rst            (rst),
+      .inject_arm     (inject_arm),
+      .inject_double  (inject_double),
+      .rd_valid       (dba_rd_valid),
+      .rd_ready       (dba_rd_ready),
+      .rd_flip        (dba_flip),
+      .store_wait     (store_wait),
+      .store_double   (store_double),
+      .store_target   (store_target),
+      .store_taken    (store_taken),
+      .ram_store_valid(ram_store_valid),
+      .ram_store_addr (ram_store_addr),
+      .ram_store_flip (ram_store_flip),
+      .ram_store_taken(ram_store_taken)
   );
 
   // Decode the host request, word 0 for slot 0 and word 1 for slot 1
@@ -413,6 +435,10 @@ module eld_table_report #(
           .rsp_data       (slot_rsp_data[slot]),
           .rsp_ue         (slot_rsp_ue[slot]),
           .scrub_tick     (slot_scrub_tick[slot]),
+          .store_valid    (ram_store_valid[slot]),
+          .store_addr     (ram_store_addr),
+          .store_flip     (ram_store_flip),
+          .store_taken    (ram_store_taken[slot]),
           .ev_valid       (slot_ev_valid[slot]),
           .ev_ready       (slot_ev_ready[slot]),
           .ev_sev         (slot_ev_sev[slot]),

@@ -53,8 +53,12 @@ module eld_table_sla #(
     input wire [15:0] scrub_interval,
 
     // Fault injection
-    input wire inject_arm,
-    input wire inject_double,
+    input  wire        inject_arm,
+    input  wire        inject_double,
+    input  wire        store_wait,
+    input  wire        store_double,
+    input  wire [16:0] store_target,
+    output wire        store_taken,
 
     // Error events
     output wire        ev_valid,
@@ -142,6 +146,10 @@ module eld_table_sla #(
   wire [        ADDR_W-1:0] dba_addr;
   wire                      dba_bank;
   wire [               1:0] dba_flip;
+  wire [               1:0] ram_store_valid;
+  wire [        ADDR_W-1:0] ram_store_addr;
+  wire [               1:0] ram_store_flip;
+  wire [               1:0] ram_store_taken;
 
   // Host
   wire                      host_in_range;
@@ -322,15 +330,29 @@ module eld_table_sla #(
 
   assign dba_rsp_valid = |bank_rd_rsp_valid;
 
-  // Arm the next DBA read for fault injection
-  eld_table_inject u_inject (
-      .clk          (clk),
-      .rst          (rst),
-      .inject_arm   (inject_arm),
-      .inject_double(inject_double),
-      .rd_valid     (dba_rd_valid),
-      .rd_ready     (dba_rd_ready),
-      .rd_flip      (dba_flip)
+  // Arm the next DBA read or the target entry's write for fault injection
+  eld_table_inject #(
+      .NUM_PORTS     (NUM_PORTS),
+      .LOCAL_W       (LOCAL_W),
+      .GLOBAL_LOCAL_W(`ELD_ALLOC_W),
+      .NUM_RAMS      (2),
+      .ADDR_W        (ADDR_W)
+  ) u_inject (
+      .clk            (clk),
+      .rst            (rst),
+      .inject_arm     (inject_arm),
+      .inject_double  (inject_double),
+      .rd_valid       (dba_rd_valid),
+      .rd_ready       (dba_rd_ready),
+      .rd_flip        (dba_flip),
+      .store_wait     (store_wait),
+      .store_double   (store_double),
+      .store_target   (store_target),
+      .store_taken    (store_taken),
+      .ram_store_valid(ram_store_valid),
+      .ram_store_addr (ram_store_addr),
+      .ram_store_flip (ram_store_flip),
+      .ram_store_taken(ram_store_taken)
   );
 
   // Decode the host request
@@ -495,6 +517,10 @@ module eld_table_sla #(
           .rsp_data       (bank_rsp_data[bank]),
           .rsp_ue         (bank_rsp_ue[bank]),
           .scrub_tick     (bank_scrub_tick[bank]),
+          .store_valid    (ram_store_valid[bank]),
+          .store_addr     (ram_store_addr),
+          .store_flip     (ram_store_flip),
+          .store_taken    (ram_store_taken[bank]),
           .ev_valid       (bank_ev_valid[bank]),
           .ev_ready       (bank_ev_ready[bank]),
           .ev_sev         (bank_ev_sev[bank]),

@@ -166,6 +166,10 @@ module eld_top #(
   wire [`ELD_NUM_RECORDS-1:0] errgsr;
   wire [3:0] inject_arm;
   wire [3:0] inject_double;
+  wire [3:0] store_wait;
+  wire [3:0] store_double;
+  wire [67:0] store_target;
+  wire [3:0] store_taken;
 
   // Frame timing
   wire line_up;
@@ -383,7 +387,11 @@ module eld_top #(
       .irq_eri       (irq_eri),
       .irq_cri       (irq_cri),
       .inject_arm    (inject_arm),
-      .inject_double (inject_double)
+      .inject_double (inject_double),
+      .store_wait    (store_wait),
+      .store_double  (store_double),
+      .store_target  (store_target),
+      .store_taken   (store_taken)
   );
 
   // Line frame timer and input crossing
@@ -592,6 +600,10 @@ module eld_top #(
       .scrub_interval(scrub_interval),
       .inject_arm    (inject_arm[0]),
       .inject_double (inject_double[0]),
+      .store_wait    (store_wait[0]),
+      .store_double  (store_double[0]),
+      .store_target  (store_target[16:0]),
+      .store_taken   (store_taken[0]),
       .ev_valid      (ev_valid[CH_SLA]),
       .ev_ready      (ev_ready[CH_SLA]),
       .ev_record     (ev_record[4*CH_SLA+:4]),
@@ -642,6 +654,10 @@ module eld_top #(
       .scrub_interval(scrub_interval),
       .inject_arm    (inject_arm[1]),
       .inject_double (inject_double[1]),
+      .store_wait    (store_wait[1]),
+      .store_double  (store_double[1]),
+      .store_target  (store_target[33:17]),
+      .store_taken   (store_taken[1]),
       .ev_valid      (ev_valid[CH_REPORT]),
       .ev_ready      (ev_ready[CH_REPORT]),
       .ev_record     (ev_record[4*CH_REPORT+:4]),
@@ -688,6 +704,10 @@ module eld_top #(
       .scrub_interval(scrub_interval),
       .inject_arm    (inject_arm[2]),
       .inject_double (inject_double[2]),
+      .store_wait    (store_wait[2]),
+      .store_double  (store_double[2]),
+      .store_target  (store_target[50:34]),
+      .store_taken   (store_taken[2]),
       .ev_valid      (ev_valid[CH_STATE]),
       .ev_ready      (ev_ready[CH_STATE]),
       .ev_record     (ev_record[4*CH_STATE+:4]),
@@ -736,6 +756,10 @@ module eld_top #(
       .scrub_interval (scrub_interval),
       .inject_arm     (inject_arm[3]),
       .inject_double  (inject_double[3]),
+      .store_wait     (store_wait[3]),
+      .store_double   (store_double[3]),
+      .store_target   (store_target[67:51]),
+      .store_taken    (store_taken[3]),
       .ev_valid       (ev_valid[CH_ONU]),
       .ev_ready       (ev_ready[CH_ONU]),
       .ev_record      (ev_record[4*CH_ONU+:4]),

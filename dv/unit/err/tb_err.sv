@@ -49,6 +49,10 @@ module tb_err;
   logic                   irq_cri;
   logic [            3:0] inject_arm;
   logic [            3:0] inject_double;
+  logic [3:0] store_wait;
+  logic [3:0] store_double;
+  logic [67:0] store_target;
+  logic [3:0] store_taken;
 
   eld_err_records #(
       .NUM_EVENT_CHANNELS(CHANNELS)
@@ -75,10 +79,19 @@ module tb_err;
       .irq_eri       (irq_eri),
       .irq_cri       (irq_cri),
       .inject_arm    (inject_arm),
-      .inject_double (inject_double)
+      .inject_double(inject_double),
+      .store_wait(store_wait),
+      .store_double(store_double),
+      .store_target(store_target),
+      .store_taken(store_taken)
   );
 
   initial clk = 1'b0;
+
+  // Answer a waiting stored injection now and then, as a table write would
+  always @(negedge clk) begin
+    for (int t = 0; t < 4; t++) store_taken[t] <= store_wait[t] && ($urandom_range(15) == 0);
+  end
   always #1 clk = !clk;
 
   // ------------------------------------------------------------------
@@ -104,6 +117,8 @@ module tb_err;
   logic   [ 2:0] m_kind          [RECORDS];
   logic   [31:0] m_cdn           [RECORDS];
   logic   [31:0] m_countdown     [RECORDS];
+  logic          m_pending       [RECORDS];
+  logic   [16:0] m_target        [RECORDS];
 
   // Event pipeline of the model: offered, merged, applied
   event_t        stage_a         [      $];
@@ -169,9 +184,11 @@ module tb_err;
       IDX_MISC1: begin
         if (is_port(r)) begin
           for (int k = 0; k < 5; k++) d[8*k+:8] = m_class[r][k];
+        end else begin
+          d[16:0] = m_target[r];
         end
       end
-      IDX_PFGCTL: d = {60'd0, m_kind[r], m_armed[r]};
+      IDX_PFGCTL: d = {59'd0, m_pending[r], m_kind[r], m_armed[r]};
       default: d = {32'd0, m_cdn[r]};
     endcase
     return d;
@@ -275,8 +292,10 @@ module tb_err;
       end
       IDX_MISC1: begin
         if (is_port(r)) for (int k = 0; k < 5; k++) m_class[r][k] = m[8*k+:8];
+        else m_target[r] = m[16:0];
       end
       IDX_PFGCTL: begin
+        m_pending[r] = 0;
         m_kind[r] = m[3:1];
         if (strb[0]) begin
           m_armed[r] = data[0];
@@ -310,6 +329,8 @@ module tb_err;
       m_kind[r] = 0;
       m_cdn[r] = 0;
       m_countdown[r] = 0;
+      m_pending[r] = 0;
+      m_target[r] = 0;
     end
     stage_a.delete();
     stage_b.delete();
@@ -365,6 +386,22 @@ module tb_err;
              m_inject_double
              ));
       end
+      for (int t = 0; t < 4; t++) begin
+        if (store_wait[t] !== m_pending[PORT_RECORDS+t] ||
+            store_target[17*t+:17] !== m_target[PORT_RECORDS+t] ||
+            (store_wait[t] && store_double[t] !== (m_kind[PORT_RECORDS+t] == 4))) begin
+          fail($sformatf(
+               "table %0d store wait %b double %b target %h, expected %b %b %h",
+               t,
+               store_wait[t],
+               store_double[t],
+               store_target[17*t+:17],
+               m_pending[PORT_RECORDS+t],
+               m_kind[PORT_RECORDS+t] == 4,
+               m_target[PORT_RECORDS+t]
+               ));
+        end
+      end
       if (rec_rsp_valid !== m_rsp_valid) begin
         fail($sformatf("rec_rsp_valid %b, expected %b", rec_rsp_valid, m_rsp_valid));
       end else if (m_rsp_valid && rec_rsp_rdata !== m_rsp_rdata) begin
@@ -401,6 +438,12 @@ module tb_err;
           if (fire[r]) m_armed[r] = 0;
           else m_countdown[r] = m_countdown[r] - 1;
         end
+      end
+      // A table's taken write ends the wait, and a fire of kind 3 or 4 starts one
+      for (int t = 0; t < 4; t++) begin
+        if (store_taken[t]) m_pending[PORT_RECORDS+t] = 0;
+        if (fire[PORT_RECORDS+t] && (m_kind[PORT_RECORDS+t] == 3 || m_kind[PORT_RECORDS+t] == 4))
+          m_pending[PORT_RECORDS+t] = 1;
       end
       if (rec_req_valid && rec_req_write) begin
         m_write(rec_req_record, rec_req_offset, rec_req_wdata, rec_req_wstrb);
@@ -774,15 +817,26 @@ module tb_err;
     end
     check_all("port injection");
     clear_all();
-    // Table records: arm pulses for kinds 1 and 2, nothing for 3 and 4
+    // Table records: arm pulses for kinds 1 and 2, a wait for a stored write for 3 and 4
     for (int k = 1; k <= 4; k++) begin
       for (int r = PORT_RECORDS; r < RECORDS; r++) begin
+        write_reg(r, IDX_MISC1, {$urandom(), $urandom()});
         write_reg(r, IDX_PFGCDN, 64'(r + k));
         write_reg(r, IDX_PFGCTL, {60'd0, 3'(k), 1'b1});
       end
       step(40);
     end
     check_all("table injection");
+    // A PFGCTL write drops a wait, and a new target moves it
+    for (int r = PORT_RECORDS; r < RECORDS; r++) begin
+      write_reg(r, IDX_PFGCDN, 64'd2);
+      write_reg(r, IDX_PFGCTL, {60'd0, 3'(3 + r % 2), 1'b1});
+    end
+    step(8);
+    write_reg(PORT_RECORDS, IDX_MISC1, 64'h1_2345);
+    write_reg(PORT_RECORDS + 1, IDX_PFGCTL, 64'h0);
+    step(4);
+    check_all("stored injection wait");
     // Disarm before zero and rearm while counting
     write_reg(2, IDX_PFGCDN, 64'd20);
     write_reg(2, IDX_PFGCTL, 64'h5);

@@ -79,6 +79,10 @@ module tb_table_ctrl;
   logic [DATA_W-1:0] rsp_data;
   logic              rsp_ue;
   logic              scrub_tick;
+  logic              store_valid;
+  logic [ADDR_W-1:0] store_addr;
+  logic [       1:0] store_flip;
+  logic              store_taken;
   logic              ev_valid;
   logic              ev_ready;
   logic [       1:0] ev_sev;
@@ -138,6 +142,10 @@ module tb_table_ctrl;
       .rsp_data       (rsp_data),
       .rsp_ue         (rsp_ue),
       .scrub_tick     (scrub_tick),
+      .store_valid(store_valid),
+      .store_addr(store_addr),
+      .store_flip(store_flip),
+      .store_taken(store_taken),
       .ev_valid       (ev_valid),
       .ev_ready       (ev_ready),
       .ev_sev         (ev_sev),
@@ -171,6 +179,13 @@ module tb_table_ctrl;
   bit                     rmw_pending_overwritten;
   logic      [DATA_W-1:0] rmw_pending_data;
   bit                     host_waiting;
+
+  // Stored error injection: the write that takes it and the state it leaves
+  int                     percent_store;
+  bit                     rmw_pending_stored;
+  int                     rmw_stored_state;
+  int                     store_takes             [    5];
+  int                     store_forced_skips;
 
   int                     cycle;
   logic                   wa_fire;
@@ -287,17 +302,62 @@ module tb_table_ctrl;
     return item;
   endfunction
 
+  function automatic int stored_state();
+    return (store_flip == 2'b11) ? DOUBLE : SINGLE;
+  endfunction
+
+  // A data write to the armed entry takes the stored error
+  function automatic bit takes_store(logic [ADDR_W-1:0] addr);
+    return store_valid && addr == store_addr;
+  endfunction
+
+  task automatic store_taken_by(int client);
+    store_takes[client]++;
+    store_valid <= 1'b0;
+  endtask
+
   // Apply every accepted request to the model
   task automatic process_accepts();
     begin
+      bit took;
+      took = 1'b0;
       if (wa_valid && wa_ready) begin
-        model_write(int'(wa_addr), wa_data, CLEAN);
+        took = takes_store(wa_addr);
+        model_write(int'(wa_addr), wa_data, took ? stored_state() : CLEAN);
+        if (took) store_taken_by(0);
       end
       if (wb_valid && wb_ready) begin
-        model_write(int'(wb_addr), wb_data, CLEAN);
+        took = takes_store(wb_addr);
+        model_write(int'(wb_addr), wb_data, took ? stored_state() : CLEAN);
+        if (took) store_taken_by(1);
       end
       if (cw_valid && cw_ready) begin
-        model_write(int'(cw_addr), cw_data, cw_poison ? DOUBLE : CLEAN);
+        // The forced pattern carries no data and leaves the injection armed
+        took = takes_store(cw_addr) && !cw_poison;
+        if (takes_store(cw_addr) && cw_poison) store_forced_skips++;
+        model_write(int'(cw_addr), cw_data, cw_poison ? DOUBLE : took ? stored_state() : CLEAN);
+        if (took) store_taken_by(2);
+      end
+      if (host_valid && host_ready && host_op == HOST_WRITE) begin
+        took = takes_store(host_addr);
+        if (took) store_taken_by(3);
+      end
+
+      // Otherwise only a read-modify-write back to the entry can take it
+      if (store_valid && store_taken && !took) begin
+        if (rmw_pending && rmw_pending_addr == int'(store_addr) && !rmw_pending_drop &&
+            !rmw_pending_overwritten && !rmw_pending_stored) begin
+          rmw_pending_stored = 1'b1;
+          rmw_stored_state = stored_state();
+          store_taken_by(4);
+        end else begin
+          $error("stored error taken at %0d by no expected write, cycle %0d", store_addr, cycle);
+          errors++;
+        end
+      end else if (store_taken !== took) begin
+        $error("stored error taken %b, expected %b, at %0d cycle %0d", store_taken, took,
+               store_addr, cycle);
+        errors++;
       end
 
       if (rd_valid && rd_ready) begin
@@ -318,6 +378,7 @@ module tb_table_ctrl;
       if (rmw_valid && rmw_ready) begin
         rmw_pending = 1'b1;
         rmw_pending_host = 1'b0;
+        rmw_pending_stored = 1'b0;
         rmw_pending_addr = int'(rmw_addr);
         rmw_pending_drop = (model_state[rmw_addr] == DOUBLE);
         rmw_pending_overwritten = 1'b0;
@@ -337,11 +398,12 @@ module tb_table_ctrl;
             item.due = cycle + 3;
             item.ue = 1'b0;
             item.check_data = 1'b0;
-            model_write(int'(host_addr), host_data, CLEAN);
+            model_write(int'(host_addr), host_data, took ? stored_state() : CLEAN);
           end
           default: begin
             rmw_pending = 1'b1;
             rmw_pending_host = 1'b1;
+            rmw_pending_stored = 1'b0;
             rmw_pending_addr = int'(host_addr);
             rmw_pending_drop = (model_state[host_addr] == DOUBLE);
             rmw_pending_overwritten = 1'b0;
@@ -415,7 +477,7 @@ module tb_table_ctrl;
           if (rmw_pending && rmw_pending_host) begin
             if (!rmw_pending_drop && !rmw_pending_overwritten) begin
               model_data[rmw_pending_addr]  = rmw_pending_data;
-              model_state[rmw_pending_addr] = CLEAN;
+              model_state[rmw_pending_addr] = rmw_pending_stored ? rmw_stored_state : CLEAN;
             end
             rmw_pending = 1'b0;
           end
@@ -436,7 +498,7 @@ module tb_table_ctrl;
           end
           if (!rmw_pending_drop && !rmw_pending_overwritten) begin
             model_data[rmw_pending_addr]  = rmw_pending_data;
-            model_state[rmw_pending_addr] = CLEAN;
+            model_state[rmw_pending_addr] = rmw_pending_stored ? rmw_stored_state : CLEAN;
           end
           if (rmw_pending_overwritten) begin
             rmw_cancels++;
@@ -529,7 +591,9 @@ module tb_table_ctrl;
         cw_valid  = ($urandom_range(99) < percent_cw);
         cw_addr   = pick_write_address();
         cw_data   = random_data();
-        cw_poison = ($urandom_range(9) == 0);
+        // Often send the forced pattern to an armed stored error
+        cw_poison = ($urandom_range(9) == 0) ||
+            (store_valid && cw_addr == store_addr && $urandom_range(2) == 0);
       end
       if (!rd_valid || rd_fire) begin
         rd_valid = 1'b0;
@@ -546,7 +610,8 @@ module tb_table_ctrl;
         cr_valid = 1'b0;
         if ($urandom_range(99) < percent_cr) begin
           cr_addr  = pick_read_address();
-          cr_valid = !(rmw_pending && rmw_pending_addr == int'(cr_addr));
+          cr_valid = !(rmw_pending && rmw_pending_addr == int'(cr_addr)) &&
+              !(rmw_valid && rmw_addr == cr_addr);
         end
       end
       if (!rmw_valid || rmw_fire) begin
@@ -569,8 +634,16 @@ module tb_table_ctrl;
           host_data = random_data();
           host_valid = !(host_op == HOST_RMW &&
                          (rmw_pending || rmw_valid || read_offered(int'(host_addr)))) &&
-              !(host_op == HOST_READ && rmw_pending && rmw_pending_addr == int'(host_addr));
+              !(host_op == HOST_READ && rmw_pending && rmw_pending_addr == int'(host_addr)) &&
+              !(host_op == HOST_READ && rmw_valid && rmw_addr == host_addr);
         end
+      end
+
+      // Arm a stored error on a write address now and then
+      if (!store_valid && percent_store != 0 && $urandom_range(99) < percent_store) begin
+        store_addr  = pick_write_address();
+        store_flip  = ($urandom_range(1) == 1) ? 2'b11 : 2'b01;
+        store_valid = 1'b1;
       end
 
       // Corrupt a random idle entry now and then
@@ -679,6 +752,16 @@ module tb_table_ctrl;
   endtask
 
   initial begin
+    store_valid = 1'b0;
+    store_addr = '0;
+    store_flip = 2'b00;
+    percent_store = 0;
+    rmw_pending_stored = 1'b0;
+    store_forced_skips = 0;
+    for (int client = 0; client < 5; client++) store_takes[client] = 0;
+  end
+
+  initial begin
     int walk_ticks;
     errors = 0;
     cycle = 0;
@@ -775,6 +858,43 @@ module tb_table_ctrl;
     end
     quiesce();
     $display("table_ctrl: read back every entry");
+    read_all();
+
+    // Stored errors from every writer, then read by every reader. A double
+    // error stays until rewritten, so the hot entries answer many reads with
+    // events, and the events are always taken to keep the queue from filling.
+    hot_count = 8;
+    percent_store = 20;
+    for (int phase = 0; phase < 4; phase++) begin
+      case (phase)
+        0: set_load(20, 20, 50, 20, 40, 20, 30, 100);
+        1: set_load(5, 5, 30, 50, 60, 30, 40, 100);
+        2: set_load(40, 40, 20, 30, 30, 40, 20, 100);
+        default: set_load(10, 10, 60, 60, 80, 10, 60, 100);
+      endcase
+      $display("table_ctrl: stored error phase %0d", phase);
+      drive(4000);
+    end
+    quiesce();
+    percent_store = 0;
+    @(negedge clk);
+    store_valid = 1'b0;
+    hot_count = 0;
+    $display("table_ctrl: stored errors taken by write A %0d, B %0d, copy %0d, host %0d,",
+             store_takes[0], store_takes[1], store_takes[2], store_takes[3]);
+    $display("table_ctrl: read-modify-write back %0d; forced patterns passed over %0d",
+             store_takes[4], store_forced_skips);
+    for (int client = 0; client < 5; client++) begin
+      if (store_takes[client] == 0) begin
+        $error("no stored error was taken by write client %0d", client);
+        errors++;
+      end
+    end
+    if (store_forced_skips == 0) begin
+      $error("no forced pattern met an armed stored error");
+      errors++;
+    end
+    $display("table_ctrl: read back every entry after stored errors");
     read_all();
     if (events_expected.size() != 0) begin
       $error("%0d expected events never came", events_expected.size());

@@ -39,6 +39,10 @@ module tb_table_report;
   } clear_t;
 
   logic        clk;
+  logic        rep_store_wait;
+  logic        rep_store_double;
+  logic [16:0] rep_store_target;
+  logic        rep_store_taken;
   logic        rst;
   logic        init_done;
   logic        dba_rd_valid;
@@ -122,6 +126,10 @@ module tb_table_report;
       .scrub_interval(scrub_interval),
       .inject_arm    (inject_arm),
       .inject_double (inject_double),
+      .store_wait(rep_store_wait),
+      .store_double(rep_store_double),
+      .store_target(rep_store_target),
+      .store_taken(rep_store_taken),
       .ev_valid      (ev_valid),
       .ev_ready      (ev_ready),
       .ev_record     (ev_record),
@@ -687,6 +695,12 @@ module tb_table_report;
     end
     quiesce();
   endtask
+
+  initial begin
+    rep_store_wait = 1'b0;
+    rep_store_double = 1'b0;
+    rep_store_target = '0;
+  end
 
   initial begin
     errors = 0;

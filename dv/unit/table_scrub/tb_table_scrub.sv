@@ -46,6 +46,14 @@ module tb_table_scrub;
   } response_t;
 
   logic        clk;
+  logic        onu_store_wait;
+  logic        onu_store_double;
+  logic [16:0] onu_store_target;
+  logic        onu_store_taken;
+  logic        rep_store_wait;
+  logic        rep_store_double;
+  logic [16:0] rep_store_target;
+  logic        rep_store_taken;
   logic        rst;
   logic        scrub_enable;
   logic [15:0] scrub_interval;
@@ -153,6 +161,10 @@ module tb_table_scrub;
       .scrub_interval (scrub_interval),
       .inject_arm     (1'b0),
       .inject_double  (1'b0),
+      .store_wait(onu_store_wait),
+      .store_double(onu_store_double),
+      .store_target(onu_store_target),
+      .store_taken(onu_store_taken),
       .ev_valid       (onu_ev_valid),
       .ev_ready       (1'b1),
       .ev_record      (onu_ev_record),
@@ -203,6 +215,10 @@ module tb_table_scrub;
       .scrub_interval(scrub_interval),
       .inject_arm    (1'b0),
       .inject_double (1'b0),
+      .store_wait(rep_store_wait),
+      .store_double(rep_store_double),
+      .store_target(rep_store_target),
+      .store_taken(rep_store_taken),
       .ev_valid      (rep_ev_valid),
       .ev_ready      (1'b1),
       .ev_record     (rep_ev_record),
@@ -928,6 +944,15 @@ module tb_table_scrub;
       errors++;
     end
   endtask
+
+  initial begin
+    onu_store_wait = 1'b0;
+    onu_store_double = 1'b0;
+    onu_store_target = '0;
+    rep_store_wait = 1'b0;
+    rep_store_double = 1'b0;
+    rep_store_target = '0;
+  end
 
   initial begin
     errors = 0;

@@ -29,6 +29,10 @@ module tb_table_sla;
   } response_t;
 
   logic        clk;
+  logic        sla_store_wait;
+  logic        sla_store_double;
+  logic [16:0] sla_store_target;
+  logic        sla_store_taken;
   logic        rst;
   logic        init_done;
   logic        dba_rd_valid;
@@ -100,6 +104,10 @@ module tb_table_sla;
       .scrub_interval(scrub_interval),
       .inject_arm    (inject_arm),
       .inject_double (inject_double),
+      .store_wait(sla_store_wait),
+      .store_double(sla_store_double),
+      .store_target(sla_store_target),
+      .store_taken(sla_store_taken),
       .ev_valid      (ev_valid),
       .ev_ready      (ev_ready),
       .ev_record     (ev_record),
@@ -411,6 +419,12 @@ module tb_table_sla;
     repeat (6) @(negedge clk);
     dba_percent = saved;
   endtask
+
+  initial begin
+    sla_store_wait = 1'b0;
+    sla_store_double = 1'b0;
+    sla_store_target = '0;
+  end
 
   initial begin
     logic [63:0] rdata;
