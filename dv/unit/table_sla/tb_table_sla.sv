@@ -141,6 +141,7 @@ module tb_table_sla;
   bit                     inject_pending;
   bit                     inject_pending_double;
   int                     copy_end_cycle        [NUM_PORTS];
+  int                     store_takes;
 
   function automatic logic [DATA_W-1:0] random_entry();
     logic [DATA_W-1:0] value;
@@ -424,7 +425,45 @@ module tb_table_sla;
     sla_store_wait = 1'b0;
     sla_store_double = 1'b0;
     sla_store_target = '0;
+    store_takes = 0;
   end
+
+  // Stand in for the error record: the wait ends with the table's taken pulse
+  always @(posedge clk) begin
+    if (sla_store_taken) begin
+      if (!sla_store_wait) begin
+        $error("stored error taken with no wait");
+        errors++;
+      end
+      sla_store_wait <= 1'b0;
+      store_takes = store_takes + 1;
+    end
+  end
+
+  task automatic arm_store(int bank, int port, int index, bit double);
+    @(negedge clk);
+    sla_store_target = {1'(bank), 16'((port << 10) | index)};
+    sla_store_double = double;
+    sla_store_wait = 1'b1;
+    @(negedge clk);
+  endtask
+
+  task automatic expect_wait(bit waiting, string step);
+    repeat (4) @(negedge clk);
+    if (sla_store_wait !== waiting) begin
+      $error("%s: stored error wait %b, expected %b", step, sla_store_wait, waiting);
+      errors++;
+    end
+  endtask
+
+  // Check that the stored codeword decodes as the model's state
+  task automatic expect_stored(int bank, int port, int index, int state, string step);
+    if (model_state[bank][entry(port, index)] != state) begin
+      $error("%s: model state %0d, expected %0d", step, model_state[bank][entry(port, index)],
+             state);
+      errors++;
+    end
+  endtask
 
   initial begin
     logic [63:0] rdata;
@@ -591,6 +630,108 @@ module tb_table_sla;
       dba_percent = 0;
       wait_dba_idle();
       check_events("fault injection");
+    end
+
+    // Stored errors: the word 1 write of a staged entry takes the injection,
+    // the staged word 0 and a write to the other bank do not
+    $display("table_sla: stored errors from host writes");
+    dba_port_only = -1;
+    value = random_entry();
+    arm_store(1 - model_active[1], 1, 30, 1'b0);
+    host_access(1'b1, TABLE_SHADOW, 1, 30, 1'b0, value[63:0], rdata, resp, done);
+    expect_wait(1'b1, "staged word 0");
+    host_access(1'b1, TABLE_SHADOW, 1, 30, 1'b1, {32'h0, value[95:64]}, rdata, resp, done);
+    expect_wait(1'b0, "word 1 write");
+    model_data[1-model_active[1]][entry(1, 30)]  = value;
+    model_state[1-model_active[1]][entry(1, 30)] = SINGLE;
+    host_check_entry(TABLE_SHADOW, 1, 30);
+    check_events("stored single, host read");
+
+    arm_store(model_active[1], 1, 31, 1'b1);
+    host_write_entry(1, 31, random_entry());
+    expect_wait(1'b1, "write to the other bank");
+    @(negedge clk);
+    sla_store_wait = 1'b0;
+    arm_store(1 - model_active[1], 1, 31, 1'b1);
+    host_write_entry(1, 31, random_entry());
+    expect_wait(1'b0, "stored double");
+    model_state[1-model_active[1]][entry(1, 31)] = DOUBLE;
+    host_check_entry(TABLE_SHADOW, 1, 31);
+    check_events("stored double, host read");
+
+    // A word 1 read-modify-write of the stored double is dropped
+    host_access(1'b1, TABLE_SHADOW, 1, 31, 1'b1, 64'h0000_0000_0000_0055, rdata, resp, done);
+    if (resp !== `ELD_RESP_SLVERR) begin
+      $error("word 1 read-modify-write of a stored double answered %b", resp);
+      errors++;
+    end
+    expect_event(`ELD_SEV_UE, `ELD_IERR_RMW_DROPPED, 1 - model_active[1], 1, 31, 1'b0);
+    check_events("stored double, word 1 write");
+
+    // A word 1 read-modify-write of a stored single writes back and takes a new injection
+    arm_store(1 - model_active[1], 1, 30, 1'b1);
+    host_access(1'b1, TABLE_SHADOW, 1, 30, 1'b1, 64'h0000_0000_0000_0066, rdata, resp, done);
+    if (resp !== `ELD_RESP_OKAY) begin
+      $error("word 1 read-modify-write of a stored single answered %b", resp);
+      errors++;
+    end
+    expect_event(`ELD_SEV_CE, `ELD_IERR_SINGLE_BIT, 1 - model_active[1], 1, 30, 1'b0);
+    expect_wait(1'b0, "word 1 read-modify-write");
+    model_data[1-model_active[1]][entry(1, 30)][95:64] = 32'h66;
+    model_state[1-model_active[1]][entry(1, 30)] = DOUBLE;
+    host_check_entry(TABLE_SHADOW, 1, 30);
+    check_events("stored single, word 1 write");
+
+    // The copy-back forces the stored doubles, and the forced pattern does not
+    // take an injection waiting on the new shadow, which the next host write takes
+    $display("table_sla: stored errors through the copy-back");
+    arm_store(model_active[1], 1, 31, 1'b0);
+    dba_port_only = 1;
+    dba_percent   = 60;
+    commit(1);
+    wait_copy(1);
+    dba_percent = 0;
+    wait_dba_idle();
+    expect_wait(1'b1, "forced pattern");
+    if (sla_raw_read(1 - model_active[1], entry(1, 31)) !== CODE_W'(3)) begin
+      $error("stored double copied as %h, not the forced pattern",
+             sla_raw_read(1 - model_active[1], entry(1, 31)));
+      errors++;
+    end
+    check_events("stored double, copy-back");
+    value = random_entry();
+    host_write_entry(1, 31, value);
+    expect_wait(1'b0, "write after the forced pattern");
+    model_state[1-model_active[1]][entry(1, 31)] = SINGLE;
+    host_check_entry(TABLE_SHADOW, 1, 31);
+    host_check_entry(TABLE_ACTIVE, 1, 31);
+    check_events("write after the forced pattern");
+
+    // A copy engine write takes an injection on the new shadow bank, and
+    // a DBA read of the active bank corrects a stored single
+    arm_store(model_active[0], 0, 12, 1'b0);
+    commit(0);
+    wait_copy(0);
+    expect_wait(1'b0, "copy engine write");
+    model_state[1-model_active[0]][entry(0, 12)] = SINGLE;
+    host_check_entry(TABLE_SHADOW, 0, 12);
+    check_events("stored single, copy engine write");
+    arm_store(1 - model_active[0], 0, 13, 1'b0);
+    host_write_entry(0, 13, random_entry());
+    expect_wait(1'b0, "host write before a commit");
+    model_state[1-model_active[0]][entry(0, 13)] = SINGLE;
+    commit(0);
+    wait_copy(0);
+    dba_port_only = 0;
+    dba_percent = 100;
+    repeat (400) @(negedge clk);
+    dba_percent = 0;
+    wait_dba_idle();
+    host_check_entry(TABLE_SHADOW, 0, 13);
+    check_events("stored single, DBA reads and copy-back");
+    if (store_takes != 6) begin
+      $error("%0d stored errors taken, expected 6", store_takes);
+      errors++;
     end
 
     // Random traffic with commits and host writes
