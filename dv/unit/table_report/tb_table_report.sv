@@ -180,6 +180,7 @@ module tb_table_report;
   bit               host_waiting;
   bit               plant_errors;
   int               injected;
+  int               store_takes;
 
   function automatic int entry(logic [2:0] port, logic [9:0] index);
     return int'(port) * ALLOCS + int'(index);
@@ -700,7 +701,102 @@ module tb_table_report;
     rep_store_wait = 1'b0;
     rep_store_double = 1'b0;
     rep_store_target = '0;
+    store_takes = 0;
   end
+
+  // Stand in for the error record: the wait ends with the table's taken pulse
+  always @(posedge clk) begin
+    if (!rst && rep_store_taken) begin
+      if (!rep_store_wait) begin
+        $error("stored error taken with no wait");
+        errors++;
+      end
+      rep_store_wait <= 1'b0;
+      store_takes = store_takes + 1;
+    end
+  end
+
+  task automatic arm_store(int slot, int addr, bit double);
+    @(negedge clk);
+    rep_store_target = {1'(slot), 16'(((addr / ALLOCS) << 10) | (addr % ALLOCS))};
+    rep_store_double = double;
+    rep_store_wait = 1'b1;
+    @(negedge clk);
+  endtask
+
+  task automatic expect_wait(bit waiting, string step);
+    repeat (4) @(negedge clk);
+    if (rep_store_wait !== waiting) begin
+      $error("%s: stored error wait %b, expected %b", step, rep_store_wait, waiting);
+      errors++;
+    end
+  endtask
+
+  // Stored errors from ingest writes and slot clears, read by the DBA and the host
+  task automatic stored_errors();
+    logic [31:0] kept_report;
+    logic [31:0] old_report;
+    kept_report = report(1'b1, KEEP, 4242);
+    old_report  = report(1'b1, OLDER, 99);
+    $display("table_report: stored errors");
+
+    // An ingest write to the target slot takes it, one to the other slot does not
+    arm_store(1, 40, 1'b0);
+    ingest(0, 40, old_report);
+    expect_wait(1'b1, "ingest to the other slot");
+    ingest(1, 40, kept_report);
+    expect_wait(1'b0, "ingest to the target slot");
+    quiesce();
+    model_state[1][40] = SINGLE;
+    host_read(1, 40);
+    dba_read(1, 40, 1'b1, KEEP);
+    quiesce();
+    expect_entry("stored single, kept", 1, 40, kept_report);
+    quiesce();
+    check_events("stored single");
+
+    // A stored double answers SLVERR to the host and is emptied by the clear
+    arm_store(0, 41, 1'b1);
+    ingest(0, 41, kept_report);
+    expect_wait(1'b0, "stored double");
+    quiesce();
+    model_state[0][41] = DOUBLE;
+    host_read(0, 41);
+    dba_read(0, 41, 1'b1, KEEP);
+    quiesce();
+    expect_entry("stored double, emptied", 0, 41, '0);
+    quiesce();
+    check_events("stored double");
+
+    // A kept slot is not written; the clear of an old report takes it
+    ingest(1, 42, kept_report);
+    ingest(1, 43, old_report);
+    quiesce();
+    arm_store(1, 42, 1'b1);
+    dba_read(1, 42, 1'b1, KEEP);
+    quiesce();
+    expect_wait(1'b1, "kept slot");
+    @(negedge clk);
+    rep_store_wait = 1'b0;
+    arm_store(1, 43, 1'b0);
+    dba_read(1, 43, 1'b1, KEEP);
+    quiesce();
+    expect_wait(1'b0, "clear of an old report");
+    model_state[1][43] = SINGLE;
+    expect_entry("stored single in an emptied slot", 1, 43, '0);
+    dba_read(1, 43, 1'b1, KEEP);
+    quiesce();
+    check_events("stored clear");
+
+    // Rewrite the stored entries
+    ingest(1, 40, '0);
+    ingest(1, 43, '0);
+    quiesce();
+    if (store_takes != 3) begin
+      $error("%0d stored errors taken, expected 3", store_takes);
+      errors++;
+    end
+  endtask
 
   initial begin
     errors = 0;
@@ -802,6 +898,7 @@ module tb_table_report;
 
     directed_clears();
     clear_rate();
+    stored_errors();
 
     // Random traffic with injected errors
     plant_errors = 1'b1;

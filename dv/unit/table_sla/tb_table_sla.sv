@@ -430,7 +430,7 @@ module tb_table_sla;
 
   // Stand in for the error record: the wait ends with the table's taken pulse
   always @(posedge clk) begin
-    if (sla_store_taken) begin
+    if (!rst && sla_store_taken) begin
       if (!sla_store_wait) begin
         $error("stored error taken with no wait");
         errors++;
