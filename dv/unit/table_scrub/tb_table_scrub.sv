@@ -263,6 +263,14 @@ module tb_table_scrub;
   int                     scrub_corrected  [     2];
   int                     scrub_doubles    [     2];
 
+  // Stored error injection per table: the target unit, its state and origin
+  int                     percent_store;
+  int                     store_unit       [     2];
+  int                     store_state      [     2];
+  int                     store_takes      [     2];
+  bit                     stored_origin    [ UNITS];
+  int                     stored_races;
+
   // Outstanding drift update
   bit                     rmw_pending;
   int                     rmw_pending_unit;
@@ -384,7 +392,9 @@ module tb_table_scrub;
   task automatic model_write(int unit, logic [DATA_W-1:0] data);
     if (scrub_open[unit]) begin
       races[table_of(unit)]++;
+      if (stored_origin[unit]) stored_races++;
     end
+    stored_origin[unit] = 1'b0;
     model_data[unit]  = data;
     model_state[unit] = CLEAN;
     scrub_open[unit]  = 1'b0;
@@ -491,6 +501,22 @@ module tb_table_scrub;
   always @(posedge clk) begin
     if (!rst && onu_init_done && rep_init_done) begin
       close_corrected();
+      if (onu_store_taken) begin
+        if (!onu_store_wait) begin
+          $error("ONU stored error taken with no wait at cycle %0d", cycle);
+          errors++;
+        end
+        onu_store_wait <= 1'b0;
+        store_taken(ONU);
+      end
+      if (rep_store_taken) begin
+        if (!rep_store_wait) begin
+          $error("report stored error taken with no wait at cycle %0d", cycle);
+          errors++;
+        end
+        rep_store_wait <= 1'b0;
+        store_taken(REPORT);
+      end
 
       // The scrubber takes only cycles that no client is offered
       if (!onu_rd_ready) begin
@@ -673,6 +699,46 @@ module tb_table_scrub;
     rep_host_fire <= rep_host_valid && rep_host_ready;
   end
 
+  // Stand in for the error records: arm a stored error on a unit, and end
+  // the wait with the table's taken pulse
+  task automatic arm_store(int unit, bit double);
+    int entry;
+    int table_id;
+    table_id = table_of(unit);
+    store_unit[table_id] = unit;
+    store_state[table_id] = double ? DOUBLE : SINGLE;
+    if (table_id == ONU) begin
+      onu_store_target = 17'(global_index(unit));
+      onu_store_double = double;
+      onu_store_wait = 1'b1;
+    end else begin
+      entry = unit - REPORT_BASE;
+      rep_store_target = {1'(entry / REPORT_ENTRIES), 16'(global_index(unit))};
+      rep_store_double = double;
+      rep_store_wait = 1'b1;
+    end
+  endtask
+
+  function automatic bit store_waiting(int unit);
+    return (unit < REPORT_BASE) ? (onu_store_wait && store_unit[ONU] == unit) :
+        (rep_store_wait && store_unit[REPORT] == unit);
+  endfunction
+
+  // The write that took it is in the model already; the entry now holds the
+  // written data with data bit 0, or bits 0 and 1, flipped
+  task automatic store_taken(int table_id);
+    int unit;
+    unit = store_unit[table_id];
+    store_takes[table_id]++;
+    if (scrub_open[unit]) begin
+      $error("stored error taken by unit %0d with a scrub open", unit);
+      errors++;
+    end
+    model_state[unit] = store_state[table_id];
+    model_bad_code[unit] = encode(model_data[unit]) ^ CODE_W'(2'b11);
+    stored_origin[unit] = 1'b1;
+  endtask
+
   // Pick an ONU unit or a report entry, often a hot one
   function automatic int pick_entry(int entries);
     return ($urandom_range(99) < 50) ? $urandom_range(HOT - 1) : $urandom_range(entries - 1);
@@ -681,6 +747,7 @@ module tb_table_scrub;
   // A unit that a request or a write-back may still touch
   function automatic bit busy_unit(int unit);
     if (scrub_open[unit]) return 1'b1;
+    if (store_waiting(unit)) return 1'b1;
     if (rmw_pending && rmw_pending_unit == unit) return 1'b1;
     if (unit < REPORT_BASE) begin
       return (onu_rd_valid && onu_unit(onu_rd_port, onu_rd_onu) == unit) ||
@@ -718,7 +785,7 @@ module tb_table_scrub;
         rmw_port = 3'(entry / ONUS);
         rmw_onu = 8'(entry % ONUS);
         rmw_eqd = 18'($urandom());
-        if (!rmw_pending && !rmw_fire && $urandom_range(
+        if (!rmw_pending && !rmw_fire && !store_waiting(entry) && $urandom_range(
                 99
             ) < percent_rmw && !(onu_rd_valid && onu_unit(
                 onu_rd_port, onu_rd_onu
@@ -771,6 +838,18 @@ module tb_table_scrub;
         rep_host_port = 3'(entry / ALLOCS);
         rep_host_index = 10'(entry % ALLOCS);
         rep_host_word = 1'($urandom_range(1));
+      end
+
+      // Arm a stored error on an idle clean codeword now and then
+      if (percent_store != 0 && $urandom_range(99) < percent_store) begin
+        int unit;
+        unit = ($urandom_range(1) == 0) ? pick_entry(ONU_ENTRIES) :
+            REPORT_BASE + int'($urandom_range(1)) * REPORT_ENTRIES + pick_entry(REPORT_ENTRIES);
+        if (!((unit < REPORT_BASE) ? onu_store_wait : rep_store_wait) &&
+            model_state[unit] == CLEAN && !busy_unit(unit) &&
+            !(rmw_valid && onu_unit(rmw_port, rmw_onu) == unit)) begin
+          arm_store(unit, $urandom_range(3) == 0);
+        end
       end
 
       // Corrupt an idle clean codeword now and then, mostly a hot one
@@ -888,7 +967,7 @@ module tb_table_scrub;
   `include "eld_tb_scrub_visits.svh"
 
   // Idle walk: plant errors, enable and check the pacing, repair and reporting
-  task automatic idle_walk(int interval, string step);
+  task automatic idle_walk(int interval, string step, bit plant_all = 1'b1);
     int enable_cycle;
     int singles;
     int doubles;
@@ -898,14 +977,14 @@ module tb_table_scrub;
     singles = 0;
     doubles = 0;
     for (int unit = 0; unit < UNITS; unit++) begin
-      if (model_state[unit] == CLEAN) begin
+      if (plant_all && model_state[unit] == CLEAN) begin
         plant(unit, ($urandom_range(7) == 0) ? 2 : 1);
       end
       if (model_state[unit] == SINGLE) singles++;
       if (model_state[unit] == DOUBLE) doubles++;
     end
-    $display("table_scrub: %s: %0d single and %0d double errors planted, interval %0d", step,
-             singles, doubles, interval);
+    $display("table_scrub: %s: %0d single and %0d double errors, interval %0d", step, singles,
+             doubles, interval);
     for (int t = 0; t < 2; t++) begin
       visit_cycle[t].delete();
       visit_unit[t].delete();
@@ -945,6 +1024,101 @@ module tb_table_scrub;
     end
   endtask
 
+  // One write of a unit: a host write of an ONU entry or an ingest write of a report slot
+  task automatic write_unit(int unit);
+    int entry;
+    if (unit < REPORT_BASE) begin
+      onu_host_valid = 1'b1;
+      onu_host_write = 1'b1;
+      onu_host_port  = 3'(unit / ONUS);
+      onu_host_index = 10'(unit % ONUS);
+      onu_host_wdata = {$urandom(), $urandom()};
+      do @(negedge clk); while (!onu_host_fire);
+      onu_host_valid = 1'b0;
+      while (onu_host_waiting) @(negedge clk);
+    end else begin
+      entry = (unit - REPORT_BASE) % REPORT_ENTRIES;
+      ing_valid = 1'b1;
+      ing_slot  = 1'((unit - REPORT_BASE) / REPORT_ENTRIES);
+      ing_port  = 3'(entry / ALLOCS);
+      ing_index = 10'(entry % ALLOCS);
+      ing_data  = $urandom();
+      do @(negedge clk); while (!ing_fire);
+      ing_valid = 1'b0;
+    end
+  endtask
+
+  // A write that meets the scrub of a stored single cancels its write-back,
+  // so the entry then holds the new write, clean
+  task automatic stored_race();
+    int units[3];
+    int races_before;
+    units[0] = 5;
+    units[1] = REPORT_BASE + 7;
+    units[2] = REPORT_BASE + REPORT_ENTRIES + 9;
+    races_before = stored_races;
+    $display("table_scrub: writes against the scrub of stored singles");
+    scrub_interval = 16'd5;
+    foreach (units[i]) begin
+      @(negedge clk);
+      arm_store(units[i], 1'b0);
+      repeat (4) @(negedge clk);
+      write_unit(units[i]);
+      repeat (3) @(negedge clk);
+      if (model_state[units[i]] != SINGLE) begin
+        $error("unit %0d holds no stored single", units[i]);
+        errors++;
+      end
+    end
+    @(negedge clk);
+    scrub_enable = 1'b1;
+    monitor_on = 1'b1;
+    foreach (units[i]) begin
+      int waited;
+      waited = 0;
+      while (!scrub_open[units[i]] && waited < 4 * UNITS * 5) begin
+        @(negedge clk);
+        waited++;
+      end
+      write_unit(units[i]);
+    end
+    stop_scrub();
+    check_ram("writes against stored-error scrubs");
+    if (stored_races - races_before != 3) begin
+      $error("%0d writes met the scrub of a stored single, expected 3", stored_races - races_before);
+      errors++;
+    end
+  endtask
+
+  // Store errors through the table writers only: each host write of an ONU
+  // entry and each ingest write of a report slot in the list takes an armed
+  // injection, and a walk then repairs the singles and reports the doubles
+  task automatic stored_walk(int interval, string step);
+    int count;
+    count = 0;
+    // Reload the disabled scrubber's count with this interval
+    scrub_interval = 16'(interval);
+    for (int unit = 0; unit < UNITS; unit += 3) begin
+      int entry;
+      @(negedge clk);
+      arm_store(unit, (unit % 4) == 0);
+      // A write right at the start of the wait may miss it
+      repeat (4) @(negedge clk);
+      write_unit(unit);
+      repeat (3) @(negedge clk);
+      if (onu_store_wait || rep_store_wait) begin
+        $error("%s: the write of unit %0d did not take its stored error", step, unit);
+        errors++;
+        onu_store_wait = 1'b0;
+        rep_store_wait = 1'b0;
+      end
+      count++;
+    end
+    $display("table_scrub: %s: %0d stored errors written", step, count);
+    check_ram(step);
+    idle_walk(interval, step, 1'b0);
+  endtask
+
   initial begin
     onu_store_wait = 1'b0;
     onu_store_double = 1'b0;
@@ -952,6 +1126,13 @@ module tb_table_scrub;
     rep_store_wait = 1'b0;
     rep_store_double = 1'b0;
     rep_store_target = '0;
+    percent_store = 0;
+    stored_races = 0;
+    store_unit[ONU] = -1;
+    store_unit[REPORT] = -1;
+    store_takes[ONU] = 0;
+    store_takes[REPORT] = 0;
+    for (int unit = 0; unit < UNITS; unit++) stored_origin[unit] = 1'b0;
   end
 
   initial begin
@@ -1032,11 +1213,18 @@ module tb_table_scrub;
     idle_walk(6, "idle walk, interval 6");
     idle_walk(11, "idle walk, interval 11");
 
+    // Stored errors, made by the writers, then repaired or reported by a walk
+    rewrite_all();
+    stored_walk(7, "stored errors, interval 7");
+    rewrite_all();
+    stored_race();
+
     // Racing traffic, with errors planted mostly into a few hot entries
     // The register block raises every interval to at least 5
-    for (int phase = 0; phase < 5; phase++) begin
+    for (int phase = 0; phase < 6; phase++) begin
       int interval;
-      interval = (phase == 0) ? 5 : (phase == 1) ? 6 : (phase == 2) ? 8 : (phase == 3) ? 5 : 7;
+      interval = (phase == 0) ? 5 : (phase == 1) ? 6 : (phase == 2) ? 8 : (phase == 3) ? 5 :
+          (phase == 4) ? 7 : 5;
       rewrite_all();
       @(negedge clk);
       scrub_interval = 16'(interval);
@@ -1046,10 +1234,14 @@ module tb_table_scrub;
         0: set_load(30, 20, 15, 20, 10);
         1: set_load(60, 30, 20, 40, 15);
         2: set_load(10, 40, 10, 10, 8);
+        // Stored errors only, armed often on the hot entries
+        5: set_load(30, 40, 10, 40, 0);
         default: set_load(40, 40, 20, 30, 20);
       endcase
       $display("table_scrub: traffic phase %0d, interval %0d", phase, interval);
+      percent_store = (phase == 5) ? 60 : 5;
       drive(12000);
+      percent_store = 0;
       quiesce();
       // An idle stretch lets the walk reach every planted error
       drive(2 * REPORT_ENTRIES * interval * 4 + 64);
@@ -1060,6 +1252,13 @@ module tb_table_scrub;
              races[REPORT]);
     if (races[ONU] == 0 || races[REPORT] == 0) begin
       $error("a write never met an open scrub on one table");
+      errors++;
+    end
+    $display("table_scrub: stored errors taken: ONU %0d, report %0d", store_takes[ONU],
+             store_takes[REPORT]);
+    $display("table_scrub: writes that met the scrub of a stored error: %0d", stored_races);
+    if (store_takes[ONU] == 0 || store_takes[REPORT] == 0) begin
+      $error("stored errors not taken on one table");
       errors++;
     end
 
