@@ -80,6 +80,10 @@ module tb_table_scrub_dba;
   logic [STATE_W-1:0] st_rsp_data;
   logic               st_rsp_ue;
   logic               st_wr_valid;
+  logic               st_store_wait;
+  logic               st_store_double;
+  logic [       16:0] st_store_target;
+  logic               st_store_taken;
   logic               st_wr_ready;
   logic [        2:0] st_wr_port;
   logic [        9:0] st_wr_index;
@@ -180,10 +184,10 @@ module tb_table_scrub_dba;
       .scrub_interval(scrub_interval),
       .inject_arm    (1'b0),
       .inject_double (1'b0),
-      .store_wait(1'b0),
-      .store_double(1'b0),
-      .store_target(17'd0),
-      .store_taken(),
+      .store_wait(st_store_wait),
+      .store_double(st_store_double),
+      .store_target(st_store_target),
+      .store_taken(st_store_taken),
       .ev_valid      (st_ev_valid),
       .ev_ready      (1'b1),
       .ev_record     (st_ev_record),
@@ -802,6 +806,51 @@ module tb_table_scrub_dba;
     end
   endtask
 
+  // Stand in for the state record: the wait ends with the table's taken pulse
+  always @(posedge clk) begin
+    if (!rst && st_store_taken) begin
+      if (!st_store_wait) begin
+        $error("state stored error taken with no wait");
+        errors++;
+      end
+      st_store_wait <= 1'b0;
+    end
+  end
+
+  // A DBA state write-back takes a stored error armed on its entry; the
+  // codeword is checked against this testbench's own encoder
+  task automatic state_stored_error(int port, int index, bit double);
+    int unit;
+    logic [STATE_W-1:0] data;
+    logic [MAX_W-1:0] expected;
+    unit = state_unit(port, index);
+    data = STATE_W'(random_data(STATE_W));
+    manual_writes = 1'b1;
+    @(negedge clk);
+    st_store_target = {1'b0, 16'((port << 10) | index)};
+    st_store_double = double;
+    st_store_wait = 1'b1;
+    repeat (4) @(negedge clk);
+    st_wr_valid = 1'b1;
+    st_wr_port  = 3'(port);
+    st_wr_index = 10'(index);
+    st_wr_data  = data;
+    do @(negedge clk); while (!st_wr_fire);
+    st_wr_valid = 1'b0;
+    manual_writes = 1'b0;
+    repeat (4) @(negedge clk);
+    expected = encode(MAX_W'(data), STATE_W) ^ MAX_W'(double ? 2'b11 : 2'b01);
+    if (st_store_wait || raw_read(unit) !== expected) begin
+      $error("state entry %0d/%0d: wait %b, holds %h, expected %h", port, index, st_store_wait,
+             raw_read(unit), expected);
+      errors++;
+    end
+    if (double) model_bad[unit] = raw_read(unit);
+    ce_seen[unit] = 1'b0;
+    ue_seen[unit] = 1'b0;
+    set_state(unit, double ? DOUBLE : SINGLE);
+  endtask
+
   // Rewrite every entry: the SLA shadow banks through the host and commits, the state by the DBA
   task automatic rewrite_all();
     manual_writes = 1'b1;
@@ -826,6 +875,12 @@ module tb_table_scrub_dba;
     manual_writes = 1'b0;
     quiesce();
   endtask
+
+  initial begin
+    st_store_wait = 1'b0;
+    st_store_double = 1'b0;
+    st_store_target = '0;
+  end
 
   initial begin
     errors = 0;
@@ -944,6 +999,26 @@ module tb_table_scrub_dba;
       $display("table_scrub_dba: traffic phase %0d: corrected SLA %0d state %0d", phase,
                corrected[SLA], corrected[STATE]);
     end
+    // Stored errors in the state table, repaired or reported by a walk
+    $display("table_scrub_dba: stored errors in the state table");
+    rewrite_all();
+    state_stored_error(1, 3, 1'b0);
+    state_stored_error(0, 5, 1'b1);
+    state_stored_error(1, 40, 1'b0);
+    @(negedge clk);
+    scrub_interval = 16'd5;
+    scrub_enable   = 1'b1;
+    repeat (2 * ENTRIES * 10 * 2 + 64) @(negedge clk);
+    stop_scrub();
+    if (model_state[state_unit(1, 3)] != CLEAN || model_state[state_unit(1, 40)] != CLEAN ||
+        !ue_seen[state_unit(0, 5)]) begin
+      $error("stored state errors: singles %0d %0d, double reported %b",
+             model_state[state_unit(1, 3)], model_state[state_unit(1, 40)],
+             ue_seen[state_unit(0, 5)]);
+      errors++;
+    end
+    check_ram("stored state errors");
+
     $display(
         "table_scrub_dba: writes that met a reported single error: SLA %0d, state %0d; COPY_FORCED %0d",
         races[SLA], races[STATE], forced_reported);
