@@ -7,9 +7,11 @@ run on into the next frame (W1 to W9), the review of the timeline skip after a
 line reset and of the lost-event count (L1 and L2), and the review of the line
 reset changes that followed (L3 onwards): the cut walk that ends without
 reports, the minimum line reset of 16 line cycles, the report slot that a pass
-keeps for the next frame and the registered record head. Each row gives the
-failing case, its severity, the fix or the reason for none, and the test or run
-that covers it.
+keeps for the next frame and the registered record head. N1 onwards come from
+the review of the discard of a line-reset frame's reports, the 254-frame rule,
+the payload path's lost count, stored table errors and the crossing
+constraints. Each row gives the failing case, its severity, the fix or the
+reason for none, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -426,3 +428,78 @@ that covers it.
      - ``table_report`` unit test (reports of frame ``F + 1`` read with one
        and with two injected errors); the proposed ``table_errors`` case has
        not been written
+   * - N1
+     - At lead 1, port 7 (offset 4,095) is enabled again at tick ``F - 1``
+       after 254 frames without a pass. Pass ``F - 1`` builds its map of
+       frame ``F + 1``, and pass ``F`` has ``gap`` set, because the slots of
+       its parity went unread for 254 frames. A line reset of 16 line cycles
+       falls at word 8 of frame ``F`` while the pass reads ports 0 to 6. The
+       254-frame rule's text keeps the old paragraph, in which the reports of
+       frame ``F + 1`` are written to the slots that pass ``F`` empties, and
+       adds that with ``gap`` set such a report is emptied when ingest writes
+       it before the slot's clear and stays when it comes after. The clear's
+       time is not specified, so a model cannot predict what pass ``F + 2``
+       finds. The discard rule rewrites the same paragraph and writes none of
+       these reports. With the discard rule, no report of frame ``F + 1``
+       reaches a slot during pass ``F`` (without a line reset, frame ``F + 1``
+       begins at a port 60,000 core cycles after tick ``F``, beyond the 48,000
+       of ``PASS_CYCLES``). A slot stamped ``(F + 1) mod 256`` then holds a
+       report of frame ``F - 255`` or older, whose parity no pass read since
+       pass ``F - 256`` or earlier, so ``gap`` is set and the slot is emptied.
+       The kept-slot exception, its keep stamp in the DBA and its compare in
+       the report table have no case left that a top-level test can reach.
+     - low
+     - proposed: merge the discard rule's paragraph and drop the 254-frame
+       rule's sentences on a report of frame ``F + 1`` in a pass with ``gap``
+       set. Remove the kept-slot exception, so that every pass empties every
+       slot of parity ``(F - 1) mod 2`` that it reads, or keep it and state
+       that no top-level case reaches it and that only the unit tests cover
+       it.
+     - ``dba`` unit test (gaps of 251 to 256 frames) and ``table_report``
+       unit test on the merged RTL; top tests ``line_reset_short`` and
+       ``line_reset_walk`` with a port enabled again after 254 frames at
+       offset 4,095
+   * - N2
+     - The host arms kind 3 on the ONU table's record with MISC1 naming ONU 5
+       of port 0, which has no grant and so sends no drift sample, with the
+       scrubber off, and a ranging window for ONU 5 then ranges it. The
+       ranging write of the equalization delay uses the read-modify-write
+       port that drift tracking uses, so its write-back takes the injection,
+       ``PENDING`` clears and a later host read records ``SINGLE_BIT``. The
+       specification lists, for the ONU table, host window writes, drift
+       write-backs and scrubber write-backs as stored writes, and names the
+       ranging write in neither list, so a model keeps ``PENDING`` set. With
+       kind 4 stored first, the ranging write reads a bad entry and is
+       dropped with ``RMW_DROPPED``, the entry stays bad and the delay
+       unchanged, and ``RANGING`` still counts the ONU as ranged. Table errors
+       names only drift updates and host word-1 writes as read-modify-writes,
+       and Ranging says that the ranged outcome writes the delay.
+     - low
+     - proposed: state in Ranging and in Table errors that the ranging write
+       is a read-modify-write of the equalization delay, dropped with
+       ``RMW_DROPPED`` on a bad entry while the window still counts as
+       ranged, and add its write-back to the ONU table's stored writes.
+     - top test ``ranging`` with a stored single-bit and a stored double-bit
+       error at the window's ONU, scrubber off, checking ``PENDING``, the ONU
+       table's record, ``RANGING`` and a host read of the entry
+   * - N3
+     - The read pointer of an input FIFO can change in two successive core
+       cycles, 2,083 ps apart, when the lanes pop two entries back to back
+       after waiting for the slowest write pointer. Its bits into the line
+       domain are bounded by one line period, 3,215 ps. A first change routed
+       at 3,100 ps and a second at 100 ps both meet the bound, and a line
+       edge between 2,183 ps and 3,100 ps after the first change captures the
+       second change without the first. In the reflected Gray code, where the
+       second change enters a new block (pointer 6 to 7 to 8, code 0101 to
+       0100 to 1100), that capture reads code 1101, pointer 9, so the line
+       side counts one entry more room than exists and, with the FIFO full,
+       writes over an unread entry instead of dropping the sample and
+       recording ``IN_OVERFLOW``. The bound limits skew to the capturing
+       period, but the pointer changes once per launching period.
+     - low
+     - proposed: bound every Gray-coded pointer crossing by the smaller of
+       the two periods, so the read pointers into the line domain by the core
+       period of 2,083 ps, and state in the crossing text that the bound must
+       not exceed the period of the clock that changes the pointer.
+     - ``make pnr`` at both corners with the check reading the read-pointer
+       paths against the core period
