@@ -215,6 +215,7 @@ module eld_top #(
   wire [32*P-1:0] packets_sent;
   wire [32*P-1:0] packets_closed;
   wire [32*P-1:0] lane_events_lost;
+  wire [32*P-1:0] payload_events_lost;
 
   // Discovery results
   wire disc_valid;
@@ -334,6 +335,7 @@ module eld_top #(
       .ranging_ranged    (pad32(ranging_ranged)),
       .ranging_failed    (pad32(ranging_failed)),
       .lost_events       (pad32(lane_events_lost)),
+      .payload_lost      (pad32(payload_events_lost)),
       .host_req_valid    (host_req_valid),
       .host_req_ready    (host_req_ready),
       .host_req_write    (host_req_write),
@@ -1129,8 +1131,7 @@ module eld_top #(
 
   // Upstream payload
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ 8*P-1:0] buffer_level;
-  wire [16*P-1:0] payload_events_lost;
+  wire [8*P-1:0] buffer_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   eld_up_payload #(

@@ -4,7 +4,7 @@
 
 module eld_up_event #(
     parameter PORT   = 0,
-    parameter LOST_W = 16
+    parameter LOST_W = 32
 ) (
     input  wire                     clk,
     input  wire                     rst,
@@ -25,8 +25,8 @@ module eld_up_event #(
 
   localparam ALLOC_W = `ELD_GALLOC_W;
   localparam [3:0] RECORD = PORT;
-  localparam [LOST_W-1:0] ONE_LOST = 1;
   localparam [LOST_W-1:0] LOST_MAX = {LOST_W{1'b1}};
+  localparam [LOST_W-1:0] LOST_ROOM_TWO = {{(LOST_W - 1) {1'b1}}, 1'b0};
 
   // One pending slot per kind; a loss event carries covered or not
   reg                poison_pending_reg;
@@ -42,6 +42,8 @@ module eld_up_event #(
   reg  [        1:0] lost_waiting_reg;
   wire [        1:0] lost_left;
   wire               take_lost;
+  wire [ LOST_W-1:0] lost_step;
+  wire [ LOST_W-1:0] lost_count_next;
 
   reg                ev_valid_reg;
   reg  [        1:0] ev_sev_reg;
@@ -83,11 +85,17 @@ module eld_up_event #(
       end else if (ev_ready) begin
         ev_valid_reg <= 1'b0;
       end
-      if (lost_now != 2'b00 && lost_count_reg != LOST_MAX) begin
-        lost_count_reg <= lost_count_reg + ONE_LOST;
-      end
+      lost_count_reg <= lost_count_next;
     end
   end
+
+  // Count both losses of a cycle, saturating
+  assign lost_step = {
+    {(LOST_W - 2) {1'b0}}, lost_now[0] && lost_now[1], lost_now[0] != lost_now[1]
+  };
+  assign lost_count_next = (lost_count_reg == LOST_MAX) ? LOST_MAX
+      : ((lost_now == 2'b11) && (lost_count_reg == LOST_ROOM_TWO)) ? LOST_MAX
+      : lost_count_reg + lost_step;
 
   // Record each lost event as a UE. Up to two wait, and a loss that finds two
   // waiting merges with them, so the lost counter keeps the exact number.

@@ -6,7 +6,7 @@ module eld_up_payload #(
     parameter NUM_PORTS = 8,
     parameter DEPTH     = 128,
     parameter LEVEL_W   = 8,
-    parameter LOST_W    = 16
+    parameter LOST_W    = 32
 ) (
     input  wire                                 clk,
     input  wire                                 rst,
