@@ -137,6 +137,11 @@ module eld_sup_parse_checker (
   a_no_pending_word :
   assert property (@(posedge clk) disable iff (rst) pend_reg |-> !ent_live);
 
+  // No walk is ever handed while the parser cannot take it, which the per-burst
+  // margin clamp and the shortest line reset are meant to ensure
+  a_no_pending_walk :
+  assert property (@(posedge clk) disable iff (rst) !pend_reg);
+
   // The count less one follows the word count
   a_word_before :
   assert property (@(posedge clk) disable iff (rst) word_before_reg == word_reg - 17'd1);
