@@ -113,6 +113,11 @@ module eld_sup_parse_checker (
     input logic        hand_walk,
     input logic        hand_drain,
     input logic        pend_reg,
+    input logic        pend_fall_reg,
+    input logic        fall_due_reg,
+    input logic        line_fall,
+    input logic        start_from_pend,
+    input logic        walk_entry,
     input logic        alc_valid,
     input logic        ent_live,
     input logic        start_walk,
@@ -133,14 +138,24 @@ module eld_sup_parse_checker (
   assert property (@(posedge clk) disable iff (rst)
       hand_drain |-> state_reg == STATE_IDLE || (state_reg == STATE_DRAIN && !pend_reg));
 
-  // A new burst never waits behind a drain while its words arrive
+  // A new burst never waits behind a drain while its words arrive. Entries after
+  // a line fall belong to a later frame.
   a_no_pending_word :
-  assert property (@(posedge clk) disable iff (rst) pend_reg |-> !ent_live);
+  assert property (@(posedge clk) disable iff (rst) pend_reg && !pend_fall_reg |-> !ent_live);
 
-  // No walk is ever handed while the parser cannot take it, which the per-burst
-  // margin clamp and the shortest line reset are meant to ensure
-  a_no_pending_walk :
-  assert property (@(posedge clk) disable iff (rst) !pend_reg);
+  // A walk waits only behind a drain, and only one at a time
+  a_pend_in_drain :
+  assert property (@(posedge clk) disable iff (rst) pend_reg |-> state_reg == STATE_DRAIN);
+  a_pend_single :
+  assert property (@(posedge clk) disable iff (rst) pend_reg |-> !hand_walk);
+
+  // No waiting walk survives a line fall: it ends with its class in its first
+  // cycle and takes no entry
+  a_pend_fall_ends :
+  assert property (@(posedge clk) disable iff (rst)
+      start_walk && start_from_pend && (pend_fall_reg || line_fall) |=> class_fire && !walk_entry);
+  a_fall_due_once :
+  assert property (@(posedge clk) disable iff (rst) fall_due_reg |=> !fall_due_reg);
 
   // The count less one follows the word count
   a_word_before :

@@ -134,6 +134,10 @@ module eld_sup_parse #(
   reg  [  `ELD_ONU_W-1:0] pend_onu_reg;
   reg  [  `ELD_EQD_W-1:0] pend_eqd_reg;
   reg  [`ELD_FRAME_W-1:0] pend_frame_reg;
+  reg                     pend_fall_reg;
+  reg                     pend_fall_next;
+  reg                     fall_due_reg;
+  wire                    fall_now;
 
   reg                     start_walk;
   reg                     start_from_pend;
@@ -161,7 +165,7 @@ module eld_sup_parse #(
   wire                    drain_step;
 
   assign walking = (state_reg == STATE_WALK);
-  assign walk_entry = walking && ent_live;
+  assign walk_entry = walking && ent_live && !fall_due_reg;
   // Keep the word count less one beside it, so the allocation's end is an equality
   // with its length and no adder lies ahead of the walk's load enables
   assign alloc_end = (word_before_reg == {1'b0, alc_length});
@@ -170,9 +174,12 @@ module eld_sup_parse #(
   assign poison = ent_fec_valid ? ent_fec_uncorrectable : codeword_bad_reg;
   assign walk_done = walk_entry && alloc_end && alc_last;
   assign advance = walk_entry && alloc_end && !alc_last;
-  assign terminate = walking && !walk_done && (hand_walk || line_fall);
+  // End a walk that waited behind a drain across a line fall in its first cycle, as
+  // the fall would have ended it, before it takes an entry of a later frame
+  assign fall_now = line_fall || fall_due_reg;
+  assign terminate = walking && !walk_done && (hand_walk || fall_now);
   assign overlap_now = overlap_reg || (walk_entry && ent_delim);
-  assign truncated_now = truncated_reg || (walk_entry && !ent_word_valid) || (terminate && line_fall);
+  assign truncated_now = truncated_reg || (walk_entry && !ent_word_valid) || (terminate && fall_now);
   assign report_word = walk_entry && (word_reg == REPORT_LAST);
   assign drain_step = (state_reg == STATE_DRAIN) && alc_valid && (!flush_reg || rpt_ready);
 
@@ -198,6 +205,7 @@ module eld_sup_parse #(
     flush_next = flush_reg;
     queued_next = queued_reg;
     pend_next = pend_reg;
+    pend_fall_next = pend_fall_reg || (pend_reg && line_fall);
     alc_ready = 1'b0;
     start_walk = 1'b0;
     start_from_pend = 1'b0;
@@ -247,12 +255,12 @@ module eld_sup_parse #(
           end else begin
             alc_ready = 1'b1;
             report_missing_now = !report_word &&
-                (line_fall ? (word_reg == REPORT_LAST) : (word_reg <= REPORT_LAST));
+                (fall_now ? (word_reg == REPORT_LAST) : (word_reg <= REPORT_LAST));
             if (alc_last) begin
               state_next = STATE_IDLE;
             end else begin
               state_next = STATE_DRAIN;
-              flush_next = !line_fall;
+              flush_next = !fall_now;
             end
           end
           if (hand_walk) begin
@@ -283,6 +291,7 @@ module eld_sup_parse #(
             start_walk = 1'b1;
             start_from_pend = 1'b1;
             pend_next = 1'b0;
+            pend_fall_next = 1'b0;
           end else if (hand_walk) begin
             start_walk = 1'b1;
           end
@@ -317,6 +326,8 @@ module eld_sup_parse #(
       flush_reg <= 1'b0;
       queued_reg <= ZERO_QUEUED;
       pend_reg <= 1'b0;
+      pend_fall_reg <= 1'b0;
+      fall_due_reg <= 1'b0;
       overlap_reg <= 1'b0;
       truncated_reg <= 1'b0;
       cut_reg <= 1'b0;
@@ -329,6 +340,8 @@ module eld_sup_parse #(
       flush_reg <= flush_next;
       queued_reg <= queued_next;
       pend_reg <= pend_next;
+      pend_fall_reg <= pend_fall_next;
+      fall_due_reg <= start_from_pend && (pend_fall_reg || line_fall);
       overlap_reg <= overlap_next;
       truncated_reg <= truncated_next;
       cut_reg <= cut_next;

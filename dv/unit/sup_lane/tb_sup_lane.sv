@@ -71,6 +71,11 @@ module tb_sup_lane #(
     bit checked;
     bit marked;
     int declared_at;
+    int dense_from;
+    int dense_to;
+    int pause_at;
+    int pause_cycles;
+    bit hold_reports;
     logic [`ELD_LINE_ENTRY_W-1:0] entries[];
   endclass
 
@@ -315,6 +320,11 @@ module tb_sup_lane #(
       .hand_walk      (hand_walk),
       .hand_drain     (hand_drain),
       .pend_reg       (pend_reg),
+      .pend_fall_reg  (pend_fall_reg),
+      .fall_due_reg   (fall_due_reg),
+      .line_fall      (line_fall),
+      .start_from_pend(start_from_pend),
+      .walk_entry     (walk_entry),
       .alc_valid      (alc_valid),
       .ent_live       (ent_live),
       .start_walk     (start_walk),
@@ -412,6 +422,7 @@ module tb_sup_lane #(
   int spill_pos[$];
   logic [31:0] spill_word[$];
   int seen_drift;
+  bit report_hold;
   int next_onu;
   int next_alloc;
   int class_seen[int];
@@ -457,6 +468,11 @@ module tb_sup_lane #(
     fr.quiet_start = FRAME_WORDS - quiet;
     fr.checked = 1'b1;
     fr.declared_at = -1;
+    fr.dense_from = -1;
+    fr.dense_to = -1;
+    fr.pause_at = -1;
+    fr.pause_cycles = 0;
+    fr.hold_reports = 1'b0;
     return fr;
   endfunction
 
@@ -782,6 +798,16 @@ module tb_sup_lane #(
     end
   endfunction
 
+  // First delimiter in a burst's search window
+  function automatic int find_delim(frame_t fr, burst_t b);
+    int low;
+    low = (b.x > b.m) ? b.x - b.m : 0;
+    for (int t = low; t <= b.x + b.m && t < fr.cut; t++) begin
+      if (fr.entries[t][`ELD_LINE_DELIM]) return t;
+    end
+    return -1;
+  endfunction
+
   // Evaluate a frame by the specification's rules, straight from its samples
   function automatic void evaluate(frame_t fr, bit previous_marked);
     int prev_end;
@@ -809,6 +835,8 @@ module tb_sup_lane #(
       int parse_end;
       int end_line;
       int walk_end;
+      int next_found;
+      int close_at;
       int cls;
       logic [63:0] class_addr;
       b = fr.bursts[k];
@@ -845,7 +873,10 @@ module tb_sup_lane #(
       second = 1'b0;
       truncated = 1'b0;
       parse_end = end_line;
-      line_end = (end_line > fr.cut);
+      // The next burst's delimiter closes the burst, and the walk reads no word after it
+      next_found = (k + 1 < fr.bursts.size()) ? find_delim(fr, fr.bursts[k+1]) : -1;
+      close_at = (next_found > found && next_found < end_line) ? next_found + 1 : end_line;
+      line_end = (close_at > fr.cut);
       for (int t = found + 1; t < end_line && t < fr.cut; t++) begin
         if (fr.entries[t][`ELD_LINE_DELIM]) begin
           second = 1'b1;
@@ -857,7 +888,7 @@ module tb_sup_lane #(
         end
       end
       if (line_end && fr.cut < parse_end) parse_end = fr.cut;
-      walk_end = line_end ? fr.cut : end_line;
+      walk_end = line_end ? fr.cut : close_at;
       cls = (overlap || second) ?
       `ELD_CLASS_OVERLAP
       : (truncated || line_end) ?
@@ -982,8 +1013,8 @@ module tb_sup_lane #(
   endfunction
 
   // Feed the line with random gaps, driving on the falling edge
-  task automatic send_entry(logic [`ELD_LINE_ENTRY_W-1:0] entry);
-    while ($urandom_range(0, 99) >= 65) @(negedge clk);
+  task automatic send_entry(logic [`ELD_LINE_ENTRY_W-1:0] entry, bit dense = 1'b0);
+    while (!dense && $urandom_range(0, 99) >= 65) @(negedge clk);
     line_valid = 1'b1;
     line_entry = entry;
     @(negedge clk);
@@ -1214,8 +1245,8 @@ module tb_sup_lane #(
 
   // Handshake pressure on the stallable outputs
   always @(posedge clk) begin
-    m_rpt_ready <= ($urandom_range(0, 9) != 0);
-    m_bnd_ready <= ($urandom_range(0, 9) != 0);
+    m_rpt_ready <= !report_hold && ($urandom_range(0, 9) != 0);
+    m_bnd_ready <= !report_hold && ($urandom_range(0, 9) != 0);
     m_drift_ready <= 1'b1;
     m_ev_ready <= ($urandom_range(0, 4) != 0);
   end
@@ -1258,8 +1289,10 @@ module tb_sup_lane #(
                fr.window_len > 0 ? $sformatf(" (window %0d)", fr.window_len) : "",
                fr.bursts.size() > 0 ? $sformatf(" (%0d bursts)", fr.bursts.size()) : "");
       if (fr.never) continue;
+      report_hold = fr.hold_reports;
       for (int t = 0; t < fr.cut; t++) begin
-        send_entry(fr.entries[t]);
+        send_entry(fr.entries[t], t >= fr.dense_from && t <= fr.dense_to);
+        if (t == fr.pause_at) repeat (fr.pause_cycles) @(negedge clk);
         if (t == 50 && next_push == f) begin
           push_timeline(fr);
           next_push++;
@@ -1273,7 +1306,10 @@ module tb_sup_lane #(
         repeat (fr.settle) @(negedge clk);
         line_down_cycles = fr.down;
         line_up = 1'b0;
-        repeat (fr.down) @(negedge clk);
+        // Let the held reports go while the line is down
+        repeat (fr.down / 2) @(negedge clk);
+        report_hold = 1'b0;
+        repeat (fr.down - fr.down / 2) @(negedge clk);
         line_up = 1'b1;
         repeat (fr.settle / 2) @(negedge clk);
         for (int i = 0; i < boundary_offset; i++) begin
@@ -2126,6 +2162,141 @@ module tb_sup_lane #(
     end
   endtask
 
+  // Count the walks that wait behind a drain, by what the parser was doing when
+  // the walk was handed, and those that a line fall ends while they wait
+  int pend_from_walk;
+  int pend_from_drain;
+  int pend_fell;
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (u_dut.u_parse.pend_next && !u_dut.u_parse.pend_reg) begin
+        if (u_dut.u_parse.state_reg == 2'd1) pend_from_walk++;
+        else pend_from_drain++;
+      end
+      if (u_dut.u_parse.pend_fall_next && !u_dut.u_parse.pend_fall_reg) pend_fell++;
+    end
+  end
+
+  // A burst's delimiter falls inside the walk of the burst before it, whose
+  // wider gap gives it the larger margin, or just after the search window of a
+  // missing burst with a long preamble. Either way the parser still owes the
+  // earlier burst's allocations, and the new walk waits behind their drain. The
+  // line pauses after the delimiter so the drain ends before the next word, or
+  // falls while the walk waits, with the reports held back so the drain cannot
+  // end first. The frame after each fall must be checked.
+  task automatic phase_pend();
+    frame_t fr;
+    burst_t walked;
+    burst_t next;
+    burst_t b;
+    int walks_before;
+    guard = 16;
+    release_words = 0;
+    margin = 200;
+    tolerance = 2;
+    filter = 24;
+    rogue_count = 1;
+    quiet = 2 * filter + 2 * margin + 8;
+    reset_lane();
+    expected_on_time = 0;
+    pend_from_walk = 0;
+    pend_from_drain = 0;
+    pend_fell = 0;
+
+    fr = new_frame(0, 0);
+    fill_random(fr);
+    frames.push_back(fr);
+
+    for (int fall = 0; fall < 2; fall++) begin
+      // From a walk: a late burst with a gap of 60 and a preamble of 40 takes a margin
+      // of 58, and the next burst's delimiter lands in its second allocation of three
+      alloc_len_max = 16;
+      fr = new_frame(0, 0);
+      if (!fall) begin
+        guard = 16;
+        b = add_burst(fr, 4, 0, 1, 0);
+        b.intent = 0;
+      end
+      guard = 60;
+      walked = add_burst(fr, 40, 0, 3, 30);
+      walked.intent = `ELD_IERR_OVERLAP;
+      guard = 10;
+      next = add_burst(fr, 4, 0, 2, -9);
+      next.intent = `ELD_IERR_OVERLAP;
+      if (next.x + next.offset <= walked.alloc_start[1] + walked.offset ||
+          next.x + next.offset >= walked.alloc_start[2] + walked.offset) begin
+        $error("pending walk: delimiter at %0d is outside the second allocation %0d to %0d",
+               next.x + next.offset, walked.alloc_start[1] + walked.offset,
+               walked.alloc_start[2] + walked.offset - 1);
+        errors++;
+      end
+      if (fall) begin
+        fr.cut = next.x + next.offset + 1;
+        fr.down = 30;
+        fr.settle = 1;
+        fr.hold_reports = 1'b1;
+      end else begin
+        fr.pause_at = next.x + next.offset;
+        fr.pause_cycles = 12;
+        guard = 16;
+        b = add_burst(fr, 4, 0, 1, 0);
+        b.intent = 0;
+      end
+      frames.push_back(fr);
+      alloc_len_max = 40;
+
+      guard = 16;
+      fr = new_frame(0, 0);
+      fill_random(fr);
+      frames.push_back(fr);
+
+      // From a drain: a missing burst with a gap of 90 and a preamble of 63 takes a
+      // margin of 81, which ends its window 10 words before the next burst's window ends
+      alloc_len_max = 16;
+      fr = new_frame(0, 0);
+      guard = 90;
+      walked = add_burst(fr, 63, 0, 4, 0);
+      walked.absent = 1'b1;
+      walked.intent = `ELD_IERR_MISSING;
+      guard = 19;
+      next = add_burst(fr, 2, 0, 2, 0);
+      next.offset = walked.x + walked.m + 2 - next.x;
+      next.intent = fall ? `ELD_IERR_TRUNCATED : `ELD_IERR_EARLY;
+      fr.dense_from = walked.x + walked.m - 3;
+      fr.dense_to = next.x + next.offset;
+      if (fall) begin
+        fr.cut = next.x + next.offset + 1;
+        fr.down = 30;
+        fr.settle = 1;
+      end else begin
+        fr.pause_at = next.x + next.offset;
+        fr.pause_cycles = 12;
+        guard = 16;
+        b = add_burst(fr, 4, 0, 1, 0);
+        b.intent = 0;
+      end
+      frames.push_back(fr);
+      alloc_len_max = 40;
+
+      guard = 16;
+      fr = new_frame(0, 0);
+      fill_random(fr);
+      frames.push_back(fr);
+    end
+
+    evaluate_all();
+    run_frames(0);
+    finish_phase("pending walks", 0);
+    $display("  walks waiting behind a drain: %0d from a walk, %0d from a drain, %0d ended by a line fall",
+             pend_from_walk, pend_from_drain, pend_fell);
+    if (pend_from_walk < 2 || pend_from_drain < 1 || pend_fell < 1) begin
+      $error("pending walks: reached %0d from a walk, %0d from a drain and %0d at a line fall",
+             pend_from_walk, pend_from_drain, pend_fell);
+      errors++;
+    end
+  endtask
+
   // Line resets cut the walks of bursts of 60 and of 500 allocations at different
   // allocations: in a payload, between the report words and at the first report word,
   // and after a truncation or a second delimiter. The rest of each burst takes no
@@ -2236,6 +2407,7 @@ module tb_sup_lane #(
       phase_d();
       phase_e();
       phase_f();
+      phase_pend();
       if (!seen_outcomes.exists(0) || !seen_outcomes.exists(`ELD_IERR_RNG_NONE)
           || !seen_outcomes.exists(`ELD_IERR_RNG_ONU) || !seen_outcomes.exists(`ELD_IERR_RNG_CRC)
           || !seen_outcomes.exists(`ELD_IERR_RNG_LOST)) begin
