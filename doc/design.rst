@@ -190,6 +190,33 @@ in parallel with the skip. The parser takes a drain behind the one it is doing,
 up to seven of them but never behind a walk that waits, so a discarded burst
 does not wait for the parser to become idle.
 
+A walk that is handed while the parser still owes allocations of an earlier
+burst waits behind their drain (``pend_reg``) and starts when the drain ends.
+This happens when the next burst's delimiter ends a walk short of its last
+allocation, or comes while the parser drains a missing burst. The tracker
+searches for a burst's delimiter only after the previous burst's record has
+left it, so either case needs a margin that reaches far into the previous
+burst. From a walk, the walked burst's gap must exceed the next burst's by at
+least the next delimiter and the last allocation less 15 words, which a map
+with one guard never gives. From a drain, a missing burst whose longer preamble
+widens its margin must end its window a few words before the next delimiter,
+while allocations of it are still to be drained. The parser does not read the
+line while a walk waits, and the parser checker asserts that no entry arrives
+then (``a_no_pending_word``).
+
+A line fall while a walk waits closes that burst, as it closes an open burst.
+The parser notes the fall, and once the drain ends the walk ends in its first
+cycle as a walk cut by the fall, without taking an entry. It records its class
+(overlapping or truncated), hands no report, because no report word of the
+burst came before the fall, and its allocations are drained without reports.
+Entries of the next frame that arrive meanwhile are not read. The parser
+checker asserts that such a walk ends with its class in its first cycle and
+takes no entry (``a_pend_fall_ends``), that a walk waits only during a drain,
+and that no second walk is handed while one waits. The ``sup_lane`` unit test
+reaches the wait from a walk and from a drain, with the line pausing after the
+delimiter and with the line falling while the walk waits, and checks the frame
+after each fall.
+
 The shortest line reset of the specification, 16 line cycles, lasts 24.7 core
 cycles. The ``sup_lane`` (phase F) and ``sup_lane_cut`` unit tests drive the
 lane directly with the line down for 24 or 25 core cycles and the boundary
