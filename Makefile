@@ -51,6 +51,7 @@ UNIT_TESTS += table_init
 UNIT_TESTS += rng
 UNIT_TESTS += sup_lane
 UNIT_TESTS += sup_lane_cut
+UNIT_TESTS += sup_lane_pend
 UNIT_TESTS += sup_events
 UNIT_TESTS += ingest
 
@@ -170,6 +171,11 @@ KNOWN_FAILING += top-line_reset_short@mid.1-vl
 # Those ports' pass found no report of frame 6, as in line_reset_short@mid, where a report of the
 # next frame most likely replaced it first; the runs predate the rule that such a report wins.
 KNOWN_FAILING += top-line_reset_walk@mid.1-vl
+# The next burst's delimiter comes 1 to 3 words after the search window of a missing burst with a
+# long preamble. The parser does not read the line while the new walk waits behind the missing
+# burst's drain, so the first words of that burst are lost and its reports and payload are shifted.
+KNOWN_FAILING += unit-sup_lane_pend-vl
+KNOWN_FAILING += unit-sup_lane_pend-sim
 
 # Modules that elaboration keeps as black boxes besides the SRAM macros
 ELAB_BLACKBOXES :=

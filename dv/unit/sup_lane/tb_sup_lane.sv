@@ -5,6 +5,8 @@
 module tb_sup_lane #(
     // Run only the cut walks of long bursts
     parameter bit CUT_BURST   = 1'b0,
+    // Run only the walks that wait behind a drain with no pause in the line
+    parameter bit PEND_PROBE  = 1'b0,
     // A frame of 12,000 words holds a burst of 500 allocations
     parameter int FRAME_WORDS = 3000
 );
@@ -2297,6 +2299,80 @@ module tb_sup_lane #(
     end
   endtask
 
+  // Count the entries that arrive while a walk waits with the line up
+  int pend_words;
+
+  always @(posedge clk) begin
+    if (!rst && u_dut.u_parse.pend_reg && !u_dut.u_parse.pend_fall_reg && u_dut.ent_live) pend_words++;
+  end
+
+  // The next burst's delimiter comes 1 to 3 words after the search window of a
+  // missing burst with a long preamble, and the line goes straight on after it.
+  // The first case sends the words up to that delimiter back to back, the others
+  // at the usual line rate. The new walk waits behind the missing burst's drain
+  // while its first words arrive.
+  task automatic phase_pend_probe();
+    frame_t fr;
+    burst_t missing;
+    burst_t next;
+    burst_t last;
+    guard = 16;
+    release_words = 0;
+    margin = 200;
+    tolerance = 2;
+    filter = 24;
+    rogue_count = 1;
+    quiet = 2 * filter + 2 * margin + 8;
+    reset_lane();
+    expected_on_time = 0;
+    pend_from_walk = 0;
+    pend_from_drain = 0;
+    pend_fell = 0;
+    pend_words = 0;
+
+    fr = new_frame(0, 0);
+    fill_random(fr);
+    frames.push_back(fr);
+
+    for (int c = 0; c < 4; c++) begin
+      // Place a missing burst with a gap of 90 and a preamble of 63, which takes a
+      // margin of 81, and the next burst found early just after its window
+      alloc_len_max = 16;
+      fr = new_frame(0, 0);
+      guard = 90;
+      missing = add_burst(fr, 63, 0, (c == 3) ? 3 : 4, 0);
+      missing.absent = 1'b1;
+      missing.intent = `ELD_IERR_MISSING;
+      guard = 19;
+      next = add_burst(fr, 2, 0, 2, 0);
+      next.offset = missing.x + missing.m + ((c == 0) ? 2 : c) - next.x;
+      next.intent = (next.offset < -tolerance) ? `ELD_IERR_EARLY : (next.offset > tolerance) ? `ELD_IERR_LATE : 0;
+      if (c == 0) begin
+        fr.dense_from = missing.x + missing.m - 3;
+        fr.dense_to = next.x + next.offset;
+      end
+      guard = 16;
+      last = add_burst(fr, 4, 0, 1, 0);
+      last.intent = 0;
+      frames.push_back(fr);
+      alloc_len_max = 40;
+
+      fr = new_frame(0, 0);
+      fill_random(fr);
+      frames.push_back(fr);
+    end
+
+    evaluate_all();
+    run_frames(0);
+    finish_phase("walks waiting with no pause", 0);
+    $display("  walks waiting behind a drain: %0d from a drain, %0d entries arrived while one waited",
+             pend_from_drain, pend_words);
+    if (pend_from_drain < 1) begin
+      $error("walks waiting with no pause: no walk waited behind a drain");
+      errors++;
+    end
+  endtask
+
   // Line resets cut the walks of bursts of 60 and of 500 allocations at different
   // allocations: in a payload, between the report words and at the first report word,
   // and after a truncation or a second delimiter. The rest of each burst takes no
@@ -2400,6 +2476,8 @@ module tb_sup_lane #(
     rst = 1'b1;
     if (CUT_BURST) begin
       phase_cut_burst();
+    end else if (PEND_PROBE) begin
+      phase_pend_probe();
     end else begin
       phase_a();
       phase_b();
