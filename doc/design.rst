@@ -204,6 +204,19 @@ while allocations of it are still to be drained. The parser does not read the
 line while a walk waits, and the parser checker asserts that no entry arrives
 then (``a_no_pending_word``).
 
+That assertion does not hold in the drain case, which is a known flaw. The drain
+starts at the missing burst's window end and takes one allocation a cycle at
+best, while the next burst's first word can come two words (about three cycles)
+after that window end. A drain of two or more allocations can then outlast the
+gap, and the words of the new burst that arrive meanwhile are lost, so its
+reports and payload are taken from the wrong words. By the clamps of the margin,
+this needs a margin and guard that reach past the missing burst's end, and a
+missing burst whose preamble is longer than the next burst's by about 18 words
+for each allocation after its first. The ``sup_lane_pend`` unit test places the
+next delimiter 1 to 3 words after the window of a missing burst of three or four
+allocations and sends the line on without a pause. It is listed in
+``KNOWN_FAILING``.
+
 A line fall while a walk waits closes that burst, as it closes an open burst.
 The parser notes the fall, and once the drain ends the walk ends in its first
 cycle as a walk cut by the fall, without taking an entry. It records its class

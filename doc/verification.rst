@@ -815,6 +815,18 @@ the clear does not cover this case, in which a report of frame ``F + 1``
 replaces one of frame ``F - 1`` before pass ``F`` reads it (see Open
 questions). The other offsets have not been traced.
 
+The ``sup_lane_pend`` unit test is listed in ``KNOWN_FAILING`` under both
+simulators. Its next burst's delimiter comes 1 to 3 words after the search
+window of a missing burst of three or four allocations with a preamble of 63,
+and the line goes on at its usual rate (the first case sends the words up to
+that delimiter back to back). The new walk waits behind the missing burst's
+drain while its first words arrive, ``a_no_pending_word`` fails, and that
+burst's reports and payload are taken from the wrong words. Under the
+simulator, 4 entries arrived during 3 waits and 2,317 errors followed. Of
+these, 2,243 are payload words, most of them in later frames, because the
+testbench compares the payload in order. Under Verilator the run stops at the
+first failure of the assertion.
+
 The weaknesses below are known and not yet covered.
 
 * A pass reads a port's ONU entries at times of its own, from the port's
