@@ -1296,15 +1296,16 @@ is one ``EV_LOST``, except that a loss that arrives while two ``EV_LOST``
 errors of the unit are still waiting merges with them. The order of a lane's
 ``EV_LOST`` against the other errors of the lane is free.
 
-The port's ``LOST_EVENTS`` register counts every error that found its queue
-full, merged ones included, so it reads the exact number lost. Bits 31:0 count
-the lane's errors and wrap from 0xFFFFFFFF to 0. Bits 63:32 count the payload
-path's errors and stay at 0xFFFFFFFF once they reach it. A ``POISONED`` error
-and a ``BUF_OVERFLOW`` or ``ALLOC_DROPPED`` error that both find their queue
-full in one core cycle add 2. Both counts are read-only: a read does not clear
-them, a write leaves them unchanged, and only a core reset sets them to 0.
-The record alone cannot give the number lost, because merged ``EV_LOST``
-errors leave no trace in it beyond OF.
+The port's ``LOST_EVENTS`` register counts every error of the lane that found
+its queue full, merged ones included, so it reads the exact number lost. The
+count wraps from 0xFFFFFFFF to 0.
+
+The payload path loses no error in operation, so it keeps no count. The
+record takes an error from it in every cycle outside reset, a loss
+(``BUF_OVERFLOW`` or ``ALLOC_DROPPED``) waits at most one cycle, and the
+``POISONED`` errors of one port come several cycles apart, so an error never
+finds its queue full. Every payload error is therefore recorded in the port's
+record as it comes, and the payload path records no ``EV_LOST``.
 
 Every CE, whether or not ED is set, adds 1 to the CE counter in ``MISC0``; when
 it wraps from 255 to 0, OFO is set. Port records also count burst classes in
@@ -1798,8 +1799,7 @@ Port ``p`` has its block at ``0x00400 + 0x80 * p``. Blocks of ports at or above
      - LOST_EVENTS
      - RO
      - 0
-     - [31:0] errors of the lane lost to a full queue, [63:32] errors of
-       the payload path lost to a full queue
+     - [31:0] errors of the lane lost to a full queue, [63:32] read as zero
 
 Table windows
 ~~~~~~~~~~~~~

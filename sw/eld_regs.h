@@ -213,17 +213,11 @@
 #define ELD_ROTATION_SHIFT 0u
 #define ELD_ROTATION_MASK ELD_FIELD_MASK(10, 0)
 
-/* Port counters: low half and high half (the high half of DRIFT reads zero) */
+/* Port counters: low half and high half (the high halves of DRIFT and LOST_EVENTS read zero) */
 #define ELD_COUNT_LOW_SHIFT 0u
 #define ELD_COUNT_LOW_MASK ELD_FIELD_MASK(32, 0)
 #define ELD_COUNT_HIGH_SHIFT 32u
 #define ELD_COUNT_HIGH_MASK ELD_FIELD_MASK(32, 32)
-
-/* Port LOST_EVENTS: the lane's count wraps, the payload path's saturates */
-#define ELD_LOST_LANE_SHIFT 0u
-#define ELD_LOST_LANE_MASK ELD_FIELD_MASK(32, 0)
-#define ELD_LOST_PAYLOAD_SHIFT 32u
-#define ELD_LOST_PAYLOAD_MASK ELD_FIELD_MASK(32, 32)
 
 /* Error records */
 #define ELD_NUM_RECORDS 12u

@@ -269,6 +269,12 @@ bind eld_up_event eld_up_event_checker u_event_checker (
     .ev_covered(ev_covered)
 );
 
+bind eld_up_event eld_up_loss_checker u_loss_checker (
+    .clk     (clk),
+    .rst     (rst),
+    .lost_now(lost_now)
+);
+
 bind eld_ingest eld_ingest_checker #(
     .NUM_PORTS(NUM_PORTS)
 ) u_checker (

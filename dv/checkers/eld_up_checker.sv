@@ -243,3 +243,16 @@ module eld_up_event_checker (
   assert property (@(posedge clk) disable iff (rst) ev_valid |-> ev_record < 4'd8);
 
 endmodule
+
+// The record takes an error every cycle outside reset, so no payload error may
+// find its slot still full
+module eld_up_loss_checker (
+    input logic       clk,
+    input logic       rst,
+    input logic [1:0] lost_now
+);
+
+  a_no_payload_loss :
+  assert property (@(posedge clk) disable iff (rst) lost_now == 2'b00);
+
+endmodule

@@ -536,24 +536,20 @@ int Model::write(uint32_t addr, uint64_t data, uint8_t strb, int64_t now_core) {
 std::string Model::check_readback(uint32_t addr, uint64_t data) {
   uint32_t a = addr & 0xFFFF8;
 
-  // The lane's half of LOST_EVENTS never falls, except by its wrap, and the payload path's half
-  // never falls at all
+  // LOST_EVENTS never falls, except by its wrap, and its upper half reads as zero
   if (a >= kPortBase && a < 0x800 && (a - kPortBase) % kPortStride == kPregLostEvents) {
     int p = (a - kPortBase) / kPortStride;
     if (p >= params.ports) return "";
     PortRegs& r = port[p];
     uint32_t count = static_cast<uint32_t>(data);
-    uint32_t payload = static_cast<uint32_t>(data >> 32);
     std::string error;
-    if (r.lost_seen && static_cast<int32_t>(count - r.lost_last_read) < 0)
+    if (data >> 32)
+      error = "port " + std::to_string(p) + " LOST_EVENTS " + hex64(data) + " has bits 63:32 set";
+    else if (r.lost_seen && static_cast<int32_t>(count - r.lost_last_read) < 0)
       error = "port " + std::to_string(p) + " LOST_EVENTS fell from " + std::to_string(r.lost_last_read) +
               " to " + std::to_string(count);
-    else if (r.lost_seen && payload < r.payload_lost_last_read)
-      error = "port " + std::to_string(p) + " LOST_EVENTS payload half fell from " +
-              std::to_string(r.payload_lost_last_read) + " to " + std::to_string(payload);
     r.lost_seen = true;
     r.lost_last_read = count;
-    r.payload_lost_last_read = payload;
     return error;
   }
 
@@ -576,7 +572,6 @@ std::string Model::settle_event_loss(int p) {
   r.loss_possible = false;
   if (!r.lost_seen) return "port " + std::to_string(p) + " LOST_EVENTS settled without a read";
   r.lost_events = r.lost_last_read;
-  r.payload_lost_events = r.payload_lost_last_read;
   return "";
 }
 
@@ -686,7 +681,7 @@ ReadResult Model::read(uint32_t addr, int64_t now_core) {
         result.data = (r.ranged & 0xFFFFFFFF) | (r.ranging_failed << 32);
         break;
       case kPregLostEvents:
-        result.data = r.lost_events | (static_cast<uint64_t>(r.payload_lost_events) << 32);
+        result.data = r.lost_events;
         result.exact = !r.loss_possible;
         break;
       default: break;

@@ -125,10 +125,8 @@ struct PortRegs {
   // LOST_EVENTS: exact while no loss is possible, otherwise only monotonic until settled
   bool loss_possible = false;
   uint32_t lost_events = 0;
-  uint32_t payload_lost_events = 0;
   bool lost_seen = false;
   uint32_t lost_last_read = 0;
-  uint32_t payload_lost_last_read = 0;
 
   uint32_t burst_reg() const { return guard | (min_grant << 8) | (age_limit << 24); }
   uint32_t effective_min_grant() const { return min_grant < 16 ? 16 : min_grant; }

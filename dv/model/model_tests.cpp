@@ -779,8 +779,7 @@ static void test_lost_events_register() {
   EXPECT_EQ(m.write(lost0, ~0ull, 0xFF, 0), kRespOkay, "LOST_EVENTS write answers OKAY");
   EXPECT_EQ(m.write(kPortBase + 0x78, 0, 0xFF, 0), kRespDecerr, "write to port offset 0x78");
   EXPECT_EQ(m.read(lost0, 0).data, 0, "LOST_EVENTS write ignored");
-  EXPECT_EQ(m.check_readback(lost0, 1ull << 32).empty(), true, "LOST_EVENTS payload half rises");
-  EXPECT_EQ(m.check_readback(lost0, 0).empty(), false, "LOST_EVENTS payload half falls");
+  EXPECT_EQ(m.check_readback(lost0, 1ull << 32).empty(), false, "LOST_EVENTS bits 63:32 set");
 
   // Allowed losses: any value that does not fall, EV_LOST in the record passes
   m.allow_event_loss(0);

@@ -92,7 +92,6 @@ module eld_regs #(
     input  wire [           `ELD_MAX_PORTS*32-1:0] ranging_ranged,
     input  wire [           `ELD_MAX_PORTS*32-1:0] ranging_failed,
     input  wire [           `ELD_MAX_PORTS*32-1:0] lost_events,
-    input  wire [           `ELD_MAX_PORTS*32-1:0] payload_lost,
     // Host table access
     output reg                                     host_req_valid,
     input  wire                                    host_req_ready,
@@ -647,7 +646,6 @@ module eld_regs #(
           .ranging_ranged(ranging_ranged[32*p+:32]),
           .ranging_failed(ranging_failed[32*p+:32]),
           .lost_events(lost_events[32*p+:32]),
-          .payload_lost(payload_lost[32*p+:32]),
           .window_taken(window_taken[p]),
           .port_enable(port_enable[p]),
           .capacity(port_capacity[`ELD_POS_W*p+:`ELD_POS_W]),

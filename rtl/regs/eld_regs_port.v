@@ -28,7 +28,6 @@ module eld_regs_port (
     input  wire [             31:0] ranging_ranged,
     input  wire [             31:0] ranging_failed,
     input  wire [             31:0] lost_events,
-    input  wire [             31:0] payload_lost,
     input  wire                     window_taken,
     // Effective configuration
     output reg                      port_enable,
@@ -161,7 +160,7 @@ module eld_regs_port (
       `ELD_PREG_MAPS: rdata = {maps_withheld, maps_sent};
       `ELD_PREG_PAYLOAD: rdata = {packets_closed, packets_sent};
       `ELD_PREG_RANGING: rdata = {ranging_failed, ranging_ranged};
-      `ELD_PREG_LOST_EVENTS: rdata = {payload_lost, lost_events};
+      `ELD_PREG_LOST_EVENTS: rdata = {32'd0, lost_events};
       default: rdata = 64'd0;
     endcase
   end

@@ -220,7 +220,6 @@ module eld_top #(
   wire [32*P-1:0] packets_sent;
   wire [32*P-1:0] packets_closed;
   wire [32*P-1:0] lane_events_lost;
-  wire [32*P-1:0] payload_events_lost;
 
   // Discovery results
   wire disc_valid;
@@ -340,7 +339,6 @@ module eld_top #(
       .ranging_ranged    (pad32(ranging_ranged)),
       .ranging_failed    (pad32(ranging_failed)),
       .lost_events       (pad32(lane_events_lost)),
-      .payload_lost      (pad32(payload_events_lost)),
       .host_req_valid    (host_req_valid),
       .host_req_ready    (host_req_ready),
       .host_req_write    (host_req_write),
@@ -1189,8 +1187,7 @@ module eld_top #(
       .ev_covered      (ev_covered[CH_PAYLOAD+:P]),
       .packets_sent    (packets_sent),
       .packets_closed  (packets_closed),
-      .buffer_level    (buffer_level),
-      .events_lost     (payload_events_lost)
+      .buffer_level    (buffer_level)
   );
 
 endmodule

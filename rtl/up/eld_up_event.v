@@ -3,8 +3,7 @@
 `include "eld_defs.vh"
 
 module eld_up_event #(
-    parameter PORT   = 0,
-    parameter LOST_W = 32
+    parameter PORT = 0
 ) (
     input  wire                     clk,
     input  wire                     rst,
@@ -19,14 +18,11 @@ module eld_up_event #(
     output wire [              1:0] ev_sev,
     output wire [              7:0] ev_ierr,
     output wire [             63:0] ev_addr,
-    output wire                     ev_covered,
-    output wire [       LOST_W-1:0] lost_count
+    output wire                     ev_covered
 );
 
   localparam ALLOC_W = `ELD_GALLOC_W;
   localparam [3:0] RECORD = PORT;
-  localparam [LOST_W-1:0] LOST_MAX = {LOST_W{1'b1}};
-  localparam [LOST_W-1:0] LOST_ROOM_TWO = {{(LOST_W - 1) {1'b1}}, 1'b0};
 
   // One pending slot per kind; a loss event carries covered or not
   reg                poison_pending_reg;
@@ -42,15 +38,12 @@ module eld_up_event #(
   reg  [        1:0] lost_waiting_reg;
   wire [        1:0] lost_left;
   wire               take_lost;
-  wire [ LOST_W-1:0] lost_step;
-  wire [ LOST_W-1:0] lost_count_next;
 
   reg                ev_valid_reg;
   reg  [        1:0] ev_sev_reg;
   reg  [        7:0] ev_ierr_reg;
   reg  [ALLOC_W-1:0] ev_alloc_reg;
   reg                ev_covered_reg;
-  reg  [ LOST_W-1:0] lost_count_reg;
 
   // Load the output register: losses, then lost events, then poison
   assign load = !ev_valid_reg || ev_ready;
@@ -68,7 +61,6 @@ module eld_up_event #(
       poison_pending_reg <= 1'b0;
       loss_pending_reg   <= 1'b0;
       ev_valid_reg       <= 1'b0;
-      lost_count_reg     <= {LOST_W{1'b0}};
     end else begin
       if (poisoned_valid) begin
         poison_pending_reg <= 1'b1;
@@ -85,20 +77,11 @@ module eld_up_event #(
       end else if (ev_ready) begin
         ev_valid_reg <= 1'b0;
       end
-      lost_count_reg <= lost_count_next;
     end
   end
 
-  // Count both losses of a cycle, saturating
-  assign lost_step = {
-    {(LOST_W - 2) {1'b0}}, lost_now[0] && lost_now[1], lost_now[0] != lost_now[1]
-  };
-  assign lost_count_next = (lost_count_reg == LOST_MAX) ? LOST_MAX
-      : ((lost_now == 2'b11) && (lost_count_reg == LOST_ROOM_TWO)) ? LOST_MAX
-      : lost_count_reg + lost_step;
-
   // Record each lost event as a UE. Up to two wait, and a loss that finds two
-  // waiting merges with them, so the lost counter keeps the exact number.
+  // waiting merges with them.
   assign lost_left = lost_waiting_reg - {1'b0, take_lost};
 
   always @(posedge clk) begin
@@ -149,6 +132,5 @@ module eld_up_event #(
   assign ev_ierr    = ev_ierr_reg;
   assign ev_addr    = {{(64 - ALLOC_W) {1'b0}}, ev_alloc_reg};
   assign ev_covered = ev_covered_reg;
-  assign lost_count = lost_count_reg;
 
 endmodule

@@ -5,8 +5,7 @@
 module eld_up_payload #(
     parameter NUM_PORTS = 8,
     parameter DEPTH     = 128,
-    parameter LEVEL_W   = 8,
-    parameter LOST_W    = 32
+    parameter LEVEL_W   = 8
 ) (
     input  wire                                 clk,
     input  wire                                 rst,
@@ -34,8 +33,7 @@ module eld_up_payload #(
     output wire [                NUM_PORTS-1:0] ev_covered,
     output wire [             32*NUM_PORTS-1:0] packets_sent,
     output wire [             32*NUM_PORTS-1:0] packets_closed,
-    output wire [        LEVEL_W*NUM_PORTS-1:0] buffer_level,
-    output wire [         LOST_W*NUM_PORTS-1:0] events_lost
+    output wire [        LEVEL_W*NUM_PORTS-1:0] buffer_level
 );
 
   localparam DATA_W = 8 * `ELD_PHY_DATA_W;
@@ -134,8 +132,7 @@ module eld_up_payload #(
       );
 
       eld_up_event #(
-          .PORT  (port),
-          .LOST_W(LOST_W)
+          .PORT(port)
       ) u_event (
           .clk           (clk),
           .rst           (rst),
@@ -150,8 +147,7 @@ module eld_up_payload #(
           .ev_sev        (ev_sev[2*port+:2]),
           .ev_ierr       (ev_ierr[8*port+:8]),
           .ev_addr       (ev_addr[64*port+:64]),
-          .ev_covered    (ev_covered[port]),
-          .lost_count    (events_lost[LOST_W*port+:LOST_W])
+          .ev_covered    (ev_covered[port])
       );
 
       assign port_end = out_end && (m_axis_up_tdest == PORT_ID);

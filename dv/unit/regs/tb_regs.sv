@@ -116,7 +116,6 @@ module tb_regs #(
   logic [32*P-1:0] ranging_ranged;
   logic [32*P-1:0] ranging_failed;
   logic [32*P-1:0] lost_events;
-  logic [32*P-1:0] payload_lost;
 
   // Table and record ports
   logic            host_req_valid;
@@ -225,7 +224,6 @@ module tb_regs #(
       .ranging_ranged    (ranging_ranged),
       .ranging_failed    (ranging_failed),
       .lost_events       (lost_events),
-      .payload_lost      (payload_lost),
       .host_req_valid    (host_req_valid),
       .host_req_ready    (host_req_ready),
       .host_req_write    (host_req_write),
@@ -391,7 +389,7 @@ module tb_regs #(
       11: return {maps_withheld[32*p+:32], maps_sent[32*p+:32]};
       12: return {packets_closed[32*p+:32], packets_sent[32*p+:32]};
       13: return {ranging_failed[32*p+:32], ranging_ranged[32*p+:32]};
-      default: return {payload_lost[32*p+:32], lost_events[32*p+:32]};
+      default: return {32'd0, lost_events[32*p+:32]};
     endcase
   endfunction
 
@@ -736,7 +734,6 @@ module tb_regs #(
       ranging_ranged[32*p+:32] = $urandom();
       ranging_failed[32*p+:32] = $urandom();
       lost_events[32*p+:32] = $urandom();
-      payload_lost[32*p+:32] = $urandom();
     end
   endtask
 
@@ -749,7 +746,7 @@ module tb_regs #(
     {errgsr, commit_bank, copy_busy, commit_frame, rotation, burst_count} = '0;
     {reports_written, reports_discarded, drift_written} = '0;
     {maps_sent, maps_withheld, packets_sent, packets_closed} = '0;
-    {ranging_ranged, ranging_failed, lost_events, payload_lost} = '0;
+    {ranging_ranged, ranging_failed, lost_events} = '0;
   endtask
 
   // Count discovery pops and cycles

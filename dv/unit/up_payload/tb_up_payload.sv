@@ -7,9 +7,6 @@ module tb_up_payload;
   localparam int NUM_PORTS = 8;
   localparam int DEPTH = 128;
   localparam int LEVEL_W = 8;
-  localparam int LOST_W = 32;
-  localparam int NARROW_W = 4;
-  localparam int STORM_PORT = 3;
 
   // Line words per core cycle, as 311.04 / 480
   localparam int LINE_STEP = 31104;
@@ -71,13 +68,11 @@ module tb_up_payload;
   logic [     32*NUM_PORTS-1:0] packets_sent;
   logic [     32*NUM_PORTS-1:0] packets_closed;
   logic [LEVEL_W*NUM_PORTS-1:0] buffer_level;
-  logic [ LOST_W*NUM_PORTS-1:0] events_lost;
 
   eld_up_payload #(
       .NUM_PORTS(NUM_PORTS),
       .DEPTH    (DEPTH),
-      .LEVEL_W  (LEVEL_W),
-      .LOST_W   (LOST_W)
+      .LEVEL_W  (LEVEL_W)
   ) u_dut (
       .clk             (clk),
       .rst             (rst),
@@ -105,70 +100,8 @@ module tb_up_payload;
       .ev_covered      (ev_covered),
       .packets_sent    (packets_sent),
       .packets_closed  (packets_closed),
-      .buffer_level    (buffer_level),
-      .events_lost     (events_lost)
+      .buffer_level    (buffer_level)
   );
-
-  // Event path alone, at the full count width and at a narrow one that saturates soon
-  logic                         storm_poisoned_valid;
-  logic [                 12:0] storm_poisoned_alloc;
-  logic                         storm_overflow_valid;
-  logic                         storm_dropped_valid;
-  logic [                 12:0] storm_loss_alloc;
-  logic                         storm_ev_ready;
-  logic                         storm_ev_valid;
-  logic [                  3:0] storm_ev_record;
-  logic [                  1:0] storm_ev_sev;
-  logic [                  7:0] storm_ev_ierr;
-  logic [                 63:0] storm_ev_addr;
-  logic                         storm_ev_covered;
-  logic [           LOST_W-1:0] storm_lost;
-  logic                         narrow_ev_valid;
-  logic [         NARROW_W-1:0] narrow_lost;
-
-  eld_up_event #(
-      .PORT  (STORM_PORT),
-      .LOST_W(LOST_W)
-  ) u_storm_event (
-      .clk           (clk),
-      .rst           (rst),
-      .poisoned_valid(storm_poisoned_valid),
-      .poisoned_alloc(storm_poisoned_alloc),
-      .overflow_valid(storm_overflow_valid),
-      .dropped_valid (storm_dropped_valid),
-      .loss_alloc    (storm_loss_alloc),
-      .ev_valid      (storm_ev_valid),
-      .ev_ready      (storm_ev_ready),
-      .ev_record     (storm_ev_record),
-      .ev_sev        (storm_ev_sev),
-      .ev_ierr       (storm_ev_ierr),
-      .ev_addr       (storm_ev_addr),
-      .ev_covered    (storm_ev_covered),
-      .lost_count    (storm_lost)
-  );
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  eld_up_event #(
-      .PORT  (STORM_PORT),
-      .LOST_W(NARROW_W)
-  ) u_narrow_event (
-      .clk           (clk),
-      .rst           (rst),
-      .poisoned_valid(storm_poisoned_valid),
-      .poisoned_alloc(storm_poisoned_alloc),
-      .overflow_valid(storm_overflow_valid),
-      .dropped_valid (storm_dropped_valid),
-      .loss_alloc    (storm_loss_alloc),
-      .ev_valid      (narrow_ev_valid),
-      .ev_ready      (storm_ev_ready),
-      .ev_record     (),
-      .ev_sev        (),
-      .ev_ierr       (),
-      .ev_addr       (),
-      .ev_covered    (),
-      .lost_count    (narrow_lost)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Checkers
   bind eld_up_payload eld_up_stream_checker #(
@@ -232,6 +165,12 @@ module tb_up_payload;
       .ev_ierr   (ev_ierr),
       .ev_addr   (ev_addr),
       .ev_covered(ev_covered)
+  );
+
+  bind eld_up_event eld_up_loss_checker u_loss_checker (
+      .clk     (clk),
+      .rst     (rst),
+      .lost_now(lost_now)
   );
 
   bind eld_fifo_flops eld_fifo_flops_checker #(
@@ -749,186 +688,11 @@ module tb_up_payload;
                exp_closed[port]);
         errors++;
       end
-      if (events_lost[LOST_W*port+:LOST_W] != '0) begin
-        $error("port %0d: %0d events lost", port, events_lost[LOST_W*port+:LOST_W]);
-        errors++;
-      end
     end
     if (phase_max_level > max_level) max_level = phase_max_level;
     $display(
         "phase %s: %0d packets, %0d closed by overflow, %0d dropped whole, largest buffer level %0d, errors %0d",
         phase_name, packets, phase_closed, phase_dropped, phase_max_level, errors);
-  endtask
-
-  // Event path storm: every error is recorded or counted lost
-  typedef struct {
-    logic [12:0] tid;
-    bit          covered;
-  } storm_loss_t;
-
-  logic        [12:0] storm_poison_sent   [$];
-  storm_loss_t        storm_loss_sent     [$];
-  event_t             storm_got           [$];
-  int                 storm_next_tid;
-  logic  [LOST_W-1:0] storm_lost_last;
-  bit                 storm_on;
-
-  initial begin
-    storm_poisoned_valid = 1'b0;
-    storm_poisoned_alloc = '0;
-    storm_overflow_valid = 1'b0;
-    storm_dropped_valid  = 1'b0;
-    storm_loss_alloc     = '0;
-    storm_ev_ready       = 1'b0;
-    storm_next_tid       = 0;
-    storm_on             = 1'b0;
-    storm_lost_last      = '0;
-  end
-
-  // Log what the event units take and give, and compare the two counts
-  always @(posedge clk) begin
-    if (!rst && storm_on) begin
-      if (storm_poisoned_valid) storm_poison_sent.push_back(storm_poisoned_alloc);
-      if (storm_overflow_valid || storm_dropped_valid) begin
-        storm_loss_t loss;
-        loss.tid     = storm_loss_alloc;
-        loss.covered = storm_overflow_valid;
-        storm_loss_sent.push_back(loss);
-      end
-      if (storm_ev_valid && storm_ev_ready) begin
-        event_t ev;
-        ev.sev     = storm_ev_sev;
-        ev.ierr    = storm_ev_ierr;
-        ev.addr    = storm_ev_addr;
-        ev.covered = storm_ev_covered;
-        storm_got.push_back(ev);
-        if (storm_ev_record != 4'(STORM_PORT)) begin
-          $error("storm: event for record %0d", storm_ev_record);
-          errors++;
-        end
-      end
-      if (storm_lost < storm_lost_last) begin
-        $error("storm: lost count fell from %0d to %0d", storm_lost_last, storm_lost);
-        errors++;
-      end
-      storm_lost_last = storm_lost;
-      if (64'(narrow_lost) != ((storm_lost > LOST_W'((1 << NARROW_W) - 1)) ? 64'((1 << NARROW_W) - 1) : 64'(storm_lost))) begin
-        $error("storm: %0d-bit count %0d with %0d lost", NARROW_W, narrow_lost, storm_lost);
-        errors++;
-      end
-    end
-  end
-
-  // Drive one cycle: a poisoned allocation, a loss (1 overflow, 2 dropped) and the ready
-  task automatic storm_step(input bit poison, input int loss_kind, input bit ready);
-    @(posedge clk);
-    storm_poisoned_valid <= poison;
-    storm_poisoned_alloc <= 13'(storm_next_tid);
-    storm_overflow_valid <= (loss_kind == 1);
-    storm_dropped_valid  <= (loss_kind == 2);
-    storm_loss_alloc     <= 13'(storm_next_tid + 1);
-    storm_ev_ready       <= ready;
-    storm_next_tid = (storm_next_tid + 2) % 8192;
-  endtask
-
-  task automatic run_event_storm();
-    logic [LOST_W-1:0] lost_before;
-    int recorded;
-    int poison_index;
-    int loss_index;
-    int ev_lost;
-    phase_name = "event storm";
-    $display("phase %s: event path alone, with %0d-bit and %0d-bit lost counts", phase_name, LOST_W,
-             NARROW_W);
-    storm_on = 1'b1;
-
-    // Fill both queues with the record held off
-    storm_step(1'b1, 0, 1'b0);
-    repeat (3) storm_step(1'b0, 0, 1'b0);
-    for (int i = 0; i < 3; i++) begin
-      storm_step(1'b0, 1 + (i % 2), 1'b0);
-      repeat (3) storm_step(1'b0, 0, 1'b0);
-      storm_step(1'b1, 0, 1'b0);
-      repeat (3) storm_step(1'b0, 0, 1'b0);
-    end
-    if (storm_lost == '0) begin
-      $error("storm: nothing lost with both queues held full");
-      errors++;
-    end
-
-    // Two losses in one cycle add two, also into saturation of the narrow count
-    for (int i = 0; i < 10; i++) begin
-      storm_step(1'b1, 1 + (i % 2), 1'b0);
-      storm_step(1'b0, 0, 1'b0);
-      lost_before = storm_lost;
-      @(posedge clk);
-      if (storm_lost != lost_before + 2) begin
-        $error("storm: two losses in one cycle took the count from %0d to %0d", lost_before, storm_lost);
-        errors++;
-      end
-    end
-    $display("phase %s: %0d lost with the record held off, %0d-bit count %0d", phase_name, storm_lost,
-             NARROW_W, narrow_lost);
-
-    // Random errors against a slow record, then drain
-    for (int i = 0; i < 4000; i++) begin
-      storm_step($urandom_range(99, 0) < 30, ($urandom_range(99, 0) < 30) ? $urandom_range(2, 1) : 0,
-                 $urandom_range(99, 0) < 25);
-    end
-    repeat (50) storm_step(1'b0, 0, 1'b1);
-    @(posedge clk);
-    storm_on = 1'b0;
-
-    // Each error is recorded in order within its kind or counted lost
-    poison_index = 0;
-    loss_index   = 0;
-    ev_lost      = 0;
-    recorded     = 0;
-    foreach (storm_got[i]) begin
-      event_t ev;
-      ev = storm_got[i];
-      if (ev.sev == `ELD_SEV_UE && ev.ierr == `ELD_IERR_EV_LOST && !ev.covered && ev.addr == 64'd0) begin
-        ev_lost++;
-      end else if (ev.sev == `ELD_SEV_DE && ev.ierr == `ELD_IERR_POISONED && !ev.covered) begin
-        while (poison_index < storm_poison_sent.size() && 64'(storm_poison_sent[poison_index]) != ev.addr)
-          poison_index++;
-        if (poison_index == storm_poison_sent.size()) begin
-          $error("storm: POISONED %h out of order or never sent", ev.addr);
-          errors++;
-        end else poison_index++;
-        recorded++;
-      end else if (ev.sev == `ELD_SEV_UE && (ev.ierr == `ELD_IERR_BUF_OVERFLOW) == ev.covered &&
-                   (ev.ierr == `ELD_IERR_BUF_OVERFLOW || ev.ierr == `ELD_IERR_ALLOC_DROPPED)) begin
-        while (loss_index < storm_loss_sent.size() && 64'(storm_loss_sent[loss_index].tid) != ev.addr)
-          loss_index++;
-        if (loss_index == storm_loss_sent.size() || storm_loss_sent[loss_index].covered != ev.covered) begin
-          $error("storm: loss event %h code %h out of order, never sent or of the wrong kind", ev.addr,
-                 ev.ierr);
-          errors++;
-        end else loss_index++;
-        recorded++;
-      end else begin
-        $error("storm: unexpected event sev %0d code %h covered %0d addr %h", ev.sev, ev.ierr,
-               ev.covered, ev.addr);
-        errors++;
-      end
-    end
-    if (64'(recorded) + 64'(storm_lost) != 64'(storm_poison_sent.size() + storm_loss_sent.size())) begin
-      $error("storm: %0d errors sent, %0d recorded and %0d counted lost", storm_poison_sent.size() +
-             storm_loss_sent.size(), recorded, storm_lost);
-      errors++;
-    end
-    if (ev_lost == 0 || 64'(ev_lost) > 64'(storm_lost)) begin
-      $error("storm: %0d EV_LOST events for %0d lost errors", ev_lost, storm_lost);
-      errors++;
-    end
-    if (storm_ev_valid || narrow_ev_valid) begin
-      $error("storm: an event still waits after the drain");
-      errors++;
-    end
-    $display("phase %s: %0d errors sent, %0d recorded, %0d lost in %0d EV_LOST events, %0d-bit count %0d, errors %0d",
-             phase_name, storm_poison_sent.size() + storm_loss_sent.size(), recorded, storm_lost, ev_lost,
-             NARROW_W, narrow_lost, errors);
   endtask
 
   initial begin
@@ -1029,8 +793,6 @@ module tb_up_payload;
     max_len       = 300;
     allocs_wanted = 60;
     run_phase(1'b0, 0);
-
-    run_event_storm();
 
     $display(
         "%0d packets complete, %0d closed by overflow, %0d dropped whole; largest buffer level %0d of %0d",
