@@ -490,13 +490,13 @@ reason for none, and the test or run that covers it.
        names only drift updates and host word-1 writes as read-modify-writes,
        and Ranging says that the ranged outcome writes the delay.
      - low
-     - proposed: state in Ranging and in Table errors that the ranging write
-       is a read-modify-write of the equalization delay, dropped with
+     - Ranging and Table errors now state that the ranging write is a
+       read-modify-write of the equalization delay, dropped with
        ``RMW_DROPPED`` on a bad entry while the window still counts as
-       ranged, and add its write-back to the ONU table's stored writes.
-     - top test ``ranging`` with a stored single-bit and a stored double-bit
-       error at the window's ONU, scrubber off, checking ``PENDING``, the ONU
-       table's record, ``RANGING`` and a host read of the entry
+       ranged, and the ONU table's stored writes include its write-back. The
+       RTL already behaved so.
+     - not covered: the proposed ``ranging`` case with a stored error at the
+       window's ONU has not been written (known issue)
    * - N3
      - The read pointer of an input FIFO can change in two successive core
        cycles, 2,083 ps apart, when the lanes pop two entries back to back

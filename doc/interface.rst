@@ -1079,7 +1079,10 @@ happens to the remainder.
 An ONU that holds ``EQD_TARGET - rtd`` arrives exactly where its maps place it,
 and one whose delay is ``k`` words too large arrives ``k`` words late. A ranging
 write and a drift write queued earlier for the same ONU may reach the table in
-either order.
+either order. The ranging write is a read-modify-write of the ONU entry through
+the same port as drift tracking, so on an uncorrectable entry it is dropped and
+records ``RMW_DROPPED`` as a drift update does (see Drift tracking), the delay
+stays unchanged, and ``RANGING`` still counts the window as ranged.
 
 Drift tracking
 ~~~~~~~~~~~~~~
@@ -1486,8 +1489,8 @@ These writes are stored, and take a waiting injection:
    * - state
      - the pass's state write-back, the scrubber's write-back
    * - ONU
-     - a host window write, the write-back of a drift update, the scrubber's
-       write-back
+     - a host window write, the write-back of a drift update or of a ranging
+       write, the scrubber's write-back
 
 These are not stored with data, so the injection goes on waiting: the
 initialization after reset, the copy engine's forced-uncorrectable pattern
@@ -1533,8 +1536,8 @@ the check is never written back with fresh check bits:
 
 * the SLA copy engine writes a forced-uncorrectable pattern to the shadow entry
   (``COPY_FORCED``),
-* a read-modify-write (drift update, host word-1 SLA write) that reads a bad
-  entry is dropped (``RMW_DROPPED``) and a host write gets SLVERR,
+* a read-modify-write (drift update, ranging write, host word-1 SLA write) that
+  reads a bad entry is dropped (``RMW_DROPPED``) and a host write gets SLVERR,
 * a host read of a bad entry returns SLVERR and zero data (``HOST_READ``,
   covered).
 
