@@ -271,7 +271,7 @@ ci:
 	$(MAKE) --no-print-directory -k $(CI_GOALS) || status=1; \
 	$(MAKE) --no-print-directory test-report || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
-	echo "make ci took $$(( $$(date +%s) - start )) s on $(JOBS) jobs"; \
+	echo "make ci took $$(( $$(date +%s) - start )) s on a machine of $$(nproc) cores"; \
 	if [ $$status -ne 0 ]; then echo "make ci: FAILED"; exit 1; fi; \
 	echo "make ci: passed"
 
