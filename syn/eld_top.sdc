@@ -8,10 +8,6 @@ set line_period 3215
 create_clock -name clk -period $core_period [get_ports clk]
 create_clock -name line_clk -period $line_period [get_ports line_clk]
 
-# The two domains meet only in the synchronizer wrappers, so no path between
-# them is timed.
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks line_clk]
-
 # Port budgets as shares of the period. The logic outside is given 30% of the
 # period at most and 5% at least, on inputs and outputs alike.
 set delay_max 0.30
@@ -60,3 +56,51 @@ set_output_delay -min [expr {$delay_min * $line_period}] -clock line_clk $line_o
 # Both resets are asserted asynchronously and only reach the reset
 # synchronizers, whose release is retimed to the local clock.
 set_false_path -from [get_ports {rst line_rst}]
+
+# Clock-domain crossings
+#
+# The clocks are asynchronous but not grouped, so every path between them is
+# timed. Each crossing is bounded by one period of the capturing clock, as a
+# data path without clock latency, so that the routed skew of a Gray-coded
+# pointer or of held handshake data stays within one sampling interval. The
+# paths are found from the capturing side (the first register of each
+# synchronizer and the handshake's data register) or, for the input FIFOs,
+# from their storage, because synthesis may merge the top bit of a Gray
+# pointer into its binary register. Hold is not checked across the clocks,
+# because their edges have no fixed relation. Any other path between the
+# clocks keeps the default timing between their edges and fails.
+
+# Synchronizers into the line domain: the input hold, the read pointers of the
+# input FIFOs, the offset request and the core reset
+set line_sync_inputs [get_pins {
+    u_input.u_hold_sync.sync_reg\[0\]*/D
+    u_input.g_port\[*\].u_fifo.u_sync_rd_ptr.g_bit\[*\].u_sync.sync_reg\[0\]*/D
+    u_frame_line.u_offset_sync.u_sync_request.sync_reg\[0\]*/D
+    u_frame_line.u_core_rst_sync.sync_reg\[0\]*/D
+}]
+set_max_delay $line_period -ignore_clock_latency -from [get_clocks clk] -to $line_sync_inputs
+set_false_path -hold -from [get_clocks clk] -to $line_sync_inputs
+
+# Offset handshake data, held from the request until the acknowledgement
+set line_handshake_data [get_pins {u_frame_line.u_offset_sync.dst_data_reg\[*\]*/D}]
+set_max_delay $line_period -ignore_clock_latency -from [get_clocks clk] -to $line_handshake_data
+set_false_path -hold -from [get_clocks clk] -to $line_handshake_data
+
+# Synchronizers into the core domain: the hold acknowledgement, the line state,
+# the write pointers and overflow toggles of the input FIFOs and the offset
+# acknowledgement
+set core_sync_inputs [get_pins {
+    u_input.u_hold_ack_sync.sync_reg\[0\]*/D
+    u_input.u_line_up_sync.sync_reg\[0\]*/D
+    u_input.g_port\[*\].u_fifo.u_sync_wr_ptr.g_bit\[*\].u_sync.sync_reg\[0\]*/D
+    u_input.g_port\[*\].u_overflow_sync.u_sync.sync_reg\[0\]*/D
+    u_frame_line.u_offset_sync.u_sync_acknowledge.sync_reg\[0\]*/D
+}]
+set_max_delay $core_period -ignore_clock_latency -from [get_clocks line_clk] -to $core_sync_inputs
+set_false_path -hold -from [get_clocks line_clk] -to $core_sync_inputs
+
+# Input FIFO words, read in the core domain two synchronizer stages after their
+# write pointer
+set fifo_storage [get_cells {u_input.g_port\[*\].u_fifo.mem\[*\]*}]
+set_max_delay $core_period -ignore_clock_latency -from $fifo_storage -to [get_clocks clk]
+set_false_path -hold -from $fifo_storage -to [get_clocks clk]
