@@ -11,6 +11,7 @@ import sys
 CLOCKS = ("clk", "line_clk")
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+CROSSINGS = (("clk", "line_clk"), ("line_clk", "clk"))
 
 
 def read_signoff(path):
@@ -41,17 +42,74 @@ def parse_counts(lines):
     return counts
 
 
-def parse_slacks(name, lines):
+def parse_slacks(name, lines, warnings):
     slacks = {}
     for line in lines:
         text = line.strip()
         if not text or text.startswith("Group") or set(text) == {"-"}:
             continue
-        match = re.match(r"^(\S+)\s+(-?[0-9.]+)$", text)
+        if text.startswith("Warning "):
+            warnings.append(f"{name}: {text}")
+            continue
+        match = re.match(r"^(\S+(?: \S+)*)\s+(-?[0-9.]+)$", text)
         if not match:
             raise ValueError(f"unparsed line in {name}: {line!r}")
         slacks[match.group(1)] = float(match.group(2))
     return slacks
+
+
+def parse_crossings(name, lines):
+    """Read the paths between the clocks in each direction."""
+    crossings = {}
+    for line in lines:
+        text = line.strip()
+        if not text:
+            continue
+        match = re.match(r"^(\S+) (\S+) paths (\d+) endpoints (\d+) unbounded (\d+) bound ([0-9.]+)"
+                         r"(?: worst_slack (-?[0-9.]+) worst_arrival (-?[0-9.]+))?$", text)
+        if match:
+            launch, capture, paths, endpoints, unbounded, bound, slack, arrival = match.groups()
+            crossings[(launch, capture)] = {
+                "paths": int(paths),
+                "endpoints": int(endpoints),
+                "unbounded": int(unbounded),
+                "unbounded_pins": [],
+                "bound": float(bound),
+                "slack": None if slack is None else float(slack),
+                "arrival": None if arrival is None else float(arrival),
+            }
+            continue
+        match = re.match(r"^unbounded (\S+)$", text)
+        if match and crossings:
+            list(crossings.values())[-1]["unbounded_pins"].append(match.group(1))
+            continue
+        raise ValueError(f"unparsed line in {name}: {line!r}")
+    return crossings
+
+
+def parse_unconstrained(lines):
+    """Take the unconstrained endpoints that the timer listed."""
+    count = 0
+    pins = []
+    checked = False
+    for line in lines:
+        text = line.strip()
+        if not text:
+            continue
+        if checked:
+            raise ValueError(f"unparsed line in unconstrained: {line!r}")
+        match = re.match(r"^Warning: There (?:is|are) (\d+) unconstrained endpoints?\.$", text)
+        if match:
+            count += int(match.group(1))
+        elif text == "checked":
+            checked = True
+        elif count and line.startswith(" "):
+            pins.append(text)
+        else:
+            raise ValueError(f"unparsed line in unconstrained: {line!r}")
+    if not checked:
+        raise ValueError("the unconstrained endpoint check did not finish")
+    return count, pins
 
 
 def route_drc_count(logs):
@@ -89,6 +147,9 @@ def main():
     route_nets_path = os.path.join(args.reports, "5_route_nets.rpt")
     counts = None
     slacks = None
+    crossings = None
+    unconstrained = None
+    timer_warnings = []
     try:
         if os.path.exists(signoff_path):
             sections = read_signoff(signoff_path)
@@ -103,10 +164,22 @@ def main():
                     name = f"{check} {corner}"
                     if name not in sections:
                         raise ValueError(f"no section {name} in {signoff_path}")
-                    slacks[name] = parse_slacks(name, sections[name])
+                    slacks[name] = parse_slacks(name, sections[name], timer_warnings)
                     for clock in CLOCKS:
                         if clock not in slacks[name]:
                             raise ValueError(f"no {clock} slack in section {name}")
+            crossings = {}
+            for corner in CORNERS:
+                name = f"crossings {corner}"
+                if name not in sections:
+                    raise ValueError(f"no section {name} in {signoff_path}")
+                crossings[corner] = parse_crossings(name, sections[name])
+                for pair in CROSSINGS:
+                    if pair not in crossings[corner]:
+                        raise ValueError(f"no {pair[0]} to {pair[1]} line in section {name}")
+            if "unconstrained" not in sections:
+                raise ValueError(f"no unconstrained section in {signoff_path}")
+            unconstrained = parse_unconstrained(sections["unconstrained"])
         elif os.path.exists(route_nets_path):
             with open(route_nets_path) as report:
                 counts = parse_counts(report.read().splitlines())
@@ -144,12 +217,44 @@ def main():
         lines.append("timing           not reported, the flow stopped before its final report")
         problems.append("no final timing")
     else:
-        for name, by_clock in slacks.items():
-            for clock in CLOCKS:
-                slack = by_clock[clock]
-                lines.append(f"{name:8} {clock:9} {slack:8.1f} ps")
+        for name, by_group in slacks.items():
+            for group, slack in by_group.items():
+                lines.append(f"{name:8} {group:10} {slack:8.1f} ps")
                 if slack < 0:
-                    problems.append(f"negative {name} slack on {clock}")
+                    problems.append(f"negative {name} slack on {group}")
+
+    # A warning of the timer in a slack report, such as clocks without a
+    # common period, means that some path was timed in a way that the
+    # constraints did not intend
+    for warning in timer_warnings:
+        lines.append(f"timer warning    {warning}")
+        problems.append("timer warnings in the slack reports")
+
+    # Check that every path between the clocks meets its crossing bound
+    if crossings is not None:
+        for corner, by_pair in crossings.items():
+            for (launch, capture), crossing in by_pair.items():
+                label = f"{launch} to {capture} at {corner}"
+                if crossing["paths"] == 0:
+                    lines.append(f"crossing {label:24} no paths")
+                    problems.append(f"no crossing paths from {label}")
+                    continue
+                lines.append(f"crossing {label:24} {crossing['endpoints']:4} endpoints, "
+                             f"{crossing['unbounded']} unbounded, worst slack {crossing['slack']:.1f} ps "
+                             f"of a {crossing['bound']:.1f} ps bound")
+                for pin in crossing["unbounded_pins"]:
+                    lines.append(f"  unbounded {pin}")
+                if crossing["unbounded"] != 0:
+                    problems.append(f"crossing paths from {label} without a bound")
+                if crossing["slack"] < 0:
+                    problems.append(f"crossing bound missed from {label}")
+    if unconstrained is not None:
+        count, pins = unconstrained
+        lines.append(f"unconstrained    {count} endpoints")
+        for pin in pins:
+            lines.append(f"  unconstrained {pin}")
+        if count != 0:
+            problems.append("unconstrained endpoints")
 
     lines.append("result           " + ("PASS" if not problems else "FAIL: " + ", ".join(problems)))
     with open(args.out, "w") as out:
