@@ -7,7 +7,8 @@ run on into the next frame (W1 to W9), the review of the timeline skip after a
 line reset and of the lost-event count (L1 and L2), and the review of the line
 reset changes that followed (L3 onwards): the cut walk that ends without
 reports, the minimum line reset of 16 line cycles, the report slot that a pass
-keeps for the next frame and the registered record head. Each row gives the
+keeps for the next frame and the registered record head. C1 is the timing of
+the clock-domain crossings. Each row gives the
 failing case, its severity, the fix or the reason for none, and the test or run
 that covers it.
 
@@ -426,3 +427,19 @@ that covers it.
      - ``table_report`` unit test (reports of frame ``F + 1`` read with one
        and with two injected errors); the proposed ``table_errors`` case has
        not been written
+   * - C1
+     - The clock group between ``clk`` and ``line_clk`` took every path
+       between them out of timing, so nothing bounded the routed delay of a
+       crossing. A Gray-coded FIFO pointer whose bits are routed more than a
+       sampling period apart can be captured with two bits changed, which
+       gives a false fill level, and handshake data that arrives after the
+       synchronized request is taken with old bits.
+     - medium
+     - The clock group is removed. Every synchronizer's first register, the
+       offset handshake's data register and the input FIFO storage have a
+       maximum delay of one period of the capturing clock without clock
+       latency, and no hold check. Any other path between the clocks is timed
+       between their edges and fails.
+     - ``make pnr``, whose check fails on a path between the clocks without
+       a bound, on a missed bound at either corner and on an unconstrained
+       endpoint

@@ -312,9 +312,48 @@ which it finds through ``FLOW_HOME``. You can name it directly with
      - 3.215 ns (311.04 MHz)
      - ``line_rst``, ``phy_*``, ``frame_start``
 
-The two clocks are asynchronous to each other. Every input and output has a
-maximum delay of 30% and a minimum delay of 5% of its clock period. Both reset
-inputs are false paths, because they only reach the reset synchronizers.
+Every input and output has a maximum delay of 30% and a minimum delay of 5% of
+its clock period. Both reset inputs are false paths, because they only reach
+the reset synchronizers.
+
+The two clocks are asynchronous to each other, but they are not put in clock
+groups, because a clock group would also take the crossings out of timing.
+Each crossing has a maximum delay of one period of the capturing clock,
+measured without clock latency (``set_max_delay -ignore_clock_latency``, the
+data-path-only bound that OpenROAD and the synthesis tool take), and a false
+path for hold, because the edges of the two clocks have no fixed
+relation. The bound keeps the routed skew of a Gray-coded pointer, and of the
+data that a handshake or FIFO holds, within one sampling interval.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Crossing
+     - Into
+     - Paths found by
+   * - Input FIFO hold, FIFO read pointers, offset request, core reset
+     - ``line_clk``
+     - first register of each synchronizer (``sync_reg[0]``)
+   * - Offset handshake data
+     - ``line_clk``
+     - ``u_frame_line.u_offset_sync.dst_data_reg``
+   * - Hold acknowledgement, ``line_up``, FIFO write pointers, overflow
+       toggles, offset acknowledgement
+     - ``clk``
+     - first register of each synchronizer (``sync_reg[0]``)
+   * - Input FIFO words
+     - ``clk``
+     - the FIFO storage (``u_input.g_port[*].u_fifo.mem``), as start points
+
+The patterns name the flattened registers, which keep their names through
+synthesis and layout, for example
+``u_input.g_port[0].u_fifo.u_sync_wr_ptr.g_bit[3].u_sync.sync_reg[0]``. A
+pointer crossing is found by its capturing register, because synthesis can
+merge the top bit of a Gray-coded pointer with the same bit of its binary
+register. Any other path between the clocks is timed between their edges, for
+which the timer finds no common period, and fails the layout check. A crossing
+that is added to the RTL therefore needs its own constraint in
+``syn/eld_top.sdc``.
 
 .. list-table::
    :header-rows: 1
@@ -392,8 +431,10 @@ router leaves violations, and whose flow therefore stops there, can still be
 checked and proved.
 
 After the final report, ``syn/pnr_report.tcl`` writes
-``6_signoff.rpt`` into the flow's reports, with the routed nets and the worst
-setup and hold slack of each clock at each corner. ``syn/pnr_check.py`` then
+``6_signoff.rpt`` into the flow's reports, with the routed nets, the worst
+setup and hold slack of each clock at each corner, the paths between the
+clocks with the worst slack against their bound, and the endpoints that the
+timer finds unconstrained. ``syn/pnr_check.py`` then
 reads that report (or, where the flow stopped earlier, the net counts of
 detailed routing) and the router's violation count, writes
 ``build/pnr/<set>/signoff.txt`` and fails unless all of the following hold:
@@ -401,7 +442,12 @@ detailed routing) and the router's violation count, writes
 * Every signal net with two or more pins has wires, and the wiring check finds
   no open.
 * The detailed router ends with no DRC violation.
-* Setup and hold slack are at least 0 on both clocks at both corners.
+* Setup and hold slack are at least 0 on both clocks at both corners, and so
+  is the setup slack of the bounded crossings (the ``path delay`` group).
+* At both corners, every path between the clocks ends at a crossing bound
+  and meets it, and each direction has at least one such path.
+* The timer finds no unconstrained endpoint, and its slack reports give no
+  warning, such as clocks without a common period.
 
 A missing report, section, clock or corner, or a line that cannot be read,
 also fails the check, as does a flow that stopped before its final report.
@@ -419,7 +465,7 @@ also fails the check, as does a flow that stopped before its final report.
    * - ``flow.log``
      - Log of the flow
    * - ``signoff.txt``
-     - Routed nets, router DRC count and the slack table
+     - Routed nets, router DRC count, the slack table and the crossings
    * - ``equiv/``
      - Reference, job file and logs of the equivalence check
 
