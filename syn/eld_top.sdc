@@ -73,16 +73,16 @@ set_false_path -from [get_ports {rst line_rst}]
 # Synchronizers into the line domain: the input hold, the read pointers of the
 # input FIFOs, the offset request and the core reset
 set line_sync_inputs [get_pins {
-    u_input.u_hold_sync.sync_reg\[0\]*/D
-    u_input.g_port\[*\].u_fifo.u_sync_rd_ptr.g_bit\[*\].u_sync.sync_reg\[0\]*/D
-    u_frame_line.u_offset_sync.u_sync_request.sync_reg\[0\]*/D
-    u_frame_line.u_core_rst_sync.sync_reg\[0\]*/D
+    u_input.u_hold_sync.sync_reg[0]*/D
+    u_input.g_port[*].u_fifo.u_sync_rd_ptr.g_bit[*].u_sync.sync_reg[0]*/D
+    u_frame_line.u_offset_sync.u_sync_request.sync_reg[0]*/D
+    u_frame_line.u_core_rst_sync.sync_reg[0]*/D
 }]
 set_max_delay $line_period -ignore_clock_latency -from [get_clocks clk] -to $line_sync_inputs
 set_false_path -hold -from [get_clocks clk] -to $line_sync_inputs
 
 # Offset handshake data, held from the request until the acknowledgement
-set line_handshake_data [get_pins {u_frame_line.u_offset_sync.dst_data_reg\[*\]*/D}]
+set line_handshake_data [get_pins {u_frame_line.u_offset_sync.dst_data_reg[*]*/D}]
 set_max_delay $line_period -ignore_clock_latency -from [get_clocks clk] -to $line_handshake_data
 set_false_path -hold -from [get_clocks clk] -to $line_handshake_data
 
@@ -90,17 +90,17 @@ set_false_path -hold -from [get_clocks clk] -to $line_handshake_data
 # the write pointers and overflow toggles of the input FIFOs and the offset
 # acknowledgement
 set core_sync_inputs [get_pins {
-    u_input.u_hold_ack_sync.sync_reg\[0\]*/D
-    u_input.u_line_up_sync.sync_reg\[0\]*/D
-    u_input.g_port\[*\].u_fifo.u_sync_wr_ptr.g_bit\[*\].u_sync.sync_reg\[0\]*/D
-    u_input.g_port\[*\].u_overflow_sync.u_sync.sync_reg\[0\]*/D
-    u_frame_line.u_offset_sync.u_sync_acknowledge.sync_reg\[0\]*/D
+    u_input.u_hold_ack_sync.sync_reg[0]*/D
+    u_input.u_line_up_sync.sync_reg[0]*/D
+    u_input.g_port[*].u_fifo.u_sync_wr_ptr.g_bit[*].u_sync.sync_reg[0]*/D
+    u_input.g_port[*].u_overflow_sync.u_sync.sync_reg[0]*/D
+    u_frame_line.u_offset_sync.u_sync_acknowledge.sync_reg[0]*/D
 }]
 set_max_delay $core_period -ignore_clock_latency -from [get_clocks line_clk] -to $core_sync_inputs
 set_false_path -hold -from [get_clocks line_clk] -to $core_sync_inputs
 
 # Input FIFO words, read in the core domain two synchronizer stages after their
 # write pointer
-set fifo_storage [get_cells {u_input.g_port\[*\].u_fifo.mem\[*\]*}]
+set fifo_storage [get_cells {u_input.g_port[*].u_fifo.mem[*]*}]
 set_max_delay $core_period -ignore_clock_latency -from $fifo_storage -to [get_clocks clk]
 set_false_path -hold -from $fifo_storage -to [get_clocks clk]
