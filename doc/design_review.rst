@@ -529,9 +529,10 @@ covers it.
        recording ``IN_OVERFLOW``. The bound limits skew to the capturing
        period, but the pointer changes once per launching period.
      - low
-     - proposed: bound every Gray-coded pointer crossing by the smaller of
-       the two periods, so the read pointers into the line domain by the core
-       period of 2,083 ps, and state in the crossing text that the bound must
-       not exceed the period of the clock that changes the pointer.
+     - The read pointers into the line domain are bounded by the core period
+       of 2,083 ps, the smaller of the two, and the crossing text in the
+       constraints and in the flow guide says that a pointer's bound must not
+       exceed the period of the clock that changes it. The write pointers into
+       the core domain already had the core period.
      - ``make pnr`` at both corners with the check reading the read-pointer
        paths against the core period

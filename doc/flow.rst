@@ -347,8 +347,9 @@ the reset synchronizers.
 
 The two clocks are asynchronous to each other, but they are not put in clock
 groups, because a clock group would also take the crossings out of timing.
-Each crossing has a maximum delay of one period of the capturing clock,
-measured without clock latency (``set_max_delay -ignore_clock_latency``, the
+Each crossing has a maximum delay of one period of the capturing clock, or of
+the launching clock where a pointer can change in every launching cycle and
+that period is the shorter, measured without clock latency (``set_max_delay -ignore_clock_latency``, the
 data-path-only bound that OpenROAD and the synthesis tool take), and a false
 path for hold, because the edges of the two clocks have no fixed
 relation. The bound keeps the routed skew of a Gray-coded pointer, and of the
@@ -360,7 +361,10 @@ data that a handshake or FIFO holds, within one sampling interval.
    * - Crossing
      - Into
      - Paths found by
-   * - Input FIFO hold, FIFO read pointers, offset request, core reset
+   * - Input FIFO hold, offset request, core reset
+     - ``line_clk``
+     - first register of each synchronizer (``sync_reg[0]``)
+   * - Input FIFO read pointers, bounded by the core period
      - ``line_clk``
      - first register of each synchronizer (``sync_reg[0]``)
    * - Offset handshake data

@@ -60,8 +60,9 @@ set_false_path -from [get_ports {rst line_rst}]
 # Clock-domain crossings
 #
 # The clocks are asynchronous but not grouped, so every path between them is
-# timed. Each crossing is bounded by one period of the capturing clock, as a
-# data path without clock latency, so that the routed skew of a Gray-coded
+# timed. Each crossing is bounded by one period of the capturing clock, or of
+# the launching clock where that is shorter and a bus can change every
+# launching cycle, as a data path without clock latency, so that the routed skew of a Gray-coded
 # pointer or of held handshake data stays within one sampling interval. The
 # paths are found from the capturing side (the first register of each
 # synchronizer and the handshake's data register) or, for the input FIFOs,
@@ -70,16 +71,24 @@ set_false_path -from [get_ports {rst line_rst}]
 # because their edges have no fixed relation. Any other path between the
 # clocks keeps the default timing between their edges and fails.
 
-# Synchronizers into the line domain: the input hold, the read pointers of the
-# input FIFOs, the offset request and the core reset
+# Synchronizers into the line domain: the input hold, the offset request and
+# the core reset
 set line_sync_inputs [get_pins {
     u_input.u_hold_sync.sync_reg[0]*/D
-    u_input.g_port[*].u_fifo.u_sync_rd_ptr.g_bit[*].u_sync.sync_reg[0]*/D
     u_frame_line.u_offset_sync.u_sync_request.sync_reg[0]*/D
     u_frame_line.u_core_rst_sync.sync_reg[0]*/D
 }]
 set_max_delay $line_period -ignore_clock_latency -from [get_clocks clk] -to $line_sync_inputs
 set_false_path -hold -from [get_clocks clk] -to $line_sync_inputs
+
+# Read pointers of the input FIFOs into the line domain. A pointer can step in
+# two successive core cycles, so its bits are bounded by the core period, the
+# shorter one, or a line edge could see the second step without the first.
+set line_pointer_inputs [get_pins {
+    u_input.g_port[*].u_fifo.u_sync_rd_ptr.g_bit[*].u_sync.sync_reg[0]*/D
+}]
+set_max_delay $core_period -ignore_clock_latency -from [get_clocks clk] -to $line_pointer_inputs
+set_false_path -hold -from [get_clocks clk] -to $line_pointer_inputs
 
 # Offset handshake data, held from the request until the acknowledgement
 set line_handshake_data [get_pins {u_frame_line.u_offset_sync.dst_data_reg[*]*/D}]
