@@ -103,6 +103,7 @@ TOP_TESTS += line_reset_short@min.1
 TOP_TESTS += line_reset_short_lead0@min.1
 TOP_TESTS += line_reset_walk@min.1
 TOP_TESTS += scrub_traffic@min.1
+TOP_TESTS += table_stored@min.1
 TOP_TESTS += one_port@mid.1
 TOP_TESTS += all_ports@mid.1
 TOP_TESTS += latency@mid.1
@@ -124,6 +125,7 @@ TOP_TESTS += line_reset_short@mid.1
 TOP_TESTS += line_reset_short_lead0@mid.1
 TOP_TESTS += line_reset_walk@mid.1
 TOP_TESTS += scrub_traffic@mid.1
+TOP_TESTS += table_stored@mid.1
 TOP_TESTS += all_ports@mid.2
 TOP_TESTS += faults@mid.2
 TOP_TESTS += sla_64@mid.2
@@ -203,7 +205,8 @@ SOURCES := $(shell find rtl dv -type f) Makefile tools/tools.mk
 MODEL_SRCS := $(addprefix dv/model/,eld_crc16.cpp eld_records.cpp eld_model.cpp eld_supervisor.cpp)
 HARNESS_SRCS := $(MODEL_SRCS) $(addprefix dv/harness/,eld_main.cpp eld_harness.cpp eld_setup.cpp eld_tests.cpp \
 	eld_tests_review.cpp eld_tests_reports.cpp eld_tests_ranging.cpp eld_tests_drift.cpp eld_tests_sla.cpp \
-	eld_tests_behaviours.cpp eld_tests_events.cpp eld_tests_line.cpp onu_population.cpp eld_invariants.cpp)
+	eld_tests_behaviours.cpp eld_tests_events.cpp eld_tests_line.cpp eld_tests_stored.cpp onu_population.cpp \
+	eld_invariants.cpp)
 
 # Parts of a top-level entry test@set.seed
 top_name = $(word 1,$(subst @, ,$(basename $(1))))

@@ -29,6 +29,7 @@ void register_sla_tests(std::map<std::string, TestFunction>& tests);
 void register_behaviour_tests(std::map<std::string, TestFunction>& tests);
 void register_event_tests(std::map<std::string, TestFunction>& tests);
 void register_line_tests(std::map<std::string, TestFunction>& tests);
+void register_stored_tests(std::map<std::string, TestFunction>& tests);
 }  // namespace eld
 
 int main(int argc, char** argv) {
@@ -49,6 +50,7 @@ int main(int argc, char** argv) {
   eld::register_behaviour_tests(tests);
   eld::register_event_tests(tests);
   eld::register_line_tests(tests);
+  eld::register_stored_tests(tests);
   if (test == "list") {
     for (const auto& entry : tests) std::printf("%s\n", entry.first.c_str());
     return 0;

@@ -173,6 +173,8 @@ void Model::core_reset() {
   undecided.clear();
   for (auto& reads : table_reads_) reads = 0;
   for (auto& injection : table_injection) injection = TableInjection();
+  for (auto& table : stored_) table.assign(2 * kMaxPorts * kAllocStride, kStoredClean);
+  onu_host_written_.assign(kMaxPorts * kOnuStride, -1);
   init_done_ = false;
   frame_valid_ = false;
   frame_ = 0xFFFFFFFF;
@@ -345,7 +347,24 @@ void Model::start_tick(int64_t now_line) {
     if (!(commit_pending & (1u << p))) continue;
     port[p].active_bank = !port[p].active_bank;
     port[p].commit_frame = frame_;
-    sla[!port[p].active_bank][p] = sla[port[p].active_bank][p];
+    const int active = port[p].active_bank;
+    sla[!active][p] = sla[active][p];
+
+    // The copy engine checks every entry it copies and forces a bad one uncorrectable in the
+    // shadow, recording it against the active entry that failed
+    for (int a = 0; a < params.allocs; ++a) {
+      uint32_t index = static_cast<uint32_t>(p * kAllocStride + a);
+      uint64_t addr = index | (active ? 0x10000u : 0u);
+      int level = stored_error(0, active, index);
+      if (level == kStoredDouble) {
+        record_client(0, kSevUe, kCodeCopyForced, addr, false, kUnitTableCopy, now_line, now_line + kPassWords);
+        stored_[0][stored_key(!active, index)] = kStoredDouble;
+        continue;
+      }
+      if (level == kStoredSingle)
+        record_client(0, kSevCe, kCodeSingleBit, addr, false, kUnitTableCopy, now_line, now_line + kPassWords);
+      store_entry(0, !active, index, now_line, now_line + kPassWords, "copy-back");
+    }
   }
   commit_pending = 0;
 
@@ -406,6 +425,12 @@ void Model::advance_core(int64_t now_core) {
     } else if (kind == 1 || kind == 2) {
       table_injection[n - 8].kind = kind;
       table_injection[n - 8].at = now_core;
+    } else if (kind == 3 || kind == 4) {
+      TableInjection& injection = table_injection[n - 8];
+      injection.pending = true;
+      injection.stored_kind = kind;
+      injection.armed_line = now_core * 81 / 125;
+      injection.taken_by.clear();
     }
   }
 }
@@ -470,6 +495,7 @@ int Model::write(uint32_t addr, uint64_t data, uint8_t strb, int64_t now_core) {
       {
         Record& record = records.at(n);
         record.pfgctl = data & 0xF;
+        if (n >= 8) table_injection[n - 8].pending = false;
         record.inject_at = (data & 1) ? now_core + static_cast<int64_t>(record.pfgcdn) : -1;
         break;
       }
@@ -495,7 +521,9 @@ int Model::write(uint32_t addr, uint64_t data, uint8_t strb, int64_t now_core) {
     if (p >= params.ports || local >= params.allocs) return kRespDecerr;
     if (strb != 0xFF) return kRespSlverr;
     if (base != kTblSlaShadow) return kRespSlverr;
-    std::vector<SlaEntry>& bank = sla[!port[p].active_bank][p];
+    const int shadow = !port[p].active_bank;
+    std::vector<SlaEntry>& bank = sla[shadow][p];
+    const int64_t now_line = now_core * 81 / 125;
     if (word == 0) {
       sla_staged_ = true;
       sla_staged_entry_ = entry;
@@ -503,8 +531,19 @@ int Model::write(uint32_t addr, uint64_t data, uint8_t strb, int64_t now_core) {
     } else if (sla_staged_ && sla_staged_entry_ == entry) {
       bank[local] = SlaEntry::unpack(sla_staged_word0_, data);
       sla_staged_ = false;
+      store_entry(0, shadow, entry, now_line, now_line, "host SLA write");
     } else {
+      // A word-1 write reads the entry first and is dropped on a double-bit error
+      uint64_t addr_bank = entry | (shadow ? 0x10000u : 0u);
+      int level = stored_error(0, shadow, entry);
+      if (level == kStoredDouble) {
+        record_client(0, kSevUe, kCodeRmwDropped, addr_bank, false, kUnitTableHost, now_line, now_line);
+        return kRespSlverr;
+      }
+      if (level == kStoredSingle)
+        record_client(0, kSevCe, kCodeSingleBit, addr_bank, false, kUnitTableHost, now_line, now_line);
       bank[local] = SlaEntry::unpack(bank[local].word0(), data);
+      store_entry(0, shadow, entry, now_line, now_line, "host SLA word-1 write");
     }
     return kRespOkay;
   }
@@ -516,9 +555,13 @@ int Model::write(uint32_t addr, uint64_t data, uint8_t strb, int64_t now_core) {
     if (strb != 0xFF) return kRespSlverr;
 
     // A port's pass reads its ONU entries at times of its own between the port's boundary and the
-    // end of PASS_CYCLES, so a host write in that span may or may not reach the pass
+    // end of PASS_CYCLES, so a host write in that span to an entry that an allocation names may or
+    // may not reach the pass
     int64_t since_tick = now_core * 81 / 125 - tick_line_time_;
-    if (pass_started_ && (tick_enabled_ports_ & (1u << p)) && since_tick >= port[p].offset &&
+    bool referenced = false;
+    for (const SlaEntry& s : sla[port[p].active_bank][p])
+      if (static_cast<int>(s.onu % params.onus) == local) referenced = true;
+    if (referenced && pass_started_ && (tick_enabled_ports_ & (1u << p)) && since_tick >= port[p].offset &&
         since_tick < kPassWords + kTickSlackWords)
       undecided.push_back("host write to port " + std::to_string(p) + " ONU entry " + std::to_string(local) +
                           " " + std::to_string(since_tick) + " words after tick " + std::to_string(frame_) +
@@ -526,6 +569,8 @@ int Model::write(uint32_t addr, uint64_t data, uint8_t strb, int64_t now_core) {
     onu[p][local] = OnuEntry::unpack(data & 0x07FFFFFF);
     eqd_history[p][local].base = onu[p][local].eqd;
     eqd_history[p][local].corrections.clear();
+    onu_host_written_[entry] = now_core * 81 / 125;
+    store_entry(3, 0, entry, now_core * 81 / 125, now_core * 81 / 125, "host ONU write");
     return kRespOkay;
   }
   return kRespDecerr;
@@ -700,7 +745,12 @@ ReadResult Model::read(uint32_t addr, int64_t now_core) {
       case kRregAddr: result.data = record.addr; result.exact = false; break;
       case kRregMisc0: result.data = record.misc0; break;
       case kRregMisc1: result.data = record.misc1; break;
-      case kRregPfgctl: result.data = record.pfgctl; result.exact = record.inject_at < 0; break;
+      case kRregPfgctl:
+        result.data = record.pfgctl;
+        if (n >= 8 && table_injection[n - 8].pending) result.data |= 1ull << 4;
+        result.mask = ~(1ull << 4);
+        result.exact = record.inject_at < 0;
+        break;
       case kRregPfgcdn: result.data = record.pfgcdn; result.exact = record.inject_at < 0; break;
     }
     return result;
@@ -730,15 +780,33 @@ ReadResult Model::read(uint32_t addr, int64_t now_core) {
       result.resp = kRespDecerr;
       return result;
     }
+    // A read checks the entry: a single-bit error is corrected with a CE, a double-bit error
+    // answers SLVERR with zero data
+    int table = 2, bank_or_slot = 0;
+    uint64_t record_addr = entry;
     if (base == kTblSlaShadow || base == kTblSlaActive) {
       bool bank = base == kTblSlaActive ? port[p].active_bank : !port[p].active_bank;
       const SlaEntry& entry_value = sla[bank][p][local];
       result.data = word ? entry_value.word1() : entry_value.word0();
+      table = 0;
+      bank_or_slot = bank;
+      record_addr |= bank ? 0x10000u : 0u;
     } else if (base == kTblReport) {
       result.data = slots[p][local][word].pack();
+      table = 1;
+      bank_or_slot = word;
     } else {
       const StateEntry& entry_value = state[p][local];
       result.data = word ? entry_value.word1() : entry_value.word0();
+    }
+    const int64_t now_line = now_core * 81 / 125;
+    int level = stored_error(table, bank_or_slot, entry);
+    if (level == kStoredSingle)
+      record_client(table, kSevCe, kCodeSingleBit, record_addr, false, kUnitTableHost, now_line, now_line);
+    if (level == kStoredDouble) {
+      record_client(table, kSevUe, kCodeHostRead, record_addr, true, kUnitTableHost, now_line, now_line);
+      result.resp = kRespSlverr;
+      result.data = 0;
     }
     return result;
   }
@@ -752,6 +820,16 @@ ReadResult Model::read(uint32_t addr, int64_t now_core) {
     }
     result.data = onu[p][local].pack();
     result.exact = false;
+    const int64_t now_line = now_core * 81 / 125;
+    int level = stored_error(3, 0, entry);
+    if (level == kStoredSingle)
+      record_client(3, kSevCe, kCodeSingleBit, entry, false, kUnitTableHost, now_line, now_line);
+    if (level == kStoredDouble) {
+      record_client(3, kSevUe, kCodeHostRead, entry, true, kUnitTableHost, now_line, now_line);
+      result.resp = kRespSlverr;
+      result.data = 0;
+      result.exact = true;
+    }
     return result;
   }
   result.resp = kRespDecerr;
@@ -783,12 +861,82 @@ void Model::record_table(int table, ReadCheck check, uint64_t index, int64_t tim
   record_error(event);
 }
 
+// A write stored into an entry leaves it clean, or takes a waiting injection aimed at it
+void Model::store_entry(int table, int bank, uint32_t index, int64_t early, int64_t late, const char* writer) {
+  TableInjection& injection = table_injection[table];
+  uint8_t level = kStoredClean;
+  if (injection.pending) {
+    uint64_t target = records.view(kRecSla + table).misc1;
+    bool matches = bits(target, 15, 0) == index && (table > 1 || static_cast<int>(bits(target, 16, 16)) == bank);
+    if (matches) {
+      if (early > injection.armed_line + kInjectFreeWords) {
+        level = injection.stored_kind == 3 ? kStoredSingle : kStoredDouble;
+        injection.pending = false;
+        injection.taken_by = writer;
+        stored_writes_taken++;
+      } else if (late >= injection.armed_line) {
+        undecided.push_back(std::string(writer) + " to table " + std::to_string(table) + " entry " +
+                            hex64(index) + " came as its stored-error injection armed, so it may or may not take it");
+      }
+    }
+  }
+  stored_[table][stored_key(bank, index)] = level;
+}
+
+void Model::record_client(int table, Severity severity, int code, uint64_t addr, bool covered, int unit,
+                          int64_t early, int64_t late) {
+  ErrorEvent event;
+  event.record = kRecSla + table;
+  event.severity = severity;
+  event.code = code;
+  event.source = kSerrSla + table;
+  event.addr = addr;
+  event.covered = covered;
+  event.time = early;
+  event.time_late = late;
+  event.unit = unit;
+  record_error(event);
+}
+
+void Model::scrub_walks(int walks, int64_t from_line, int64_t to_line) {
+  for (int table = 0; table < 4; ++table)
+    for (int bank = 0; bank < (table < 2 ? 2 : 1); ++bank)
+      for (int p = 0; p < params.ports; ++p) {
+        int entries = table == 3 ? params.onus : params.allocs;
+        for (int local = 0; local < entries; ++local) {
+          uint32_t index = static_cast<uint32_t>(p * (table == 3 ? kOnuStride : kAllocStride) + local);
+          int level = stored_error(table, bank, index);
+          if (level == kStoredClean) continue;
+          uint64_t addr = index | (table == 0 && bank ? 0x10000u : 0u);
+          if (level == kStoredSingle) {
+            record_client(table, kSevCe, kCodeSingleBit, addr, false, kUnitTableScrub, from_line, to_line);
+            store_entry(table, bank, index, from_line, to_line, "scrubber write-back");
+            continue;
+          }
+          for (int walk = 0; walk < walks; ++walk)
+            record_client(table, kSevUe, kCodeDoubleBit, addr, false, kUnitTableScrub, from_line, to_line);
+        }
+      }
+}
+
 uint32_t Model::eqd_now(int p, int onu_local) const {
   const EqdHistory& history = eqd_history[p][onu_local];
   return history.corrections.empty() ? history.base : history.corrections.back().second;
 }
 
-void Model::apply_drift(int p, int onu_local, uint32_t frame, uint32_t value) {
+// A drift update is a read-modify-write, dropped on a double-bit error. A host write well after
+// the sample has replaced it.
+void Model::apply_drift(int p, int onu_local, uint32_t frame, uint32_t value, int64_t time) {
+  uint32_t index = static_cast<uint32_t>(p * kOnuStride + onu_local);
+  if (onu_host_written_[index] > time + kDriftWriteWords) return;
+  int level = stored_error(3, 0, index);
+  if (level == kStoredDouble) {
+    record_client(3, kSevUe, kCodeRmwDropped, index, false, kUnitTableRmw, time, time + kDriftWriteWords);
+    return;
+  }
+  if (level == kStoredSingle)
+    record_client(3, kSevCe, kCodeSingleBit, index, false, kUnitTableRmw, time, time + kDriftWriteWords);
+  store_entry(3, 0, index, time, time + kDriftWriteWords, "drift update");
   eqd_history[p][onu_local].corrections.push_back({frame, value});
   onu[p][onu_local].eqd = value;
 }
@@ -868,10 +1016,14 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     item.alloc = a;
     uint64_t index = static_cast<uint64_t>(p) * kAllocStride + a;
 
-    ReadCheck sla_check = kReadGood, slot_check = kReadGood, state_check = kReadGood;
-    injected_read(0, sla_check);
-    injected_read(1, slot_check);
-    injected_read(2, state_check);
+    // Stored errors, then an injected flip, which the tests never put on a bad entry
+    ReadCheck sla_check = check_of(stored_error(0, bank, index));
+    ReadCheck slot_check = check_of(stored_error(1, parity, index));
+    ReadCheck state_check = check_of(stored_error(2, 0, index));
+    ReadCheck stored_checks[3] = {sla_check, slot_check, state_check};
+    if (injected_read(0, sla_check) && stored_checks[0] != kReadGood) undecided.push_back("injected flip on a bad SLA entry");
+    if (injected_read(1, slot_check) && stored_checks[1] != kReadGood) undecided.push_back("injected flip on a bad report slot");
+    if (injected_read(2, state_check) && stored_checks[2] != kReadGood) undecided.push_back("injected flip on a bad state entry");
     record_table(0, sla_check, index | (bank ? 0x10000u : 0u), time);
     record_table(1, slot_check, index, time);
     record_table(2, state_check, index, time);
@@ -893,8 +1045,10 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
         run.onu = onu_local;
         run.entry = onu[p][onu_local];
         run.entry.eqd = eqd_now(p, onu_local);
-        ReadCheck onu_check = kReadGood;
-        injected_read(3, onu_check);
+        uint32_t onu_index = static_cast<uint32_t>(p * kOnuStride + onu_local);
+        ReadCheck onu_check = check_of(stored_error(3, 0, onu_index));
+        if (injected_read(3, onu_check) && stored_error(3, 0, onu_index) != kStoredClean)
+          undecided.push_back("injected flip on a bad ONU entry");
         record_table(3, onu_check, static_cast<uint64_t>(p) * kOnuStride + onu_local, time);
         run.bad = onu_check == kReadUncorrectable;
         runs.push_back(run);
@@ -1043,12 +1197,20 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
   // decides from its read, so an injected uncorrectable read empties the slot all the same.
   for (auto& item : items) {
     int a = item.alloc;
+    const uint32_t index = static_cast<uint32_t>(p * kAllocStride + a);
     ReportSlot& cleared = slots[p][a][parity];
-    if (item.slot_bad || !(cleared.valid && cleared.stamp == stamp_next)) cleared = ReportSlot();
+    if (item.slot_bad || !(cleared.valid && cleared.stamp == stamp_next)) {
+      cleared = ReportSlot();
+      store_entry(1, parity, index, time, time + kPassWords, "pass slot clear");
+    }
     if (!item.active) {
-      if (item.state_bad) state[p][a] = StateEntry();
+      if (item.state_bad) {
+        state[p][a] = StateEntry();
+        store_entry(2, 0, index, time, time + kPassWords, "pass state write");
+      }
       continue;
     }
+    store_entry(2, 0, index, time, time + kPassWords, "pass state write");
     int64_t total = item.pg + item.xg;
     int64_t used_fixed = std::min(item.fc, item.pg);
     int64_t used_assured = std::min(item.ac, item.pg - used_fixed);

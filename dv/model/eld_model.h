@@ -149,11 +149,19 @@ struct SupConfig {
   uint32_t effective_filter() const { return std::max<uint32_t>(filter, release + kResponseWords); }
 };
 
-// Table read fault armed by a table record's injection
+// Table fault armed by a table record's injection: a read flip (kinds 1 and 2) for the next
+// pass-1 read, or a stored error (kinds 3 and 4) waiting for the target entry's next write
 struct TableInjection {
   int kind = 0;
   int64_t at = -1;
+  bool pending = false;
+  int stored_kind = 0;
+  int64_t armed_line = 0;
+  std::string taken_by;
 };
+
+// Stored error of a table entry
+enum StoredError { kStoredClean = 0, kStoredSingle = 1, kStoredDouble = 2 };
 
 // Drift correction history of one ONU
 struct EqdHistory {
@@ -317,6 +325,13 @@ class Model {
   std::vector<EqdHistory> eqd_history[kMaxPorts];
   TableInjection table_injection[4];
 
+  // Stored errors, by table, bank or slot and global index
+  int stored_error(int table, int bank, uint32_t index) const { return stored_[table][stored_key(bank, index)]; }
+  // The scrubber's walks between two line times: a single-bit error corrected and written back
+  // with a CE, a double-bit error recorded as a UE once for each walk
+  void scrub_walks(int walks, int64_t from_line, int64_t to_line);
+  uint64_t stored_writes_taken = 0;
+
   int quiet_interval() const;
   int usable_end(int p) const;
   int lead() const { return bits(ctrl, 2, 1) == 3 ? 2 : static_cast<int>(bits(ctrl, 2, 1)); }
@@ -343,7 +358,18 @@ class Model {
   void close_window(int p, OpenWindow& window, const std::vector<PhySample>* next, int64_t time);
   bool injected_read(int table, ReadCheck& check);
   void record_table(int table, ReadCheck check, uint64_t index, int64_t time);
-  void apply_drift(int p, int onu_local, uint32_t frame, uint32_t value);
+  void apply_drift(int p, int onu_local, uint32_t frame, uint32_t value, int64_t time);
+
+  // Stored errors and the writes that store into an entry
+  static int stored_key(int bank, uint32_t index) { return bank * kMaxPorts * kAllocStride + static_cast<int>(index); }
+  void store_entry(int table, int bank, uint32_t index, int64_t early, int64_t late, const char* writer);
+  void record_client(int table, Severity severity, int code, uint64_t addr, bool covered, int unit, int64_t early,
+                     int64_t late);
+  static ReadCheck check_of(int level) {
+    return level == kStoredSingle ? kReadCorrected : level == kStoredDouble ? kReadUncorrectable : kReadGood;
+  }
+  std::vector<uint8_t> stored_[4];
+  std::vector<int64_t> onu_host_written_;
   uint32_t eqd_now(int p, int onu_local) const;
 
   // Beats of one port written to and taken from its payload buffer

@@ -102,6 +102,12 @@ constexpr int kCodeHostRead = 0x05;
 // Units that record errors, in the order that decides a tie in one core cycle
 enum ErrorUnit { kUnitInput = 0, kUnitIngest, kUnitDba, kUnitMap, kUnitTable, kUnitPayload, kUnitLane, kUnitInject };
 
+// Table clients other than DBA pass 1, whose errors are ordered by time windows alone
+constexpr int kUnitTableHost = 16;
+constexpr int kUnitTableCopy = 17;
+constexpr int kUnitTableScrub = 18;
+constexpr int kUnitTableRmw = 19;
+
 // Two errors of different units within 64 core cycles (41 line words) may be recorded in either
 // order, and a line event reaches the core some time after its position, taken as at most the
 // payload path's latency
@@ -111,6 +117,10 @@ constexpr int64_t kTableFreeReads = 4;
 constexpr int64_t kPassWords = 48000 * 81 / 125;
 // The core tick follows the line's frame start through a synchronizer, taken as within 64 words
 constexpr int64_t kTickSlackWords = 64;
+// A drift update is taken as written within this many words of its burst's end
+constexpr int64_t kDriftWriteWords = 1000;
+// Whether a write within 4 core cycles of an injection's zero takes it is free
+constexpr int64_t kInjectFreeWords = 3;
 
 // Burst classes, in precedence order after missing
 enum BurstClass { kOnTime = 0, kMissing, kOverlap, kTruncated, kEarly, kLate, kNumClasses };

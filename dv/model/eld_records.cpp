@@ -118,7 +118,7 @@ void RecordSet::write_misc(int record, int which, uint64_t value) {
   if (which == 0)
     records[record].misc0 = value & ((0xFFull << 32) | (1ull << 47));
   else
-    records[record].misc1 = value & 0xFFFFFFFFFFull;
+    records[record].misc1 = value & (records[record].is_port ? 0xFFFFFFFFFFull : 0x1FFFFull);
 }
 
 void RecordSet::write_addr(int record, uint64_t value) {
@@ -157,6 +157,9 @@ bool recorded_before(const Syndrome& first, const Syndrome& second) {
       case kUnitTable:
         return first.order + kTableFreeReads < second.order;
       case kUnitInject:
+      case kUnitTableCopy:
+      case kUnitTableScrub:
+      case kUnitTableRmw:
         return first.time_late + kOrderFreeWords < second.time;
       default:
         return first.sequence < second.sequence;
@@ -180,6 +183,8 @@ std::string compare_record(const Record& expected, const RecordReadback& seen) {
     out << "MISC0 " << hex64(seen.misc0) << " expected " << hex64(expected.misc0) << "; ";
   if (expected.is_port && bits(seen.misc1, 39, 0) != bits(expected.misc1, 39, 0))
     out << "MISC1 " << hex64(seen.misc1) << " expected " << hex64(expected.misc1) << "; ";
+  if (!expected.is_port && seen.misc1 != expected.misc1)
+    out << "MISC1 " << hex64(seen.misc1) << " expected " << hex64(expected.misc1) << " (stored error target); ";
 
   // UET: 0b01 while V is set and no uncovered UE was recorded since
   uint64_t uet_expected = ((expected.status & kStV) && !expected.any_uncovered_ue) ? 1 : 0;

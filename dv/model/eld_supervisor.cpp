@@ -45,7 +45,7 @@ void Model::ranging_outcome(int p, OpenWindow& window, int code, int xr, int64_t
     int64_t rtd = sat0(static_cast<int64_t>(xr) - (kResponsePreamble + kResponseDelimiter - 1));
     uint32_t value = static_cast<uint32_t>(sat0(static_cast<int64_t>(eqd_target) - rtd)) & kEqdMax;
     uint32_t frame_of_end = window.frame + static_cast<uint32_t>(xr / kFrameWords);
-    apply_drift(p, window.onu, frame_of_end, value);
+    apply_drift(p, window.onu, frame_of_end, value, time);
     port[p].ranged++;
     outcome.eqd = value;
   } else {
@@ -380,6 +380,7 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& recei
         slot.stamp = frame & 0xFF;
         slot.valid = true;
         slots[p][alloc.alloc][frame & 1] = slot;
+        store_entry(1, frame & 1, global_alloc, report_event.time, report_event.time + kOrderFreeWords, "report write");
         r.reports_written++;
       }
 
@@ -468,7 +469,7 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& recei
     if (cls == kOnTime || cls == kEarly || cls == kLate) {
       int64_t value = sat0(static_cast<int64_t>(burst.eqd) - offset);
       if (value > kEqdMax) value = kEqdMax;
-      apply_drift(p, burst.onu, frame, static_cast<uint32_t>(value));
+      apply_drift(p, burst.onu, frame, static_cast<uint32_t>(value), boundary_time + end - 1 + offset);
       r.drift_written++;
     }
     previous_end = end;

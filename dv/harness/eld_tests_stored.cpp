@@ -1,0 +1,360 @@
+// Stored table errors under traffic
+
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "eld_harness.h"
+#include "eld_setup.h"
+
+namespace eld {
+
+using TestFunction = void (*)(Harness&);
+
+namespace {
+
+constexpr int kTableSla = 0;
+constexpr int kTableOnu = 3;
+constexpr uint64_t kPending = 1ull << 4;
+
+// Cancelled write-back trials: at least this many scrubber reads between the two writes, within
+// at most this many trials
+constexpr uint64_t kCancelHitsWanted = 4;
+constexpr int kCancelTrialsMax = 4000;
+constexpr int kCancelTrialsPerCheck = 50;
+
+// Frames in which an allocation was granted, from the checked maps
+struct Grants {
+  std::map<std::pair<int, int>, std::vector<uint32_t>> frames;
+  void attach(Harness& h) {
+    h.on_map = [this](int p, const MapFrame& map, const std::vector<int64_t>&) {
+      for (const auto& a : map.allocs) frames[{p, a.alloc}].push_back(map.frame);
+    };
+  }
+  int count_between(int p, int a, uint32_t from, uint32_t to) const {
+    auto found = frames.find({p, a});
+    if (found == frames.end()) return 0;
+    int count = 0;
+    for (uint32_t f : found->second)
+      if (f >= from && f <= to) count++;
+    return count;
+  }
+};
+
+uint32_t sla_entry_addr(int p, int a, bool active) {
+  return (active ? kTblSlaActive : kTblSlaShadow) + 16 * (kAllocStride * p + a);
+}
+
+// Check PENDING of a table record against the model and against what the step expects
+void check_pending(Harness& h, int table, bool expected, const std::string& step) {
+  uint64_t value = h.read(record_reg(kRecSla + table, kRregPfgctl));
+  bool pending = value & kPending;
+  bool modelled = h.model.table_injection[table].pending;
+  if (pending != modelled || pending != expected)
+    h.fail(step + ": PFGCTL " + hex64(value) + " has PENDING " + std::to_string(pending) + ", model " +
+           std::to_string(modelled) + ", expected " + std::to_string(expected));
+}
+
+// Aim a stored-error injection at one entry and fire it at once
+void arm_stored(Harness& h, int table, int kind, uint32_t index, int bank, const std::string& what) {
+  h.note("arming a stored " + std::string(kind == 3 ? "single" : "double") + "-bit error for " + what);
+  h.write(record_reg(kRecSla + table, kRregMisc1), index | (static_cast<uint64_t>(bank) << 16));
+  h.write(record_reg(kRecSla + table, kRregPfgcdn), 0);
+  h.write(record_reg(kRecSla + table, kRregPfgctl), 1 | (kind << 1));
+  check_pending(h, table, true, what + " armed");
+}
+
+// Write back what each table record holds, and zero its CE counter
+void clear_table_records(Harness& h) {
+  for (int n = kRecSla; n <= kRecOnu; ++n) {
+    uint64_t status = h.read(record_reg(n, kRregStatus), false);
+    if (status) h.write(record_reg(n, kRregStatus), status);
+    h.write(record_reg(n, kRregMisc0), 0);
+  }
+}
+
+// Read a table word that must answer SLVERR with zero data
+void read_bad(Harness& h, uint32_t addr, const std::string& what) {
+  uint64_t data = h.read(addr);
+  if (h.last_resp != kRespSlverr || data != 0)
+    h.fail(what + ": read " + hex64(addr) + " answered " + std::to_string(h.last_resp) + " with " + hex64(data) +
+           ", expected SLVERR and zero data");
+}
+
+// Status of one record, compared with the flags a step expects besides the model comparison
+void expect_flags(Harness& h, int n, uint64_t flags, int code, const std::string& step) {
+  const uint64_t mask = kStAv | kStV | kStUe | kStOf | kStMv | kStCeMask | kStDe | kStCi;
+  uint64_t status = h.read(record_reg(n, kRregStatus), false);
+  if ((status & mask) != flags || (code >= 0 && static_cast<int>(bits(status, 15, 8)) != code))
+    h.fail(step + ": record " + std::to_string(n) + " STATUS " + hex64(status) + ", expected flags " + hex64(flags) +
+           (code >= 0 ? " and code " + std::to_string(code) : std::string()));
+}
+
+void write_sla_entry(Harness& h, int p, int a) {
+  const SlaEntry& s = h.onus.allocs[p][a].sla;
+  h.write(sla_addr(p, a), s.word0());
+  h.write(sla_addr(p, a) + 8, s.word1());
+}
+
+int shadow_bank(Harness& h, int p) { return !h.model.port[p].active_bank; }
+
+int64_t line_now(Harness& h) { return h.core_cycle * 81 / 125; }
+
+// Scrubber on for a number of frames, then off, with the model told of the walks. Two frames
+// hold at least two walks of every table at both sets.
+void scrub_for(Harness& h, int frames, int walks) {
+  int64_t from = line_now(h);
+  h.write(kRegScrub, 1 | (5u << 16));
+  h.wait_frames(frames);
+  h.write(kRegScrub, 5u << 16);
+  h.run_core_cycles(16);
+  h.model.scrub_walks(walks, from, line_now(h));
+}
+
+}  // namespace
+
+// Every path that meets a stored error: host reads and word-1 writes, the scrubber's correction,
+// its UE and its cancelled write-back, the DBA's suppression, drift updates and the copy-back
+static void test_table_stored(Harness& h) {
+  h.power_on();
+  h.wait_init_done();
+  PortSetup setup;
+  setup.onus = 8;
+  setup.allocs = 32;
+  setup.poll = 2;
+  for (int p = 0; p < h.params.ports; ++p) setup_port(h, p, setup);
+  Grants grants;
+  grants.attach(h);
+  h.start_scheduler((1u << h.params.ports) - 1, 0);
+  h.wait_frames(3);
+  h.check_records();
+
+  // Host reads and the scrubber on a stored single-bit error in the SLA shadow bank, which the
+  // DBA never reads
+  {
+    const int a = 5;
+    const uint32_t index = a;
+    const int bank = shadow_bank(h, 0);
+    const std::string what = "SLA shadow entry " + std::to_string(a);
+    h.write(kRegScrub, 5u << 16);
+    arm_stored(h, kTableSla, 3, index, bank, what);
+    write_sla_entry(h, 0, a);
+    check_pending(h, kTableSla, false, what + " written");
+    h.read(sla_entry_addr(0, a, false));
+    h.read(sla_entry_addr(0, a, false) + 8);
+    h.check_records();
+    expect_flags(h, kRecSla, kStAv | kStV | kStOf | kStMv | kStCe, kCodeSingleBit, "two host reads of " + what);
+    clear_table_records(h);
+
+    h.note("scrubber on for two frames over " + what);
+    scrub_for(h, 2, 1);
+    h.check_records();
+    expect_flags(h, kRecSla, kStAv | kStV | kStMv | kStCe, kCodeSingleBit, "scrubber correction of " + what);
+    h.read(sla_entry_addr(0, a, false));
+    h.read(sla_entry_addr(0, a, false) + 8);
+    h.check_records();
+    clear_table_records(h);
+
+    // A word-1 write on a single-bit error corrects word 0 and writes fresh check bits
+    const int b = 6;
+    arm_stored(h, kTableSla, 3, b, bank, "SLA shadow entry " + std::to_string(b));
+    write_sla_entry(h, 0, b);
+    h.write(sla_addr(0, b) + 8, h.onus.allocs[0][b].sla.word1());
+    h.read(sla_entry_addr(0, b, false));
+    h.check_records();
+    expect_flags(h, kRecSla, kStAv | kStV | kStMv | kStCe, kCodeSingleBit, "word-1 write of a single-bit entry");
+    clear_table_records(h);
+  }
+
+  // Scrubber write-backs against host writes to an ONU entry that no allocation names. A
+  // scrubber read between the two writes finds the single-bit error; its write-back must then
+  // never replace the second write.
+  {
+    const int u = h.params.onus - 1;
+    const uint32_t index = u;
+    h.note("scrubber on at interval 5 while ONU entry " + std::to_string(u) + " is written twice after each injection");
+    h.write(record_reg(kRecOnu, kRregMisc1), index);
+    h.write(record_reg(kRecOnu, kRregPfgcdn), 0);
+    const int64_t from = line_now(h);
+    h.write(kRegScrub, 1 | (5u << 16));
+    int trials = 0, stale = 0;
+    uint64_t hits = 0;
+    while (trials < kCancelTrialsMax && hits < kCancelHitsWanted) {
+      for (int k = 0; k < kCancelTrialsPerCheck; ++k, ++trials) {
+        OnuEntry first, second;
+        first.eqd = static_cast<uint32_t>(2 * trials) & kEqdMax;
+        first.pre = 8;
+        second = first;
+        second.eqd = (first.eqd + 0x101) & kEqdMax;
+        h.write(record_reg(kRecOnu, kRregPfgctl), 1 | (3 << 1));
+        check_pending(h, kTableOnu, true, "ONU trial " + std::to_string(trials) + " armed");
+        h.queue_write(onu_addr(0, u), first.pack());
+        h.queue_write(onu_addr(0, u), second.pack());
+        auto read = h.queue_read(onu_addr(0, u), false);
+        h.drain_axi();
+        if (read->resp != kRespOkay || static_cast<uint32_t>(read->result) != second.pack()) {
+          stale++;
+          h.fail("ONU trial " + std::to_string(trials) + ": entry reads " + hex64(read->result) + " (resp " +
+                 std::to_string(read->resp) + ") after writes of " + hex64(first.pack()) + " then " +
+                 hex64(second.pack()));
+        }
+      }
+      hits = bits(h.read(record_reg(kRecOnu, kRregMisc0), false), 39, 32);
+    }
+    h.write(kRegScrub, 5u << 16);
+    h.run_core_cycles(16);
+
+    // Only scrubber CEs on this entry, as many as the counter shows
+    uint64_t status = h.read(record_reg(kRecOnu, kRregStatus), false);
+    uint64_t addr = h.read(record_reg(kRecOnu, kRregAddr), false);
+    const uint64_t mask = kStAv | kStV | kStUe | kStOf | kStMv | kStCeMask | kStDe | kStCi;
+    uint64_t want = hits == 0 ? 0 : (kStAv | kStV | kStMv | kStCe | (hits > 1 ? kStOf : 0));
+    if ((status & mask) != want || (hits && (bits(status, 15, 8) != kCodeSingleBit || addr != index)))
+      h.fail("ONU record STATUS " + hex64(status) + " ADDR " + hex64(addr) + " after " + std::to_string(hits) +
+             " scrubber CEs, expected SINGLE_BIT at " + hex64(index));
+    if (hits == 0)
+      h.fail("no scrubber read fell between the two writes in " + std::to_string(trials) +
+             " trials, so no write-back met a newer write");
+    std::printf("RESULT table_stored cancel_trials %d scrubber_reads_between %llu stale_reads %d line %lld to %lld\n",
+                trials, static_cast<unsigned long long>(hits), stale, static_cast<long long>(from),
+                static_cast<long long>(line_now(h)));
+    clear_table_records(h);
+    h.check_records();
+  }
+
+  // A stored double-bit error in an ONU entry that carries traffic: host reads answer SLVERR, the
+  // drift updates of bursts already mapped are dropped, the DBA suppresses every allocation of the
+  // ONU, and the scrubber reports it and leaves it
+  int k = -1;
+  {
+    h.wait_line_position(32000);
+    auto now = h.model.timeline[0].find(h.model.frame());
+    k = now == h.model.timeline[0].end() || now->second.bursts.empty() ? 0 : now->second.bursts.front().onu;
+    const uint32_t index = k;
+    const std::string what = "ONU entry " + std::to_string(k);
+    const uint32_t stored_frame = h.model.frame();
+    arm_stored(h, kTableOnu, 4, index, 0, what);
+    h.write(onu_addr(0, k), h.model.onu[0][k].pack());
+    check_pending(h, kTableOnu, false, what + " written");
+    read_bad(h, onu_addr(0, k), "host read of " + what);
+    h.check_records();
+    expect_flags(h, kRecOnu, kStAv | kStV | kStUe | kStMv, kCodeHostRead, "host read of " + what);
+    clear_table_records(h);
+
+    // Two passes read the bad entry, and the bursts of the map built before it still come. The
+    // records are read once the model has supervised those bursts.
+    h.wait_frames(1);
+    h.wait_line_position(32000);
+    h.check_records();
+    expect_flags(h, kRecOnu, kStAv | kStV | kStUe | kStMv | kStOf, -1, "passes over " + what);
+    clear_table_records(h);
+
+    h.note("scrubber on for two frames over " + what);
+    scrub_for(h, 2, 2);
+    h.check_records();
+    expect_flags(h, kRecOnu, kStAv | kStV | kStUe | kStMv | kStOf, kCodeDoubleBit, "scrubber over " + what);
+    clear_table_records(h);
+    read_bad(h, onu_addr(0, k), "host read of " + what + " after the scrubber");
+    h.check_records();
+    clear_table_records(h);
+
+    // Rewrite the entry outside the pass, and the ONU is granted again
+    h.wait_line_position(32000);
+    const uint32_t fixed_frame = h.model.frame();
+    h.write(onu_addr(0, k), h.model.onu[0][k].pack());
+    h.read(onu_addr(0, k));
+    h.wait_frames(3);
+    h.check_records();
+    clear_table_records(h);
+
+    int before = 0, during = 0, after = 0, owned = 0;
+    for (int a = 0; a < setup.allocs; ++a) {
+      if (h.onus.allocs[0][a].sla.onu % h.params.onus != static_cast<uint32_t>(k)) continue;
+      owned++;
+      before += grants.count_between(0, a, 0, stored_frame + 1);
+      during += grants.count_between(0, a, stored_frame + 2, fixed_frame + 1);
+      after += grants.count_between(0, a, fixed_frame + 2, fixed_frame + 3);
+    }
+    if (owned == 0 || before == 0 || during != 0 || after == 0)
+      h.fail(what + ": " + std::to_string(owned) + " allocations granted " + std::to_string(before) +
+             " times before the error, " + std::to_string(during) + " while it was stored and " +
+             std::to_string(after) + " after the rewrite");
+    std::printf("RESULT table_stored onu %d allocations %d grants_before %d during %d after %d\n", k, owned, before,
+                during, after);
+  }
+
+  // A stored double-bit error in the SLA shadow: host read and word-1 write refused, then two
+  // commits, whose copy-backs force the pattern into the other bank, and the allocation is
+  // suppressed until the host rewrites the entry
+  {
+    int a = 0;
+    for (a = 0; a < setup.allocs; ++a)
+      if (h.onus.allocs[0][a].sla.onu % h.params.onus != static_cast<uint32_t>(k) && h.onus.allocs[0][a].sla.enable)
+        break;
+    const uint32_t index = a;
+    const std::string what = "SLA entry " + std::to_string(a);
+    h.wait_line_position(32000);
+    arm_stored(h, kTableSla, 4, index, shadow_bank(h, 0), what + " in the shadow bank");
+    write_sla_entry(h, 0, a);
+    check_pending(h, kTableSla, false, what + " written");
+    read_bad(h, sla_entry_addr(0, a, false), "host read of shadow " + what);
+    h.write(sla_addr(0, a) + 8, h.onus.allocs[0][a].sla.word1());
+    if (h.last_resp != kRespSlverr) h.fail("word-1 write of a double-bit " + what + " answered " + std::to_string(h.last_resp));
+    h.check_records();
+    expect_flags(h, kRecSla, kStAv | kStV | kStUe | kStMv | kStOf, kCodeHostRead, "host access to shadow " + what);
+    clear_table_records(h);
+
+    // First commit: the bad entry goes active and its copy-back is forced
+    h.write(kRegCommit, 1);
+    const uint32_t first_commit = h.model.frame() + 1;
+    h.wait_frames(1);
+    h.wait_line_position(32000);
+    h.check_records();
+    clear_table_records(h);
+    read_bad(h, sla_entry_addr(0, a, true), "host read of active " + what);
+    read_bad(h, sla_entry_addr(0, a, false), "host read of the forced shadow " + what);
+    clear_table_records(h);
+
+    // Second commit: the forced pattern goes active
+    h.write(kRegCommit, 1);
+    h.wait_frames(1);
+    h.wait_line_position(32000);
+    h.check_records();
+    expect_flags(h, kRecSla, kStAv | kStV | kStUe | kStMv | kStOf, -1, "second commit over " + what);
+    clear_table_records(h);
+    read_bad(h, sla_entry_addr(0, a, true), "host read of active " + what + " after the second commit");
+    clear_table_records(h);
+
+    // Rewrite and commit: granted again
+    write_sla_entry(h, 0, a);
+    h.read(sla_entry_addr(0, a, false));
+    h.write(kRegCommit, 1);
+    const uint32_t fixed_commit = h.model.frame() + 1;
+    h.wait_frames(3);
+    h.read(sla_entry_addr(0, a, true));
+    h.read(sla_entry_addr(0, a, false));
+    h.check_records();
+    clear_table_records(h);
+    int before = grants.count_between(0, a, 0, first_commit);
+    int during = grants.count_between(0, a, first_commit + 1, fixed_commit);
+    int after = grants.count_between(0, a, fixed_commit + 1, fixed_commit + 2);
+    if (before == 0 || during != 0 || after == 0)
+      h.fail(what + ": granted " + std::to_string(before) + " times before the first commit, " +
+             std::to_string(during) + " while active and bad, " + std::to_string(after) + " after the rewrite");
+    std::printf("RESULT table_stored sla %d grants_before %d during %d after %d\n", a, before, during, after);
+  }
+
+  h.on_map = nullptr;
+  h.finish_traffic();
+  h.check_tables(0);
+  h.check_records();
+  std::printf("RESULT table_stored stored_writes %llu maps %llu packets %llu\n",
+              static_cast<unsigned long long>(h.model.stored_writes_taken),
+              static_cast<unsigned long long>(h.maps_compared), static_cast<unsigned long long>(h.packets_compared));
+}
+
+void register_stored_tests(std::map<std::string, TestFunction>& tests) { tests["table_stored"] = test_table_stored; }
+
+}  // namespace eld
