@@ -1,4 +1,4 @@
-// Tests for lane errors lost to a full event queue
+// Tests for errors lost to a full event queue
 
 #include <algorithm>
 #include <cstdio>
@@ -184,6 +184,113 @@ static void test_event_storm(Harness& h) {
               kStormWords, static_cast<unsigned long long>(runs_short));
 }
 
-void register_event_tests(std::map<std::string, TestFunction>& tests) { tests["event_storm"] = test_event_storm; }
+// Payload errors as fast as the stream can bring them: every allocation of a port holds a poisoned
+// word, the output is held so that the buffer fills and later allocations are dropped, and a run
+// of corrected codewords loads the lane beside them. Both halves of LOST_EVENTS are balanced
+// against the model after each storm, and the record is the model's while nothing is lost.
+static void test_payload_storm(Harness& h) {
+  h.power_on();
+  h.wait_init_done();
+  PortSetup setup;
+  setup.onus = 16;
+  setup.allocs = std::min(h.params.allocs, 128);
+  setup.allocs_per_onu = 8;
+  setup.fixed = 24;
+  setup.assured = 0;
+  setup.nonassured = 0;
+  setup.max = 0;
+  setup.weight = 0;
+  setup.poll = 0;
+  setup.be = false;
+  setup.load = 0.1;
+  // One receiving port, because which port's beats the shared output stage holds is free
+  setup_port(h, 0, setup);
+  h.start_scheduler(1, 0);
+  h.wait_frames(3);
+  h.check_records();
+  h.model.allow_event_loss(0);
+
+  // Poison the last payload word of every allocation and storm the first burst
+  uint32_t storm_frame = 0;
+  uint64_t poisoned_words = 0;
+  h.before_plan = [&](int p, const MapFrame& map) {
+    if (p != 0 || map.frame != storm_frame) return;
+    std::vector<int> words;
+    for (const auto& alloc : map.allocs)
+      if (alloc.len > 0) words.push_back(alloc.start + 2 + alloc.len - 1);
+    poisoned_words += words.size();
+    h.onus.uncorrectable_words[{p, map.frame}] = words;
+    if (!map.bursts.empty()) {
+      const int first = map.bursts[0].delimiter_pos() + 1;
+      h.onus.corrected_runs[{p, map.frame}].push_back({first, std::min(map.burst_end(0) - first, kStormWords)});
+    }
+  };
+
+  PortSample base = sample_port(h, 0);
+  uint64_t payload_total = 0, lane_total = 0, lost_lane = 0, lost_payload = 0;
+  for (int k = 0; k < 3; ++k) {
+    h.wait_line_position(36000);
+    storm_frame = h.model.frame() + 2;
+    h.wait_frames(1);
+    h.wait_line_position(36000);
+    h.up_ready_forced_low = true;
+    h.wait_line_position(20000);
+    h.up_ready_forced_low = false;
+    wait_supervised(h, storm_frame);
+
+    const std::string where = "storm frame " + std::to_string(storm_frame) + ": ";
+    PortSample now = sample_port(h, 0);
+    const uint64_t lane_lost = static_cast<uint32_t>(now.lost - base.lost);
+    const uint64_t payload_lost = static_cast<uint32_t>((now.lost >> 32) - (base.lost >> 32));
+    const uint64_t ce_delta = (bits(now.misc0, 39, 32) - bits(base.misc0, 39, 32)) & 0xFF;
+    uint64_t lane_expected = 0, payload_expected = 0;
+    std::string error = h.model.check_loss_balance(0, base.line_time, now.line_time, ce_delta, lane_lost, &lane_expected);
+    if (!error.empty()) h.fail(where + error);
+    error = h.model.check_payload_balance(0, base.line_time, now.line_time, payload_lost, &payload_expected);
+    if (!error.empty()) h.fail(where + error);
+    if (payload_expected < static_cast<uint64_t>(setup.allocs))
+      h.fail(where + "the model expected only " + std::to_string(payload_expected) + " payload errors");
+    payload_total += payload_expected;
+    lane_total += lane_expected;
+    lost_lane += lane_lost;
+    lost_payload += payload_lost;
+
+    // Exact while nothing was lost; otherwise a UE held, the first modelled one or EV_LOST
+    if (lane_lost == 0 && payload_lost == 0) {
+      RecordReadback seen{now.status, now.addr, now.misc0, now.misc1};
+      std::string record = h.model.records.compare(0, seen);
+      if (!record.empty()) h.fail(where + "record " + record + " (model " + h.model.records.describe(0) + ")");
+    } else if (!(now.status & kStV) || !(now.status & kStUe) || bits(now.status, 21, 20) != 0) {
+      h.fail(where + "errors were lost and the record holds STATUS " + hex64(now.status) +
+             ", expected a UE with UET 0");
+    }
+    h.note(where + std::to_string(payload_expected) + " payload and " + std::to_string(lane_expected) +
+           " lane errors expected, LOST_EVENTS " + hex64(now.lost) + ", STATUS " + hex64(now.status));
+
+    // Clear the record and the CE counter for the next storm
+    h.write(record_reg(0, kRregStatus), now.status);
+    h.write(record_reg(0, kRregMisc0), 0);
+    base = sample_port(h, 0);
+  }
+  h.before_plan = nullptr;
+  h.wait_frames(2);
+  h.read(port_block(0) + kPregLostEvents);
+  std::string error = h.model.settle_event_loss(0);
+  if (!error.empty()) h.fail(error);
+  std::printf("RESULT payload_storm poisoned_words %llu payload_errors_expected %llu lane_errors_expected %llu "
+              "lost_payload %llu lost_lane %llu dropped %llu closed %llu\n",
+              static_cast<unsigned long long>(poisoned_words), static_cast<unsigned long long>(payload_total),
+              static_cast<unsigned long long>(lane_total), static_cast<unsigned long long>(lost_payload),
+              static_cast<unsigned long long>(lost_lane),
+              static_cast<unsigned long long>(h.model.buffer_outcomes[0][kBufferDropped]),
+              static_cast<unsigned long long>(h.model.buffer_outcomes[0][kBufferClosed]));
+  if (!h.model.buffer_outcomes[0][kBufferDropped]) h.fail("no allocation was dropped; the test did not fill the buffer");
+  h.finish_traffic();
+}
+
+void register_event_tests(std::map<std::string, TestFunction>& tests) {
+  tests["event_storm"] = test_event_storm;
+  tests["payload_storm"] = test_payload_storm;
+}
 
 }  // namespace eld

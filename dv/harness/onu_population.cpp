@@ -191,6 +191,12 @@ std::vector<PhySample> OnuPopulation::plan_frame(const MapFrame& map, const SupC
     frame_runs = runs_found->second;
     corrected_runs.erase(runs_found);
   }
+  std::vector<int> frame_bad_words;
+  auto bad_found = uncorrectable_words.find({port, map.frame});
+  if (bad_found != uncorrectable_words.end()) {
+    frame_bad_words = bad_found->second;
+    uncorrectable_words.erase(bad_found);
+  }
 
   for (size_t b = 0; b < map.bursts.size(); ++b) {
     const MapBurst& burst = map.bursts[b];
@@ -340,6 +346,21 @@ std::vector<PhySample> OnuPopulation::plan_frame(const MapFrame& map, const SupC
       // Start a clean codeword after the run, so the last one is one word too
       if (from < to && to < end && !at(to + offset).fec_valid) {
         PhySample& next = at(to + offset);
+        next.fec_valid = true;
+        next.fec_uncorrectable = false;
+        next.fec_corrected = 0;
+      }
+    }
+
+    // Send each listed data word as an uncorrectable codeword of its own
+    for (int q : frame_bad_words) {
+      if (q < codeword_start || q >= end) continue;
+      PhySample& word = at(q + offset);
+      word.fec_valid = true;
+      word.fec_uncorrectable = true;
+      word.fec_corrected = 0;
+      if (q + 1 < end && !at(q + 1 + offset).fec_valid) {
+        PhySample& next = at(q + 1 + offset);
         next.fec_valid = true;
         next.fec_uncorrectable = false;
         next.fec_corrected = 0;

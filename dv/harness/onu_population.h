@@ -135,6 +135,9 @@ class OnuPopulation {
   // Runs of timeline positions, as first position and words, whose data words are sent as
   // one-word codewords with corrected symbols, per port and frame
   std::map<std::pair<int, uint32_t>, std::vector<std::pair<int, int>>> corrected_runs;
+  // Timeline positions of data words sent as one-word codewords flagged uncorrectable, per port
+  // and frame
+  std::map<std::pair<int, uint32_t>, std::vector<int>> uncorrectable_words;
   std::vector<InjectedFault> injected;
   std::vector<ReportFault> report_faults;
 

@@ -630,6 +630,9 @@ std::string Model::check_loss_balance(int p, int64_t from_line, int64_t to_line,
   uint64_t lane_ces = 0, other_ces = 0, other = 0;
   for (const ErrorEvent& event : event_log) {
     if (event.record != p || event.time <= from_line || event.time > to_line) continue;
+    // Payload errors lost are counted apart, and none of them is a CE
+    if (event.severity != kSevCe && event.unit == kUnitPayload)
+      continue;
     if (event.severity != kSevCe)
       other++;
     else if (event.unit == kUnitLane)
@@ -650,6 +653,19 @@ std::string Model::check_loss_balance(int p, int64_t from_line, int64_t to_line,
     return where + "CE counter rose by " + std::to_string(ce_delta & 0xFF) + " and LOST_EVENTS by " +
            std::to_string(lost_delta) + ", expected " + std::to_string(lane_ces) + " lane CEs and " +
            std::to_string(other_ces) + " other CEs, each recorded or lost once";
+  return "";
+}
+
+std::string Model::check_payload_balance(int p, int64_t from_line, int64_t to_line, uint64_t payload_lost_delta,
+                                         uint64_t* expected_out) const {
+  uint64_t payload = 0;
+  for (const ErrorEvent& event : event_log)
+    if (event.record == p && event.unit == kUnitPayload && event.time > from_line && event.time <= to_line) payload++;
+  if (expected_out) *expected_out = payload;
+  if (payload_lost_delta > payload)
+    return "port " + std::to_string(p) + " line " + std::to_string(from_line) + " to " + std::to_string(to_line) +
+           ": the payload half of LOST_EVENTS rose by " + std::to_string(payload_lost_delta) + " with only " +
+           std::to_string(payload) + " payload errors expected";
   return "";
 }
 
