@@ -825,6 +825,66 @@ static void test_lost_events_register() {
   EXPECT_EQ(b.check_loss_balance(0, 99, 200, 10, 0, nullptr).empty(), false, "CI leaves the balance open");
 }
 
+// Stored errors: a host write takes an armed kind 3 or 4, host reads and word-1 writes meet them,
+// a commit's copy-back forces a bad entry and a rewrite clears it
+static void test_stored_errors() {
+  std::printf("stored errors: host reads, word-1 writes, copy-back and rewrite\n");
+  BuildParams params{1, 32, 64};
+  Model m(params);
+  const uint32_t pfgctl = kRecordBase + kRecordStride * kRecSla + kRregPfgctl;
+  const uint32_t misc1 = kRecordBase + kRecordStride * kRecSla + kRregMisc1;
+  const uint32_t shadow = kTblSlaShadow + 16 * 3;
+  SlaEntry s;
+  s.fixed = 20;
+  s.enable = true;
+  auto write_entry = [&](int64_t time) {
+    m.write(shadow, s.word0(), 0xFF, time);
+    m.write(shadow + 8, s.word1(), 0xFF, time);
+  };
+
+  // Kind 3: the write takes it, reads correct it with a CE each
+  m.write(misc1, 3 | (1ull << 16), 0xFF, 0);
+  m.write(pfgctl, 1 | (3 << 1), 0xFF, 10);
+  EXPECT_EQ(m.read(pfgctl, 11).data, 0x16, "PFGCTL shows PENDING at the countdown's zero");
+  write_entry(50);
+  EXPECT_EQ(m.table_injection[0].pending, false, "the whole write takes the injection");
+  EXPECT_EQ(m.stored_error(0, 1, 3), kStoredSingle, "single-bit error stored in the shadow");
+  ReadResult r = m.read(shadow, 100);
+  EXPECT_EQ(r.resp, kRespOkay, "read of a single-bit entry answers OKAY");
+  EXPECT_EQ(r.data, s.word0(), "read of a single-bit entry returns the written data");
+  EXPECT_EQ(count_code(m, kCodeSingleBit), 1, "the read records a CE");
+
+  // The scrubber corrects it once
+  m.scrub_walks(2, 200, 300);
+  EXPECT_EQ(count_code(m, kCodeSingleBit), 2, "the scrubber records one CE");
+  EXPECT_EQ(m.stored_error(0, 1, 3), kStoredClean, "the scrubber writes the entry back");
+
+  // Kind 4: SLVERR and zero data, word-1 write dropped
+  m.write(pfgctl, 1 | (4 << 1), 0xFF, 400);
+  write_entry(450);
+  r = m.read(shadow, 500);
+  EXPECT_EQ(r.resp, kRespSlverr, "read of a double-bit entry answers SLVERR");
+  EXPECT_EQ(r.data, 0, "read of a double-bit entry returns zero");
+  EXPECT_EQ(count_code(m, kCodeHostRead), 1, "the read records HOST_READ");
+  EXPECT_EQ(m.write(shadow + 8, s.word1(), 0xFF, 510), kRespSlverr, "word-1 write of a double-bit entry");
+  EXPECT_EQ(count_code(m, kCodeRmwDropped), 1, "the word-1 write records RMW_DROPPED");
+
+  // A commit's copy-back forces the entry into the other bank
+  m.write(kPortBase + kPregCtrl, 1, 0xFF, 600);
+  m.write(kRegCommit, 1, 0xFF, 600);
+  m.write(kRegCtrl, 1, 0xFF, 600);
+  m.set_init_done(true);
+  m.frame_start(1000, 2000);
+  EXPECT_EQ(count_code(m, kCodeCopyForced), 1, "copy-back records COPY_FORCED");
+  EXPECT_EQ(m.stored_error(0, 0, 3), kStoredDouble, "the forced pattern is bad in the new shadow");
+  m.run_passes(1000);
+  EXPECT_EQ(count_code(m, kCodeDoubleBit), 1, "pass 1 records the bad active entry");
+
+  // A whole rewrite clears the shadow
+  write_entry(3000);
+  EXPECT_EQ(m.stored_error(0, 0, 3), kStoredClean, "a whole rewrite clears the entry");
+}
+
 int main() {
   test_crc();
   test_dba_plain();
@@ -838,6 +898,7 @@ int main() {
   test_line_reset_cut();
   test_windows();
   test_window_rogue();
+  test_stored_errors();
   std::printf("model unit tests: %d checks, %d failed\n", checks, failures);
   std::printf("%d passed, %d failed\n", checks - failures, failures);
   if (failures == 0) std::printf("TEST PASSED\n");
