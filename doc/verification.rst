@@ -628,6 +628,39 @@ Tests
        storms and on the other port, ignores a write, never falls, and holds
        its count afterwards; port offset 0x78 answers DECERR
      - lost lane errors, ``LOST_EVENTS``
+   * - ``payload_storm``
+     - one port of 64 (``min``) or 128 (``mid``) allocations of 24 fixed
+       words, eight to an ONU, in three storm frames: the last payload word
+       of every allocation in an uncorrectable one-word codeword, the output
+       held from an empty buffer so that the later allocations are dropped,
+       and 200 corrected one-word codewords in the first burst. After each
+       storm frame the rise of the lane half of ``LOST_EVENTS`` balances the
+       lane CEs against the CE counter, the rise of the payload half is at
+       most the payload errors that the model expects, and while neither
+       half rose the record is the model's; otherwise it must hold a UE with
+       UET 0. The count holds afterwards
+     - lost payload errors, ``LOST_EVENTS`` bits 63:32
+   * - ``table_stored``
+     - stored errors (fault injection kinds 3 and 4) under traffic at 90%
+       load: two host reads of a single-bit SLA shadow entry (two CEs), the
+       scrubber's correction of it (one CE, later reads clean), a word-1
+       write of a single-bit entry (one CE); an unused ONU entry written
+       twice after each single-bit injection while the scrubber walks at
+       interval 5, until at least four scrubber reads fell between the two
+       writes, with every read after them returning the second write; a
+       double-bit error in an ONU entry of an ONU with late bursts: host read
+       (SLVERR, zero data, ``HOST_READ``), the drift updates of the two
+       frames already mapped dropped (``RMW_DROPPED``) ahead of each pass's
+       ``DOUBLE_BIT``, the scrubber's UEs with the entry left bad, the ONU
+       never granted until the host rewrites the entry; a double-bit error
+       in an SLA shadow entry: host read and word-1 write refused
+       (``HOST_READ``, ``RMW_DROPPED``, SLVERR), a commit at a tick that
+       leaves the port out, whose copy-back forces the entry
+       (``COPY_FORCED`` alone, with the active entry's index), then the
+       port's passes (``DOUBLE_BIT``) and a second commit, the allocation
+       never granted until a rewrite and commit. Records, maps, payload, ``PENDING`` and the tables as the
+       model gives
+     - stored table errors
    * - ``rogue_stays_on``
      - a laser switched on at word 20,000 and left on for four frames under
        full load, at ``rogue_count`` 1 and 2: a ``ROGUE`` CI in every marked
@@ -823,17 +856,25 @@ The weaknesses below are known and not yet covered.
   reports such a write as an outcome it cannot predict, which fails the run,
   and tests write ONU entries of a running port only after ``PASS_CYCLES``.
 
-* Fault injection into a table record reaches only the next pass-1 read, as
-  specified, so the copy-back, read-modify-write and host-read uncorrectable
-  paths cannot be reached from the ports. They are tested in the
-  ``table_sla`` and ``table_ctrl`` unit tests only. ``table_errors_busy``
-  checks that the other clients leave an armed injection to pass 1. No test
-  arms an injection between a port's pass 1 and its pass 2, because the
-  specification gives no time for either within the pass.
-  No stored bit error can be made for the scrubber from the ports either:
-  ``scrub_traffic`` shows that it leaves tables, maps, payload and records as
-  the model gives, and its corrections and UE records are tested in the
-  ``table_scrub`` and ``table_scrub_dba`` unit tests only.
+* ``table_errors_busy`` checks that the other clients leave an armed read
+  injection (kinds 1 and 2) to pass 1. No test arms one between a port's
+  pass 1 and its pass 2, because the specification gives no time for either
+  within the pass.
+* ``table_stored`` reaches the copy-back, read-modify-write, host-read and
+  scrubber paths through stored errors, on the SLA and ONU tables. Stored
+  errors in the report and state tables, which only the hardware writes, are
+  not run at the top level. The model does not predict when the scrubber
+  reaches an entry: the test tells it that a walk happened in a span, and
+  keeps single-bit errors that the scrubber may meet out of the entries that
+  pass 1 reads. A scrubber write-back cancelled by a host write cannot be
+  told from one made before that write, so the test shows only that no
+  write-back ever replaced the newer write, and counts the scrubber reads
+  that fell between the two writes. The model records ``COPY_FORCED`` with
+  the index and bank of the active entry that failed the check, as the
+  specification's "recorded with its index" is read here. The specification
+  gives no time for a drift update's write, and the model takes it as made
+  within 1,000 words of its burst's end, so that a host write to the ONU
+  entry later than that replaces it.
 * Line resets are placed after ``FRAME`` shows the tick of the frame being
   cut, because a frame start sampled in the last 4 line cycles before the
   reset may or may not reach the core (and every lane with it). A boundary

@@ -352,6 +352,17 @@ void Invariants::evaluate_counters(int p, bool final_pass) {
     bool decided = false;
     std::ostringstream out;
 
+    // A port disabled at this tick with its boundary within the tick's slack may be found enabled
+    // at the boundary, and its lane then checks the frame of the map already sent
+    auto previous = ticks_.find(frame - 1);
+    if (!enabled && have_map && previous != ticks_.end() && previous->second.enable[p] &&
+        h_.offset[p] < kTickSlackWords) {
+      frames_undecided_++;
+      if (map_bursts_[p][frame] > 0) undecided_with_bursts_++;
+      reads.erase(first);
+      continue;
+    }
+
     if (done && start.frame + 1 == frame && start.epoch == end.epoch && tick != ticks_.end() &&
         read_in_time(p, start) && read_in_time(p, end)) {
       uint64_t misc0_start = start.misc0->result, misc0_end = end.misc0->result;

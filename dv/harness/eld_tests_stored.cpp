@@ -25,6 +25,11 @@ constexpr uint64_t kCancelHitsWanted = 4;
 constexpr int kCancelTrialsMax = 4000;
 constexpr int kCancelTrialsPerCheck = 50;
 
+// A line position after every pass read, and the least end of the burst whose drift update must
+// follow the host accesses made there
+constexpr int kAfterPass = 31400;
+constexpr int kLastBurstEnd = 33000;
+
 // Frames in which an allocation was granted, from the checked maps
 struct Grants {
   std::map<std::pair<int, int>, std::vector<uint32_t>> frames;
@@ -87,6 +92,7 @@ void read_bad(Harness& h, uint32_t addr, const std::string& what) {
 void expect_flags(Harness& h, int n, uint64_t flags, int code, const std::string& step) {
   const uint64_t mask = kStAv | kStV | kStUe | kStOf | kStMv | kStCeMask | kStDe | kStCi;
   uint64_t status = h.read(record_reg(n, kRregStatus), false);
+  h.note(step + ": record " + std::to_string(n) + " STATUS " + hex64(status));
   if ((status & mask) != flags || (code >= 0 && static_cast<int>(bits(status, 15, 8)) != code))
     h.fail(step + ": record " + std::to_string(n) + " STATUS " + hex64(status) + ", expected flags " + hex64(flags) +
            (code >= 0 ? " and code " + std::to_string(code) : std::string()));
@@ -124,6 +130,8 @@ static void test_table_stored(Harness& h) {
   setup.onus = 8;
   setup.allocs = 32;
   setup.poll = 2;
+  setup.max = 1500;
+  setup.load = 0.9;
   for (int p = 0; p < h.params.ports; ++p) setup_port(h, p, setup);
   Grants grants;
   grants.attach(h);
@@ -226,12 +234,27 @@ static void test_table_stored(Harness& h) {
 
   // A stored double-bit error in an ONU entry that carries traffic: host reads answer SLVERR, the
   // drift updates of bursts already mapped are dropped, the DBA suppresses every allocation of the
-  // ONU, and the scrubber reports it and leaves it
+  // ONU, and the scrubber reports it and leaves it. The ONU is one whose bursts in this frame and
+  // the next end late, so that its drift updates come after the pass has read the entry and after
+  // the records are read.
   int k = -1;
   {
-    h.wait_line_position(32000);
-    auto now = h.model.timeline[0].find(h.model.frame());
-    k = now == h.model.timeline[0].end() || now->second.bursts.empty() ? 0 : now->second.bursts.front().onu;
+    h.wait_line_position(kAfterPass);
+    const uint32_t frame = h.model.frame();
+    auto late_end = [&](uint32_t f, int onu) {
+      auto map = h.model.timeline[0].find(f);
+      if (map == h.model.timeline[0].end()) return -1;
+      for (size_t b = 0; b < map->second.bursts.size(); ++b)
+        if (map->second.bursts[b].onu == onu) return map->second.burst_end(b);
+      return -1;
+    };
+    for (int onu = 0; onu < setup.onus && k < 0; ++onu)
+      if (late_end(frame, onu) >= kLastBurstEnd && late_end(frame + 1, onu) >= kLastBurstEnd) k = onu;
+    if (k < 0) {
+      h.fail("no ONU has its bursts of frames " + std::to_string(frame) + " and " + std::to_string(frame + 1) +
+             " end after " + std::to_string(kLastBurstEnd) + ", so the drift updates cannot be told from the passes");
+      k = 0;
+    }
     const uint32_t index = k;
     const std::string what = "ONU entry " + std::to_string(k);
     const uint32_t stored_frame = h.model.frame();
@@ -243,13 +266,15 @@ static void test_table_stored(Harness& h) {
     expect_flags(h, kRecOnu, kStAv | kStV | kStUe | kStMv, kCodeHostRead, "host read of " + what);
     clear_table_records(h);
 
-    // Two passes read the bad entry, and the bursts of the map built before it still come. The
-    // records are read once the model has supervised those bursts.
-    h.wait_frames(1);
-    h.wait_line_position(32000);
-    h.check_records();
-    expect_flags(h, kRecOnu, kStAv | kStV | kStUe | kStMv | kStOf, -1, "passes over " + what);
-    clear_table_records(h);
+    // The drift update of the burst of this frame and of the next, which the map built before the
+    // error grants, are dropped, each ahead of the next pass's read
+    for (int frame = 0; frame < 2; ++frame) {
+      h.wait_frames(1);
+      h.check_records();
+      expect_flags(h, kRecOnu, kStAv | kStV | kStUe | kStMv | kStOf, kCodeRmwDropped,
+                   "drift update and pass read of " + what);
+      clear_table_records(h);
+    }
 
     h.note("scrubber on for two frames over " + what);
     scrub_for(h, 2, 2);
@@ -287,7 +312,7 @@ static void test_table_stored(Harness& h) {
 
   // A stored double-bit error in the SLA shadow: host read and word-1 write refused, then two
   // commits, whose copy-backs force the pattern into the other bank, and the allocation is
-  // suppressed until the host rewrites the entry
+  // suppressed until the host rewrites the entry. The first commit's tick leaves the port out.
   {
     int a = 0;
     for (a = 0; a < setup.allocs; ++a)
@@ -306,12 +331,21 @@ static void test_table_stored(Harness& h) {
     expect_flags(h, kRecSla, kStAv | kStV | kStUe | kStMv | kStOf, kCodeHostRead, "host access to shadow " + what);
     clear_table_records(h);
 
-    // First commit: the bad entry goes active and its copy-back is forced
+    // First commit, at a tick that leaves the port out so that no pass reads the entry: the bad
+    // entry goes active and the copy-back's COPY_FORCED is the only error
+    h.write(port_block(0) + kPregCtrl, 0);
     h.write(kRegCommit, 1);
     const uint32_t first_commit = h.model.frame() + 1;
     h.wait_frames(1);
-    h.wait_line_position(32000);
     h.check_records();
+    expect_flags(h, kRecSla, kStAv | kStV | kStUe | kStMv, kCodeCopyForced, "copy-back of " + what);
+    clear_table_records(h);
+
+    // The port back at the next tick, whose pass suppresses the allocation
+    h.write(port_block(0) + kPregCtrl, 1);
+    h.wait_frames(1);
+    h.check_records();
+    expect_flags(h, kRecSla, kStAv | kStV | kStUe | kStMv, kCodeDoubleBit, "pass read of active " + what);
     clear_table_records(h);
     read_bad(h, sla_entry_addr(0, a, true), "host read of active " + what);
     read_bad(h, sla_entry_addr(0, a, false), "host read of the forced shadow " + what);
