@@ -646,8 +646,9 @@ Tests
        scrubber's correction of it (one CE, later reads clean), a word-1
        write of a single-bit entry (one CE); an unused ONU entry written
        twice after each single-bit injection while the scrubber walks at
-       interval 5, until at least four scrubber reads fell between the two
-       writes, with every read after them returning the second write; a
+       interval 5, until the CE counter shows four scrubber reads between the
+       two writes (at most 4,000 trials, and none fails the run), with every
+       read after them returning the second write; a
        double-bit error in an ONU entry of an ONU with late bursts: host read
        (SLVERR, zero data, ``HOST_READ``), the drift updates of the two
        frames already mapped dropped (``RMW_DROPPED``) ahead of each pass's
@@ -658,8 +659,8 @@ Tests
        leaves the port out, whose copy-back forces the entry
        (``COPY_FORCED`` alone, with the active entry's index), then the
        port's passes (``DOUBLE_BIT``) and a second commit, the allocation
-       never granted until a rewrite and commit. Records, maps, payload, ``PENDING`` and the tables as the
-       model gives
+       never granted until a rewrite and commit. Records, maps, payload,
+       ``PENDING`` and the tables as the model gives
      - stored table errors
    * - ``rogue_stays_on``
      - a laser switched on at word 20,000 and left on for four frames under
@@ -875,6 +876,16 @@ The weaknesses below are known and not yet covered.
   gives no time for a drift update's write, and the model takes it as made
   within 1,000 words of its burst's end, so that a host write to the ONU
   entry later than that replaces it.
+* No payload error was lost in ``payload_storm``: a port's allocations end at
+  least 18 words apart, and the record kept up with one ``POISONED`` and one
+  ``ALLOC_DROPPED`` error each time beside a run of corrected codewords. The
+  upper half of ``LOST_EVENTS``, its saturation and the count of two losses
+  in one cycle are therefore reached only in the ``up_payload`` and ``regs``
+  unit tests.
+* The class check leaves open a frame whose port was disabled at its tick
+  while the port's boundary lies within the tick's slack (64 words), because
+  the lane may find the port still enabled at the boundary and check the
+  frame of the map already sent.
 * Line resets are placed after ``FRAME`` shows the tick of the frame being
   cut, because a frame start sampled in the last 4 line cycles before the
   reset may or may not reach the core (and every lane with it). A boundary
