@@ -641,8 +641,9 @@ Tests
        UET 0. The count holds afterwards
      - lost payload errors, ``LOST_EVENTS`` bits 63:32
    * - ``table_stored``
-     - stored errors (fault injection kinds 3 and 4) under traffic at 90%
-       load: two host reads of a single-bit SLA shadow entry (two CEs), the
+     - stored errors (fault injection kinds 3 and 4) under traffic on every
+       port, 32 allocations of 1,050 fixed words in eight ONUs, so that every
+       map is the same and the last burst ends after word 33,000: two host reads of a single-bit SLA shadow entry (two CEs), the
        scrubber's correction of it (one CE, later reads clean), a word-1
        write of a single-bit entry (one CE); an unused ONU entry written
        twice after each single-bit injection while the scrubber walks at

@@ -130,7 +130,13 @@ static void test_table_stored(Harness& h) {
   setup.onus = 8;
   setup.allocs = 32;
   setup.poll = 2;
-  setup.max = 1500;
+  // Fixed grants alone, so that every map is the same and the last burst ends past the passes
+  setup.fixed = 1050;
+  setup.assured = 0;
+  setup.nonassured = 0;
+  setup.max = 0;
+  setup.weight = 0;
+  setup.be = false;
   setup.load = 0.9;
   for (int p = 0; p < h.params.ports; ++p) setup_port(h, p, setup);
   Grants grants;
