@@ -635,11 +635,11 @@ Tests
        held from an empty buffer so that the later allocations are dropped,
        and 200 corrected one-word codewords in the first burst. After each
        storm frame the rise of the lane half of ``LOST_EVENTS`` balances the
-       lane CEs against the CE counter, the rise of the payload half is at
-       most the payload errors that the model expects, and while neither
-       half rose the record is the model's; otherwise it must hold a UE with
-       UET 0. The count holds afterwards
-     - lost payload errors, ``LOST_EVENTS`` bits 63:32
+       lane CEs against the CE counter, the payload half must stay 0, since
+       the payload path loses no error, and while the lane half did not rise
+       the record is the model's; otherwise it must hold a UE with UET 0. The
+       count holds afterwards
+     - no payload error lost, ``LOST_EVENTS`` bits 63:32 zero
    * - ``table_stored``
      - stored errors (fault injection kinds 3 and 4) under traffic on every
        port, 32 allocations of 1,050 fixed words in eight ONUs, so that every
@@ -891,10 +891,10 @@ The weaknesses below are known and not yet covered.
   entry later than that replaces it.
 * No payload error was lost in ``payload_storm``: a port's allocations end at
   least 18 words apart, and the record kept up with one ``POISONED`` and one
-  ``ALLOC_DROPPED`` error each time beside a run of corrected codewords. The
-  upper half of ``LOST_EVENTS``, its saturation and the count of two losses
-  in one cycle are therefore reached only in the ``up_payload`` and ``regs``
-  unit tests.
+  ``ALLOC_DROPPED`` error each time beside a run of corrected codewords. This
+  is what the specification states, and the payload path's ``EV_LOST`` is
+  therefore reached in no test. Every run asserts that the payload path loses
+  no error (``a_no_payload_loss``).
 * The class check leaves open a frame whose port was disabled at its tick
   while the port's boundary lies within the tick's slack (64 words), because
   the lane may find the port still enabled at the boundary and check the

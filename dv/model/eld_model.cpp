@@ -657,10 +657,10 @@ std::string Model::check_payload_balance(int p, int64_t from_line, int64_t to_li
   for (const ErrorEvent& event : event_log)
     if (event.record == p && event.unit == kUnitPayload && event.time > from_line && event.time <= to_line) payload++;
   if (expected_out) *expected_out = payload;
-  if (payload_lost_delta > payload)
+  if (payload_lost_delta != 0)
     return "port " + std::to_string(p) + " line " + std::to_string(from_line) + " to " + std::to_string(to_line) +
-           ": the payload half of LOST_EVENTS rose by " + std::to_string(payload_lost_delta) + " with only " +
-           std::to_string(payload) + " payload errors expected";
+           ": bits 63:32 of LOST_EVENTS rose by " + std::to_string(payload_lost_delta) + " over " +
+           std::to_string(payload) + " payload errors, where the payload path loses none";
   return "";
 }
 

@@ -261,8 +261,8 @@ class Model {
   // than 256
   std::string check_loss_balance(int port_index, int64_t from_line, int64_t to_line, uint64_t ce_delta,
                                  uint64_t lost_delta, uint64_t* expected = nullptr) const;
-  // Balance of the payload path over (from_line, to_line]: the rise of the upper half of
-  // LOST_EVENTS is at most the payload errors that the model logged there
+  // Balance of the payload path over (from_line, to_line]: the payload path loses none of
+  // the payload errors that the model logged there, so the upper half of LOST_EVENTS stays 0
   std::string check_payload_balance(int port_index, int64_t from_line, int64_t to_line, uint64_t payload_lost_delta,
                                     uint64_t* expected = nullptr) const;
   void advance_core(int64_t now_core);
