@@ -148,6 +148,8 @@ void Model::core_reset() {
     for (auto& count : buffer_outcomes[p]) count = 0;
     rogue_streak_[p] = 0;
     map_withheld_forced[p] = false;
+    unread_[p][0] = unread_[p][1] = 0;
+    tick_gap_[p] = false;
     tick_window_[p] = WindowPart();
     carry_[p] = WindowPart();
     open_window_[p] = OpenWindow();
@@ -174,6 +176,8 @@ void Model::core_reset() {
   for (auto& reads : table_reads_) reads = 0;
   for (auto& injection : table_injection) injection = TableInjection();
   init_done_ = false;
+  line_down_ = false;
+  reset_started_.clear();
   frame_valid_ = false;
   frame_ = 0xFFFFFFFF;
   pass_pending_ = false;
@@ -181,6 +185,8 @@ void Model::core_reset() {
 }
 
 void Model::line_reset(int64_t now_line) {
+  line_down_ = true;
+
   // Frames already begun are discarded by the lanes
   for (int p = 0; p < kMaxPorts; ++p) {
     if (frame_valid_) timeline[p].erase(frame_);
@@ -190,6 +196,10 @@ void Model::line_reset(int64_t now_line) {
       ranging_outcome(p, open, kCodeRngLost, 0, now_line);
     open = OpenWindow();
   }
+}
+
+bool Model::reset_started(uint32_t frame) const {
+  return std::find(reset_started_.begin(), reset_started_.end(), frame) != reset_started_.end();
 }
 
 int Model::quiet_interval() const {
@@ -296,6 +306,19 @@ void Model::frame_start(int64_t now_line, int64_t now_core) {
   frame_valid_ = true;
   last_tick_frame = frame_;
 
+  // Remember the frame that the line reset starts, for as long as its reports can arrive
+  if (line_down_) {
+    line_down_ = false;
+    reset_started_.erase(std::remove_if(reset_started_.begin(), reset_started_.end(),
+                                        [&](uint32_t f) { return frame_ - f > 16; }),
+                         reset_started_.end());
+    reset_started_.push_back(frame_);
+  }
+
+  // Count every frame start against both slot parities of every port
+  for (int p = 0; p < kMaxPorts; ++p)
+    for (int parity = 0; parity < 2; ++parity) unread_[p][parity] = std::min(unread_[p][parity] + 1, kUnreadLimit);
+
   // A tick that finds the latest pass running is an overrun. A pass ends within PASS_CYCLES, and
   // the specification gives no least duration, so a tick within that time of the previous one
   // may or may not be an overrun: the test must say which before the frame's hook.
@@ -371,6 +394,10 @@ void Model::start_tick(int64_t now_line) {
     }
     carry_[p] = WindowPart();
     if (enabled) {
+      // Take the count of the parity that the pass reads, then restart it
+      const int parity = (frame_ - 1) & 1;
+      tick_gap_[p] = unread_[p][parity] >= kUnreadLimit;
+      unread_[p][parity] = 0;
       tick_enabled_ports_ |= 1u << p;
       mapped_[p] = true;
       last_mapped_[p] = map_frame;
@@ -856,6 +883,7 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
   const int64_t time = tick_line_time_;
   const int rotation = r.rotation % count;
   const bool bank = r.active_bank;
+  const bool gap = tick_gap_[p];
 
   std::vector<PassItem> items(count);
   std::vector<PassRun> runs;
@@ -910,7 +938,7 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
 
     const SlaEntry& s = item.s;
     const StateEntry& t = item.t;
-    bool fresh = slot.valid && slot.stamp == stamp_prev;
+    bool fresh = slot.valid && slot.stamp == stamp_prev && !gap;
     item.occ = fresh ? slot.occupancy : t.occ;
     item.gsince = fresh ? t.last : t.gsince;
     item.age = fresh ? 0 : std::min<int64_t>(t.age + 1, 15);
@@ -1040,11 +1068,12 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
 
   // State and report slot updates. A report of frame F + 1 shares the slot's parity and is kept,
   // so the outcome does not depend on whether ingest wrote it before or after the clear. The pass
-  // decides from its read, so an injected uncorrectable read empties the slot all the same.
+  // decides from its read, so an injected uncorrectable read empties the slot all the same, and a
+  // pass after a gap keeps no slot.
   for (auto& item : items) {
     int a = item.alloc;
     ReportSlot& cleared = slots[p][a][parity];
-    if (item.slot_bad || !(cleared.valid && cleared.stamp == stamp_next)) cleared = ReportSlot();
+    if (gap || item.slot_bad || !(cleared.valid && cleared.stamp == stamp_next)) cleared = ReportSlot();
     if (!item.active) {
       if (item.state_bad) state[p][a] = StateEntry();
       continue;

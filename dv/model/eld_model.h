@@ -239,6 +239,14 @@ class Model {
   uint32_t frame() const { return frame_; }
   bool frame_valid() const { return frame_valid_; }
 
+  // Whether a line reset started the frame, whose good reports ingest then discards
+  bool reset_started(uint32_t frame) const;
+
+  // Frame starts since the tick of the port's last pass that read each slot parity
+  uint32_t unread_frames(int p, int parity) const { return unread_[p][parity]; }
+  // Whether the port's pass of the latest tick found its parity unread for too long
+  bool pass_gap(int p) const { return tick_gap_[p]; }
+
   // Host port
   int write(uint32_t addr, uint64_t data, uint8_t strb, int64_t now_core);
   ReadResult read(uint32_t addr, int64_t now_core);
@@ -364,6 +372,10 @@ class Model {
   int64_t table_reads_[4] = {};
 
   bool init_done_ = false;
+  bool line_down_ = false;
+  std::vector<uint32_t> reset_started_;
+  uint32_t unread_[kMaxPorts][2] = {};
+  bool tick_gap_[kMaxPorts] = {};
   bool frame_valid_ = false;
   uint32_t frame_ = 0xFFFFFFFF;
   int64_t tick_line_time_ = 0;

@@ -26,6 +26,8 @@ constexpr int kPayloadBufferBeats = 128;
 constexpr int kOutputStageBeats = 2;
 constexpr int kPayloadLatencyWords = 64;
 constexpr int kLineResetLostWords = 4;
+// Frame starts without a pass of a slot parity after which no report of it is fresh
+constexpr uint32_t kUnreadLimit = 254;
 constexpr int kDiscoveryDepth = 16;
 constexpr int kWindowMax = 65535;
 

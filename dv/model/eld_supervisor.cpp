@@ -368,6 +368,8 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& recei
         report_event.code = code;
         record_error(report_event);
         r.reports_discarded++;
+      } else if (reset_started(frame)) {
+        r.reports_discarded++;
       } else {
         uint32_t occupancy = (bits(word0, 15, 0) << 8) | bits(word1, 31, 24);
         if (occupancy > r.occ_max) {

@@ -477,6 +477,101 @@ static void test_slot_clear_injected() {
   }
 }
 
+// A port disabled for a run of ticks, with a report in each parity stamped for the first pass
+// after it, and a report of frame F + 1 beside it. The pass after the run finds its parity unread
+// when the last pass that read that parity lies 254 or more frames back.
+static void test_slot_gap() {
+  std::printf("report slots: no report is fresh after 254 frames without a pass of its parity\n");
+  BuildParams params{1, 32, 64};
+  const uint32_t last_pass = 9;
+  for (uint32_t skipped = 249; skipped <= 258; ++skipped) {
+    Model m(params);
+    m.set_init_done(true);
+    write_onu(m, 0, 0, 8, 1, 100);
+    SlaEntry s;
+    s.fixed = 20;
+    s.assured = 400;
+    s.onu = 0;
+    s.enable = true;
+    for (int a = 0; a < 4; ++a) write_sla(m, 0, a, s);
+    m.write(kPortBase + kPregCtrl, 1, 0xFF, 0);
+    m.write(kRegCommit, 1, 0xFF, 0);
+    m.write(kRegCtrl, 1, 0xFF, 0);
+
+    // Passes 0 to 9, then ticks without a pass for the port
+    std::vector<uint32_t> passes;
+    const uint32_t first = last_pass + 1 + skipped;
+    for (uint32_t f = 0; f < first; ++f) {
+      if (f == last_pass + 1) m.write(kPortBase + kPregCtrl, 0, 0xFF, 0);
+      m.frame_start(f * kFrameWords, f * kCoreCyclesPerFrame);
+      m.run_passes(f * kFrameWords);
+      if (f <= last_pass) passes.push_back(f);
+    }
+    EXPECT_EQ(m.unread_frames(0, 0), std::min<uint32_t>(first - 1 - last_pass + (last_pass & 1 ? 0 : 1), 254),
+              "unread count of parity 0");
+    m.write(kPortBase + kPregCtrl, 1, 0xFF, 0);
+
+    // Reports for passes first and first + 1, and one of frame first + 1 for pass first to keep
+    m.slots[0][0][(first - 1) & 1] = ReportSlot{3000, (first - 1) & 0xFF, true};
+    m.slots[0][1][first & 1] = ReportSlot{3100, first & 0xFF, true};
+    m.slots[0][2][(first - 1) & 1] = ReportSlot{3200, (first + 1) & 0xFF, true};
+
+    // The same rule in frame numbers: the last pass that read the parity lies 254 frames back
+    auto gap = [&](uint32_t f) {
+      for (auto it = passes.rbegin(); it != passes.rend(); ++it)
+        if ((*it & 1) == (f & 1)) return f - *it >= 254;
+      return f >= 253;
+    };
+    const std::string what = std::to_string(skipped) + " ticks without a pass: ";
+    m.frame_start(first * kFrameWords, first * kCoreCyclesPerFrame);
+    m.run_passes(first * kFrameWords);
+    EXPECT_EQ(m.pass_gap(0), gap(first), (what + "gap of the first pass").c_str());
+    EXPECT_EQ(m.state[0][0].age == 0, !gap(first), (what + "report of frame F - 1 fresh in the first pass").c_str());
+    EXPECT_EQ(m.slots[0][0][(first - 1) & 1].valid, 0, (what + "that report emptied").c_str());
+    EXPECT_EQ(m.slots[0][2][(first - 1) & 1].valid, !gap(first), (what + "frame F + 1 report kept without a gap").c_str());
+    passes.push_back(first);
+    m.frame_start((first + 1) * kFrameWords, (first + 1) * kCoreCyclesPerFrame);
+    m.run_passes((first + 1) * kFrameWords);
+    EXPECT_EQ(m.pass_gap(0), gap(first + 1), (what + "gap of the second pass").c_str());
+    EXPECT_EQ(m.state[0][1].age == 0, !gap(first + 1), (what + "report of frame F - 1 fresh in the second pass").c_str());
+    EXPECT_EQ(m.state[0][1].occ, gap(first + 1) ? 0 : 3100, (what + "occupancy of the second pass").c_str());
+    EXPECT_EQ(m.slots[0][1][first & 1].valid, 0, (what + "that report emptied").c_str());
+    EXPECT_EQ(m.unread_frames(0, 0) + m.unread_frames(0, 1), 1, (what + "counts restarted by the passes").c_str());
+  }
+}
+
+// Ingest discards the good reports of the frame that a line reset starts, and checks the bad ones
+static void test_reset_started_reports() {
+  std::printf("line reset: the frame that a reset starts writes no report\n");
+  BuildParams params{1, 32, 64};
+  Model m(params);
+  m.port[0].occ_max = 902;
+  for (uint32_t f = 0; f < 4; ++f) m.frame_start(f * kFrameWords, f * kCoreCyclesPerFrame);
+  m.line_reset(4 * kFrameWords - 100);
+  m.line_reset(4 * kFrameWords - 50);
+  m.frame_start(4 * kFrameWords, 4 * kCoreCyclesPerFrame);
+  m.frame_start(5 * kFrameWords, 5 * kCoreCyclesPerFrame);
+  EXPECT_EQ(m.reset_started(3), 0, "the frame that the reset ends");
+  EXPECT_EQ(m.reset_started(4), 1, "the frame that two resets start");
+  EXPECT_EQ(m.reset_started(5), 0, "the frame after it");
+  for (uint32_t frame : {4u, 5u}) {
+    MapFrame map = report_frame(frame, {0, 1, 2, 3}, 16);
+    std::vector<PhySample> samples = burst_samples(map, 0, 900);
+    samples[map.allocs[1].start + 1].data ^= 1;
+    m.timeline[0][frame] = map;
+    const uint64_t written = m.port[0].reports_written, discarded = m.port[0].reports_discarded;
+    const int crc = count_code(m, kCodeRptCrc), clamp = count_code(m, kCodeRptClamp);
+    m.supervise(0, frame, samples, frame * kFrameWords);
+    const bool started = frame == 4;
+    const std::string what = started ? "frame started by the reset: " : "next frame: ";
+    EXPECT_EQ(m.port[0].reports_written - written, started ? 0 : 3, (what + "reports written").c_str());
+    EXPECT_EQ(m.port[0].reports_discarded - discarded, started ? 4 : 1, (what + "reports discarded").c_str());
+    EXPECT_EQ(count_code(m, kCodeRptCrc) - crc, 1, (what + "bad CRC recorded").c_str());
+    EXPECT_EQ(count_code(m, kCodeRptClamp) - clamp, started ? 0 : 1, (what + "clamp of occupancy 903").c_str());
+    EXPECT_EQ(m.slots[0][0][frame & 1].valid, !started, (what + "slot written").c_str());
+  }
+}
+
 // A line reset that cuts a burst: reports only for the allocations whose first report word came
 // before the cut, nothing for the bursts after it. The same words lost with the line up give
 // every allocation its report and judge the later burst.
@@ -834,6 +929,8 @@ int main() {
   test_supervisor();
   test_slot_clear();
   test_slot_clear_injected();
+  test_slot_gap();
+  test_reset_started_reports();
   test_line_reset_cut();
   test_windows();
   test_window_rogue();
