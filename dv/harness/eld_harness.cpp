@@ -450,6 +450,12 @@ void Harness::line_rise() {
     }
   }
 
+  // A port disabled at its boundary has the frame discarded unchecked
+  if (line_known && !core_in_reset && model.frame_valid())
+    for (int p = 0; p < params.ports; ++p)
+      if (line_position == offset[p] && model.port_boundary(p, model.frame(), line_cycle))
+        invariants.frame_unchecked(p, model.frame());
+
   if (line_known && line_position == kHookPosition && !core_in_reset && model.frame_valid())
     frame_hook();
   invariants.line_word();

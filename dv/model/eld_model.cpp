@@ -198,6 +198,22 @@ void Model::line_reset(int64_t now_line) {
   }
 }
 
+bool Model::port_boundary(int p, uint32_t frame, int64_t now_line) {
+  if (port[p].enable) return false;
+  auto found = timeline[p].find(frame);
+  if (found == timeline[p].end()) return false;
+  const MapFrame& line = found->second;
+  if (line.window_kind == kWinRanging && !line.window_continued) {
+    OpenWindow lost;
+    lost.kind = line.window_kind;
+    lost.onu = line.window_onu % params.onus;
+    lost.frame = frame;
+    ranging_outcome(p, lost, kCodeRngLost, 0, now_line);
+  }
+  timeline[p].erase(found);
+  return true;
+}
+
 bool Model::reset_started(uint32_t frame) const {
   return std::find(reset_started_.begin(), reset_started_.end(), frame) != reset_started_.end();
 }
@@ -355,6 +371,8 @@ void Model::start_tick(int64_t now_line) {
   if (pass_pending_) run_passes(now_line);
   tick_line_time_ = now_line;
   pass_started_ = false;
+  tick_enabled_ports_ = 0;
+  for (int p = 0; p < kMaxPorts; ++p) tick_gap_[p] = false;
 
   // A remainder is carried only by the next pass, so a tick without one drops it
   if (!(dba_enable() && init_done_)) {
@@ -375,6 +393,7 @@ void Model::start_tick(int64_t now_line) {
   // Take the enables and window requests. A port is skipped when its map frame is not past the
   // last one mapped, and a port that carries a remainder keeps its request.
   tick_enabled_ports_ = 0;
+  for (int p = 0; p < kMaxPorts; ++p) tick_gap_[p] = false;
   const uint32_t map_frame = frame_ + 1 + static_cast<uint32_t>(lead());
   for (int p = 0; p < params.ports; ++p) {
     tick_window_[p] = WindowPart();

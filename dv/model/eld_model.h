@@ -86,6 +86,16 @@ struct Beat {
   uint8_t user = 0;
 };
 
+// Packet of the allocation whose payload a line reset cut, when the words that the reset may
+// empty from the input FIFOs decide nothing but how many of its words are forwarded
+struct CutPacket {
+  int port = 0;
+  uint32_t frame = 0;
+  int tid = 0;
+  int least = 0;
+  int words = 0;
+};
+
 // Outcome of one allocation at its port's payload buffer
 enum BufferOutcome { kBufferComplete = 0, kBufferClosed, kBufferDropped };
 
@@ -268,6 +278,9 @@ class Model {
   // there is closed as truncated and the bursts after it are discarded.
   void supervise(int port, uint32_t frame, const std::vector<PhySample>& samples,
                  int64_t boundary_time, int cut = kFrameWords);
+  // A port's boundary of a frame. The lane checks the frame only when the port is enabled there;
+  // returns whether it discarded a frame of the timeline unchecked.
+  bool port_boundary(int port, uint32_t frame, int64_t now_line);
   void run_passes(int64_t now_line);
 
   // Whether a tick that came within PASS_CYCLES of the previous one was an overrun
@@ -316,6 +329,11 @@ class Model {
 
   // Outcomes that the stimulus left open, which a test must avoid
   std::vector<std::string> undecided;
+  // Set by a test that takes the design's packet of a cut allocation itself: a burst that the
+  // last words before a line reset decide only that packet's length for then lists the packet
+  // in cut_packets instead of leaving the burst undecided
+  bool settle_cut_packets = false;
+  std::vector<CutPacket> cut_packets;
   uint32_t last_tick_frame = 0xFFFFFFFF;
 
   std::vector<SlaEntry> sla[2][kMaxPorts];
@@ -346,6 +364,8 @@ class Model {
   void pass_port(int p, uint32_t frame, const WindowPart& window, bool withheld,
                  bool& first_read_done);
   void scan_window(int p, OpenWindow& window, const std::vector<PhySample>* next, int upto);
+  bool lost_words_cut_packet(int p, uint32_t frame, const MapFrame& line, size_t b, int offset, bool found_delim,
+                             const std::vector<PhySample>& samples, int cut, CutPacket& packet) const;
   void take_response(int p, OpenWindow& window, int xr, const std::vector<PhySample>* next);
   void ranging_outcome(int p, OpenWindow& window, int code, int xr, int64_t time);
   void close_window(int p, OpenWindow& window, const std::vector<PhySample>* next, int64_t time);

@@ -133,6 +133,38 @@ void Model::close_window(int p, OpenWindow& window, const std::vector<PhySample>
   window = OpenWindow();
 }
 
+// Whether the last words before a line reset at cut decide nothing of burst b but the length of
+// the packet of the allocation whose payload they lie in, and that packet if so. The burst must
+// be open at the cut with its delimiter found before those words, which must hold only payload
+// words of one allocation with at least one of its words before them, and no delimiter or
+// codeword mark.
+bool Model::lost_words_cut_packet(int p, uint32_t frame, const MapFrame& line, size_t b, int offset, bool found_delim,
+                                  const std::vector<PhySample>& samples, int cut, CutPacket& packet) const {
+  const MapBurst& burst = line.bursts[b];
+  const int lost_from = cut - kLineResetLostWords;
+  const int x = burst.delimiter_pos();
+  const int end = line.burst_end(b);
+  if (!found_delim || x + offset >= lost_from || end - 1 + offset < cut) return false;
+  for (int q = lost_from; q < cut; ++q) {
+    const PhySample& s = sample_at(samples, q);
+    if (!s.valid || s.delim || s.fec_valid) return false;
+  }
+  for (int i = 0; i < burst.num_allocs; ++i) {
+    const MapAlloc& alloc = line.allocs[burst.first_alloc + i];
+    const int from = alloc.start + 2 + offset;
+    const int to = from + alloc.len;
+    if (alloc.start + offset >= cut || to <= lost_from) continue;
+    if (alloc.start + 1 + offset >= lost_from || from >= lost_from || to <= cut) return false;
+    packet.port = p;
+    packet.frame = frame;
+    packet.tid = p * kAllocStride + alloc.alloc;
+    packet.least = lost_from - from;
+    packet.words = cut - from;
+    return true;
+  }
+  return false;
+}
+
 void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& received,
                       int64_t boundary_time, int cut) {
   auto found = timeline[p].find(frame);
@@ -259,8 +291,13 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& recei
 
     // Discard a burst whose search had not ended when the line went down
     const int span_to = found_delim ? end - 1 + offset + release : x + margin;
-    if (in_lost_words(x - margin, span_to))
-      lost_words_undecided("the burst with its delimiter at position " + std::to_string(x));
+    if (in_lost_words(x - margin, span_to)) {
+      CutPacket packet;
+      if (settle_cut_packets && lost_words_cut_packet(p, frame, line, b, offset, found_delim, samples, cut, packet))
+        cut_packets.push_back(packet);
+      else
+        lost_words_undecided("the burst with its delimiter at position " + std::to_string(x));
+    }
     if (!found_delim && x + margin >= cut) break;
     if (!found_delim) {
       outcome.cls = kMissing;

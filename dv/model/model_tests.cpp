@@ -637,6 +637,46 @@ static void test_line_reset_cut() {
   }
 }
 
+// A line reset inside an allocation's payload: with the test settling cut packets, the model
+// lists the packet with the words that the reset may empty, and leaves every other case undecided
+static void test_cut_packet() {
+  std::printf("line reset: a cut inside a payload lists the cut packet\n");
+  BuildParams params{1, 32, 64};
+  MapFrame map = report_frame(9, {1, 2, 3, 4}, 200);
+  std::vector<PhySample> samples = burst_samples(map, 0, 900);
+  const int payload = map.allocs[1].start + 2;
+  struct Case {
+    const char* name;
+    bool settle;
+    int cut;
+    bool listed;
+  };
+  const Case cases[] = {
+      {"ten words into the payload", true, payload + 10, true},
+      {"ten words into the payload, not settled by the test", false, payload + 10, false},
+      {"at the second report word", true, map.allocs[1].start + 3, false},
+      {"three words into the payload", true, payload + 3, false},
+      {"past the payload's last word", true, payload + 21, false},
+  };
+  for (const Case& c : cases) {
+    Model m(params);
+    m.timeline[0][9] = map;
+    m.settle_cut_packets = c.settle;
+    m.line_reset_supervision = true;
+    m.supervise(0, 9, samples, 0, c.cut);
+    m.line_reset_supervision = false;
+    const std::string name = c.name;
+    EXPECT_EQ(m.cut_packets.size(), c.listed ? 1 : 0, (name + ": cut packets listed").c_str());
+    EXPECT_EQ(m.undecided.empty(), c.listed, (name + ": undecided").c_str());
+    if (!c.listed || m.cut_packets.empty()) continue;
+    const CutPacket& packet = m.cut_packets[0];
+    EXPECT_EQ(packet.tid, 2, (name + ": cut allocation").c_str());
+    EXPECT_EQ(packet.least, 6, (name + ": words before those the reset may empty").c_str());
+    EXPECT_EQ(packet.words, 10, (name + ": words before the reset").c_str());
+    EXPECT_EQ(m.port[0].reports_written, 2, (name + ": reports before the cut").c_str());
+  }
+}
+
 // Place a window response with its delimiter at window position xr, over two frames
 static void put_response(std::vector<PhySample>& own, std::vector<PhySample>& next, int xr,
                          const std::vector<uint32_t>& words) {
@@ -932,6 +972,7 @@ int main() {
   test_slot_gap();
   test_reset_started_reports();
   test_line_reset_cut();
+  test_cut_packet();
   test_windows();
   test_window_rogue();
   std::printf("model unit tests: %d checks, %d failed\n", checks, failures);
