@@ -392,13 +392,12 @@ struct CutAllocation {
   int received = 0;
   std::vector<uint32_t> words;
   size_t beats_from = 0;
-  int delimiter = 0;
 };
 
 // Take the design's packet of the cut allocation. The samples of the last line words before the
 // fall may be emptied with the input FIFOs, so the design's packet must be the model's cut short
-// by at most those words, and the model then expects that packet.
-int settle_cut_packet(Harness& h, int p, const CutAllocation& cut) {
+// by at most those words, as the model's cut packet gives, and the model then expects that packet.
+int settle_cut_packet(Harness& h, int p, uint32_t frame, const CutAllocation& cut) {
   auto& seen = h.dut_beats[p];
   auto closing = [&]() -> size_t {
     for (size_t i = cut.beats_from; i < seen.size(); ++i)
@@ -419,6 +418,22 @@ int settle_cut_packet(Harness& h, int p, const CutAllocation& cut) {
   const int design_words = packet_words(design, cut.words, cut.tid, p);
   const int model_words = packet_words(model, cut.words, cut.tid, p);
   const std::string which = "port " + std::to_string(p) + " cut allocation " + std::to_string(cut.tid);
+  auto& listed = h.model.cut_packets;
+  auto entry = std::find_if(listed.begin(), listed.end(), [&](const CutPacket& packet) {
+    return packet.port == p && packet.frame == frame && packet.tid == cut.tid;
+  });
+  if (entry == listed.end()) {
+    h.fail(which + ": the model lists no cut packet for it");
+    return 0;
+  }
+  const CutPacket bounds = *entry;
+  listed.erase(entry);
+  if (bounds.words != cut.received || bounds.words - bounds.least != kFallWords) {
+    h.fail(which + ": the model's cut packet holds " + std::to_string(bounds.least) + " to " +
+           std::to_string(bounds.words) + " words, not up to the " + std::to_string(cut.received) +
+           " sent before the line fell less the last " + std::to_string(kFallWords));
+    return 0;
+  }
   if (model_words != cut.received) {
     h.fail(which + ": the model's packet holds " + std::to_string(model_words) + " words, not the " +
            std::to_string(cut.received) + " sent before the line fell");
@@ -430,10 +445,10 @@ int settle_cut_packet(Harness& h, int p, const CutAllocation& cut) {
     return 0;
   }
   const int lost = model_words - design_words;
-  if (lost < 0 || lost > kFallWords) {
+  if (design_words < bounds.least || design_words > bounds.words) {
     h.fail(which + ": the design forwarded " + std::to_string(design_words) + " words where " +
            std::to_string(model_words) + " came before the line fell, of which the last " +
-           std::to_string(kFallWords) + " may be lost");
+           std::to_string(bounds.words - bounds.least) + " may be lost");
     return 0;
   }
   if (lost > 0) {
@@ -515,7 +530,6 @@ void walk_cut(Harness& h, std::map<std::pair<int, uint32_t>, FrameCounts>& count
     }
     const MapBurst& burst = map->second.bursts[0];
     const int x = burst.delimiter_pos();
-    cut_allocs[p].delimiter = x;
     int d = 0;
     bool found = false;
     for (int q = std::max(0, x - 32); q <= x + 32 && !found; ++q)
@@ -562,26 +576,20 @@ void walk_cut(Harness& h, std::map<std::pair<int, uint32_t>, FrameCounts>& count
   h.late_maps_allowed = every_port(h);
 
   // A cut packet is closed when its lane closes the cut burst, so the burst's class is counted
-  // before the next frame's first reads, which follow at once
+  // before the next frame's first reads, which follow at once. The model lists each cut packet,
+  // whose length the last words before the reset decide, for the test to settle.
+  h.model.settle_cut_packets = true;
   hold_line_reset(h, kMinimumReset);
+  h.model.settle_cut_packets = false;
   totals.cuts++;
-  for (int p = 0; p < h.params.ports; ++p) totals.lost_words += settle_cut_packet(h, p, cut_allocs[p]);
+  for (int p = 0; p < h.params.ports; ++p) totals.lost_words += settle_cut_packet(h, p, cut, cut_allocs[p]);
+  if (!h.model.cut_packets.empty()) h.fail("the model lists a cut packet of no port's cut allocation");
+  h.model.cut_packets.clear();
   h.relaxed_payload = false;
 
-  // The model leaves a burst that reaches into the last words before the reset undecided. The cut
-  // packets are settled above, and no report word or allocation end lies in those words, so clear
-  // the entry of each cut burst and no other.
-  for (int p = 0; p < h.params.ports; ++p) {
-    const std::string entry = port_frame(p, cut) + ": the burst with its delimiter at position " +
-                              std::to_string(cut_allocs[p].delimiter) + " lies in the last";
-    auto& undecided = h.model.undecided;
-    auto found = std::find_if(undecided.begin(), undecided.end(),
-                              [&](const std::string& text) { return text.compare(0, entry.size(), entry) == 0; });
-    if (found != undecided.end()) undecided.erase(found);
-  }
-
-  // Only the allocations before the cut report, and the first frame after it reports whole
-  // unless it was stale; every payload of both is forwarded, the cut one closed early
+  // Only the allocations before the cut report. The first frame after it is the one that the
+  // reset starts, so ingest discards its reports, every one of them unless the frame was stale.
+  // Every payload of both is forwarded, the cut one closed early.
   std::vector<uint64_t> reports_after, payload_after;
   auto first_frame_end = [&] {
     reports_after = read_every_port(h, kPregReports);
@@ -595,18 +603,21 @@ void walk_cut(Harness& h, std::map<std::pair<int, uint32_t>, FrameCounts>& count
     const uint64_t discarded = bits(reports_after[p], 63, 32) - bits(reports_before[p], 63, 32);
     const uint64_t sent = bits(payload_after[p] - payload_before[p], 31, 0);
     const uint64_t closed = bits(payload_after[p], 63, 32) - bits(payload_before[p], 63, 32);
-    const uint64_t want_written = index + 1 + next_allocs;
+    const uint64_t want_written = index + 1;
+    const uint64_t want_discarded = next_allocs;
     const uint64_t want_sent = index + next_allocs;
     h.note(port_frame(p, cut) + " and the next: REPORTS written " + std::to_string(written) + " discarded " +
            std::to_string(discarded) + ", PAYLOAD sent " + std::to_string(sent) + " closed " + std::to_string(closed) +
-           "; expected " + std::to_string(want_written) + ", 0, " + std::to_string(want_sent) + " and 1");
+           "; expected " + std::to_string(want_written) + ", " + std::to_string(want_discarded) + ", " +
+           std::to_string(want_sent) + " and 1");
     totals.reports += static_cast<int>(written);
-    if (written != want_written || discarded != 0)
+    if (written != want_written || discarded != want_discarded)
       h.fail(port_frame(p, cut) + ", walk cut at allocation " + std::to_string(index) + ": REPORTS rose by " +
              std::to_string(written) + " written and " + std::to_string(discarded) +
              " discarded over it and the next frame, where " + std::to_string(index + 1) +
-             " allocations reported before the line fell and the next frame holds " + std::to_string(next_allocs) +
-             " reports" + (next.late ? " (its map came late and reached no ONU)" : ""));
+             " allocations reported before the line fell and the next frame, which the reset starts, holds " +
+             std::to_string(next_allocs) + " reports to discard" +
+             (next.late ? " (its map came late and reached no ONU)" : ""));
     if (sent != want_sent || closed != 1)
       h.fail(port_frame(p, cut) + ", walk cut at allocation " + std::to_string(index) + ": PAYLOAD rose by " +
              std::to_string(sent) + " sent and " + std::to_string(closed) + " closed, where " +
