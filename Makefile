@@ -103,6 +103,7 @@ TOP_TESTS += line_reset_short@min.1
 TOP_TESTS += line_reset_short_lead0@min.1
 TOP_TESTS += line_reset_walk@min.1
 TOP_TESTS += scrub_traffic@min.1
+TOP_TESTS += report_gap@min.1
 TOP_TESTS += one_port@mid.1
 TOP_TESTS += all_ports@mid.1
 TOP_TESTS += latency@mid.1

@@ -1,9 +1,10 @@
-// Report fault tests
+// Report fault and report gap tests
 
 #include <algorithm>
 #include <cstdio>
 #include <iterator>
 #include <map>
+#include <stdexcept>
 #include <string>
 #include <tuple>
 #include <vector>
@@ -221,8 +222,195 @@ static void test_report_faults(Harness& h) {
   h.check_tables(0);
 }
 
+namespace {
+
+// Map lead of the gap rounds, at which the frames after the first pass of a gap have no maps
+constexpr int kGapLead = 2;
+
+// Line word of a frame at which a host write reaches the next tick, well after every boundary
+constexpr int kGapWritePosition = 20000;
+
+// Line word by which every pass of the frame has ended, and the host master still runs
+constexpr int kGapStatePosition = 33000;
+
+// Line cycles of the shortest line reset
+constexpr int64_t kGapReset = 16;
+
+// Allocations of a port whose state entries are read after each pass
+int gap_allocs(const Harness& h) { return std::min(32, h.params.allocs); }
+
+std::string gap_case_name(bool by_port) { return by_port ? "port CTRL.enable" : "CTRL.DBA_ENABLE"; }
+
+// Read a register at once, whatever the line position
+uint64_t read_now(Harness& h, uint32_t addr) {
+  auto op = h.queue_read_first(addr);
+  h.run_until([&] { return op->done; }, 1000, "a register read");
+  return op->result;
+}
+
+// One frame of a few dozen words: a line reset of the shortest length ends the running frame,
+// and the next frame start begins a new one. The next reset waits until FRAME shows the tick,
+// because a frame start still on its way may or may not be seen. A tick within PASS_CYCLES of
+// the previous pass's may find it running, and DBA_STATS says whether it did.
+void short_frame(Harness& h) {
+  const uint32_t before = h.model.frame();
+  h.line_reset_assert();
+  const int64_t from = h.line_cycle;
+  h.run_until([&] { return h.line_cycle >= from + kGapReset; }, 4 * kGapReset + 16, "the end of the line reset");
+  h.line_reset_release();
+  h.run_until([&] { return h.line_known && h.model.frame() == before + 1; }, 4000,
+              "the frame start after the line reset");
+  for (int polls = 0; static_cast<uint32_t>(read_now(h, kRegFrame)) != before + 1; ++polls)
+    if (polls > 20) {
+      h.fail("FRAME does not show tick " + std::to_string(before + 1) + " after a line reset");
+      throw std::runtime_error("gap");
+    }
+  if (h.model.tick_open()) {
+    h.run_core_cycles(200);
+    const uint64_t overruns = bits(read_now(h, kRegDbaStats), 47, 32);
+    h.model.resolve_tick(overruns != (h.model.overruns & 0xFFFF));
+  }
+}
+
+// Compare the state entries of the allocations in use with the model, after the frame's passes
+void compare_state(Harness& h) {
+  h.wait_line_position(kGapStatePosition);
+  for (int p = 0; p < h.params.ports; ++p)
+    for (int a = 0; a < gap_allocs(h); ++a) {
+      h.queue_read(kTblState + 16 * (kAllocStride * p + a));
+      h.queue_read(kTblState + 16 * (kAllocStride * p + a) + 8);
+    }
+  h.drain_axi();
+}
+
+struct GapTotals {
+  int rounds = 0;
+  int short_frames = 0;
+  int gap_passes = 0;
+  int refused = 0;
+  int overruns = 0;
+};
+
+// One gap: passes stop at tick T with the reports of the frames before it left in the slots,
+// frames without passes follow until tick T + ticks takes the enable again, and the passes after
+// it are compared with the model. Returns the stale reports that a pass with the gap set refused
+// to take as fresh or to keep.
+int gap_round(Harness& h, bool by_port, uint32_t ticks, GapTotals& totals) {
+  const int lead = h.model.lead();
+  h.wait_line_position(kGapWritePosition);
+  const uint32_t stop = h.model.frame() + 1;
+  int fresh = 0;
+  for (int p = 0; p < h.params.ports; ++p)
+    for (int a = 0; a < gap_allocs(h); ++a) fresh += h.model.state[p][a].age == 0;
+  const uint64_t overruns_before = h.model.overruns;
+  if (by_port)
+    for (int p = 0; p < h.params.ports; ++p) h.write(port_block(p) + kPregCtrl, 0);
+  else
+    h.write(kRegCtrl, static_cast<uint64_t>(lead) << 1);
+
+  // Let the frames already mapped play out and their reports reach the slots
+  h.run_until([&] { return h.model.frame() == stop + lead + 1 && h.line_position > 4200; },
+              static_cast<int64_t>(lead + 3) * kCoreCyclesPerFrame, "the hook after the last mapped frame");
+  int planted = 0;
+  for (int p = 0; p < h.params.ports; ++p)
+    for (int a = 0; a < gap_allocs(h); ++a)
+      for (int parity = 0; parity < 2; ++parity) planted += h.model.slots[p][a][parity].valid;
+
+  // Short frames up to the one before the enabling tick, which runs whole
+  const uint32_t restart = stop + ticks;
+  while (h.model.frame() + 1 != restart) {
+    short_frame(h);
+    totals.short_frames++;
+  }
+  h.wait_line_position(kGapWritePosition);
+  if (by_port)
+    for (int p = 0; p < h.params.ports; ++p) h.write(port_block(p) + kPregCtrl, 1);
+  else
+    h.write(kRegCtrl, 1 | (static_cast<uint64_t>(lead) << 1));
+
+  // Before each pass after the gap, count the reports that the stamp alone would take as fresh or
+  // keep in a pass with the gap set
+  int refused = 0, gap_passes = 0;
+  h.before_passes = [&] {
+    const uint32_t f = h.model.frame();
+    for (int p = 0; p < h.params.ports; ++p) {
+      if (!h.model.pass_gap(p)) continue;
+      gap_passes++;
+      const int parity = (f - 1) & 1;
+      int stale = 0;
+      for (int a = 0; a < gap_allocs(h); ++a) {
+        const ReportSlot& slot = h.model.slots[p][a][parity];
+        stale += slot.valid && (slot.stamp == ((f - 1) & 0xFF) || slot.stamp == ((f + 1) & 0xFF));
+      }
+      refused += stale;
+      h.note("pass " + std::to_string(f) + " of port " + std::to_string(p) + ": slot parity " + std::to_string(parity) +
+             " unread for 254 frames, " + std::to_string(stale) + " stale reports with a matching stamp");
+    }
+  };
+
+  // Passes restart through the one that the stamp alone would fool last, three frames on
+  for (uint32_t f = restart; f <= restart + 3; ++f) {
+    h.run_until([&] { return h.model.frame() == f; }, 2 * kCoreCyclesPerFrame, "the next frame");
+    compare_state(h);
+  }
+  h.before_passes = nullptr;
+  h.check_records();
+
+  const uint64_t overruns = h.model.overruns - overruns_before;
+  h.note(gap_case_name(by_port) + " cleared for " + std::to_string(ticks) + " ticks from tick " + std::to_string(stop) +
+         ": " + std::to_string(fresh) + " allocations fresh before it, " + std::to_string(planted) +
+         " reports in the slots, " + std::to_string(gap_passes) +
+         " passes with the gap set, " + std::to_string(refused) + " stale reports refused, " +
+         std::to_string(overruns) + " overruns");
+  if (gap_passes == 0) h.fail("no pass after " + std::to_string(ticks) + " ticks without one had the gap set");
+  totals.rounds++;
+  totals.gap_passes += gap_passes;
+  totals.refused += refused;
+  totals.overruns += static_cast<int>(overruns);
+  return refused;
+}
+
+}  // namespace
+
+// Passes stopped for 253 to 256 ticks, by the port enables and by DBA_ENABLE, with reports of
+// the frames before the gap left in both slot parities. A stamp of 8 bits repeats after 256
+// frames, so the passes after the gap must take none of them as fresh. The ticks without a pass
+// are made short by line resets of the shortest length.
+static void test_report_gap(Harness& h) {
+  h.power_on();
+  h.wait_init_done();
+  PortSetup setup;
+  setup.onus = std::min(8, h.params.onus);
+  setup.allocs = gap_allocs(h);
+  setup.poll = 1;
+  setup.load = 0.4;
+  for (int p = 0; p < h.params.ports; ++p) {
+    // Boundaries well after the tick, so that the lane and the pass take the same enable
+    setup.offset = 200 + 16 * p;
+    setup_port(h, p, setup);
+  }
+  h.start_scheduler((1u << h.params.ports) - 1, kGapLead);
+  h.wait_frames(kGapLead + 4);
+  h.check_records();
+
+  GapTotals totals;
+  for (bool by_port : {true, false}) {
+    int refused = 0;
+    for (uint32_t ticks : {253u, 254u, 255u, 256u}) refused += gap_round(h, by_port, ticks, totals);
+    if (refused == 0)
+      h.fail("no stale report met a pass after a gap by " + gap_case_name(by_port) + "; the test did not reach its case");
+  }
+  h.finish_traffic();
+  h.check_tables(0);
+  std::printf("RESULT report_gap rounds %d short frames %d gap passes %d stale reports refused %d overruns %d maps %llu "
+              "packets %llu\n",
+              totals.rounds, totals.short_frames, totals.gap_passes, totals.refused, totals.overruns,
+              static_cast<unsigned long long>(h.maps_compared), static_cast<unsigned long long>(h.packets_compared));
+}
+
 void register_report_tests(std::map<std::string, TestFunction>& tests) {
   tests["report_faults"] = test_report_faults;
+  tests["report_gap"] = test_report_gap;
 }
 
 }  // namespace eld
