@@ -126,7 +126,16 @@ Pass ``F`` empties the report slots of parity ``(F - 1) mod 2`` but keeps one
 that holds a valid report stamped ``(F + 1) mod 256``. The model runs a pass
 whole and takes a frame's reports at the next frame's hook, and the rule gives
 the same slots whether ingest writes such a report before or after the clear.
-The model's unit tests run both orders and the cut rules above.
+Ingest discards every report of the frame that a line reset starts (the first
+frame start after the line went down), so a pass that a reset leaves running
+reads exactly the reports of the frame before it, as the model does. The model
+counts, per port and slot parity, the frame starts since the port's last pass
+of that parity, and a pass that finds the count at 254 takes no report as
+fresh and empties every slot it reads. A frame whose port is disabled at its
+boundary is discarded from the model's timeline unchecked. The model's unit
+tests run both orders of the clear, the count against the rule in frame
+numbers for 249 to 258 ticks without a pass, the discarded reports of a frame
+that a reset starts and the cut rules above.
 
 Host writes that change pass inputs are made only while the scheduler is
 stopped, or for tick-sampled registers (``COMMIT``, ``CTRL``, port ``CTRL``,
@@ -511,10 +520,10 @@ Tests
        fourth-last allocation, at least 8 words from its report words and from
        the next allocation on every port. The cut allocation's packet must be
        its payload up to the fall, closed early, less at most the last 4 words,
-       which the input FIFOs may lose. From the quiet end of the frame before
+       which the input FIFOs may lose, as the model's cut packet gives. From the quiet end of the frame before
        the cut to that of the frame after it, ``REPORTS`` must count as written
-       the cut allocation, those before it and those of the next frame, and
-       none as discarded. ``PAYLOAD`` must count one packet sent for each
+       the cut allocation and those before it, and as discarded every report
+       of the next frame, which the reset starts. ``PAYLOAD`` must count one packet sent for each
        allocation before the cut one and each of the next frame, and one
        closed. A next frame that was stale, or whose map came too late to reach
        the ONU, counts none. The first frame after the release must be judged
@@ -580,6 +589,21 @@ Tests
        count raised by exactly the injected number, clamped entries in the
        report table
      - report ingest, cover points
+   * - ``report_gap``
+     - map lead 2, 8 ONUs and 32 allocations a port, each granted and
+       reporting every frame, port boundaries at 200 words and more. Passes
+       stop for 253, 254, 255 and 256 ticks, first through every port's
+       ``CTRL.enable`` and then through ``CTRL.DBA_ENABLE``, each written at
+       word 20,000 of the frame before the tick that takes it. The frames
+       already mapped play out, so the reports of the frames before the gap
+       stay in the slots, and the frames of the gap are made a few dozen words
+       long by line resets of 16 line cycles, each after ``FRAME`` shows the
+       previous tick. The state entries of the allocations are compared with
+       the model at word 33,000 of the first four frames after the gap, and the
+       maps, records, counters and tables as everywhere. The model's pass with
+       ``gap`` set must have met a report whose stamp alone would make it
+       fresh or kept in at least one round of each case
+     - report slots, review row L4
    * - ``map_withheld``
      - port 0's map stream held off until its FIFO cannot take a frame: maps
        withheld and recorded as the model gives, maps again after release
@@ -847,10 +871,12 @@ The weaknesses below are known and not yet covered.
   those 4 words, or a monitored position with signal among them, as
   undecided, which fails the run. ``line_reset_walk`` cuts inside a burst,
   with every report word and allocation end at least 8 words from the
-  reset. It takes the cut allocation's packet as the design closes it when
-  it is short by 4 words or fewer, and then clears the model's undecided
-  entry for that burst alone, since its class, its reports and its other
-  payload do not depend on those words. A reset with a report word among
+  reset. It tells the model that it settles cut packets itself. The model
+  then lists, instead of an undecided burst, the packet of a burst whose last
+  4 words before the reset hold only payload words of one allocation, with
+  at least one of its words before them and no delimiter or codeword mark,
+  together with the fewest words that the design may forward. The test takes
+  the design's packet when it lies within that bound. A reset with a report word among
   the last 4 words, where the lane may hand the report or discard it, is
   not run at the top level.
 * A drift step of 1.5 guard cannot be found in one step, because the search
@@ -906,22 +932,20 @@ The weaknesses below are known and not yet covered.
 * ``RNG_LOST`` is modelled for a withheld own map, a remainder that no pass
   maps and a line reset during the window. Its time in the model is that of
   the next frame's supervision, not the moment the lane takes the next header.
-  A window whose own frame the lane does not check (port disabled at its
-  boundary, stale header) is not modelled, and only the unmapped remainder is
-  tested.
+  A window whose own frame the lane finds stale is not modelled. One whose
+  port is disabled at its boundary is modelled and not tested, and only the
+  unmapped remainder is tested.
 
 Open questions
 --------------
 
-After a line reset whose next tick is an overrun, frame ``F + 1`` can begin
-at a port before pass ``F`` has read that port's report slots. A report of
-frame ``F + 1`` that ingest writes before the pass reads the slot replaces the
-report of frame ``F - 1`` there, and the pass finds no fresh report. The
-specification allows this and gives no time at which a pass reads a slot, so
-which allocations it affects cannot be predicted. The model reads every report
-of frame ``F - 1``, because it runs pass ``F`` before it takes any report of
-frame ``F + 1``, and a design that reads a slot after such a write fails the
-map comparison although it meets the specification. The model does not flag
-these allocations as undecided. The other readings that were open are settled
-in the specification, and the model follows them, including an injected
-uncorrectable read of a slot, which empties a report of frame ``F + 1``.
+A lane checks a frame when its port is enabled at the frame's boundary, and
+the pass takes the port's enable at the tick. The model takes the register as
+it stands at the boundary. ``report_gap`` writes the enables in the middle of
+a frame with every boundary 200 words or more after the frame start, so both
+readings agree there, and no test writes an enable between a tick and a
+boundary. The readings that were open before, among them the report of frame
+``F + 1`` that could replace one of frame ``F - 1`` before pass ``F`` read
+it, are settled in the specification, and the model follows them, including
+an injected uncorrectable read of a slot, which empties a report of frame
+``F + 1``.
