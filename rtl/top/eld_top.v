@@ -175,7 +175,6 @@ module eld_top #(
   wire [`ELD_LINE_ENTRY_W*P-1:0] line_entry;
   wire frame_tick;
   wire pass_start;
-  wire frame_tick;
   wire [`ELD_FRAME_W-1:0] frame_number;
   wire [MAXP-1:0] commit_apply;
   wire [MAXP*`ELD_FRAME_W-1:0] commit_frame;
