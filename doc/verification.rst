@@ -791,53 +791,24 @@ third ``RESULT`` line counts no pass that granted less than it owed).
 Known issues
 ~~~~~~~~~~~~
 
-``line_reset_short@mid.1`` and ``line_reset_walk@mid.1`` are listed in
-``KNOWN_FAILING``. Before the
-timeline skip, after a line reset of 20 core cycles before a boundary at 16 or
-64 words (and 250 at ``mid``), the port judged none of the next frame's
-bursts and forwarded none of its payload. With the skip, on ``min``, every
-port judges that frame, but at 16 words the map built by the pass after it
-granted port 0's allocations only their fixed words, against the model and
-the guaranteed-grant invariant. On ``mid`` with the skip, at 16, 64 and 250
-words, the maps of the pass whose boundary the reset took do the same on
-ports 1 to 3. ``line_reset_short_lead0`` passes on both sets with the skip.
+No test is listed in ``KNOWN_FAILING``. ``line_reset_short@mid.1`` and
+``line_reset_walk@mid.1`` failed while a report of frame ``F + 1`` could
+replace one of frame ``F - 1`` before pass ``F`` read it. After a reset of 16
+line cycles at 16, 64, 250 and 499 words, the maps of the pass whose boundary
+the reset took granted ports 1 to 3 only their fixed 40 words against the
+model's 76, and the state entries showed those allocations at age 1. The
+specification now has ingest discard every report of the frame that a line
+reset starts, the design does so, and both tests pass on ``mid`` with the
+model unchanged in its passes.
 
-The line reset tests now hold every short reset for exactly 16 line cycles,
-the minimum, instead of 20 core cycles (about 13 line cycles). With that
-length ``line_reset_short`` passes on ``min`` at every offset and still
-fails on ``mid`` at all four offsets, with every port judging the first
-frame after each reset and the maps of frame 10 granting ports 1 to 3 their
-fixed 40 words against the model's 76. ``line_reset_walk`` passes on
-``min``. On ``mid`` its round at lead 1 fails in the same way: the cut
-inside the first allocation of frame 7 finds pass 7 running, and the maps
-of frame 9 grant ports 1 to 3 their fixed 40 words against the model's 80,
-because those ports' pass found no report of frame 6.
-
-The ``min`` case is traced with ``ELD_TRACE_SLOTS``. The reset of 20 core
-cycles at word 15 of frame 7 takes pass 7's boundary, tick 8 is an overrun,
-and frame 7 never begins at the port, so frame 8's reports go to the slots of
-parity 0 while pass 7 still runs. At word 1,000 of frame 8 the design's slot of
-allocation 1 holds its frame 8 report (stamp 8, occupancy 1,355) and that of
-allocation 0 is empty, with ``REPORTS`` at the model's count (no report
-discarded) and the state entries of pass 7 as the model's. Pass 9 finds no
-report for allocation 0 (age 1, occupancy 829) and grants 40 words, where the
-model keeps the report and grants 700. The design applies the clear and the
-ingest write in time order. The specification now has pass ``F`` keep a
-report stamped ``F + 1`` at its clear, whichever comes first, and the model
-does so, so the design must keep allocation 0's report as well. The run of
-the model with that rule still fails here in the same way, on the design as
-it stands.
-
-On ``mid`` at 16 words the reports of frame 6 of ports 1 to 3 are written
-(``REPORTS`` matches the model), but the passes of those ports run after
-port 0's, while frame 8's reports of the same parity arrive (most likely
-replacing frame 6's before the pass read them), and the state
-entries of pass 7 show their allocation 0 at age 1 and occupancy 110 where
-the model has age 0 and 146. Their maps of frame 10 grant 40 words against the
-model's 76, and the maps of frame 12 then differ on every port. The rule on
-the clear does not cover this case, in which a report of frame ``F + 1``
-replaces one of frame ``F - 1`` before pass ``F`` reads it (see Open
-questions). The other offsets have not been traced.
+``report_gap@min.1`` was run on the design before the gap count was added. The
+port's passes stopped at tick 8 and restarted at tick 261 (253 ticks without a
+pass), and pass 262 kept the reports of frame 7 in the slots of parity 1,
+whose stamp 7 matches frame 263. Pass 264 took them as fresh: the state entry
+of allocation 0 read back at age 0 with occupancy 1,818 (frame 7's report),
+where the model, with ``gap`` set in passes 261 and 262 and the slots emptied,
+has age 4 and occupancy 1,373. The state entries after passes 261 to 263
+matched the model. With the count the test passes.
 
 The weaknesses below are known and not yet covered.
 
