@@ -106,6 +106,7 @@ TOP_TESTS += line_reset_walk@min.1
 TOP_TESTS += scrub_traffic@min.1
 TOP_TESTS += table_stored@min.1
 TOP_TESTS += payload_storm@min.1
+TOP_TESTS += report_gap@min.1
 TOP_TESTS += one_port@mid.1
 TOP_TESTS += all_ports@mid.1
 TOP_TESTS += latency@mid.1
@@ -172,15 +173,6 @@ MODEL_TESTS := model_tests model_loop
 # Tests that are known to fail, one a line with its reason in a comment above,
 # as a test id (unit-common_fifo.3-vl) or a pattern (unit-common_fifo.3-%)
 KNOWN_FAILING :=
-# After a line reset of 16 line cycles before a port boundary at every offset (mid), maps grant only
-# fixed words where the model grants more. A report of the next frame most likely replaces one of
-# the previous frame before the pass reads it; the runs predate the rule that such a report wins.
-KNOWN_FAILING += top-line_reset_short@mid.1-vl
-# A line reset of 16 line cycles inside the first allocation of frame 7 at lead 1 (mid) finds pass 7
-# running, and its maps of frame 9 grant ports 1 to 3 only fixed words where the model grants more.
-# Those ports' pass found no report of frame 6, as in line_reset_short@mid, where a report of the
-# next frame most likely replaced it first; the runs predate the rule that such a report wins.
-KNOWN_FAILING += top-line_reset_walk@mid.1-vl
 # The next burst's delimiter comes 1 to 3 words after the search window of a missing burst with a
 # long preamble. The parser does not read the line while the new walk waits behind the missing
 # burst's drain, so the first words of that burst are lost and its reports and payload are shifted.
