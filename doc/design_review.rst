@@ -8,7 +8,8 @@ line reset and of the lost-event count (L1 and L2), and the review of the line
 reset changes that followed (L3 onwards): the cut walk that ends without
 reports, the minimum line reset of 16 line cycles, the report slot that a pass
 keeps for the next frame and the registered record head. C1 is the timing of
-the clock-domain crossings. N1 onwards come from the review of the discard of a
+the clock-domain crossings, and P1 to P4 are findings in the parser, the
+payload path and the table controllers after the first release. N1 onwards come from the review of the discard of a
 line-reset frame's reports, the 254-frame rule, the payload path's lost count,
 stored table errors and the crossing constraints. Each row gives the failing
 case, its severity, the fix or the reason for none, and the test or run that
@@ -460,6 +461,63 @@ covers it.
      - ``make pnr``, whose check fails on a path between the clocks without
        a bound, on a missed bound at either corner and on an unconstrained
        endpoint
+   * - P1
+     - A missing burst with a preamble 63 words long, a guard of 90 words and
+       a search margin of 81 is followed by a burst whose delimiter comes 1 to
+       3 words after the missing burst's search window. The parser is still
+       walking the missing burst's allocations to hand their missing reports
+       when the next walk is handed, so that walk waits behind the drain
+       (the pending walk, which no test reached since the margin clamp). The
+       parser reads no line word while a walk waits, so the first words of
+       the next burst are lost and its reports and payload are taken from
+       the wrong words. A line fall during the wait used to leave the walk to
+       start after the drain, handing reports of the old frame after the next
+       boundary.
+     - high
+     - A line fall now ends a waiting walk in its first cycle with its class
+       and no report. The lost words are not fixed: a margin clamp that is
+       safe without the burst's end would cut the margin to about the
+       receiver release plus 14 words, and holding the words needs a queue in
+       the parser's entry path. The fault needs a preamble longer than the
+       next burst's by about 18 words for each allocation after the first,
+       which the README lists as a known issue.
+     - ``sup_lane`` unit test, phase of pending walks (reached from a walk
+       and from a drain, with and without a line fall); ``sup_lane_pend``
+       unit test, in ``KNOWN_FAILING``
+   * - P2
+     - The payload path's lost-error count took two losses in one cycle as
+       one and reached no register. The record takes an error from the
+       payload path in every cycle outside reset, a loss waits at most one
+       cycle and the ``POISONED`` errors of a port come several cycles apart,
+       so no payload error is lost in operation and the count had no
+       function.
+     - low
+     - The count is removed, the specification states that the payload path
+       loses no error, and a checker asserts it in every run.
+     - ``a_no_payload_loss`` in every unit and top-level run; top test
+       ``payload_storm`` (every allocation poisoned, the buffer full and a
+       run of corrected codewords, ``LOST_EVENTS`` bits 63:32 zero)
+   * - P3
+     - The report table's read without a clear (``dba_rd_clear`` low) was
+       tied off at the top and served only the unit test's stimulus.
+     - low
+     - Removed with its stimulus. Every DBA read of the report table clears
+       its slot.
+     - ``table_report``, ``table_init`` and ``table_scrub`` unit tests
+   * - P4
+     - Fault injection flipped bits only in a pass-1 read, so a stored
+       single-bit or double-bit error, which the scrubber, the copy engine,
+       a read-modify-write and a host read must meet, could not be made from
+       the ports, and those paths were tested in unit tests only.
+     - medium
+     - Injection kinds 3 and 4 store the next write to a host-chosen entry
+       (``MISC1``) with one or two flipped data bits and valid check bits of
+       the written data, and ``PFGCTL`` bit 4 shows the wait.
+     - top test ``table_stored`` (``min`` and ``mid``: scrubber correction
+       and UE, cancelled write-back, ``COPY_FORCED``, ``RMW_DROPPED`` on a
+       drift update and a host word-1 write, ``HOST_READ``, on the SLA and ONU
+       tables); ``table_ctrl``, ``table_sla``, ``table_report``,
+       ``table_scrub`` and ``table_scrub_dba`` unit tests
    * - N1
      - At lead 1, port 7 (offset 4,095) is enabled again at tick ``F - 1``
        after 254 frames without a pass. Pass ``F - 1`` builds its map of
