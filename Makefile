@@ -125,6 +125,7 @@ TOP_TESTS += line_reset_short@mid.1
 TOP_TESTS += line_reset_short_lead0@mid.1
 TOP_TESTS += line_reset_walk@mid.1
 TOP_TESTS += scrub_traffic@mid.1
+TOP_TESTS += report_gap@mid.1
 TOP_TESTS += all_ports@mid.2
 TOP_TESTS += faults@mid.2
 TOP_TESTS += sla_64@mid.2

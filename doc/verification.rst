@@ -798,8 +798,11 @@ line cycles at 16, 64, 250 and 499 words, the maps of the pass whose boundary
 the reset took granted ports 1 to 3 only their fixed 40 words against the
 model's 76, and the state entries showed those allocations at age 1. The
 specification now has ingest discard every report of the frame that a line
-reset starts, the design does so, and both tests pass on ``mid`` with the
-model unchanged in its passes.
+reset starts, the design does so, and both tests pass on ``min`` and
+``mid`` with the model unchanged in its passes. At the ``max`` set, which is
+not in ``TOP_TESTS`` for these tests, both were run by hand once and passed
+(``line_reset_short`` at all four offsets, ``line_reset_walk`` at all three
+leads).
 
 ``report_gap@min.1`` was run on the design before the gap count was added. The
 port's passes stopped at tick 8 and restarted at tick 261 (253 ticks without a
