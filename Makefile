@@ -130,6 +130,7 @@ TOP_TESTS += line_reset_walk@mid.1
 TOP_TESTS += scrub_traffic@mid.1
 TOP_TESTS += table_stored@mid.1
 TOP_TESTS += payload_storm@mid.1
+TOP_TESTS += report_gap@mid.1
 TOP_TESTS += all_ports@mid.2
 TOP_TESTS += faults@mid.2
 TOP_TESTS += sla_64@mid.2
