@@ -269,6 +269,8 @@ ci:
 	$(MAKE) --no-print-directory -k $(CI_GOALS) || status=1; \
 	$(MAKE) --no-print-directory test-report || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
+	cat $$(find $(BUILD) -name build.cpu) 2> /dev/null | awk '{ total += $$1 + $$2 } \
+	  END { if (NR) printf "%d Verilator builds took %.0f s of processor time\n", NR, total }'; \
 	echo "make ci took $$(( $$(date +%s) - start )) s on a machine of $$(nproc) cores"; \
 	if [ $$status -ne 0 ]; then echo "make ci: FAILED"; exit 1; fi; \
 	echo "make ci: passed"
@@ -375,8 +377,10 @@ REGRESS_IDS := $(TEST_IDS) $(foreach t,$(REGRESS_TESTS),top-$(t)-vl)
 RESULTS := $(BUILD)/test/results
 COV := $(BUILD)/coverage
 
-# Processor time of each run, where the time command is installed
+# Processor time of each run and build, where the time command is installed
 TIME_CMD := $(wildcard /usr/bin/time)
+# $(call timed,file): prefix that writes the processor time of a command to the file
+timed = $(if $(TIME_CMD),$(TIME_CMD) -q -f '%U %S' -o $(1))
 
 # Run one test, then record and print its result; only an unlisted failure fails.
 # A run given a coverage file keeps it only when it passes.
@@ -421,6 +425,8 @@ define test_summary
 	  esac; \
 	done; \
 	echo "  $$passed passed, $$failed failed, $$known listed in KNOWN_FAILING"; \
+	cat $(RESULTS)/*.cpu 2> /dev/null | awk '{ total += $$1 + $$2 } \
+	  END { if (NR) printf "  %d runs took %.0f s of processor time\n", NR, total }'; \
 	if [ $$failed -ne 0 ]; then echo "make $(2): FAILED"; exit 1; fi; \
 	echo "make $(2): passed"
 endef
@@ -501,8 +507,9 @@ $(UNIT_BINS): $(BUILD)/unit/%/vl/sim: $(SOURCES)
 	@mkdir -p $(dir $@)
 	@echo "  build tb_$* with Verilator"
 	@rm -f $@
-	+@{ $(VERILATOR) --cc --exe --main --timing $(VL_FLAGS) $(COV_FLAGS) --Mdir $(dir $@) -o sim \
-	  -F dv/unit/$*/tb.f --top-module tb_$* && $(call VL_MAKE,$(dir $@),Vtb_$*) $(UNIT_OPT); } \
+	+@$(call timed,$(dir $@)build.cpu) sh -c '$(VERILATOR) --cc --exe --main --timing $(VL_FLAGS) \
+	  $(COV_FLAGS) --Mdir $(dir $@) -o sim -F dv/unit/$*/tb.f --top-module tb_$* \
+	  && $(call VL_MAKE,$(dir $@),Vtb_$*) $(UNIT_OPT)' \
 	  > $(dir $@)build.log 2>&1 || echo "  build of tb_$* failed, see $(dir $@)build.log"
 
 MODEL_CXXFLAGS := -O2 -std=c++17 -Wall -Idv/model -Idv/harness
@@ -524,16 +531,16 @@ $(HARNESS_VL): $(BUILD)/harness/%-vl/eld_harness: $(SOURCES)
 	@mkdir -p $(dir $@)
 	@echo "  build the $* harness with Verilator"
 	@rm -f $@
-	+@{ $(VERILATOR) $(call harness_flags,$*) $(HARNESS_COV_$*) --Mdir $(dir $@) $(HARNESS_SRCS) \
-	  && $(call VL_MAKE,$(dir $@),V$(TOP)); } > $(dir $@)build.log 2>&1 \
+	+@$(call timed,$(dir $@)build.cpu) sh -c '$(VERILATOR) $(call harness_flags,$*) $(HARNESS_COV_$*) \
+	  --Mdir $(dir $@) $(HARNESS_SRCS) && $(call VL_MAKE,$(dir $@),V$(TOP))' > $(dir $@)build.log 2>&1 \
 	  || echo "  harness build failed, see $(dir $@)build.log"
 
 $(HARNESS_SIM): $(BUILD)/harness/%-sim/eld_harness: $(SOURCES)
 	@mkdir -p $(dir $@)
 	@echo "  build the $* harness with the simulator"
 	@rm -f $@
-	+@{ $(SIM_VERILATE) $(call harness_flags,$*) --Mdir $(dir $@) $(HARNESS_SRCS) \
-	  && $(call VL_MAKE,$(dir $@),V$(TOP)); } > $(dir $@)build.log 2>&1 \
+	+@$(call timed,$(dir $@)build.cpu) sh -c '$(SIM_VERILATE) $(call harness_flags,$*) \
+	  --Mdir $(dir $@) $(HARNESS_SRCS) && $(call VL_MAKE,$(dir $@),V$(TOP))' > $(dir $@)build.log 2>&1 \
 	  || echo "  harness build failed, see $(dir $@)build.log"
 
 # Coverage
