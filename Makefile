@@ -196,6 +196,9 @@ export CCACHE_DIR := $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR := $(CURDIR)
 VL_MAKE = $(MAKE) --no-print-directory -C $(1) -f $(2).mk $(if $(CCACHE),OBJCACHE=ccache)
 UNIT_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+# The harness runs for minutes, so its evaluation code, model and tests are
+# optimized, but not the code that only builds the model at time 0
+HARNESS_OPT := OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 
 # Synthesis libraries: ASAP7 slow corner, macros last
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
@@ -520,7 +523,7 @@ harness_flags = --cc --exe $(VL_FLAGS) --top-module $(TOP) \
 	-F $(TOP_F) -F $(MACRO_F) -F $(CHECKERS_F) -o eld_harness \
 	-GNUM_PORTS=$(word 1,$(HARNESS_PARAMS_$(1))) -GONUS_PER_PORT=$(word 2,$(HARNESS_PARAMS_$(1))) \
 	-GALLOCS_PER_PORT=$(word 3,$(HARNESS_PARAMS_$(1))) \
-	-CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness \
+	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness \
 	-DELD_NUM_PORTS=$(word 1,$(HARNESS_PARAMS_$(1))) -DELD_ONUS_PER_PORT=$(word 2,$(HARNESS_PARAMS_$(1))) \
 	-DELD_ALLOCS_PER_PORT=$(word 3,$(HARNESS_PARAMS_$(1)))"
 
@@ -532,16 +535,16 @@ $(HARNESS_VL): $(BUILD)/harness/%-vl/eld_harness: $(SOURCES)
 	@echo "  build the $* harness with Verilator"
 	@rm -f $@
 	+@$(call timed,$(dir $@)build.cpu) sh -c '$(VERILATOR) $(call harness_flags,$*) $(HARNESS_COV_$*) \
-	  --Mdir $(dir $@) $(HARNESS_SRCS) && $(call VL_MAKE,$(dir $@),V$(TOP))' > $(dir $@)build.log 2>&1 \
-	  || echo "  harness build failed, see $(dir $@)build.log"
+	  --Mdir $(dir $@) $(HARNESS_SRCS) && $(call VL_MAKE,$(dir $@),V$(TOP)) $(HARNESS_OPT)' \
+	  > $(dir $@)build.log 2>&1 || echo "  harness build failed, see $(dir $@)build.log"
 
 $(HARNESS_SIM): $(BUILD)/harness/%-sim/eld_harness: $(SOURCES)
 	@mkdir -p $(dir $@)
 	@echo "  build the $* harness with the simulator"
 	@rm -f $@
 	+@$(call timed,$(dir $@)build.cpu) sh -c '$(SIM_VERILATE) $(call harness_flags,$*) \
-	  --Mdir $(dir $@) $(HARNESS_SRCS) && $(call VL_MAKE,$(dir $@),V$(TOP))' > $(dir $@)build.log 2>&1 \
-	  || echo "  harness build failed, see $(dir $@)build.log"
+	  --Mdir $(dir $@) $(HARNESS_SRCS) && $(call VL_MAKE,$(dir $@),V$(TOP)) $(HARNESS_OPT)' \
+	  > $(dir $@)build.log 2>&1 || echo "  harness build failed, see $(dir $@)build.log"
 
 # Coverage
 

@@ -119,12 +119,23 @@ figures, on a min-set netlist of 140,047 cells.
 This list is kept current with the test lists in the Makefile. Tests listed in
 `KNOWN_FAILING` run in every CI pass and are reported, but do not fail it.
 
-Two tests are listed in `KNOWN_FAILING`:
+One unit test is listed in `KNOWN_FAILING`, under both simulators:
 
-- **`line_reset_short@mid.1`** and **`line_reset_walk@mid.1`**: the maps
-  after a line reset while a pass runs, where the model predicts only one
-  of the outcomes that the specification allows. See the known issue on a
-  next-frame report below.
+- **`sup_lane_pend`: words lost while a walk waits behind a drain (review
+  row P1).** A missing burst's allocations are drained from its search
+  window's end, one per core cycle at best. When the next burst's delimiter
+  comes within a few words of that window's end, the next walk waits behind
+  the drain, and the parser reads no line word meanwhile, so that burst's
+  first words are lost and its reports and payload are taken from the wrong
+  words. It needs a search margin and guard that reach past the missing
+  burst's end and a preamble longer than the next burst's by about 18 words
+  for each allocation after the first. The test places the next delimiter
+  1 to 3 words after such a window, with no pause in the line, and
+  `a_no_pending_word` fails. This can corrupt a burst's reports and payload
+  in operation with such ONU preambles, and it is not fixed: a margin clamp
+  that is safe without the burst's end would cut the margin to about the
+  receiver release plus 14 words, and holding the words needs a queue in
+  the parser's entry path.
 
 These weaknesses are known:
 
@@ -174,12 +185,19 @@ These weaknesses are known:
 - **Area.** The timeline FIFO of every port holds 3,088 entries of 51 bits and
   a header mark in 25 register-file macros of 64 bits, so 12 bits of every
   macro word are unused, and the drift queue takes 16 more macros.
-- **Table fault injection reaches only pass-1 reads.** The specification
-  arms an injection for the next pass-1 read of the table, so the copy-back,
-  read-modify-write and host-read uncorrectable paths are tested in the
-  `table_sla` and `table_ctrl` unit tests only. `table_errors_busy` checks
-  that host reads, SLA word-1 writes, the copy-back, ingest, drift updates
-  and the scrubber leave an armed injection to pass 1.
+- **Stored table errors.** Fault-injection kinds 3 and 4 on a table record
+  store a single-bit or double-bit error at the next write to the entry
+  named in the record's `MISC1`, and `PFGCTL` bit 4 shows the wait.
+  `table_stored` (`min` and `mid`) makes them from the ports on the SLA and
+  ONU tables and checks the scrubber's correction and UE, a cancelled
+  write-back, `COPY_FORCED`, `RMW_DROPPED` on a drift update and on a host
+  word-1 write, and `HOST_READ` against the model. Stored errors in the
+  report and state tables, a scrubber write-back that takes an injection,
+  and a ranging write that meets a stored error (review row N2) are tested
+  in unit tests only or not at all. From the ports a cancelled write-back
+  cannot be told from one made before the write that cancelled it, so the
+  test shows only that no write-back replaced a newer write. Whether a write
+  within 4 cycles of the countdown's zero takes the injection is left free.
 - **Drift.** A drift step of 1.5 guard is tested only in steps no larger than
   the search margin (`drift_tracking`). `drift_full_load` drifts every ONU of
   every port with its minimum burst at the end of the frame, at lead 0 with
@@ -190,19 +208,23 @@ These weaknesses are known:
 - **Long fibre.** The map stream is held off at leads 0, 1 and 2
   (`map_lead_held_lead0`, `map_lead_held_lead1`, `map_lead_held`), the first
   two at the `min` and `mid` sets only.
-- **Supervisor pending walk.** The search margin is now clamped per burst to
-  the specification's rule for any register value, so the parser's pending
-  walk, which a larger margin used to reach, is reached by no test. It was
-  left in place, because its unreachability has not been proven. Were it
-  reached, a line fall while a walk waits behind a drain would not end that
-  walk, which would start after the drain.
+- **Supervisor pending walk.** A walk handed while the parser still
+  drains an earlier burst waits for that drain. A line fall during the wait
+  ends the walk in its first cycle with its class and no report, and the
+  `sup_lane` unit test reaches the wait from a walk and from a drain, with
+  and without a fall. A walk that waits behind a walk's drain needs guards
+  that differ between bursts, which a map with one guard never has. The
+  words lost during the wait are the known failure above.
 - **Error events under a storm of corrected codewords.** A lane's sources
   cannot wait, so errors that come faster than the record takes them fill the
   lane's event queue. A lost event is recorded as `EV_LOST` in the port's
   record, and the port's `LOST_EVENTS` register counts every error the lane
-  lost. Errors lost on the payload path are recorded as `EV_LOST` but are
-  not counted in a register, and that path's own count, which is not
-  connected, takes two losses in one cycle as one.
+  lost. The payload path loses no error in operation, because the record
+  takes one every cycle and its errors come apart (review row P2), so it
+  keeps no count, and every run asserts that it loses none.
+  `payload_storm` (`min` and `mid`) poisons every allocation, fills the
+  buffer and sends corrected codewords beside them, and bits 63:32 of
+  `LOST_EVENTS` stay 0.
   `event_storm` sends runs of 240 one-word codewords with corrected symbols,
   one error a line word, and checks that every error the model expects is
   recorded or counted lost exactly once, with `EV_LOST` exactly when the count
@@ -211,36 +233,24 @@ These weaknesses are known:
   `regs` unit tests. The reference model does not predict losses, because
   the specification gives no rate at which a record takes a lane's errors;
   it checks the balance and that the count never falls.
-- **A next-frame report replacing the previous frame's (review row L3).**
-  After a line reset that ends frame `F` while pass `F` runs, frame `F + 1`
-  begins at once, and its reports share the slot parity of frame `F - 1`.
-  A report of frame `F + 1` that ingest writes before pass `F` reads the
-  slot replaces the report of frame `F - 1`, so that pass finds no fresh
-  report for the allocation and takes its occupancy from the state entry.
-  The specification states this and leaves open which allocations it
-  affects, because it depends on when the pass reads each port. The report
-  of frame `F + 1` is kept and reaches pass `F + 2`. The reference model
-  always reads the report of frame `F - 1`, so it predicts one of the two
-  allowed outcomes, and the two tests in `KNOWN_FAILING` fail on it. In
-  `line_reset_short@mid.1` the maps of frame 10 grant ports 1 to 3 their
-  fixed 40 words where the model grants 76, and in `line_reset_walk@mid.1`
-  at lead 1 the maps of frame 9 grant 40 where the model grants 80. The
-  later maps differ as a consequence. The state entries read through the table window after the
-  pass show those allocations at age 1, as for a replaced report; the slot
-  contents at the pass's read are not observable from the ports, so the
-  cause is inferred from the state entries and the `REPORTS` counts. The
-  runs need a model that takes the design's choice for the allocations
-  concerned, which does not exist yet.
-- **A stale report after a long gap (review row L4).** A pass takes a report
-  as fresh when its 8-bit stamp equals the previous frame's. A port that
-  runs no pass for 253 to 256 ticks (modulo 256), because it or
-  `DBA_ENABLE` was disabled, can find in a slot a report left from before
-  the gap whose stamp matches, and takes it as fresh once. The grant of that
-  pass then rests on an occupancy some 32 ms old. The next pass has a new
-  report or ages the old one. No test covers it. The proposed fix, not
-  made, keeps per port and slot parity a bit that a pass after a gap of
-  more than four ticks clears and that only a pass of that parity sets
-  again, and takes no report as fresh nor keeps one while it is clear.
+- **Reports of a frame that a line reset starts (review row L3).** Ingest
+  discards every report of the first frame after a line reset, at every
+  port, and counts each in the discarded field of `REPORTS`. A pass that
+  the reset leaves running therefore reads only the previous frame's
+  reports, and the pass two frames later grants those allocations from
+  their state entries, as for a missing report. This costs one frame of
+  reports per line reset and makes the outcome independent of when the
+  pass reads each slot. With no other way for a report of frame `F + 1`
+  to reach the slots that pass `F` reads, the report table's kept slot was
+  removed, and every pass empties every slot it reads (review row N1).
+- **A stale report after a long gap (review row L4).** Each port counts
+  the frame starts since its last pass of each slot parity, up to 254, and a
+  pass that finds 254 takes no report as fresh and keeps none, whatever
+  stopped the passes. `report_gap` (`min` and `mid`) stops the passes for
+  253, 254, 255 and 256 ticks, by the port enables and by `DBA_ENABLE`, with
+  frames shortened by line resets. On the design before the count it failed
+  at 253 ticks. Gaps of full-length frames, a gap that counts an overrun
+  tick and a gap that starts at a core reset are not run.
 - **Line resets.** A line reset ends the frame running at a port and cuts
   one that has begun but not reached the port's boundary. The lane skips
   the rest of their timelines in the FIFO at once, including the rest of a
@@ -259,14 +269,11 @@ These weaknesses are known:
   499 words, lead 2), `line_reset_short_lead0` (the same at lead 0) and
   `line_reset_walk` (one burst of every allocation a port, cut inside its
   first, third and fourth-last allocation at offsets 0, 1 and 16 and leads
-  0, 1 and 2) pass on `min`, and `line_reset_short_lead0` on `mid`; the
-  `mid` runs of the other two fail as described above. At the `max` set
-  these tests are not in `TOP_TESTS`, because each takes over 10 minutes.
-  They were run once by hand on earlier RTL: `line_reset_short` and
-  `line_reset_short_lead0` passed at all four offsets, and
-  `line_reset_walk` passed at leads 0 and 1 and failed at lead 2 with the
-  pattern of the `mid` failures, on RTL that did not yet keep a report of
-  the next frame at the slot clear. None was repeated on the current RTL.
+  0, 1 and 2) pass on `min` and `mid`. At the `max` set they run in
+  `make regress`, outside CI. `line_reset_short@max.1` and
+  `line_reset_walk@max.1` were run by hand with the discard of a reset
+  frame's reports and passed, before the kept slot was removed;
+  `line_reset_short_lead0@max.1` was not run on this RTL.
 - **Line words lost at a line reset.** The samples of the last 4 line
   cycles before a line reset may be emptied with the input FIFOs, the same
   ones at every port, so every lane and the frame tick take the same
@@ -276,8 +283,8 @@ These weaknesses are known:
   burst that reaches into those 4 words as undecided, which fails a run, so
   `line_reset_short` places its resets in a quiet window and
   `line_reset_walk` keeps every report word and allocation end at least 8
-  words before the reset, clearing the model's undecided entry of the cut
-  burst by its message text. The top-level tests reset the line only after
+  words before the reset, taking the cut packet and its bound from the
+  model's list of cut packets. The top-level tests reset the line only after
   `FRAME` shows the tick, 8 or 9 line words into the frame, so a reset
   right after a frame start and a boundary offset below that are not run at
   the top level.
@@ -285,10 +292,8 @@ These weaknesses are known:
   in the unit tests, which run it on every table in isolation (`table_scrub`
   and `table_scrub_dba`). `scrub_traffic` runs it at the top level at the
   shortest interval under traffic, commits and table fault injection, and
-  checks maps, payload, tables and records against the model. Fault
-  injection flips bits only in a pass-1 read, so no stored bit error can be
-  made from the ports, and the scrubber's corrections, its UE records and
-  its cancelled write-backs are tested in the unit tests only.
+  checks maps, payload, tables and records against the model, and
+  `table_stored` gives it stored errors (see above).
 - **Mutants.** One mutant is waived (see `dv/mutants/table.csv`).
 - **CI time.** The latest full `.ci/run` took 4,070 s on 8 cores, with the
   layout, equivalence and synthesis runs beside it for its first half hour,
