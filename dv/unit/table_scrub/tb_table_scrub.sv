@@ -1320,8 +1320,11 @@ module tb_table_scrub;
       $error("a write never met an open scrub on one table");
       errors++;
     end
-    if (scrub_open[unit] || clear_open(unit)) return 1'b1;
-    if (store_waiting(unit)) return 1'b1;
+    $display("table_scrub: stored errors taken: ONU %0d, report %0d", store_takes[ONU],
+             store_takes[REPORT]);
+    $display("table_scrub: writes that met the scrub of a stored error: %0d", stored_races);
+    if (store_takes[ONU] == 0 || store_takes[REPORT] == 0) begin
+      $error("stored errors not taken on one table");
       errors++;
     end
 
