@@ -284,41 +284,31 @@ Report slot clear
 ~~~~~~~~~~~~~~~~~
 
 The report table empties each slot that pass 1 reads, so pass 2 writes no
-report slot. Every DBA read of the report table carries the stamp to keep,
-``dba_rd_keep``, which the DBA sets to ``(F + 1) mod 256`` for pass ``F``, or to
-``F mod 256`` in a pass with ``gap`` set (see Gap count), and empties its slot
-unless the slot is kept.
+report slot. Every DBA read of the report table is followed by a clear of the
+same slot, whatever the read returns.
 
 ``eld_table_report`` opens an entry in a four-entry queue at the grant of each
-DBA read and retires the entries in order:
+DBA read and retires the entries in order. The oldest entry waits for its
+read's data, three cycles after the grant, then writes zero through write port
+B of its slot's controller and leaves in the cycle that write is granted. A
+read is granted only while the queue has room, or while its head leaves in the
+same cycle. Waiting for the data keeps the clear behind the read in the RAM.
 
-1. When the read's data returns, three cycles after the grant, the entry is
-   marked kept if the data is a valid report with the kept stamp and no
-   uncorrectable error, and to be emptied otherwise.
-2. Every granted ingest write is compared with the slot and address of each
-   open entry. A write that hits an entry replaces its decision with that of
-   the written report, whether the read's data has returned or not, so the
-   entry follows the latest write.
-3. The oldest entry leaves once it is decided. A kept entry leaves at once. An
-   entry to be emptied writes zero through write port B of its slot's
-   controller and leaves in the cycle that write is granted.
+No ingest write reaches a slot between its read and its clear. Ingest writes a
+report of frame ``X`` to the slot of parity ``X mod 2``. The pass starts at a
+port only after the port's barrier, so every report of frame ``F - 1`` or
+earlier is written before pass ``F`` reads the port. Frame ``F + 1`` can begin
+at a port while pass ``F`` runs only after a line reset, and ingest writes none
+of that frame's reports. The clear checker asserts that no granted ingest write
+hits an open entry. Ingest writes come first on each slot's RAM, so an ingest
+write to another entry of the slot delays a clear by a cycle, and a write after
+the clear simply overwrites the zero.
 
-A read is granted only while the queue has room, or while its head leaves in
-the same cycle. Ingest writes come first on each slot's RAM, so an ingest write
-and a clear of the same slot are never granted in one cycle. An ingest write
-that lands after the read's grant and before the clear hits the entry, and one
-that lands after the clear simply overwrites the zero. A report of frame
-``F + 1`` is therefore kept whenever it is written, and the outcome does not
-depend on the timing. A report of frame ``F - 1`` cannot arrive during pass
-``F``, because the pass starts only after the port's barrier.
-
-Frame ``F + 1`` can begin at a port while pass ``F`` runs only after a line
-reset, and ingest writes none of that frame's reports, so pass ``F`` finds the
-slots as they were at the port's barrier. Ingest keeps one mark per frame
-number modulo 16. At each tick of the frame core it marks the new frame if
-``line_up`` was low in any cycle from the previous frame-start entry up to the
-cycle before the new one. The tick comes two cycles after its entry, so ingest
-takes ``line_up`` three cycles late. An entry in the cycle that ``line_up``
+To discard those reports, ingest keeps one mark per frame number modulo 16. At
+each tick of the frame core it marks the new frame if ``line_up`` was low in
+any cycle from the previous frame-start entry up to the cycle before the new
+one. The tick comes two cycles after its entry, so ingest takes ``line_up``
+three cycles late. An entry in the cycle that ``line_up``
 falls, which the lanes count before the reset, leaves its frame unmarked. The
 check stage looks up the mark of the report's frame. A marked report that
 passes the checks is neither written nor recorded, a marked bad one records
@@ -330,10 +320,9 @@ The report window is read-only, so no host write reaches a slot. The scrubber
 cancels its write-back when any write is granted to its entry after its read,
 the clear's write included, so it never restores an emptied report. A scrub
 write-back that lands between a clear's read and its write holds the data that
-the clear's read decoded, so it changes no decision. A kept slot is not written
-by the clear and is scrubbed as any other entry.
+the clear's read decoded, and the clear then overwrites it.
 
-Each pass reads and may empty every allocation's slot in the RAM of parity
+Each pass reads and empties every allocation's slot in the RAM of parity
 ``(F - 1) mod 2``. The RAM of parity ``F mod 2`` takes only ingest writes
 during the pass.
 
@@ -345,16 +334,16 @@ during the pass.
      - Now
    * - pass 1
      - one read
-     - one read, and one write unless the slot is kept
+     - one read and one write
    * - pass 2
      - one write
      - none
    * - whole pass at 8,192 allocations
      - 16,384 cycles
-     - at most 16,384 cycles
+     - 16,384 cycles
 
 The clears take the cycles that pass 2's writes took, but during pass 1, where
-the RAM now alternates a read and a write when no slot is kept. Pass 1 of a
+the RAM now alternates a read and a write. Pass 1 of a
 port with 1,024 allocations then takes about 2,048 cycles instead of 1,024.
 The ``pass_cycles`` test at the full size reads ``PASS_CYCLES`` as 25,858
 cycles at most, against 17,698 with the clears in pass 2, so a pass still ends
@@ -374,21 +363,16 @@ that count, with the tick counted, has reached 254. The compares are against
 constants (254, or 253 with the tick), so the flag costs no adder in the path.
 The port's flag is copied into ``gap_reg`` when the pass selects the port.
 
-With ``gap_reg`` set, pass 1 takes no report as fresh, and the DBA offers
-``F mod 256`` as the stamp to keep. Ingest writes a report of frame ``X`` to
-the slot of parity ``X mod 2`` with stamp ``X mod 256``, so no report in the
-slots of parity ``(F - 1) mod 2`` has that stamp, and the table empties every
-slot it reads without a change to ``eld_table_report``. The bound checker
-counts the frame starts itself and asserts the stamp offered at every report
+With ``gap_reg`` set, pass 1 takes no report as fresh. The clears need
+nothing special, because every pass empties every slot it reads. The bound
+checker counts the frame starts itself and asserts ``gap_reg`` at every report
 read.
 
 Counting per parity rather than per port also covers a port whose passes keep
 to one parity, for example one disabled at every other tick, which never reads
 the other parity's slots. When pass ``S`` last read a parity, its slots hold
-only reports of frames after ``S``, those that ``S`` kept among them. While
-``F - S`` is at most 252, a stamp there that equals
-``(F - 1) mod 256`` or ``(F + 1) mod 256`` can only belong to frame ``F - 1`` or
-``F + 1``.
+only reports of frames after ``S``. While ``F - S`` is at most 252, a stamp
+there that equals ``(F - 1) mod 256`` can only belong to frame ``F - 1``.
 
 DBA to map builder
 ~~~~~~~~~~~~~~~~~~

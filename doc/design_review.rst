@@ -286,7 +286,9 @@ that covers it.
        one frame of reports at every port for each line reset, for which the
        pass two frames later takes the occupancy from the state entry, as for
        a missing report. The specification states the rule and no longer
-       leaves the outcome open.
+       leaves the outcome open. The report table's kept slot was then
+       removed, because the rule left it no case, and every pass now empties
+       every slot it reads.
      - ``ingest`` unit test, line reset phase (a reset between frame starts,
        two resets with no frame start between them, a frame start whose
        entry comes in the cycle of the fall, reports of the ended frame still

@@ -752,16 +752,10 @@ Pass 2 writes, for every active allocation:
    t.since = (G > 0) ? 0 : min(t.since + 1, 255)
 
 The pass also empties (writes as all zero) the report slot of parity
-``(F - 1) mod 2`` of every allocation of the port, except a slot that holds a
-valid report stamped ``(F + 1) mod 256`` at the time it is emptied, which is
-kept as it is. Every other slot is emptied, among them one that holds a report
-of frame ``F - 1`` or an older one and one that is uncorrectable when the pass
-reads it. The pass decides from the slot as it reads it, so a read that fault
-injection makes uncorrectable also empties the slot, although the stored report
-is intact, and a read with one injected error is decided on its corrected data.
-
-A pass with ``gap`` set keeps no slot. It empties every slot of parity
-``(F - 1) mod 2`` of the port, whatever the slot holds when the pass reads it.
+``(F - 1) mod 2`` of every allocation of the port. Every pass empties every
+slot it reads, whatever the slot holds and whether or not ``gap`` is set,
+including a slot that is uncorrectable when the pass reads it or that fault
+injection makes uncorrectable.
 
 The time at which the pass empties a slot lies between the port's pass start
 and the end of its pass 2 and is not specified, and the outcome does not depend
@@ -1486,10 +1480,9 @@ These are not stored with data, so the injection goes on waiting: the
 initialization after reset, the copy engine's forced-uncorrectable pattern
 (``COPY_FORCED``), a host word 0 write that is only staged, a host write
 answered with SLVERR or DECERR, a read-modify-write dropped on a bad entry
-(``RMW_DROPPED``) or whose write-back another write cancelled, a scrubber
-write-back that another write cancelled, and a report clear left out because
-the slot is kept. When another write cancels a write-back, that other write is
-stored and takes the injection.
+(``RMW_DROPPED``) or whose write-back another write cancelled, and a scrubber
+write-back that another write cancelled. When another write cancels a
+write-back, that other write is stored and takes the injection.
 
 Sources by record
 ~~~~~~~~~~~~~~~~~

@@ -22,7 +22,6 @@ bind eld_dba eld_dba_checker #(
     .rpt_rd_port            (rpt_rd_port),
     .rpt_rd_index           (rpt_rd_index),
     .rpt_rd_slot            (rpt_rd_slot),
-    .rpt_rd_keep            (rpt_rd_keep),
     .state_rd_valid         (state_rd_valid),
     .state_rd_ready         (state_rd_ready),
     .state_rd_port          (state_rd_port),
@@ -57,7 +56,8 @@ bind eld_dba eld_dba_checker #(
     .ev_ready               (ev_ready),
     .ev_addr                (ev_addr),
     .port_rotation          (port_rotation_reg),
-    .budget                 (budget_reg)
+    .budget                 (budget_reg),
+    .gap                    (gap_reg)
 );
 
 bind eld_dba eld_dba_window_checker #(

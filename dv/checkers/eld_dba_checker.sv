@@ -26,7 +26,6 @@ module eld_dba_checker #(
     input logic [      `ELD_PORT_W-1:0] rpt_rd_port,
     input logic [     `ELD_ALLOC_W-1:0] rpt_rd_index,
     input logic                         rpt_rd_slot,
-    input logic [     `ELD_STAMP_W-1:0] rpt_rd_keep,
     input logic                         state_rd_valid,
     input logic                         state_rd_ready,
     input logic [      `ELD_PORT_W-1:0] state_rd_port,
@@ -64,7 +63,8 @@ module eld_dba_checker #(
     input logic [                 63:0] ev_addr,
     // Internal
     input logic [          INDEX_W-1:0] port_rotation,
-    input logic [       `ELD_POS_W-1:0] budget
+    input logic [       `ELD_POS_W-1:0] budget,
+    input logic                         gap
 );
 
   localparam int MAX_ALLOCS = `ELD_MAX_ALLOCS_FRAME;
@@ -91,7 +91,6 @@ module eld_dba_checker #(
   longint                last_read      [NUM_PORTS] [2];
   logic [ NUM_PORTS-1:0] gap_expected;
   logic [`ELD_FRAME_W-1:0] pass_frame;
-  logic [`ELD_STAMP_W-1:0] keep_expected;
 
   assign frame_fire = map_frame_valid && map_frame_ready;
   assign grant_fire = map_grant_valid && map_grant_ready;
@@ -149,8 +148,6 @@ module eld_dba_checker #(
       rpt_rd_port
   ) && $stable(
       rpt_rd_slot
-  ) && $stable(
-      rpt_rd_keep
   ));
   a_state_rd_hold :
   assert property (@(posedge clk) disable iff (rst)
@@ -231,19 +228,11 @@ module eld_dba_checker #(
     end
   end
 
-  // A pass keeps the reports of the frame after the one it reads, and after a
-  // gap it offers the stamp of its own frame, which no report in the slot has
-  assign keep_expected = gap_expected[rpt_rd_port] ? pass_frame[`ELD_STAMP_W-1:0]
-      : pass_frame[`ELD_STAMP_W-1:0] + 1'b1;
-
+  // Read the parity of the previous frame, with the gap of this port's count
   a_rpt_read_parity :
   assert property (@(posedge clk) disable iff (rst) rpt_rd_valid |-> rpt_rd_slot == !pass_frame[0]);
-  a_rpt_keep_next :
-  assert property (@(posedge clk) disable iff (rst)
-      rpt_rd_valid && !gap_expected[rpt_rd_port] |-> rpt_rd_keep == keep_expected);
-  a_rpt_keep_none_after_gap :
-  assert property (@(posedge clk) disable iff (rst)
-      rpt_rd_valid && gap_expected[rpt_rd_port] |-> rpt_rd_keep == keep_expected);
+  a_rpt_gap :
+  assert property (@(posedge clk) disable iff (rst) rpt_rd_valid |-> gap == gap_expected[rpt_rd_port]);
   c_rpt_gap :
   cover property (@(posedge clk) disable iff (rst) rpt_rd_valid && gap_expected[rpt_rd_port]);
 

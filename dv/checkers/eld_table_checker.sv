@@ -273,7 +273,8 @@ endmodule
 module eld_table_clear_checker #(
     parameter int DEPTH   = 4,
     parameter int PTR_W   = 2,
-    parameter int COUNT_W = 3
+    parameter int COUNT_W = 3,
+    parameter int ADDR_W  = 7
 ) (
     input logic               clk,
     input logic               rst,
@@ -282,7 +283,11 @@ module eld_table_clear_checker #(
     input logic               head_pop,
     input logic               clear_wb_valid,
     input logic               clear_wb_fire,
-    input logic [  DEPTH-1:0] ingest_hit,
+    input logic               ingest_fire,
+    input logic               ingest_slot,
+    input logic [ ADDR_W-1:0] ingest_addr,
+    input logic [ ADDR_W-1:0] clear_addr_reg [DEPTH],
+    input logic [  DEPTH-1:0] clear_slot_reg,
     input logic [  DEPTH-1:0] clear_live_reg,
     input logic [  DEPTH-1:0] clear_read_reg,
     input logic [  PTR_W-1:0] clear_head_reg,
@@ -301,17 +306,25 @@ module eld_table_clear_checker #(
   assert property (@(posedge clk) disable iff (rst) dba_rsp_valid |->
       clear_live_reg[clear_answer_reg] && !clear_read_reg[clear_answer_reg]);
 
-  // Only a decided entry leaves, the oldest first
+  // Only an entry whose read has returned leaves, the oldest first
   a_clear_pop_decided :
   assert property (@(posedge clk) disable iff (rst) head_pop |->
       clear_live_reg[clear_head_reg] && clear_read_reg[clear_head_reg]);
 
-  // A clear write holds until taken unless an ingest write settles the entry
+  // A clear write holds until taken
   a_clear_wb_hold :
   assert property (@(posedge clk) disable iff (rst)
-      clear_wb_valid && !clear_wb_fire && !ingest_hit[clear_head_reg] |=> clear_wb_valid && $stable(
+      clear_wb_valid && !clear_wb_fire |=> clear_wb_valid && $stable(
       clear_head_reg
   ));
+
+  // No ingest write reaches a slot between its read and its clear, which
+  // would otherwise empty a report that the pass never saw
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+    a_clear_no_ingest :
+    assert property (@(posedge clk) disable iff (rst) ingest_fire && clear_live_reg[entry]
+        |-> ingest_slot != clear_slot_reg[entry] || ingest_addr != clear_addr_reg[entry]);
+  end
 
 endmodule
 
@@ -431,7 +444,9 @@ bind eld_table_report eld_table_port_checker u_table_port_checker (
     .ev_payload    ({ev_sev, ev_ierr, ev_addr})
 );
 
-bind eld_table_report eld_table_clear_checker u_table_clear_checker (
+bind eld_table_report eld_table_clear_checker #(
+    .ADDR_W(ADDR_W)
+) u_table_clear_checker (
     .clk             (clk),
     .rst             (rst),
     .read_fire       (read_fire),
@@ -439,7 +454,11 @@ bind eld_table_report eld_table_clear_checker u_table_clear_checker (
     .head_pop        (head_pop),
     .clear_wb_valid  (clear_wb_valid),
     .clear_wb_fire   (clear_wb_fire),
-    .ingest_hit      (ingest_hit),
+    .ingest_fire     (ing_wr_valid && ing_wr_ready),
+    .ingest_slot     (ing_wr_slot),
+    .ingest_addr     (ing_wr_wide[ADDR_W-1:0]),
+    .clear_addr_reg  (clear_addr_reg),
+    .clear_slot_reg  (clear_slot_reg),
     .clear_live_reg  (clear_live_reg),
     .clear_read_reg  (clear_read_reg),
     .clear_head_reg  (clear_head_reg),

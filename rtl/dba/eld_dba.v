@@ -38,7 +38,6 @@ module eld_dba #(
     output wire [           `ELD_PORT_W-1:0] rpt_rd_port,
     output wire [          `ELD_ALLOC_W-1:0] rpt_rd_index,
     output wire                              rpt_rd_slot,
-    output wire [          `ELD_STAMP_W-1:0] rpt_rd_keep,
     input  wire                              rpt_rsp_valid,
     input  wire [      `ELD_SLOT_DATA_W-1:0] rpt_rsp_data,
     input  wire                              rpt_rsp_ue,
@@ -123,7 +122,6 @@ module eld_dba #(
   localparam [FRAME_W-1:0] ONE_FRAME = 1;
   localparam [FRAME_W-1:0] TWO_FRAMES = 2;
   localparam [RATE_W-1:0] MIN_GRANT_FLOOR = `ELD_MIN_GRANT_FLOOR;
-  localparam STAMP_W = `ELD_STAMP_W;
   localparam UNREAD_W = 8;
   localparam [UNREAD_W-1:0] GAP_FRAMES = 8'd254;
   localparam [UNREAD_W-1:0] GAP_FRAMES_BEFORE = 8'd253;
@@ -404,8 +402,8 @@ module eld_dba #(
 
   // Count the frames since each port's last pass of each slot parity. A pass
   // that finds its parity unread for 254 frames may see a stamp from 256 frames
-  // before, so it takes no report as fresh and keeps none. The count restarts
-  // at the tick, for every port that the pass will visit.
+  // before, so it takes no report as fresh. The count restarts at the tick,
+  // for every port that the pass will visit.
   assign sweep = port_active & ~stale_ahead_reg;
 
   genvar unread_port;
@@ -946,10 +944,6 @@ module eld_dba #(
   assign sla_rd_port = port;
   assign rpt_rd_port = port;
   assign rpt_rd_slot = !frame_reg[0];
-  // Keep the next frame's reports, or none after a gap. The pass's own frame
-  // has the parity of no report in the slots it reads, since ingest writes
-  // each report to the slot of its stamp's parity.
-  assign rpt_rd_keep = gap_reg ? frame_reg[STAMP_W-1:0] : frame_reg[STAMP_W-1:0] + 1'b1;
   assign state_rd_port = port;
   assign state_wr_port = port;
   assign onu_rd_port = port;

@@ -23,7 +23,6 @@ module eld_table_report #(
     input  wire [    `ELD_ALLOC_W-1:0] dba_rd_index,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                        dba_rd_slot,
-    input  wire [    `ELD_STAMP_W-1:0] dba_rd_keep,
     output wire                        dba_rsp_valid,
     output wire [`ELD_SLOT_DATA_W-1:0] dba_rsp_data,
     output wire                        dba_rsp_ue,
@@ -87,7 +86,6 @@ module eld_table_report #(
   localparam ADDR_W = $clog2(DEPTH);
   localparam WIDE_W = PORT_W + LOCAL_W;
   localparam [3:0] RECORD = `ELD_REC_REPORT;
-  localparam STAMP_W = `ELD_STAMP_W;
 
   // Reads whose clear is still open
   localparam CLEAR_DEPTH = 4;
@@ -121,26 +119,18 @@ module eld_table_report #(
 
   // Clear queue
   reg  [       ADDR_W-1:0] clear_addr_reg      [0:CLEAR_DEPTH-1];
-  reg  [      STAMP_W-1:0] clear_stamp_reg     [0:CLEAR_DEPTH-1];
   reg  [  CLEAR_DEPTH-1:0] clear_live_reg;
   reg  [  CLEAR_DEPTH-1:0] clear_slot_reg;
   reg  [  CLEAR_DEPTH-1:0] clear_read_reg;
-  reg  [  CLEAR_DEPTH-1:0] clear_written_reg;
-  reg  [  CLEAR_DEPTH-1:0] clear_keep_reg;
   reg  [  CLEAR_PTR_W-1:0] clear_head_reg;
   reg  [  CLEAR_PTR_W-1:0] clear_tail_reg;
   reg  [  CLEAR_PTR_W-1:0] clear_answer_reg;
   reg  [CLEAR_COUNT_W-1:0] clear_count_reg;
   wire                     clear_room;
   wire                     read_fire;
-  wire                     ingest_fire;
-  wire [  CLEAR_DEPTH-1:0] ingest_hit;
-  wire [  CLEAR_DEPTH-1:0] ingest_keeps;
-  wire                     answer_keeps;
   wire                     head_live;
   wire                     head_slot;
   wire                     head_read;
-  wire                     head_keep;
   wire                     clear_wb_valid;
   wire                     clear_wb_fire;
   wire                     head_pop;
@@ -192,53 +182,28 @@ module eld_table_report #(
   assign dba_rsp_valid = |slot_rd_rsp_valid;
 
   // Open an entry for every DBA read. An entry that leaves makes room in the
-  // same cycle, so reads of kept slots run back to back.
+  // same cycle, so the clears keep up with back-to-back reads.
   assign clear_room = (clear_count_reg != CLEAR_FULL) || head_pop;
   assign read_fire = dba_rd_valid && dba_rd_ready;
-  assign ingest_fire = ing_wr_valid && ing_wr_ready;
 
-  // Keep a slot that answers with a valid report of the kept stamp
-  assign answer_keeps = !dba_rsp_ue && dba_rsp_data[`ELD_SLOT_VALID] &&
-      (dba_rsp_data[`ELD_SLOT_STAMP_LSB+:STAMP_W] == clear_stamp_reg[clear_answer_reg]);
-
-  // An ingest write after the read replaces what the read saw, so the
-  // entry then follows the written report instead.
+  // Mark each entry once its read has returned. No ingest write reaches an
+  // open entry, because a pass reads only slots whose reports are all written
+  // and the next frame's reports after a line reset are discarded.
   generate
     for (entry = 0; entry < CLEAR_DEPTH; entry = entry + 1) begin : g_clear
-      assign ingest_hit[entry] = ingest_fire && clear_live_reg[entry] &&
-          (ing_wr_slot == clear_slot_reg[entry]) &&
-          (ing_wr_wide[ADDR_W-1:0] == clear_addr_reg[entry]);
-      assign ingest_keeps[entry] = ing_wr_data[`ELD_SLOT_VALID] &&
-          (ing_wr_data[`ELD_SLOT_STAMP_LSB+:STAMP_W] == clear_stamp_reg[entry]);
-
       always @(posedge clk) begin
         if (rst) begin
           clear_live_reg[entry] <= 1'b0;
           clear_read_reg[entry] <= 1'b0;
-          clear_written_reg[entry] <= 1'b0;
-          clear_keep_reg[entry] <= 1'b0;
         end else if (read_fire && (clear_tail_reg == entry)) begin
           clear_live_reg[entry] <= 1'b1;
           clear_read_reg[entry] <= 1'b0;
-          clear_written_reg[entry] <= 1'b0;
-          clear_keep_reg[entry] <= 1'b0;
         end else begin
           if (head_pop && (clear_head_reg == entry)) begin
             clear_live_reg[entry] <= 1'b0;
           end
-
-          // Follow the latest ingest write of the entry
-          if (ingest_hit[entry]) begin
-            clear_written_reg[entry] <= 1'b1;
-            clear_keep_reg[entry] <= ingest_keeps[entry];
-          end
-
-          // Decide from the read when nothing was written since
           if (dba_rsp_valid && (clear_answer_reg == entry)) begin
             clear_read_reg[entry] <= 1'b1;
-            if (!clear_written_reg[entry] && !ingest_hit[entry]) begin
-              clear_keep_reg[entry] <= answer_keeps;
-            end
           end
         end
       end
@@ -272,21 +237,19 @@ module eld_table_report #(
 
   always @(posedge clk) begin
     if (read_fire) begin
-      clear_addr_reg[clear_tail_reg]  <= dba_rd_wide[ADDR_W-1:0];
-      clear_stamp_reg[clear_tail_reg] <= dba_rd_keep;
-      clear_slot_reg[clear_tail_reg]  <= dba_rd_slot;
+      clear_addr_reg[clear_tail_reg] <= dba_rd_wide[ADDR_W-1:0];
+      clear_slot_reg[clear_tail_reg] <= dba_rd_slot;
     end
   end
 
-  // Empty the head's slot unless it is kept, then retire it
+  // Empty the head's slot once its read has returned, then retire it
   assign head_live = clear_live_reg[clear_head_reg];
   assign head_slot = clear_slot_reg[clear_head_reg];
   assign head_read = clear_read_reg[clear_head_reg];
-  assign head_keep = clear_keep_reg[clear_head_reg];
 
-  assign clear_wb_valid = head_live && head_read && !head_keep;
+  assign clear_wb_valid = head_live && head_read;
   assign clear_wb_fire = clear_wb_valid && (head_slot ? slot_wb_ready[1] : slot_wb_ready[0]);
-  assign head_pop = head_live && head_read && (head_keep || clear_wb_fire);
+  assign head_pop = clear_wb_fire;
 
   // Arm the next DBA read or the target entry's write for fault injection
   eld_table_inject #(

@@ -518,7 +518,6 @@ module eld_top #(
   wire [      `ELD_PORT_W-1:0] rpt_rd_port;
   wire [     `ELD_ALLOC_W-1:0] rpt_rd_index;
   wire                         rpt_rd_slot;
-  wire [     `ELD_STAMP_W-1:0] rpt_rd_keep;
   wire                         rpt_rsp_valid;
   wire [ `ELD_SLOT_DATA_W-1:0] rpt_rsp_data;
   wire                         rpt_rsp_ue;
@@ -626,7 +625,6 @@ module eld_top #(
       .dba_rd_port   (rpt_rd_port),
       .dba_rd_index  (rpt_rd_index),
       .dba_rd_slot   (rpt_rd_slot),
-      .dba_rd_keep   (rpt_rd_keep),
       .dba_rsp_valid (rpt_rsp_valid),
       .dba_rsp_data  (rpt_rsp_data),
       .dba_rsp_ue    (rpt_rsp_ue),
@@ -837,7 +835,6 @@ module eld_top #(
       .rpt_rd_port               (rpt_rd_port),
       .rpt_rd_index              (rpt_rd_index),
       .rpt_rd_slot               (rpt_rd_slot),
-      .rpt_rd_keep               (rpt_rd_keep),
       .rpt_rsp_valid             (rpt_rsp_valid),
       .rpt_rsp_data              (rpt_rsp_data),
       .rpt_rsp_ue                (rpt_rsp_ue),

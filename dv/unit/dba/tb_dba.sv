@@ -51,7 +51,6 @@ module tb_dba #(
   logic [             2:0] rpt_rd_port;
   logic [             9:0] rpt_rd_index;
   logic                    rpt_rd_slot;
-  logic [             7:0] rpt_rd_keep;
   logic                    rpt_rsp_valid;
   logic [            31:0] rpt_rsp_data;
   logic                    rpt_rsp_ue;
@@ -150,7 +149,6 @@ module tb_dba #(
       .rpt_rd_port            (rpt_rd_port),
       .rpt_rd_index           (rpt_rd_index),
       .rpt_rd_slot            (rpt_rd_slot),
-      .rpt_rd_keep            (rpt_rd_keep),
       .rpt_rsp_valid          (rpt_rsp_valid),
       .rpt_rsp_data           (rpt_rsp_data),
       .rpt_rsp_ue             (rpt_rsp_ue),
@@ -235,7 +233,6 @@ module tb_dba #(
   int           st_writes         [       TOTAL];
   int           onu_reads         [   NUM_PORTS] [    $];
   int           wrong_slot_reads;
-  int           wrong_keeps;
 
   int           stall_sla;
   int           stall_rpt_rd;
@@ -246,7 +243,6 @@ module tb_dba #(
   int           stall_grant;
   int           stall_ev;
   bit           expected_slot;
-  logic [  7:0] expected_keep     [   NUM_PORTS];
 
   logic [  2:0] sla_pipe_valid;
   logic [ 95:0] sla_pipe_data     [           3];
@@ -305,17 +301,13 @@ module tb_dba #(
       if (rpt_rd_valid && rpt_rd_ready) begin
         index = int'(rpt_rd_port) * N + int'(rpt_rd_index);
         if (rpt_rd_slot != expected_slot) wrong_slot_reads++;
-        if (rpt_rd_keep != expected_keep[rpt_rd_port]) wrong_keeps++;
         rpt_pipe_data[0] <= rpt_bad[rpt_rd_slot][index] ? garbage() : rpt_mem[rpt_rd_slot][index];
         rpt_pipe_ue[0]   <= rpt_bad[rpt_rd_slot][index];
         rpt_reads[index]++;
 
-        // The table empties the slot after the read unless it keeps the report
-        if (rpt_bad[rpt_rd_slot][index] || !rpt_mem[rpt_rd_slot][index][31] ||
-            rpt_mem[rpt_rd_slot][index][30:23] != rpt_rd_keep) begin
-          rpt_mem[rpt_rd_slot][index] <= '0;
-          rpt_bad[rpt_rd_slot][index] <= 1'b0;
-        end
+        // The table empties the slot after the read
+        rpt_mem[rpt_rd_slot][index] <= '0;
+        rpt_bad[rpt_rd_slot][index] <= 1'b0;
       end
       if (state_rd_valid && state_rd_ready) begin
         index = int'(state_rd_port) * N + int'(state_rd_index);
@@ -462,7 +454,6 @@ module tb_dba #(
   // Events seen by the model, used to show each case was reached
   int cov_fresh, cov_stale, cov_aged, cov_poll, cov_min_raised, cov_partial1, cov_defer_capacity;
   int cov_defer_allocs, cov_defer_bursts, cov_short_rotation, cov_refused_rotation, cov_excess;
-  int cov_next_kept;
   int cov_gap, cov_gap_refused;
   int cov_excess_partial, cov_refused, cov_slot_refused, cov_na_all, cov_na_share, cov_be_all;
   int cov_be_share, cov_withheld, cov_supp_sla, cov_supp_rpt, cov_supp_state, cov_supp_onu;
@@ -742,14 +733,8 @@ module tb_dba #(
       a   = alloc_of[k];
       idx = p * N + a;
       if (run_start[k]) paid = 0;
-      // Empty the slot unless it holds a good report of the kept stamp, which
-      // after a gap is the pass's own frame and matches no report of the slot
-      if (rpt_bad[slot][idx] || !rpt_mem[slot][idx][31] || rpt_mem[slot][idx][30:23] != expected_keep[p])
-      begin
-        exp_rpt[slot][idx] = '0;
-      end else if (!exp_gap[p]) begin
-        cov_next_kept++;
-      end
+      // Empty every slot the pass reads
+      exp_rpt[slot][idx] = '0;
       exp_rpt_bad[slot][idx] = 0;
       if (!active[k]) begin
         if (zero_state[k]) begin
@@ -882,7 +867,6 @@ module tb_dba #(
       // Take the gap of the parity this pass reads, and restart its count
       exp_gap[p] = (model_unread[p][(frame-1)%2] == 254);
       model_unread[p][(frame-1)%2] = 0;
-      expected_keep[p] = exp_gap[p] ? 8'(frame) : 8'(frame + 1);
       if (exp_gap[p]) cov_gap++;
 
       // Place the remainder due for this frame, the own window, or none
@@ -1673,7 +1657,6 @@ module tb_dba #(
     end
     for (int p = 0; p < NUM_PORTS; p++) onu_reads[p].delete();
     wrong_slot_reads = 0;
-    wrong_keeps = 0;
     frames_seen = 0;
     lasts_seen = 0;
   endtask
@@ -1713,9 +1696,8 @@ module tb_dba #(
              lasts_seen, active_ports);
       errors++;
     end
-    if (wrong_slot_reads != 0 || wrong_keeps != 0) begin
-      $error("frame %0d: %0d reads of the wrong report slot, %0d with the wrong kept stamp", f,
-             wrong_slot_reads, wrong_keeps);
+    if (wrong_slot_reads != 0) begin
+      $error("frame %0d: %0d reads of the wrong report slot", f, wrong_slot_reads);
       errors++;
     end
     for (int i = 0; i < TOTAL; i++) begin
@@ -1966,7 +1948,7 @@ module tb_dba #(
         if (!expect_gap) continue;
         for (int a = 0; a < N; a++) begin
           if (rpt_mem[slot][p*N+a] != '0) begin
-            $error("frame %0d port %0d alloc %0d: slot %0d kept %h after the gap", f, p, a, slot,
+            $error("frame %0d port %0d alloc %0d: slot %0d holds %h after the gap", f, p, a, slot,
                    rpt_mem[slot][p*N+a]);
             errors++;
           end
@@ -2144,7 +2126,6 @@ module tb_dba #(
       // Every case must have been reached
       errors += require_case("fresh report", cov_fresh);
       errors += require_case("stale report", cov_stale);
-      errors += require_case("next frame's report kept", cov_next_kept);
       errors += require_case("aged report", cov_aged);
       errors += require_case("poll", cov_poll);
       errors += require_case("minimum grant raised", cov_min_raised);

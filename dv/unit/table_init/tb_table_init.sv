@@ -112,7 +112,6 @@ module tb_table_init;
       .dba_rd_port   (rd_port),
       .dba_rd_index  (rd_index),
       .dba_rd_slot   (rd_slot),
-      .dba_rd_keep   (8'd0),
       .dba_rsp_valid (rsp_valid[REPORT]),
       .dba_rsp_data  (report_data),
       .dba_rsp_ue    (rsp_ue[REPORT]),

@@ -26,16 +26,13 @@ module tb_table_report;
     bit          ue;
   } response_t;
 
-  // A DBA read, from its grant until the testbench settles its clear
+  // A DBA read, from its grant until the table empties its slot
   typedef struct {
     int          slot;
     int          addr;
-    logic [7:0]  keep;
     int          opened;
     logic [31:0] seen;
     bit          seen_ue;
-    bit          written;
-    logic [31:0] latest;
   } clear_t;
 
   logic        clk;
@@ -50,7 +47,6 @@ module tb_table_report;
   logic [ 2:0] dba_rd_port;
   logic [ 9:0] dba_rd_index;
   logic        dba_rd_slot;
-  logic [ 7:0] dba_rd_keep;
   logic        dba_rsp_valid;
   logic [31:0] dba_rsp_data;
   logic        dba_rsp_ue;
@@ -98,7 +94,6 @@ module tb_table_report;
       .dba_rd_port   (dba_rd_port),
       .dba_rd_index  (dba_rd_index),
       .dba_rd_slot   (dba_rd_slot),
-      .dba_rd_keep   (dba_rd_keep),
       .dba_rsp_valid (dba_rsp_valid),
       .dba_rsp_data  (dba_rsp_data),
       .dba_rsp_ue    (dba_rsp_ue),
@@ -143,12 +138,11 @@ module tb_table_report;
     forever #1 clk = !clk;
   end
 
-  // A clear is settled this many cycles after its read's grant, by which
-  // time the table must have emptied or kept the slot
+  // The table must empty a slot within this many cycles of its read's grant
   localparam int CLEAR_WINDOW = 64;
 
-  // Stamps of the pass in the directed cases: pass F = 20 keeps frame 21
-  localparam logic [7:0] KEEP = 8'd21;
+  // Stamps of the directed cases, in which pass F = 20 reads slot 1
+  localparam logic [7:0] NEXT = 8'd21;
   localparam logic [7:0] PREVIOUS = 8'd19;
   localparam logic [7:0] OLDER = 8'd17;
 
@@ -168,9 +162,8 @@ module tb_table_report;
   int               percent_host;
   int               same_slot_cycles;
   int               ingest_wins;
-  int               clears_kept;
   int               clears_emptied;
-  int               clears_written;
+  int               clears_valid;
   bit               ing_fire;
   bit               rd_fire;
   bit               host_fire;
@@ -185,11 +178,6 @@ module tb_table_report;
 
   function automatic logic [31:0] report(bit valid, logic [7:0] stamp, int occupancy);
     return {valid, stamp, 1'b0, 22'(occupancy)};
-  endfunction
-
-  // The slot keeps a good report of the kept stamp and is emptied otherwise
-  function automatic bit keeps(logic [31:0] data, bit ue, logic [7:0] keep);
-    return !ue && data[31] && (data[30:23] == keep);
   endfunction
 
   `include "eld_tb_report_ram.svh"
@@ -219,21 +207,25 @@ module tb_table_report;
     return 1'b0;
   endfunction
 
-  // Settle a clear: the slot holds the latest ingest write since the read, or
-  // else what the read saw, and is kept or emptied by that content
-  task automatic settle_clear(clear_t item);
-    logic [31:0] held;
-    bit held_ue;
-    held = item.written ? item.latest : item.seen;
-    held_ue = item.written ? 1'b0 : item.seen_ue;
-    if (item.written) clears_written++;
-    if (keeps(held, held_ue, item.keep)) begin
-      clears_kept++;
-    end else begin
-      clears_emptied++;
-      model_data[item.slot][item.addr]  = '0;
-      model_state[item.slot][item.addr] = CLEAN;
+  // Empty the slot of the oldest open read, whatever the read saw, once the
+  // table's clear write is granted
+  task automatic settle_clear(int slot, int addr);
+    clear_t item;
+    if (clears_open.size() == 0) begin
+      $error("clear of slot %0d entry %0d with no read open", slot, addr);
+      errors++;
+      return;
     end
+    item = clears_open.pop_front();
+    if (item.slot != slot || item.addr != addr) begin
+      $error("clear of slot %0d entry %0d, expected slot %0d entry %0d", slot, addr, item.slot,
+             item.addr);
+      errors++;
+    end
+    clears_emptied++;
+    if (item.seen[31] && !item.seen_ue) clears_valid++;
+    model_data[item.slot][item.addr]  = '0;
+    model_state[item.slot][item.addr] = CLEAN;
   endtask
 
   // Score every edge: responses first, then the accepted requests
@@ -285,22 +277,19 @@ module tb_table_report;
         end
       end
 
-      // Settle the clears whose window has passed
-      while (clears_open.size() != 0 && cycle - clears_open[0].opened >= CLEAR_WINDOW) begin
-        settle_clear(clears_open.pop_front());
+      // Apply each clear as its write is granted, and bound its delay
+      if (u_report.clear_wb_fire) begin
+        settle_clear(int'(u_report.head_slot), int'(u_report.clear_addr_reg[u_report.clear_head_reg]));
+      end
+      if (clears_open.size() != 0 && cycle - clears_open[0].opened == CLEAR_WINDOW) begin
+        $error("slot %0d entry %0d not emptied %0d cycles after its read", clears_open[0].slot,
+               clears_open[0].addr, CLEAR_WINDOW);
+        errors++;
       end
 
       if (ing_wr_valid && ing_wr_ready) begin
         model_data[ing_wr_slot][entry(ing_wr_port, ing_wr_index)]  = ing_wr_data;
         model_state[ing_wr_slot][entry(ing_wr_port, ing_wr_index)] = CLEAN;
-        foreach (clears_open[i]) begin
-          if (clears_open[i].slot == int'(ing_wr_slot) && clears_open[i].addr == entry(
-                  ing_wr_port, ing_wr_index
-              )) begin
-            clears_open[i].written = 1'b1;
-            clears_open[i].latest  = ing_wr_data;
-          end
-        end
       end
       if (dba_rd_valid && dba_rd_ready) begin
         int addr;
@@ -317,12 +306,9 @@ module tb_table_report;
           clear_t item;
           item.slot = int'(dba_rd_slot);
           item.addr = addr;
-          item.keep = dba_rd_keep;
           item.opened = cycle;
           item.seen = model_data[dba_rd_slot][addr];
           item.seen_ue = (state == DOUBLE);
-          item.written = 1'b0;
-          item.latest = '0;
           clears_open.push_back(item);
         end
         expect_read(int'(dba_rd_slot), addr, state, `ELD_IERR_DOUBLE_BIT, 1'b0, dba_expected);
@@ -362,13 +348,7 @@ module tb_table_report;
     return ($urandom_range(99) < 40) ? 10'($urandom_range(3)) : 10'($urandom_range(ALLOCS - 1));
   endfunction
 
-  // A stamp that the slot's content often matches
-  function automatic logic [7:0] pick_keep(int slot, int addr);
-    if ($urandom_range(99) < 50 && model_data[slot][addr][31]) return model_data[slot][addr][30:23];
-    return 8'($urandom_range(3));
-  endfunction
-
-  // Random reports with a few stamps, so that clears meet kept ones
+  // Random reports, valid or not, with a few stamps
   function automatic logic [31:0] pick_report();
     logic [31:0] data;
     data = $urandom();
@@ -384,25 +364,21 @@ module tb_table_report;
          entry(dba_rd_port, dba_rd_index) == addr);
   endfunction
 
-  // While a clear is open only a report of its kept stamp is written to the
-  // entry, and nothing reads it, so its outcome does not depend on timing.
+  // As in operation, no ingest write reaches a slot between its read and its
+  // clear, and nothing else reads it then.
   task automatic drive(int cycles);
     repeat (cycles) begin
       @(negedge clk);
       ev_ready = ($urandom_range(99) < 75);
       if (!ing_wr_valid || ing_fire) begin
-        ing_wr_valid = ($urandom_range(99) < percent_ing);
         ing_wr_port  = 3'($urandom_range(NUM_PORTS - 1));
         ing_wr_index = pick_index();
         ing_wr_slot  = 1'($urandom_range(1));
         ing_wr_data  = pick_report();
-        foreach (clears_open[i]) begin
-          if (clears_open[i].slot == int'(ing_wr_slot) && clears_open[i].addr == entry(
-                  ing_wr_port, ing_wr_index
-              )) begin
-            ing_wr_data = report(1'b1, clears_open[i].keep, $urandom());
-          end
-        end
+        ing_wr_valid = ($urandom_range(99) < percent_ing) &&
+            !clear_open(int'(ing_wr_slot), entry(ing_wr_port, ing_wr_index)) &&
+            !(dba_rd_valid && !rd_fire && dba_rd_slot == ing_wr_slot &&
+              entry(dba_rd_port, dba_rd_index) == entry(ing_wr_port, ing_wr_index));
       end
       if (!dba_rd_valid || rd_fire) begin
         int addr;
@@ -410,10 +386,11 @@ module tb_table_report;
         dba_rd_index = pick_index();
         dba_rd_slot = 1'($urandom_range(1));
         addr = entry(dba_rd_port, dba_rd_index);
-        dba_rd_keep = pick_keep(int'(dba_rd_slot), addr);
         dba_rd_valid = ($urandom_range(99) < percent_rd) && !clear_open(int'(dba_rd_slot), addr) &&
             !(host_req_valid && !host_fire && host_req_word == dba_rd_slot &&
-              entry(host_req_port, host_req_index) == addr);
+              entry(host_req_port, host_req_index) == addr) &&
+            !(ing_wr_valid && ing_wr_slot == dba_rd_slot &&
+              entry(ing_wr_port, ing_wr_index) == addr);
       end
       if (!host_req_valid || host_fire) begin
         host_req_write = 1'b0;
@@ -509,12 +486,11 @@ module tb_table_report;
     ing_wr_valid = 1'b0;
   endtask
 
-  task automatic dba_read(int slot, int addr, logic [7:0] keep);
+  task automatic dba_read(int slot, int addr);
     dba_rd_valid = 1'b1;
     dba_rd_port  = 3'(addr / ALLOCS);
     dba_rd_index = 10'(addr % ALLOCS);
     dba_rd_slot  = 1'(slot);
-    dba_rd_keep  = keep;
     do @(negedge clk); while (!rd_fire);
     dba_rd_valid = 1'b0;
   endtask
@@ -551,111 +527,81 @@ module tb_table_report;
     $display("table_report: %s: slot %0d entry %0d holds %h", name, slot, addr, expected);
   endtask
 
-  // Pass F = 20 reads and clears slot 1 and keeps frame 21
+  // Pass F = 20 reads slot 1 and empties every entry it reads
   task automatic directed_clears();
     logic [31:0] next_report;
     logic [31:0] previous_report;
     logic [31:0] older_report;
     logic [31:0] other_report;
-    int addr;
-    next_report = report(1'b1, KEEP, 1355);
+    next_report = report(1'b1, NEXT, 1355);
     previous_report = report(1'b1, PREVIOUS, 829);
     older_report = report(1'b1, OLDER, 77);
     other_report = report(1'b1, 8'd20, 55);
 
-    $display("table_report: clears against frame F + 1 reports");
+    $display("table_report: clears of every slot content");
 
-    // Frame F + 1 report written before the read
+    // Reports of every stamp, an invalid one and an empty slot
     ingest(1, 70, previous_report);
-    ingest(1, 70, next_report);
-    dba_read(1, 70, KEEP);
+    dba_read(1, 70);
+    ingest(1, 71, previous_report);
+    ingest(1, 71, next_report);
+    dba_read(1, 71);
+    ingest(1, 72, older_report);
+    dba_read(1, 72);
+    ingest(1, 73, report(1'b0, NEXT, 900));
+    dba_read(1, 73);
+    ingest(1, 74, other_report);
+    dba_read(1, 74);
+    dba_read(1, 75);
 
-    // Frame F + 1 report written between the read and the clear. A write
-    // up to three cycles after the grant lands before the read's data is
-    // back, so before any clear, and the later ones race the clear.
-    for (int delay = 1; delay <= 8; delay++) begin
-      addr = 70 + delay;
-      ingest(1, addr, previous_report);
-      dba_read(1, addr, KEEP);
-      repeat (delay - 1) @(negedge clk);
-      ingest(1, addr, next_report);
-    end
-
-    // Frame F + 1 report written after the clear
-    dba_read(1, 80, KEEP);
-    repeat (CLEAR_WINDOW) @(negedge clk);
+    // A report written in the cycle after the clear is taken, and one much later
+    dba_read(1, 80);
+    while (u_report.clear_count_reg != 0) @(negedge clk);
     ingest(1, 80, next_report);
-
-    // Frame F - 1, older and invalid reports are emptied
-    ingest(1, 81, previous_report);
-    dba_read(1, 81, KEEP);
-    ingest(1, 82, older_report);
-    dba_read(1, 82, KEEP);
-    ingest(1, 83, report(1'b0, KEEP, 900));
-    dba_read(1, 83, KEEP);
-    ingest(1, 84, other_report);
-    dba_read(1, 84, KEEP);
-
-    // A frame F - 1 report written right after the read is what the clear finds
-    ingest(1, 85, next_report);
-    dba_read(1, 85, KEEP);
-    ingest(1, 85, previous_report);
-
-    // The latest write before the clear decides
-    ingest(1, 86, previous_report);
-    dba_read(1, 86, KEEP);
-    ingest(1, 86, next_report);
-    ingest(1, 86, previous_report);
-    ingest(1, 87, next_report);
-    dba_read(1, 87, KEEP);
-    ingest(1, 87, previous_report);
-    ingest(1, 87, next_report);
+    dba_read(1, 81);
+    repeat (CLEAR_WINDOW) @(negedge clk);
+    ingest(1, 81, next_report);
 
     // A write of the other slot leaves the clear alone
     ingest(1, 88, previous_report);
-    dba_read(1, 88, KEEP);
+    dba_read(1, 88);
     ingest(0, 88, next_report);
 
-    // An uncorrectable frame F + 1 report is emptied, a corrected one kept
+    // Uncorrectable and corrected reports are emptied alike
     ingest(1, 90, next_report);
-    ingest(1, 91, next_report);
+    ingest(1, 91, previous_report);
     @(negedge clk);
     report_raw_flip(1, 90, 3);
     report_raw_flip(1, 90, 9);
     model_state[1][90] = DOUBLE;
     report_raw_flip(1, 91, 5);
     model_state[1][91] = SINGLE;
-    dba_read(1, 90, KEEP);
-    dba_read(1, 91, KEEP);
+    dba_read(1, 90);
+    dba_read(1, 91);
 
-    // The clear decides from the read as the pass sees it, injected errors included
-    ingest(1, 92, next_report);
-    ingest(1, 93, next_report);
+    // So are reads with injected errors, although the stored reports are intact
+    ingest(1, 92, previous_report);
+    ingest(1, 93, previous_report);
     arm_injection(1'b1);
-    dba_read(1, 92, KEEP);
+    dba_read(1, 92);
     arm_injection(1'b0);
-    dba_read(1, 93, KEEP);
+    dba_read(1, 93);
     quiesce();
 
-    expect_entry("F + 1 report before the read", 1, 70, next_report);
-    for (int delay = 1; delay <= 8; delay++) begin
-      expect_entry($sformatf("F + 1 report %0d cycles after the read", delay), 1, 70 + delay,
-                   next_report);
-    end
-    expect_entry("F + 1 report after the clear", 1, 80, next_report);
-    expect_entry("F - 1 report", 1, 81, '0);
-    expect_entry("older report", 1, 82, '0);
-    expect_entry("invalid report of F + 1", 1, 83, '0);
-    expect_entry("report of F", 1, 84, '0);
-    expect_entry("F - 1 report written after the read", 1, 85, '0);
-    expect_entry("F - 1 report written last", 1, 86, '0);
-    expect_entry("F + 1 report written last", 1, 87, next_report);
+    expect_entry("F - 1 report", 1, 70, '0);
+    expect_entry("F + 1 report", 1, 71, '0);
+    expect_entry("older report", 1, 72, '0);
+    expect_entry("invalid report", 1, 73, '0);
+    expect_entry("report of F", 1, 74, '0);
+    expect_entry("empty slot", 1, 75, '0);
+    expect_entry("report written right after the clear", 1, 80, next_report);
+    expect_entry("report written long after the clear", 1, 81, next_report);
     expect_entry("F - 1 report beside a write of the other slot", 1, 88, '0);
     expect_entry("other slot", 0, 88, next_report);
-    expect_entry("uncorrectable F + 1 report", 1, 90, '0);
-    expect_entry("corrected F + 1 report", 1, 91, next_report);
-    expect_entry("F + 1 report read with two injected errors", 1, 92, '0);
-    expect_entry("F + 1 report read with one injected error", 1, 93, next_report);
+    expect_entry("uncorrectable report", 1, 90, '0);
+    expect_entry("corrected report", 1, 91, '0);
+    expect_entry("report read with two injected errors", 1, 92, '0);
+    expect_entry("report read with one injected error", 1, 93, '0);
     quiesce();
     check_events("directed clears");
   endtask
@@ -669,7 +615,6 @@ module tb_table_report;
     taken = 0;
     dba_rd_valid = 1'b1;
     dba_rd_slot = 1'b0;
-    dba_rd_keep = KEEP;
     while (taken < 16) begin
       dba_rd_port  = 3'((100 + taken) / ALLOCS);
       dba_rd_index = 10'((100 + taken) % ALLOCS);
@@ -722,9 +667,9 @@ module tb_table_report;
 
   // Stored errors from ingest writes and slot clears, read by the DBA and the host
   task automatic stored_errors();
-    logic [31:0] kept_report;
+    logic [31:0] next_report;
     logic [31:0] old_report;
-    kept_report = report(1'b1, KEEP, 4242);
+    next_report = report(1'b1, NEXT, 4242);
     old_report  = report(1'b1, OLDER, 99);
     $display("table_report: stored errors");
 
@@ -732,54 +677,44 @@ module tb_table_report;
     arm_store(1, 40, 1'b0);
     ingest(0, 40, old_report);
     expect_wait(1'b1, "ingest to the other slot");
-    ingest(1, 40, kept_report);
+    ingest(1, 40, next_report);
     expect_wait(1'b0, "ingest to the target slot");
     quiesce();
     model_state[1][40] = SINGLE;
     host_read(1, 40);
-    dba_read(1, 40, 1'b1, KEEP);
+    dba_read(1, 40);
     quiesce();
-    expect_entry("stored single, kept", 1, 40, kept_report);
+    expect_entry("stored single, emptied", 1, 40, '0);
     quiesce();
     check_events("stored single");
 
     // A stored double answers SLVERR to the host and is emptied by the clear
     arm_store(0, 41, 1'b1);
-    ingest(0, 41, kept_report);
+    ingest(0, 41, next_report);
     expect_wait(1'b0, "stored double");
     quiesce();
     model_state[0][41] = DOUBLE;
     host_read(0, 41);
-    dba_read(0, 41, 1'b1, KEEP);
+    dba_read(0, 41);
     quiesce();
     expect_entry("stored double, emptied", 0, 41, '0);
     quiesce();
     check_events("stored double");
 
-    // A kept slot is not written; the clear of an old report takes it
-    ingest(1, 42, kept_report);
+    // The clear's write takes a waiting stored error, which the next read finds
     ingest(1, 43, old_report);
     quiesce();
-    arm_store(1, 42, 1'b1);
-    dba_read(1, 42, 1'b1, KEEP);
-    quiesce();
-    expect_wait(1'b1, "kept slot");
-    @(negedge clk);
-    rep_store_wait = 1'b0;
     arm_store(1, 43, 1'b0);
-    dba_read(1, 43, 1'b1, KEEP);
+    expect_wait(1'b1, "before the clear");
+    dba_read(1, 43);
     quiesce();
     expect_wait(1'b0, "clear of an old report");
     model_state[1][43] = SINGLE;
     expect_entry("stored single in an emptied slot", 1, 43, '0);
-    dba_read(1, 43, 1'b1, KEEP);
+    dba_read(1, 43);
     quiesce();
     check_events("stored clear");
 
-    // Rewrite the stored entries
-    ingest(1, 40, '0);
-    ingest(1, 43, '0);
-    quiesce();
     if (store_takes != 3) begin
       $error("%0d stored errors taken, expected 3", store_takes);
       errors++;
@@ -791,9 +726,8 @@ module tb_table_report;
     cycle = 0;
     same_slot_cycles = 0;
     ingest_wins = 0;
-    clears_kept = 0;
     clears_emptied = 0;
-    clears_written = 0;
+    clears_valid = 0;
     host_waiting = 1'b0;
     plant_errors = 1'b0;
     injected = CLEAN;
@@ -806,7 +740,6 @@ module tb_table_report;
     dba_rd_port = '0;
     dba_rd_index = '0;
     dba_rd_slot = 1'b0;
-    dba_rd_keep = '0;
     host_req_write = 1'b0;
     host_req_table = TABLE_REPORT;
     host_req_port = '0;
@@ -877,7 +810,7 @@ module tb_table_report;
     for (int index = 7; index <= 9; index++) begin
       for (int slot = 0; slot < 2; slot++) begin
         host_read(slot, ALLOCS + index);
-        dba_read(slot, ALLOCS + index, '0);
+        dba_read(slot, ALLOCS + index);
       end
     end
     quiesce();
@@ -915,14 +848,13 @@ module tb_table_report;
     check_events("random");
     $display("table_report: %0d cycles with ingest and a clear on one slot, ingest won %0d",
              same_slot_cycles, ingest_wins);
-    $display("table_report: clears kept %0d, emptied %0d, written while open %0d", clears_kept,
-             clears_emptied, clears_written);
+    $display("table_report: clears %0d, of valid reports %0d", clears_emptied, clears_valid);
     if (same_slot_cycles == 0 || ingest_wins != same_slot_cycles) begin
       $error("ingest priority over a clear not exercised or not kept");
       errors++;
     end
-    if (clears_kept < 20 || clears_emptied < 20 || clears_written < 20) begin
-      $error("too few clears kept, emptied or written while open");
+    if (clears_emptied < 20 || clears_valid < 20) begin
+      $error("too few clears, or too few of valid reports");
       errors++;
     end
 

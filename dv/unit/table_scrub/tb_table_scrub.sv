@@ -188,7 +188,6 @@ module tb_table_scrub;
       .dba_rd_port   (rep_rd_port),
       .dba_rd_index  (rep_rd_index),
       .dba_rd_slot   (rep_rd_slot),
-      .dba_rd_keep   (8'd0),
       .dba_rsp_valid (rep_rsp_valid),
       .dba_rsp_data  (rep_rsp_data),
       .dba_rsp_ue    (rep_rsp_ue),
@@ -246,10 +245,9 @@ module tb_table_scrub;
   response_t              onu_host_expected[     $];
   response_t              rep_host_expected[     $];
 
-  // Report slots that a DBA read will empty or keep, until settled
+  // Report slots that a DBA read will empty, until settled
   int                     clear_unit       [     $];
   int                     clear_opened     [     $];
-  bit                     clear_wanted     [     $];
   bit                     clear_done       [     $];
   int                     clears_seen;
 
@@ -406,8 +404,7 @@ module tb_table_scrub;
     scrub_open[unit]  = 1'b0;
   endtask
 
-  // A DBA read of the report table keeps only a valid report of stamp 0, the
-  // stamp that the testbench gives, and empties the slot otherwise
+  // A DBA read of the report table empties the slot, whatever it holds
   function automatic bit clear_open(int unit);
     foreach (clear_unit[i]) if (clear_unit[i] == unit) return 1'b1;
     return 1'b0;
@@ -416,8 +413,6 @@ module tb_table_scrub;
   task automatic open_clear(int unit);
     clear_unit.push_back(unit);
     clear_opened.push_back(cycle);
-    clear_wanted.push_back(!(model_state[unit] != DOUBLE && model_data[unit][31] &&
-                             model_data[unit][30:23] == 8'd0));
     clear_done.push_back(1'b0);
   endtask
 
@@ -425,7 +420,7 @@ module tb_table_scrub;
     int found;
     found = -1;
     foreach (clear_unit[i]) begin
-      if (found < 0 && clear_unit[i] == unit && clear_wanted[i] && !clear_done[i]) found = i;
+      if (found < 0 && clear_unit[i] == unit && !clear_done[i]) found = i;
     end
     if (found < 0) begin
       $error("report slot clear of unit %0d that no read asked for, cycle %0d", unit, cycle);
@@ -440,13 +435,12 @@ module tb_table_scrub;
   // Settle the clears whose time has passed
   task automatic settle_clears();
     while (clear_unit.size() != 0 && cycle - clear_opened[0] >= 64) begin
-      if (clear_wanted[0] && !clear_done[0]) begin
+      if (!clear_done[0]) begin
         $error("report slot of unit %0d not emptied after its read", clear_unit[0]);
         errors++;
       end
       void'(clear_unit.pop_front());
       void'(clear_opened.pop_front());
-      void'(clear_wanted.pop_front());
       void'(clear_done.pop_front());
     end
   endtask
