@@ -1062,7 +1062,6 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
   const int64_t budget = sat0(static_cast<int64_t>(usable) - window);
   const int parity = (frame - 1) & 1;
   const uint32_t stamp_prev = (frame - 1) & 0xFF;
-  const uint32_t stamp_next = (frame + 1) & 0xFF;
   const int64_t time = tick_line_time_;
   const int rotation = r.rotation % count;
   const bool bank = r.active_bank;
@@ -1255,18 +1254,12 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
       item.refused = false;
     }
 
-  // State and report slot updates. A report of frame F + 1 shares the slot's parity and is kept,
-  // so the outcome does not depend on whether ingest wrote it before or after the clear. The pass
-  // decides from its read, so an injected uncorrectable read empties the slot all the same, and a
-  // pass after a gap keeps no slot.
+  // State and report slot updates. The pass empties every slot that it reads.
   for (auto& item : items) {
     int a = item.alloc;
     const uint32_t index = static_cast<uint32_t>(p * kAllocStride + a);
-    ReportSlot& cleared = slots[p][a][parity];
-    if (gap || item.slot_bad || !(cleared.valid && cleared.stamp == stamp_next)) {
-      cleared = ReportSlot();
-      store_entry(1, parity, index, time, time + kPassWords, "pass slot clear");
-    }
+    slots[p][a][parity] = ReportSlot();
+    store_entry(1, parity, index, time, time + kPassWords, "pass slot clear");
     if (!item.active) {
       if (item.state_bad) {
         state[p][a] = StateEntry();

@@ -360,10 +360,11 @@ static int count_code(const Model& m, int code) {
   return n;
 }
 
-// Pass F empties the slots of parity (F - 1) mod 2 but keeps a report of frame F + 1, whether
-// ingest wrote it before or after the clear
+// Pass F empties every slot of parity (F - 1) mod 2 that it reads, whatever it holds. A report
+// of frame F + 1 can reach those slots only through a reset-started frame, whose reports ingest
+// discards, so here one is written ahead of the pass in the first model and after it in the second.
 static void test_slot_clear() {
-  std::printf("report slots: pass F keeps a frame F + 1 report written before or after its clear\n");
+  std::printf("report slots: pass F empties every slot it reads\n");
   BuildParams params{1, 32, 64};
   const uint32_t frame = 5;
   const int parity = (frame - 1) & 1;
@@ -415,17 +416,11 @@ static void test_slot_clear() {
     EXPECT_EQ(m.slots[0][1][parity].valid, 0, ("frame F - 3 report emptied" + when).c_str());
     EXPECT_EQ(m.slots[0][4][parity].pack(), 0, ("invalid slot stamped F + 1 emptied" + when).c_str());
     EXPECT_EQ(m.slots[0][5][parity].valid, 0, ("frame F + 3 stamp emptied" + when).c_str());
-    for (int a = 2; a < 4; ++a) {
-      EXPECT_EQ(m.slots[0][a][parity].valid, 1, ("frame F + 1 report kept" + when).c_str());
-      EXPECT_EQ(m.slots[0][a][parity].stamp, frame + 1, ("frame F + 1 stamp kept" + when).c_str());
-      EXPECT_EQ(m.slots[0][a][parity].occupancy, 700u + a, ("frame F + 1 occupancy kept" + when).c_str());
-    }
+    for (int a = 2; a < 4; ++a)
+      EXPECT_EQ(m.slots[0][a][parity].valid, order, ("frame F + 1 report emptied only by a pass after it" + when).c_str());
   }
-  for (int a = 0; a < 6; ++a)
-    EXPECT_EQ(models[0].slots[0][a][parity].pack(), models[1].slots[0][a][parity].pack(),
-              "slot the same in either order");
 
-  // Pass F + 2 takes the kept reports as fresh, the same in either order
+  // Pass F + 2 takes a frame F + 1 report as fresh only where it came after pass F
   for (Model& m : models)
     for (uint32_t f = frame + 1; f <= frame + 2; ++f) {
       m.frame_start(f * kFrameWords, f * kCoreCyclesPerFrame);
@@ -433,18 +428,14 @@ static void test_slot_clear() {
     }
   for (int order = 0; order < 2; ++order)
     for (int a = 2; a < 4; ++a) {
-      EXPECT_EQ(models[order].state[0][a].age, 0, "kept report fresh in pass F + 2");
-      EXPECT_EQ(models[order].state[0][a].occ, 700u + a, "kept report's occupancy in pass F + 2");
-      EXPECT_EQ(models[order].slots[0][a][parity].valid, 0, "kept report emptied by pass F + 2");
+      EXPECT_EQ(models[order].state[0][a].age == 0, order == 1, "frame F + 1 report fresh in pass F + 2");
+      EXPECT_EQ(models[order].slots[0][a][parity].valid, 0, "slot emptied by pass F + 2");
     }
-  EXPECT_EQ(models[0].timeline[0][frame + 4].descriptors() == models[1].timeline[0][frame + 4].descriptors(), 1,
-            "map of pass F + 2 the same in either order");
 }
 
-// An injected uncorrectable read of a slot that holds a report of frame F + 1 empties it; one
-// injected error is corrected and the report kept
+// An injected read error on a slot is recorded, and the pass empties the slot either way
 static void test_slot_clear_injected() {
-  std::printf("report slots: an injected read error on a kept slot\n");
+  std::printf("report slots: an injected read error on a slot that the pass empties\n");
   BuildParams params{1, 32, 64};
   const uint32_t frame = 3;
   const int parity = (frame - 1) & 1;
@@ -472,8 +463,8 @@ static void test_slot_clear_injected() {
     m.run_passes(frame * kFrameWords);
     const std::string what = kind == 1 ? "corrected read" : "uncorrectable read";
     EXPECT_EQ(count_code(m, kind == 1 ? kCodeSingleBit : kCodeDoubleBit), 1, (what + " recorded").c_str());
-    EXPECT_EQ(m.slots[0][0][parity].valid, kind == 1, (what + ": slot of frame F + 1 kept only when corrected").c_str());
-    EXPECT_EQ(m.slots[0][1][parity].valid, 1, (what + ": next slot's report of frame F + 1 kept").c_str());
+    EXPECT_EQ(m.slots[0][0][parity].valid, 0, (what + ": slot emptied").c_str());
+    EXPECT_EQ(m.slots[0][1][parity].valid, 0, (what + ": next slot emptied").c_str());
   }
 }
 
@@ -511,7 +502,7 @@ static void test_slot_gap() {
               "unread count of parity 0");
     m.write(kPortBase + kPregCtrl, 1, 0xFF, 0);
 
-    // Reports for passes first and first + 1, and one of frame first + 1 for pass first to keep
+    // Reports for passes first and first + 1, and one of frame first + 1 that pass first empties
     m.slots[0][0][(first - 1) & 1] = ReportSlot{3000, (first - 1) & 0xFF, true};
     m.slots[0][1][first & 1] = ReportSlot{3100, first & 0xFF, true};
     m.slots[0][2][(first - 1) & 1] = ReportSlot{3200, (first + 1) & 0xFF, true};
@@ -528,7 +519,7 @@ static void test_slot_gap() {
     EXPECT_EQ(m.pass_gap(0), gap(first), (what + "gap of the first pass").c_str());
     EXPECT_EQ(m.state[0][0].age == 0, !gap(first), (what + "report of frame F - 1 fresh in the first pass").c_str());
     EXPECT_EQ(m.slots[0][0][(first - 1) & 1].valid, 0, (what + "that report emptied").c_str());
-    EXPECT_EQ(m.slots[0][2][(first - 1) & 1].valid, !gap(first), (what + "frame F + 1 report kept without a gap").c_str());
+    EXPECT_EQ(m.slots[0][2][(first - 1) & 1].valid, 0, (what + "frame F + 1 report emptied").c_str());
     passes.push_back(first);
     m.frame_start((first + 1) * kFrameWords, (first + 1) * kCoreCyclesPerFrame);
     m.run_passes((first + 1) * kFrameWords);
