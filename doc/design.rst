@@ -318,7 +318,9 @@ not count. The take is reported back to the record (``store_taken``), which
 clears ``PENDING`` two cycles after the write, and ``eld_table_inject`` holds
 off any other write until then. The target is registered once in the table, so
 the compare beside the RAM address does not reach back into the register
-block.
+block. The controller compares every writer's address with the target ahead of
+the address select, in the select's order, so the compare runs beside the
+grants and not after them on the way to the write data.
 
 Report slot clear
 ~~~~~~~~~~~~~~~~~
