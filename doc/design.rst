@@ -506,6 +506,12 @@ empty and moves the read pointer to the write pointer. A header is therefore at
 the FIFO's output about five cycles after the request, whatever the number of
 entries skipped.
 
+The FIFO keeps the mark of each of its three output slots in flops of its own
+and decides a drop from the head's flop, because the output's head select
+drives the whole entry and is too slow ahead of the pop and the occupancy. The
+bound checker asserts that the flop agrees with the head's mark bit
+(``a_head_mark_matches``).
+
 Each lane reads its timeline into records for the tracker and allocations for
 the parser. The reader takes a descriptor a cycle, and three cycles for a burst,
 whose margin is clamped first, so 512 allocations of the minimum grant (18

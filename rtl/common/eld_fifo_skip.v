@@ -78,6 +78,12 @@ module eld_fifo_skip #(
   reg                       jump_armed_reg;
   reg  [       COUNT_W-1:0] jump_skipped_reg;
 
+  // Mark of each output slot, the head first
+  reg  [  OUTPUT_DEPTH-1:0] head_marks_reg;
+  reg  [  OUTPUT_DEPTH-1:0] head_marks_next;
+  wire [OUTPUT_COUNT_W-1:0] push_slot;
+  wire                      head_mark;
+
   // Marked words in the RAM, oldest first
   wire                      mark_push;
   wire                      mark_pop;
@@ -98,8 +104,10 @@ module eld_fifo_skip #(
   assign s_ready = !rst && s_ready_reg;
   assign push = s_valid && s_ready;
 
-  // Drop unmarked words at the head while a skip is pending
-  assign drop = skip_reg && m_valid && !m_mark;
+  // Drop unmarked words at the head while a skip is pending. The head's mark is
+  // taken from flops of its own, because the output's head select drives the
+  // whole word and lies too far ahead of the pop and the counts.
+  assign drop = skip_reg && m_valid && !head_mark;
   assign pop = m_valid && (m_ready || drop);
 
   // Send a word straight to the output when nothing older is in the RAM
@@ -127,10 +135,21 @@ module eld_fifo_skip #(
   // Count the marked words in the output
   always @(*) begin
     output_marks_next = output_marks_reg;
-    if (output_push && output_data[WIDTH] && !(pop && m_mark)) begin
+    if (output_push && output_data[WIDTH] && !(pop && head_mark)) begin
       output_marks_next = output_marks_reg + ONE_MARK;
-    end else if (!(output_push && output_data[WIDTH]) && pop && m_mark) begin
+    end else if (!(output_push && output_data[WIDTH]) && pop && head_mark) begin
       output_marks_next = output_marks_reg - ONE_MARK;
+    end
+  end
+
+  // Shift the slot marks on a pop and place a pushed word's mark behind the rest
+  assign push_slot = output_count - {{(OUTPUT_COUNT_W - 1) {1'b0}}, pop};
+  assign head_mark = head_marks_reg[0];
+
+  always @(*) begin
+    head_marks_next = pop ? {1'b0, head_marks_reg[OUTPUT_DEPTH-1:1]} : head_marks_reg;
+    if (output_push) begin
+      head_marks_next[push_slot] = output_data[WIDTH];
     end
   end
 
@@ -139,9 +158,11 @@ module eld_fifo_skip #(
       skip_reg <= 1'b0;
       jump_armed_reg <= 1'b0;
       output_marks_reg <= {OUTPUT_COUNT_W{1'b0}};
+      head_marks_reg <= {OUTPUT_DEPTH{1'b0}};
     end else begin
       output_marks_reg <= output_marks_next;
-      skip_reg <= (skip_reg || skip) && !(pop && m_mark);
+      head_marks_reg <= head_marks_next;
+      skip_reg <= (skip_reg || skip) && !(pop && head_mark);
       jump_armed_reg <= jump_arm;
     end
   end
