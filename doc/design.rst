@@ -225,10 +225,14 @@ burst came before the fall, and its allocations are drained without reports.
 Entries of the next frame that arrive meanwhile are not read. The parser
 checker asserts that such a walk ends with its class in its first cycle and
 takes no entry (``a_pend_fall_ends``), that a walk waits only during a drain,
-and that no second walk is handed while one waits. The ``sup_lane`` unit test
-reaches the wait from a walk and from a drain, with the line pausing after the
-delimiter and with the line falling while the walk waits, and checks the frame
-after each fall.
+and that no second walk is handed while one waits. The parser holds every
+cycle's hand in registers of its own and loads a waiting walk from them a cycle
+later, because the hand comes late from the tracker's search compares and
+would otherwise enable every wait register. The checker asserts that a walk
+started from the wait takes the fields handed when it began to wait
+(``a_pend_fields``). The ``sup_lane`` unit test reaches the wait from a walk
+and from a drain, with the line pausing after the delimiter and with the line
+falling while the walk waits, and checks the frame after each fall.
 
 The shortest line reset of the specification, 16 line cycles, lasts 24.7 core
 cycles. The ``sup_lane`` (phase F) and ``sup_lane_cut`` unit tests drive the

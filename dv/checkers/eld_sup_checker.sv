@@ -106,7 +106,9 @@ module eld_sup_lane_checker (
 
 endmodule
 
-module eld_sup_parse_checker (
+module eld_sup_parse_checker #(
+    parameter int WAIT_W = 9 + 1 + `ELD_POS_W + `ELD_ONU_W + `ELD_EQD_W + `ELD_FRAME_W
+) (
     input logic        clk,
     input logic        rst,
     input logic [ 1:0] state_reg,
@@ -123,7 +125,9 @@ module eld_sup_parse_checker (
     input logic        start_walk,
     input logic        class_fire,
     input logic [16:0] word_reg,
-    input logic [16:0] word_before_reg
+    input logic [16:0] word_before_reg,
+    input logic [WAIT_W-1:0] hand_fields,
+    input logic [WAIT_W-1:0] pend_fields
 );
 
   localparam logic [1:0] STATE_IDLE = 2'd0;
@@ -156,6 +160,19 @@ module eld_sup_parse_checker (
       start_walk && start_from_pend && (pend_fall_reg || line_fall) |=> class_fire && !walk_entry);
   a_fall_due_once :
   assert property (@(posedge clk) disable iff (rst) fall_due_reg |=> !fall_due_reg);
+
+  // A walk started from the wait takes the fields handed when it began to wait
+  logic [WAIT_W-1:0] waited_fields;
+
+  always_ff @(posedge clk) begin
+    if (hand_walk && !start_walk) begin
+      waited_fields <= hand_fields;
+    end
+  end
+
+  a_pend_fields :
+  assert property (@(posedge clk) disable iff (rst)
+      start_walk && start_from_pend |-> pend_fields == waited_fields);
 
   // The count less one follows the word count
   a_word_before :

@@ -135,6 +135,21 @@ module eld_sup_parse #(
   reg  [  `ELD_EQD_W-1:0] pend_eqd_reg;
   reg  [`ELD_FRAME_W-1:0] pend_frame_reg;
   reg                     pend_fall_reg;
+
+  // Hand of the previous cycle and the wait as it stands
+  reg                     pend_load_reg;
+  reg  [             8:0] handed_offset_reg;
+  reg                     handed_overlap_reg;
+  reg  [  `ELD_POS_W-1:0] handed_delim_reg;
+  reg  [  `ELD_ONU_W-1:0] handed_onu_reg;
+  reg  [  `ELD_EQD_W-1:0] handed_eqd_reg;
+  reg  [`ELD_FRAME_W-1:0] handed_frame_reg;
+  wire [             8:0] pend_offset;
+  wire                    pend_overlap;
+  wire [  `ELD_POS_W-1:0] pend_delim;
+  wire [  `ELD_ONU_W-1:0] pend_onu;
+  wire [  `ELD_EQD_W-1:0] pend_eqd;
+  wire [`ELD_FRAME_W-1:0] pend_frame;
   reg                     pend_fall_next;
   reg                     fall_due_reg;
   wire                    fall_now;
@@ -310,7 +325,7 @@ module eld_sup_parse #(
     endcase
     if (start_walk) begin
       state_next = STATE_WALK;
-      overlap_next = start_from_pend ? pend_overlap_reg : hand_overlap;
+      overlap_next = start_from_pend ? pend_overlap : hand_overlap;
       truncated_next = 1'b0;
       cut_next = 1'b0;
       codeword_bad_next = 1'b0;
@@ -327,6 +342,7 @@ module eld_sup_parse #(
       queued_reg <= ZERO_QUEUED;
       pend_reg <= 1'b0;
       pend_fall_reg <= 1'b0;
+      pend_load_reg <= 1'b0;
       fall_due_reg <= 1'b0;
       overlap_reg <= 1'b0;
       truncated_reg <= 1'b0;
@@ -341,6 +357,7 @@ module eld_sup_parse #(
       queued_reg <= queued_next;
       pend_reg <= pend_next;
       pend_fall_reg <= pend_fall_next;
+      pend_load_reg <= hand_walk && !start_walk;
       fall_due_reg <= start_from_pend && (pend_fall_reg || line_fall);
       overlap_reg <= overlap_next;
       truncated_reg <= truncated_next;
@@ -355,21 +372,40 @@ module eld_sup_parse #(
   // Load the burst under walk
   always @(posedge clk) begin
     if (start_walk) begin
-      offset_reg <= start_from_pend ? pend_offset_reg : hand_offset;
-      delim_reg <= start_from_pend ? pend_delim_reg : hand_delim;
-      onu_reg <= start_from_pend ? pend_onu_reg : hand_onu;
-      eqd_reg <= start_from_pend ? pend_eqd_reg : hand_eqd;
-      frame_reg <= start_from_pend ? pend_frame_reg : hand_frame;
-    end
-    if (hand_walk && !start_walk) begin
-      pend_offset_reg <= hand_offset;
-      pend_overlap_reg <= hand_overlap;
-      pend_delim_reg <= hand_delim;
-      pend_onu_reg <= hand_onu;
-      pend_eqd_reg <= hand_eqd;
-      pend_frame_reg <= hand_frame;
+      offset_reg <= start_from_pend ? pend_offset : hand_offset;
+      delim_reg <= start_from_pend ? pend_delim : hand_delim;
+      onu_reg <= start_from_pend ? pend_onu : hand_onu;
+      eqd_reg <= start_from_pend ? pend_eqd : hand_eqd;
+      frame_reg <= start_from_pend ? pend_frame : hand_frame;
     end
   end
+
+  // Keep a walk that waits from the hand a cycle later. The hand arrives late
+  // from the tracker's search compares and would otherwise enable every wait
+  // register, so each cycle's hand is held and the wait loads from that copy.
+  always @(posedge clk) begin
+    handed_offset_reg <= hand_offset;
+    handed_overlap_reg <= hand_overlap;
+    handed_delim_reg <= hand_delim;
+    handed_onu_reg <= hand_onu;
+    handed_eqd_reg <= hand_eqd;
+    handed_frame_reg <= hand_frame;
+    if (pend_load_reg) begin
+      pend_offset_reg <= handed_offset_reg;
+      pend_overlap_reg <= handed_overlap_reg;
+      pend_delim_reg <= handed_delim_reg;
+      pend_onu_reg <= handed_onu_reg;
+      pend_eqd_reg <= handed_eqd_reg;
+      pend_frame_reg <= handed_frame_reg;
+    end
+  end
+
+  assign pend_offset = pend_load_reg ? handed_offset_reg : pend_offset_reg;
+  assign pend_overlap = pend_load_reg ? handed_overlap_reg : pend_overlap_reg;
+  assign pend_delim = pend_load_reg ? handed_delim_reg : pend_delim_reg;
+  assign pend_onu = pend_load_reg ? handed_onu_reg : pend_onu_reg;
+  assign pend_eqd = pend_load_reg ? handed_eqd_reg : pend_eqd_reg;
+  assign pend_frame = pend_load_reg ? handed_frame_reg : pend_frame_reg;
 
   // Keep the first report word
   always @(posedge clk) begin

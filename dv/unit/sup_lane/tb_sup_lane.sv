@@ -332,7 +332,9 @@ module tb_sup_lane #(
       .start_walk     (start_walk),
       .class_fire     (class_fire),
       .word_reg       (word_reg),
-      .word_before_reg(word_before_reg)
+      .word_before_reg(word_before_reg),
+      .hand_fields    ({hand_offset, hand_overlap, hand_delim, hand_onu, hand_eqd, hand_frame}),
+      .pend_fields    ({pend_offset, pend_overlap, pend_delim, pend_onu, pend_eqd, pend_frame})
   );
 
   bind eld_sup_window eld_sup_window_checker u_window_checker (
