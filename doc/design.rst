@@ -225,10 +225,14 @@ burst came before the fall, and its allocations are drained without reports.
 Entries of the next frame that arrive meanwhile are not read. The parser
 checker asserts that such a walk ends with its class in its first cycle and
 takes no entry (``a_pend_fall_ends``), that a walk waits only during a drain,
-and that no second walk is handed while one waits. The ``sup_lane`` unit test
-reaches the wait from a walk and from a drain, with the line pausing after the
-delimiter and with the line falling while the walk waits, and checks the frame
-after each fall.
+and that no second walk is handed while one waits. The parser holds every
+cycle's hand in registers of its own and loads a waiting walk from them a cycle
+later, because the hand comes late from the tracker's search compares and
+would otherwise enable every wait register. The checker asserts that a walk
+started from the wait takes the fields handed when it began to wait
+(``a_pend_fields``). The ``sup_lane`` unit test reaches the wait from a walk
+and from a drain, with the line pausing after the delimiter and with the line
+falling while the walk waits, and checks the frame after each fall.
 
 The shortest line reset of the specification, 16 line cycles, lasts 24.7 core
 cycles. The ``sup_lane`` (phase F) and ``sup_lane_cut`` unit tests drive the
@@ -318,7 +322,9 @@ not count. The take is reported back to the record (``store_taken``), which
 clears ``PENDING`` two cycles after the write, and ``eld_table_inject`` holds
 off any other write until then. The target is registered once in the table, so
 the compare beside the RAM address does not reach back into the register
-block.
+block. The controller compares every writer's address with the target ahead of
+the address select, in the select's order, so the compare runs beside the
+grants and not after them on the way to the write data.
 
 Report slot clear
 ~~~~~~~~~~~~~~~~~
@@ -487,6 +493,12 @@ cycle of its own. With no marked entry in the RAM, it waits for the output to
 empty and moves the read pointer to the write pointer. A header is therefore at
 the FIFO's output about five cycles after the request, whatever the number of
 entries skipped.
+
+The FIFO keeps the mark of each of its three output slots in flops of its own
+and decides a drop from the head's flop, because the output's head select
+drives the whole entry and is too slow ahead of the pop and the occupancy. The
+bound checker asserts that the flop agrees with the head's mark bit
+(``a_head_mark_matches``).
 
 Each lane reads its timeline into records for the tracker and allocations for
 the parser. The reader takes a descriptor a cycle, and three cycles for a burst,
