@@ -541,16 +541,16 @@ covers it.
        The kept-slot exception, its keep stamp in the DBA and its compare in
        the report table have no case left that a top-level test can reach.
      - low
-     - proposed: merge the discard rule's paragraph and drop the 254-frame
-       rule's sentences on a report of frame ``F + 1`` in a pass with ``gap``
-       set. Remove the kept-slot exception, so that every pass empties every
-       slot of parity ``(F - 1) mod 2`` that it reads, or keep it and state
-       that no top-level case reaches it and that only the unit tests cover
-       it.
-     - ``dba`` unit test (gaps of 251 to 256 frames) and ``table_report``
-       unit test on the merged RTL; top tests ``line_reset_short`` and
-       ``line_reset_walk`` with a port enabled again after 254 frames at
-       offset 4,095
+     - The discard rule's paragraph was taken and the 254-frame rule's
+       sentences on a report of frame ``F + 1`` dropped. The kept slot was
+       removed from the report table, the DBA and the model, so every pass
+       empties every slot of parity ``(F - 1) mod 2`` that it reads, and a
+       checker asserts that no ingest write meets an open clear.
+     - ``dba`` unit test (gaps of 251 to 256 frames), ``table_report`` unit
+       test; top tests ``report_gap``, ``line_reset_short`` and
+       ``line_reset_walk`` (``min`` and ``mid``). A port enabled again after
+       254 frames at offset 4,095 with a line reset in its first pass is not
+       run
    * - N2
      - The host arms kind 3 on the ONU table's record with MISC1 naming ONU 5
        of port 0, which has no grant and so sends no drift sample, with the
