@@ -294,7 +294,11 @@ middle of each parameter range:
 
 ``make test`` runs every entry of ``TOP_TESTS`` (``test@set.seed``) under
 Verilator and those of ``TOP_TESTS_SIM`` under the simulator as well, together
-with the model's own programs ``model_tests`` and ``model_loop``. One run by
+with the model's own programs ``model_tests`` and ``model_loop``.
+``TOP_TESTS`` holds every run of the ``min`` and ``mid`` sets and the ``max``
+runs that measure a target of the requirements (the results table below).
+The other ``max`` runs are entries of ``REGRESS_TESTS``, which ``make
+regress`` runs together with every test of ``make test``, outside CI. One run by
 hand looks like this:
 
 .. code-block:: sh
@@ -826,7 +830,7 @@ third ``RESULT`` line counts no pass that granted less than it owed).
 Known issues
 ~~~~~~~~~~~~
 
-No test is listed in ``KNOWN_FAILING``. ``line_reset_short@mid.1`` and
+No top-level test is listed in ``KNOWN_FAILING``. ``line_reset_short@mid.1`` and
 ``line_reset_walk@mid.1`` failed while a report of frame ``F + 1`` could
 replace one of frame ``F - 1`` before pass ``F`` read it. After a reset of 16
 line cycles at 16, 64, 250 and 499 words, the maps of the pass whose boundary
@@ -834,8 +838,8 @@ the reset took granted ports 1 to 3 only their fixed 40 words against the
 model's 76, and the state entries showed those allocations at age 1. The
 specification now has ingest discard every report of the frame that a line
 reset starts, the design does so, and both tests pass on ``min`` and
-``mid`` with the model unchanged in its passes. At the ``max`` set, which is
-not in ``TOP_TESTS`` for these tests, both were run by hand once and passed
+``mid`` with the model unchanged in its passes. At the ``max`` set, where they
+run in ``make regress``, both were run by hand once and passed
 (``line_reset_short`` at all four offsets, ``line_reset_walk`` at all three
 leads).
 

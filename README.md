@@ -39,15 +39,18 @@ as fresh after 253 to 256 ticks without a pass.
   next frame, so ONUs out to 20 km of fibre are discovered and ranged, with a
   recorded outcome for every ranging window.
 - Report ingest with CRC, allocation and FEC checks, occupancy clamping and
-  frame-stamped report slots.
+  frame-stamped report slots, with the reports of a frame that a line reset
+  starts discarded and no report taken as fresh after 254 frames without a
+  pass of its slot parity.
 - Upstream payload at line rate on all ports with per-word poison, per-port
   order and no silent loss in operation.
 - Every register value safe: limited fields are clamped where they are used.
 - SECDED on the SLA, report, DBA state and ONU tables, shadowed SLA tables
   committed at a frame boundary, and a background scrubber.
 - Twelve error records in the RAS style with write-one-to-clear status, a
-  corrected-error counter, fault injection and the FHI, ERI and CRI
-  interrupts.
+  corrected-error counter, fault injection (synthetic port errors, bit flips
+  in a pass read, and single-bit or double-bit errors stored at a chosen
+  table entry) and the FHI, ERI and CRI interrupts.
 
 The ports, formats, arithmetic and registers are specified in
 [doc/interface.rst](doc/interface.rst). The unit structure is described in
@@ -59,9 +62,10 @@ The ports, formats, arithmetic and registers are specified in
 ## Running
 
 ```
-make ci          # lint, test, elab, coverage, formal and mutants
+make ci          # lint, test, elab, coverage, formal and mutants, each test run once
 make lint
 make test
+make regress     # every test of make test and the max-set runs outside CI (before a release)
 make elab
 make coverage
 make formal
@@ -74,7 +78,9 @@ make gates-test  # one top-level test of the min set's netlist (outside CI, abou
 make gates-reset # the min set's netlist from unknown state through reset (outside CI, under a minute)
 ```
 
-CI runs `.ci/run`, which installs what it needs and calls `make ci`. A single
+CI runs `.ci/run`, which installs what it needs and calls `make ci` with as
+many jobs as the machine has cores. A release must also pass `make regress`.
+A single
 test runs as `make test-unit-<name>-vl` or `make test-top-<test>@<set>.1-vl`
 (`-sim` for the simulator). Which tool runs each step, and the tool versions,
 are listed in [tools/README.rst](tools/README.rst).
