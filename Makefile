@@ -779,7 +779,7 @@ $(GATES)/harness/eld_harness: $(GATES_NETLIST) $(MACRO_MODELS) dv/gates/eld_gate
 	@echo "  build the harness around the min netlist"
 	@start=$$(date +%s); \
 	$(SIM_VERILATE) --cc --exe --build -Wno-fatal --x-assign unique --x-initial unique --timescale 1ns/1ps \
-	  --build-jobs $(HARNESS_BUILD_JOBS) --top-module $(TOP) -o eld_harness --Mdir $(dir $@) \
+	  --build-jobs $(JOBS) --top-module $(TOP) -o eld_harness --Mdir $(dir $@) \
 	  -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness \
 	  -DELD_NUM_PORTS=$(word 1,$(HARNESS_PARAMS_min)) -DELD_ONUS_PER_PORT=$(word 2,$(HARNESS_PARAMS_min)) \
 	  -DELD_ALLOCS_PER_PORT=$(word 3,$(HARNESS_PARAMS_min))" \
