@@ -670,7 +670,8 @@ Tests
      - no payload error lost, ``LOST_EVENTS`` bits 63:32 zero
    * - ``table_stored``
      - stored errors (fault injection kinds 3 and 4) under traffic on every
-       port, 32 allocations of 1,050 fixed words in eight ONUs, so that every
+       port, each port's boundary 256 words after the frame start, 32
+       allocations of 1,050 fixed words in eight ONUs, so that every
        map is the same and the last burst ends after word 33,000: two host reads of a single-bit SLA shadow entry (two CEs), the
        scrubber's correction of it (one CE, later reads clean), a word-1
        write of a single-bit entry (one CE); an unused ONU entry written
@@ -877,7 +878,12 @@ The weaknesses below are known and not yet covered.
   pass 1 and its pass 2, because the specification gives no time for either
   within the pass.
 * ``table_stored`` reaches the copy-back, read-modify-write, host-read and
-  scrubber paths through stored errors, on the SLA and ONU tables. Stored
+  scrubber paths through stored errors, on the SLA and ONU tables. Its
+  boundaries lie past the tick's slack, because port 0 is left out of one
+  tick, and the model takes the enable that the register holds at the
+  boundary, not the one that the lane took at the tick. With port 0's
+  boundary at the frame start the lane checked the frame of the map already
+  sent while the model discarded it. Stored
   errors in the report and state tables, which only the hardware writes, are
   not run at the top level. The model does not predict when the scrubber
   reaches an entry: the test tells it that a walk happened in a span, and
@@ -987,7 +993,11 @@ the pass takes the port's enable at the tick. The model takes the register as
 it stands at the boundary. ``report_gap`` writes the enables in the middle of
 a frame with every boundary 200 words or more after the frame start, so both
 readings agree there, and no test writes an enable between a tick and a
-boundary. The readings that were open before, among them the report of frame
+boundary. A boundary within the tick's slack can come before the lane takes
+the tick's enable, and the model does not flag that case as open.
+``map_lead`` and ``port_disable`` change an enable at a tick with port 0's
+boundary at the frame start, and what they check has not been traced to
+show which enable the lane took there. The readings that were open before, among them the report of frame
 ``F + 1`` that could replace one of frame ``F - 1`` before pass ``F`` read
 it, are settled in the specification, and the model follows them, including
 an injected uncorrectable read of a slot, which empties a report of frame

@@ -138,6 +138,9 @@ static void test_table_stored(Harness& h) {
   setup.weight = 0;
   setup.be = false;
   setup.load = 0.9;
+  // Boundaries past the tick's slack, because a lane may take the previous tick's enable at a
+  // boundary within it, and port 0 is left out of one tick below
+  setup.offset = 256;
   for (int p = 0; p < h.params.ports; ++p) setup_port(h, p, setup);
   Grants grants;
   grants.attach(h);
