@@ -14,6 +14,21 @@ read_verilog -sv -Igate/rtl/include gate/rtl/map/eld_map_builder.v gate/rtl/map/
 chparam -set NUM_PORTS 2 eld_map
 prep -flatten -top eld_map
 
+# The FIFO boxes keep their own pin names
+[match eld_fifo]
+gold-match *
+
+[match eld_fifo_skip]
+gold-match *
+
+# Match only the ports, the registers and the FIFO pins. Each partition then takes in a
+# register's whole next-state logic, and far fewer partitions are sent to sby.
+[match eld_map]
+nodefault
+gold-match /[^.]*/
+gold-match g_port*
+gold-match *_reg
+
 # Prove every wide net as one
 [collect eld_map]
 join *
