@@ -14,10 +14,19 @@ read_verilog -sv -Igate/rtl/include gate/rtl/up/eld_up_pack.v gate/rtl/up/eld_up
 chparam -set NUM_PORTS 1 eld_up_payload
 prep -flatten -top eld_up_payload
 
+# The FIFO boxes keep their own pin names
+[match eld_fifo]
+gold-match *
+
+[match eld_fifo_flops]
+gold-match *
+
 # Keep the drop flag and the packer's packet state inside the same partitions. After a
 # reset the first beat that reaches the buffer is a first beat, which sets the flag
-# whatever it held, and a cut at the beat valid or first flag would lose that.
+# whatever it held, and a cut at the beat valid or first flag would lose that. The word
+# count is left matched, as the first flag does not depend on it.
 [match eld_up_payload]
+nodefault
 gold-nomatch *u_buffer.dropping_reg
 gold-nomatch *u_buffer.dropping_next
 gold-nomatch *u_buffer.s_beat_valid
@@ -30,18 +39,51 @@ gold-nomatch *u_pack.beat_valid_reg
 gold-nomatch *u_pack.beat_first_reg
 gold-nomatch *u_pack.open_reg
 gold-nomatch *u_pack.open_next
-gold-nomatch *u_pack.count_reg
-gold-nomatch *u_pack.count_next
 gold-nomatch *u_pack.first_pending_reg
 gold-nomatch *u_pack.first_pending_next
 gold-nomatch *u_pack.start
 gold-nomatch *u_pack.restart
 gold-nomatch *u_pack.accept
-gold-nomatch *u_pack.slot
 gold-nomatch *u_pack.ends
 gold-nomatch *u_pack.word_ends
 gold-nomatch *u_pack.close_alone
 gold-nomatch *u_pack.emit
+
+# Match only the ports, the registers, the FIFO pins and the cut nets of the partitions
+# that hold the packet state. Each partition then takes in a register's whole next-state
+# logic, and far fewer partitions are sent to sby.
+gold-match /[^.]*/
+gold-match *_reg
+gold-match g_port*.u_pack.count_next
+gold-match g_port*.u_pack.slot
+gold-match g_port*.u_pack.fill
+gold-match g_port*.u_pack.beat_close
+gold-match g_port*.u_pack.beat_user_next
+gold-match g_port*.u_pack.beat_words_next
+gold-match g_port*.u_pack.g_lane*.lane_next
+gold-match g_port*.u_pack.g_lane*.lane_opens
+gold-match g_port*.u_pack.g_lane*.lane_stored
+gold-match g_port*.u_pack.packet_ends
+gold-match g_port*.u_pack.packet_poison
+gold-match g_port*.u_pack.poison_seen_next
+gold-match g_port*.u_buffer.data_room
+gold-match g_port*.u_buffer.drop_whole
+gold-match g_port*.u_buffer.write_beat
+gold-match g_port*.u_buffer.write_close
+
+# Buffer and output FIFO pins
+gold-match g_port*.u_buffer.u_fifo
+gold-match g_port*.u_buffer.push
+gold-match g_port*.u_buffer.push_ready
+gold-match g_port*.u_buffer.push_entry
+gold-match g_port*.u_buffer.pop_entry
+gold-match g_port*.u_buffer.count
+gold-match u_merge.u_output
+gold-match u_merge.push
+gold-match u_merge.out_ready
+gold-match u_merge.push_entry
+gold-match u_merge.out_entry
+gold-match u_merge.out_count
 
 # Prove every wide net as one
 [collect eld_up_payload]
