@@ -175,7 +175,12 @@ EOT
 chparam -set NUM_PORTS 1 eld_frame_input_pair
 prep -flatten -top eld_frame_input_pair
 
+# The FIFO box keeps its own pin names
+[match eld_async_fifo]
+gold-match *
+
 [match eld_frame_input_pair]
+nodefault
 gold-nomatch line_up
 gate-nomatch line_up
 gold-nomatch u_frame_line.line_up
@@ -186,6 +191,48 @@ gold-nomatch u_input.line_up
 gate-nomatch u_input.line_up
 gold-nomatch u_input.u_line_up_sync.*
 gate-nomatch u_input.u_line_up_sync.*
+
+# Match only the ports, the registers, the FIFO pins and the cut nets of the partitions
+# that read line_up. Each partition then takes in a register's whole next-state logic,
+# and far fewer partitions are sent to sby.
+gold-match /[^.]*/
+gold-match *_reg
+gold-match u_frame_line.resend_next
+gold-match u_frame_line.send_ready
+gold-match u_frame_line.word_next
+gold-match u_frame_line.u_core_rst_sync.sync_next
+gold-match u_frame_line.u_offset_sync.src_accept
+gold-match u_frame_line.u_offset_sync.src_data
+gold-match u_frame_line.u_offset_sync.src_idle
+gold-match u_frame_line.u_offset_sync.src_request_next
+gold-match u_frame_line.u_offset_sync.u_sync_acknowledge.sync_next
+gold-match u_input.ev_load
+gold-match u_input.hold_long
+gold-match u_input.hold_next
+gold-match u_input.line_entry
+gold-match u_input.overflow_pending_next
+gold-match u_input.overflow_second_next
+gold-match u_input.u_hold_ack_sync.sync_next
+gold-match u_input.u_hold_sync.sync_next
+gold-match u_input.g_port*.u_overflow_sync.dst_rst
+gold-match u_input.g_port*.u_overflow_sync.u_sync.q
+gold-match u_input.g_port*.u_overflow_sync.u_sync.sync_next
+
+# Input FIFO pins
+gold-match u_input.g_port*.u_fifo
+gold-match u_input.write_down
+gold-match u_input.g_port*.write_valid
+gold-match u_input.write_ready
+gold-match u_input.g_port*.capture_entry
+gold-match u_input.g_port*.write_overflow
+gold-match u_input.read_rst
+gold-match u_input.read_valid
+gold-match u_input.read_all_valid
+gold-match u_input.g_port*.read_entry
+
+# Prove every wide net as one
+[collect eld_frame_input_pair]
+join *
 
 [strategy sby]
 use sby
