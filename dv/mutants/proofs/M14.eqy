@@ -3,12 +3,10 @@
 # The timer is compared with the input crossing that drives its line_up in the
 # top, wired as there. That crossing holds line_up low for two cycles after a
 # core reset, so line_up_reg, line_up and its synchronizer are kept out of the
-# match points and are compared by induction inside one partition. The input
+# match points and are compared inside the partitions that read them. The input
 # FIFOs are the same on both sides, so they are compared at their pins. One
 # port keeps the run short, and nothing on the line_up path depends on it.
 
-# The sat strategy is not used because it passed a register whose reset value
-# alone differs, which sby's induction refutes.
 [gold]
 read_verilog -lib -Igold/rtl/include gold/rtl/common/eld_async_fifo.v
 read_verilog -sv -Igold/rtl/include gold/rtl/common/eld_sync_bit.v gold/rtl/common/eld_sync_pulse.v gold/rtl/common/eld_sync_handshake.v
@@ -234,7 +232,7 @@ gold-match u_input.g_port*.read_entry
 [collect eld_frame_input_pair]
 join *
 
-[strategy sby]
+# No sat strategy: it passes a register whose reset value alone differs
+[strategy pdr]
 use sby
-depth 5
-engine smtbmc yices
+engine abc pdr
