@@ -3,12 +3,10 @@
 # The timer is compared with the input crossing that drives its line_up in the
 # top, wired as there. That crossing holds line_up low for two cycles after a
 # core reset, so line_up_reg, line_up and its synchronizer are kept out of the
-# match points and are compared by induction inside one partition. The input
+# match points and are compared inside the partitions that read them. The input
 # FIFOs are the same on both sides, so they are compared at their pins. One
 # port keeps the run short, and nothing on the line_up path depends on it.
 
-# The sat strategy is not used because it passed a register whose reset value
-# alone differs, which sby's induction refutes.
 [gold]
 read_verilog -lib -Igold/rtl/include gold/rtl/common/eld_async_fifo.v
 read_verilog -sv -Igold/rtl/include gold/rtl/common/eld_sync_bit.v gold/rtl/common/eld_sync_pulse.v gold/rtl/common/eld_sync_handshake.v
@@ -175,7 +173,12 @@ EOT
 chparam -set NUM_PORTS 1 eld_frame_input_pair
 prep -flatten -top eld_frame_input_pair
 
+# The FIFO box keeps its own pin names
+[match eld_async_fifo]
+gold-match *
+
 [match eld_frame_input_pair]
+nodefault
 gold-nomatch line_up
 gate-nomatch line_up
 gold-nomatch u_frame_line.line_up
@@ -187,7 +190,49 @@ gate-nomatch u_input.line_up
 gold-nomatch u_input.u_line_up_sync.*
 gate-nomatch u_input.u_line_up_sync.*
 
-[strategy sby]
+# Match only the ports, the registers, the FIFO pins and the cut nets of the partitions
+# that read line_up. Each partition then takes in a register's whole next-state logic,
+# and far fewer partitions are sent to sby.
+gold-match /[^.]*/
+gold-match *_reg
+gold-match u_frame_line.resend_next
+gold-match u_frame_line.send_ready
+gold-match u_frame_line.word_next
+gold-match u_frame_line.u_core_rst_sync.sync_next
+gold-match u_frame_line.u_offset_sync.src_accept
+gold-match u_frame_line.u_offset_sync.src_data
+gold-match u_frame_line.u_offset_sync.src_idle
+gold-match u_frame_line.u_offset_sync.src_request_next
+gold-match u_frame_line.u_offset_sync.u_sync_acknowledge.sync_next
+gold-match u_input.ev_load
+gold-match u_input.hold_long
+gold-match u_input.hold_next
+gold-match u_input.line_entry
+gold-match u_input.overflow_pending_next
+gold-match u_input.overflow_second_next
+gold-match u_input.u_hold_ack_sync.sync_next
+gold-match u_input.u_hold_sync.sync_next
+gold-match u_input.g_port*.u_overflow_sync.dst_rst
+gold-match u_input.g_port*.u_overflow_sync.u_sync.q
+gold-match u_input.g_port*.u_overflow_sync.u_sync.sync_next
+
+# Input FIFO pins
+gold-match u_input.g_port*.u_fifo
+gold-match u_input.write_down
+gold-match u_input.g_port*.write_valid
+gold-match u_input.write_ready
+gold-match u_input.g_port*.capture_entry
+gold-match u_input.g_port*.write_overflow
+gold-match u_input.read_rst
+gold-match u_input.read_valid
+gold-match u_input.read_all_valid
+gold-match u_input.g_port*.read_entry
+
+# Prove every wide net as one
+[collect eld_frame_input_pair]
+join *
+
+# No sat strategy: it passes a register whose reset value alone differs
+[strategy pdr]
 use sby
-depth 5
-engine smtbmc yices
+engine abc pdr
