@@ -174,11 +174,6 @@ MODEL_TESTS := model_tests model_loop
 # Tests that are known to fail, one a line with its reason in a comment above,
 # as a test id (unit-common_fifo.3-vl) or a pattern (unit-common_fifo.3-%)
 KNOWN_FAILING :=
-# The next burst's delimiter comes 1 to 3 words after the search window of a missing burst with a
-# long preamble. The parser does not read the line while the new walk waits behind the missing
-# burst's drain, so the first words of that burst are lost and its reports and payload are shifted.
-KNOWN_FAILING += unit-sup_lane_pend-vl
-KNOWN_FAILING += unit-sup_lane_pend-sim
 
 # Modules that elaboration keeps as black boxes besides the SRAM macros
 ELAB_BLACKBOXES :=

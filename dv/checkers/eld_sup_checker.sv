@@ -198,6 +198,38 @@ module eld_sup_parse_checker #(
 
 endmodule
 
+module eld_sup_entry_checker (
+    input logic clk,
+    input logic rst,
+    input logic hold,
+    input logic line_fall,
+    input logic ent_live,
+    input logic hand_walk,
+    input logic hand_drain,
+    input logic push,
+    input logic room,
+    input logic empty,
+    input logic boundary_push
+);
+
+  // The entry queue never overflows. A walk waits at most three cycles behind
+  // a drain, which is the most that it can hold in operation.
+  a_entry_room :
+  assert property (@(posedge clk) disable iff (rst) push |-> room);
+
+  // A hand that must wait in the queue comes with an entry, and a fall with none
+  a_hand_with_entry :
+  assert property (@(posedge clk) disable iff (rst) (hold || !empty) && (hand_walk || hand_drain) |-> ent_live);
+  a_fall_alone :
+  assert property (@(posedge clk) disable iff (rst) line_fall |-> !ent_live);
+
+  // The parser has taken every entry of a frame by its boundary, so its reports
+  // go ahead of the boundary in the report queue
+  a_entry_empty_at_boundary :
+  assert property (@(posedge clk) disable iff (rst) boundary_push |-> empty);
+
+endmodule
+
 module eld_sup_track_checker (
     input logic        clk,
     input logic        rst,

@@ -127,6 +127,20 @@ bind eld_sup_lane eld_sup_lane_checker u_lane_checker (
     .alc_last     (alc_last)
 );
 
+bind eld_sup_lane eld_sup_entry_checker u_entry_checker (
+    .clk          (clk),
+    .rst          (rst),
+    .hold         (entry_hold),
+    .line_fall    (line_fall),
+    .ent_live     (ent_live),
+    .hand_walk    (hand_walk),
+    .hand_drain   (hand_drain),
+    .push         (u_entry_queue.push),
+    .room         (u_entry_queue.room),
+    .empty        (entry_empty),
+    .boundary_push(boundary_push)
+);
+
 bind eld_sup_parse eld_sup_parse_checker u_parse_checker (
     .clk            (clk),
     .rst            (rst),

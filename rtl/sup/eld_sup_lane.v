@@ -171,6 +171,28 @@ module eld_sup_lane #(
   wire                         fall_valid;
   wire [     `ELD_FRAME_W-1:0] fall_frame;
 
+  // Entry queue to parser
+  wire                         parse_drain_open;
+  wire                         entry_hold;
+  wire                         entry_empty;
+  wire                         parse_fall;
+  wire                         parse_live;
+  wire [       `ELD_POS_W-1:0] parse_pos;
+  wire [                 31:0] parse_data;
+  wire                         parse_word_valid;
+  wire                         parse_delim;
+  wire                         parse_fec_valid;
+  wire [  `ELD_FEC_CORR_W-1:0] parse_fec_corrected;
+  wire                         parse_fec_uncorrectable;
+  wire                         parse_walk;
+  wire                         parse_drain;
+  wire [                  8:0] parse_offset;
+  wire                         parse_overlap;
+  wire [       `ELD_POS_W-1:0] parse_hand_delim;
+  wire [       `ELD_ONU_W-1:0] parse_onu;
+  wire [       `ELD_EQD_W-1:0] parse_eqd;
+  wire [     `ELD_FRAME_W-1:0] parse_frame;
+
   // Parser outputs
   wire                         rpt_valid;
   wire                         rpt_ready;
@@ -417,6 +439,53 @@ module eld_sup_lane #(
       .failed_count      (failed_count)
   );
 
+  // Hold the line for a walk that waits behind a drain. A hand in a search
+  // comes with an entry and is queued with it, and the tracker hands any other
+  // drain only with the queue empty, so the parser takes every hand in line
+  // order.
+  eld_sup_entry_queue u_entry_queue (
+      .clk                (clk),
+      .rst                (rst),
+      .hold               (entry_hold),
+      .s_fall             (line_fall),
+      .s_live             (ent_live),
+      .s_pos              (ent_pos_reg),
+      .s_data             (ent_reg[`ELD_LINE_DATA_LSB+:32]),
+      .s_word_valid       (ent_reg[`ELD_LINE_VALID]),
+      .s_delim            (ent_reg[`ELD_LINE_DELIM]),
+      .s_fec_valid        (ent_reg[`ELD_LINE_FEC_VALID]),
+      .s_fec_corrected    (ent_reg[`ELD_LINE_FEC_CORR_LSB+:`ELD_FEC_CORR_W]),
+      .s_fec_uncorrectable(ent_reg[`ELD_LINE_FEC_UNCORR]),
+      .s_walk             (hand_walk),
+      .s_drain            (hand_drain),
+      .s_offset           (hand_offset),
+      .s_overlap          (hand_overlap),
+      .s_hand_delim       (hand_delim),
+      .s_onu              (hand_onu),
+      .s_eqd              (hand_eqd),
+      .s_frame            (check_frame),
+      .m_fall             (parse_fall),
+      .m_live             (parse_live),
+      .m_pos              (parse_pos),
+      .m_data             (parse_data),
+      .m_word_valid       (parse_word_valid),
+      .m_delim            (parse_delim),
+      .m_fec_valid        (parse_fec_valid),
+      .m_fec_corrected    (parse_fec_corrected),
+      .m_fec_uncorrectable(parse_fec_uncorrectable),
+      .m_walk             (parse_walk),
+      .m_drain            (parse_drain),
+      .m_offset           (parse_offset),
+      .m_overlap          (parse_overlap),
+      .m_hand_delim       (parse_hand_delim),
+      .m_onu              (parse_onu),
+      .m_eqd              (parse_eqd),
+      .m_frame            (parse_frame),
+      .empty              (entry_empty)
+  );
+
+  assign parse_drain_ready = parse_drain_open && entry_empty;
+
   // Burst walk
   eld_sup_parse #(
       .PORT           (PORT),
@@ -426,30 +495,31 @@ module eld_sup_lane #(
       .clk                  (clk),
       .rst                  (rst),
       .sup_tolerance        (sup_tolerance),
-      .line_fall            (line_fall),
-      .ent_live             (ent_live),
-      .ent_pos              (ent_pos_reg),
-      .ent_data             (ent_reg[`ELD_LINE_DATA_LSB+:32]),
-      .ent_word_valid       (ent_reg[`ELD_LINE_VALID]),
-      .ent_delim            (ent_reg[`ELD_LINE_DELIM]),
-      .ent_fec_valid        (ent_reg[`ELD_LINE_FEC_VALID]),
-      .ent_fec_corrected    (ent_reg[`ELD_LINE_FEC_CORR_LSB+:`ELD_FEC_CORR_W]),
-      .ent_fec_uncorrectable(ent_reg[`ELD_LINE_FEC_UNCORR]),
-      .hand_walk            (hand_walk),
-      .hand_drain           (hand_drain),
-      .hand_offset          (hand_offset),
-      .hand_overlap         (hand_overlap),
-      .hand_delim           (hand_delim),
-      .hand_onu             (hand_onu),
-      .hand_eqd             (hand_eqd),
-      .hand_frame           (check_frame),
+      .line_fall            (parse_fall),
+      .ent_live             (parse_live),
+      .ent_pos              (parse_pos),
+      .ent_data             (parse_data),
+      .ent_word_valid       (parse_word_valid),
+      .ent_delim            (parse_delim),
+      .ent_fec_valid        (parse_fec_valid),
+      .ent_fec_corrected    (parse_fec_corrected),
+      .ent_fec_uncorrectable(parse_fec_uncorrectable),
+      .hand_walk            (parse_walk),
+      .hand_drain           (parse_drain),
+      .hand_offset          (parse_offset),
+      .hand_overlap         (parse_overlap),
+      .hand_delim           (parse_hand_delim),
+      .hand_onu             (parse_onu),
+      .hand_eqd             (parse_eqd),
+      .hand_frame           (parse_frame),
       .alc_valid            (alc_valid),
       .alc_ready            (alc_ready),
       .alc_alloc            (alc_alloc),
       .alc_length           (alc_length),
       .alc_last             (alc_last),
       .idle                 (parse_idle),
-      .drain_ready          (parse_drain_ready),
+      .drain_ready          (parse_drain_open),
+      .entry_hold           (entry_hold),
       .rpt_valid            (rpt_valid),
       .rpt_ready            (rpt_ready),
       .rpt_can_wait         (rpt_can_wait),
@@ -503,7 +573,8 @@ module eld_sup_lane #(
   // the cut a cycle after the fall, because an entry can still arrive in the
   // fall cycle, and none in the next. The marker then waits for room past the
   // line's return, because a reset of one cycle leaves no cycle with the line
-  // down. A boundary that comes first is of a later frame and stands for the
+  // down, and for the entry queue to empty, so the cut walk's report goes
+  // first. A boundary that comes first is of a later frame and stands for the
   // marker, which is then dropped.
   always @(posedge clk) begin
     if (rst) begin
@@ -525,7 +596,7 @@ module eld_sup_lane #(
     end
   end
 
-  assign cut_due = cut_pending_reg && !cut_decide_reg;
+  assign cut_due = cut_pending_reg && !cut_decide_reg && entry_empty;
   assign cut_push = cut_due && !boundary_push && queue_s_ready && (queue_count < REPORT_ROOM);
 
   // Queue reports and boundaries in arrival order, keeping one slot for a boundary

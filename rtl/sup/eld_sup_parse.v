@@ -34,6 +34,7 @@ module eld_sup_parse #(
     input  wire                     alc_last,
     output wire                     idle,
     output wire                     drain_ready,
+    output wire                     entry_hold,
     output reg                      rpt_valid,
     input  wire                     rpt_ready,
     output wire                     rpt_can_wait,
@@ -477,6 +478,9 @@ module eld_sup_parse #(
   // Take a drain behind the current one, which discards a frame's bursts one a
   // cycle, but never behind a waiting walk
   assign drain_ready = idle || ((state_reg == STATE_DRAIN) && !pend_reg && (queued_reg != QUEUED_FULL));
+
+  // Hold the line's entries while a walk waits, until a line fall ends it
+  assign entry_hold = pend_reg && !pend_fall_reg;
 
   // Drive the registered outputs
   assign pl_valid = pl_valid_reg;
