@@ -2389,6 +2389,108 @@ module tb_sup_lane #(
     end
   endtask
 
+  // Count the falls and walks that the entry queue holds behind earlier entries
+  int queued_falls;
+  int queued_walks;
+
+  always @(posedge clk) begin
+    if (!rst && u_dut.u_entry_queue.push) begin
+      if (u_dut.line_fall) queued_falls++;
+      if (u_dut.hand_walk) queued_walks++;
+    end
+  end
+
+  // Words of a walk that waited behind a missing burst's drain are still in the
+  // entry queue when the line falls, or when the next burst's delimiter ends
+  // that walk in its only allocation. The cut walk must hand the report of the
+  // words that came before the fall, and the ended walk must end at its own
+  // word. The line runs back to back from the missing burst's window end.
+  task automatic phase_entry_queue();
+    frame_t fr;
+    burst_t missing;
+    burst_t next;
+    burst_t third;
+    burst_t last;
+    guard = 16;
+    release_words = 0;
+    margin = 200;
+    tolerance = 2;
+    filter = 24;
+    rogue_count = 1;
+    quiet = 2 * filter + 2 * margin + 8;
+    reset_lane();
+    expected_on_time = 0;
+    queued_falls = 0;
+    queued_walks = 0;
+
+    fr = new_frame(0, 0);
+    fill_random(fr);
+    frames.push_back(fr);
+
+    // Cut the line 2 to 6 words after the delimiter of the walk that waits
+    for (int k = 0; k < 5; k++) begin
+      alloc_len_max = 16;
+      fr = new_frame(0, 0);
+      guard = 90;
+      missing = add_burst(fr, 63, 0, 4, 0);
+      missing.absent = 1'b1;
+      missing.intent = `ELD_IERR_MISSING;
+      guard = 19;
+      next = add_burst(fr, 2, 0, 2, 0);
+      next.offset = missing.x + missing.m + 1 - next.x;
+      fr.dense_from = missing.x + missing.m - 3;
+      fr.dense_to = next.x + next.offset + 6;
+      guard = 16;
+      last = add_burst(fr, 4, 0, 1, 0);
+      fr.cut = next.x + next.offset + 2 + k;
+      fr.down = 30;
+      fr.settle = 1;
+      frames.push_back(fr);
+      alloc_len_max = 40;
+
+      fr = new_frame(0, 0);
+      fill_random(fr);
+      frames.push_back(fr);
+    end
+
+    // With guards of 5, a late burst of one allocation waits behind the drain
+    // and the early burst after it comes 16 or 17 words after its delimiter
+    for (int k = 0; k < 2; k++) begin
+      alloc_len_max = 16;
+      fr = new_frame(0, 0);
+      guard = 90;
+      missing = add_burst(fr, 63, 0, 4, 0);
+      missing.absent = 1'b1;
+      missing.intent = `ELD_IERR_MISSING;
+      guard = 5;
+      next = add_burst(fr, 0, 0, 1, 0);
+      next.offset = missing.x + missing.m + 1 - next.x;
+      next.intent = `ELD_IERR_OVERLAP;
+      third = add_burst(fr, 0, 0, 1, k - 4);
+      fr.dense_from = missing.x + missing.m - 3;
+      fr.dense_to = third.x + third.offset + 4;
+      guard = 16;
+      last = add_burst(fr, 4, 0, 1, 0);
+      last.intent = 0;
+      frames.push_back(fr);
+      alloc_len_max = 40;
+
+      fr = new_frame(0, 0);
+      fill_random(fr);
+      frames.push_back(fr);
+    end
+
+    evaluate_all();
+    run_frames(0);
+    finish_phase("walks with queued words", 0);
+    $display("  entry queue: %0d falls and %0d walks held behind earlier entries", queued_falls, queued_walks);
+    if (queued_falls < 1 || queued_walks < 1) begin
+      $error("walks with queued words: %0d falls and %0d walks held behind earlier entries", queued_falls,
+             queued_walks);
+      errors++;
+    end
+  endtask
+
   // Line resets cut the walks of bursts of 60 and of 500 allocations at different
   // allocations: in a payload, between the report words and at the first report word,
   // and after a truncation or a second delimiter. The rest of each burst takes no
@@ -2502,6 +2604,7 @@ module tb_sup_lane #(
       phase_e();
       phase_f();
       phase_pend();
+      phase_entry_queue();
       if (!seen_outcomes.exists(0) || !seen_outcomes.exists(`ELD_IERR_RNG_NONE)
           || !seen_outcomes.exists(`ELD_IERR_RNG_ONU) || !seen_outcomes.exists(`ELD_IERR_RNG_CRC)
           || !seen_outcomes.exists(`ELD_IERR_RNG_LOST)) begin
