@@ -201,38 +201,55 @@ least the next delimiter and the last allocation less 15 words, which a map
 with one guard never gives. From a drain, a missing burst whose longer preamble
 widens its margin must end its window a few words before the next delimiter,
 while allocations of it are still to be drained. The parser does not read the
-line while a walk waits, and the parser checker asserts that no entry arrives
-then (``a_no_pending_word``).
+line while a walk waits, so the lane holds the line's entries for it in an entry
+queue of four (``eld_sup_entry_queue``), and the parser checker asserts that no
+entry reaches the parser while a walk waits (``a_no_pending_word``).
 
-That assertion does not hold in the drain case, which is a known flaw. The drain
-starts at the missing burst's window end and takes one allocation a cycle at
-best, while the next burst's first word can come two words (about three cycles)
-after that window end. A drain of two or more allocations can then outlast the
-gap, and the words of the new burst that arrive meanwhile are lost, so its
-reports and payload are taken from the wrong words. By the clamps of the margin,
-this needs a margin and guard that reach past the missing burst's end, and a
-missing burst whose preamble is longer than the next burst's by about 18 words
-for each allocation after its first. The ``sup_lane_pend`` unit test places the
-next delimiter 1 to 3 words after the window of a missing burst of three or four
-allocations and sends the line on without a pause. It is listed in
-``KNOWN_FAILING``.
+The queue takes every entry, with the hand and fall of its cycle, from the first
+cycle of the wait until the parser has taken all of them. The parser then takes
+one a cycle, so it sees the line in its order with the cycles of the wait added,
+and catches up by one entry in each cycle without a line entry. A walk or a
+drain handed in a search always comes with an entry, so the push is decided from
+the entry flags alone and the late hand reaches no enable. The lane holds back
+the parser's drain-ready flag while the queue holds entries, so the tracker
+hands any other drain only with the queue empty. The drain starts at the missing
+burst's window end and takes one allocation a cycle, and with allocations of at
+least 18 words the clamps of the margin let the next delimiter come during that
+drain only when 17 times the missing burst's allocations is less than the
+difference of the two preambles plus 16. A walk therefore waits behind at most
+four allocations, for at most three cycles, and the queue holds at most three
+entries. The entry checker, bound into the lane, asserts that the queue never
+overflows (``a_entry_room``), that every hand it holds came with an entry, and
+that it is empty at each boundary, so the parser's reports of a frame go ahead
+of the boundary in the report queue. A line-reset marker also waits for the
+queue to empty, so the report of a walk that the fall cut goes first.
 
 A line fall while a walk waits closes that burst, as it closes an open burst.
-The parser notes the fall, and once the drain ends the walk ends in its first
-cycle as a walk cut by the fall, without taking an entry. It records its class
-(overlapping or truncated), hands no report, because no report word of the
-burst came before the fall, and its allocations are drained without reports.
-Entries of the next frame that arrive meanwhile are not read. The parser
-checker asserts that such a walk ends with its class in its first cycle and
-takes no entry (``a_pend_fall_ends``), that a walk waits only during a drain,
-and that no second walk is handed while one waits. The parser holds every
-cycle's hand in registers of its own and loads a waiting walk from them a cycle
-later, because the hand comes late from the tracker's search compares and
-would otherwise enable every wait register. The checker asserts that a walk
-started from the wait takes the fields handed when it began to wait
-(``a_pend_fields``). The ``sup_lane`` unit test reaches the wait from a walk
-and from a drain, with the line pausing after the delimiter and with the line
-falling while the walk waits, and checks the frame after each fall.
+A fall that comes after words of the burst is queued behind them, and the walk
+takes those words before the fall cuts it, as it would without the wait. A
+fall that finds the queue empty goes to the parser at once, because no word
+of the burst has come. The parser notes it, and once the drain ends the walk
+ends in its first cycle as a walk cut by the fall, without taking an entry. It
+records its class (overlapping or truncated), hands no report, and its
+allocations are drained without reports. Entries of the next frame that arrive
+meanwhile are not read. The parser checker asserts that such a walk ends with
+its class in its first cycle and takes no entry (``a_pend_fall_ends``), that a
+walk waits only during a drain, and that no second walk is handed while one
+waits. The parser holds every cycle's hand in registers of its own and loads a
+waiting walk from them a cycle later, because the hand comes late from the
+tracker's search compares and would otherwise enable every wait register. The
+checker asserts that a walk started from the wait takes the fields handed when
+it began to wait (``a_pend_fields``).
+
+The ``sup_lane`` unit test reaches the wait from a walk and from a drain, with
+the line pausing after the delimiter and with the line falling while the walk
+waits, and checks the frame after each fall. Its phase of queued words sends
+the line back to back from a missing burst's window end, cuts the line 2 to 6
+words after the delimiter of the walk that waits, and ends such a walk in its
+only allocation by the next burst's delimiter while its words are still
+queued. The ``sup_lane_pend`` unit test places the next delimiter 1 to 3 words
+after the window of a missing burst of three or four allocations and sends the
+line on without a pause.
 
 The shortest line reset of the specification, 16 line cycles, lasts 24.7 core
 cycles. The ``sup_lane`` (phase F) and ``sup_lane_cut`` unit tests drive the

@@ -477,15 +477,16 @@ covers it.
        boundary.
      - high
      - A line fall now ends a waiting walk in its first cycle with its class
-       and no report. The lost words are not fixed: a margin clamp that is
-       safe without the burst's end would cut the margin to about the
-       receiver release plus 14 words, and holding the words needs a queue in
-       the parser's entry path. The fault needs a preamble longer than the
-       next burst's by about 18 words for each allocation after the first,
-       which the README lists as a known issue.
-     - ``sup_lane`` unit test, phase of pending walks (reached from a walk
-       and from a drain, with and without a line fall); ``sup_lane_pend``
-       unit test, in ``KNOWN_FAILING``
+       and no report. An entry queue of four ahead of the parser holds the
+       line's entries, with the hand and fall of each cycle, from the first
+       cycle of a wait until the parser has taken them, so no word is lost.
+       By the margin clamps a walk waits at most three cycles. A margin clamp
+       safe without the burst's end was not taken, because it would cut the
+       margin to about the receiver release plus 14 words.
+     - ``sup_lane`` unit test, phases of pending walks (reached from a walk
+       and from a drain, with and without a line fall) and of queued words
+       (a line fall and the next delimiter while words are queued);
+       ``sup_lane_pend`` unit test
    * - P2
      - The payload path's lost-error count took two losses in one cycle as
        one and reached no register. The record takes an error from the

@@ -853,17 +853,20 @@ where the model, with ``gap`` set in passes 261 and 262 and the slots emptied,
 has age 4 and occupancy 1,373. The state entries after passes 261 to 263
 matched the model. With the count the test passes.
 
-The ``sup_lane_pend`` unit test is listed in ``KNOWN_FAILING`` under both
-simulators. Its next burst's delimiter comes 1 to 3 words after the search
-window of a missing burst of three or four allocations with a preamble of 63,
-and the line goes on at its usual rate (the first case sends the words up to
-that delimiter back to back). The new walk waits behind the missing burst's
-drain while its first words arrive, ``a_no_pending_word`` fails, and that
-burst's reports and payload are taken from the wrong words. Under the
-simulator, 4 entries arrived during 3 waits and 2,317 errors followed. Of
-these, 2,243 are payload words, most of them in later frames, because the
-testbench compares the payload in order. Under Verilator the run stops at the
-first failure of the assertion.
+The ``sup_lane_pend`` unit test places the next burst's delimiter 1 to 3
+words after the search window of a missing burst of three or four allocations
+with a preamble of 63, and the line goes on at its usual rate (the first case
+sends the words up to that delimiter back to back). Before the entry queue, the
+new walk waited behind the missing burst's drain while its first words arrived,
+``a_no_pending_word`` failed, and that burst's reports and payload were taken
+from the wrong words. Under the simulator, 4 entries arrived during 3 waits and
+2,317 errors followed, and under Verilator the run stopped at the first failure
+of the assertion. With the queue the test passes under both simulators with no
+error: 3 walks waited and 3 entries were queued under the simulator, 2 and 2
+under Verilator. The ``sup_lane`` phase of queued words held 5 falls and 2
+walks behind earlier entries. With the queue's fall sent straight to the
+parser instead, on a copy of the RTL, that phase failed on a report out of
+order.
 
 The weaknesses below are known and not yet covered.
 

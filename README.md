@@ -21,12 +21,10 @@ failed its FEC.
 
 Version 1.0. Every feature below is built and every target of the
 requirements has its figure in the results table with the make target that
-measured it. Two findings after the release stand in the known issues: a
-walk that waits behind a drain loses the first words of its burst, which can
-corrupt that burst's reports and payload for ONU preambles that differ by
-some 18 words or more (`sup_lane_pend`), and `make synth` misses the core
-clock at full size by 63.8 ps since the crossings are timed. The min-set
-layout is clean at both corners.
+measured it. One finding after the release stands in the known issues:
+`make synth` misses the core clock at full size, by 104.1 ps since the
+parser's entry queue was added (63.8 ps before it), on a path that the queue
+does not touch. The min-set layout is clean at both corners.
 
 ## Features
 
@@ -106,8 +104,8 @@ accounting.
 | All ports at line rate, 20% random output backpressure | nothing lost, order kept per port | 0 beats lost or reordered, 12,288 packets compared | `make test-top-all_ports@max.1-vl` |
 | Injected burst faults in the right record class | at least 99.9% | 1,055 of 1,055 | `make test-top-faults@max.1-vl` |
 | Rogue transmitter flagged (CRI), worst of 10 | within 2 frames | 1.931 frames | `make test-top-rogue@max.1-vl` |
-| Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | missed on `clk` by 63.8 ps (see the known issues), met on `line_clk` by +1,356.7 ps | `make synth` |
-| Cell area, full build | none given | 306,881 µm², 353,051 cells | `make synth` |
+| Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | missed on `clk` by 104.1 ps (see the known issues), met on `line_clk` by +1,336.4 ps | `make synth` |
+| Cell area, full build | none given | 309,545 µm², 373,102 cells | `make synth` |
 | Layout of `eld_top`, min set (1 port, 32 ONUs, 64 allocations; 140,065 cells, 47 SRAM macros), ASAP7 | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC | met: all 157,887 nets routed, 0 router DRC violations; with extracted parasitics, worst setup +527.6 ps (`clk`, WC) and worst hold +12.4 ps (`clk`, BC), no negative slack on either clock at either corner | `make pnr` |
 | Clock-domain crossings of the min-set layout | every crossing bounded and met, no unconstrained endpoint | met: 20 endpoints into `line_clk`, worst +1,962.0 ps of its bound (WC), 52 into `clk`, worst +1,734.5 ps of 2,083 ps (WC); 0 unbounded crossing paths, 0 unconstrained endpoints | `make pnr` |
 | Routed netlist of the min set equal to its RTL | proved | proved equivalent (exit 0) on the final netlist (`6_final.v`), 47 SRAM macros compared at their pins | `make pnr-eq` |
@@ -120,31 +118,16 @@ accounting.
 The synthesis figures are estimates from the synthesis tool's own timing. The
 layout is of the min set only (see the known issues), and its slack figures
 are from the flow's extracted parasitics. The full-size synthesis was taken
-on the RTL as it stands, and so were the layout, equivalence and gate-level
-figures, on a min-set netlist of 140,065 cells.
+on the RTL as it stands. The layout, equivalence, gate-level and coverage
+figures were taken on the RTL before the parser's entry queue was added (the
+layout on a min-set netlist of 140,065 cells) and have not been run again.
 
 ## Known issues
 
 This list is kept current with the test lists in the Makefile. Tests listed in
 `KNOWN_FAILING` run in every CI pass and are reported, but do not fail it.
 
-One unit test is listed in `KNOWN_FAILING`, under both simulators:
-
-- **`sup_lane_pend`: words lost while a walk waits behind a drain (review
-  row P1).** A missing burst's allocations are drained from its search
-  window's end, one per core cycle at best. When the next burst's delimiter
-  comes within a few words of that window's end, the next walk waits behind
-  the drain, and the parser reads no line word meanwhile, so that burst's
-  first words are lost and its reports and payload are taken from the wrong
-  words. It needs a search margin and guard that reach past the missing
-  burst's end and a preamble longer than the next burst's by about 18 words
-  for each allocation after the first. The test places the next delimiter
-  1 to 3 words after such a window, with no pause in the line, and
-  `a_no_pending_word` fails. This can corrupt a burst's reports and payload
-  in operation with such ONU preambles, and it is not fixed: a margin clamp
-  that is safe without the burst's end would cut the margin to about the
-  receiver release plus 14 words, and holding the words needs a queue in
-  the parser's entry path.
+No test is listed in `KNOWN_FAILING`.
 
 These weaknesses are known:
 
@@ -165,12 +148,16 @@ These weaknesses are known:
   grids and the macros' pin geometry, so it must be checked again with a new
   macro or track grid. The worst hold slack, at BC, is +12.4 ps.
 - **Core clock at full size.** `make synth` misses the core clock by
-  63.8 ps at the slow corner on the final RTL (+1,356.7 ps on `line_clk`).
+  104.1 ps at the slow corner on the final RTL (+1,336.4 ps on `line_clk`).
   The worst path runs from the timeline FIFO's output read pointer
-  (`u_map.g_port[1].u_tl_fifo.u_output.rd_ptr_reg`) through its head select
+  (`u_map.g_port[4].u_tl_fifo.u_output.rd_ptr_reg`) through its head select
   into the lane's header decode, which drives the timeline reader's ready
-  and load enables (`u_timeline.frame_reg`, `last_header_reg`, the FIFO
-  count and `skip_frame_reg` miss by 43 to 64 ps). Three paths were cut this
+  and load enables (lane 4's `u_timeline.desc_reg`, `frame_valid_reg` and
+  `frame_reg` miss by 78 to 104 ps). The same path of the eight lanes, whose
+  RTL is alike, ranges from −104.1 to +354.2 ps in this netlist and from
+  −63.8 to +269.9 ps in the one before the parser's entry queue, which lies
+  on none of them. The paths into the parser, its entry queue and the
+  tracker keep at least +138.8 ps in any lane (+41.3 ps before). Three paths were cut this
   round: the stored-error target compare now runs ahead of each table's
   address select (the host request to the SLA RAMs was at −136.0 ps once
   the crossings were timed), the skip FIFO's drop and count decide from a
@@ -227,12 +214,15 @@ These weaknesses are known:
   (`map_lead_held_lead0`, `map_lead_held_lead1`, `map_lead_held`), the first
   two at the `min` and `mid` sets only.
 - **Supervisor pending walk.** A walk handed while the parser still
-  drains an earlier burst waits for that drain. A line fall during the wait
-  ends the walk in its first cycle with its class and no report, and the
-  `sup_lane` unit test reaches the wait from a walk and from a drain, with
-  and without a fall. A walk that waits behind a walk's drain needs guards
-  that differ between bursts, which a map with one guard never has. The
-  words lost during the wait are the known failure above.
+  drains an earlier burst waits for that drain, and the lane's entry queue
+  holds the line's entries for it (review row P1). The queue holds four
+  entries, and by the margin clamps a wait behind a missing burst fills at
+  most three, which a checker asserts. A walk that waits behind a
+  walk's drain needs guards that differ between bursts, which a map with one
+  guard never has. Such a drain hands a report for each allocation, so a
+  wait behind it could outlast the queue while ingest holds the reports
+  back. The `sup_lane` unit test reaches the wait from a walk only with a
+  pause or a fall after the delimiter.
 - **Error events under a storm of corrected codewords.** A lane's sources
   cannot wait, so errors that come faster than the record takes them fill the
   lane's event queue. A lost event is recorded as `EV_LOST` in the port's
