@@ -494,11 +494,14 @@ empty and moves the read pointer to the write pointer. A header is therefore at
 the FIFO's output about five cycles after the request, whatever the number of
 entries skipped.
 
-The FIFO keeps the mark of each of its three output slots in flops of its own
-and decides a drop from the head's flop, because the output's head select
-drives the whole entry and is too slow ahead of the pop and the occupancy. The
-bound checker asserts that the flop agrees with the head's mark bit
-(``a_head_mark_matches``).
+The FIFO's three output slots are a shift register, with the head always in
+the lowest slot. A pop moves every slot down by one and a pushed entry goes into
+the first free slot, so the head, its mark and the lane's decode of the entry
+start from flops rather than from a select by read pointer. The drop and the
+occupancy take the head's mark from the same flop. The pop comes late from the
+lane, so it is the last select ahead of every slot. While the FIFO shows no
+entry, its data output holds whatever the slots last held, and no reader uses it
+then.
 
 Each lane reads its timeline into records for the tracker and allocations for
 the parser. The reader takes a descriptor a cycle, and three cycles for a burst,

@@ -261,7 +261,6 @@ module eld_fifo_skip_checker #(
     input logic                      m_ready,
     input logic [         WIDTH-1:0] m_data,
     input logic                      m_mark,
-    input logic                      head_mark,
     input logic                      drop,
     input logic [       COUNT_W-1:0] count,
     input logic [       COUNT_W-1:0] ram_count_reg,
@@ -308,9 +307,9 @@ module eld_fifo_skip_checker #(
   a_mark_count_range :
   assert property (@(posedge clk) disable iff (rst) mark_count <= MARK_DEPTH);
 
-  // The flops that keep the head's mark agree with the output's head
-  a_head_mark_matches :
-  assert property (@(posedge clk) disable iff (rst) m_valid |-> head_mark == m_mark);
+  // The output shows a word exactly while it holds one
+  a_output_valid_matches :
+  assert property (@(posedge clk) disable iff (rst) m_valid == (output_count != 0));
 
   // A marked word is never dropped, and the head holds until it is popped or dropped
   a_drop_unmarked :

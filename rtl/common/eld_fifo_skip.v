@@ -35,9 +35,11 @@ module eld_fifo_skip #(
   // Three output slots, as in the plain RAM FIFO
   localparam OUTPUT_DEPTH = 3;
   localparam OUTPUT_COUNT_W = 2;
+  localparam OUTPUT_W = OUTPUT_DEPTH * WORD_W;
   localparam [OUTPUT_COUNT_W-1:0] OUTPUT_FULL = OUTPUT_DEPTH;
   localparam [OUTPUT_COUNT_W:0] OUTPUT_ISSUE_LIMIT = OUTPUT_DEPTH - 1;
   localparam [OUTPUT_COUNT_W-1:0] ONE_MARK = 1;
+  localparam [OUTPUT_COUNT_W-1:0] ONE_OUTPUT = 1;
 
   reg  [        ADDR_W-1:0] ram_wr_ptr_reg;
   wire [        ADDR_W-1:0] ram_wr_ptr_next;
@@ -67,6 +69,14 @@ module eld_fifo_skip #(
   wire [OUTPUT_COUNT_W-1:0] output_count;
   wire [  OUTPUT_COUNT_W:0] output_claimed;
 
+  // Output slots in flops, the head in the lowest
+  reg  [      OUTPUT_W-1:0] output_words_reg;
+  wire [      OUTPUT_W-1:0] output_words_next;
+  wire [      OUTPUT_W-1:0] output_words_shifted;
+  reg  [OUTPUT_COUNT_W-1:0] output_count_reg;
+  reg  [OUTPUT_COUNT_W-1:0] output_count_next;
+  reg                       output_valid_reg;
+
   // Skip state
   reg                       skip_reg;
   reg  [OUTPUT_COUNT_W-1:0] output_marks_reg;
@@ -78,10 +88,6 @@ module eld_fifo_skip #(
   reg                       jump_armed_reg;
   reg  [       COUNT_W-1:0] jump_skipped_reg;
 
-  // Mark of each output slot, the head first
-  reg  [  OUTPUT_DEPTH-1:0] head_marks_reg;
-  reg  [  OUTPUT_DEPTH-1:0] head_marks_next;
-  wire [OUTPUT_COUNT_W-1:0] push_slot;
   wire                      head_mark;
 
   // Marked words in the RAM, oldest first
@@ -94,7 +100,7 @@ module eld_fifo_skip #(
   wire                      at_mark;
 
   // The queues have room by construction, so their ready is not used, and
-  // only the bound checker reads the mark count
+  // only the bound checker reads the output's room and the mark count
   /* verilator lint_off UNUSEDSIGNAL */
   wire                      output_s_ready;
   wire                      mark_s_ready;
@@ -104,9 +110,7 @@ module eld_fifo_skip #(
   assign s_ready = !rst && s_ready_reg;
   assign push = s_valid && s_ready;
 
-  // Drop unmarked words at the head while a skip is pending. The head's mark is
-  // taken from flops of its own, because the output's head select drives the
-  // whole word and lies too far ahead of the pop and the counts.
+  // Drop unmarked words at the head while a skip is pending
   assign drop = skip_reg && m_valid && !head_mark;
   assign pop = m_valid && (m_ready || drop);
 
@@ -142,26 +146,13 @@ module eld_fifo_skip #(
     end
   end
 
-  // Shift the slot marks on a pop and place a pushed word's mark behind the rest
-  assign push_slot = output_count - {{(OUTPUT_COUNT_W - 1) {1'b0}}, pop};
-  assign head_mark = head_marks_reg[0];
-
-  always @(*) begin
-    head_marks_next = pop ? {1'b0, head_marks_reg[OUTPUT_DEPTH-1:1]} : head_marks_reg;
-    if (output_push) begin
-      head_marks_next[push_slot] = output_data[WIDTH];
-    end
-  end
-
   always @(posedge clk) begin
     if (rst) begin
       skip_reg <= 1'b0;
       jump_armed_reg <= 1'b0;
       output_marks_reg <= {OUTPUT_COUNT_W{1'b0}};
-      head_marks_reg <= {OUTPUT_DEPTH{1'b0}};
     end else begin
       output_marks_reg <= output_marks_next;
-      head_marks_reg <= head_marks_next;
       skip_reg <= (skip_reg || skip) && !(pop && head_mark);
       jump_armed_reg <= jump_arm;
     end
@@ -304,24 +295,61 @@ module eld_fifo_skip #(
   assign output_push = inflight_reg || bypass;
   assign output_data = inflight_reg ? ram_rd_data : {s_mark, s_data};
 
-  eld_fifo_flops #(
-      .WIDTH  (WORD_W),
-      .DEPTH  (OUTPUT_DEPTH),
-      .COUNT_W(OUTPUT_COUNT_W)
-  ) u_output (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(output_push),
-      .s_ready(output_s_ready),
-      .s_data (output_data),
-      .m_valid(m_valid),
-      .m_ready(pop),
-      .m_data (output_head),
-      .count  (output_count)
-  );
+  // Keep the head in a flop of its own, so the reader's decode of the head
+  // starts from a register rather than from a select by read pointer. Every
+  // slot takes the word above it on a pop, and a pushed word goes behind the
+  // rest. The pop comes late from the reader, so it selects last.
+  assign output_words_shifted = {{WORD_W{1'b0}}, output_words_reg[OUTPUT_W-1:WORD_W]};
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < OUTPUT_DEPTH; slot = slot + 1) begin : g_output_slot
+      localparam [OUTPUT_COUNT_W-1:0] SLOT_INDEX = slot;
+      localparam [OUTPUT_COUNT_W-1:0] ABOVE_INDEX = slot + 1;
+      wire [WORD_W-1:0] kept;
+      wire [WORD_W-1:0] shifted;
+
+      assign kept = (output_push && (output_count_reg == SLOT_INDEX)) ? output_data :
+          output_words_reg[slot*WORD_W+:WORD_W];
+      assign shifted = (output_push && (output_count_reg == ABOVE_INDEX)) ? output_data :
+          output_words_shifted[slot*WORD_W+:WORD_W];
+      assign output_words_next[slot*WORD_W+:WORD_W] = pop ? shifted : kept;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    output_words_reg <= output_words_next;
+  end
+
+  // Count the output words
+  always @(*) begin
+    case ({
+      output_push, pop
+    })
+      2'b10:   output_count_next = output_count_reg + ONE_OUTPUT;
+      2'b01:   output_count_next = output_count_reg - ONE_OUTPUT;
+      default: output_count_next = output_count_reg;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      output_count_reg <= {OUTPUT_COUNT_W{1'b0}};
+      output_valid_reg <= 1'b0;
+    end else begin
+      output_count_reg <= output_count_next;
+      output_valid_reg <= (output_count_next != {OUTPUT_COUNT_W{1'b0}});
+    end
+  end
+
+  assign output_count = output_count_reg;
+  assign output_s_ready = (output_count_reg != OUTPUT_FULL);
+  assign output_head = output_words_reg[WORD_W-1:0];
+  assign head_mark = output_head[WIDTH];
+  assign m_valid = output_valid_reg;
 
   assign m_data = output_head[WIDTH-1:0];
   assign m_mark = output_head[WIDTH];
-  assign count  = count_reg;
+  assign count = count_reg;
 
 endmodule
