@@ -21,12 +21,11 @@ failed its FEC.
 
 Version 1.0. Every feature below is built and every target of the
 requirements has its figure in the results table with the make target that
-measured it. Two findings after the release stand in the known issues: a
+measured it. One finding after the release stands in the known issues: a
 walk that waits behind a drain loses the first words of its burst, which can
 corrupt that burst's reports and payload for ONU preambles that differ by
-some 18 words or more (`sup_lane_pend`), and `make synth` misses the core
-clock at full size by 63.8 ps since the crossings are timed. The min-set
-layout is clean at both corners.
+some 18 words or more (`sup_lane_pend`). The min-set layout is clean at both
+corners.
 
 ## Features
 
@@ -106,8 +105,8 @@ accounting.
 | All ports at line rate, 20% random output backpressure | nothing lost, order kept per port | 0 beats lost or reordered, 12,288 packets compared | `make test-top-all_ports@max.1-vl` |
 | Injected burst faults in the right record class | at least 99.9% | 1,055 of 1,055 | `make test-top-faults@max.1-vl` |
 | Rogue transmitter flagged (CRI), worst of 10 | within 2 frames | 1.931 frames | `make test-top-rogue@max.1-vl` |
-| Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | missed on `clk` by 63.8 ps (see the known issues), met on `line_clk` by +1,356.7 ps | `make synth` |
-| Cell area, full build | none given | 306,881 µm², 353,051 cells | `make synth` |
+| Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | met on `clk` by +9.8 ps (worst path from the host write strobe into an SLA RAM's write data), met on `line_clk` by +1,424.4 ps | `make synth` |
+| Cell area, full build | none given | 307,055 µm², 357,278 cells | `make synth` |
 | Layout of `eld_top`, min set (1 port, 32 ONUs, 64 allocations; 140,065 cells, 47 SRAM macros), ASAP7 | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC | met: all 157,887 nets routed, 0 router DRC violations; with extracted parasitics, worst setup +527.6 ps (`clk`, WC) and worst hold +12.4 ps (`clk`, BC), no negative slack on either clock at either corner | `make pnr` |
 | Clock-domain crossings of the min-set layout | every crossing bounded and met, no unconstrained endpoint | met: 20 endpoints into `line_clk`, worst +1,962.0 ps of its bound (WC), 52 into `clk`, worst +1,734.5 ps of 2,083 ps (WC); 0 unbounded crossing paths, 0 unconstrained endpoints | `make pnr` |
 | Routed netlist of the min set equal to its RTL | proved | proved equivalent (exit 0) on the final netlist (`6_final.v`), 47 SRAM macros compared at their pins | `make pnr-eq` |
@@ -120,8 +119,10 @@ accounting.
 The synthesis figures are estimates from the synthesis tool's own timing. The
 layout is of the min set only (see the known issues), and its slack figures
 are from the flow's extracted parasitics. The full-size synthesis was taken
-on the RTL as it stands, and so were the layout, equivalence and gate-level
-figures, on a min-set netlist of 140,065 cells.
+on the RTL as it stands. The layout, equivalence, gate-level, coverage and
+mutant figures were taken on a min-set netlist of 140,065 cells and the RTL
+before the timeline FIFO's output slots became a shift register, and have not
+been taken again since.
 
 ## Known issues
 
@@ -164,24 +165,6 @@ These weaknesses are known:
   moved, `make pnr` leaves no violation. The move follows the platform's track
   grids and the macros' pin geometry, so it must be checked again with a new
   macro or track grid. The worst hold slack, at BC, is +12.4 ps.
-- **Core clock at full size.** `make synth` misses the core clock by
-  63.8 ps at the slow corner on the final RTL (+1,356.7 ps on `line_clk`).
-  The worst path runs from the timeline FIFO's output read pointer
-  (`u_map.g_port[1].u_tl_fifo.u_output.rd_ptr_reg`) through its head select
-  into the lane's header decode, which drives the timeline reader's ready
-  and load enables (`u_timeline.frame_reg`, `last_header_reg`, the FIFO
-  count and `skip_frame_reg` miss by 43 to 64 ps). Three paths were cut this
-  round: the stored-error target compare now runs ahead of each table's
-  address select (the host request to the SLA RAMs was at −136.0 ps once
-  the crossings were timed), the skip FIFO's drop and count decide from a
-  flop of the head's mark, and the parser loads a waiting walk from its own
-  copy of the previous cycle's hand. With those, an intermediate RTL met the
-  clock by +88.9 ps, and the final changes in the DBA and the report table
-  moved the supervisor's path to −63.8 ps with the supervisor and map RTL
-  unchanged. The proposed fix sends the FIFO's head-mark flop to the lane as
-  a header flag, which changes the ports of the map builder, the supervisor
-  and the lane. The clock group that hid the crossings is gone (see below),
-  and before that the same RTL met the clock by +98.4 ps.
 - **Crossings are timed path by path.** `syn/eld_top.sdc` bounds every
   synchronizer's first register, the offset handshake's data and the input
   FIFO storage by one period of the capturing clock, and the FIFO read
