@@ -136,15 +136,17 @@ TOP_TESTS += faults@mid.2
 TOP_TESTS += sla_64@mid.2
 TOP_TESTS += stamped_reports@mid.2
 TOP_TESTS += report_faults@mid.2
-TOP_TESTS += all_ports@max.1
-TOP_TESTS += latency@max.1
-TOP_TESTS += pass_cycles@max.1
-TOP_TESTS += sla_64@max.1
+TOP_TESTS += sla_mixed@max.1
 TOP_TESTS += faults@max.1
 TOP_TESTS += rogue@max.1
-TOP_TESTS += sla_mixed@max.1
+TOP_TESTS += latency@max.1
+TOP_TESTS += all_ports@max.1
+TOP_TESTS += pass_cycles@max.1
 # Runs of make regress only, outside CI: the max-set runs that measure no target
-# of the requirements. make regress runs these and every test of make test.
+# of the requirements, and sla_64, whose SLA target sla_mixed measures at the same
+# set under mixed classes and corrupted reports. make regress runs these and every
+# test of make test.
+REGRESS_TESTS += sla_64@max.1
 REGRESS_TESTS += one_port@max.1
 REGRESS_TESTS += resets@max.1
 REGRESS_TESTS += stamped_reports@max.1
@@ -264,7 +266,7 @@ ci:
 	@mkdir -p $(COV)
 	@touch $(COV)/started
 	@start=$$(date +%s); status=0; \
-	$(MAKE) --no-print-directory -k $(CI_GOALS) || status=1; \
+	$(MAKE) --no-print-directory -k $(CI_GOALS) CI_MAX_FIRST=1 || status=1; \
 	$(MAKE) --no-print-directory test-report || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	cat $$(find $(BUILD) -name build.cpu) 2> /dev/null | awk '{ total += $$1 + $$2 } \
@@ -470,6 +472,12 @@ $(UNIT_VL): test-unit-%-vl: $$(BUILD)/unit/$$(call test_name,$$*)/vl/sim
 
 $(TOP_SIM): test-top-%-sim: $$(BUILD)/harness/$$(call top_set,$$*)-sim/eld_harness
 	$(call run_test,top-$*-sim,$< +test=$(call top_name,$*) +seed=$(call test_seed,$*) $(call VL_RUN_ARGS,$(call test_seed,$*)))
+
+# In make ci the other top-level runs wait for the max harness, so that the max
+# runs, the longest, queue first for the job slots
+ifdef CI_MAX_FIRST
+$(filter-out test-top-%@max.1-vl,$(TOP_VL)) $(TOP_SIM): | $(BUILD)/harness/max-vl/eld_harness
+endif
 
 $(TOP_VL): test-top-%-vl: $$(BUILD)/harness/$$(call top_set,$$*)-vl/eld_harness
 	$(call run_test,top-$*-vl,$< +test=$(call top_name,$*) +seed=$(call test_seed,$*) $(call VL_RUN_ARGS,$(call test_seed,$*)),$(if $(HARNESS_COV_$(call top_set,$*)),$(COV)/top-$*-vl.dat))

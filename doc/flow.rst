@@ -79,7 +79,8 @@ many jobs as the machine has cores.
 
 ``make ci`` runs every step in one make, so that each test runs once and serves
 both the test summary and the coverage figures. It starts the harness builds
-and the top-level runs of the ``max`` set first, because they are the longest.
+first, and the other top-level runs wait for the ``max`` harness, so that the
+``max``-set runs, the longest, take the first free job slots, longest first.
 Every Verilator build compiles its C++ in the job slots of that make, through
 ccache with its cache in ``build/ccache`` where ccache is installed, so that
 the Verilator runtime is compiled once for all builds. The unit testbenches are
@@ -87,8 +88,9 @@ compiled without optimization, because they run for seconds.
 
 A release must also pass ``make regress``, which runs every test of the
 project: those of ``make test`` and the runs of ``REGRESS_TESTS``, the
-``max``-set runs that measure no target of the requirements. No test is left
-out of both.
+``max``-set runs that measure no target of the requirements and
+``sla_64@max.1``, whose SLA target ``sla_mixed@max.1`` measures in CI. No test
+is left out of both.
 
 Lint
 ----

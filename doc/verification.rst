@@ -416,7 +416,9 @@ Tests
      - burst fault campaign (missing, early and late swept across the window,
        truncated, laser on through the guard, second delimiter); class counts
        per port and frame compared exactly with the model, fraction of
-       injected faults in the right class printed and held to 99.9%
+       injected faults in the right class printed and held to 99.9%; some
+       1,100 faults over 46 frames at the max set, and 40 frames of three
+       faults a port below it
      - classification target, R5
    * - ``rogue``
      - laser stuck at five points of the frame under full load, count 1 and 2,
@@ -774,7 +776,7 @@ expected point, taken from the encodings of the specification, has no count.
 Results
 -------
 
-The figures below are from the runs of ``make test`` on seed 1 under
+The figures below are from the runs of ``make test`` and ``make regress`` on seed 1 under
 Verilator, on the ``max`` set. Each is printed by the run on a line that
 starts with ``RESULT``. Both figures of ``sla_mixed`` printed as 1.0000,
 because the budget left after fixed plus assured covered every pass (its

@@ -333,8 +333,10 @@ static void test_faults(Harness& h) {
   h.start_scheduler(ports_mask(h), 0);
   h.wait_frames(3);
 
+  // Enough faults at the largest set to resolve 99.9%, and a shorter sweep of every kind below it
   const int per_frame = 3;
-  int frames = std::min(120, (1100 + h.params.ports * per_frame - 1) / (h.params.ports * per_frame));
+  const int frame_limit = h.params.ports < 8 ? 40 : 120;
+  int frames = std::min(frame_limit, (1100 + h.params.ports * per_frame - 1) / (h.params.ports * per_frame));
   if (const char* env = std::getenv("ELD_FAULT_FRAMES")) frames = std::atoi(env);
   const int kinds[] = {kFaultSilent, kFaultEarly, kFaultLate, kFaultTruncate, kFaultLaserOn,
                        kFaultCollision};
