@@ -2,6 +2,8 @@
 
 #include "eld_harness.h"
 
+#include "Veld_top.h"
+
 #include <algorithm>
 #include <cstdio>
 #include <cstdlib>

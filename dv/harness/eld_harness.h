@@ -10,10 +10,14 @@
 #include <string>
 #include <vector>
 
-#include "Veld_top.h"
 #include "eld_invariants.h"
 #include "eld_model.h"
 #include "onu_population.h"
+
+// Declared here and included only where its ports are used, so that a file that does not use
+// them compiles alike for every parameter set and the compiler cache serves them all
+class Veld_top;
+class VerilatedContext;
 
 namespace eld {
 

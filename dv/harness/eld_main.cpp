@@ -9,6 +9,8 @@
 
 #include "eld_harness.h"
 
+#include "Veld_top.h"
+
 #ifndef ELD_NUM_PORTS
 #define ELD_NUM_PORTS 8
 #endif

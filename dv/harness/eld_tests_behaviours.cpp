@@ -8,6 +8,8 @@
 #include <vector>
 
 #include "eld_harness.h"
+
+#include "Veld_top.h"
 #include "eld_setup.h"
 
 namespace eld {

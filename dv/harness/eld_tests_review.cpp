@@ -7,6 +7,8 @@
 #include <string>
 
 #include "eld_harness.h"
+
+#include "Veld_top.h"
 #include "eld_setup.h"
 
 namespace eld {
