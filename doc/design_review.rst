@@ -11,9 +11,10 @@ keeps for the next frame and the registered record head. C1 is the timing of
 the clock-domain crossings, and P1 to P4 are findings in the parser, the
 payload path and the table controllers after the first release. N1 onwards come from the review of the discard of a
 line-reset frame's reports, the 254-frame rule, the payload path's lost count,
-stored table errors and the crossing constraints. Each row gives the failing
-case, its severity, the fix or the reason for none, and the test or run that
-covers it.
+stored table errors and the crossing constraints. Q1 onwards come from the
+review of the entry queue ahead of the supervisor parser. Each row gives the
+failing case, its severity, the fix or the reason for none, and the test or
+run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -597,3 +598,56 @@ covers it.
        the core domain already had the core period.
      - ``make pnr`` at both corners with the check reading the read-pointer
        paths against the core period
+   * - Q1
+     - The entry queue pushes without looking at its room, so a fifth entry
+       held for a waiting walk is refused by the FIFO with no trace, and the
+       walk then takes the wrong words, as in P1. The bound of three entries
+       rests on the map builder (one guard latched per pass, allocations of
+       at least 18 words) and on the margin clamps, and a wait behind a
+       walk's drain, which hands a report for each allocation and can be held
+       by ingest, has no bound of its own. Only ``a_entry_room`` in simulation
+       would see an overflow.
+     - low
+     - Make an overflow safe: on a push with no room, set a flag that ends
+       the waiting walk in its first cycle as truncated, as a line fall does,
+       and drops the queued entries of its burst, or record an error event.
+       Otherwise state the bound as a limit of the specification.
+     - none (``a_entry_room`` in every run has not fired, and the ``sup_lane``
+       unit test reaches three entries)
+   * - Q2
+     - Two assertions cannot fail. ``a_no_pending_word`` takes the queue's
+       hold as its antecedent, and under hold the queue drives the parser's
+       entry flag low, so the check that found P1 now checks nothing.
+       ``a_fall_alone`` follows from the lane's definitions of the line fall
+       and the live entry. No assertion holds the queue to the three entries
+       that the design states (``a_entry_room`` allows four), and none checks
+       that every line entry reaches the parser once and in order.
+     - low
+     - Assert that the queue holds at most three entries and cover three.
+       Add an entry count and position check in the entry checker (entries
+       in equal entries out, positions in line order), and describe
+       ``a_no_pending_word`` as a structural check.
+     - none. A probe on a copy of the ``sup_lane`` unit test counted 402,495
+       entries in and out and at most three queued
+   * - Q3
+     - The unit tests do not reach three of the queue's cases. With a probe
+       on a copy, the ``sup_lane`` unit test queued 5 falls and 2 walks and
+       reached three entries, and the ``sup_lane_pend`` unit test one entry
+       and waits of two cycles. Neither handed a missing burst's drain into
+       the queue, neither held a tracker drain back by a queue with entries
+       (the queue's term in the parser's drain-ready flag), and neither held
+       a line-reset marker back by it (the queue's term in ``cut_due``).
+       Without the first term, a drain handed with no entry while entries
+       are queued is lost, because the queue passes only its head's hands.
+       Without the second, the marker goes ahead of the cut walk's report.
+       Neither term was ever active, so removing either passes both tests
+       (by reasoning, not run). The phase of queued words requires only one
+       queued fall and one queued walk.
+     - medium
+     - Add a line fall while words are queued between the line's frame
+       start and the port's boundary, with a port offset, which operation can
+       reach. The other two need words queued after a walk ends, which only
+       a line sent back to back or a line reset shorter than 16 line cycles
+       gives, and the testbench can drive both. The phase should require each
+       case and three queued entries.
+     - none
