@@ -298,7 +298,8 @@ assertions in the unit and top-level tests.
      - recording, replacement by severity, write-one-to-clear racing a new
        error, group status
    * - ``async_fifo.prove``, ``.cover``
-     - asynchronous FIFO of depth 4 with two free clocks, PDR (unbounded)
+     - asynchronous FIFO of depth 4 with two free clocks, k-induction with
+       lemmas in the harness (unbounded)
      - nothing lost, duplicated or reordered, no overflow or underflow,
        progress within the synchronizer depth
 

@@ -5,7 +5,10 @@
 # that keeps the FIFO's rule ends in the state that the first one reaches from any
 # start, so it needs no run of its own. The synchronizers are plain flops, because a
 # Gray pointer sampled while it changes can only resolve to its old or new value,
-# and the free clocks already sample both. The cover runs to 60 steps.
+# and the free clocks already sample both. The harness adds lemmas on the pointers,
+# synchronizer stages and storage, so k-induction closes within 4 steps. A broken
+# FIFO then ends undecided in the induction step, and a larger depth gives a trace
+# from reset. The cover runs to 60 steps.
 
 [tasks]
 prove
@@ -14,12 +17,12 @@ cover
 [options]
 multiclock on
 prove: mode prove
+prove: depth 4
 cover: mode cover
 cover: depth 60
 
 [engines]
-prove: abc pdr
-cover: smtbmc yices
+smtbmc yices
 
 [script]
 read_slang --std 1800-2017 -D FORMAL eld_async_fifo_formal.sv eld_async_fifo_order_checker.sv eld_async_fifo.v eld_sync_vector.v eld_sync_bit.v
