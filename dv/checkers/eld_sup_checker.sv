@@ -143,7 +143,9 @@ module eld_sup_parse_checker #(
       hand_drain |-> state_reg == STATE_IDLE || (state_reg == STATE_DRAIN && !pend_reg));
 
   // A new burst never waits behind a drain while its words arrive. Entries after
-  // a line fall belong to a later frame.
+  // a line fall belong to a later frame. The entry queue drives the parser's entry
+  // flag low under its hold, so this is a structural check of that connection.
+  // The order checker on the queue follows the entries themselves.
   a_no_pending_word :
   assert property (@(posedge clk) disable iff (rst) pend_reg && !pend_fall_reg |-> !ent_live);
 
@@ -227,6 +229,134 @@ module eld_sup_entry_checker (
   // go ahead of the boundary in the report queue
   a_entry_empty_at_boundary :
   assert property (@(posedge clk) disable iff (rst) boundary_push |-> empty);
+
+endmodule
+
+// Follow the line entries, falls and hands that the lane takes through the entry
+// queue. Each item must reach the parser exactly once and in line order, with
+// the fields it came with, and at most ENTRY_LIMIT of them may wait.
+module eld_sup_entry_order_checker #(
+    parameter int ENTRY_LIMIT = 3
+) (
+    input logic                    clk,
+    input logic                    rst,
+    input logic                    hold,
+    input logic                    s_fall,
+    input logic                    s_live,
+    input logic [  `ELD_POS_W-1:0] s_pos,
+    input logic [            31:0] s_data,
+    input logic                    s_word_valid,
+    input logic                    s_delim,
+    input logic                    s_fec_valid,
+    input logic [             3:0] s_fec_corrected,
+    input logic                    s_fec_uncorrectable,
+    input logic                    s_walk,
+    input logic                    s_drain,
+    input logic [             8:0] s_offset,
+    input logic                    s_overlap,
+    input logic [  `ELD_POS_W-1:0] s_hand_delim,
+    input logic [  `ELD_ONU_W-1:0] s_onu,
+    input logic [  `ELD_EQD_W-1:0] s_eqd,
+    input logic [`ELD_FRAME_W-1:0] s_frame,
+    input logic                    m_fall,
+    input logic                    m_live,
+    input logic [  `ELD_POS_W-1:0] m_pos,
+    input logic [            31:0] m_data,
+    input logic                    m_word_valid,
+    input logic                    m_delim,
+    input logic                    m_fec_valid,
+    input logic [             3:0] m_fec_corrected,
+    input logic                    m_fec_uncorrectable,
+    input logic                    m_walk,
+    input logic                    m_drain,
+    input logic [             8:0] m_offset,
+    input logic                    m_overlap,
+    input logic [  `ELD_POS_W-1:0] m_hand_delim,
+    input logic [  `ELD_ONU_W-1:0] m_onu,
+    input logic [  `ELD_EQD_W-1:0] m_eqd,
+    input logic [`ELD_FRAME_W-1:0] m_frame,
+    input logic                    empty
+);
+
+  localparam int FLAGS_W = 4;
+  localparam int LINE_W = `ELD_POS_W + 32 + 3 + 4 + 1;
+  localparam int HAND_W = 9 + 1 + `ELD_POS_W + `ELD_ONU_W + `ELD_EQD_W + `ELD_FRAME_W;
+  localparam int ITEM_W = FLAGS_W + LINE_W + HAND_W;
+  localparam int SHADOW_DEPTH = 16;
+  localparam int PTR_W = $clog2(SHADOW_DEPTH);
+  localparam int COUNT_W = 8;
+
+  logic [ITEM_W-1:0] in_item;
+  logic [ITEM_W-1:0] out_item;
+  logic [ITEM_W-1:0] expected;
+  logic [ITEM_W-1:0] compare_mask;
+  logic              in_event;
+  logic              out_event;
+  logic [COUNT_W-1:0] taken_reg;
+  logic [COUNT_W-1:0] given_reg;
+  logic [COUNT_W-1:0] waiting;
+  logic [ITEM_W-1:0] shadow_reg[SHADOW_DEPTH];
+
+  // Pack an item as flags, line fields and hand fields
+  assign in_item = {
+    s_fall, s_live, s_walk, s_drain,
+    s_pos, s_data, s_word_valid, s_delim, s_fec_valid, s_fec_corrected, s_fec_uncorrectable,
+    s_offset, s_overlap, s_hand_delim, s_onu, s_eqd, s_frame
+  };
+  assign out_item = {
+    m_fall, m_live, m_walk, m_drain,
+    m_pos, m_data, m_word_valid, m_delim, m_fec_valid, m_fec_corrected, m_fec_uncorrectable,
+    m_offset, m_overlap, m_hand_delim, m_onu, m_eqd, m_frame
+  };
+  assign in_event = s_fall || s_live || s_walk || s_drain;
+  assign out_event = m_fall || m_live || m_walk || m_drain;
+
+  // The oldest item still owed, or this cycle's own when none waits
+  assign waiting = taken_reg - given_reg;
+  assign expected = (waiting == '0) ? in_item : shadow_reg[given_reg[PTR_W-1:0]];
+
+  // Compare the line fields of an entry and the hand fields of a hand only
+  assign compare_mask = {
+    {FLAGS_W{1'b1}},
+    {LINE_W{expected[ITEM_W-2]}},
+    {HAND_W{expected[ITEM_W-3] || expected[ITEM_W-4]}}
+  };
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      taken_reg <= '0;
+      given_reg <= '0;
+    end else begin
+      taken_reg <= taken_reg + COUNT_W'(in_event);
+      given_reg <= given_reg + COUNT_W'(out_event);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_event) begin
+      shadow_reg[taken_reg[PTR_W-1:0]] <= in_item;
+    end
+  end
+
+  // Every item leaves in line order with its own fields, and none leaves twice
+  a_entry_order :
+  assert property (@(posedge clk) disable iff (rst)
+      out_event |-> (waiting != '0 || in_event) && ((out_item ^ expected) & compare_mask) == '0);
+
+  // The parser takes the oldest item in every cycle without the hold, and a fall
+  // that finds nothing waiting goes straight on, so no item is lost
+  a_entry_moves :
+  assert property (@(posedge clk) disable iff (rst)
+      (waiting != '0 || in_event) && (!hold || (waiting == '0 && s_fall)) |-> out_event);
+
+  // At most three items wait, and the queue is empty exactly when none does
+  a_entry_depth :
+  assert property (@(posedge clk) disable iff (rst) waiting <= COUNT_W'(ENTRY_LIMIT));
+  a_entry_empty :
+  assert property (@(posedge clk) disable iff (rst) empty == (waiting == '0));
+
+  c_entry_full :
+  cover property (@(posedge clk) disable iff (rst) waiting == COUNT_W'(ENTRY_LIMIT));
 
 endmodule
 

@@ -141,6 +141,8 @@ bind eld_sup_lane eld_sup_entry_checker u_entry_checker (
     .boundary_push(boundary_push)
 );
 
+bind eld_sup_entry_queue eld_sup_entry_order_checker u_order_checker (.*);
+
 bind eld_sup_parse eld_sup_parse_checker u_parse_checker (
     .clk            (clk),
     .rst            (rst),

@@ -329,6 +329,8 @@ module tb_sup_lane #(
       .boundary_push(boundary_push)
   );
 
+  bind eld_sup_entry_queue eld_sup_entry_order_checker u_order_checker (.*);
+
   bind eld_sup_parse eld_sup_parse_checker u_parse_checker (
       .clk            (clk),
       .rst            (rst),
@@ -2491,6 +2493,170 @@ module tb_sup_lane #(
     end
   endtask
 
+  // Count what the entry queue holds back once a walk has ended: a missing
+  // burst's drain handed into the queue, a tracker drain held back from the
+  // parser by queued entries, and a line-reset marker waiting for them. A drain
+  // counts as held back when it is handed without an entry within two cycles of
+  // the queue emptying while the parser took drains.
+  int queued_drains;
+  int held_drains;
+  int held_markers;
+  int queue_most;
+  int drain_blocked_age;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      drain_blocked_age <= 100;
+    end else begin
+      if (u_dut.u_entry_queue.push && u_dut.hand_drain) queued_drains++;
+      if (u_dut.hand_drain && !u_dut.ent_live && drain_blocked_age <= 2) held_drains++;
+      if (u_dut.cut_pending_reg && !u_dut.cut_decide_reg && !u_dut.entry_empty) held_markers++;
+      if (int'(u_dut.u_entry_queue.count) > queue_most) queue_most = int'(u_dut.u_entry_queue.count);
+      if (u_dut.parse_drain_open && !u_dut.entry_empty) drain_blocked_age <= 0;
+      else if (drain_blocked_age < 100) drain_blocked_age <= drain_blocked_age + 1;
+    end
+  end
+
+  // Keep words in the entry queue after a walk ends. A walk of one allocation
+  // waits behind a missing burst's drain while the line runs back to back, so
+  // the queue keeps the entries of that wait until the line slows. A second
+  // missing burst ends its window right after that walk, so its drain is handed
+  // into the queue. In the frames with a line fall, the line falls a few words
+  // after that window, behind the queued words, with the records of the next
+  // bursts still at the tracker. The port's boundary comes 2,400 words after the
+  // line's frame start, so the fall also cuts the next frame and its marker
+  // waits for the queue.
+  task automatic phase_queue_after_walk();
+    frame_t fr;
+    burst_t b;
+    burst_t missing;
+    burst_t walked;
+    burst_t after;
+    guard = 16;
+    release_words = 0;
+    margin = 200;
+    tolerance = 2;
+    filter = 24;
+    rogue_count = 1;
+    quiet = 2 * filter + 2 * margin + 8;
+    reset_lane();
+    boundary_offset = FRAME_WORDS - 600;
+    expected_on_time = 0;
+    queued_drains = 0;
+    held_drains = 0;
+    held_markers = 0;
+    queue_most = 0;
+
+    fr = new_frame(0, 0);
+    fill_random(fr);
+    frames.push_back(fr);
+
+    for (int k = 0; k < 4; k++) begin
+      alloc_len_max = 16;
+      fr = new_frame(0, 0);
+
+      // Place on-time bursts up to the line's frame start
+      guard = 16;
+      while (frame_cursor(fr) < 640) begin
+        b = add_burst(fr, 4, 0, 4, 0);
+        b.intent = 0;
+      end
+
+      // A missing burst whose margin of 81 ends its window just after the next
+      // burst's delimiter, then the walked burst of one allocation
+      guard = 90;
+      missing = add_burst(fr, 63, 0, 4, 0);
+      missing.absent = 1'b1;
+      missing.intent = `ELD_IERR_MISSING;
+      guard = 5;
+      walked = add_burst(fr, 0, 0, 1, 0);
+      walked.offset = missing.x + missing.m + 1 - walked.x;
+
+      // A missing burst with a margin of 4 right after the walk
+      after = add_burst(fr, 0, 0, 2, 0);
+      after.absent = 1'b1;
+      after.intent = `ELD_IERR_MISSING;
+      guard = 16;
+      b = add_burst(fr, 4, 0, 2, 0);
+      b.intent = (k == 0) ? 0 : -1;
+      b = add_burst(fr, 4, 0, 2, 0);
+      b.intent = (k == 0) ? 0 : -1;
+      fr.dense_from = missing.x + missing.m - 3;
+      fr.dense_to = after.x + after.m + 12;
+      if (k != 0) begin
+        fr.cut = after.x + after.m + k;
+        fr.down = 30;
+        fr.settle = 1;
+      end
+      frames.push_back(fr);
+      alloc_len_max = 40;
+
+      // The fall cuts the next frame before its boundary
+      if (k != 0) begin
+        fr = new_frame(0, 0);
+        fill_random(fr);
+        fr.never = 1'b1;
+        fr.checked = 1'b0;
+        frames.push_back(fr);
+      end
+
+      fr = new_frame(0, 0);
+      fill_random(fr);
+      frames.push_back(fr);
+    end
+
+    // A walk that waits behind a missing burst's drain is cut by a fall 2 to 4
+    // words after its delimiter, after the line's frame start. The fall is
+    // queued behind the walk's words, and the cut walk's report must go ahead
+    // of the next frame's marker.
+    for (int k = 0; k < 3; k++) begin
+      alloc_len_max = 16;
+      fr = new_frame(0, 0);
+      guard = 16;
+      while (frame_cursor(fr) < 640) begin
+        b = add_burst(fr, 4, 0, 4, 0);
+        b.intent = 0;
+      end
+      guard = 90;
+      missing = add_burst(fr, 63, 0, 4, 0);
+      missing.absent = 1'b1;
+      missing.intent = `ELD_IERR_MISSING;
+      guard = 19;
+      walked = add_burst(fr, 2, 0, 2, 0);
+      walked.offset = missing.x + missing.m + 1 - walked.x;
+      guard = 16;
+      b = add_burst(fr, 4, 0, 1, 0);
+      fr.dense_from = missing.x + missing.m - 3;
+      fr.dense_to = walked.x + walked.offset + 6;
+      fr.cut = walked.x + walked.offset + 2 + k;
+      fr.down = 30;
+      fr.settle = 1;
+      frames.push_back(fr);
+      alloc_len_max = 40;
+
+      fr = new_frame(0, 0);
+      fill_random(fr);
+      fr.never = 1'b1;
+      fr.checked = 1'b0;
+      frames.push_back(fr);
+
+      fr = new_frame(0, 0);
+      fill_random(fr);
+      frames.push_back(fr);
+    end
+
+    evaluate_all();
+    run_frames(0);
+    finish_phase("queued words after a walk", 0);
+    $display("  entry queue: %0d drains handed into it, %0d drains and %0d marker cycles held back by it, at most %0d entries",
+             queued_drains, held_drains, held_markers, queue_most);
+    if (queued_drains < 1 || held_drains < 1 || held_markers < 1 || queue_most < 3) begin
+      $error("queued words after a walk: %0d drains handed into the queue, %0d drains and %0d marker cycles held back, at most %0d entries",
+             queued_drains, held_drains, held_markers, queue_most);
+      errors++;
+    end
+  endtask
+
   // Line resets cut the walks of bursts of 60 and of 500 allocations at different
   // allocations: in a payload, between the report words and at the first report word,
   // and after a truncation or a second delimiter. The rest of each burst takes no
@@ -2605,6 +2771,7 @@ module tb_sup_lane #(
       phase_f();
       phase_pend();
       phase_entry_queue();
+      phase_queue_after_walk();
       if (!seen_outcomes.exists(0) || !seen_outcomes.exists(`ELD_IERR_RNG_NONE)
           || !seen_outcomes.exists(`ELD_IERR_RNG_ONU) || !seen_outcomes.exists(`ELD_IERR_RNG_CRC)
           || !seen_outcomes.exists(`ELD_IERR_RNG_LOST)) begin
