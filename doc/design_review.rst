@@ -623,12 +623,20 @@ run that covers it.
        that the design states (``a_entry_room`` allows four), and none checks
        that every line entry reaches the parser once and in order.
      - low
-     - Assert that the queue holds at most three entries and cover three.
-       Add an entry count and position check in the entry checker (entries
-       in equal entries out, positions in line order), and describe
-       ``a_no_pending_word`` as a structural check.
-     - none. A probe on a copy of the ``sup_lane`` unit test counted 402,495
-       entries in and out and at most three queued
+     - An order checker is bound into every entry queue. It keeps a copy of
+       each entry, fall and hand that the queue takes and asserts that the
+       parser gets each of them once, in line order and with its own fields
+       (``a_entry_order``), that none stays behind when the queue is not held
+       (``a_entry_moves``), that at most three wait (``a_entry_depth``, with
+       the cover ``c_entry_full``) and that the queue's empty flag agrees with
+       the copy (``a_entry_empty``). ``a_no_pending_word`` is described as a
+       structural check.
+     - ``sup_lane``, ``sup_lane_pend`` and ``sup_lane_cut`` under both
+       simulators. On copies of the RTL, the ``sup_lane`` test failed at
+       ``a_entry_moves`` with the third queued entry dropped, at
+       ``a_entry_order`` with the head shown with the fields of an arriving
+       entry, and at ``a_entry_depth`` with the hold kept one cycle longer,
+       so that four entries waited and ``a_entry_room`` still passed
    * - Q3
      - The unit tests do not reach three of the queue's cases. With a probe
        on a copy, the ``sup_lane`` unit test queued 5 falls and 2 walks and
@@ -650,4 +658,16 @@ run that covers it.
        a line sent back to back or a line reset shorter than 16 line cycles
        gives, and the testbench can drive both. The phase should require each
        case and three queued entries.
-     - none
+       The ``sup_lane`` unit test now has a phase of queued words after a
+       walk, with the port's boundary 2,400 words after the line's frame
+       start and the line sent back to back from a missing burst's window
+       end. It fails unless a drain is handed into the queue, a drain and a
+       line-reset marker are held back by it, and three entries wait.
+     - ``sup_lane`` under both simulators: 4 drains handed into the queue, 6
+       drains and 12 marker cycles held back by it, three entries. On copies
+       of the RTL, without the queue's term in the drain-ready flag the test
+       failed at ``a_hand_with_entry``, and with that assertion and the order
+       checker also removed, on a report of the wrong allocation. Without the
+       term in ``cut_due`` it failed on the next frame's boundary ahead of the
+       cut walk's report, and it passed so while the phase had only its
+       frames without a walk cut by the fall

@@ -870,6 +870,18 @@ walks behind earlier entries. With the queue's fall sent straight to the
 parser instead, on a copy of the RTL, that phase failed on a report out of
 order.
 
+The ``sup_lane`` phase of queued words after a walk places the port's boundary
+2,400 words after the line's frame start and sends the line back to back from
+a missing burst's window end, so the entries of a walk's wait stay queued after
+the walk ends. A second missing burst's drain is then handed into the queue,
+and a line fall a few words later, which cuts the next frame, holds back the
+tracker's drains of the remaining bursts and the line-reset marker until the
+queue is empty. Further frames cut a walk that waits with the fall queued
+behind its words. The phase fails unless each of these cases is reached and
+three entries wait. The order checker bound into every entry queue compares
+the parser's entries, falls and hands with those that the queue took, in
+order and field by field, and bounds the queue at three entries.
+
 The weaknesses below are known and not yet covered.
 
 * A pass reads a port's ONU entries at times of its own, from the port's
