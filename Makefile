@@ -186,13 +186,16 @@ VL_FLAGS := --assert --x-assign unique --x-initial unique -Wno-fatal
 VL_RUN_ARGS = +verilator+rand+reset+2 +verilator+seed+$(1)
 
 # Verilator builds compile under this make's own job slots, through a compiler
-# cache in the build folder where ccache is installed. Unit testbenches run for
+# cache in the build folder where ccache is installed. Most unit testbenches run for
 # seconds, so their C++ is compiled without optimization.
 CCACHE := $(shell command -v ccache 2> /dev/null)
 export CCACHE_DIR := $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR := $(CURDIR)
 VL_MAKE = $(MAKE) --no-print-directory -C $(1) -f $(2).mk $(if $(CCACHE),OBJCACHE=ccache)
 UNIT_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+# These run for minutes, so their evaluation code is optimized
+UNIT_OPTIMIZED := up_input sup_lane_cut
+unit_opt = $(if $(filter $(1),$(UNIT_OPTIMIZED)),OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2,$(UNIT_OPT))
 # The harness runs for minutes, so its evaluation code, model and tests are
 # optimized, but not the code that only builds the model at time 0
 HARNESS_OPT := OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
@@ -515,7 +518,7 @@ $(UNIT_BINS): $(BUILD)/unit/%/vl/sim: $(SOURCES)
 	@rm -f $@
 	+@$(call timed,$(dir $@)build.cpu) sh -c '$(VERILATOR) --cc --exe --main --timing $(VL_FLAGS) \
 	  $(COV_FLAGS) --Mdir $(dir $@) -o sim -F dv/unit/$*/tb.f --top-module tb_$* \
-	  && $(call VL_MAKE,$(dir $@),Vtb_$*) $(UNIT_OPT)' \
+	  && $(call VL_MAKE,$(dir $@),Vtb_$*) $(call unit_opt,$*)' \
 	  > $(dir $@)build.log 2>&1 || echo "  build of tb_$* failed, see $(dir $@)build.log"
 
 MODEL_CXXFLAGS := -O2 -std=c++17 -Wall -Idv/model -Idv/harness

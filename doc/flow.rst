@@ -84,7 +84,10 @@ first, and the other top-level runs wait for the ``max`` harness, so that the
 Every Verilator build compiles its C++ in the job slots of that make, through
 ccache with its cache in ``build/ccache`` where ccache is installed, so that
 the Verilator runtime is compiled once for all builds. The unit testbenches are
-compiled without optimization, because they run for seconds.
+compiled without optimization, because most run for seconds, except those of
+``UNIT_OPTIMIZED``, which run for minutes. The harness's tests include the
+Verilated top's header only where they use its ports, so that they compile
+alike for every parameter set and the cache serves every harness build.
 
 A release must also pass ``make regress``, which runs every test of the
 project: those of ``make test`` and the runs of ``REGRESS_TESTS``, the
