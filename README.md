@@ -72,7 +72,7 @@ make synth       # full-size synthesis at the slow corner (outside CI, about 2 m
 make pnr         # layout of the min set at both corners (outside CI, 7 to 25 minutes here)
 make pnr-eq      # routed netlist against the RTL (outside CI, 1 to 2 minutes here)
 make rtl-eq RTL_EQ_TOP=<module> RTL_EQ_BASE=<revision>  # a module against its earlier RTL (outside CI)
-make gates-test  # one top-level test of the min set's netlist (outside CI, about 1 minute here)
+make gates-test  # one top-level test of the min set's netlist (outside CI, 1 to 2 minutes here)
 make gates-reset # the min set's netlist from unknown state through reset (outside CI, under a minute)
 ```
 
@@ -102,10 +102,10 @@ accounting.
 | All ports at line rate, 20% random output backpressure | nothing lost, order kept per port | 0 beats lost or reordered, 12,288 packets compared | `make test-top-all_ports@max.1-vl` |
 | Injected burst faults in the right record class | at least 99.9% | 1,055 of 1,055 | `make test-top-faults@max.1-vl` |
 | Rogue transmitter flagged (CRI), worst of 10 | within 2 frames | 1.931 frames | `make test-top-rogue@max.1-vl` |
-| Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | met on `clk` by +9.8 ps (worst path from the host write strobe into an SLA RAM's write data), met on `line_clk` by +1,424.4 ps | `make synth` |
-| Cell area, full build | none given | 307,055 µm², 357,278 cells | `make synth` |
-| Layout of `eld_top`, min set (1 port, 32 ONUs, 64 allocations; 140,065 cells, 47 SRAM macros), ASAP7 | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC | met: all 157,887 nets routed, 0 router DRC violations; with extracted parasitics, worst setup +527.6 ps (`clk`, WC) and worst hold +12.4 ps (`clk`, BC), no negative slack on either clock at either corner | `make pnr` |
-| Clock-domain crossings of the min-set layout | every crossing bounded and met, no unconstrained endpoint | met: 20 endpoints into `line_clk`, worst +1,962.0 ps of its bound (WC), 52 into `clk`, worst +1,734.5 ps of 2,083 ps (WC); 0 unbounded crossing paths, 0 unconstrained endpoints | `make pnr` |
+| Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | met on `clk` by +137.6 ps (worst path from the host request index into an SLA RAM's write data), met on `line_clk` by +1,433.1 ps | `make synth` |
+| Cell area, full build | none given | 309,783 µm², 374,742 cells | `make synth` |
+| Layout of `eld_top`, min set (1 port, 32 ONUs, 64 allocations; 142,247 cells, 47 SRAM macros), ASAP7 | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC | met: all 161,230 nets routed, 0 router DRC violations; with extracted parasitics, worst setup +539.5 ps (`clk`, WC) and worst hold +10.1 ps (`clk`, BC), no negative slack on either clock at either corner | `make pnr` |
+| Clock-domain crossings of the min-set layout | every crossing bounded and met, no unconstrained endpoint | met: 20 endpoints into `line_clk`, worst +1,958.7 ps of a 3,215 ps bound (WC), 52 into `clk`, worst +1,792.0 ps of 2,083 ps (WC); 0 unbounded crossing paths, 0 unconstrained endpoints | `make pnr` |
 | Routed netlist of the min set equal to its RTL | proved | proved equivalent (exit 0) on the final netlist (`6_final.v`), 47 SRAM macros compared at their pins | `make pnr-eq` |
 | Synthesized netlist of the min set, `one_port` test under the harness | pass | pass (8 maps, 512 packets and 20,229 beats compared) | `make gates-test` |
 | Netlist of the min set from unknown state through reset | every control output known | known from 16 core cycles after release, checked for 64 cycles | `make gates-reset` |
@@ -115,11 +115,8 @@ accounting.
 
 The synthesis figures are estimates from the synthesis tool's own timing. The
 layout is of the min set only (see the known issues), and its slack figures
-are from the flow's extracted parasitics. The full-size synthesis was taken
-on the RTL as it stands. The layout, equivalence, gate-level, coverage and
-mutant figures were taken on a min-set netlist of 140,065 cells and the RTL
-before the parser's entry queue and the timeline FIFO's shifting output
-slots, and have not been taken again since.
+are from the flow's extracted parasitics. The synthesis, layout, equivalence
+and gate-level figures were taken on the RTL as it stands.
 
 ## Known issues
 
@@ -145,7 +142,7 @@ These weaknesses are known:
   column or within 2 nm of it. With the same 10 um at 25% and the macros
   moved, `make pnr` leaves no violation. The move follows the platform's track
   grids and the macros' pin geometry, so it must be checked again with a new
-  macro or track grid. The worst hold slack, at BC, is +12.4 ps.
+  macro or track grid. The worst hold slack, at BC, is +10.1 ps.
 - **Crossings are timed path by path.** `syn/eld_top.sdc` bounds every
   synchronizer's first register, the offset handshake's data and the input
   FIFO storage by one period of the capturing clock, and the FIFO read
@@ -198,8 +195,13 @@ These weaknesses are known:
   walk's drain needs guards that differ between bursts, which a map with one
   guard never has. Such a drain hands a report for each allocation, so a
   wait behind it could outlast the queue while ingest holds the reports
-  back. The `sup_lane` unit test reaches the wait from a walk only with a
-  pause or a fall after the delimiter.
+  back. The queue takes an entry without a room check, so an entry past the
+  fourth would be lost with no error, and only the checker's assertion
+  would show it (review row Q1). The `sup_lane` unit test reaches the wait
+  from a walk only with a pause or a fall after the delimiter, and its
+  queue phases reach three queued entries, a missing burst's drain handed
+  through the queue, a drain and a line-reset marker held back behind it
+  (review rows Q2 and Q3).
 - **Error events under a storm of corrected codewords.** A lane's sources
   cannot wait, so errors that come faster than the record takes them fill the
   lane's event queue. A lost event is recorded as `EV_LOST` in the port's
