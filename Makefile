@@ -483,7 +483,7 @@ $(filter-out test-top-%@max.1-vl,$(TOP_VL)) $(TOP_SIM): | $(BUILD)/harness/max-v
 endif
 
 $(TOP_VL): test-top-%-vl: $$(BUILD)/harness/$$(call top_set,$$*)-vl/eld_harness
-	$(call run_test,top-$*-vl,$< +test=$(call top_name,$*) +seed=$(call test_seed,$*) $(call VL_RUN_ARGS,$(call test_seed,$*)),$(if $(HARNESS_COV_$(call top_set,$*)),$(COV)/top-$*-vl.dat))
+	$(call run_test,top-$*-vl,$< +test=$(call top_name,$*) +seed=$(call test_seed,$*) $(call VL_RUN_ARGS,$(call test_seed,$*)))
 
 .PHONY: $(addprefix test-,$(MODEL_IDS))
 test-model-model_tests: $(BUILD)/model/model_tests
@@ -505,10 +505,9 @@ $(BUILD)/model/model_loop: $(MODEL_SRCS) dv/harness/model_loop.cpp dv/harness/on
 	@$(CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SRCS) dv/harness/model_loop.cpp dv/harness/onu_population.cpp \
 	  > $@.log 2>&1 || { cat $@.log; rm -f $@; }
 
-# Coverage instrumentation of the unit testbenches and the min harness, whose
-# runs under Verilator are the coverage runs as well
+# Coverage instrumentation of the unit testbenches, whose runs under Verilator
+# are the coverage runs as well
 COV_FLAGS := --coverage-line --coverage-user
-HARNESS_COV_min := $(COV_FLAGS)
 
 # A build that fails leaves no binary, so its tests fail and the others still run
 UNIT_BINS := $(foreach n,$(UNIT_NAMES),$(BUILD)/unit/$(n)/vl/sim)
@@ -540,7 +539,7 @@ $(HARNESS_VL): $(BUILD)/harness/%-vl/eld_harness: $(SOURCES)
 	@mkdir -p $(dir $@)
 	@echo "  build the $* harness with Verilator"
 	@rm -f $@
-	+@$(call timed,$(dir $@)build.cpu) sh -c '$(VERILATOR) $(call harness_flags,$*) $(HARNESS_COV_$*) \
+	+@$(call timed,$(dir $@)build.cpu) sh -c '$(VERILATOR) $(call harness_flags,$*) \
 	  --Mdir $(dir $@) $(HARNESS_SRCS) && $(call VL_MAKE,$(dir $@),V$(TOP)) $(HARNESS_OPT)' \
 	  > $(dir $@)build.log 2>&1 || echo "  harness build failed, see $(dir $@)build.log"
 
@@ -558,16 +557,17 @@ COV_MIN := 90
 COV_EXCLUSIONS := dv/coverage/exclusions
 VERILATOR_COVERAGE ?= verilator_coverage
 
-# Top-level entries counted for coverage: those of the min set, the one harness
-# built with coverage, because a mid or max harness built with coverage added one
-# branch and no cover point for a build longer than the runs. Known failures,
-# unit and top-level, are left out, because a failed run leaves no coverage file.
+# Line and branch coverage is counted over the unit tests. A harness built with
+# coverage took its runs a quarter longer, and the unit tests alone pass the
+# minimum by far (see the README). The test plan's
+# cover points are counted in the logs of the min-set runs. Known failures are left
+# out, because a failed run leaves no coverage file.
 COV_TOP_TESTS := $(foreach t,$(TOP_TESTS),$(if $(filter min,$(call top_set,$(t))),\
 	$(if $(filter top-$(t)-vl,$(KNOWN_FAILING)),,$(t))))
 
 COV_UNIT_TESTS := $(foreach t,$(UNIT_TESTS),$(if $(filter $(KNOWN_FAILING),unit-$(t)-vl),,$(t)))
 
-COV_IDS := $(patsubst %,unit-%-vl,$(COV_UNIT_TESTS)) $(patsubst %,top-%-vl,$(COV_TOP_TESTS))
+COV_IDS := $(patsubst %,unit-%-vl,$(COV_UNIT_TESTS))
 COV_DATS := $(patsubst %,$(COV)/%.dat,$(COV_IDS))
 
 # The coverage scripts do not go into any build
@@ -582,7 +582,7 @@ coverage:
 	@$(MAKE) --no-print-directory -k coverage-runs || true
 	@$(MAKE) --no-print-directory coverage-report
 
-coverage-runs: $(COV)/reference.dat $(addprefix test-,$(COV_IDS))
+coverage-runs: $(COV)/reference.dat $(addprefix test-,$(COV_IDS) $(patsubst %,top-%-vl,$(COV_TOP_TESTS)))
 
 # Every run must have left its coverage file, and the RTL must not have changed
 # since the runs started. Both checks run, so that one failing still shows the
@@ -609,13 +609,15 @@ coverage-report: $(COV_EXCLUSIONS)
 	echo "make coverage: passed"
 
 # Every point of every module in rtl/ with a count of zero, so that code no test reaches
-# counts as missed. The modules that nothing instantiates all become tops. The counts are
-# cleared because the run at time 0 settles the combinational blocks.
-$(COV)/reference.dat: $(COV_SOURCES)
+# counts as missed. The modules that nothing instantiates all become tops. The model is
+# settled once at time 0 and its points written, and the counts are cleared because that
+# settling runs the combinational blocks.
+$(COV)/reference.dat: $(COV_SOURCES) dv/coverage/reference_main.cpp
 	@mkdir -p $(COV)/reference
 	@echo "  build every RTL module with coverage"
-	+@{ $(VERILATOR) --cc --exe --main -Wno-fatal -Wno-MULTITOP $(COV_FLAGS) --Mdir $(COV)/reference \
+	+@{ $(VERILATOR) --cc --exe -Wno-fatal -Wno-MULTITOP $(COV_FLAGS) --Mdir $(COV)/reference \
 	  --prefix Vreference -o reference +incdir+rtl/include +incdir+rtl/common $(shell find rtl -name '*.v') \
+	  $(CURDIR)/dv/coverage/reference_main.cpp \
 	  && $(call VL_MAKE,$(COV)/reference,Vreference) $(UNIT_OPT); } > $(COV)/reference/build.log 2>&1 \
 	  || { tail -n 40 $(COV)/reference/build.log; echo "FAILED: coverage reference build"; exit 1; }
 	$(call logged,$(COV)/reference/run.log,write the reference points,\

@@ -188,11 +188,12 @@ Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of the RTL with Verilator.
-The Verilator builds of the unit tests and the ``min`` harness carry
-``--coverage-line --coverage-user``, so the runs of ``make test`` under
-Verilator write the coverage files. Every unit test and every top-level test of
-``COV_TOP_TESTS`` (the entries of the ``min`` set) counts, and ``make
-coverage`` runs those that have not yet run. A run keeps its coverage file
+The Verilator builds of the unit tests carry ``--coverage-line
+--coverage-user``, so their runs in ``make test`` write the coverage files, and
+every unit test counts. The harness is built without coverage: a ``min``
+harness built with it took its runs a quarter longer, and the unit tests alone
+pass the minimum by far (see the README for the figures). ``make coverage`` runs the unit tests and the top-level tests of
+``COV_TOP_TESTS`` (the entries of the ``min`` set) that have not yet run. A run keeps its coverage file
 only when it passes. The coverage files of the runs are merged with
 ``verilator_coverage``,
 and the figures are printed and written to ``build/coverage/summary.txt``.

@@ -772,6 +772,9 @@ deferrals and rotation moves are covered by the exact map comparison in
 separately. ``make coverage`` runs the top-level tests of ``COV_TOP_TESTS``
 (every ``@min`` entry), and ``dv/coverage/cover_points.py`` fails it when an
 expected point, taken from the encodings of the specification, has no count.
+Line and branch coverage is counted over the unit tests alone, and the
+SystemVerilog cover properties that only top-level runs reach (such as
+``c_skip_waits``) are listed as not hit in its summary.
 
 Results
 -------
