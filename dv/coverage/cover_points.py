@@ -81,10 +81,10 @@ def read_specification(path):
             fail(f"{path}: classification row {row!r} does not have three cells")
         classes.append(row[0])
 
-    # Take the injected kinds from the PFGCTL field
-    match = re.search(r"bits 3:1 kind \(([^)]*)\)", text)
+    # Take the injected kinds of a port record from the fault injection rules
+    match = re.search(r"synthetic error of the selected kind \(([^)]*)\)", " ".join(text.split()))
     if not match:
-        fail(f"{path}: no PFGCTL kind field")
+        fail(f"{path}: no PFGCTL kinds of a port record")
     kinds = {}
     for item in match.group(1).split(","):
         kind = re.fullmatch(r"\s*(\d+) (\w+)\s*", item)
