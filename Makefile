@@ -166,9 +166,11 @@ REGRESS_TESTS += line_reset_short@max.1
 REGRESS_TESTS += line_reset_short_lead0@max.1
 REGRESS_TESTS += line_reset_walk@max.1
 
-TOP_TESTS_SIM += one_port@min.1
-TOP_TESTS_SIM += resets@min.1
 TOP_TESTS_SIM += axil_rules@min.1
+# Harness runs under the simulator of make regress only, outside CI, because the
+# simulator's harness runs them ten to twenty times slower than Verilator's
+REGRESS_TESTS_SIM += one_port@min.1
+REGRESS_TESTS_SIM += resets@min.1
 
 # Programs that test the reference model alone
 MODEL_TESTS := model_tests model_loop
@@ -376,7 +378,7 @@ UNIT_IDS := $(foreach t,$(UNIT_TESTS),unit-$(t)-sim unit-$(t)-vl)
 TOP_IDS := $(foreach t,$(TOP_TESTS),top-$(t)-vl) $(foreach t,$(TOP_TESTS_SIM),top-$(t)-sim)
 MODEL_IDS := $(addprefix model-,$(MODEL_TESTS))
 TEST_IDS := $(MODEL_IDS) $(UNIT_IDS) $(TOP_IDS)
-REGRESS_IDS := $(TEST_IDS) $(foreach t,$(REGRESS_TESTS),top-$(t)-vl)
+REGRESS_IDS := $(TEST_IDS) $(foreach t,$(REGRESS_TESTS),top-$(t)-vl) $(foreach t,$(REGRESS_TESTS_SIM),top-$(t)-sim)
 RESULTS := $(BUILD)/test/results
 COV := $(BUILD)/coverage
 
@@ -456,7 +458,7 @@ regress-all: $(addprefix test-,$(REGRESS_IDS))
 
 UNIT_SIM := $(patsubst %,test-unit-%-sim,$(UNIT_TESTS))
 UNIT_VL := $(patsubst %,test-unit-%-vl,$(UNIT_TESTS))
-TOP_SIM := $(patsubst %,test-top-%-sim,$(TOP_TESTS_SIM))
+TOP_SIM := $(patsubst %,test-top-%-sim,$(TOP_TESTS_SIM) $(REGRESS_TESTS_SIM))
 TOP_VL := $(patsubst %,test-top-%-vl,$(sort $(TOP_TESTS) $(REGRESS_TESTS)))
 .PHONY: $(UNIT_SIM) $(UNIT_VL) $(TOP_SIM) $(TOP_VL)
 

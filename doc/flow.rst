@@ -27,12 +27,13 @@ Targets
      - The synthesis tool's elaboration check of the full build
      - ``build/elab/``
    * - ``make test``
-     - Every unit test and top-level test under the simulator and under
-       Verilator
+     - Every unit test under the simulator and under Verilator, every
+       top-level test under Verilator and those of ``TOP_TESTS_SIM`` under
+       the simulator
      - ``build/test/``, ``build/unit/``, ``build/harness/``
    * - ``make regress``
-     - Every test of ``make test`` and the runs of ``REGRESS_TESTS``, which
-       CI leaves out, outside CI
+     - Every test of ``make test`` and the runs of ``REGRESS_TESTS`` and
+       ``REGRESS_TESTS_SIM``, which CI leaves out, outside CI
      - as above
    * - ``make ci``
      - ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants``
@@ -160,7 +161,9 @@ Tests are listed in the Makefile, one a line. A unit test is entered in
 ``UNIT_TESTS`` as ``name`` or ``name.seed``, and a top-level test in
 ``TOP_TESTS`` as ``test@set.seed``, where the set is ``min``, ``mid`` or
 ``max`` (see ``doc/verification.rst``). Top-level tests run under Verilator,
-and those also entered in ``TOP_TESTS_SIM`` run under the simulator too. The
+and those also entered in ``TOP_TESTS_SIM`` run under the simulator too, and
+those of ``REGRESS_TESTS_SIM`` under the simulator in ``make regress`` only,
+because the simulator's harness runs ten to twenty times slower. The
 seed is 1 where none is given, and must not be 0. To add a test, you add one
 line:
 

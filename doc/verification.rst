@@ -293,8 +293,12 @@ middle of each parameter range:
      - 1024
 
 ``make test`` runs every entry of ``TOP_TESTS`` (``test@set.seed``) under
-Verilator and those of ``TOP_TESTS_SIM`` under the simulator as well, together
+Verilator and those of ``TOP_TESTS_SIM`` (``axil_rules@min.1``) under the
+simulator as well, together
 with the model's own programs ``model_tests`` and ``model_loop``.
+``one_port@min.1`` and ``resets@min.1`` run under the simulator in ``make
+regress`` (``REGRESS_TESTS_SIM``), outside CI, because they took 432 s and
+613 s of processor time there against 26 s and 38 s under Verilator.
 ``TOP_TESTS`` holds every run of the ``min`` and ``mid`` sets and the ``max``
 runs that measure a target of the requirements (the results table below).
 The other ``max`` runs are entries of ``REGRESS_TESTS``, which ``make
