@@ -798,15 +798,15 @@ third ``RESULT`` line counts no pass that granted less than it owed).
      - Target
    * - report-to-grant latency
      - ``latency@max.1``
-     - 1.262 frames
+     - 1.397 frames
      - 2 frames
    * - ``PASS_CYCLES``
      - ``pass_cycles@max.1``
-     - 17,697
+     - 25,858
      - 48,000
    * - burst faults in the class the model gives and the injection intended
      - ``faults@max.1``
-     - 1,055 of 1,055
+     - 1,056 of 1,056
      - 99.9%
    * - CRI after a stuck laser, worst of 10
      - ``rogue@max.1``

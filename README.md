@@ -100,10 +100,10 @@ accounting.
 | Measure | Target | Result | Make target |
 |---|---|---|---|
 | DBA pass over 8,192 allocations | at most 48,000 cycles | 25,858 cycles | `make test-top-pass_cycles@max.1-vl` |
-| New report reflected in grants | within 2 frames | 1.262 frames | `make test-top-latency@max.1-vl` |
+| New report reflected in grants | within 2 frames | 1.397 frames | `make test-top-latency@max.1-vl` |
 | Fixed plus assured bandwidth of every allocation over 64 frames, mixed SLA classes, 150% offered load, 10% of reports corrupted or missing | within 1% of its SLA | Total grant of the 264 allocations without excess weight 100.00% of fixed plus assured, lowest and highest; guaranteed words of the 760 others at least 100.00% of what their passes owed (237 of them owed less than fixed plus assured) | `make test-top-sla_mixed@max.1-vl` |
 | All ports at line rate, 20% random output backpressure | nothing lost, order kept per port | 0 beats lost or reordered, 12,288 packets compared | `make test-top-all_ports@max.1-vl` |
-| Injected burst faults in the right record class | at least 99.9% | 1,055 of 1,055 | `make test-top-faults@max.1-vl` |
+| Injected burst faults in the right record class | at least 99.9% | 1,056 of 1,056 | `make test-top-faults@max.1-vl` |
 | Rogue transmitter flagged (CRI), worst of 10 | within 2 frames | 1.931 frames | `make test-top-rogue@max.1-vl` |
 | Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | met on `clk` by +137.6 ps (worst path from the host request index into an SLA RAM's write data), met on `line_clk` by +1,433.1 ps | `make synth` |
 | Cell area, full build | none given | 309,783 µm², 374,742 cells | `make synth` |
@@ -112,8 +112,8 @@ accounting.
 | Routed netlist of the min set equal to its RTL | proved | proved equivalent (exit 0) on the final netlist (`6_final.v`), 47 SRAM macros compared at their pins | `make pnr-eq` |
 | Synthesized netlist of the min set, `one_port` test under the harness | pass | pass (8 maps, 512 packets and 20,229 beats compared) | `make gates-test` |
 | Netlist of the min set from unknown state through reset | every control output known | known from 16 core cycles after release, checked for 64 cycles | `make gates-reset` |
-| Line and branch coverage of the RTL | at least 90% each | 98.4% of 2,143 line points, 98.1% of 1,787 branch points; all 31 cover points of the test plan hit | `make coverage` |
-| Mutants killed or proved equivalent | 30, at most 2 waived | 29 killed, 4 proved equivalent, 1 waived of 34 rows (two rows removed with their lines and replaced, four drawn on the report slot clear) | `make mutants` |
+| Line and branch coverage of the RTL, over the unit tests | at least 90% each | 98.4% of 2,218 line points, 98.1% of 1,852 branch points; all 31 cover points of the test plan hit in the `min`-set runs | `make coverage` |
+| Mutants killed or proved equivalent | 30, at most 2 waived | 26 killed, 4 proved equivalent, 1 waived of the 31 rows in force (7 rows removed with their lines) | `make mutants` |
 | Formal proofs (map layout, error record, asynchronous FIFO), unbounded | pass | 3 of 3 proved, 3 of 3 cover tasks reached | `make formal` |
 
 The synthesis figures are estimates from the synthesis tool's own timing. The
@@ -283,14 +283,18 @@ These weaknesses are known:
   checks maps, payload, tables and records against the model, and
   `table_stored` gives it stored errors (see above).
 - **Mutants.** One mutant is waived (see `dv/mutants/table.csv`).
-- **CI time.** The latest full `.ci/run` took 4,070 s on 8 cores, with the
-  layout, equivalence and synthesis runs beside it for its first half hour,
-  against an aim of half an hour. In that run every target passed except
-  `make coverage`, whose exclusion of the map builder's default arm named a
-  line that the format had moved; with the line mended, `make coverage` was
-  run again alone (see the results table). The nine harness builds (three
-  sets under Verilator, under the simulator and with coverage) take the
-  first half hour before any top-level test starts. `make ci` is stopped
-  after 6,600 s.
+- **CI time.** The aim is 30 minutes on 8 cores and 100 minutes on 2
+  (`.ci/run` on a clean clone, `taskset -c 0,1` for 2 cores). Neither has a
+  clean measured figure on the RTL as it stands. A run of `.ci/run` on 6
+  cores took 2,832 s of `make ci`, in which every test passed and only the
+  cover point check failed, on a heading that the specification had moved
+  (mended since); its runs took 9,895 s and its 31 Verilator builds 3,082 s
+  of processor time. On 2 cores that is some 105 minutes, over the aim.
+  Since that run, `one_port@min.1` and `resets@min.1` under the simulator
+  (1,045 s) moved to `make regress`. CI_8CORE_FIGURE `make ci` stops after
+  7,020 s, so that a run on 2 cores that does not finish still ends inside
+  two hours. Nearly all the time is the Verilated design's evaluation: in a
+  profile of a `mid` run, 97% of the time was in the model, and a quarter of
+  that in assertion sampling and control.
 - **Open readings of the specification** are listed in
   [doc/verification.rst](doc/verification.rst).
