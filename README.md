@@ -284,14 +284,14 @@ These weaknesses are known:
   `table_stored` gives it stored errors (see above).
 - **Mutants.** One mutant is waived (see `dv/mutants/table.csv`).
 - **CI time.** The aim is 30 minutes on 8 cores and 100 minutes on 2
-  (`.ci/run` on a clean clone, `taskset -c 0,1` for 2 cores). Neither has a
-  clean measured figure on the RTL as it stands. A run of `.ci/run` on 6
-  cores took 2,832 s of `make ci`, in which every test passed and only the
-  cover point check failed, on a heading that the specification had moved
-  (mended since); its runs took 9,895 s and its 31 Verilator builds 3,082 s
-  of processor time. On 2 cores that is some 105 minutes, over the aim.
-  Since that run, `one_port@min.1` and `resets@min.1` under the simulator
-  (1,045 s) moved to `make regress`. CI_8CORE_FIGURE `make ci` stops after
+  (`.ci/run` on a clean clone, `taskset -c 0,1` for 2 cores). On 8 cores
+  `.ci/run` passed in 1,919 s (`make ci` 1,915 s), 32 minutes, just over
+  the aim; its 137 runs took 8,728 s and its 31 Verilator builds
+  3,140 s of processor time. No 2-core run of the current CI was measured:
+  from that processor time, and the formal, mutant, lint and coverage
+  steps beside it, a 2-core run would take some 105 to 110 minutes, over
+  the aim. An earlier 2-core run, before the proofs, the coverage build and
+  the simulator runs were cut, took 6,534 s of `make ci`. `make ci` stops after
   7,020 s, so that a run on 2 cores that does not finish still ends inside
   two hours. Nearly all the time is the Verilated design's evaluation: in a
   profile of a `mid` run, 97% of the time was in the model, and a quarter of
