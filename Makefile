@@ -197,7 +197,7 @@ VL_MAKE = $(MAKE) --no-print-directory -C $(1) -f $(2).mk $(if $(CCACHE),OBJCACH
 UNIT_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 # These run for minutes, so their evaluation code is optimized
 UNIT_OPTIMIZED := up_input sup_lane_cut
-unit_opt = $(if $(filter $(1),$(UNIT_OPTIMIZED)),OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2,$(UNIT_OPT))
+unit_opt = $(if $(filter $(1),$(UNIT_OPTIMIZED)),$(HARNESS_OPT),$(UNIT_OPT))
 # The harness runs for minutes, so its evaluation code, model and tests are
 # optimized, but not the code that only builds the model at time 0
 HARNESS_OPT := OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
