@@ -10,8 +10,10 @@ registers, fully enough to build a reference model and tests without reading
 the RTL. Where two requests can meet on one address or resource, the outcome is
 given, or the order is stated to be free.
 
-All numbers are decimal unless written with a ``0x`` prefix. A word is 32 bits
-of upstream line data. Positions are counted in words.
+All numbers are decimal unless written with a ``0x`` prefix. A word is one
+line cycle of upstream data: 32 bits from an ONU at 9.95328 Gb/s (10G) and 80
+bits from an ONU at 24.8832 Gb/s (25G). Positions, lengths and times are
+counted in words, so they mean the same air time at both rates.
 
 Parameters
 ----------
@@ -94,9 +96,16 @@ Ports of several lanes are flat vectors, lane ``p`` in bits
        ``rdata[63:0]``, ``rresp[1:0]``
    * - ``phy_data``
      - in
-     - 32 x P
+     - 80 x P
      - line
-     - upstream word
+     - upstream word, bits 31:0 at 10G (bits 79:32 are ignored), bits 79:0
+       at 25G
+   * - ``phy_rate``
+     - in
+     - P
+     - line
+     - rate that the receiver detected for the current burst (0 10G, 1 25G),
+       stable from ``phy_burst_start`` until ``phy_signal_detect`` falls
    * - ``phy_valid``
      - in
      - P
@@ -147,12 +156,13 @@ Ports of several lanes are flat vectors, lane ``p`` in bits
      - out
      - 256
      - core
-     - eight words, word ``i`` in bits ``[32i+31:32i]`` in arrival order
+     - 32 payload bytes, byte ``k`` in bits ``[8k+7:8k]`` in arrival order
+       (see Upstream payload)
    * - ``m_axis_up_tkeep``
      - out
      - 32
      - core
-     - byte enables, always whole words from word 0 upward
+     - byte enables, contiguous from byte 0 upward
    * - ``m_axis_up_tlast``
      - out
      - 1
@@ -172,7 +182,7 @@ Ports of several lanes are flat vectors, lane ``p`` in bits
      - out
      - 8
      - core
-     - poison, one bit per word lane
+     - poison, one bit per 32-bit lane (bytes ``4i`` to ``4i+3``)
    * - ``irq_fhi``, ``irq_eri``, ``irq_cri``
      - out
      - 1 each
@@ -324,6 +334,38 @@ No port accepts a transfer while the logic behind it is in reset.
 Upstream bursts
 ---------------
 
+Burst profiles
+~~~~~~~~~~~~~~
+
+Every ONU transmits at one of two rates, 10G or 25G, and ONUs of both rates
+share a port's frame in time. The line clock and the word time are the same at
+both rates: a 10G word carries 32 bits and a 25G word 80 bits. An ONU's burst
+profile is its rate, preamble length and delimiter code, all held in its ONU
+entry. The rate sets the number of report words ``r`` of each allocation:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate
+     - ONU entry ``rate``
+     - Report words ``r``
+     - Payload bytes per word
+   * - 10G
+     - 0
+     - 2
+     - 4
+   * - 25G
+     - 1
+     - 1
+     - 10
+
+Every other quantity stays in words and is rate-blind: SLA rates, occupancy,
+grants, ``MIN_GRANT``, capacity, guard, preamble, delimiter, windows, the quiet
+interval, the equalization delay and drift. An ONU reports its occupancy in its
+own words, so software converts a bit-rate SLA of a 25G ONU into 25G words per
+frame. A configuration whose ONU entries all have ``rate`` 0 behaves exactly
+as one built for 10G only, apart from the wider ``phy_data``.
+
 Burst layout
 ~~~~~~~~~~~~
 
@@ -343,14 +385,21 @@ descriptor:
    * - ``S + pre`` to ``X``
      - delimiter (``dw`` words, ``dw = delim_code + 1``), with
        ``X = S + pre + dw - 1``
-   * - allocation start ``A`` to ``A + 1``
-     - the allocation's two report words
-   * - ``A + 2`` to ``A + 1 + len``
+   * - allocation start ``A`` to ``A + r - 1``
+     - the allocation's report words (``r`` by the burst's rate)
+   * - ``A + r`` to ``A + r - 1 + len``
      - the allocation's payload (``len`` words)
 
 The first allocation starts at ``X + 1`` and each further allocation starts right
 after the one before it. The expected end ``E`` of the burst is one past the last
-payload word of its last allocation.
+payload word of its last allocation. The span ``A`` to ``A + r - 1 + len`` is the
+allocation's air time.
+
+An ONU always fills each of its allocations' air time in its own format,
+whatever rate its map burst carries. An ONU whose real rate differs from the
+burst's rate therefore sends ``r'`` report words at ``A`` (``r'`` for its own
+rate) and payload words from ``A + r'`` to the end of the air time, so its
+payload has ``len + r - r'`` words.
 
 Receiver behaviour
 ~~~~~~~~~~~~~~~~~~
@@ -360,7 +409,9 @@ arrives ``d`` words later than its map placed it (``d`` is negative for an early
 burst): ``phy_burst_start`` pulses at ``S + d`` when the signal rises;
 ``phy_delim_found`` pulses at ``X + d``; ``phy_valid`` is high on every data
 word, ``X + 1 + d`` to ``E - 1 + d``; ``phy_signal_detect`` is high from
-``S + d`` to at most ``release`` words after the last word received. The FEC
+``S + d`` to at most ``release`` words after the last word received.
+``phy_rate`` gives the rate at which the burst really arrives, detected by the
+receiver, from ``S + d`` until ``phy_signal_detect`` falls. The FEC
 status of a codeword is given on its first data word, with ``phy_fec_valid``,
 because the decoder releases the words of a codeword only after decoding all of
 it. The first data word of every burst starts a codeword. A codeword extends to
@@ -370,8 +421,10 @@ does not occupy word positions on this interface.
 ONU report
 ~~~~~~~~~~
 
-The two report words of an allocation carry the ONU's queue occupancy for that
-allocation, in words, after the payload of the same grant has been sent.
+The report of an allocation carries the ONU's queue occupancy for that
+allocation, in the ONU's own words, after the payload of the same grant has been
+sent. At 10G it is two words, word 0 then word 1. At 25G it is one word whose
+bits 63:32 hold word 0 and bits 31:0 word 1, with bits 79:64 zero and ignored.
 
 .. list-table::
    :header-rows: 1
@@ -400,8 +453,8 @@ allocation, in words, after the payload of the same grant has been sent.
 
 The CRC is CRC-16/CCITT (polynomial 0x1021, initial value 0xFFFF, no reflection,
 no final XOR) over the 48 bits word 0 bits 31 to 0 then word 1 bits 31 to 16,
-most significant bit first. The zero fields are covered by the CRC and are not
-otherwise checked.
+most significant bit first, at both rates. The zero fields are covered by the
+CRC and are not otherwise checked.
 
 Window responses
 ~~~~~~~~~~~~~~~~
@@ -418,6 +471,15 @@ delimiter of 2 words and two data words: ``{24'h000000, onu}`` and
 ``{16'h0000, crc}``. ONUs answer only a window descriptor whose ``continued``
 bit is clear. The zero fields of a response are covered by the CRC and not
 otherwise checked, and its FEC status is ignored.
+
+A window has a rate (see Ranging and discovery windows), and only ONUs of that
+rate answer it. A 25G response has the same preamble and delimiter and packs
+the data words above two to a word, the first in bits 63:32 and the second in
+bits 31:0, an odd last one in bits 63:32 with bits 31:0 zero, and bits 79:64
+zero. A 25G ranging response therefore has one data word and a 25G discovery
+response two. The rules below name the 32-bit data words that a 25G response
+carries in this way. The rules of reach take the 10G lengths, which also cover
+the shorter 25G responses.
 
 Map
 ---
@@ -438,11 +500,11 @@ asserted. Bits 63 to 60 hold the type. Unlisted bits are zero.
    * - 0x2
      - window
      - kind [59:58] (0 quiet, 1 discovery, 2 ranging), ONU [57:50],
-       continued [49], start [47:32], length [15:0]
+       continued [49], rate [48], start [47:32], length [15:0]
    * - 0x3
      - burst
      - ONU [59:52], start ``S`` [51:36], preamble words [35:30], delimiter
-       code [29:28], equalization delay [17:0]
+       code [29:28], rate [27], equalization delay [17:0]
    * - 0x4
      - allocation
      - allocation [57:48], start ``A`` [47:32], payload length [15:0]
@@ -479,15 +541,17 @@ remainder for a continued window (see Ranging and discovery windows), and 0
 when the frame has no window. The map builder places granted allocations in the
 DBA's order with a cursor that starts at ``W``:
 
-* An allocation whose ONU differs from the previous placed allocation's ONU, or
-  the first allocation, opens a burst: the cursor advances by ``guard``, the
-  burst starts there, and the cursor advances by ``pre + dw``.
-* The allocation starts at the cursor, which then advances by ``2 + len``.
+* An allocation whose ONU or ``rate`` differs from the previous placed
+  allocation's, or the first allocation, opens a burst: the cursor advances by
+  ``guard``, the burst starts there, and the cursor advances by ``pre + dw``.
+* The allocation starts at the cursor, which then advances by ``r + len``,
+  with ``r`` by its burst's rate.
 
 Every placed allocation ends at or before ``U``. At most 512 allocations and 256
 bursts are placed per port frame. The DBA never produces a grant that breaks
 either rule, so the following is defence in depth. A grant that would end
 after ``U`` is trimmed to end at ``U`` when at least 16 payload words remain
+after its ``r`` report words
 (its burst, if it opens one, is placed as usual), and is dropped otherwise. A
 grant that would be the 513th allocation, or open the 257th burst, is dropped.
 Each trimmed or dropped grant records one UE (``MAP_TRIMMED``, not covered) in
@@ -590,7 +654,9 @@ Tables
      - delimiter code (delimiter words = code + 1)
    * - 26
      - active
-   * - 31:27
+   * - 27
+     - ``rate`` (0 10G, 1 25G)
+   * - 31:28
      - zero
 
 Pass order and runs
@@ -602,7 +668,10 @@ rot - 1`` twice, first in pass 1 and then in pass 2. A run is a maximal sequence
 of consecutive allocations in rotation order with the same ``onu`` field. An
 allocation whose SLA entry is uncorrectable belongs to no run, and the next
 allocation starts a new one. The ONU entry is read once per run, when the run
-starts. The overhead of a run is ``ovh = guard + pre + dw`` from that ONU entry.
+starts. The overhead of a run is ``ovh = guard + pre + dw`` from that ONU entry,
+and its report cost is ``r``, 2 or 1 by the entry's ``rate`` (see Burst
+profiles). Both passes, the map and the layout of every allocation of the run
+use the ``rate`` of that one read.
 
 Per-allocation inputs
 ~~~~~~~~~~~~~~~~~~~~~
@@ -668,7 +737,7 @@ For each active allocation with ``want > 0``, in rotation order:
 
 .. code-block:: text
 
-   extra = 2 + (open ? 0 : ovh)
+   extra = r + (open ? 0 : ovh)
    if n == 512 or (not open and m == 256):      g = 0            (deferred)
    else if want + extra <= R:                    g = want
    else if R >= extra + MIN_GRANT:               g = R - extra    (partial)
@@ -720,7 +789,7 @@ rotation order:
    x   = xna + xbe
    if x > 0:
      new   = (Pg == 0)
-     extra = new ? 2 + ((reserved or paid) ? 0 : ovh) : 0
+     extra = new ? r + ((reserved or paid) ? 0 : ovh) : 0
      least = new ? MIN_GRANT : 1
      if new: x = max(x, MIN_GRANT)
      if new and (n == 512 or (not (reserved or paid) and m == 256)):  xg = 0
@@ -728,7 +797,7 @@ rotation order:
      else if R >= extra + least:          xg = R - extra
      else:                                xg = 0
      if xg > 0: R = R - (xg + extra); if new: n = n + 1;
-                if extra > 2: m = m + 1; paid = 1
+                if extra > r: m = m + 1; paid = 1
      refused = (xg < x)
 
 The allocation's grant for the frame is ``G = Pg + xg``.
@@ -784,7 +853,9 @@ with its ONU and that run's ONU entry, and lays them out as in Frame layout.
 The accounting above charges one overhead per granted run, so the layout always
 fits in ``B``, at most 512 allocations and at most 256 bursts. Two runs of one
 ONU that become adjacent in the layout form one burst with the first run's ONU
-entry.
+entry only when both runs read the same ``rate``. Otherwise the second run
+opens a burst of its own, which the accounting has already paid for, because
+an ONU entry can change between the reads of the two runs.
 
 Timing
 ~~~~~~
@@ -804,8 +875,11 @@ Report ingest
 -------------
 
 For every allocation of every expected burst that is not missing, the supervisor
-hands the two words at positions ``A + d`` and ``A + 1 + d`` to ingest, with the
-frame number of the timeline frame and the expected global allocation index.
+hands the report to ingest, with the frame number of the timeline frame, the
+expected global allocation index and the received rate (see Parsing). At 10G
+the report is the two words at positions ``A + d`` and ``A + 1 + d``. At 25G it
+is the word at ``A + d``, taken as the two 10G words that its bits 63:32 and
+31:0 carry, so every rule below reads the same at both rates.
 The only exception is an allocation of a burst cut by a line reset whose word
 ``A + d`` would have come after the reset, which hands no report (see Resets).
 The report is bad, and is discarded with a CE in the port's record, when (first
@@ -816,18 +890,20 @@ match):
 
    * - Condition
      - Code
-   * - either word was not received (a truncated or overlapping burst or a
-       line reset cut it)
+   * - a report word was not received (a truncated or overlapping burst or
+       a line reset cut it)
      - ``RPT_TRUNC``
-   * - either word lies in an uncorrectable codeword
+   * - a report word lies in an uncorrectable codeword
      - ``RPT_FEC``
    * - the CRC fails
      - ``RPT_CRC``
    * - the allocation field differs from the expected allocation
      - ``RPT_ALLOC``
 
-A good report whose occupancy exceeds the port's ``OCC_MAX`` is clamped to
-``OCC_MAX`` and records a CE (``RPT_CLAMP``). A good report is written to the
+Each port has an occupancy limit per rate, ``OCC_MAX`` for 10G and
+``OCC_MAX25`` for 25G, because one ONU queue holds 2.5 times as many 10G words
+as 25G words. A good report whose occupancy exceeds the limit of its received
+rate is clamped to that limit and records a CE (``RPT_CLAMP``). A good report is written to the
 report slot of parity ``stamp mod 2`` of its allocation as ``{valid = 1, stamp,
 occupancy}``. A report that the lane cannot queue for ingest is dropped with a
 UE (``RPT_DROPPED``, not covered) in the port's record, with ``ADDR`` the
@@ -870,7 +946,8 @@ descriptor's preamble. The clamp is applied at the burst, because the fields
 are written in any order and the guard and preamble change from burst to burst.
 For each expected burst, with ``X`` its expected delimiter position and ``E``
 its expected end, the search window is ``X - m`` to ``X + m``. The
-first ``phy_delim_found`` in the window gives the offset ``d``. The burst gets
+first ``phy_delim_found`` in the window gives the offset ``d``, and
+``phy_rate`` at that delimiter gives the burst's received rate. The burst gets
 exactly one class, the first that applies:
 
 .. list-table::
@@ -882,6 +959,9 @@ exactly one class, the first that applies:
    * - missing
      - no delimiter in the window
      - ``MISSING``
+   * - rate mismatch
+     - the received rate differs from the burst descriptor's rate
+     - ``RATE_MISMATCH``
    * - overlapping
      - no sample with ``phy_signal_detect`` low from the previous burst's
        expected end plus ``release`` (or from ``W`` for the first burst) up to
@@ -901,7 +981,9 @@ exactly one class, the first that applies:
      -
 
 Signal present at the window start is not overlapping by itself, because an
-early burst's own preamble causes it.
+early burst's own preamble causes it. A burst at the wrong rate is rate
+mismatch whatever its timing, because its own format fills the air time and
+the other checks would only follow from the wrong rate.
 
 Every class except on time records a CE in the port's record with the code
 above and ``ADDR = {frame[15:0], X, ONU global index}`` (bits 63:48, 47:32 and
@@ -913,13 +995,17 @@ Parsing
 
 Words at ``p + d`` are read as position ``p`` of the timeline. A missing burst
 delivers nothing. A burst's parsing ends at ``E + d``, at the first position
-where ``phy_valid`` is low, or at a second delimiter, whichever comes first. An
-allocation's payload words go to the payload path with their poison, which is
-set for every word of an uncorrectable codeword. Each codeword with a nonzero
+where ``phy_valid`` is low, or at a second delimiter, whichever comes first.
+The lane parses every burst at its received rate ``r'``, whatever its class:
+each allocation's air time holds ``r'`` report words at ``A`` and payload words
+from ``A + r'`` to the end of its air time (see Burst layout). An
+allocation's payload words go to the payload path with their rate and their
+poison, which is set for every word of an uncorrectable codeword. Each codeword with a nonzero
 corrected count records a CE (``FEC_CORRECTED``) in the port's record.
 
-For each on-time, early or late burst, the lane sends the ONU, the offset ``d``
-and the equalization delay from the burst descriptor to drift tracking.
+For each on-time, early, late or rate-mismatched burst, the lane sends the ONU,
+the offset ``d`` and the equalization delay from the burst descriptor to drift
+tracking.
 
 Rogue detection
 ~~~~~~~~~~~~~~~
@@ -967,12 +1053,21 @@ an ONU when its response ends inside it: ``rtd + 20 < L`` for ranging, and
 Software sizes ``L`` for the farthest ONU it looks for, because a response
 beyond the window's end meets the grants that follow.
 
+The window has the rate of the register's ``rate`` field, and its descriptors
+carry it. The lane reads every response in the window at that rate: a 10G
+response has three (discovery) or two (ranging) data words of 32 bits, a 25G
+response two or one data words of 80 bits packed as in Window responses. A
+response that arrives at the other rate is read at the window's rate all the
+same, and ``phy_rate`` is not consulted for windows. The quiet window's
+descriptor carries rate 0.
+
 The window's own map carries a window descriptor with start 0 and length ``L``.
 When ``L`` exceeds 38,880, the frame right after the window's frame holds the
 remainder: that frame's map, whichever pass builds it, carries a window
-descriptor with the same kind and ONU, ``continued`` set, start 0 and length
-``L - 38880``, and lays out its grants after the remainder (``W = L - 38880``).
-The kind, ONU and length are those latched when the request was taken. A pass
+descriptor with the same kind, ONU and rate, ``continued`` set, start 0 and
+length ``L - 38880``, and lays out its grants after the remainder (``W = L -
+38880``). The kind, ONU, rate and length are those latched when the request
+was taken. A pass
 that carries a remainder for a port leaves the port's window request pending.
 Grants never fall in any part of a window. The quiet window of the window's own
 frame stays in place and is monitored (see Rogue detection).
@@ -1023,7 +1118,8 @@ The cases below follow from the rules above and from those of the timeline:
 Window responses are taken by the lane from the PHY inputs. A response belongs
 to the window when its delimiter (``phy_delim_found``) lies at a window
 position ``Xr`` inside the window, and its data words are the ``phy_valid``
-words that follow, which may lie across the port boundary. A response whose data
+words that follow (three, two or one by kind and rate), which may lie across
+the port boundary. A response whose data
 words end before it has all of them (``phy_valid`` low, a second delimiter, or
 the end of the window's last checked part) is incomplete, and a second delimiter
 starts a new response. A first response whose words run into a remainder that is
@@ -1092,16 +1188,30 @@ and records a UE (``RMW_DROPPED``) in the ONU table's record.
 Upstream payload
 ----------------
 
-Each allocation whose payload words arrive is one packet on ``m_axis_up``: words
-in arrival order, eight per beat, ``tdest`` the port, ``tid`` the global
-allocation index, ``tlast`` on the last beat, ``tkeep`` marking the words of the
-last beat. A packet is opened by the allocation's first payload word. ``tuser``
-bit ``i`` is the poison of word ``i``.
+Each allocation whose payload words arrive is one packet on ``m_axis_up``,
+``tdest`` the port, ``tid`` the global allocation index, ``tlast`` on the last
+beat. A packet is opened by the allocation's first payload word. Its words are
+taken at the burst's received rate (see Parsing), 4 bytes from a 10G word (bits
+31:0) and 10 bytes from a 25G word (bits 79:0), byte ``j`` of a word being its
+bits ``[8j+7:8j]``. The packet's bytes are packed in arrival order with no gap
+from byte 0 of its first beat, 32 bytes to a beat, so byte ``k`` of the packet
+is byte ``k mod 32`` of beat ``floor(k / 32)``. A 25G word can therefore
+straddle two beats. ``tkeep`` is all ones on every beat but the last, and on
+the last beat marks its bytes from byte 0 upward. ``tuser`` bit ``i`` is the
+poison of 32-bit lane ``i`` (bytes ``4i`` to ``4i + 3``): it is set when any
+byte of the lane came from a poisoned word. Lanes that hold no byte have
+``tuser`` clear, except on a closing beat.
+
+A packet of ``n`` payload words of ``b`` bytes each (4 or 10) has
+``ceil(b * n / 32)`` beats, its beat cost. With every word in its place, a
+10G packet is the 1.0 packet: word ``i`` of a beat in bits ``[32i+31:32i]``.
 
 When an allocation's payload ends before its expected length (truncated,
 overlapping or a second delimiter), the packet is closed by a last beat with
-every ``tuser`` bit set. That beat holds the words received since the previous
-beat, or, if there are none, one word of zero data (``tkeep = 0x0000000F``).
+every ``tuser`` bit set. That beat holds the bytes received since the previous
+beat, or, if there are none, four bytes of zero data (``tkeep =
+0x0000000F``). The expected length is ``len + r - r'`` words at the received
+rate (see Burst layout).
 An allocation that ends before its first payload word sends no packet. The
 ``PAYLOAD`` counters count complete packets as sent, and packets closed early
 or dropped in the second half.
@@ -1113,15 +1223,18 @@ drops records it too. The set ``tuser`` bits of a closing beat mark the early
 end and are not poisoned words, because the burst's class already records it.
 
 Beats of different ports interleave in an order that is free; beats of one port
-keep their order. With every port at line rate and 20% random backpressure,
-nothing is lost.
+keep their order. Within the configuration rule below, with 20% random
+backpressure, nothing is lost.
 
 Each port has a packer and a buffer of 128 beats, and an output stage shared by
 every port holds two more beats on their way to ``m_axis_up``. The packer
-collects an allocation's words into a beat. A beat is complete at its eighth
-word, at the allocation's last payload word or at an early end, and it reaches
-the buffer in the core cycle after the word (or the early end) that completes
-it. A partly filled beat stays in the packer and takes no buffer slot. Beats
+takes one word per core cycle and collects an allocation's bytes into a beat.
+A beat is complete at its 32nd byte, at the allocation's last payload word or
+at an early end, and it reaches the buffer in the core cycle after the word
+(or the early end) that completes it. A 25G word that completes one beat and
+ends its allocation completes two, and the second reaches the buffer one core
+cycle after the first. A partly filled beat stays in the packer and takes no
+buffer slot. Beats
 leave a port's buffer for the output stage whenever the stage has a free slot,
 ports taking turns in round-robin order, and the stage frees a slot at every
 transfer on ``m_axis_up``.
@@ -1144,6 +1257,57 @@ single receiving port thus has its first 129 beats written (two of them in the
 output stage), and its 130th beat is the first that cannot be written. Every
 allocation is thus delivered complete, delivered closed with poison and a UE,
 or dropped whole with a UE.
+
+Stream budget
+~~~~~~~~~~~~~
+
+The block does not shape the ingress: every port packs its grants from the
+start of its frame, so the ports deliver their beats at the same time and a
+budget must hold at every moment, not per frame. ``m_axis_up`` carries one beat
+per core cycle, which is 1.543 beats per word time, and 1.235 beats per word
+time under 20% backpressure. An allocation of ``len`` payload words at rate
+``r`` takes ``r + len`` words of air time and ``ceil(b * len / 32)`` beats, so
+its beat rate is ``ceil(b * len / 32) / (r + len)``. A port's peak beat rate is
+the largest beat rate of the grant lengths that software allows on the port
+(from ``MIN_GRANT`` up), over the rates of its ONUs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Grants allowed
+     - 10G peak
+     - 25G peak
+   * - any length from 16
+     - 0.158 (17 words)
+     - 0.333 (17 words)
+   * - any length from 64
+     - 0.134 (65 words)
+     - 0.321 (77 words)
+   * - multiples of 8 (10G) or 16 (25G) words from 64
+     - 0.121 (64 words)
+     - 0.308 (64 words)
+   * - 10G at line rate, full beats
+     - 0.125
+     -
+
+Configuration rule: the sum over enabled ports of their peak beat rates must
+not exceed 1.20 beats per word time. Within the rule no buffer overflows at 20%
+random backpressure. The rule keeps 0.035 beats per word time of the drain
+spare, because at a load equal to the drain the backlog of a random
+backpressure grows without bound over a frame. The backlog of every port
+together is that of one queue (the output stage takes a beat whenever any
+buffer holds one), and with a drift of at least 0.035 beats per word and a
+variance of 0.247 beats squared per word, it exceeds 128 beats with a
+probability of about ``exp(-36)`` per frame, so the 128-beat buffers need no
+more depth. Examples within the rule: eight 10G ports at line rate with full
+beats (1.00), and one 25G port beside seven 10G ports with grants in multiples
+of 16 and 8 words from 64 (0.308 + 7 * 0.121 = 1.16). Two 25G ports that are
+loaded at the start of the frame beside six 10G ports are outside it (0.67 +
+6 * 0.158 = 1.62 with grants from 16), and their buffers overflow with the
+records and closing rules above, never silently.
+
+A burst that arrives at the other rate than its profile (see Classification)
+is counted at its received rate and is not covered by the rule.
 
 Error records
 -------------
@@ -1194,7 +1358,8 @@ Registers of record ``n`` at ``0x01000 + 0x40 * n``:
      - RW
      - 0
      - port records: class counters, 8 bits each, saturating: missing [7:0],
-       overlapping [15:8], truncated [23:16], early [31:24], late [39:32];
+       overlapping [15:8], truncated [23:16], early [31:24], late [39:32],
+       rate mismatch [47:40];
        table records: target entry of a stored error [16:0] (see Fault
        injection)
    * - 0x30
@@ -1348,7 +1513,8 @@ recorded in the order ``ROGUE``, ``MISSING``, burst class, ``RPT_DROPPED``,
      - Position at which it is decided
    * - ``MISSING``
      - ``X + m``
-   * - burst class (``OVERLAP``, ``TRUNCATED``, ``EARLY``, ``LATE``)
+   * - burst class (``RATE_MISMATCH``, ``OVERLAP``, ``TRUNCATED``,
+       ``EARLY``, ``LATE``)
      - the end of the burst's parse: ``E - 1 + d``, or earlier the position
        of the next burst's delimiter or the last position before the line
        went down
@@ -1359,7 +1525,8 @@ recorded in the order ``ROGUE``, ``MISSING``, burst class, ``RPT_DROPPED``,
    * - ``RPT_DROPPED``
      - the report's handover (below)
 
-A report is handed to ingest at its second word ``A + 1 + d``, or, for an
+A report is handed to ingest at its last word ``A + r' - 1 + d`` (``r'`` by the
+received rate), or, for an
 allocation whose words the parse did not reach, at the end of the burst's
 parse, in allocation order. A report error (``RPT_TRUNC``, ``RPT_FEC``,
 ``RPT_CRC``, ``RPT_ALLOC``, ``RPT_CLAMP``) is recorded after every lane error
@@ -1570,7 +1737,7 @@ whose value the block limits reads back as written, and the block uses the
 effective value below. Limits between fields of different registers are applied
 where the value is used, because the fields are written in any order. Fields
 not listed (``tolerance``, ``release``, ``EQD_TARGET``, ``guard``,
-``AGE_LIMIT``, ``OFFSET``, ``OCC_MAX``, the window's ONU and length) are used as
+``AGE_LIMIT``, ``OFFSET``, ``OCC_MAX``, ``OCC_MAX25``, the window's ONU, rate and length) are used as
 written over their whole range.
 
 .. list-table::
@@ -1742,14 +1909,15 @@ Port ``p`` has its block at ``0x00400 + 0x80 * p``. Blocks of ports at or above
      - OCC_MAX
      - RW
      - 0x3FFFFF
-     - [21:0] largest plausible occupancy
+     - [21:0] largest plausible occupancy of a 10G report
    * - 0x28
      - WINDOW
      - RW
      - 0
-     - [1:0] kind (0 none, 1 discovery, 2 ranging), [15:8] ranging ONU,
-       [31:16] length ``L``; kind clears when the tick takes it, which it does
-       not while the port carries a window's remainder
+     - [1:0] kind (0 none, 1 discovery, 2 ranging), [2] ``rate`` (0 10G, 1
+       25G), [15:8] ranging ONU, [31:16] length ``L``; kind clears when the
+       tick takes it, which it does not while the port carries a window's
+       remainder
    * - 0x30
      - COMMIT_STATUS
      - RO
@@ -1796,6 +1964,11 @@ Port ``p`` has its block at ``0x00400 + 0x80 * p``. Blocks of ports at or above
      - RO
      - 0
      - [31:0] errors of the lane lost to a full queue, [63:32] read as zero
+   * - 0x78
+     - OCC_MAX25
+     - RW
+     - 0x3FFFFF
+     - [21:0] largest plausible occupancy of a 25G report
 
 Table windows
 ~~~~~~~~~~~~~
@@ -1883,6 +2056,9 @@ Error codes
      - port CE
    * - 0x10 to 0x14
      - ``MISSING``, ``OVERLAP``, ``TRUNCATED``, ``EARLY``, ``LATE``
+     - port CE
+   * - 0x15
+     - ``RATE_MISMATCH``
      - port CE
    * - 0x18 to 0x1B
      - ``RNG_NONE``, ``RNG_ONU``, ``RNG_CRC``, ``RNG_LOST``
