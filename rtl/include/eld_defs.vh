@@ -29,6 +29,7 @@
 `define ELD_MAX_BURSTS_FRAME 256
 `define ELD_MIN_GRANT_FLOOR 16
 `define ELD_REPORT_WORDS 2
+`define ELD_REPORT_WORDS_25G 1
 `define ELD_MAP_WORST_ENTRIES 772
 `define ELD_MAP_FIFO_DEPTH 1024
 `define ELD_TIMELINE_DEPTH 3088
@@ -45,20 +46,34 @@
 `define ELD_POLL_W 8
 `define ELD_EQD_W 18
 
+// Burst profile rates
+`define ELD_RATE_10G 1'b0
+`define ELD_RATE_25G 1'b1
+`define ELD_WORD_10G_W 32
+`define ELD_WORD_BYTES_10G 4
+`define ELD_WORD_BYTES_25G 10
+
 // PHY word as captured each line cycle (input FIFO entry)
-`define ELD_PHY_DATA_W 32
+`define ELD_PHY_DATA_W 80
 `define ELD_FEC_CORR_W 4
 `define ELD_LINE_DATA_LSB 0
-`define ELD_LINE_VALID 32
-`define ELD_LINE_BURST_START 33
-`define ELD_LINE_DELIM 34
-`define ELD_LINE_SIGNAL 35
-`define ELD_LINE_FEC_VALID 36
-`define ELD_LINE_FEC_CORR_LSB 37
-`define ELD_LINE_FEC_UNCORR 41
-`define ELD_LINE_BOUNDARY 42
-`define ELD_LINE_FRAME_START 43
-`define ELD_LINE_ENTRY_W 44
+`define ELD_LINE_VALID 80
+`define ELD_LINE_BURST_START 81
+`define ELD_LINE_DELIM 82
+`define ELD_LINE_SIGNAL 83
+`define ELD_LINE_FEC_VALID 84
+`define ELD_LINE_FEC_CORR_LSB 85
+`define ELD_LINE_FEC_UNCORR 89
+`define ELD_LINE_BOUNDARY 90
+`define ELD_LINE_FRAME_START 91
+`define ELD_LINE_RATE 92
+`define ELD_LINE_ENTRY_W 93
+
+// Upstream payload beat
+`define ELD_BEAT_W 256
+`define ELD_BEAT_BYTES 32
+`define ELD_BEAT_LANES 8
+`define ELD_LANE_W 32
 
 // ONU report (two words)
 `define ELD_RPT_ALLOC_MSB 28
@@ -90,12 +105,13 @@
 `define ELD_HDR_FRAME_MSB 31
 `define ELD_HDR_FRAME_LSB 0
 
-// Window: kind [59:58], onu [57:50], continued [49], start [47:32], length [15:0]
+// Window: kind [59:58], onu [57:50], continued [49], rate [48], start [47:32], length [15:0]
 `define ELD_WIN_KIND_MSB 59
 `define ELD_WIN_KIND_LSB 58
 `define ELD_WIN_ONU_MSB 57
 `define ELD_WIN_ONU_LSB 50
 `define ELD_WIN_CONTINUED 49
+`define ELD_WIN_RATE 48
 `define ELD_WIN_START_MSB 47
 `define ELD_WIN_START_LSB 32
 `define ELD_WIN_LEN_MSB 15
@@ -105,7 +121,7 @@
 `define ELD_WIN_RANGING 2'd2
 `define ELD_WIN_MIN_LEN 21
 
-// Burst: onu [59:52], start [51:36], preamble [35:30], delim code [29:28], eqd [17:0]
+// Burst: onu [59:52], start [51:36], preamble [35:30], delim code [29:28], rate [27], eqd [17:0]
 `define ELD_BST_ONU_MSB 59
 `define ELD_BST_ONU_LSB 52
 `define ELD_BST_START_MSB 51
@@ -114,6 +130,7 @@
 `define ELD_BST_PRE_LSB 30
 `define ELD_BST_DELIM_MSB 29
 `define ELD_BST_DELIM_LSB 28
+`define ELD_BST_RATE 27
 `define ELD_BST_EQD_MSB 17
 `define ELD_BST_EQD_LSB 0
 
@@ -126,7 +143,8 @@
 `define ELD_ALC_LEN_LSB 0
 
 // Timeline entry: the descriptor fields the supervisor reads
-`define ELD_TL_W 51
+`define ELD_TL_W 52
+`define ELD_TL_RATE 51
 `define ELD_TL_BURST 50
 `define ELD_TL_KIND_MSB 49
 `define ELD_TL_KIND_LSB 48
@@ -201,6 +219,7 @@
 `define ELD_ONU_PRE_LSB 18
 `define ELD_ONU_DELIM_LSB 24
 `define ELD_ONU_ACTIVE 26
+`define ELD_ONU_RATE 27
 
 // SECDED check widths
 `define ELD_SLA_CHECK_W 8
@@ -263,6 +282,7 @@
 `define ELD_PREG_PAYLOAD 7'h60
 `define ELD_PREG_RANGING 7'h68
 `define ELD_PREG_LOST_EVENTS 7'h70
+`define ELD_PREG_OCC_MAX25 7'h78
 
 // Error records
 `define ELD_NUM_RECORDS 12
@@ -324,6 +344,7 @@
 `define ELD_IERR_TRUNCATED 8'h12
 `define ELD_IERR_EARLY 8'h13
 `define ELD_IERR_LATE 8'h14
+`define ELD_IERR_RATE_MISMATCH 8'h15
 `define ELD_IERR_RNG_NONE 8'h18
 `define ELD_IERR_RNG_ONU 8'h19
 `define ELD_IERR_RNG_CRC 8'h1A
@@ -359,6 +380,7 @@
 `define ELD_CLASS_MISSING 3'd3
 `define ELD_CLASS_OVERLAP 3'd4
 `define ELD_CLASS_TRUNCATED 3'd5
+`define ELD_CLASS_RATE_MISMATCH 3'd6
 
 // AXI responses
 `define ELD_RESP_OKAY 2'b00

@@ -36,6 +36,7 @@ module eld_top #(
 
     // Burst-mode receivers
     input wire [`ELD_PHY_DATA_W*NUM_PORTS-1:0] phy_data,
+    input wire [                NUM_PORTS-1:0] phy_rate,
     input wire [                NUM_PORTS-1:0] phy_valid,
     input wire [                NUM_PORTS-1:0] phy_burst_start,
     input wire [                NUM_PORTS-1:0] phy_delim_found,
@@ -130,11 +131,13 @@ module eld_top #(
   wire [MAXP*`ELD_AGE_W-1:0] port_age_limit;
   wire [MAXP*`ELD_OFFSET_W-1:0] port_offset;
   wire [MAXP*`ELD_OCC_W-1:0] port_occ_max;
+  wire [MAXP*`ELD_OCC_W-1:0] port_occ_max25;
   wire [MAXP-1:0] port_active_all;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [MAXP*2-1:0] port_window_kind;
   wire [MAXP*`ELD_ONU_W-1:0] port_window_onu;
   wire [MAXP*`ELD_POS_W-1:0] port_window_length;
+  wire [MAXP-1:0] port_window_rate;
   wire [MAXP-1:0] commit_pending;
   wire [MAXP-1:0] commit_taken;
   wire [MAXP-1:0] window_taken;
@@ -186,6 +189,7 @@ module eld_top #(
   wire [MAXP*2-1:0] frame_window_kind;
   wire [MAXP*`ELD_ONU_W-1:0] frame_window_onu;
   wire [MAXP*`ELD_POS_W-1:0] frame_window_length;
+  wire [MAXP-1:0] frame_window_rate;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [P-1:0] port_active = port_active_all[P-1:0];
 
@@ -300,9 +304,11 @@ module eld_top #(
       .port_age_limit    (port_age_limit),
       .port_offset       (port_offset),
       .port_occ_max      (port_occ_max),
+      .port_occ_max25    (port_occ_max25),
       .port_window_kind  (port_window_kind),
       .port_window_onu   (port_window_onu),
       .port_window_length(port_window_length),
+      .port_window_rate  (port_window_rate),
       .commit_pending    (commit_pending),
       .commit_taken      (commit_taken),
       .window_taken      (window_taken),
@@ -419,6 +425,7 @@ module eld_top #(
       .frame_start          (frame_start),
       .line_boundary        (line_boundary),
       .phy_data             (phy_data),
+      .phy_rate             (phy_rate),
       .phy_valid            (phy_valid),
       .phy_burst_start      (phy_burst_start),
       .phy_delim_found      (phy_delim_found),
@@ -458,6 +465,7 @@ module eld_top #(
       .window_kind        (port_window_kind),
       .window_onu         (port_window_onu),
       .window_length      (port_window_length),
+      .window_rate        (port_window_rate),
       .window_taken       (window_taken),
       .tick               (frame_tick),
       .pass_start         (pass_start),
@@ -467,7 +475,8 @@ module eld_top #(
       .port_active        (port_active_all),
       .frame_window_kind  (frame_window_kind),
       .frame_window_onu   (frame_window_onu),
-      .frame_window_length(frame_window_length)
+      .frame_window_length(frame_window_length),
+      .frame_window_rate  (frame_window_rate)
   );
 
   // Tables
@@ -776,6 +785,7 @@ module eld_top #(
   wire [    `ELD_ONU_W-1:0] map_frame_window_onu;
   wire [    `ELD_POS_W-1:0] map_frame_window_length;
   wire                      map_frame_window_continued;
+  wire                      map_frame_window_rate;
   wire [    `ELD_POS_W-1:0] map_frame_usable_end;
   wire [    `ELD_POS_W-1:0] map_frame_quiet_start;
   wire [    `ELD_POS_W-1:0] map_frame_quiet_length;
@@ -789,6 +799,7 @@ module eld_top #(
   wire [               5:0] map_grant_preamble;
   wire [               1:0] map_grant_delim;
   wire [    `ELD_EQD_W-1:0] map_grant_eqd;
+  wire                      map_grant_rate;
   wire                      map_grant_last;
   wire [`ELD_FRAME_W*P-1:0] barrier_frame;
   wire                      dba_grant_valid;
@@ -799,8 +810,9 @@ module eld_top #(
   wire [               5:0] dba_grant_preamble;
   wire [               1:0] dba_grant_delim;
   wire [    `ELD_EQD_W-1:0] dba_grant_eqd;
+  wire                      dba_grant_rate;
   wire                      dba_grant_last;
-  localparam GRANT_W = `ELD_ALLOC_W + `ELD_ONU_W + `ELD_RATE_W + 6 + 2 + `ELD_EQD_W + 1;
+  localparam GRANT_W = `ELD_ALLOC_W + `ELD_ONU_W + `ELD_RATE_W + 6 + 2 + 1 + `ELD_EQD_W + 1;
 
   eld_dba #(
       .NUM_PORTS      (NUM_PORTS),
@@ -822,6 +834,7 @@ module eld_top #(
       .window_kind               (frame_window_kind[P*2-1:0]),
       .window_onu                (frame_window_onu[P*`ELD_ONU_W-1:0]),
       .window_length             (frame_window_length[P*`ELD_POS_W-1:0]),
+      .window_rate               (frame_window_rate[P-1:0]),
       .barrier_frame             (barrier_frame),
       .sla_rd_valid              (sla_rd_valid),
       .sla_rd_ready              (sla_rd_ready),
@@ -866,6 +879,7 @@ module eld_top #(
       .map_frame_window_onu      (map_frame_window_onu),
       .map_frame_window_length   (map_frame_window_length),
       .map_frame_window_continued(map_frame_window_continued),
+      .map_frame_window_rate     (map_frame_window_rate),
       .map_frame_usable_end      (map_frame_usable_end),
       .map_frame_quiet_start     (map_frame_quiet_start),
       .map_frame_quiet_length    (map_frame_quiet_length),
@@ -878,6 +892,7 @@ module eld_top #(
       .map_grant_len             (dba_grant_len),
       .map_grant_preamble        (dba_grant_preamble),
       .map_grant_delim           (dba_grant_delim),
+      .map_grant_rate            (dba_grant_rate),
       .map_grant_eqd             (dba_grant_eqd),
       .map_grant_last            (dba_grant_last),
       .pass_running              (pass_running),
@@ -911,6 +926,7 @@ module eld_top #(
         dba_grant_len,
         dba_grant_preamble,
         dba_grant_delim,
+        dba_grant_rate,
         dba_grant_eqd,
         dba_grant_last
       }),
@@ -922,6 +938,7 @@ module eld_top #(
         map_grant_len,
         map_grant_preamble,
         map_grant_delim,
+        map_grant_rate,
         map_grant_eqd,
         map_grant_last
       })
@@ -946,6 +963,7 @@ module eld_top #(
       .map_frame_win_onu      (map_frame_window_onu),
       .map_frame_win_len      (map_frame_window_length),
       .map_frame_win_continued(map_frame_window_continued),
+      .map_frame_win_rate     (map_frame_window_rate),
       .map_frame_usable_end   (map_frame_usable_end),
       .map_frame_quiet_start  (map_frame_quiet_start),
       .map_frame_quiet_len    (map_frame_quiet_length),
@@ -958,6 +976,7 @@ module eld_top #(
       .map_grant_len          (map_grant_len),
       .map_grant_pre          (map_grant_preamble),
       .map_grant_delim        (map_grant_delim),
+      .map_grant_rate         (map_grant_rate),
       .map_grant_eqd          (map_grant_eqd),
       .map_grant_last         (map_grant_last),
       .m_axis_map_tvalid      (m_axis_map_tvalid),
@@ -988,11 +1007,13 @@ module eld_top #(
   wire [`ELD_GALLOC_W*P-1:0] rpt_galloc;
   wire [              P-1:0] rpt_missing;
   wire [              P-1:0] rpt_fec;
+  wire [              P-1:0] rpt_rate;
   wire [              P-1:0] bnd_valid;
   wire [              P-1:0] bnd_ready;
   wire [ `ELD_FRAME_W*P-1:0] bnd_frame;
   wire [              P-1:0] pl_valid;
-  wire [           32*P-1:0] pl_data;
+  wire [`ELD_PHY_DATA_W*P-1:0] pl_data;
+  wire [              P-1:0] pl_rate;
   wire [              P-1:0] pl_poison;
   wire [`ELD_GALLOC_W*P-1:0] pl_galloc;
   wire [              P-1:0] pl_first;
@@ -1041,11 +1062,13 @@ module eld_top #(
       .m_rpt_galloc   (rpt_galloc),
       .m_rpt_missing  (rpt_missing),
       .m_rpt_fec      (rpt_fec),
+      .m_rpt_rate     (rpt_rate),
       .m_bnd_valid    (bnd_valid),
       .m_bnd_ready    (bnd_ready),
       .m_bnd_frame    (bnd_frame),
       .m_pl_valid     (pl_valid),
       .m_pl_data      (pl_data),
+      .m_pl_rate      (pl_rate),
       .m_pl_poison    (pl_poison),
       .m_pl_galloc    (pl_galloc),
       .m_pl_first     (pl_first),
@@ -1090,10 +1113,12 @@ module eld_top #(
       .s_rpt_galloc     (rpt_galloc),
       .s_rpt_missing    (rpt_missing),
       .s_rpt_fec        (rpt_fec),
+      .s_rpt_rate       (rpt_rate),
       .s_bnd_valid      (bnd_valid),
       .s_bnd_ready      (bnd_ready),
       .s_bnd_frame      (bnd_frame),
       .occ_max          (port_occ_max[P*`ELD_OCC_W-1:0]),
+      .occ_max25        (port_occ_max25[P*`ELD_OCC_W-1:0]),
       .line_up          (line_up),
       .frame_tick       (frame_tick),
       .frame_number     (frame_number),
@@ -1162,6 +1187,7 @@ module eld_top #(
       .rst             (core_rst),
       .s_pay_valid     (pl_valid),
       .s_pay_word      (pl_data),
+      .s_pay_rate      (pl_rate),
       .s_pay_poison    (pl_poison),
       .s_pay_alloc     (pl_galloc),
       .s_pay_first     (pl_first),

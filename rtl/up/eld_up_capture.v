@@ -9,6 +9,7 @@ module eld_up_capture (
     input  wire                         frame_start,
     input  wire                         boundary,
     input  wire [  `ELD_PHY_DATA_W-1:0] phy_data,
+    input  wire                         phy_rate,
     input  wire                         phy_valid,
     input  wire                         phy_burst_start,
     input  wire                         phy_delim_found,
@@ -35,6 +36,7 @@ module eld_up_capture (
   assign entry_next[`ELD_LINE_FEC_UNCORR]                    = phy_fec_uncorrectable;
   assign entry_next[`ELD_LINE_BOUNDARY]                      = boundary;
   assign entry_next[`ELD_LINE_FRAME_START]                   = frame_start;
+  assign entry_next[`ELD_LINE_RATE]                          = phy_rate;
 
   // Take a sample on every cycle of a running frame timer
   always @(posedge line_clk) begin
