@@ -26,6 +26,7 @@ module eld_frame_core (
     input  wire [           `ELD_MAX_PORTS*2-1:0] window_kind,
     input  wire [  `ELD_MAX_PORTS*`ELD_ONU_W-1:0] window_onu,
     input  wire [  `ELD_MAX_PORTS*`ELD_POS_W-1:0] window_length,
+    input  wire [             `ELD_MAX_PORTS-1:0] window_rate,
     output wire [             `ELD_MAX_PORTS-1:0] window_taken,
     // Frame outputs
     output reg                                    tick,
@@ -36,7 +37,8 @@ module eld_frame_core (
     output reg  [             `ELD_MAX_PORTS-1:0] port_active,
     output reg  [           `ELD_MAX_PORTS*2-1:0] frame_window_kind,
     output reg  [  `ELD_MAX_PORTS*`ELD_ONU_W-1:0] frame_window_onu,
-    output reg  [  `ELD_MAX_PORTS*`ELD_POS_W-1:0] frame_window_length
+    output reg  [  `ELD_MAX_PORTS*`ELD_POS_W-1:0] frame_window_length,
+    output reg  [             `ELD_MAX_PORTS-1:0] frame_window_rate
 );
 
   localparam PORTS = `ELD_MAX_PORTS;
@@ -102,12 +104,14 @@ module eld_frame_core (
       frame_window_kind   <= {(PORTS * 2) {1'b0}};
       frame_window_onu    <= {(PORTS * `ELD_ONU_W) {1'b0}};
       frame_window_length <= {(PORTS * `ELD_POS_W) {1'b0}};
+      frame_window_rate   <= {PORTS{1'b0}};
     end else if (take) begin
       for (i = 0; i < PORTS; i = i + 1) begin
         frame_window_kind[2*i+:2] <= window_taken[i] ? window_kind[2*i+:2] : `ELD_WIN_QUIET;
       end
       frame_window_onu    <= window_onu;
       frame_window_length <= window_length;
+      frame_window_rate   <= window_rate;
     end
   end
 

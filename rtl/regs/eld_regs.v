@@ -49,9 +49,11 @@ module eld_regs #(
     output wire [   `ELD_MAX_PORTS*`ELD_AGE_W-1:0] port_age_limit,
     output wire [`ELD_MAX_PORTS*`ELD_OFFSET_W-1:0] port_offset,
     output wire [   `ELD_MAX_PORTS*`ELD_OCC_W-1:0] port_occ_max,
+    output wire [   `ELD_MAX_PORTS*`ELD_OCC_W-1:0] port_occ_max25,
     output wire [            `ELD_MAX_PORTS*2-1:0] port_window_kind,
     output wire [   `ELD_MAX_PORTS*`ELD_ONU_W-1:0] port_window_onu,
     output wire [   `ELD_MAX_PORTS*`ELD_POS_W-1:0] port_window_length,
+    output wire [              `ELD_MAX_PORTS-1:0] port_window_rate,
     // Commit and window hand-off
     output wire [              `ELD_MAX_PORTS-1:0] commit_pending,
     input  wire [              `ELD_MAX_PORTS-1:0] commit_taken,
@@ -299,7 +301,7 @@ module eld_regs #(
               target_next = TARGET_GLOBAL;
             end
           end else if (addr_reg[11:10] == 2'd1) begin
-            if (({1'b0, port_select} < PORT_COUNT) && (bank_offset <= `ELD_PREG_LOST_EVENTS)) begin
+            if (({1'b0, port_select} < PORT_COUNT) && (bank_offset <= `ELD_PREG_OCC_MAX25)) begin
               target_next = TARGET_PORT;
             end
           end
@@ -654,9 +656,11 @@ module eld_regs #(
           .age_limit(port_age_limit[`ELD_AGE_W*p+:`ELD_AGE_W]),
           .offset(port_offset[`ELD_OFFSET_W*p+:`ELD_OFFSET_W]),
           .occ_max(port_occ_max[`ELD_OCC_W*p+:`ELD_OCC_W]),
+          .occ_max25(port_occ_max25[`ELD_OCC_W*p+:`ELD_OCC_W]),
           .window_kind(port_window_kind[2*p+:2]),
           .window_onu(port_window_onu[`ELD_ONU_W*p+:`ELD_ONU_W]),
-          .window_length(port_window_length[`ELD_POS_W*p+:`ELD_POS_W])
+          .window_length(port_window_length[`ELD_POS_W*p+:`ELD_POS_W]),
+          .window_rate(port_window_rate[p])
       );
     end
   endgenerate

@@ -37,9 +37,11 @@ module eld_regs_port (
     output reg  [   `ELD_AGE_W-1:0] age_limit,
     output reg  [`ELD_OFFSET_W-1:0] offset,
     output reg  [   `ELD_OCC_W-1:0] occ_max,
+    output reg  [   `ELD_OCC_W-1:0] occ_max25,
     output wire [              1:0] window_kind,
     output wire [   `ELD_ONU_W-1:0] window_onu,
-    output wire [   `ELD_POS_W-1:0] window_length
+    output wire [   `ELD_POS_W-1:0] window_length,
+    output wire                     window_rate
 );
 
   // Register images and writable bits
@@ -48,7 +50,7 @@ module eld_regs_port (
   localparam [27:0] BURST_MASK = 28'hFFF_FFFF;
   localparam [11:0] OFFSET_MASK = 12'hFFF;
   localparam [21:0] OCC_MAX_MASK = 22'h3F_FFFF;
-  localparam [31:0] WINDOW_MASK = 32'hFFFF_FF03;
+  localparam [31:0] WINDOW_MASK = 32'hFFFF_FF07;
 
   // Reset values
   localparam [15:0] CAPACITY_RESET = `ELD_FRAME_WORDS;
@@ -60,6 +62,7 @@ module eld_regs_port (
   localparam BURST_MIN_GRANT_LSB = 8;
   localparam BURST_AGE_LSB = 24;
   localparam WINDOW_KIND_LSB = 0;
+  localparam WINDOW_RATE_BIT = 2;
   localparam WINDOW_ONU_LSB = 8;
   localparam WINDOW_LENGTH_LSB = 16;
 
@@ -68,6 +71,7 @@ module eld_regs_port (
   reg  [27:0] burst_reg;
   reg  [11:0] offset_reg;
   reg  [21:0] occ_max_reg;
+  reg  [21:0] occ_max25_reg;
   reg  [31:0] window_reg;
   reg  [31:0] window_next;
 
@@ -81,6 +85,7 @@ module eld_regs_port (
   wire        write_burst;
   wire        write_offset;
   wire        write_occ_max;
+  wire        write_occ_max25;
   wire        write_window;
   wire [15:0] min_grant_raw;
   wire [ 1:0] kind_raw;
@@ -102,6 +107,7 @@ module eld_regs_port (
   assign write_offset = write_en && (reg_offset == `ELD_PREG_OFFSET);
   assign write_occ_max = write_en && (reg_offset == `ELD_PREG_OCC_MAX);
   assign write_window = write_en && (reg_offset == `ELD_PREG_WINDOW);
+  assign write_occ_max25 = write_en && (reg_offset == `ELD_PREG_OCC_MAX25);
 
   // Take the window request unless the host rewrites it in the same cycle
   always @* begin
@@ -121,6 +127,7 @@ module eld_regs_port (
       burst_reg    <= BURST_RESET;
       offset_reg   <= 12'd0;
       occ_max_reg  <= OCC_MAX_RESET;
+      occ_max25_reg <= OCC_MAX_RESET;
       window_reg   <= 32'd0;
     end else begin
       if (write_ctrl) begin
@@ -137,6 +144,9 @@ module eld_regs_port (
       end
       if (write_occ_max) begin
         occ_max_reg <= merged[21:0] & OCC_MAX_MASK;
+      end
+      if (write_occ_max25) begin
+        occ_max25_reg <= merged[21:0] & OCC_MAX_MASK;
       end
       window_reg <= window_next;
     end
@@ -161,6 +171,7 @@ module eld_regs_port (
       `ELD_PREG_PAYLOAD: rdata = {packets_closed, packets_sent};
       `ELD_PREG_RANGING: rdata = {ranging_failed, ranging_ranged};
       `ELD_PREG_LOST_EVENTS: rdata = {32'd0, lost_events};
+      `ELD_PREG_OCC_MAX25: rdata = {42'd0, occ_max25_reg};
       default: rdata = 64'd0;
     endcase
   end
@@ -178,6 +189,7 @@ module eld_regs_port (
       age_limit   <= BURST_RESET[BURST_AGE_LSB+:4];
       offset      <= 12'd0;
       occ_max     <= OCC_MAX_RESET;
+      occ_max25   <= OCC_MAX_RESET;
     end else begin
       port_enable <= ctrl_reg[0];
       if (capacity_reg > CAPACITY_RESET) begin
@@ -194,6 +206,7 @@ module eld_regs_port (
       age_limit <= burst_reg[BURST_AGE_LSB+:4];
       offset    <= offset_reg;
       occ_max   <= occ_max_reg;
+      occ_max25 <= occ_max25_reg;
     end
   end
 
@@ -203,5 +216,6 @@ module eld_regs_port (
   assign window_kind = (kind_raw == 2'd3) ? `ELD_WIN_QUIET : kind_raw;
   assign window_onu = window_reg[WINDOW_ONU_LSB+:8];
   assign window_length = window_reg[WINDOW_LENGTH_LSB+:16];
+  assign window_rate = window_reg[WINDOW_RATE_BIT];
 
 endmodule
