@@ -15,10 +15,12 @@ module eld_ingest #(
     input  wire [`ELD_GALLOC_W*NUM_PORTS-1:0] s_rpt_galloc,
     input  wire [              NUM_PORTS-1:0] s_rpt_missing,
     input  wire [              NUM_PORTS-1:0] s_rpt_fec,
+    input  wire [              NUM_PORTS-1:0] s_rpt_rate,
     input  wire [              NUM_PORTS-1:0] s_bnd_valid,
     output wire [              NUM_PORTS-1:0] s_bnd_ready,
     input  wire [ `ELD_FRAME_W*NUM_PORTS-1:0] s_bnd_frame,
     input  wire [   `ELD_OCC_W*NUM_PORTS-1:0] occ_max,
+    input  wire [   `ELD_OCC_W*NUM_PORTS-1:0] occ_max25,
     input  wire                               line_up,
     input  wire                               frame_tick,
     // Unused: frame bits above the line reset marks, which the checker reads
@@ -69,6 +71,7 @@ module eld_ingest #(
   reg  [    `ELD_GALLOC_W-1:0] a_galloc_reg;
   reg                          a_missing_reg;
   reg                          a_fec_reg;
+  reg                          a_rate_reg;
   wire                         a_move;
 
   // Check stage
@@ -203,6 +206,7 @@ module eld_ingest #(
       a_galloc_reg <= s_rpt_galloc[`ELD_GALLOC_W*pick+:`ELD_GALLOC_W];
       a_missing_reg <= port_bit(s_rpt_missing, pick);
       a_fec_reg <= port_bit(s_rpt_fec, pick);
+      a_rate_reg <= port_bit(s_rpt_rate, pick);
     end
   end
 
@@ -237,7 +241,9 @@ module eld_ingest #(
     a_word0_reg[`ELD_RPT_OCC_HI_MSB:`ELD_RPT_OCC_HI_LSB],
     a_word1_reg[`ELD_RPT_OCC_LO_MSB:`ELD_RPT_OCC_LO_LSB]
   };
-  assign limit = occ_max[`ELD_OCC_W*a_port_reg+:`ELD_OCC_W];
+  // Clamp against the limit of the rate the report arrived at
+  assign limit = (a_rate_reg == `ELD_RATE_25G) ? occ_max25[`ELD_OCC_W*a_port_reg+:`ELD_OCC_W]
+      : occ_max[`ELD_OCC_W*a_port_reg+:`ELD_OCC_W];
   assign clamp = (occupancy > {OCC_ZERO[`ELD_REPORT_OCC_W-1:`ELD_OCC_W], limit});
 
   always @(*) begin
