@@ -487,7 +487,9 @@ void Harness::drive_phy() {
     for (const auto& interval : rogue_intervals[p])
       if (line_cycle >= interval.first && line_cycle < interval.second) sample.signal = true;
 
-    set_bits(t->phy_data, 32 * p, 32, sample.data);
+    set_bits(t->phy_data, 80 * p, 32, sample.data);
+    set_bits(t->phy_data, 80 * p + 32, 48, sample.data_high);
+    set_bits(t->phy_rate, p, 1, sample.rate);
     set_bits(t->phy_valid, p, 1, sample.valid);
     set_bits(t->phy_burst_start, p, 1, sample.burst_start);
     set_bits(t->phy_delim_found, p, 1, sample.delim);

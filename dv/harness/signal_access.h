@@ -1,6 +1,7 @@
 // Access to flat port vectors of any width
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <type_traits>
 
@@ -21,13 +22,15 @@ void set_bits(VlWide<N>& signal, int lsb, int width, uint64_t value) {
     signal[lsb / 32] = static_cast<uint32_t>(value);
     return;
   }
-  for (int i = 0; i < width; ++i) {
+  // Write a 32-bit word's worth at a time
+  for (int i = 0; i < width;) {
     int bit = lsb + i;
-    uint32_t mask = 1u << (bit % 32);
-    if ((value >> i) & 1)
-      signal[bit / 32] |= mask;
-    else
-      signal[bit / 32] &= ~mask;
+    int offset = bit % 32;
+    int count = std::min(32 - offset, width - i);
+    uint32_t mask = (count == 32 ? ~0u : ((1u << count) - 1)) << offset;
+    uint32_t bits = static_cast<uint32_t>((value >> i) << offset);
+    signal[bit / 32] = (signal[bit / 32] & ~mask) | (bits & mask);
+    i += count;
   }
 }
 

@@ -18,7 +18,9 @@ namespace eld {
 
 // One PHY sample of one port
 struct PhySample {
-  uint32_t data = 0;
+  uint32_t data = 0;       // bits 31:0 of the line word
+  uint64_t data_high = 0;  // bits 79:32, carried by a 25G word only
+  bool rate = false;       // phy_rate: 0 10G, 1 25G
   bool valid = false;
   bool burst_start = false;
   bool delim = false;

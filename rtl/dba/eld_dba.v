@@ -23,6 +23,9 @@ module eld_dba #(
     input  wire [           2*NUM_PORTS-1:0] window_kind,
     input  wire [  `ELD_ONU_W*NUM_PORTS-1:0] window_onu,
     input  wire [  `ELD_POS_W*NUM_PORTS-1:0] window_length,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [             NUM_PORTS-1:0] window_rate,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`ELD_FRAME_W*NUM_PORTS-1:0] barrier_frame,
     // SLA table read
     output wire                              sla_rd_valid,
@@ -73,6 +76,7 @@ module eld_dba #(
     output wire [            `ELD_ONU_W-1:0] map_frame_window_onu,
     output wire [            `ELD_POS_W-1:0] map_frame_window_length,
     output wire                              map_frame_window_continued,
+    output wire                              map_frame_window_rate,
     output wire [            `ELD_POS_W-1:0] map_frame_usable_end,
     output wire [            `ELD_POS_W-1:0] map_frame_quiet_start,
     output wire [            `ELD_POS_W-1:0] map_frame_quiet_length,
@@ -85,6 +89,7 @@ module eld_dba #(
     output wire [           `ELD_RATE_W-1:0] map_grant_len,
     output wire [                       5:0] map_grant_preamble,
     output wire [                       1:0] map_grant_delim,
+    output wire                              map_grant_rate,
     output wire [            `ELD_EQD_W-1:0] map_grant_eqd,
     output wire                              map_grant_last,
     // Status
@@ -984,5 +989,9 @@ module eld_dba #(
   assign ev_ierr = `ELD_IERR_PASS_OVERRUN;
   assign ev_addr = {{(64 - FRAME_W) {1'b0}}, ev_frame_reg};
   assign ev_covered = 1'b0;
+
+  // Burst profiles are not built yet: every ONU and window is at 10G
+  assign map_frame_window_rate = `ELD_RATE_10G;
+  assign map_grant_rate        = `ELD_RATE_10G;
 
 endmodule

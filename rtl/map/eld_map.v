@@ -18,6 +18,10 @@ module eld_map #(
     input  wire [  `ELD_ONU_W-1:0] map_frame_win_onu,
     input  wire [  `ELD_POS_W-1:0] map_frame_win_len,
     input  wire                    map_frame_win_continued,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                    map_frame_win_rate,
+    input  wire                    map_grant_rate,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [  `ELD_POS_W-1:0] map_frame_usable_end,
     input  wire [  `ELD_POS_W-1:0] map_frame_quiet_start,
     input  wire [  `ELD_POS_W-1:0] map_frame_quiet_len,

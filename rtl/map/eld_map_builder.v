@@ -258,6 +258,7 @@ module eld_map_builder #(
       case (desc[`ELD_DESC_TYPE_MSB:`ELD_DESC_TYPE_LSB])
         `ELD_DESC_BURST: begin
           timeline_entry = {
+            desc[`ELD_BST_RATE],
             1'b1,
             desc[`ELD_BST_ONU_MSB:`ELD_BST_ONU_LSB],
             desc[`ELD_BST_START_MSB:`ELD_BST_START_LSB],
@@ -269,6 +270,7 @@ module eld_map_builder #(
         `ELD_DESC_HEADER: begin
           timeline_entry = {
             1'b0,
+            1'b0,
             `ELD_TL_HEADER,
             15'd0,
             desc[`ELD_HDR_WITHHELD],
@@ -277,6 +279,7 @@ module eld_map_builder #(
         end
         `ELD_DESC_WINDOW: begin
           timeline_entry = {
+            desc[`ELD_WIN_RATE],
             1'b0,
             `ELD_TL_WINDOW,
             5'd0,
@@ -290,6 +293,7 @@ module eld_map_builder #(
         `ELD_DESC_ALLOC: begin
           timeline_entry = {
             1'b0,
+            1'b0,
             `ELD_TL_ALLOC,
             6'd0,
             desc[`ELD_ALC_ALLOC_MSB:`ELD_ALC_ALLOC_LSB],
@@ -298,7 +302,7 @@ module eld_map_builder #(
           };
         end
         default: begin
-          timeline_entry = {1'b0, `ELD_TL_TRAILER, 48'd0};
+          timeline_entry = {2'b00, `ELD_TL_TRAILER, 48'd0};
         end
       endcase
     end

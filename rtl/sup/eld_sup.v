@@ -30,11 +30,13 @@ module eld_sup #(
     output wire [`ELD_GALLOC_W*NUM_PORTS-1:0] m_rpt_galloc,
     output wire [NUM_PORTS-1:0] m_rpt_missing,
     output wire [NUM_PORTS-1:0] m_rpt_fec,
+    output wire [NUM_PORTS-1:0] m_rpt_rate,
     output wire [NUM_PORTS-1:0] m_bnd_valid,
     input wire [NUM_PORTS-1:0] m_bnd_ready,
     output wire [`ELD_FRAME_W*NUM_PORTS-1:0] m_bnd_frame,
     output wire [NUM_PORTS-1:0] m_pl_valid,
-    output wire [32*NUM_PORTS-1:0] m_pl_data,
+    output wire [`ELD_PHY_DATA_W*NUM_PORTS-1:0] m_pl_data,
+    output wire [NUM_PORTS-1:0] m_pl_rate,
     output wire [NUM_PORTS-1:0] m_pl_poison,
     output wire [`ELD_GALLOC_W*NUM_PORTS-1:0] m_pl_galloc,
     output wire [NUM_PORTS-1:0] m_pl_first,
@@ -100,7 +102,7 @@ module eld_sup #(
           .m_bnd_ready(m_bnd_ready[p]),
           .m_bnd_frame(m_bnd_frame[`ELD_FRAME_W*p+:`ELD_FRAME_W]),
           .m_pl_valid(m_pl_valid[p]),
-          .m_pl_data(m_pl_data[32*p+:32]),
+          .m_pl_data(m_pl_data[`ELD_PHY_DATA_W*p+:32]),
           .m_pl_poison(m_pl_poison[p]),
           .m_pl_galloc(m_pl_galloc[`ELD_GALLOC_W*p+:`ELD_GALLOC_W]),
           .m_pl_first(m_pl_first[p]),
@@ -132,5 +134,14 @@ module eld_sup #(
       );
     end
   endgenerate
+
+  // Parsing at 25G is not built yet: every word is read as a 10G word
+  generate
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_rate_stub
+      assign m_pl_data[`ELD_PHY_DATA_W*p+32+:`ELD_PHY_DATA_W-32] = {(`ELD_PHY_DATA_W - 32) {1'b0}};
+    end
+  endgenerate
+  assign m_rpt_rate = {NUM_PORTS{1'b0}};
+  assign m_pl_rate  = {NUM_PORTS{1'b0}};
 
 endmodule

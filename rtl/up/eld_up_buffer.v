@@ -9,7 +9,7 @@ module eld_up_buffer #(
     input  wire                         clk,
     input  wire                         rst,
     input  wire                         s_beat_valid,
-    input  wire [8*`ELD_PHY_DATA_W-1:0] s_beat_data,
+    input  wire [    `ELD_BEAT_W-1:0] s_beat_data,
     input  wire [                  2:0] s_beat_words,
     input  wire [                  7:0] s_beat_user,
     input  wire                         s_beat_first,
@@ -18,7 +18,7 @@ module eld_up_buffer #(
     input  wire [    `ELD_GALLOC_W-1:0] s_beat_alloc,
     output wire                         m_beat_valid,
     input  wire                         m_beat_ready,
-    output wire [8*`ELD_PHY_DATA_W-1:0] m_beat_data,
+    output wire [    `ELD_BEAT_W-1:0] m_beat_data,
     output wire [                  2:0] m_beat_words,
     output wire [                  7:0] m_beat_user,
     output wire                         m_beat_last,
@@ -30,7 +30,7 @@ module eld_up_buffer #(
     output wire [    `ELD_GALLOC_W-1:0] event_alloc
 );
 
-  localparam DATA_W = 8 * `ELD_PHY_DATA_W;
+  localparam DATA_W = `ELD_BEAT_W;
   localparam ALLOC_W = `ELD_GALLOC_W;
   localparam ENTRY_W = DATA_W + 3 + 8 + 1 + 1 + ALLOC_W;
   localparam integer DATA_LIMIT_VALUE = DEPTH - 1;

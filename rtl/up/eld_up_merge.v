@@ -9,7 +9,7 @@ module eld_up_merge #(
     input  wire                                   rst,
     input  wire [                  NUM_PORTS-1:0] s_beat_valid,
     output wire [                  NUM_PORTS-1:0] s_beat_ready,
-    input  wire [8*`ELD_PHY_DATA_W*NUM_PORTS-1:0] s_beat_data,
+    input  wire [  `ELD_BEAT_W*NUM_PORTS-1:0] s_beat_data,
     input  wire [                3*NUM_PORTS-1:0] s_beat_words,
     input  wire [                8*NUM_PORTS-1:0] s_beat_user,
     input  wire [                  NUM_PORTS-1:0] s_beat_last,
@@ -26,7 +26,7 @@ module eld_up_merge #(
     output wire                                   m_close
 );
 
-  localparam DATA_W = 8 * `ELD_PHY_DATA_W;
+  localparam DATA_W = `ELD_BEAT_W;
   localparam ALLOC_W = `ELD_GALLOC_W;
   localparam DEST_W = 3;
   localparam KEEP_W = 32;

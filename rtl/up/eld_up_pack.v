@@ -6,14 +6,14 @@ module eld_up_pack (
     input  wire                         clk,
     input  wire                         rst,
     input  wire                         s_pay_valid,
-    input  wire [  `ELD_PHY_DATA_W-1:0] s_pay_word,
+    input  wire [    `ELD_LANE_W-1:0] s_pay_word,
     input  wire                         s_pay_poison,
     input  wire [    `ELD_GALLOC_W-1:0] s_pay_alloc,
     input  wire                         s_pay_first,
     input  wire                         s_pay_last,
     input  wire                         s_pay_close,
     output wire                         m_beat_valid,
-    output wire [8*`ELD_PHY_DATA_W-1:0] m_beat_data,
+    output wire [    `ELD_BEAT_W-1:0] m_beat_data,
     output wire [                  2:0] m_beat_words,
     output wire [                  7:0] m_beat_user,
     output wire                         m_beat_first,
@@ -24,7 +24,7 @@ module eld_up_pack (
     output wire [    `ELD_GALLOC_W-1:0] poisoned_alloc
 );
 
-  localparam WORD_W = `ELD_PHY_DATA_W;
+  localparam WORD_W = `ELD_LANE_W;
   localparam LANES = 8;
   localparam SLOT_W = 3;
   localparam FILL_W = 4;

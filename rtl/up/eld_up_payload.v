@@ -10,7 +10,10 @@ module eld_up_payload #(
     input  wire                                 clk,
     input  wire                                 rst,
     input  wire [                NUM_PORTS-1:0] s_pay_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`ELD_PHY_DATA_W*NUM_PORTS-1:0] s_pay_word,
+    input  wire [                NUM_PORTS-1:0] s_pay_rate,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                NUM_PORTS-1:0] s_pay_poison,
     input  wire [  `ELD_GALLOC_W*NUM_PORTS-1:0] s_pay_alloc,
     input  wire [                NUM_PORTS-1:0] s_pay_first,
@@ -36,7 +39,7 @@ module eld_up_payload #(
     output wire [        LEVEL_W*NUM_PORTS-1:0] buffer_level
 );
 
-  localparam DATA_W = 8 * `ELD_PHY_DATA_W;
+  localparam DATA_W = `ELD_BEAT_W;
   localparam WORD_W = `ELD_PHY_DATA_W;
   localparam ALLOC_W = `ELD_GALLOC_W;
   localparam COUNTER_W = 32;
@@ -85,7 +88,7 @@ module eld_up_payload #(
           .clk           (clk),
           .rst           (rst),
           .s_pay_valid   (s_pay_valid[port]),
-          .s_pay_word    (s_pay_word[WORD_W*port+:WORD_W]),
+          .s_pay_word    (s_pay_word[WORD_W*port+:`ELD_LANE_W]),
           .s_pay_poison  (s_pay_poison[port]),
           .s_pay_alloc   (s_pay_alloc[ALLOC_W*port+:ALLOC_W]),
           .s_pay_first   (s_pay_first[port]),
