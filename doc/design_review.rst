@@ -12,7 +12,9 @@ the clock-domain crossings, and P1 to P4 are findings in the parser, the
 payload path and the table controllers after the first release. N1 onwards come from the review of the discard of a
 line-reset frame's reports, the 254-frame rule, the payload path's lost count,
 stored table errors and the crossing constraints. Q1 onwards come from the
-review of the entry queue ahead of the supervisor parser. Each row gives the
+review of the entry queue ahead of the supervisor parser. D1 to D5 come from
+the review of the plan for dual-rate 10G/25G burst profiles, and E1 onwards
+from the review of their specification. Each row gives the
 failing case, its severity, the fix or the reason for none, and the test or
 run that covers it.
 
@@ -671,3 +673,110 @@ run that covers it.
        term in ``cut_due`` it failed on the next frame's boundary ahead of the
        cut walk's report, and it passed so while the phase had only its
        frames without a walk cut by the fall
+   * - D1
+     - Every port offset 0. Ports 0 and 1 each grant one 25G ONU some 14,000
+       words at the rotation point, the other six ports run 10G at full load.
+       For those words the ports offer 0.891 beats per core cycle against 0.8
+       drained, round-robin serves the 10G ports in full, and both 25G buffers
+       fill after about 1,800 words. A per-frame capacity rule cannot prevent
+       it, because every port packs its grants from the frame start.
+     - high
+     - The stream budget is stated per moment. The block does not shape the
+       ingress; the specification gives the stream rate, the beat cost of a
+       grant by rate and length and the configuration rule, and beyond the
+       rule an overflow is recorded and closed as in release 1.0.
+     - Top test of two 25G ports loaded at the frame start: overflow
+       recorded, every allocation complete, closed with poison or dropped
+       whole, order kept.
+   * - D2
+     - One 25G port beside seven 10G ports at full load with 17-word grants
+       (3 beats per 19 words): 50,266 beats a frame against 48,000, and 0.92
+       beats per core cycle during a cluster of minimum grants. A budget in
+       bytes misses the partial beats.
+     - high
+     - The budget counts beats, partial beats included, and the lossless
+       target for one 25G port beside seven 10G ports is set at grants of at
+       least 64 words (restated by E1).
+     - Top test of one 25G port beside seven 10G ports at full load with
+       20% random backpressure: nothing lost, order kept.
+   * - D3
+     - ONU 5 owns allocations 0, 1 and 3 to 66, allocation 2 (ONU 9) gets
+       no grant, and the host moves ONU 5 from 10G to 25G between the two
+       runs' reads of its entry. Merging both runs into one 10G burst either
+       lays out 38 words more than pass 1 paid for or sends one-word reports
+       inside a burst marked 10G.
+     - medium
+     - Two runs of one ONU merge into one burst only when both read the same
+       rate.
+     - ``map`` unit test and a top test that change an ONU's rate between
+       its runs in mid-pass: legal map, exact against the model.
+   * - D4
+     - With a receiver that takes its rate from the map, ``phy_rate`` always
+       equals the profile and rate mismatch never fires. With a receiver that
+       detects the rate, a 25G ONU in a 10G burst that sends back to back
+       stops early and would be classified truncated.
+     - medium
+     - The receiver detects the rate and reports it, an ONU fills each
+       allocation's air time in its own format, and rate mismatch ranks
+       above truncated (below overlapping, see E3).
+     - ``faults`` with rate mismatches both ways among the injected faults:
+       at least 99.9% in the right class.
+   * - D5
+     - Every ONU has a 1 MiB queue, 262,144 words at 10G and 104,858 at
+       25G. One occupancy limit per port either passes an impossible 25G
+       report or clamps genuine 10G reports every frame.
+     - low
+     - One occupancy limit per rate per port (``OCC_MAX`` and
+       ``OCC_MAX25``), chosen by the received rate.
+     - ``ingest`` unit test and a top test with reports just above and
+       below each rate's limit, both rates on one port.
+   * - E1
+     - One 25G port beside seven 10G ports with ``MIN_GRANT`` 64, eight ONUs
+       a port, each with 64 adjacent allocations. The 10G ports grant 65
+       words (9 beats per 67 words, 0.134 per port), the 25G port 77 words
+       (25 beats per 78 words, 0.319). Together 1.255 beats per word time
+       against 1.235 drained, so the 25G buffer grows by 0.020 beats per word
+       and overflows after some 6,250 words. The target "grants of at least
+       64 words" cannot be met with ``MIN_GRANT`` as the only control.
+     - high
+     - The lossless target is restated to whole-beat grants from 64 words
+       (fixed-only SLAs in multiples of 8 and 16 words, 0.3125 + 7 * 0.125
+       = 1.19 within the rule). Grants of any length from 64 are outside the
+       rule, and the specification says so with the ``MIN_GRANT`` (394) that
+       such a mix needs.
+     - Top test ``stream_25g`` of one 25G port beside seven 10G ports with
+       whole-beat grants and 20% random backpressure: nothing lost, order
+       kept.
+   * - E2
+     - The rule's table gave whole-beat grants their peak at 64 words (0.121
+       and 0.308), but ``k / (8k + 2)`` and ``5j / (16j + 1)`` rise with
+       length towards 0.125 and 0.3125. A mix at exactly 1.20 by the table
+       offered 1.22, leaving 0.0145 of spare instead of 0.035.
+     - medium
+     - The table gives the supremum, 0.125 and 0.3125, and the example sums
+       to 1.19.
+     - Table recomputed over every length from 16 to 38,880 (by script, not
+       a project test).
+   * - E3
+     - Rate mismatch ranked above overlapping and fed drift. A mis-ranged
+       10G ONU's delimiter lands 5 words early in the window of 25G ONU B,
+       whose own delimiter follows. Release 1.0 calls this overlapping and
+       sends no drift; ranked first, rate mismatch sends ``d = -5`` for B,
+       whose delay then grows by 5 words every map. A stuck 10G laser across
+       B's window does the same.
+     - high
+     - Classes rank missing, overlapping, rate mismatch, truncated, early,
+       late, so an overlapping burst sends no drift. ``phy_rate`` is taken
+       only at a delimiter and must give that delimiter's burst's rate.
+     - ``faults`` with overlapping bursts at the other rate and a stuck laser
+       on mixed-rate ports: overlapping, no drift.
+   * - E4
+     - The configuration rule excluded the release 1.0 default (eight 10G
+       ports, ``MIN_GRANT`` 16, peaks summing to 1.263), so the customer's
+       lossless target at line rate was no longer promised, although the
+       512-allocation limit keeps a cluster of short grants to 9,728 words
+       and its backlog to about 35 beats per port.
+     - medium
+     - The rule applies to configurations with 25G ONUs, and a configuration
+       with only 10G ONUs keeps release 1.0's lossless guarantee.
+     - ``all_ports`` and ``buffer_overflow`` as in release 1.0.

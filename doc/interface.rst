@@ -341,14 +341,14 @@ Every ONU transmits at one of two rates, 10G or 25G, and ONUs of both rates
 share a port's frame in time. The line clock and the word time are the same at
 both rates: a 10G word carries 32 bits and a 25G word 80 bits. An ONU's burst
 profile is its rate, preamble length and delimiter code, all held in its ONU
-entry. The rate sets the number of report words ``r`` of each allocation:
+entry. The rate sets the number of report words ``k`` of each allocation:
 
 .. list-table::
    :header-rows: 1
 
    * - Rate
      - ONU entry ``rate``
-     - Report words ``r``
+     - Report words ``k``
      - Payload bytes per word
    * - 10G
      - 0
@@ -363,8 +363,12 @@ Every other quantity stays in words and is rate-blind: SLA rates, occupancy,
 grants, ``MIN_GRANT``, capacity, guard, preamble, delimiter, windows, the quiet
 interval, the equalization delay and drift. An ONU reports its occupancy in its
 own words, so software converts a bit-rate SLA of a 25G ONU into 25G words per
-frame. A configuration whose ONU entries all have ``rate`` 0 behaves exactly
-as one built for 10G only, apart from the wider ``phy_data``.
+frame. A configuration whose ONU entries and ``WINDOW`` registers all have
+``rate`` 0 behaves exactly as one built for 10G only, apart from the wider
+``phy_data`` and the new ``OCC_MAX25`` register. The DBA's state counts
+granted words (``len``) whatever the received rate, so an ONU that
+transmits at the wrong rate, whose payload differs from ``len``, is
+accounted for as if it had sent ``len``.
 
 Burst layout
 ~~~~~~~~~~~~
@@ -385,21 +389,21 @@ descriptor:
    * - ``S + pre`` to ``X``
      - delimiter (``dw`` words, ``dw = delim_code + 1``), with
        ``X = S + pre + dw - 1``
-   * - allocation start ``A`` to ``A + r - 1``
-     - the allocation's report words (``r`` by the burst's rate)
-   * - ``A + r`` to ``A + r - 1 + len``
+   * - allocation start ``A`` to ``A + k - 1``
+     - the allocation's report words (``k`` by the burst's rate)
+   * - ``A + k`` to ``A + k - 1 + len``
      - the allocation's payload (``len`` words)
 
 The first allocation starts at ``X + 1`` and each further allocation starts right
 after the one before it. The expected end ``E`` of the burst is one past the last
-payload word of its last allocation. The span ``A`` to ``A + r - 1 + len`` is the
+payload word of its last allocation. The span ``A`` to ``A + k - 1 + len`` is the
 allocation's air time.
 
 An ONU always fills each of its allocations' air time in its own format,
 whatever rate its map burst carries. An ONU whose real rate differs from the
-burst's rate therefore sends ``r'`` report words at ``A`` (``r'`` for its own
-rate) and payload words from ``A + r'`` to the end of the air time, so its
-payload has ``len + r - r'`` words.
+burst's rate therefore sends ``k'`` report words at ``A`` (``k'`` for its own
+rate) and payload words from ``A + k'`` to the end of the air time, so its
+payload has ``len + k - k'`` words.
 
 Receiver behaviour
 ~~~~~~~~~~~~~~~~~~
@@ -411,7 +415,10 @@ burst): ``phy_burst_start`` pulses at ``S + d`` when the signal rises;
 word, ``X + 1 + d`` to ``E - 1 + d``; ``phy_signal_detect`` is high from
 ``S + d`` to at most ``release`` words after the last word received.
 ``phy_rate`` gives the rate at which the burst really arrives, detected by the
-receiver, from ``S + d`` until ``phy_signal_detect`` falls. The FEC
+receiver. The block samples it only with ``phy_delim_found``, so it must be
+valid on every delimiter word and give the rate of the burst that the
+delimiter belongs to, also when the signal did not fall between two bursts.
+The FEC
 status of a codeword is given on its first data word, with ``phy_fec_valid``,
 because the decoder releases the words of a codeword only after decoding all of
 it. The first data word of every burst starts a codeword. A codeword extends to
@@ -544,14 +551,14 @@ DBA's order with a cursor that starts at ``W``:
 * An allocation whose ONU or ``rate`` differs from the previous placed
   allocation's, or the first allocation, opens a burst: the cursor advances by
   ``guard``, the burst starts there, and the cursor advances by ``pre + dw``.
-* The allocation starts at the cursor, which then advances by ``r + len``,
-  with ``r`` by its burst's rate.
+* The allocation starts at the cursor, which then advances by ``k + len``,
+  with ``k`` by its burst's rate.
 
 Every placed allocation ends at or before ``U``. At most 512 allocations and 256
 bursts are placed per port frame. The DBA never produces a grant that breaks
 either rule, so the following is defence in depth. A grant that would end
 after ``U`` is trimmed to end at ``U`` when at least 16 payload words remain
-after its ``r`` report words
+after its ``k`` report words
 (its burst, if it opens one, is placed as usual), and is dropped otherwise. A
 grant that would be the 513th allocation, or open the 257th burst, is dropped.
 Each trimmed or dropped grant records one UE (``MAP_TRIMMED``, not covered) in
@@ -669,7 +676,7 @@ of consecutive allocations in rotation order with the same ``onu`` field. An
 allocation whose SLA entry is uncorrectable belongs to no run, and the next
 allocation starts a new one. The ONU entry is read once per run, when the run
 starts. The overhead of a run is ``ovh = guard + pre + dw`` from that ONU entry,
-and its report cost is ``r``, 2 or 1 by the entry's ``rate`` (see Burst
+and its report cost is ``k``, 2 or 1 by the entry's ``rate`` (see Burst
 profiles). Both passes, the map and the layout of every allocation of the run
 use the ``rate`` of that one read.
 
@@ -737,7 +744,7 @@ For each active allocation with ``want > 0``, in rotation order:
 
 .. code-block:: text
 
-   extra = r + (open ? 0 : ovh)
+   extra = k + (open ? 0 : ovh)
    if n == 512 or (not open and m == 256):      g = 0            (deferred)
    else if want + extra <= R:                    g = want
    else if R >= extra + MIN_GRANT:               g = R - extra    (partial)
@@ -789,7 +796,7 @@ rotation order:
    x   = xna + xbe
    if x > 0:
      new   = (Pg == 0)
-     extra = new ? r + ((reserved or paid) ? 0 : ovh) : 0
+     extra = new ? k + ((reserved or paid) ? 0 : ovh) : 0
      least = new ? MIN_GRANT : 1
      if new: x = max(x, MIN_GRANT)
      if new and (n == 512 or (not (reserved or paid) and m == 256)):  xg = 0
@@ -797,7 +804,7 @@ rotation order:
      else if R >= extra + least:          xg = R - extra
      else:                                xg = 0
      if xg > 0: R = R - (xg + extra); if new: n = n + 1;
-                if extra > r: m = m + 1; paid = 1
+                if extra > k: m = m + 1; paid = 1
      refused = (xg < x)
 
 The allocation's grant for the frame is ``G = Pg + xg``.
@@ -959,14 +966,14 @@ exactly one class, the first that applies:
    * - missing
      - no delimiter in the window
      - ``MISSING``
-   * - rate mismatch
-     - the received rate differs from the burst descriptor's rate
-     - ``RATE_MISMATCH``
    * - overlapping
      - no sample with ``phy_signal_detect`` low from the previous burst's
        expected end plus ``release`` (or from ``W`` for the first burst) up to
        ``X + d``; or a second ``phy_delim_found`` before ``E + d``
      - ``OVERLAP``
+   * - rate mismatch
+     - the received rate differs from the burst descriptor's rate
+     - ``RATE_MISMATCH``
    * - truncated
      - ``phy_valid`` low at some position from ``X + 1 + d`` to ``E - 1 + d``
      - ``TRUNCATED``
@@ -981,9 +988,12 @@ exactly one class, the first that applies:
      -
 
 Signal present at the window start is not overlapping by itself, because an
-early burst's own preamble causes it. A burst at the wrong rate is rate
-mismatch whatever its timing, because its own format fills the air time and
-the other checks would only follow from the wrong rate.
+early burst's own preamble causes it. A burst at the wrong rate that does not
+overlap is rate mismatch whatever its timing, because its own format fills the
+air time and a truncation or offset would only follow from the wrong rate. An
+overlapping burst stays overlapping whatever its rate, because another
+transmitter's delimiter or signal can decide its rate. A line reset that cuts
+a rate-mismatched burst leaves it rate mismatch.
 
 Every class except on time records a CE in the port's record with the code
 above and ``ADDR = {frame[15:0], X, ONU global index}`` (bits 63:48, 47:32 and
@@ -996,9 +1006,9 @@ Parsing
 Words at ``p + d`` are read as position ``p`` of the timeline. A missing burst
 delivers nothing. A burst's parsing ends at ``E + d``, at the first position
 where ``phy_valid`` is low, or at a second delimiter, whichever comes first.
-The lane parses every burst at its received rate ``r'``, whatever its class:
-each allocation's air time holds ``r'`` report words at ``A`` and payload words
-from ``A + r'`` to the end of its air time (see Burst layout). An
+The lane parses every burst at its received rate ``k'``, whatever its class:
+each allocation's air time holds ``k'`` report words at ``A`` and payload words
+from ``A + k'`` to the end of its air time (see Burst layout). An
 allocation's payload words go to the payload path with their rate and their
 poison, which is set for every word of an uncorrectable codeword. Each codeword with a nonzero
 corrected count records a CE (``FEC_CORRECTED``) in the port's record.
@@ -1057,9 +1067,10 @@ The window has the rate of the register's ``rate`` field, and its descriptors
 carry it. The lane reads every response in the window at that rate: a 10G
 response has three (discovery) or two (ranging) data words of 32 bits, a 25G
 response two or one data words of 80 bits packed as in Window responses. A
-response that arrives at the other rate is read at the window's rate all the
-same, and ``phy_rate`` is not consulted for windows. The quiet window's
-descriptor carries rate 0.
+response whose ``phy_rate`` at its delimiter differs from the window's rate is
+complete when its data words at the window's rate have arrived, and its CRC is
+taken as bad whatever its data, so its outcome never depends on bits that a
+10G receiver leaves undefined. The quiet window's descriptor carries rate 0.
 
 The window's own map carries a window descriptor with start 0 and length ``L``.
 When ``L`` exceeds 38,880, the frame right after the window's frame holds the
@@ -1133,7 +1144,9 @@ Every complete discovery response with a good CRC is pushed into the discovery
 FIFO (16 entries) with its serial number, port, ``Xr`` and the frame number of
 the window's own frame. Entries of one port enter in the order in which their
 responses end, and the order between ports is free. A full FIFO drops the
-response and counts it in ``DBA_STATS``. Incomplete responses and responses with a bad CRC are ignored.
+response and counts it in ``DBA_STATS``. Incomplete responses and responses with a bad CRC are ignored. An entry carries no rate:
+software that alternates discovery windows of both rates matches each entry to
+its window by the frame number.
 
 Ranging
 ~~~~~~~
@@ -1210,7 +1223,7 @@ When an allocation's payload ends before its expected length (truncated,
 overlapping or a second delimiter), the packet is closed by a last beat with
 every ``tuser`` bit set. That beat holds the bytes received since the previous
 beat, or, if there are none, four bytes of zero data (``tkeep =
-0x0000000F``). The expected length is ``len + r - r'`` words at the received
+0x0000000F``). The expected length is ``len + k - k'`` words at the received
 rate (see Burst layout).
 An allocation that ends before its first payload word sends no packet. The
 ``PAYLOAD`` counters count complete packets as sent, and packets closed early
@@ -1231,9 +1244,11 @@ every port holds two more beats on their way to ``m_axis_up``. The packer
 takes one word per core cycle and collects an allocation's bytes into a beat.
 A beat is complete at its 32nd byte, at the allocation's last payload word or
 at an early end, and it reaches the buffer in the core cycle after the word
-(or the early end) that completes it. A 25G word that completes one beat and
-ends its allocation completes two, and the second reaches the buffer one core
-cycle after the first. A partly filled beat stays in the packer and takes no
+(or the early end) that completes it. A 25G word that ends its allocation
+after filling a beat with bytes left over completes two beats (the full one
+and the last), and the second reaches the buffer one core cycle after the
+first. A last word whose final byte is the 32nd byte of a beat completes only
+that beat. A partly filled beat stays in the packer and takes no
 buffer slot. Beats
 leave a port's buffer for the output stage whenever the stage has a free slot,
 ports taking turns in round-robin order, and the stage frees a slot at every
@@ -1265,46 +1280,55 @@ The block does not shape the ingress: every port packs its grants from the
 start of its frame, so the ports deliver their beats at the same time and a
 budget must hold at every moment, not per frame. ``m_axis_up`` carries one beat
 per core cycle, which is 1.543 beats per word time, and 1.235 beats per word
-time under 20% backpressure. An allocation of ``len`` payload words at rate
-``r`` takes ``r + len`` words of air time and ``ceil(b * len / 32)`` beats, so
-its beat rate is ``ceil(b * len / 32) / (r + len)``. A port's peak beat rate is
-the largest beat rate of the grant lengths that software allows on the port
-(from ``MIN_GRANT`` up), over the rates of its ONUs:
+time under 20% backpressure. An allocation of ``len`` payload words with ``k`` report
+words takes ``k + len`` words of air time and ``ceil(b * len / 32)`` beats, so
+its beat rate is ``ceil(b * len / 32) / (k + len)``. A port's peak beat rate is
+the largest beat rate of the grant lengths that its SLA settings can produce,
+over the rates of its ONUs. The table gives the peaks of three settings:
 
 .. list-table::
    :header-rows: 1
 
-   * - Grants allowed
+   * - Grants
      - 10G peak
      - 25G peak
-   * - any length from 16
+   * - any length from ``MIN_GRANT`` 16
      - 0.158 (17 words)
      - 0.333 (17 words)
-   * - any length from 64
+   * - any length from ``MIN_GRANT`` 64
      - 0.134 (65 words)
      - 0.321 (77 words)
-   * - multiples of 8 (10G) or 16 (25G) words from 64
-     - 0.121 (64 words)
-     - 0.308 (64 words)
-   * - 10G at line rate, full beats
+   * - whole beats only: fixed-only SLAs in multiples of 8 words (10G) or 16
+       words (25G), every want served in full
      - 0.125
-     -
+     - 0.3125
 
-Configuration rule: the sum over enabled ports of their peak beat rates must
-not exceed 1.20 beats per word time. Within the rule no buffer overflows at 20%
-random backpressure. The rule keeps 0.035 beats per word time of the drain
-spare, because at a load equal to the drain the backlog of a random
-backpressure grows without bound over a frame. The backlog of every port
-together is that of one queue (the output stage takes a beat whenever any
-buffer holds one), and with a drift of at least 0.035 beats per word and a
-variance of 0.247 beats squared per word, it exceeds 128 beats with a
-probability of about ``exp(-36)`` per frame, so the 128-beat buffers need no
-more depth. Examples within the rule: eight 10G ports at line rate with full
-beats (1.00), and one 25G port beside seven 10G ports with grants in multiples
-of 16 and 8 words from 64 (0.308 + 7 * 0.121 = 1.16). Two 25G ports that are
-loaded at the start of the frame beside six 10G ports are outside it (0.67 +
-6 * 0.158 = 1.62 with grants from 16), and their buffers overflow with the
-records and closing rules above, never silently.
+Configuration rule: in a configuration with any 25G ONU, the sum over enabled
+ports of their peak beat rates must not exceed 1.20 beats per word time.
+Within the rule no buffer overflows at 20% random backpressure. The rule keeps
+0.035 beats per word time of the drain spare, because at a load equal to the
+drain the backlog of a random backpressure grows without bound. The backlog of
+every port together is that of one queue (the output stage takes a beat
+whenever any buffer holds one), and with a spare of at least 0.035 beats per
+word and a variance of 0.247 beats squared per word, it exceeds 128 beats with
+a probability of about ``exp(-36)`` at any moment and below ``10^-13`` over a
+frame, so the 128-beat buffers need no more depth.
+
+A configuration with only 10G ONUs is lossless at line rate as in release 1.0,
+whatever its grant lengths. Its peaks can sum to 1.26 (eight ports with grants
+from 16), but the limit of 512 allocations bounds a run of 17-word grants to
+9,728 words of a frame, which leaves a backlog of about 35 beats per port.
+
+Examples within the rule: one 25G port beside seven 10G ports with whole-beat
+grants from 64 words (0.3125 + 7 * 0.125 = 1.19). With grants of any length
+from 64 the same ports sum to 1.26 and are outside the rule: a 25G port that
+grants 77-word allocations back to back beside seven ports granting 65-word
+allocations offers 1.255 beats per word time, and its buffer overflows after
+some 6,000 words. Such a mix needs a ``MIN_GRANT`` of 394 or more to keep
+within the rule. Two 25G ports loaded at the start of the frame beside six 10G
+ports are outside it (0.67 + 6 * 0.158 = 1.62 with grants from 16). Beyond
+the rule buffers overflow with the records and closing rules above, never
+silently.
 
 A burst that arrives at the other rate than its profile (see Classification)
 is counted at its received rate and is not covered by the rule.
@@ -1525,7 +1549,7 @@ recorded in the order ``ROGUE``, ``MISSING``, burst class, ``RPT_DROPPED``,
    * - ``RPT_DROPPED``
      - the report's handover (below)
 
-A report is handed to ingest at its last word ``A + r' - 1 + d`` (``r'`` by the
+A report is handed to ingest at its last word ``A + k' - 1 + d`` (``k'`` by the
 received rate), or, for an
 allocation whose words the parse did not reach, at the end of the burst's
 parse, in allocation order. A report error (``RPT_TRUNC``, ``RPT_FEC``,
