@@ -35,6 +35,7 @@ struct MapBurst {
   int start = 0;
   int pre = 0;
   int delim = 0;
+  bool rate = false;  // 0 10G, 1 25G
   uint32_t eqd = 0;
   int first_alloc = 0;
   int num_allocs = 0;
@@ -60,6 +61,7 @@ struct MapFrame {
   int window_onu = 0;
   int window_len = 0;
   bool window_continued = false;
+  bool window_rate = false;
   int quiet_start = 0;
   int quiet_len = 0;
   int end = 0;

@@ -88,9 +88,10 @@ struct OnuEntry {
   uint32_t pre = 0;
   uint32_t delim = 0;
   bool active = false;
+  bool rate = false;  // 0 10G, 1 25G
 
   uint32_t pack() const {
-    return field(eqd, 0, 18) | field(pre, 18, 6) | field(delim, 24, 2) | field(active, 26, 1);
+    return field(eqd, 0, 18) | field(pre, 18, 6) | field(delim, 24, 2) | field(active, 26, 1) | field(rate, 27, 1);
   }
   static OnuEntry unpack(uint32_t value) {
     OnuEntry entry;
@@ -98,6 +99,7 @@ struct OnuEntry {
     entry.pre = bits(value, 23, 18);
     entry.delim = bits(value, 25, 24);
     entry.active = bits(value, 26, 26);
+    entry.rate = bits(value, 27, 27);
     return entry;
   }
   uint32_t delim_words() const { return delim + 1; }
