@@ -248,6 +248,7 @@ help:
 	@echo "  formal       SymbiYosys proofs and covers in dv/formal"
 	@echo "  mutants      the committed mutant table, each mutant against its unit test"
 	@echo "  mutants-table draw the mutants of the units in MUTANT_UNITS into the table"
+	@echo "  mutants-table-changed draw MUTANT_COUNT more mutants on the RTL lines changed since MUTANT_BASE"
 	@echo "  synth        synthesis of the full build at the slow corner (outside CI)"
 	@echo "  pnr          layout of eld_top at the sets of LAYOUT_SETS, both corners (outside CI)"
 	@echo "  pnr-eq       equivalence of each routed netlist with the RTL (outside CI)"
@@ -661,10 +662,16 @@ MUTANT_UNITS += sup
 MUTANT_UNITS += ingest
 MUTANT_UNITS += rng
 MUTANT_TIMEOUT ?= 600
-.PHONY: mutants mutants-table
+.PHONY: mutants mutants-table mutants-table-changed
 
 mutants-table:
 	python3 dv/mutants/draw.py --units $(MUTANT_UNITS) --tests $(UNIT_NAMES)
+
+# Later draws add rows on the lines that a change made, here those since release 1.0
+MUTANT_BASE ?= da4455b
+MUTANT_COUNT ?= 10
+mutants-table-changed:
+	python3 dv/mutants/draw.py --changed $(MUTANT_BASE) --count $(MUTANT_COUNT) --tests $(UNIT_NAMES)
 
 mutants:
 	python3 dv/mutants/run.py --timeout $(MUTANT_TIMEOUT)

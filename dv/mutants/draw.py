@@ -436,12 +436,76 @@ def draw_unit(unit, share, tests, rows):
     return drawn
 
 
+def changed_lines(base):
+    """Lines of rtl/ that differ from the base revision, by file."""
+    result = subprocess.run(["git", "diff", "-U0", base, "--", "rtl"], cwd=ROOT,
+                            capture_output=True, text=True, check=True)
+    changed = {}
+    current = None
+    for text in result.stdout.split("\n"):
+        if text.startswith("+++ "):
+            name = text[4:]
+            current = name[len("b/rtl/"):] if name.startswith("b/rtl/") else None
+        elif text.startswith("@@") and current:
+            match = re.search(r"\+(\d+)(?:,(\d+))?", text)
+            first, count = int(match.group(1)), int(match.group(2) or "1")
+            changed.setdefault(current, set()).update(range(first, first + count))
+    return changed
+
+
+def draw_changed(base, count, tests, rows):
+    """Draw count rows, half of them control, from the lines changed since base."""
+    used = {(row["file"], row["old"].strip()) for row in rows}
+    pools = {"control": [], "data": []}
+    for relative, lines in sorted(changed_lines(base).items()):
+        if any(fnmatch.fnmatch(relative, p) for p in SKIP_FILES) or not relative.endswith(".v"):
+            continue
+        if not os.path.exists(os.path.join(ROOT, "rtl", relative)):
+            continue
+        for line, text, kind, mutations in candidate_lines(os.path.join(ROOT, "rtl", relative)):
+            if line in lines and ("rtl/" + relative, text.strip()) not in used:
+                pools[kind].append(f"{relative}:{line}")
+    wanted = {"control": (count + 1) // 2, "data": count // 2}
+    drawn = []
+    for kind in ("control", "data"):
+        taken = 0
+        for entry in shuffled(pools[kind], f"changed-{base}-{kind}"):
+            if taken >= wanted[kind]:
+                break
+            relative, line = entry.rsplit(":", 1)
+            line = int(line)
+            found = [c for c in candidate_lines(os.path.join(ROOT, "rtl", relative)) if c[0] == line]
+            _, text, _, mutations = found[0]
+            operator, new_text = pick(f"{relative}:{text.strip()}", mutations)
+            test = test_for_file(relative, tests)
+            if test is None:
+                log(f"  skipped {relative}:{line}: no passing unit test reaches it")
+                continue
+            row = {"unit": relative.split("/")[0], "file": "rtl/" + relative, "line": str(line),
+                   "kind": kind, "operator": operator, "old": text.strip(),
+                   "new": new_text.strip(), "test": test, "status": "active"}
+            if builds(relative, line, new_text, test):
+                taken += 1
+                log(f"  drew {kind:7} {relative}:{line} {operator} for {test}")
+            else:
+                row["status"] = "removed: does not build"
+                log(f"  drew {kind:7} {relative}:{line} {operator}, which does not build")
+            drawn.append(row)
+        if taken < wanted[kind]:
+            sys.exit(f"only {taken} {kind} lines could be drawn of {wanted[kind]}")
+    return drawn
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--units", nargs="+", required=True, help="units whose tests pass")
+    parser.add_argument("--units", nargs="+", default=[], help="units whose tests pass")
     parser.add_argument("--tests", nargs="+", required=True, help="unit tests that pass")
     parser.add_argument("--refill", action="store_true",
                         help="draw a new row for every removed row of the units")
+    parser.add_argument("--changed", metavar="BASE",
+                        help="draw new rows from the RTL lines changed since revision BASE")
+    parser.add_argument("--count", type=int, default=10,
+                        help="rows to draw with --changed")
     args = parser.parse_args()
 
     os.makedirs(WORK, exist_ok=True)
@@ -454,6 +518,9 @@ def main():
     shares = {share["unit"]: share for share in shares}
 
     rows = read_csv(TABLE)
+    if args.changed:
+        log(f"Drawing {args.count} mutants from the lines changed since {args.changed}")
+        rows.extend(draw_changed(args.changed, args.count, args.tests, rows))
     for unit in args.units:
         if unit not in shares:
             sys.exit(f"unit {unit} has no share in {SHARES}")
