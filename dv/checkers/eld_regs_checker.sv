@@ -215,7 +215,7 @@ module eld_regs_port_checker (
   a_window_write :
   assert property (@(posedge clk) disable iff (rst) write_window |=> window_reg == ($past(
       merged[31:0]
-  ) & 32'hFFFF_FF03));
+  ) & 32'hFFFF_FF07));
   a_window_take :
   assert property (@(posedge clk) disable iff (rst) window_taken && !write_window |=>
                    window_reg[1:0] == 2'd0 && window_reg[31:2] == $past(

@@ -13,6 +13,9 @@ PLANNED_PORT = ("FEC_CORRECTED", "POISONED", "MAP_WITHHELD", "ROGUE", "INJECTED"
                 "RNG_CRC", "RNG_LOST")
 PLANNED_TABLE = ("SINGLE_BIT", "DOUBLE_BIT")
 
+# Counters the test plan expects to be nonzero: both rates, and 25G words across beats
+PLANNED_COUNTERS = ("bursts at 10G", "bursts at 25G", "25G words across beats")
+
 # Points the test plan does not expect, with the reason
 NOT_EXPECTED = {
     "RPT_DROPPED": "the specification says a report is never dropped in operation",
@@ -169,7 +172,7 @@ def read_logs(paths):
                 where = "port" if not record.group(3) else \
                     int(record.group(4)) if record.group(4) else "table"
                 key = ("record", record.group(1), int(record.group(2), 16), where)
-            elif point in ("packets closed", "maps withheld", "reports written"):
+            elif point in ("packets closed", "maps withheld", "reports written") + PLANNED_COUNTERS:
                 key = ("counter", point)
             else:
                 fail(f"{path}: unknown point in {line!r}")
@@ -230,6 +233,8 @@ def main():
                 seen.add(together)
                 rows.append((False, f"{name} (tables together {severity} 0x{number:02x})",
                              str(counts[together]), "the logs do not say which table"))
+    for name in PLANNED_COUNTERS:
+        add(name, ("counter", name), True)
     absent = set(PLANNED_PORT + PLANNED_TABLE) - {code[0] for code in codes}
     if absent or not any(code[0].startswith("RPT_") for code in codes):
         fail(f"codes of the test plan not in the specification: {sorted(absent) or 'RPT_'}")
