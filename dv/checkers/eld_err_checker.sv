@@ -20,6 +20,7 @@ module eld_err_record_checker #(
     input logic [ 7:0] ierr_reg,
     input logic [ 7:0] serr_reg,
     input logic        ofo_reg,
+    input logic [47:0] class_reg,
     input logic        armed_reg,
     input logic [ 2:0] kind_reg,
     input logic [31:0] countdown_reg,
@@ -44,6 +45,9 @@ module eld_err_record_checker #(
   logic pfgctl_write;
   assign fire = armed_reg && countdown_reg == 32'd0;
   assign pfgctl_write = write_en && reg_index == 3'd6;
+
+  logic misc1_write;
+  assign misc1_write = write_en && reg_index == 3'd5;
 
   // Group status bit is the record's V
   a_errgsr_is_v :
@@ -102,6 +106,19 @@ module eld_err_record_checker #(
     ));
     a_no_event :
     assert property (@(posedge clk) disable iff (rst) !inject_valid);
+  end
+  // Class counters only count up, and saturate, between MISC1 writes
+  if (PORT_RECORD) begin : g_classes
+    for (genvar k = 0; k < 6; k++) begin : g_class
+      a_class_counts_up :
+      assert property (@(posedge clk) disable iff (rst) !misc1_write |=>
+                       class_reg[8*k+:8] >= $past(
+          class_reg[8*k+:8]
+      ));
+    end
+  end else begin : g_no_classes
+    a_no_class_count :
+    assert property (@(posedge clk) disable iff (rst) class_reg == 48'd0);
   end
   a_inject_double :
   assert property (@(posedge clk) disable iff (rst) inject_double |-> inject_arm && $past(

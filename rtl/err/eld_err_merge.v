@@ -5,59 +5,60 @@
 module eld_err_merge #(
     parameter RECORD   = 0,
     parameter CHANNELS = 4,
-    parameter COUNT_W  = $clog2(CHANNELS + 2)
+    parameter COUNT_W  = $clog2(CHANNELS + 2),
+    parameter CLASSES  = 6
 ) (
-    input  wire                   clk,
-    input  wire                   rst,
+    input  wire                       clk,
+    input  wire                       rst,
     // Registered events of every channel
-    input  wire [   CHANNELS-1:0] ev_valid,
-    input  wire [ 4*CHANNELS-1:0] ev_record,
-    input  wire [ 2*CHANNELS-1:0] ev_sev,
-    input  wire [ 8*CHANNELS-1:0] ev_ierr,
-    input  wire [64*CHANNELS-1:0] ev_addr,
-    input  wire [   CHANNELS-1:0] ev_covered,
+    input  wire [       CHANNELS-1:0] ev_valid,
+    input  wire [     4*CHANNELS-1:0] ev_record,
+    input  wire [     2*CHANNELS-1:0] ev_sev,
+    input  wire [     8*CHANNELS-1:0] ev_ierr,
+    input  wire [    64*CHANNELS-1:0] ev_addr,
+    input  wire [       CHANNELS-1:0] ev_covered,
     // Injected event of this record
-    input  wire                   inject_valid,
-    input  wire [            1:0] inject_sev,
+    input  wire                       inject_valid,
+    input  wire [                1:0] inject_sev,
     // Merged events of one cycle
-    output reg                    merged_any,
-    output reg                    merged_multiple,
-    output reg  [            3:0] merged_sev_set,
-    output reg  [            1:0] merged_best_sev,
-    output reg  [            7:0] merged_best_ierr,
-    output reg  [           63:0] merged_best_addr,
-    output reg  [            7:0] merged_first_ierr,
-    output reg  [           63:0] merged_first_addr,
-    output reg                    merged_uncovered_ue,
-    output reg  [    COUNT_W-1:0] merged_ce_count,
-    output reg  [  5*COUNT_W-1:0] merged_class_count
+    output reg                        merged_any,
+    output reg                        merged_multiple,
+    output reg  [                3:0] merged_sev_set,
+    output reg  [                1:0] merged_best_sev,
+    output reg  [                7:0] merged_best_ierr,
+    output reg  [               63:0] merged_best_addr,
+    output reg  [                7:0] merged_first_ierr,
+    output reg  [               63:0] merged_first_addr,
+    output reg                        merged_uncovered_ue,
+    output reg  [        COUNT_W-1:0] merged_ce_count,
+    output reg  [CLASSES*COUNT_W-1:0] merged_class_count
 );
 
   localparam LANES = CHANNELS + 1;
   localparam [3:0] RECORD_INDEX = RECORD;
 
   // Channels plus the injected event as the last lane
-  wire    [    LANES-1:0] lane_hit;
-  wire    [  2*LANES-1:0] lane_sev;
-  wire    [  8*LANES-1:0] lane_ierr;
-  wire    [ 64*LANES-1:0] lane_addr;
-  wire    [    LANES-1:0] lane_covered;
+  wire    [          LANES-1:0] lane_hit;
+  wire    [        2*LANES-1:0] lane_sev;
+  wire    [        8*LANES-1:0] lane_ierr;
+  wire    [       64*LANES-1:0] lane_addr;
+  wire    [          LANES-1:0] lane_covered;
 
-  reg                     any_next;
-  reg                     multiple_next;
-  reg     [          3:0] sev_set_next;
-  reg     [          1:0] best_sev_next;
-  reg     [          7:0] best_ierr_next;
-  reg     [         63:0] best_addr_next;
-  reg     [          7:0] first_ierr_next;
-  reg     [         63:0] first_addr_next;
-  reg                     uncovered_ue_next;
-  reg     [  COUNT_W-1:0] ce_count_next;
-  reg     [  COUNT_W-1:0] hit_count;
-  reg     [5*COUNT_W-1:0] class_count_next;
-  integer                 class_index;
-  integer                 c;
-  integer                 k;
+  reg                           any_next;
+  reg                           multiple_next;
+  reg     [                3:0] sev_set_next;
+  reg     [                1:0] best_sev_next;
+  reg     [                7:0] best_ierr_next;
+  reg     [               63:0] best_addr_next;
+  reg     [                7:0] first_ierr_next;
+  reg     [               63:0] first_addr_next;
+  reg                           uncovered_ue_next;
+  reg     [        COUNT_W-1:0] ce_count_next;
+  reg     [        COUNT_W-1:0] hit_count;
+  reg     [CLASSES*COUNT_W-1:0] class_count_next;
+  integer                       class_index;
+  integer                       c;
+  integer                       k;
 
   genvar g;
   generate
@@ -83,8 +84,8 @@ module eld_err_merge #(
     uncovered_ue_next = 1'b0;
     ce_count_next     = {COUNT_W{1'b0}};
     hit_count         = {COUNT_W{1'b0}};
-    class_count_next  = {(5 * COUNT_W) {1'b0}};
-    class_index       = 5;
+    class_count_next  = {(CLASSES * COUNT_W) {1'b0}};
+    class_index       = CLASSES;
 
     // Keep the most severe event, the lowest lane on a tie, and the first event
     for (c = LANES - 1; c >= 0; c = c - 1) begin
@@ -116,9 +117,10 @@ module eld_err_merge #(
             `ELD_IERR_TRUNCATED: class_index = 2;
             `ELD_IERR_EARLY: class_index = 3;
             `ELD_IERR_LATE: class_index = 4;
-            default: class_index = 5;
+            `ELD_IERR_RATE_MISMATCH: class_index = 5;
+            default: class_index = CLASSES;
           endcase
-          for (k = 0; k < 5; k = k + 1) begin
+          for (k = 0; k < CLASSES; k = k + 1) begin
             if (class_index == k) begin
               class_count_next[COUNT_W*k+:COUNT_W] = class_count_next[COUNT_W*k+:COUNT_W] + 1'b1;
             end
@@ -136,7 +138,7 @@ module eld_err_merge #(
       merged_sev_set      <= 4'd0;
       merged_uncovered_ue <= 1'b0;
       merged_ce_count     <= {COUNT_W{1'b0}};
-      merged_class_count  <= {(5 * COUNT_W) {1'b0}};
+      merged_class_count  <= {(CLASSES * COUNT_W) {1'b0}};
     end else begin
       merged_any          <= any_next;
       merged_multiple     <= multiple_next;

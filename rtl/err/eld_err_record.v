@@ -4,42 +4,43 @@
 
 module eld_err_record #(
     parameter RECORD  = 0,
-    parameter COUNT_W = 3
+    parameter COUNT_W = 3,
+    parameter CLASSES = 6
 ) (
-    input  wire                 clk,
-    input  wire                 rst,
+    input  wire                       clk,
+    input  wire                       rst,
     // Merged events
-    input  wire                 merged_any,
-    input  wire                 merged_multiple,
-    input  wire [          3:0] merged_sev_set,
-    input  wire [          1:0] merged_best_sev,
-    input  wire [          7:0] merged_best_ierr,
-    input  wire [         63:0] merged_best_addr,
-    input  wire [          7:0] merged_first_ierr,
-    input  wire [         63:0] merged_first_addr,
-    input  wire                 merged_uncovered_ue,
-    input  wire [  COUNT_W-1:0] merged_ce_count,
-    input  wire [5*COUNT_W-1:0] merged_class_count,
+    input  wire                       merged_any,
+    input  wire                       merged_multiple,
+    input  wire [                3:0] merged_sev_set,
+    input  wire [                1:0] merged_best_sev,
+    input  wire [                7:0] merged_best_ierr,
+    input  wire [               63:0] merged_best_addr,
+    input  wire [                7:0] merged_first_ierr,
+    input  wire [               63:0] merged_first_addr,
+    input  wire                       merged_uncovered_ue,
+    input  wire [        COUNT_W-1:0] merged_ce_count,
+    input  wire [CLASSES*COUNT_W-1:0] merged_class_count,
     // Register access
-    input  wire                 write_en,
-    input  wire [          2:0] reg_index,
-    input  wire [         63:0] wdata,
-    input  wire [          7:0] wstrb,
-    output reg  [         63:0] rdata,
+    input  wire                       write_en,
+    input  wire [                2:0] reg_index,
+    input  wire [               63:0] wdata,
+    input  wire [                7:0] wstrb,
+    output reg  [               63:0] rdata,
     // Status
-    output wire                 valid,
-    output wire                 fhi_cond,
-    output wire                 eri_cond,
-    output wire                 cri_cond,
+    output wire                       valid,
+    output wire                       fhi_cond,
+    output wire                       eri_cond,
+    output wire                       cri_cond,
     // Fault injection
-    output reg                  inject_valid,
-    output reg  [          1:0] inject_sev,
-    output reg                  inject_arm,
-    output reg                  inject_double,
-    output wire                 store_wait,
-    output wire                 store_double,
-    output wire [         16:0] store_target,
-    input  wire                 store_taken
+    output reg                        inject_valid,
+    output reg  [                1:0] inject_sev,
+    output reg                        inject_arm,
+    output reg                        inject_double,
+    output wire                       store_wait,
+    output wire                       store_double,
+    output wire [               16:0] store_target,
+    input  wire                       store_taken
 );
 
   localparam PORT_RECORD = (RECORD < `ELD_REC_SLA);
@@ -73,6 +74,9 @@ module eld_err_record #(
   localparam MISC0_COUNT_LSB = 32;
   localparam MISC0_OFO = 47;
 
+  // MISC1 class counters of a port record
+  localparam CLASS_W = 8 * CLASSES;
+
   // Injection kinds
   localparam [2:0] KIND_CE = 3'd1;
   localparam [2:0] KIND_UE = 3'd2;
@@ -82,73 +86,73 @@ module eld_err_record #(
   localparam [2:0] KIND_STORE_DOUBLE = 3'd4;
 
   // Record state
-  reg     [ 9:0] ctlr_reg;
-  reg     [ 9:0] ctlr_next;
-  reg            av_reg;
-  reg            av_next;
-  reg            v_reg;
-  reg            v_next;
-  reg            ue_reg;
-  reg            ue_next;
-  reg            of_reg;
-  reg            of_next;
-  reg            mv_reg;
-  reg            mv_next;
-  reg            ce_reg;
-  reg            ce_next;
-  reg            de_reg;
-  reg            de_next;
-  reg     [ 1:0] uet_reg;
-  reg     [ 1:0] uet_next;
-  reg            ci_reg;
-  reg            ci_next;
-  reg     [ 7:0] ierr_reg;
-  reg     [ 7:0] ierr_next;
-  reg     [ 7:0] serr_reg;
-  reg     [ 7:0] serr_next;
-  reg     [63:0] addr_reg;
-  reg     [63:0] addr_next;
-  reg     [ 7:0] ce_count_reg;
-  reg     [ 7:0] ce_count_next;
-  reg            ofo_reg;
-  reg            ofo_next;
-  reg     [39:0] class_reg;
-  reg     [39:0] class_next;
-  reg            armed_reg;
-  reg            armed_next;
-  reg     [ 2:0] kind_reg;
-  reg     [ 2:0] kind_next;
-  reg     [31:0] countdown_value_reg;
-  reg     [31:0] countdown_value_next;
-  reg     [31:0] countdown_reg;
-  reg     [31:0] countdown_next;
-  reg            pending_reg;
-  reg            pending_next;
-  reg     [16:0] target_reg;
-  reg     [16:0] target_next;
+  reg     [        9:0] ctlr_reg;
+  reg     [        9:0] ctlr_next;
+  reg                   av_reg;
+  reg                   av_next;
+  reg                   v_reg;
+  reg                   v_next;
+  reg                   ue_reg;
+  reg                   ue_next;
+  reg                   of_reg;
+  reg                   of_next;
+  reg                   mv_reg;
+  reg                   mv_next;
+  reg                   ce_reg;
+  reg                   ce_next;
+  reg                   de_reg;
+  reg                   de_next;
+  reg     [        1:0] uet_reg;
+  reg     [        1:0] uet_next;
+  reg                   ci_reg;
+  reg                   ci_next;
+  reg     [        7:0] ierr_reg;
+  reg     [        7:0] ierr_next;
+  reg     [        7:0] serr_reg;
+  reg     [        7:0] serr_next;
+  reg     [       63:0] addr_reg;
+  reg     [       63:0] addr_next;
+  reg     [        7:0] ce_count_reg;
+  reg     [        7:0] ce_count_next;
+  reg                   ofo_reg;
+  reg                   ofo_next;
+  reg     [CLASS_W-1:0] class_reg;
+  reg     [CLASS_W-1:0] class_next;
+  reg                   armed_reg;
+  reg                   armed_next;
+  reg     [        2:0] kind_reg;
+  reg     [        2:0] kind_next;
+  reg     [       31:0] countdown_value_reg;
+  reg     [       31:0] countdown_value_next;
+  reg     [       31:0] countdown_reg;
+  reg     [       31:0] countdown_next;
+  reg                   pending_reg;
+  reg                   pending_next;
+  reg     [       16:0] target_reg;
+  reg     [       16:0] target_next;
 
-  wire    [63:0] byte_mask;
-  wire    [63:0] merged_write;
+  wire    [       63:0] byte_mask;
+  wire    [       63:0] merged_write;
   // Only the clearable STATUS bits are looked at
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [63:0] status_write;
+  wire    [       63:0] status_write;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire    [31:0] status_image;
-  wire           write_ctlr;
-  wire           write_status;
-  wire           write_addr;
-  wire           write_misc0;
-  wire           write_misc1;
-  wire           write_target;
-  wire           write_pfgctl;
-  wire           write_pfgcdn;
-  wire           status_ignored;
-  wire           fire;
-  reg     [ 1:0] recorded_rank;
-  reg            recorded_any;
-  reg     [ 8:0] ce_sum;
-  reg     [ 8:0] class_sum;
-  integer        k;
+  wire    [       31:0] status_image;
+  wire                  write_ctlr;
+  wire                  write_status;
+  wire                  write_addr;
+  wire                  write_misc0;
+  wire                  write_misc1;
+  wire                  write_target;
+  wire                  write_pfgctl;
+  wire                  write_pfgcdn;
+  wire                  status_ignored;
+  wire                  fire;
+  reg     [        1:0] recorded_rank;
+  reg                   recorded_any;
+  reg     [        8:0] ce_sum;
+  reg     [        8:0] class_sum;
+  integer               k;
 
   genvar b;
   generate
@@ -238,7 +242,7 @@ module eld_err_record #(
       ofo_next      = merged_write[MISC0_OFO];
     end
     if (write_misc1) begin
-      class_next = merged_write[39:0];
+      class_next = merged_write[CLASS_W-1:0];
     end
     if (write_target) begin
       target_next = merged_write[16:0];
@@ -331,7 +335,7 @@ module eld_err_record #(
 
     // Count burst classes, saturating
     if (PORT_RECORD) begin
-      for (k = 0; k < 5; k = k + 1) begin
+      for (k = 0; k < CLASSES; k = k + 1) begin
         class_sum = {1'b0, class_next[8*k+:8]} +
                     {{(9 - COUNT_W) {1'b0}}, merged_class_count[COUNT_W*k+:COUNT_W]};
         class_next[8*k+:8] = class_sum[8] ? 8'hFF : class_sum[7:0];
@@ -356,7 +360,7 @@ module eld_err_record #(
       addr_reg            <= 64'd0;
       ce_count_reg        <= 8'd0;
       ofo_reg             <= 1'b0;
-      class_reg           <= 40'd0;
+      class_reg           <= {CLASS_W{1'b0}};
       armed_reg           <= 1'b0;
       kind_reg            <= 3'd0;
       countdown_value_reg <= 32'd0;
@@ -442,15 +446,15 @@ module eld_err_record #(
 
   always @* begin
     case (reg_index)
-      INDEX_FR:     rdata = FR_VALUE;
-      INDEX_CTLR:   rdata = {54'd0, ctlr_reg};
+      INDEX_FR: rdata = FR_VALUE;
+      INDEX_CTLR: rdata = {54'd0, ctlr_reg};
       INDEX_STATUS: rdata = {32'd0, status_image};
-      INDEX_ADDR:   rdata = addr_reg;
-      INDEX_MISC0:  rdata = {16'd0, ofo_reg, 7'd0, ce_count_reg, 32'd0};
-      INDEX_MISC1:  rdata = PORT_RECORD ? {24'd0, class_reg} : {47'd0, target_reg};
+      INDEX_ADDR: rdata = addr_reg;
+      INDEX_MISC0: rdata = {16'd0, ofo_reg, 7'd0, ce_count_reg, 32'd0};
+      INDEX_MISC1: rdata = PORT_RECORD ? {{(64 - CLASS_W) {1'b0}}, class_reg} : {47'd0, target_reg};
       INDEX_PFGCTL: rdata = {59'd0, pending_reg, kind_reg, armed_reg};
       INDEX_PFGCDN: rdata = {32'd0, countdown_value_reg};
-      default:      rdata = 64'd0;
+      default: rdata = 64'd0;
     endcase
   end
 

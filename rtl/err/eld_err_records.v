@@ -41,6 +41,7 @@ module eld_err_records #(
   localparam CHANNELS = NUM_EVENT_CHANNELS;
   localparam RECORDS = `ELD_NUM_RECORDS;
   localparam COUNT_W = $clog2(CHANNELS + 2);
+  localparam CLASSES = 6;
 
   // Input stage
   reg     [   CHANNELS-1:0] in_valid_reg;
@@ -92,22 +93,23 @@ module eld_err_records #(
   genvar r;
   generate
     for (r = 0; r < RECORDS; r = r + 1) begin : g_record
-      wire                 merged_any;
-      wire                 merged_multiple;
-      wire [          3:0] merged_sev_set;
-      wire [          1:0] merged_best_sev;
-      wire [          7:0] merged_best_ierr;
-      wire [         63:0] merged_best_addr;
-      wire [          7:0] merged_first_ierr;
-      wire [         63:0] merged_first_addr;
-      wire                 merged_uncovered_ue;
-      wire [  COUNT_W-1:0] merged_ce_count;
-      wire [5*COUNT_W-1:0] merged_class_count;
+      wire                       merged_any;
+      wire                       merged_multiple;
+      wire [                3:0] merged_sev_set;
+      wire [                1:0] merged_best_sev;
+      wire [                7:0] merged_best_ierr;
+      wire [               63:0] merged_best_addr;
+      wire [                7:0] merged_first_ierr;
+      wire [               63:0] merged_first_addr;
+      wire                       merged_uncovered_ue;
+      wire [        COUNT_W-1:0] merged_ce_count;
+      wire [CLASSES*COUNT_W-1:0] merged_class_count;
 
       eld_err_merge #(
           .RECORD  (r),
           .CHANNELS(CHANNELS),
-          .COUNT_W (COUNT_W)
+          .COUNT_W (COUNT_W),
+          .CLASSES (CLASSES)
       ) u_merge (
           .clk                (clk),
           .rst                (rst),
@@ -134,7 +136,8 @@ module eld_err_records #(
 
       eld_err_record #(
           .RECORD (r),
-          .COUNT_W(COUNT_W)
+          .COUNT_W(COUNT_W),
+          .CLASSES(CLASSES)
       ) u_record (
           .clk                (clk),
           .rst                (rst),

@@ -18,6 +18,9 @@ module tb_err;
   localparam int IDX_PFGCTL = 6;
   localparam int IDX_PFGCDN = 7;
 
+  // Class counters of a port record's MISC1
+  localparam int CLASSES = 6;
+
   typedef struct {
     int          rec;
     logic [1:0]  sev;
@@ -112,7 +115,7 @@ module tb_err;
   logic   [63:0] m_addr          [RECORDS];
   logic   [ 7:0] m_count         [RECORDS];
   logic          m_ofo           [RECORDS];
-  logic   [ 7:0] m_class         [RECORDS] [5];
+  logic   [ 7:0] m_class         [RECORDS] [CLASSES];
   logic          m_armed         [RECORDS];
   logic   [ 2:0] m_kind          [RECORDS];
   logic   [31:0] m_cdn           [RECORDS];
@@ -183,7 +186,7 @@ module tb_err;
       end
       IDX_MISC1: begin
         if (is_port(r)) begin
-          for (int k = 0; k < 5; k++) d[8*k+:8] = m_class[r][k];
+          for (int k = 0; k < CLASSES; k++) d[8*k+:8] = m_class[r][k];
         end else begin
           d[16:0] = m_target[r];
         end
@@ -213,7 +216,7 @@ module tb_err;
     if (e.sev == `ELD_SEV_CE) begin
       if (m_count[r] == 8'd255) m_ofo[r] = 1'b1;
       m_count[r] = m_count[r] + 8'd1;
-      if (is_port(r) && e.ierr >= 8'h10 && e.ierr <= 8'h14) begin
+      if (is_port(r) && e.ierr >= `ELD_IERR_MISSING && e.ierr <= `ELD_IERR_RATE_MISMATCH) begin
         if (m_class[r][e.ierr-8'h10] != 8'hFF) begin
           m_class[r][e.ierr-8'h10] = m_class[r][e.ierr-8'h10] + 8'd1;
         end
@@ -291,7 +294,7 @@ module tb_err;
         m_ofo[r]   = m[47];
       end
       IDX_MISC1: begin
-        if (is_port(r)) for (int k = 0; k < 5; k++) m_class[r][k] = m[8*k+:8];
+        if (is_port(r)) for (int k = 0; k < CLASSES; k++) m_class[r][k] = m[8*k+:8];
         else m_target[r] = m[16:0];
       end
       IDX_PFGCTL: begin
@@ -324,7 +327,7 @@ module tb_err;
       m_addr[r] = 0;
       m_count[r] = 0;
       m_ofo[r] = 0;
-      for (int k = 0; k < 5; k++) m_class[r][k] = 0;
+      for (int k = 0; k < CLASSES; k++) m_class[r][k] = 0;
       m_armed[r] = 0;
       m_kind[r] = 0;
       m_cdn[r] = 0;
@@ -584,7 +587,7 @@ module tb_err;
   endtask
 
   function automatic logic [7:0] random_code(int rec, logic [1:0] sev);
-    logic [7:0] port_ce[11] = '{
+    logic [7:0] port_ce[12] = '{
         8'h01,
         8'h02,
         8'h03,
@@ -595,11 +598,12 @@ module tb_err;
         8'h11,
         8'h12,
         8'h13,
-        8'h14
+        8'h14,
+        8'h15
     };
     if (rec >= PORT_RECORDS) return (sev == `ELD_SEV_CE) ? 8'h01 : 8'($urandom_range(5, 2));
     case (sev)
-      `ELD_SEV_CE: return port_ce[$urandom_range(10)];
+      `ELD_SEV_CE: return port_ce[$urandom_range(11)];
       `ELD_SEV_DE: return 8'h20;
       `ELD_SEV_UE: return 8'($urandom_range(8'h36, 8'h30));
       default: return 8'h40;
@@ -676,6 +680,75 @@ module tb_err;
     for (int i = 0; i < 3; i++) one_event(9, `ELD_SEV_CE, 8'h12);
     write_reg(9, IDX_MISC1, 64'hFFFF_FFFF_FFFF);
     check_all("table record MISC1");
+    clear_all();
+  endtask
+
+  // Read a port record's MISC1 and compare the rate mismatch counter with a count
+  task automatic expect_rate_count(int rec, logic [7:0] count, string label);
+    logic [63:0] data;
+    step(4);
+    read_reg(rec, IDX_MISC1, data);
+    if (data[47:40] !== count || data[63:48] !== 16'd0) begin
+      fail($sformatf("%s: record %0d MISC1 %h, rate mismatch counter expected %0d", label, rec, data,
+                     count));
+    end
+  endtask
+
+  task automatic test_rate_mismatch();
+    logic [63:0] data;
+    $display("rate mismatch class counter");
+    // Count single events and four channels in one cycle
+    for (int i = 0; i < 3; i++) one_event(2, `ELD_SEV_CE, `ELD_IERR_RATE_MISMATCH, random_addr());
+    expect_rate_count(2, 8'd3, "three events");
+    for (int c = 0; c < CHANNELS; c++) put_event(c, 2, `ELD_SEV_CE, `ELD_IERR_RATE_MISMATCH);
+    step();
+    expect_rate_count(2, 8'd7, "four in one cycle");
+    // Other classes and other severities of the code leave it alone
+    put_event(0, 2, `ELD_SEV_CE, `ELD_IERR_LATE);
+    put_event(1, 2, `ELD_SEV_CE, `ELD_IERR_MISSING);
+    put_event(2, 2, `ELD_SEV_DE, `ELD_IERR_RATE_MISMATCH);
+    put_event(3, 2, `ELD_SEV_UE, `ELD_IERR_RATE_MISMATCH);
+    step();
+    one_event(2, `ELD_SEV_CE, `ELD_IERR_RPT_CLAMP);
+    expect_rate_count(2, 8'd7, "other codes and severities");
+    check_all("rate mismatch counted");
+    // Count with recording disabled and beside a recorded error
+    write_reg(2, IDX_CTLR, 64'h30C);
+    for (int i = 0; i < 5; i++) one_event(2, `ELD_SEV_CE, `ELD_IERR_RATE_MISMATCH);
+    write_reg(2, IDX_CTLR, 64'h30D);
+    expect_rate_count(2, 8'd12, "ED clear");
+    // Saturate at 255 with every channel, then hold
+    for (int i = 0; i < 70; i++) begin
+      for (int c = 0; c < CHANNELS; c++) put_event(c, 6, `ELD_SEV_CE, `ELD_IERR_RATE_MISMATCH);
+      step();
+    end
+    expect_rate_count(6, 8'hFF, "saturate");
+    one_event(6, `ELD_SEV_CE, `ELD_IERR_RATE_MISMATCH);
+    expect_rate_count(6, 8'hFF, "hold at 255");
+    check_all("rate mismatch saturates");
+    // Write and read back bits 47:40 whole and by byte strobe
+    write_reg(4, IDX_MISC1, 64'hFFFF_A5C3_0102_0304);
+    expect_rate_count(4, 8'hA5, "write all bytes");
+    read_reg(4, IDX_MISC1, data);
+    if (data !== 64'h0000_A5C3_0102_0304) fail($sformatf("MISC1 read back %h", data));
+    write_reg(4, IDX_MISC1, 64'h0000_7E00_0000_0000, 8'h20);
+    read_reg(4, IDX_MISC1, data);
+    if (data !== 64'h0000_7EC3_0102_0304) fail($sformatf("MISC1 byte 5 write read back %h", data));
+    write_reg(4, IDX_MISC1, 64'h0000_0000_FFFF_FFFF, 8'hDF);
+    expect_rate_count(4, 8'h7E, "byte 5 kept without its strobe");
+    // Count on from a written value up to saturation
+    write_reg(4, IDX_MISC1, 64'h0000_FD00_0000_0000);
+    for (int i = 0; i < 4; i++) one_event(4, `ELD_SEV_CE, `ELD_IERR_RATE_MISMATCH);
+    expect_rate_count(4, 8'hFF, "count on from 253");
+    // A write in the cycle of an event takes the event on top
+    for (int c = 0; c < 2; c++) put_event(c, 5, `ELD_SEV_CE, `ELD_IERR_RATE_MISMATCH);
+    put_write(5, IDX_MISC1, 64'h0000_1000_0000_0000);
+    step();
+    expect_rate_count(5, 8'h12, "write with events");
+    // Table records keep no class counters
+    one_event(10, `ELD_SEV_CE, `ELD_IERR_RATE_MISMATCH);
+    write_reg(10, IDX_MISC1, 64'hFFFF_FFFF_FFFF_FFFF);
+    check_all("rate mismatch write and read-back");
     clear_all();
   endtask
 
@@ -937,6 +1010,7 @@ module tb_err;
     test_severities();
     test_replacement();
     test_ce_counter();
+    test_rate_mismatch();
     test_uet_and_irq();
     test_clear_rules();
     test_race();
