@@ -26,6 +26,7 @@ module tb_ingest;
     logic [12:0] galloc;
     bit          missing;
     bit          fec;
+    bit          rate;
   } item_t;
 
   typedef struct {
@@ -50,10 +51,12 @@ module tb_ingest;
   logic [13*P-1:0] s_rpt_galloc;
   logic [   P-1:0] s_rpt_missing;
   logic [   P-1:0] s_rpt_fec;
+  logic [   P-1:0] s_rpt_rate;
   logic [   P-1:0] s_bnd_valid;
   logic [   P-1:0] s_bnd_ready;
   logic [32*P-1:0] s_bnd_frame;
   logic [22*P-1:0] occ_max;
+  logic [22*P-1:0] occ_max25;
   logic            m_wr_valid;
   logic            m_wr_ready;
   logic [     2:0] m_wr_port;
@@ -87,10 +90,12 @@ module tb_ingest;
       .s_rpt_galloc     (s_rpt_galloc),
       .s_rpt_missing    (s_rpt_missing),
       .s_rpt_fec        (s_rpt_fec),
+      .s_rpt_rate       (s_rpt_rate),
       .s_bnd_valid      (s_bnd_valid),
       .s_bnd_ready      (s_bnd_ready),
       .s_bnd_frame      (s_bnd_frame),
       .occ_max          (occ_max),
+      .occ_max25        (occ_max25),
       .line_up          (line_up),
       .frame_tick       (frame_tick),
       .frame_number     (frame_number),
@@ -198,6 +203,7 @@ module tb_ingest;
   logic           entry_start_reg;
   int             restart_written;
   int             restart_discarded;
+  int             clamp_count   [    2];
 
   initial clk = 1'b0;
   always #1.0415 clk = !clk;
@@ -275,18 +281,27 @@ module tb_ingest;
     return restarted.exists(int'(frame)) && restarted[int'(frame)];
   endfunction
 
-  // Build one report of a kind and its expected outcome
-  function automatic void add_report(int port, int kind, logic [31:0] frame);
+  // Build one report of a kind and its expected outcome, at a given or a
+  // random received rate, with a given occupancy when occupancy_set is not
+  // negative, which then decides between good and clamped
+  function automatic void add_report(int port, int kind, logic [31:0] frame, int rate = -1,
+                                     int occupancy_set = -1);
     item_t it;
     expect_t ex;
     logic [23:0] occupancy;
     logic [12:0] galloc;
     logic [21:0] limit;
     int bit_index;
-    limit = occ_max[22*port+:22];
+    it.rate = (rate < 0) ? 1'($urandom_range(0, 1)) : 1'(rate);
+    limit = it.rate ? occ_max25[22*port+:22] : occ_max[22*port+:22];
     galloc = 13'(port * 1024 + $urandom_range(0, 1023));
     occupancy = (kind == CLAMP) ? 24'(limit) + 24'($urandom_range(1, 1000)) :
         24'($urandom_range(0, int'(limit)));
+    if (occupancy_set >= 0) begin
+      occupancy = 24'(occupancy_set);
+      kind = (occupancy > 24'(limit)) ? CLAMP : GOOD;
+      if (kind == CLAMP) clamp_count[it.rate]++;
+    end
     it.boundary = 1'b0;
     it.frame = frame;
     it.galloc = galloc;
@@ -370,6 +385,7 @@ module tb_ingest;
             s_rpt_galloc[13*p+:13] <= it.galloc;
             s_rpt_missing[p] <= it.missing;
             s_rpt_fec[p] <= it.fec;
+            s_rpt_rate[p] <= it.rate;
             s_bnd_frame[32*p+:32] <= it.frame;
           end else begin
             s_rpt_valid[p] <= 1'b0;
@@ -470,6 +486,54 @@ module tb_ingest;
     $display("[%0t] %s drained in %0d cycles, errors %0d", $time, name, cycles, errors);
   endtask
 
+  // Set the two limits of every port apart, then offer occupancies around both
+  task automatic limits_by_rate();
+    logic [21:0] saved [2][P];
+    logic [21:0] limit10 [P] = '{22'd1000, 22'd400, 22'd0, 22'h3FFFFF, 22'h2AAAAA, 22'd16,
+                                 22'd77777, 22'd5};
+    logic [21:0] limit25 [P] = '{22'd400, 22'd1000, 22'h3FFFFF, 22'd0, 22'h111111, 22'd17,
+                                 22'd3, 22'd77776};
+    int reports;
+    for (int p = 0; p < P; p++) begin
+      saved[0][p] = occ_max[22*p+:22];
+      saved[1][p] = occ_max25[22*p+:22];
+      occ_max[22*p+:22] = limit10[p];
+      occ_max25[22*p+:22] = limit25[p];
+    end
+    clamp_count[0] = 0;
+    clamp_count[1] = 0;
+    reports = 0;
+    @(negedge clk);
+    for (int f = 6; f < 8; f++) begin
+      for (int p = 0; p < P; p++) begin
+        int levels[$];
+        levels = '{0, 1, 'h3FFFFF, 'h400000, 'hFFFFFF};
+        for (int r = 0; r < 2; r++) begin
+          int limit;
+          limit = (r == 0) ? int'(limit10[p]) : int'(limit25[p]);
+          levels.push_back(limit + 1);
+          levels.push_back(limit);
+          if (limit > 0) levels.push_back(limit - 1);
+        end
+        add_boundary(p, 32'(f));
+        foreach (levels[i]) begin
+          for (int r = 0; r < 2; r++) begin
+            add_report(p, GOOD, 32'(f), (f == 6) ? r : 1 - r, levels[i]);
+            reports++;
+          end
+        end
+      end
+    end
+    wait_drain("limits by rate", 5000);
+    $display("[%0t] limits by rate: %0d reports, %0d clamped at 10G and %0d at 25G", $time,
+             reports, clamp_count[0], clamp_count[1]);
+    for (int p = 0; p < P; p++) begin
+      occ_max[22*p+:22] = saved[0][p];
+      occ_max25[22*p+:22] = saved[1][p];
+    end
+    @(negedge clk);
+  endtask
+
   initial begin
     int frame;
     int items;
@@ -485,6 +549,7 @@ module tb_ingest;
     entry_start = 1'b0;
     for (int p = 0; p < P; p++) begin
       occ_max[22*p+:22] = (p == 3) ? 22'd5000 : 22'h3FFFFF - 22'(p);
+      occ_max25[22*p+:22] = (p == 3) ? 22'd2000 : (p == 5) ? 22'd9000 : 22'h3FFFFF - 22'(16 + p);
       written[p] = 0;
       discarded[p] = 0;
       barrier_seen[p] = 32'hFFFF_FFFF;
@@ -509,12 +574,16 @@ module tb_ingest;
     end
     wait_drain("directed", 5000);
 
+    // Reports just below, at and above each rate's limit, both rates on every port
+    $display("[%0t] occupancy limits by received rate", $time);
+    limits_by_rate();
+
     // Random kinds with stalls on both outputs and gaps on the inputs
     $display("[%0t] random reports with stalls", $time);
     write_percent = 70;
     event_percent = 60;
     valid_percent = 50;
-    for (int f = 6; f < 40; f++) begin
+    for (int f = 8; f < 40; f++) begin
       for (int p = 0; p < P; p++) begin
         int reports;
         add_boundary(p, 32'(f));

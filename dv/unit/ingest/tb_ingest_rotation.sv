@@ -37,10 +37,12 @@ module tb_ingest_rotation #(
   logic [          `ELD_GALLOC_W*N-1:0] s_rpt_galloc;
   logic [                        N-1:0] s_rpt_missing;
   logic [                        N-1:0] s_rpt_fec;
+  logic [                        N-1:0] s_rpt_rate;
   logic [                        N-1:0] s_bnd_valid;
   logic [                        N-1:0] s_bnd_ready;
   logic [           `ELD_FRAME_W*N-1:0] s_bnd_frame;
   logic [             `ELD_OCC_W*N-1:0] occ_max;
+  logic [             `ELD_OCC_W*N-1:0] occ_max25;
   logic                                 m_wr_valid;
   logic                                 m_wr_ready;
   logic [            `ELD_PORT_W-1:0] m_wr_port;
@@ -72,10 +74,12 @@ module tb_ingest_rotation #(
       .s_rpt_galloc     (s_rpt_galloc),
       .s_rpt_missing    (s_rpt_missing),
       .s_rpt_fec        (s_rpt_fec),
+      .s_rpt_rate       (s_rpt_rate),
       .s_bnd_valid      (s_bnd_valid),
       .s_bnd_ready      (s_bnd_ready),
       .s_bnd_frame      (s_bnd_frame),
       .occ_max          (occ_max),
+      .occ_max25        (occ_max25),
       .line_up          (1'b1),
       .frame_tick       (1'b0),
       .frame_number     (frame_number),
@@ -207,6 +211,7 @@ module tb_ingest_rotation #(
             s_rpt_galloc[13*p+:13] <= it.galloc;
             s_rpt_missing[p] <= 1'b0;
             s_rpt_fec[p] <= 1'b0;
+            s_rpt_rate[p] <= 1'b0;
             s_bnd_frame[32*p+:32] <= it.frame;
           end else begin
             s_rpt_valid[p] <= 1'b0;
@@ -333,6 +338,7 @@ module tb_ingest_rotation #(
     granted_total = 0;
     for (int p = 0; p < N; p++) begin
       occ_max[22*p+:22] = 22'h3FFFFF;
+      occ_max25[22*p+:22] = 22'h3FFFFF;
       reports[p] = 0;
       frames[p] = 0;
       written[p] = 0;
