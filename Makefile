@@ -36,6 +36,7 @@ UNIT_TESTS += map
 UNIT_TESTS += rng_drift
 UNIT_TESTS += up_input
 UNIT_TESTS += up_payload
+UNIT_TESTS += up_pack
 UNIT_TESTS += regs
 UNIT_TESTS += err
 UNIT_TESTS += frame_core
