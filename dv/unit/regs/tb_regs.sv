@@ -75,9 +75,11 @@ module tb_regs #(
   logic [ 4*P-1:0] port_age_limit;
   logic [12*P-1:0] port_offset;
   logic [22*P-1:0] port_occ_max;
+  logic [22*P-1:0] port_occ_max25;
   logic [ 2*P-1:0] port_window_kind;
   logic [ 8*P-1:0] port_window_onu;
   logic [16*P-1:0] port_window_length;
+  logic [   P-1:0] port_window_rate;
   logic [   P-1:0] commit_pending;
   logic [   P-1:0] commit_taken;
   logic [   P-1:0] window_taken;
@@ -185,9 +187,11 @@ module tb_regs #(
       .port_age_limit    (port_age_limit),
       .port_offset       (port_offset),
       .port_occ_max      (port_occ_max),
+      .port_occ_max25    (port_occ_max25),
       .port_window_kind  (port_window_kind),
       .port_window_onu   (port_window_onu),
       .port_window_length(port_window_length),
+      .port_window_rate  (port_window_rate),
       .commit_pending    (commit_pending),
       .commit_taken      (commit_taken),
       .window_taken      (window_taken),
@@ -273,6 +277,7 @@ module tb_regs #(
   logic [27:0] p_burst  [P];
   logic [11:0] p_offset [P];
   logic [21:0] p_occ    [P];
+  logic [21:0] p_occ25  [P];
   logic [31:0] p_window [P];
 
   function automatic void model_reset();
@@ -288,6 +293,7 @@ module tb_regs #(
       p_burst[p] = {4'd4, 16'd16, 8'd16};
       p_offset[p] = 0;
       p_occ[p] = 22'h3F_FFFF;
+      p_occ25[p] = 22'h3F_FFFF;
       p_window[p] = 0;
     end
   endfunction
@@ -321,7 +327,7 @@ module tb_regs #(
     a = int'({addr[19:3], 3'b000});
     if (a < 'h70) return KIND_GLOBAL;
     if (a >= 'h400 && a < 'h800) begin
-      if ((a - 'h400) / 'h80 < NUM_PORTS && (a % 'h80) <= 'h70) return KIND_PORT;
+      if ((a - 'h400) / 'h80 < NUM_PORTS) return KIND_PORT;
       return KIND_DECERR;
     end
     if (a >= 'h1000 && a < 'h1000 + 12 * 'h40) return KIND_RECORD;
@@ -389,7 +395,8 @@ module tb_regs #(
       11: return {maps_withheld[32*p+:32], maps_sent[32*p+:32]};
       12: return {packets_closed[32*p+:32], packets_sent[32*p+:32]};
       13: return {ranging_failed[32*p+:32], ranging_ranged[32*p+:32]};
-      default: return {32'd0, lost_events[32*p+:32]};
+      14: return {32'd0, lost_events[32*p+:32]};
+      default: return {42'd0, p_occ25[p]};
     endcase
   endfunction
 
@@ -418,7 +425,8 @@ module tb_regs #(
         2: p_burst[p] = m[27:0];
         3: p_offset[p] = m[11:0];
         4: p_occ[p] = m[21:0];
-        5: p_window[p] = m[31:0] & 32'hFFFF_FF03;
+        5: p_window[p] = m[31:0] & 32'hFFFF_FF07;
+        15: p_occ25[p] = m[21:0];
         default: ;
       endcase
     end
@@ -463,6 +471,8 @@ module tb_regs #(
       if (port_age_limit[4*p+:4] !== p_burst[p][27:24]) fail($sformatf("port %0d age", p));
       if (port_offset[12*p+:12] !== p_offset[p]) fail($sformatf("port %0d offset", p));
       if (port_occ_max[22*p+:22] !== p_occ[p]) fail($sformatf("port %0d occ max", p));
+      if (port_occ_max25[22*p+:22] !== p_occ25[p]) fail($sformatf("port %0d occ max25", p));
+      if (port_window_rate[p] !== p_window[p][2]) fail($sformatf("port %0d window rate", p));
       if (port_window_kind[2*p+:2] !== ((p_window[p][1:0] == 3) ? 2'd0 : p_window[p][1:0]))
         fail($sformatf("port %0d window kind", p));
       if (port_window_onu[8*p+:8] !== p_window[p][15:8]) fail($sformatf("port %0d onu", p));
@@ -817,6 +827,7 @@ module tb_regs #(
       read_check(port_addr(p, 3), 64'd0, OKAY);
       read_check(port_addr(p, 4), 64'h3F_FFFF, OKAY);
       for (int i = 5; i <= 14; i++) read_check(port_addr(p, i), 64'd0, OKAY);
+      read_check(port_addr(p, 15), 64'h3F_FFFF, OKAY);
     end
     // Effective values out of reset
     if (quiet_words !== 16'd96 || sup_rogue_count !== 2'd2 || sup_filter !== 12'd32 ||
@@ -833,6 +844,7 @@ module tb_regs #(
       logic [19:0] addr;
       logic [ 7:0] strb;
       if ($urandom_range(1)) addr = rw_global[$urandom_range(5)];
+      else if ($urandom_range(5) == 0) addr = port_addr($urandom_range(NUM_PORTS - 1), 15);
       else addr = port_addr($urandom_range(NUM_PORTS - 1), $urandom_range(5));
       strb = ($urandom_range(3) == 0) ? 8'hFF : 8'($urandom);
       data = {$urandom(), $urandom()};
@@ -955,7 +967,8 @@ module tb_regs #(
     end
     // Window kind clears on a take, other fields stay
     for (int p = 0; p < NUM_PORTS; p++) begin
-      write_check(port_addr(p, 5), {32'd0, 16'(100 + p), 8'(p), 6'd0, 2'(1 + p % 2)}, 8'hFF, OKAY);
+      write_check(port_addr(p, 5), {32'd0, 16'(100 + p), 8'(p), 5'd0, 1'(p % 3 != 0), 2'(1 + p % 2)},
+                  8'hFF, OKAY);
     end
     check_config("windows set");
     @(negedge clk);
@@ -996,6 +1009,72 @@ module tb_regs #(
     check_config("window races");
   endtask
 
+  // OCC_MAX25 at 0x78 and the WINDOW rate, against values typed from the Port registers table
+  task automatic test_dual_rate();
+    logic [19:0] occ25;
+    logic [19:0] window;
+    int start_errors;
+    start_errors = errors;
+    $display("OCC_MAX25 and WINDOW rate");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      occ25  = port_addr(p, 15);
+      window = port_addr(p, 5);
+      // 22 bits read back, the rest reads zero, OCC_MAX keeps its own value
+      write_check(port_addr(p, 4), 64'h0000_0000_0012_3456, 8'hFF, OKAY);
+      write_check(occ25, 64'hFFFF_FFFF_FFFF_FFFF, 8'hFF, OKAY);
+      read_check(occ25, 64'h3F_FFFF, OKAY);
+      read_check(port_addr(p, 4), 64'h12_3456, OKAY);
+      write_check(occ25, 64'd0, 8'hFF, OKAY);
+      read_check(occ25 | 20'h7, 64'd0, OKAY);
+      check_config($sformatf("port %0d OCC_MAX25 zero", p));
+      write_check(occ25, 64'h0000_0000_00AB_CDEF, 8'h02, OKAY);
+      read_check(occ25, 64'h00_CD00, OKAY);
+      write_check(occ25, 64'h0000_0000_002B_CDEF, 8'h05, OKAY);
+      read_check(occ25, 64'h2B_CDEF, OKAY);
+      write_check(occ25, 64'(22'd400 + 22'(p)), 8'hFF, OKAY);
+      read_check(occ25, 64'(22'd400 + 22'(p)), OKAY);
+      write_check(port_addr(p, 4), 64'd1000, 8'hFF, OKAY);
+      read_check(occ25, 64'(22'd400 + 22'(p)), OKAY);
+      check_config($sformatf("port %0d limits apart", p));
+
+      // The rate bit reads back and drives window_rate, bits 7:3 stay zero
+      write_check(window, 64'h0000_0000_0050_03FE, 8'hFF, OKAY);
+      read_check(window, 64'h0050_0306, OKAY);
+      if (port_window_rate[p] !== 1'b1 || port_window_kind[2*p+:2] !== 2'd2)
+        fail($sformatf("port %0d window rate %b kind %0d after a 25G ranging window", p,
+                       port_window_rate[p], port_window_kind[2*p+:2]));
+      write_check(window, 64'h0000_0000_0000_00FB, 8'h01, OKAY);
+      read_check(window, 64'h0050_0303, OKAY);
+      if (port_window_rate[p] !== 1'b0) fail($sformatf("port %0d window rate not cleared", p));
+      write_check(window, 64'h0000_0000_0000_0004, 8'h01, OKAY);
+      read_check(window, 64'h0050_0304, OKAY);
+      check_config($sformatf("port %0d rate with kind 0", p));
+      write_check(window, 64'h0000_0000_0100_0005, 8'hFF, OKAY);
+      read_check(window, 64'h0100_0005, OKAY);
+    end
+
+    // The tick clears the kind and keeps the rate
+    @(negedge clk);
+    window_taken = 8'((1 << NUM_PORTS) - 1);
+    @(negedge clk);
+    window_taken = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      p_window[p][1:0] = 0;
+      read_check(port_addr(p, 5), 64'h0100_0004, OKAY);
+      if (port_window_rate[p] !== 1'b1 || port_window_kind[2*p+:2] !== 2'd0)
+        fail($sformatf("port %0d window rate %b kind %0d after the take", p, port_window_rate[p],
+                       port_window_kind[2*p+:2]));
+    end
+    check_config("rate kept by the take");
+
+    // Ports of the build answer at 0x78 and those above it do not
+    for (int p = 0; p < 8; p++) begin
+      if (p < NUM_PORTS) read_check(port_addr(p, 15) | 20'($urandom_range(7)), 64'(p_occ25[p]), OKAY);
+      else read_check(port_addr(p, 15) | 20'($urandom_range(7)), 64'd0, DECERR);
+    end
+    if (errors == start_errors) $display("  OCC_MAX25 and WINDOW rate match");
+  endtask
+
   task automatic test_decode_errors();
     logic [19:0] bad[$];
     $display("DECERR and SLVERR");
@@ -1021,9 +1100,10 @@ module tb_regs #(
         20'hE0000,
         20'hFFFF8
     };
-    for (int p = 0; p < NUM_PORTS; p++)
+    for (int p = NUM_PORTS; p < 8; p++) begin
+      bad.push_back(port_addr(p, $urandom_range(14)));
       bad.push_back(port_addr(p, 15));
-    for (int p = NUM_PORTS; p < 8; p++) bad.push_back(port_addr(p, $urandom_range(15)));
+    end
     // Entries beyond the build's size
     if (NUM_PORTS < 8) begin
       bad.push_back(20'h20000 + 20'(16 * 1024 * NUM_PORTS));
@@ -1342,6 +1422,7 @@ module tb_regs #(
     test_rw();
     test_ro();
     test_commit_and_window();
+    test_dual_rate();
     test_decode_errors();
     test_tables();
     test_records();
