@@ -21,8 +21,15 @@ module eld_up_stream_checker #(
   logic                 transfer;
   logic [NUM_PORTS-1:0] open_reg;
   logic [         12:0] open_tid_reg[NUM_PORTS];
+  logic [          7:0] kept_lanes;
 
   assign transfer = m_axis_up_tvalid && m_axis_up_tready;
+
+  always_comb begin
+    for (int lane = 0; lane < 8; lane++) begin
+      kept_lanes[lane] = m_axis_up_tkeep[4*lane];
+    end
+  end
 
   // Valid and payload hold until ready
   a_valid_held :
@@ -41,11 +48,15 @@ module eld_up_stream_checker #(
   a_no_valid_in_reset :
   assert property (@(posedge clk) $past(rst) |-> !m_axis_up_tvalid);
 
-  // Whole words from word 0, full beats before the last
+  // Whole halfwords from byte 0, full beats before the last
   a_keep_contiguous :
-  assert property (@(posedge clk) disable iff (rst) m_axis_up_tvalid |-> m_axis_up_tkeep[3:0] == 4'hF && ((m_axis_up_tkeep + 32'd1) & m_axis_up_tkeep) == 32'd0);
-  a_keep_words :
-  assert property (@(posedge clk) disable iff (rst) m_axis_up_tvalid |-> m_axis_up_tkeep[3:0] == 4'hF && m_axis_up_tkeep[7:4] inside {4'h0, 4'hF} && m_axis_up_tkeep[11:8] inside {4'h0, 4'hF} && m_axis_up_tkeep[15:12] inside {4'h0, 4'hF} && m_axis_up_tkeep[19:16] inside {4'h0, 4'hF} && m_axis_up_tkeep[23:20] inside {4'h0, 4'hF} && m_axis_up_tkeep[27:24] inside {4'h0, 4'hF} && m_axis_up_tkeep[31:28] inside {4'h0, 4'hF});
+  assert property (@(posedge clk) disable iff (rst) m_axis_up_tvalid |-> m_axis_up_tkeep[1:0] == 2'b11 && ((m_axis_up_tkeep + 32'd1) & m_axis_up_tkeep) == 32'd0);
+  a_keep_halves :
+  assert property (@(posedge clk) disable iff (rst) m_axis_up_tvalid |-> (m_axis_up_tkeep & 32'h5555_5555) == ((m_axis_up_tkeep >> 1) & 32'h5555_5555));
+
+  // Poison only in lanes that hold bytes, unless the beat closes the packet
+  a_user_in_kept_lanes :
+  assert property (@(posedge clk) disable iff (rst) m_axis_up_tvalid && m_axis_up_tuser != 8'hFF |-> (m_axis_up_tuser & ~kept_lanes) == 8'h00);
   a_full_before_last :
   assert property (@(posedge clk) disable iff (rst) m_axis_up_tvalid && !m_axis_up_tlast |-> m_axis_up_tkeep == 32'hFFFF_FFFF);
   a_dest_range :
@@ -76,6 +87,8 @@ module eld_up_stream_checker #(
   cover property (@(posedge clk) disable iff (rst) m_axis_up_tvalid && !m_axis_up_tready);
   c_partial_last :
   cover property (@(posedge clk) disable iff (rst) transfer && m_axis_up_tlast && m_axis_up_tkeep != 32'hFFFF_FFFF);
+  c_half_lane_last :
+  cover property (@(posedge clk) disable iff (rst) transfer && m_axis_up_tlast && m_axis_up_tkeep[3:2] == 2'b00);
 
 endmodule
 
@@ -84,12 +97,15 @@ module eld_up_pack_checker (
     input logic       clk,
     input logic       rst,
     input logic       s_pay_valid,
+    input logic       s_pay_rate,
     input logic       s_pay_first,
     input logic       s_pay_last,
     input logic       s_pay_close,
     input logic       open_reg,
+    input logic       spill_reg,
+    input logic [3:0] fill_reg,
     input logic       m_beat_valid,
-    input logic [2:0] m_beat_words,
+    input logic [4:0] m_beat_halves,
     input logic [7:0] m_beat_user,
     input logic       m_beat_last,
     input logic       m_beat_close
@@ -101,9 +117,22 @@ module eld_up_pack_checker (
   a_first_after_end :
   assert property (@(posedge clk) disable iff (rst) s_pay_valid && s_pay_first |-> !open_reg);
 
+  // The spilled end of a packet leaves alone, so no word may end a packet in
+  // that cycle. Report words keep allocations apart on every lane.
+  a_spill_alone :
+  assert property (@(posedge clk) disable iff (rst) spill_reg |-> !(s_pay_valid && s_pay_first && (s_pay_last || s_pay_close)));
+  a_spill_ends :
+  assert property (@(posedge clk) disable iff (rst) spill_reg |-> !open_reg);
+
+  // A 10G packet fills whole lanes
+  a_lane_fill :
+  assert property (@(posedge clk) disable iff (rst) s_pay_valid && !s_pay_rate && !s_pay_first |-> fill_reg[0] == 1'b0);
+
   // Full beats before the last, and every close poisons the whole beat
+  a_halves_range :
+  assert property (@(posedge clk) disable iff (rst) m_beat_valid |-> m_beat_halves >= 5'd1 && m_beat_halves <= 5'd16);
   a_full_before_last :
-  assert property (@(posedge clk) disable iff (rst) m_beat_valid && !m_beat_last |-> m_beat_words == 3'd7);
+  assert property (@(posedge clk) disable iff (rst) m_beat_valid && !m_beat_last |-> m_beat_halves == 5'd16);
   a_close_is_last :
   assert property (@(posedge clk) disable iff (rst) m_beat_valid && m_beat_close |-> m_beat_last && m_beat_user == 8'hFF);
 
@@ -111,6 +140,8 @@ module eld_up_pack_checker (
   cover property (@(posedge clk) disable iff (rst) !s_pay_valid && s_pay_close && open_reg);
   c_close_with_word :
   cover property (@(posedge clk) disable iff (rst) s_pay_valid && s_pay_close && open_reg);
+  c_spill :
+  cover property (@(posedge clk) disable iff (rst) spill_reg);
 
 endmodule
 

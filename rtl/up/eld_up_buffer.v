@@ -6,39 +6,41 @@ module eld_up_buffer #(
     parameter DEPTH   = 128,
     parameter COUNT_W = 8
 ) (
-    input  wire                         clk,
-    input  wire                         rst,
-    input  wire                         s_beat_valid,
-    input  wire [    `ELD_BEAT_W-1:0] s_beat_data,
-    input  wire [                  2:0] s_beat_words,
-    input  wire [                  7:0] s_beat_user,
-    input  wire                         s_beat_first,
-    input  wire                         s_beat_last,
-    input  wire                         s_beat_close,
-    input  wire [    `ELD_GALLOC_W-1:0] s_beat_alloc,
-    output wire                         m_beat_valid,
-    input  wire                         m_beat_ready,
-    output wire [    `ELD_BEAT_W-1:0] m_beat_data,
-    output wire [                  2:0] m_beat_words,
-    output wire [                  7:0] m_beat_user,
-    output wire                         m_beat_last,
-    output wire                         m_beat_close,
-    output wire [    `ELD_GALLOC_W-1:0] m_beat_alloc,
-    output wire [          COUNT_W-1:0] level,
-    output wire                         overflow_valid,
-    output wire                         dropped_valid,
-    output wire [    `ELD_GALLOC_W-1:0] event_alloc
+    input  wire                     clk,
+    input  wire                     rst,
+    input  wire                     s_beat_valid,
+    input  wire [  `ELD_BEAT_W-1:0] s_beat_data,
+    input  wire [              4:0] s_beat_halves,
+    input  wire [              7:0] s_beat_user,
+    input  wire                     s_beat_first,
+    input  wire                     s_beat_last,
+    input  wire                     s_beat_close,
+    input  wire [`ELD_GALLOC_W-1:0] s_beat_alloc,
+    output wire                     m_beat_valid,
+    input  wire                     m_beat_ready,
+    output wire [  `ELD_BEAT_W-1:0] m_beat_data,
+    output wire [              4:0] m_beat_halves,
+    output wire [              7:0] m_beat_user,
+    output wire                     m_beat_last,
+    output wire                     m_beat_close,
+    output wire [`ELD_GALLOC_W-1:0] m_beat_alloc,
+    output wire [      COUNT_W-1:0] level,
+    output wire                     overflow_valid,
+    output wire                     dropped_valid,
+    output wire [`ELD_GALLOC_W-1:0] event_alloc
 );
 
   localparam DATA_W = `ELD_BEAT_W;
   localparam ALLOC_W = `ELD_GALLOC_W;
-  localparam ENTRY_W = DATA_W + 3 + 8 + 1 + 1 + ALLOC_W;
+  localparam HALVES_W = 5;
+  localparam ENTRY_W = DATA_W + HALVES_W + 8 + 1 + 1 + ALLOC_W;
+  localparam [HALVES_W-1:0] ZERO_LANE_HALVES = 2;
   localparam integer DATA_LIMIT_VALUE = DEPTH - 1;
   localparam [COUNT_W-1:0] DATA_LIMIT = DATA_LIMIT_VALUE[COUNT_W-1:0];
 
   // Entry fields, data at the bottom
-  localparam WORDS_LSB = DATA_W;
-  localparam USER_LSB = WORDS_LSB + 3;
+  localparam HALVES_LSB = DATA_W;
+  localparam USER_LSB = HALVES_LSB + HALVES_W;
   localparam LAST_BIT = USER_LSB + 8;
   localparam CLOSE_BIT = LAST_BIT + 1;
   localparam ALLOC_LSB = CLOSE_BIT + 1;
@@ -112,13 +114,13 @@ module eld_up_buffer #(
     end
   end
 
-  // Replace a lost beat by one poisoned zero word that ends the packet
-  assign push_entry[0+:DATA_W]          = write_close ? {DATA_W{1'b0}} : s_beat_data;
-  assign push_entry[WORDS_LSB+:3]       = write_close ? 3'd0 : s_beat_words;
-  assign push_entry[USER_LSB+:8]        = write_close ? 8'hFF : s_beat_user;
-  assign push_entry[LAST_BIT]           = write_close || s_beat_last;
-  assign push_entry[CLOSE_BIT]          = write_close || s_beat_close;
-  assign push_entry[ALLOC_LSB+:ALLOC_W] = s_beat_alloc;
+  // Replace a lost beat by one poisoned zero lane that ends the packet
+  assign push_entry[0+:DATA_W]            = write_close ? {DATA_W{1'b0}} : s_beat_data;
+  assign push_entry[HALVES_LSB+:HALVES_W] = write_close ? ZERO_LANE_HALVES : s_beat_halves;
+  assign push_entry[USER_LSB+:8]          = write_close ? 8'hFF : s_beat_user;
+  assign push_entry[LAST_BIT]             = write_close || s_beat_last;
+  assign push_entry[CLOSE_BIT]            = write_close || s_beat_close;
+  assign push_entry[ALLOC_LSB+:ALLOC_W]   = s_beat_alloc;
 
   eld_fifo #(
       .WIDTH  (ENTRY_W),
@@ -136,13 +138,13 @@ module eld_up_buffer #(
       .count  (count)
   );
 
-  assign m_beat_data  = pop_entry[0+:DATA_W];
-  assign m_beat_words = pop_entry[WORDS_LSB+:3];
-  assign m_beat_user  = pop_entry[USER_LSB+:8];
-  assign m_beat_last  = pop_entry[LAST_BIT];
-  assign m_beat_close = pop_entry[CLOSE_BIT];
-  assign m_beat_alloc = pop_entry[ALLOC_LSB+:ALLOC_W];
-  assign level        = count;
+  assign m_beat_data   = pop_entry[0+:DATA_W];
+  assign m_beat_halves = pop_entry[HALVES_LSB+:HALVES_W];
+  assign m_beat_user   = pop_entry[USER_LSB+:8];
+  assign m_beat_last   = pop_entry[LAST_BIT];
+  assign m_beat_close  = pop_entry[CLOSE_BIT];
+  assign m_beat_alloc  = pop_entry[ALLOC_LSB+:ALLOC_W];
+  assign level         = count;
 
   // Register the loss events
   always @(posedge clk) begin

@@ -5,25 +5,25 @@
 module eld_up_merge #(
     parameter NUM_PORTS = 8
 ) (
-    input  wire                                   clk,
-    input  wire                                   rst,
-    input  wire [                  NUM_PORTS-1:0] s_beat_valid,
-    output wire [                  NUM_PORTS-1:0] s_beat_ready,
+    input  wire                               clk,
+    input  wire                               rst,
+    input  wire [              NUM_PORTS-1:0] s_beat_valid,
+    output wire [              NUM_PORTS-1:0] s_beat_ready,
     input  wire [  `ELD_BEAT_W*NUM_PORTS-1:0] s_beat_data,
-    input  wire [                3*NUM_PORTS-1:0] s_beat_words,
-    input  wire [                8*NUM_PORTS-1:0] s_beat_user,
-    input  wire [                  NUM_PORTS-1:0] s_beat_last,
-    input  wire [                  NUM_PORTS-1:0] s_beat_close,
-    input  wire [    `ELD_GALLOC_W*NUM_PORTS-1:0] s_beat_alloc,
-    output wire                                   m_axis_up_tvalid,
-    input  wire                                   m_axis_up_tready,
-    output wire [                          255:0] m_axis_up_tdata,
-    output wire [                           31:0] m_axis_up_tkeep,
-    output wire                                   m_axis_up_tlast,
-    output wire [                            2:0] m_axis_up_tdest,
-    output wire [              `ELD_GALLOC_W-1:0] m_axis_up_tid,
-    output wire [                            7:0] m_axis_up_tuser,
-    output wire                                   m_close
+    input  wire [            5*NUM_PORTS-1:0] s_beat_halves,
+    input  wire [            8*NUM_PORTS-1:0] s_beat_user,
+    input  wire [              NUM_PORTS-1:0] s_beat_last,
+    input  wire [              NUM_PORTS-1:0] s_beat_close,
+    input  wire [`ELD_GALLOC_W*NUM_PORTS-1:0] s_beat_alloc,
+    output wire                               m_axis_up_tvalid,
+    input  wire                               m_axis_up_tready,
+    output wire [                      255:0] m_axis_up_tdata,
+    output wire [                       31:0] m_axis_up_tkeep,
+    output wire                               m_axis_up_tlast,
+    output wire [                        2:0] m_axis_up_tdest,
+    output wire [          `ELD_GALLOC_W-1:0] m_axis_up_tid,
+    output wire [                        7:0] m_axis_up_tuser,
+    output wire                               m_close
 );
 
   localparam DATA_W = `ELD_BEAT_W;
@@ -47,7 +47,7 @@ module eld_up_merge #(
   wire                   out_ready;
   wire                   push;
   reg  [     DATA_W-1:0] pick_data;
-  reg  [            2:0] pick_words;
+  reg  [            4:0] pick_halves;
   reg  [            7:0] pick_user;
   reg                    pick_last;
   reg                    pick_close;
@@ -94,29 +94,29 @@ module eld_up_merge #(
   // Select the granted beat with an and-or tree
   integer port;
   always @(*) begin
-    pick_data  = {DATA_W{1'b0}};
-    pick_words = 3'd0;
-    pick_user  = 8'd0;
-    pick_last  = 1'b0;
-    pick_close = 1'b0;
-    pick_alloc = {ALLOC_W{1'b0}};
-    pick_dest  = {DEST_W{1'b0}};
+    pick_data   = {DATA_W{1'b0}};
+    pick_halves = 5'd0;
+    pick_user   = 8'd0;
+    pick_last   = 1'b0;
+    pick_close  = 1'b0;
+    pick_alloc  = {ALLOC_W{1'b0}};
+    pick_dest   = {DEST_W{1'b0}};
     for (port = 0; port < NUM_PORTS; port = port + 1) begin
-      pick_data  = pick_data | ({DATA_W{grant[port]}} & s_beat_data[DATA_W*port+:DATA_W]);
-      pick_words = pick_words | ({3{grant[port]}} & s_beat_words[3*port+:3]);
-      pick_user  = pick_user | ({8{grant[port]}} & s_beat_user[8*port+:8]);
-      pick_last  = pick_last | (grant[port] & s_beat_last[port]);
-      pick_close = pick_close | (grant[port] & s_beat_close[port]);
-      pick_alloc = pick_alloc | ({ALLOC_W{grant[port]}} & s_beat_alloc[ALLOC_W*port+:ALLOC_W]);
-      pick_dest  = pick_dest | ({DEST_W{grant[port]}} & port[DEST_W-1:0]);
+      pick_data   = pick_data | ({DATA_W{grant[port]}} & s_beat_data[DATA_W*port+:DATA_W]);
+      pick_halves = pick_halves | ({5{grant[port]}} & s_beat_halves[5*port+:5]);
+      pick_user   = pick_user | ({8{grant[port]}} & s_beat_user[8*port+:8]);
+      pick_last   = pick_last | (grant[port] & s_beat_last[port]);
+      pick_close  = pick_close | (grant[port] & s_beat_close[port]);
+      pick_alloc  = pick_alloc | ({ALLOC_W{grant[port]}} & s_beat_alloc[ALLOC_W*port+:ALLOC_W]);
+      pick_dest   = pick_dest | ({DEST_W{grant[port]}} & port[DEST_W-1:0]);
     end
   end
 
-  // Expand the word count to byte enables
-  integer lane;
+  // Expand the halfword count to byte enables
+  integer half;
   always @(*) begin
-    for (lane = 0; lane < 8; lane = lane + 1) begin
-      pick_keep[4*lane+:4] = {4{lane[2:0] <= pick_words}};
+    for (half = 0; half < KEEP_W / 2; half = half + 1) begin
+      pick_keep[2*half+:2] = {2{half < pick_halves}};
     end
   end
 

@@ -10,10 +10,8 @@ module eld_up_payload #(
     input  wire                                 clk,
     input  wire                                 rst,
     input  wire [                NUM_PORTS-1:0] s_pay_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`ELD_PHY_DATA_W*NUM_PORTS-1:0] s_pay_word,
     input  wire [                NUM_PORTS-1:0] s_pay_rate,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                NUM_PORTS-1:0] s_pay_poison,
     input  wire [  `ELD_GALLOC_W*NUM_PORTS-1:0] s_pay_alloc,
     input  wire [                NUM_PORTS-1:0] s_pay_first,
@@ -49,7 +47,7 @@ module eld_up_payload #(
   wire [        NUM_PORTS-1:0] beat_valid;
   wire [        NUM_PORTS-1:0] beat_ready;
   wire [ DATA_W*NUM_PORTS-1:0] beat_data;
-  wire [      3*NUM_PORTS-1:0] beat_words;
+  wire [      5*NUM_PORTS-1:0] beat_halves;
   wire [      8*NUM_PORTS-1:0] beat_user;
   wire [        NUM_PORTS-1:0] beat_last;
   wire [        NUM_PORTS-1:0] beat_close;
@@ -65,7 +63,7 @@ module eld_up_payload #(
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
       wire               pack_valid;
       wire [ DATA_W-1:0] pack_data;
-      wire [        2:0] pack_words;
+      wire [        4:0] pack_halves;
       wire [        7:0] pack_user;
       wire               pack_first;
       wire               pack_last;
@@ -88,7 +86,8 @@ module eld_up_payload #(
           .clk           (clk),
           .rst           (rst),
           .s_pay_valid   (s_pay_valid[port]),
-          .s_pay_word    (s_pay_word[WORD_W*port+:`ELD_LANE_W]),
+          .s_pay_word    (s_pay_word[WORD_W*port+:WORD_W]),
+          .s_pay_rate    (s_pay_rate[port]),
           .s_pay_poison  (s_pay_poison[port]),
           .s_pay_alloc   (s_pay_alloc[ALLOC_W*port+:ALLOC_W]),
           .s_pay_first   (s_pay_first[port]),
@@ -96,7 +95,7 @@ module eld_up_payload #(
           .s_pay_close   (s_pay_close[port]),
           .m_beat_valid  (pack_valid),
           .m_beat_data   (pack_data),
-          .m_beat_words  (pack_words),
+          .m_beat_halves (pack_halves),
           .m_beat_user   (pack_user),
           .m_beat_first  (pack_first),
           .m_beat_last   (pack_last),
@@ -114,7 +113,7 @@ module eld_up_payload #(
           .rst           (rst),
           .s_beat_valid  (pack_valid),
           .s_beat_data   (pack_data),
-          .s_beat_words  (pack_words),
+          .s_beat_halves (pack_halves),
           .s_beat_user   (pack_user),
           .s_beat_first  (pack_first),
           .s_beat_last   (pack_last),
@@ -123,7 +122,7 @@ module eld_up_payload #(
           .m_beat_valid  (beat_valid[port]),
           .m_beat_ready  (beat_ready[port]),
           .m_beat_data   (beat_data[DATA_W*port+:DATA_W]),
-          .m_beat_words  (beat_words[3*port+:3]),
+          .m_beat_halves (beat_halves[5*port+:5]),
           .m_beat_user   (beat_user[8*port+:8]),
           .m_beat_last   (beat_last[port]),
           .m_beat_close  (beat_close[port]),
@@ -196,7 +195,7 @@ module eld_up_payload #(
       .s_beat_valid    (beat_valid),
       .s_beat_ready    (beat_ready),
       .s_beat_data     (beat_data),
-      .s_beat_words    (beat_words),
+      .s_beat_halves   (beat_halves),
       .s_beat_user     (beat_user),
       .s_beat_last     (beat_last),
       .s_beat_close    (beat_close),
