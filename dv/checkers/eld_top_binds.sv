@@ -240,18 +240,21 @@ bind eld_up_payload eld_up_stream_checker #(
 );
 
 bind eld_up_pack eld_up_pack_checker u_pack_checker (
-    .clk         (clk),
-    .rst         (rst),
-    .s_pay_valid (s_pay_valid),
-    .s_pay_first (s_pay_first),
-    .s_pay_last  (s_pay_last),
-    .s_pay_close (s_pay_close),
-    .open_reg    (open_reg),
-    .m_beat_valid(m_beat_valid),
-    .m_beat_words(m_beat_words),
-    .m_beat_user (m_beat_user),
-    .m_beat_last (m_beat_last),
-    .m_beat_close(m_beat_close)
+    .clk          (clk),
+    .rst          (rst),
+    .s_pay_valid  (s_pay_valid),
+    .s_pay_rate   (s_pay_rate),
+    .s_pay_first  (s_pay_first),
+    .s_pay_last   (s_pay_last),
+    .s_pay_close  (s_pay_close),
+    .open_reg     (open_reg),
+    .spill_reg    (spill_reg),
+    .fill_reg     (fill_reg),
+    .m_beat_valid (m_beat_valid),
+    .m_beat_halves(m_beat_halves),
+    .m_beat_user  (m_beat_user),
+    .m_beat_last  (m_beat_last),
+    .m_beat_close (m_beat_close)
 );
 
 bind eld_up_buffer eld_up_buffer_checker #(
