@@ -18,6 +18,13 @@ module tb_up_payload;
     END_CLOSE_ALONE
   } end_kind_t;
 
+  // Directed allocation sequences
+  typedef enum int {
+    DIRECTED_NONE,
+    DIRECTED_10G,
+    DIRECTED_25G
+  } directed_t;
+
   typedef struct {
     logic [255:0] data;
     logic [31:0]  keep;
@@ -44,7 +51,8 @@ module tb_up_payload;
   logic                         clk;
   logic                         rst;
   logic [        NUM_PORTS-1:0] s_pay_valid;
-  logic [     32*NUM_PORTS-1:0] s_pay_word;
+  logic [     80*NUM_PORTS-1:0] s_pay_word;
+  logic [        NUM_PORTS-1:0] s_pay_rate;
   logic [        NUM_PORTS-1:0] s_pay_poison;
   logic [     13*NUM_PORTS-1:0] s_pay_alloc;
   logic [        NUM_PORTS-1:0] s_pay_first;
@@ -78,6 +86,7 @@ module tb_up_payload;
       .rst             (rst),
       .s_pay_valid     (s_pay_valid),
       .s_pay_word      (s_pay_word),
+      .s_pay_rate      (s_pay_rate),
       .s_pay_poison    (s_pay_poison),
       .s_pay_alloc     (s_pay_alloc),
       .s_pay_first     (s_pay_first),
@@ -120,18 +129,21 @@ module tb_up_payload;
   );
 
   bind eld_up_pack eld_up_pack_checker u_pack_checker (
-      .clk         (clk),
-      .rst         (rst),
-      .s_pay_valid (s_pay_valid),
-      .s_pay_first (s_pay_first),
-      .s_pay_last  (s_pay_last),
-      .s_pay_close (s_pay_close),
-      .open_reg    (open_reg),
-      .m_beat_valid(m_beat_valid),
-      .m_beat_words(m_beat_words),
-      .m_beat_user (m_beat_user),
-      .m_beat_last (m_beat_last),
-      .m_beat_close(m_beat_close)
+      .clk          (clk),
+      .rst          (rst),
+      .s_pay_valid  (s_pay_valid),
+      .s_pay_rate   (s_pay_rate),
+      .s_pay_first  (s_pay_first),
+      .s_pay_last   (s_pay_last),
+      .s_pay_close  (s_pay_close),
+      .open_reg     (open_reg),
+      .spill_reg    (spill_reg),
+      .fill_reg     (fill_reg),
+      .m_beat_valid (m_beat_valid),
+      .m_beat_halves(m_beat_halves),
+      .m_beat_user  (m_beat_user),
+      .m_beat_last  (m_beat_last),
+      .m_beat_close (m_beat_close)
   );
 
   bind eld_up_buffer eld_up_buffer_checker #(
@@ -208,7 +220,9 @@ module tb_up_payload;
   bit               ready_hold_low;
   int               allocs_wanted;
   bit               same_phase;
-  int               directed_kind;
+  directed_t        directed_kind;
+  int               rate_percent        [NUM_PORTS];
+  bit               port_active         [NUM_PORTS];
 
   // Per-port generator state
   int               phase_acc           [NUM_PORTS];
@@ -222,10 +236,11 @@ module tb_up_payload;
   int               burst_left          [NUM_PORTS];
   int               local_alloc         [NUM_PORTS];
   logic      [12:0] alloc_tid           [NUM_PORTS];
+  bit               alloc_rate          [NUM_PORTS];
   int               directed_step       [NUM_PORTS];
 
-  // Reference of the packet being sent on each port
-  logic      [31:0] cur_words           [NUM_PORTS] [$];
+  // Reference of the packet being sent on each port, byte by byte
+  logic      [ 7:0] cur_bytes           [NUM_PORTS] [$];
   bit               cur_poison          [NUM_PORTS] [$];
 
   // Scoreboard
@@ -244,9 +259,11 @@ module tb_up_payload;
   int               exp_closed          [NUM_PORTS];
   int               max_level;
   int               phase_max_level;
+  int               total_spills;
+  int               phase_spills;
 
-  function automatic logic [31:0] keep_of(input int words);
-    return (words >= 8) ? 32'hFFFF_FFFF : ((32'h1 << (4 * words)) - 32'h1);
+  function automatic logic [31:0] keep_of(input int bytes);
+    return (bytes >= 32) ? 32'hFFFF_FFFF : ((32'h1 << bytes) - 32'h1);
   endfunction
 
   // Turn a finished packet into the beats the specification asks for
@@ -257,7 +274,7 @@ module tb_up_payload;
     beat_t   beat;
     bit      any_poison;
 
-    n = cur_words[port].size();
+    n = cur_bytes[port].size();
     if (n == 0) return;
     any_poison = 1'b0;
     for (int i = 0; i < cur_poison[port].size(); i++) any_poison |= cur_poison[port][i];
@@ -267,22 +284,22 @@ module tb_up_payload;
     packet.closed     = (kind != END_LAST);
     packet.poisoned   = any_poison;
 
-    chunks            = (n + 7) / 8;
+    chunks            = (n + 31) / 32;
     for (int c = 0; c < chunks; c++) begin
       int count;
-      count     = (n - 8 * c >= 8) ? 8 : n - 8 * c;
+      count     = (n - 32 * c >= 32) ? 32 : n - 32 * c;
       beat.data = '0;
       beat.user = '0;
-      for (int w = 0; w < count; w++) begin
-        beat.data[32*w+:32] = cur_words[port][8*c+w];
-        beat.user[w]        = cur_poison[port][8*c+w];
+      for (int b = 0; b < count; b++) begin
+        beat.data[8*b+:8] = cur_bytes[port][32*c+b];
+        if (cur_poison[port][32*c+b]) beat.user[b/4] = 1'b1;
       end
       beat.keep = keep_of(count);
       beat.tid  = alloc_tid[port];
       beat.last = (c == chunks - 1);
       if (beat.last && kind == END_CLOSE_WORD) beat.user = 8'hFF;
       if (beat.last && kind == END_CLOSE_ALONE) begin
-        if (count == 8) begin
+        if (count == 32) begin
           beat.last = 1'b0;
         end else begin
           beat.user = 8'hFF;
@@ -291,8 +308,8 @@ module tb_up_payload;
       exp_beats[port].push_back(beat);
     end
 
-    // A close that finds no pending word sends one zero word
-    if (kind == END_CLOSE_ALONE && (n % 8) == 0) begin
+    // A close that finds no pending byte sends four zero bytes
+    if (kind == END_CLOSE_ALONE && (n % 32) == 0) begin
       beat.data = '0;
       beat.keep = 32'h0000_000F;
       beat.user = 8'hFF;
@@ -303,22 +320,25 @@ module tb_up_payload;
 
     packet.beats = exp_beats[port].size() - packet.first_beat;
     exp_packets[port].push_back(packet);
-    cur_words[port].delete();
+    cur_bytes[port].delete();
     cur_poison[port].delete();
   endfunction
 
   // Plan the next allocation of a port
   function automatic void plan_alloc(input int port);
     int roll;
+    int beat_words;
     local_alloc[port] = (local_alloc[port] + 1) % 1024;
     alloc_tid[port]   = 13'(port * 1024 + local_alloc[port]);
-    gap_left[port]    = `ELD_REPORT_WORDS;
+    alloc_rate[port]  = ($urandom_range(99, 0) < rate_percent[port]);
+    gap_left[port]    = alloc_rate[port] ? `ELD_REPORT_WORDS_25G : `ELD_REPORT_WORDS;
     if (burst_left[port] == 0) begin
       gap_left[port] += $urandom_range(overhead_max, overhead_min);
       burst_left[port] = allocs_per_burst;
     end
     burst_left[port]--;
     alloc_len[port] = $urandom_range(max_len, min_len);
+    beat_words = alloc_rate[port] ? 16 : 8;
     end_kind[port] = END_LAST;
     roll = $urandom_range(99, 0);
     if (roll < trunc_percent) begin
@@ -327,13 +347,14 @@ module tb_up_payload;
       case ($urandom_range(
           3, 0
       ))
-        0: alloc_len[port] = 8 * $urandom_range(alloc_len[port] / 8 + 1, 1);
+        0: alloc_len[port] = beat_words * $urandom_range(alloc_len[port] / beat_words + 1, 1);
         1: alloc_len[port] = $urandom_range(alloc_len[port], 1);
-        2: alloc_len[port] = $urandom_range(8, 1);
+        2: alloc_len[port] = $urandom_range(beat_words, 1);
         default: alloc_len[port] = (end_kind[port] == END_CLOSE_ALONE) ? $urandom_range(1, 0) : 1;
       endcase
     end
-    if (directed_kind != 0) begin
+    if (directed_kind == DIRECTED_10G) begin
+      alloc_rate[port] = 1'b0;
       // Directed truncations: close with a word at lanes 0, 3 and 7, close
       // alone with 3, 0 and 8 pending, a single word closed, a close with no
       // packet open, and a normal packet after each
@@ -377,6 +398,18 @@ module tb_up_payload;
       endcase
       directed_step[port]++;
     end
+    if (directed_kind == DIRECTED_25G) begin
+      // Every 25G length from 1 to 17 words with each end, so that the last
+      // word lands at every even offset, fills a beat exactly or spills over
+      alloc_rate[port] = 1'b1;
+      alloc_len[port]  = (directed_step[port] / 3) % 17 + 1;
+      case (directed_step[port] % 3)
+        0:       end_kind[port] = END_LAST;
+        1:       end_kind[port] = END_CLOSE_WORD;
+        default: end_kind[port] = END_CLOSE_ALONE;
+      endcase
+      directed_step[port]++;
+    end
     in_alloc[port]   = 1'b1;
     word_index[port] = 0;
   endfunction
@@ -390,7 +423,8 @@ module tb_up_payload;
       s_pay_last[port]         <= 1'b0;
       s_pay_close[port]        <= 1'b0;
       s_pay_poison[port]       <= 1'b0;
-      s_pay_word[32*port+:32]  <= 32'h0;
+      s_pay_rate[port]         <= 1'b0;
+      s_pay_word[80*port+:80]  <= 80'h0;
       s_pay_alloc[13*port+:13] <= alloc_tid[port];
       if (rst) continue;
 
@@ -411,16 +445,22 @@ module tb_up_payload;
           s_pay_close[port] <= 1'b1;
           in_alloc[port] = 1'b0;
         end else begin
-          logic [31:0] word;
+          logic [79:0] word;
           bit poison;
-          word   = $urandom();
+          int bytes;
+          // A 10G word carries random upper bits, which the packer must ignore
+          word   = {$urandom(), $urandom(), $urandom()};
           poison = ($urandom_range(99, 0) < poison_percent);
+          bytes  = alloc_rate[port] ? 10 : 4;
           s_pay_valid[port]       <= 1'b1;
-          s_pay_word[32*port+:32] <= word;
+          s_pay_word[80*port+:80] <= word;
+          s_pay_rate[port]        <= alloc_rate[port];
           s_pay_poison[port]      <= poison;
           s_pay_first[port]       <= (word_index[port] == 0);
-          cur_words[port].push_back(word);
-          cur_poison[port].push_back(poison);
+          for (int b = 0; b < bytes; b++) begin
+            cur_bytes[port].push_back(word[8*b+:8]);
+            cur_poison[port].push_back(poison);
+          end
           word_index[port]++;
           if (word_index[port] == alloc_len[port]) begin
             in_alloc[port] = 1'b0;
@@ -485,11 +525,21 @@ module tb_up_payload;
     end
   end
 
+  // Count the 25G ends that complete two beats, to show they were reached
+  genvar spill_port;
+  generate
+    for (spill_port = 0; spill_port < NUM_PORTS; spill_port++) begin : g_spill_count
+      always @(posedge clk) begin
+        if (!rst && u_dut.g_port[spill_port].u_pack.spill_reg) phase_spills++;
+      end
+    end
+  endgenerate
+
   function automatic bit beat_equal(input beat_t got, input beat_t exp);
     if (got.keep !== exp.keep || got.user !== exp.user || got.last !== exp.last || got.tid !== exp.tid)
       return 1'b0;
-    for (int w = 0; w < 8; w++) begin
-      if (exp.keep[4*w] && got.data[32*w+:32] !== exp.data[32*w+:32]) return 1'b0;
+    for (int b = 0; b < 32; b++) begin
+      if (exp.keep[b] && got.data[8*b+:8] !== exp.data[8*b+:8]) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -648,13 +698,19 @@ module tb_up_payload;
   task automatic run_phase(input bit loss_allowed, input int hold_low_cycles);
     int quiet;
     int packets;
-    $display("phase %s: %0d allocations per port, lengths %0d to %0d, ready %0d%%", phase_name,
-             allocs_wanted, min_len, max_len, ready_percent);
+    if (directed_kind == DIRECTED_NONE) begin
+      $display("phase %s: %0d allocations per port, lengths %0d to %0d, ready %0d%%", phase_name,
+               allocs_wanted, min_len, max_len, ready_percent);
+    end else begin
+      $display("phase %s: %0d directed allocations per port, ready %0d%%", phase_name,
+               allocs_wanted, ready_percent);
+    end
     phase_max_level = 0;
     phase_closed    = 0;
     phase_dropped   = 0;
+    phase_spills    = 0;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      allocs_left[port]   = allocs_wanted;
+      allocs_left[port]   = port_active[port] ? allocs_wanted : 0;
       burst_left[port]    = 0;
       directed_step[port] = 0;
       if (same_phase) phase_acc[port] = 0;
@@ -690,10 +746,27 @@ module tb_up_payload;
       end
     end
     if (phase_max_level > max_level) max_level = phase_max_level;
+    total_spills += phase_spills;
     $display(
-        "phase %s: %0d packets, %0d closed by overflow, %0d dropped whole, largest buffer level %0d, errors %0d",
-        phase_name, packets, phase_closed, phase_dropped, phase_max_level, errors);
+        "phase %s: %0d packets, %0d closed by overflow, %0d dropped whole, %0d two-beat ends, largest buffer level %0d, errors %0d",
+        phase_name, packets, phase_closed, phase_dropped, phase_spills, phase_max_level, errors);
   endtask
+
+  // Set every port's rate mix and activity for the next phase
+  function automatic void set_ports(input int active_ports, input int percent_25g);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_active[port]  = (port < active_ports);
+      rate_percent[port] = percent_25g;
+    end
+  endfunction
+
+  function automatic void check_overflow_seen();
+    if (phase_closed == 0 || phase_dropped == 0) begin
+      $error("%s phase closed %0d and dropped %0d allocations; both must happen", phase_name,
+             phase_closed, phase_dropped);
+      errors++;
+    end
+  endfunction
 
   initial begin
     errors              = 0;
@@ -704,8 +777,10 @@ module tb_up_payload;
     ready_hold_low      = 1'b0;
     ready_percent       = 80;
     event_ready_percent = 90;
-    directed_kind       = 0;
+    directed_kind       = DIRECTED_NONE;
     same_phase          = 1'b0;
+    total_spills        = 0;
+    set_ports(NUM_PORTS, 0);
     for (int port = 0; port < NUM_PORTS; port++) begin
       allocs_left[port]   = 0;
       gap_left[port]      = 0;
@@ -757,7 +832,7 @@ module tb_up_payload;
 
     // Directed truncations with and without pending words
     phase_name       = "truncations";
-    directed_kind    = 1;
+    directed_kind    = DIRECTED_10G;
     allocs_per_burst = 2;
     overhead_min     = 10;
     overhead_max     = 30;
@@ -767,7 +842,7 @@ module tb_up_payload;
     run_phase(1'b0, 0);
     ready_percent = 70;
     run_phase(1'b0, 0);
-    directed_kind    = 0;
+    directed_kind    = DIRECTED_NONE;
 
     // R11: output held off across several allocations
     phase_name       = "overflow";
@@ -781,11 +856,7 @@ module tb_up_payload;
     allocs_wanted    = 60;
     ready_percent    = 80;
     run_phase(1'b1, 3000);
-    if (phase_closed == 0 || phase_dropped == 0) begin
-      $error("overflow phase closed %0d and dropped %0d allocations; both must happen",
-             phase_closed, phase_dropped);
-      errors++;
-    end
+    check_overflow_seen();
 
     // Line rate again after the overflow
     phase_name    = "recovery";
@@ -794,9 +865,95 @@ module tb_up_payload;
     allocs_wanted = 60;
     run_phase(1'b0, 0);
 
+    // 25G lengths 1 to 17 with every end, at full drain on every port and at
+    // 70% on half of them
+    phase_name    = "25G offsets";
+    directed_kind = DIRECTED_25G;
+    set_ports(NUM_PORTS, 100);
+    trunc_percent    = 0;
+    allocs_per_burst = 2;
+    overhead_min     = 10;
+    overhead_max     = 30;
+    poison_percent   = 20;
+    allocs_wanted    = 102;
+    ready_percent    = 100;
+    run_phase(1'b0, 0);
+    set_ports(NUM_PORTS / 2, 100);
+    ready_percent = 70;
+    run_phase(1'b0, 0);
+    directed_kind = DIRECTED_NONE;
+
+    // One 25G port beside seven 10G ports, within the stream budget
+    phase_name    = "mixed rates";
+    set_ports(NUM_PORTS, 0);
+    rate_percent[0]  = 100;
+    min_len          = 16;
+    max_len          = 400;
+    allocs_per_burst = 3;
+    overhead_min     = 20;
+    overhead_max     = 60;
+    trunc_percent    = 15;
+    poison_percent   = 2;
+    allocs_wanted    = 150;
+    ready_percent    = 80;
+    run_phase(1'b0, 0);
+
+    // Either rate on every allocation of six ports
+    phase_name = "random rates";
+    set_ports(6, 50);
+    ready_percent = 100;
+    allocs_wanted = 120;
+    run_phase(1'b0, 0);
+
+    // 25G minimum grants and the worst window, four ports from the frame start
+    phase_name = "25G minimum grants";
+    set_ports(4, 100);
+    min_len          = 16;
+    max_len          = 16;
+    allocs_per_burst = 512;
+    overhead_min     = 20;
+    overhead_max     = 20;
+    trunc_percent    = 0;
+    poison_percent   = 1;
+    allocs_wanted    = 256;
+    same_phase       = 1'b1;
+    run_phase(1'b0, 0);
+    phase_name = "25G worst window";
+    min_len    = 17;
+    max_len    = 17;
+    run_phase(1'b0, 0);
+    same_phase = 1'b0;
+
+    // Output held off with 25G packets on every port
+    phase_name = "25G overflow";
+    set_ports(NUM_PORTS, 100);
+    min_len          = 1;
+    max_len          = 120;
+    allocs_per_burst = 4;
+    overhead_min     = 10;
+    overhead_max     = 40;
+    trunc_percent    = 15;
+    poison_percent   = 3;
+    allocs_wanted    = 60;
+    ready_percent    = 80;
+    run_phase(1'b1, 2000);
+    check_overflow_seen();
+
+    // Both rates again after the overflow
+    phase_name = "25G recovery";
+    set_ports(6, 50);
+    min_len       = 16;
+    max_len       = 300;
+    ready_percent = 100;
+    run_phase(1'b0, 0);
+
     $display(
-        "%0d packets complete, %0d closed by overflow, %0d dropped whole; largest buffer level %0d of %0d",
-        total_complete, total_closed, total_dropped, max_level, DEPTH);
+        "%0d packets complete, %0d closed by overflow, %0d dropped whole, %0d two-beat ends; largest buffer level %0d of %0d",
+        total_complete, total_closed, total_dropped, total_spills, max_level, DEPTH);
+    if (total_spills == 0) begin
+      $error("no 25G end completed two beats");
+      errors++;
+    end
     if (errors != 0) begin
       $fatal(1, "TEST FAILED: %0d errors", errors);
     end
