@@ -10,15 +10,20 @@
 namespace eld {
 
 const char* class_name(int cls) {
-  static const char* names[kNumClasses] = {"on time", "missing", "overlapping",
-                                           "truncated", "early", "late"};
-  return cls >= 0 && cls < kNumClasses ? names[cls] : "?";
+  static const char* names[kClassCount] = {"on time", "missing", "overlapping", "truncated",
+                                           "early",   "late",    "rate mismatch"};
+  return cls >= 0 && cls < kClassCount ? names[cls] : "?";
 }
 
 int class_code(int cls) {
-  static const int codes[kNumClasses] = {0, kCodeMissing, kCodeOverlap, kCodeTruncated,
-                                         kCodeEarly, kCodeLate};
+  static const int codes[kClassCount] = {0,          kCodeMissing, kCodeOverlap,     kCodeTruncated,
+                                         kCodeEarly, kCodeLate,    kCodeRateMismatch};
   return codes[cls];
+}
+
+int class_counter_lsb(int cls) {
+  static const int lsbs[kClassCount] = {-1, 0, 8, 16, 24, 32, 40};
+  return cls >= 0 && cls < kClassCount ? lsbs[cls] : -1;
 }
 
 std::string hex64(uint64_t value) {
@@ -40,11 +45,13 @@ std::vector<uint64_t> MapFrame::descriptors() const {
                 field(lead, 54, 2) | field(frame, 0, 32));
   if (window_kind != 0 && (!withheld || window_continued))
     out.push_back((kDescWindow << 60) | field(window_kind, 58, 2) | field(window_onu, 50, 8) |
-                  field(window_continued, 49, 1) | field(0, 32, 16) | field(window_len, 0, 16));
+                  field(window_continued, 49, 1) | field(window_rate, 48, 1) | field(0, 32, 16) |
+                  field(window_len, 0, 16));
   if (!withheld) {
     for (const auto& burst : bursts) {
       out.push_back((kDescBurst << 60) | field(burst.onu, 52, 8) | field(burst.start, 36, 16) |
-                    field(burst.pre, 30, 6) | field(burst.delim, 28, 2) | field(burst.eqd, 0, 18));
+                    field(burst.pre, 30, 6) | field(burst.delim, 28, 2) | field(burst.rate, 27, 1) |
+                    field(burst.eqd, 0, 18));
       for (int i = 0; i < burst.num_allocs; ++i) {
         const MapAlloc& alloc = allocs[burst.first_alloc + i];
         out.push_back((kDescAlloc << 60) | field(alloc.alloc, 48, 10) | field(alloc.start, 32, 16) |
@@ -64,7 +71,7 @@ std::vector<uint64_t> MapFrame::descriptors() const {
 int MapFrame::burst_end(size_t index) const {
   const MapBurst& burst = bursts[index];
   const MapAlloc& last = allocs[burst.first_alloc + burst.num_allocs - 1];
-  return last.start + 2 + last.len;
+  return last.start + report_words(burst.rate) + last.len;
 }
 
 bool parse_map(const std::vector<uint64_t>& descriptors, MapFrame& map, std::string& error) {
@@ -94,6 +101,7 @@ bool parse_map(const std::vector<uint64_t>& descriptors, MapFrame& map, std::str
         map.window_kind = kind;
         map.window_onu = bits(d, 57, 50);
         map.window_continued = bits(d, 49, 49);
+        map.window_rate = bits(d, 48, 48);
         map.window_len = bits(d, 15, 0);
       }
     } else if (type == kDescBurst) {
@@ -102,6 +110,7 @@ bool parse_map(const std::vector<uint64_t>& descriptors, MapFrame& map, std::str
       burst.start = bits(d, 51, 36);
       burst.pre = bits(d, 35, 30);
       burst.delim = bits(d, 29, 28);
+      burst.rate = bits(d, 27, 27);
       burst.eqd = bits(d, 17, 0);
       burst.first_alloc = static_cast<int>(map.allocs.size());
       map.bursts.push_back(burst);
@@ -261,7 +270,8 @@ int Model::buffer_write(int p, const PacketBeat& packet_beat) {
     return outstanding - (most && !alone ? 0 : staged);
   };
   int64_t most = held(b.written - taken_before(p, packet_beat.last_time), true);
-  int64_t least = held(b.written - taken_before(p, packet_beat.last_time + kPayloadLatencyWords), false);
+  const int64_t latest = packet_beat.last_time + kPayloadLatencyWords + (packet_beat.second_of_word ? 1 : 0);
+  int64_t least = held(b.written - taken_before(p, latest), false);
   if (most < kPayloadBufferBeats - 1) return 1;
   if (least >= kPayloadBufferBeats - 1) return 0;
   undecided.push_back("port " + std::to_string(p) + " allocation " +
@@ -425,6 +435,7 @@ void Model::start_tick(int64_t now_line) {
       tick_window_[p].kind = bits(port[p].window, 1, 0);
       tick_window_[p].onu = bits(port[p].window, 15, 8);
       tick_window_[p].len = bits(port[p].window, 31, 16);
+      tick_window_[p].rate = bits(port[p].window, 2, 2);
       if (tick_window_[p].kind == 3 || tick_window_[p].len < kWindowMin) tick_window_[p] = WindowPart();
 
       // A kind of 3 is no request, so the tick takes nothing and it reads back as written
@@ -510,7 +521,7 @@ int Model::write(uint32_t addr, uint64_t data, uint8_t strb, int64_t now_core) {
   if (a < 0x800) {
     int p = (a - kPortBase) / kPortStride;
     uint32_t offset = (a - kPortBase) % kPortStride;
-    if (p >= params.ports || offset > kPregLostEvents) return kRespDecerr;
+    if (p >= params.ports || offset > kPregOccMax25) return kRespDecerr;
     PortRegs& r = port[p];
     switch (offset) {
       case kPregCtrl: r.enable = data & 1; break;
@@ -522,7 +533,8 @@ int Model::write(uint32_t addr, uint64_t data, uint8_t strb, int64_t now_core) {
         break;
       case kPregOffset: r.offset = data & 0xFFF; break;
       case kPregOccMax: r.occ_max = data & 0x3FFFFF; break;
-      case kPregWindow: r.window = data & 0xFFFFFF03u; break;
+      case kPregOccMax25: r.occ_max25 = data & 0x3FFFFF; break;
+      case kPregWindow: r.window = data & 0xFFFFFF07u; break;
       default: break;
     }
     return kRespOkay;
@@ -612,7 +624,7 @@ int Model::write(uint32_t addr, uint64_t data, uint8_t strb, int64_t now_core) {
       undecided.push_back("host write to port " + std::to_string(p) + " ONU entry " + std::to_string(local) +
                           " " + std::to_string(since_tick) + " words after tick " + std::to_string(frame_) +
                           ", while that pass may still read it");
-    onu[p][local] = OnuEntry::unpack(data & 0x07FFFFFF);
+    onu[p][local] = OnuEntry::unpack(data & 0x0FFFFFFF);
     eqd_history[p][local].base = onu[p][local].eqd;
     eqd_history[p][local].corrections.clear();
     onu_host_written_[entry] = now_core * 81 / 125;
@@ -760,7 +772,7 @@ ReadResult Model::read(uint32_t addr, int64_t now_core) {
   if (a < 0x800) {
     int p = (a - kPortBase) / kPortStride;
     uint32_t offset = (a - kPortBase) % kPortStride;
-    if (p >= params.ports || offset > kPregLostEvents) {
+    if (p >= params.ports || offset > kPregOccMax25) {
       result.resp = kRespDecerr;
       return result;
     }
@@ -771,6 +783,7 @@ ReadResult Model::read(uint32_t addr, int64_t now_core) {
       case kPregBurst: result.data = r.burst_reg(); break;
       case kPregOffset: result.data = r.offset; break;
       case kPregOccMax: result.data = r.occ_max; break;
+      case kPregOccMax25: result.data = r.occ_max25; break;
       case kPregWindow: result.data = r.window; break;
       case kPregCommitStatus:
         result.data = r.commit_frame | field((commit_pending >> p) & 1, 32, 1) |
@@ -1058,6 +1071,7 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
   map.window_onu = placed.onu;
   map.window_len = placed.len;
   map.window_continued = placed.continued;
+  map.window_rate = placed.rate;
   const int window = map.window_part();
   const int64_t budget = sat0(static_cast<int64_t>(usable) - window);
   const int parity = (frame - 1) & 1;
@@ -1105,7 +1119,8 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
         PassRun run;
         run.first_item = i;
         run.onu = onu_local;
-        run.entry = onu[p][onu_local];
+        auto given = run_entry_read[p].find(a);
+        run.entry = given != run_entry_read[p].end() ? given->second : onu[p][onu_local];
         run.entry.eqd = eqd_now(p, onu_local);
         uint32_t onu_index = static_cast<uint32_t>(p * kOnuStride + onu_local);
         ReadCheck onu_check = check_of(stored_error(3, 0, onu_index));
@@ -1146,7 +1161,8 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     if (!item.active || item.want == 0) continue;
     PassRun& run = runs[item.run];
     int64_t overhead = guard + run.entry.pre + run.entry.delim_words();
-    int64_t extra = 2 + (run.open ? 0 : overhead);
+    const int64_t k = report_words(run.entry.rate);
+    int64_t extra = k + (run.open ? 0 : overhead);
     int64_t g = 0;
     int reason = kNotShort;
     if (allocs_placed == kMaxAllocsFrame)
@@ -1224,7 +1240,8 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     bool is_new = item.pg == 0;
     bool held = run.open || run.paid;
     int64_t overhead = guard + run.entry.pre + run.entry.delim_words();
-    int64_t extra = is_new ? 2 + (held ? 0 : overhead) : 0;
+    const int64_t k = report_words(run.entry.rate);
+    int64_t extra = is_new ? k + (held ? 0 : overhead) : 0;
     int64_t least = is_new ? min_grant : 1;
     if (is_new) x = std::max(x, min_grant);
     int64_t xg = 0;
@@ -1237,7 +1254,7 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     if (xg > 0) {
       remaining -= xg + extra;
       if (is_new) allocs_placed++;
-      if (extra > 2) {
+      if (extra > k) {
         bursts_placed++;
         run.paid = true;
       }
@@ -1309,17 +1326,20 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
   map.quiet_len = quiet_len;
   int cursor = window;
   int previous = -1;
+  bool previous_rate = false;
   if (!withheld) {
     for (auto& item : items) {
       int64_t total = item.pg + item.xg;
       if (!item.active || total == 0) continue;
       const PassRun& run = runs[item.run];
       const uint32_t global_alloc = static_cast<uint32_t>(p * kAllocStride + item.alloc);
-      const bool opens = previous != run.onu || map.bursts.empty();
+      const bool rate = run.entry.rate;
+      const int k = report_words(rate);
+      const bool opens = previous != run.onu || previous_rate != rate || map.bursts.empty();
 
       // Trim a grant that would end after U, drop one past the allocation or burst limit
       const int overhead = opens ? static_cast<int>(guard) + run.entry.pre + run.entry.delim_words() : 0;
-      const int room = usable - (cursor + overhead + 2);
+      const int room = usable - (cursor + overhead + k);
       bool past_limit = map.allocs.size() == kMaxAllocsFrame || (opens && map.bursts.size() == kMaxBurstsFrame);
       if (past_limit || room < total) {
         map_trimmed++;
@@ -1343,11 +1363,13 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
         burst.start = cursor;
         burst.pre = run.entry.pre;
         burst.delim = run.entry.delim;
+        burst.rate = rate;
         burst.eqd = run.entry.eqd;
         burst.first_alloc = static_cast<int>(map.allocs.size());
         map.bursts.push_back(burst);
         cursor += run.entry.pre + run.entry.delim_words();
         previous = run.onu;
+        previous_rate = rate;
       }
       MapAlloc alloc;
       alloc.alloc = item.alloc;
@@ -1357,7 +1379,7 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
       alloc.guaranteed = static_cast<uint32_t>(std::min(item.pg, total));
       map.allocs.push_back(alloc);
       map.bursts.back().num_allocs++;
-      cursor += 2 + static_cast<int>(total);
+      cursor += k + static_cast<int>(total);
     }
   }
   map.end = cursor;
@@ -1386,6 +1408,7 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     expected_maps[p][map.frame] = map;
   }
   timeline[p][map.frame] = map;
+  run_entry_read[p].clear();
 }
 
 // Compare a received map, accepting either delay a drift correction allows

@@ -121,6 +121,7 @@ struct PortRegs {
   uint32_t age_limit = 4;
   uint32_t offset = 0;
   uint32_t occ_max = 0x3FFFFF;
+  uint32_t occ_max25 = 0x3FFFFF;
   uint32_t window = 0;
   uint32_t commit_frame = 0;
   bool active_bank = false;
@@ -145,6 +146,8 @@ struct PortRegs {
   uint32_t burst_reg() const { return guard | (min_grant << 8) | (age_limit << 24); }
   uint32_t effective_min_grant() const { return min_grant < 16 ? 16 : min_grant; }
   uint32_t effective_capacity() const { return capacity > 38880 ? 38880 : capacity; }
+  // Occupancy limit of a report received at the given rate
+  uint32_t occ_limit(bool rate) const { return rate ? occ_max25 : occ_max; }
 };
 
 struct SupConfig {
@@ -212,6 +215,7 @@ struct WindowPart {
   int onu = 0;
   int len = 0;
   bool continued = false;
+  bool rate = false;
 };
 
 // Discovery FIFO entry
@@ -242,6 +246,7 @@ struct OpenWindow {
   int kind = 0;
   int onu = 0;
   int len = 0;
+  bool rate = false;
   uint32_t frame = 0;
   int64_t boundary = 0;
   std::vector<PhySample> samples;
@@ -356,6 +361,10 @@ class Model {
   std::vector<std::array<ReportSlot, 2>> slots[kMaxPorts];
   std::vector<StateEntry> state[kMaxPorts];
   std::vector<OnuEntry> onu[kMaxPorts];
+  // ONU entry that the port's next pass reads for the run starting at a given allocation, as a
+  // host write between the reads of two runs would leave it; the pass keeps the equalization
+  // delay of the table and clears the list
+  std::map<int, OnuEntry> run_entry_read[kMaxPorts];
   std::vector<EqdHistory> eqd_history[kMaxPorts];
   TableInjection table_injection[4];
 
@@ -388,7 +397,8 @@ class Model {
                  bool& first_read_done);
   void scan_window(int p, OpenWindow& window, const std::vector<PhySample>* next, int upto);
   bool lost_words_cut_packet(int p, uint32_t frame, const MapFrame& line, size_t b, int offset, bool found_delim,
-                             const std::vector<PhySample>& samples, int cut, CutPacket& packet) const;
+                             bool received_rate, const std::vector<PhySample>& samples, int cut,
+                             CutPacket& packet) const;
   void take_response(int p, OpenWindow& window, int xr, const std::vector<PhySample>* next);
   void ranging_outcome(int p, OpenWindow& window, int code, int xr, int64_t time);
   void close_window(int p, OpenWindow& window, const std::vector<PhySample>* next, int64_t time);
@@ -418,6 +428,8 @@ class Model {
     int64_t first_time = 0;
     int64_t last_time = 0;
     bool poisoned = false;
+    // The second beat that one 25G word completes reaches the buffer a core cycle after the first
+    bool second_of_word = false;
   };
   int64_t taken_before(int p, int64_t line_time) const;
   int buffer_write(int p, const PacketBeat& beat);

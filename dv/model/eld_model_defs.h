@@ -31,6 +31,17 @@ constexpr uint32_t kUnreadLimit = 254;
 constexpr int kDiscoveryDepth = 16;
 constexpr int kWindowMax = 65535;
 
+// Burst profiles: report words and payload bytes of a word by rate (0 10G, 1 25G)
+constexpr int kReportWords10G = 2;
+constexpr int kReportWords25G = 1;
+constexpr int kWordBytes10G = 4;
+constexpr int kWordBytes25G = 10;
+constexpr int kBeatBytes = 32;
+inline int report_words(bool rate) { return rate ? kReportWords25G : kReportWords10G; }
+inline int word_bytes(bool rate) { return rate ? kWordBytes25G : kWordBytes10G; }
+// Beats of a packet of the given payload words
+inline int beat_cost(bool rate, int words) { return (word_bytes(rate) * words + kBeatBytes - 1) / kBeatBytes; }
+
 // Descriptor types
 constexpr uint64_t kDescHeader = 0x1;
 constexpr uint64_t kDescWindow = 0x2;
@@ -80,6 +91,7 @@ constexpr int kCodeOverlap = 0x11;
 constexpr int kCodeTruncated = 0x12;
 constexpr int kCodeEarly = 0x13;
 constexpr int kCodeLate = 0x14;
+constexpr int kCodeRateMismatch = 0x15;
 constexpr int kCodeRngNone = 0x18;
 constexpr int kCodeRngOnu = 0x19;
 constexpr int kCodeRngCrc = 0x1A;
@@ -124,10 +136,15 @@ constexpr int64_t kDriftWriteWords = 1000;
 // Whether a write within 4 core cycles of an injection's zero takes it is free
 constexpr int64_t kInjectFreeWords = 3;
 
-// Burst classes, in precedence order after missing
-enum BurstClass { kOnTime = 0, kMissing, kOverlap, kTruncated, kEarly, kLate, kNumClasses };
+// Burst classes. The precedence is missing, overlapping, rate mismatch, truncated, early, late.
+// kNumClasses counts the classes of a 10G-only configuration, which arrays sized by it hold;
+// rate mismatch comes after them and kClassCount counts every class.
+enum BurstClass { kOnTime = 0, kMissing, kOverlap, kTruncated, kEarly, kLate, kNumClasses, kRateMismatch = kNumClasses };
+constexpr int kClassCount = kRateMismatch + 1;
 const char* class_name(int cls);
 int class_code(int cls);
+// Lowest bit of a class counter in MISC1, -1 for on time
+int class_counter_lsb(int cls);
 
 // Register map
 constexpr uint32_t kRegId = 0x000;
@@ -161,6 +178,7 @@ constexpr uint32_t kPregMaps = 0x58;
 constexpr uint32_t kPregPayload = 0x60;
 constexpr uint32_t kPregRanging = 0x68;
 constexpr uint32_t kPregLostEvents = 0x70;
+constexpr uint32_t kPregOccMax25 = 0x78;
 constexpr uint32_t kRecordBase = 0x1000;
 constexpr uint32_t kRecordStride = 0x40;
 constexpr uint32_t kRregFr = 0x00;

@@ -41,8 +41,7 @@ void Record::record(const ErrorEvent& event) {
 
   // Count burst classes
   if (is_port && event.burst_class > 0) {
-    static const int lsb_of_class[kNumClasses] = {-1, 0, 8, 16, 24, 32};
-    int lsb = lsb_of_class[event.burst_class];
+    int lsb = class_counter_lsb(event.burst_class);
     uint64_t count = bits(misc1, lsb + 7, lsb);
     if (count < 255) count++;
     misc1 = (misc1 & ~(0xFFull << lsb)) | (count << lsb);
@@ -118,7 +117,7 @@ void RecordSet::write_misc(int record, int which, uint64_t value) {
   if (which == 0)
     records[record].misc0 = value & ((0xFFull << 32) | (1ull << 47));
   else
-    records[record].misc1 = value & (records[record].is_port ? 0xFFFFFFFFFFull : 0x1FFFFull);
+    records[record].misc1 = value & (records[record].is_port ? 0xFFFFFFFFFFFFull : 0x1FFFFull);
 }
 
 void RecordSet::write_addr(int record, uint64_t value) {
@@ -181,7 +180,7 @@ std::string compare_record(const Record& expected, const RecordReadback& seen) {
         << hex64(expected.status & flag_mask) << "; ";
   if (bits(seen.misc0, 47, 32) != bits(expected.misc0, 47, 32))
     out << "MISC0 " << hex64(seen.misc0) << " expected " << hex64(expected.misc0) << "; ";
-  if (expected.is_port && bits(seen.misc1, 39, 0) != bits(expected.misc1, 39, 0))
+  if (expected.is_port && bits(seen.misc1, 47, 0) != bits(expected.misc1, 47, 0))
     out << "MISC1 " << hex64(seen.misc1) << " expected " << hex64(expected.misc1) << "; ";
   if (!expected.is_port && seen.misc1 != expected.misc1)
     out << "MISC1 " << hex64(seen.misc1) << " expected " << hex64(expected.misc1) << " (stored error target); ";

@@ -23,6 +23,17 @@ const PhySample& sample_at(const std::vector<PhySample>& samples, int position) 
   return samples[position];
 }
 
+// Line words of a window response: 25G packs two data words to one
+int response_line_words(int kind, bool rate) {
+  const int words = kind == kWinDiscovery ? kDiscoveryDataWords : kRangingDataWords;
+  return rate ? (words + 1) / 2 : words;
+}
+
+// Byte j of a line word, bits [8j+7:8j]
+uint8_t word_byte(const PhySample& s, int j) {
+  return static_cast<uint8_t>(j < 4 ? s.data >> (8 * j) : s.data_high >> (8 * (j - 4)));
+}
+
 }  // namespace
 
 // Sample at a window position, which runs from the own frame into the next
@@ -66,11 +77,11 @@ void Model::ranging_outcome(int p, OpenWindow& window, int code, int xr, int64_t
 
 // One response whose delimiter lies at window position xr
 void Model::take_response(int p, OpenWindow& window, int xr, const std::vector<PhySample>* next) {
-  const int words = window.kind == kWinDiscovery ? kDiscoveryDataWords : kRangingDataWords;
-  uint32_t data[kDiscoveryDataWords] = {0, 0, 0};
+  const int line_words = response_line_words(window.kind, window.rate);
+  uint32_t data[kDiscoveryDataWords + 1] = {0, 0, 0, 0};
   bool complete = true;
   int received = 0;
-  for (int k = 0; k < words; ++k) {
+  for (int k = 0; k < line_words; ++k) {
     int position = xr + 1 + k;
     const PhySample& s = window_sample(window, next, position);
     bool checked = position < window.len && (next || position < kFrameWords);
@@ -78,13 +89,21 @@ void Model::take_response(int p, OpenWindow& window, int xr, const std::vector<P
       complete = false;
       break;
     }
-    data[k] = s.data;
+    if (window.rate) {
+      data[2 * k] = static_cast<uint32_t>(s.data_high);
+      data[2 * k + 1] = s.data;
+    } else {
+      data[k] = s.data;
+    }
     received++;
   }
   int64_t time = window.boundary + xr + received;
 
+  // Take a response at the other rate than the window's as one with a bad CRC
+  const bool rate_good = window_sample(window, next, xr).rate == window.rate;
+
   if (window.kind == kWinDiscovery) {
-    if (!complete) return;
+    if (!complete || !rate_good) return;
     uint64_t serial = (static_cast<uint64_t>(data[0]) << 32) | data[1];
     if (discovery_crc(serial, data[2] >> 16) != (data[2] & 0xFFFF)) return;
     if (static_cast<int>(discovery.size()) >= kDiscoveryDepth) {
@@ -103,7 +122,7 @@ void Model::take_response(int p, OpenWindow& window, int xr, const std::vector<P
 
   // Ranging: the first response decides the outcome
   if (window.decided) return;
-  bool crc_good = complete && ranging_crc(data[0], data[1] >> 16) == (data[1] & 0xFFFF);
+  bool crc_good = complete && rate_good && ranging_crc(data[0], data[1] >> 16) == (data[1] & 0xFFFF);
   if (!crc_good)
     ranging_outcome(p, window, kCodeRngCrc, xr, time);
   else if (static_cast<int>(bits(data[0], 7, 0)) % params.onus != window.onu)
@@ -139,8 +158,11 @@ void Model::close_window(int p, OpenWindow& window, const std::vector<PhySample>
 // words of one allocation with at least one of its words before them, and no delimiter or
 // codeword mark.
 bool Model::lost_words_cut_packet(int p, uint32_t frame, const MapFrame& line, size_t b, int offset, bool found_delim,
-                                  const std::vector<PhySample>& samples, int cut, CutPacket& packet) const {
+                                  bool received_rate, const std::vector<PhySample>& samples, int cut,
+                                  CutPacket& packet) const {
   const MapBurst& burst = line.bursts[b];
+  const int k = report_words(burst.rate);
+  const int k_received = report_words(received_rate);
   const int lost_from = cut - kLineResetLostWords;
   const int x = burst.delimiter_pos();
   const int end = line.burst_end(b);
@@ -151,10 +173,10 @@ bool Model::lost_words_cut_packet(int p, uint32_t frame, const MapFrame& line, s
   }
   for (int i = 0; i < burst.num_allocs; ++i) {
     const MapAlloc& alloc = line.allocs[burst.first_alloc + i];
-    const int from = alloc.start + 2 + offset;
-    const int to = from + alloc.len;
+    const int from = alloc.start + k_received + offset;
+    const int to = alloc.start + k + alloc.len + offset;
     if (alloc.start + offset >= cut || to <= lost_from) continue;
-    if (alloc.start + 1 + offset >= lost_from || from >= lost_from || to <= cut) return false;
+    if (alloc.start + k_received - 1 + offset >= lost_from || from >= lost_from || to <= cut) return false;
     packet.port = p;
     packet.frame = frame;
     packet.tid = p * kAllocStride + alloc.alloc;
@@ -220,11 +242,12 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& recei
     window.kind = line.window_kind;
     window.onu = line.window_onu % params.onus;
     window.len = line.window_len;
+    window.rate = line.window_rate;
     window.frame = frame;
     window.boundary = boundary_time;
     window.samples = samples;
     window.samples.resize(kFrameWords);
-    int words = window.kind == kWinDiscovery ? kDiscoveryDataWords : kRangingDataWords;
+    int words = response_line_words(window.kind, window.rate);
     if (window.len <= kFrameWords) {
       close_window(p, window, nullptr, boundary_time + window.len);
     } else {
@@ -289,11 +312,18 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& recei
         break;
       }
 
+    // Received rate at the delimiter, which sets the report words of every allocation's air time
+    const bool received_rate = found_delim ? sample_at(samples, x + offset).rate : burst.rate;
+    const int k = report_words(burst.rate);
+    const int k_received = report_words(received_rate);
+    const int bytes_per_word = word_bytes(received_rate);
+
     // Discard a burst whose search had not ended when the line went down
     const int span_to = found_delim ? end - 1 + offset + release : x + margin;
     if (in_lost_words(x - margin, span_to)) {
       CutPacket packet;
-      if (settle_cut_packets && lost_words_cut_packet(p, frame, line, b, offset, found_delim, samples, cut, packet))
+      if (settle_cut_packets &&
+          lost_words_cut_packet(p, frame, line, b, offset, found_delim, received_rate, samples, cut, packet))
         cut_packets.push_back(packet);
       else
         lost_words_undecided("the burst with its delimiter at position " + std::to_string(x));
@@ -367,10 +397,17 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& recei
       poison[position - x] = codeword_bad;
     }
 
-    int cls = overlap ? kOverlap
-                      : truncated ? kTruncated
-                                  : offset < -tolerance ? kEarly
-                                                        : offset > tolerance ? kLate : kOnTime;
+    int cls = kOnTime;
+    if (overlap)
+      cls = kOverlap;
+    else if (received_rate != burst.rate)
+      cls = kRateMismatch;
+    else if (truncated)
+      cls = kTruncated;
+    else if (offset < -tolerance)
+      cls = kEarly;
+    else if (offset > tolerance)
+      cls = kLate;
     outcome.cls = cls;
     outcomes.push_back(outcome);
 
@@ -388,14 +425,21 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& recei
       report_event.addr = global_alloc;
       report_event.unit = kUnitIngest;
       report_event.order = burst.first_alloc + i;
-      report_event.time = boundary_time + std::min(a_start + 1, parse_end) + offset;
+      const int report_last = a_start + k_received - 1;
+      report_event.time = boundary_time + std::min(report_last, parse_end) + offset;
 
-      uint32_t word0 = sample_at(samples, a_start + offset).data;
-      uint32_t word1 = sample_at(samples, a_start + 1 + offset).data;
+      // Take a 25G report word as the two 10G words in its bits 63:32 and 31:0
+      const PhySample& report_first = sample_at(samples, a_start + offset);
+      uint32_t word0 = received_rate ? static_cast<uint32_t>(report_first.data_high) : report_first.data;
+      uint32_t word1 = received_rate ? report_first.data : sample_at(samples, a_start + 1 + offset).data;
       int code = 0;
-      if (a_start + 1 >= parse_end)
+      bool report_poisoned = false;
+      if (report_last < parse_end)
+        for (int position = a_start; position <= report_last; ++position)
+          report_poisoned = report_poisoned || poison[position - x];
+      if (report_last >= parse_end)
         code = kCodeRptTrunc;
-      else if (poison[a_start - x] || poison[a_start + 1 - x])
+      else if (report_poisoned)
         code = kCodeRptFec;
       else if (report_crc(word0, word1 >> 16) != (word1 & 0xFFFF))
         code = kCodeRptCrc;
@@ -409,8 +453,9 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& recei
         r.reports_discarded++;
       } else {
         uint32_t occupancy = (bits(word0, 15, 0) << 8) | bits(word1, 31, 24);
-        if (occupancy > r.occ_max) {
-          occupancy = r.occ_max;
+        const uint32_t limit = r.occ_limit(received_rate);
+        if (occupancy > limit) {
+          occupancy = limit;
           report_event.code = kCodeRptClamp;
           record_error(report_event);
         }
@@ -423,46 +468,64 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& recei
         r.reports_written++;
       }
 
-      // Payload words received in order, eight to a beat
-      const int first = a_start + 2;
+      // Payload words from the received report words to the end of the air time
+      const int first = a_start + k_received;
+      const int expected_words = static_cast<int>(sat0(static_cast<int64_t>(alloc.len) + k - k_received));
       int received = 0;
-      while (received < alloc.len && first + received < parse_end) received++;
+      while (received < expected_words && first + received < parse_end) received++;
       if (received == 0) continue;
-      bool complete = received == alloc.len;
+      bool complete = received == expected_words;
+
+      // Pack the words' bytes into beats in arrival order
       std::vector<PacketBeat> packet;
       PacketBeat item;
-      int lane = 0;
-      for (int k = 0; k < received; ++k) {
-        int position = first + k;
+      int filled = 0;
+      for (int w = 0; w < received; ++w) {
+        int position = first + w;
         int64_t time = boundary_time + position + offset;
-        if (lane == 0) item.first_time = time;
-        item.last_time = time;
-        item.beat.data[lane] = sample_at(samples, position + offset).data;
-        if (poison[position - x]) {
-          item.beat.user |= 1 << lane;
-          item.poisoned = true;
+        const PhySample& s = sample_at(samples, position + offset);
+        const bool poisoned = poison[position - x];
+        const bool closes = complete && w == received - 1;
+        bool completed_one = false;
+        for (int j = 0; j < bytes_per_word; ++j) {
+          if (filled == 0) item.first_time = time;
+          item.beat.data[filled / 4] |= static_cast<uint32_t>(word_byte(s, j)) << (8 * (filled % 4));
+          if (poisoned) {
+            item.beat.user |= 1 << (filled / 4);
+            item.poisoned = true;
+          }
+          filled++;
+          if (filled == kBeatBytes) {
+            item.last_time = time;
+            item.beat.keep = 0xFFFFFFFFu;
+            item.beat.last = closes && j == bytes_per_word - 1;
+            item.second_of_word = completed_one;
+            packet.push_back(item);
+            item = PacketBeat();
+            filled = 0;
+            completed_one = true;
+          }
         }
-        lane++;
-        bool closes = complete && k == received - 1;
-        if (lane == 8 || closes) {
-          item.beat.keep = lane == 8 ? 0xFFFFFFFFu : ((1u << (4 * lane)) - 1);
-          item.beat.last = closes;
+        if (closes && filled > 0) {
+          item.last_time = time;
+          item.beat.keep = (1u << filled) - 1;
+          item.beat.last = true;
+          item.second_of_word = completed_one;
           packet.push_back(item);
           item = PacketBeat();
-          lane = 0;
+          filled = 0;
         }
       }
 
-      // An early end closes the packet with the words since the last beat, or one zero word
+      // An early end closes the packet with the bytes since the last beat, or four zero bytes
       if (!complete) {
         int64_t end_time = boundary_time + first + received + offset;
-        if (lane == 0) {
+        if (filled == 0) {
           item.first_time = end_time;
-          item.beat.data[0] = 0;
-          lane = 1;
+          filled = 4;
         }
         item.last_time = end_time;
-        item.beat.keep = (1u << (4 * lane)) - 1;
+        item.beat.keep = (1u << filled) - 1;
         item.beat.user = 0xFF;
         item.beat.last = true;
         packet.push_back(item);
@@ -474,7 +537,7 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& recei
 
       // The packer records POISONED ahead of the buffer, so a closed or dropped allocation records it too
       bool any_poison = false;
-      for (int k = 0; k < received; ++k) any_poison = any_poison || poison[first + k - x];
+      for (int w = 0; w < received; ++w) any_poison = any_poison || poison[first + w - x];
       bool poison_sent = false;
       int outcome = buffer_packet(p, packet, poison_sent);
       if (complete && outcome == kBufferComplete)
@@ -505,7 +568,7 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& recei
     } else {
       r.burst_count++;
     }
-    if (cls == kOnTime || cls == kEarly || cls == kLate) {
+    if (cls == kOnTime || cls == kEarly || cls == kLate || cls == kRateMismatch) {
       int64_t value = sat0(static_cast<int64_t>(burst.eqd) - offset);
       if (value > kEqdMax) value = kEqdMax;
       apply_drift(p, burst.onu, frame, static_cast<uint32_t>(value), boundary_time + end - 1 + offset);

@@ -900,10 +900,14 @@ static void test_lost_events_register() {
   ReadResult r = m.read(lost0, 0);
   EXPECT_EQ(r.resp, kRespOkay, "LOST_EVENTS decodes");
   EXPECT_EQ(r.exact && r.data == 0, true, "LOST_EVENTS exactly 0 at reset");
-  EXPECT_EQ(m.read(kPortBase + 0x78, 0).resp, kRespDecerr, "port offset 0x78 unmapped");
+  r = m.read(kPortBase + kPregOccMax25, 0);
+  EXPECT_EQ(r.resp, kRespOkay, "OCC_MAX25 decodes at port offset 0x78");
+  EXPECT_EQ(r.data, 0x3FFFFF, "OCC_MAX25 reset value");
   EXPECT_EQ(m.read(kPortBase + 2 * kPortStride + kPregLostEvents, 0).resp, kRespDecerr, "port 2 absent");
   EXPECT_EQ(m.write(lost0, ~0ull, 0xFF, 0), kRespOkay, "LOST_EVENTS write answers OKAY");
-  EXPECT_EQ(m.write(kPortBase + 0x78, 0, 0xFF, 0), kRespDecerr, "write to port offset 0x78");
+  EXPECT_EQ(m.write(kPortBase + kPregOccMax25, ~0ull, 0xFF, 0), kRespOkay, "write to OCC_MAX25");
+  EXPECT_EQ(m.read(kPortBase + kPregOccMax25, 0).data, 0x3FFFFF, "OCC_MAX25 holds bits 21:0");
+  EXPECT_EQ(m.read(kPortBase + 0x80 * 2 + kPregOccMax25, 0).resp, kRespDecerr, "OCC_MAX25 of port 2 absent");
   EXPECT_EQ(m.read(lost0, 0).data, 0, "LOST_EVENTS write ignored");
   EXPECT_EQ(m.check_readback(lost0, 1ull << 32).empty(), false, "LOST_EVENTS bits 63:32 set");
 
@@ -1010,6 +1014,598 @@ static void test_stored_errors() {
   EXPECT_EQ(m.stored_error(0, 0, 3), kStoredClean, "a whole rewrite clears the entry");
 }
 
+static void write_onu_rate(Model& m, int p, int o, int pre, int delim, uint32_t eqd, bool rate) {
+  OnuEntry e;
+  e.pre = pre;
+  e.delim = delim;
+  e.eqd = eqd;
+  e.active = true;
+  e.rate = rate;
+  m.write(kTblOnu + 8 * (256 * p + o), e.pack(), 0xFF, 0);
+}
+
+// The DBA case above with ONU 0 at 25G: one report word per allocation, burst rate bit set
+static void test_dba_25g() {
+  std::printf("dba: 25G report cost, layout and descriptors\n");
+  BuildParams params{1, 32, 64};
+  Model m(params);
+  m.set_init_done(true);
+  write_onu_rate(m, 0, 0, 8, 1, 100, true);
+  write_onu(m, 0, 1, 4, 0, 200);
+  EXPECT_EQ(m.read(kTblOnu, 0).data, (1u << 27) | (1u << 26) | (1u << 24) | (8u << 18) | 100,
+            "ONU entry holds the rate in bit 27");
+  SlaEntry a0;
+  a0.fixed = 100;
+  a0.onu = 0;
+  a0.enable = true;
+  SlaEntry a1;
+  a1.assured = 200;
+  a1.onu = 0;
+  a1.enable = true;
+  SlaEntry a2;
+  a2.nonassured = 500;
+  a2.weight = 1;
+  a2.onu = 1;
+  a2.enable = true;
+  write_sla(m, 0, 0, a0);
+  write_sla(m, 0, 1, a1);
+  write_sla(m, 0, 2, a2);
+  m.write(kPortBase + kPregCapacity, 1000, 0xFF, 0);
+  m.write(kPortBase + kPregCtrl, 1, 0xFF, 0);
+  m.write(kRegCommit, 1, 0xFF, 0);
+  m.write(kRegCtrl, 1, 0xFF, 0);
+
+  // Frame 1: guard 16, preamble 8 and delimiter 2 before 26, then 1 + 100 words
+  m.frame_start(0, 0);
+  m.run_passes(0);
+  const MapFrame& map1 = m.timeline[0][1];
+  EXPECT_EQ(map1.bursts.size(), 1, "25G frame 1 bursts");
+  EXPECT_EQ(map1.bursts[0].rate, 1, "25G burst rate");
+  EXPECT_EQ(map1.allocs[0].start, 26, "25G frame 1 allocation start");
+  EXPECT_EQ(map1.end, 127, "25G frame 1 end cursor");
+  EXPECT_EQ(map1.burst_end(0), 127, "25G burst end after one report word");
+
+  // Frame 2: 100 + 300 in the 25G burst (27 + 1 words of overhead), 500 in the 10G burst (23)
+  m.slots[0][1][0] = ReportSlot{300, 0, true};
+  m.slots[0][2][0] = ReportSlot{1000, 0, true};
+  m.frame_start(1, 1);
+  m.run_passes(1);
+  const MapFrame& map2 = m.timeline[0][2];
+  EXPECT_EQ(map2.allocs.size(), 3, "25G frame 2 allocations");
+  EXPECT_EQ(map2.allocs[1].start, 127, "25G frame 2 allocation 1 start");
+  EXPECT_EQ(map2.allocs[1].len, 300, "25G frame 2 allocation 1");
+  EXPECT_EQ(map2.bursts.size(), 2, "25G frame 2 bursts");
+  EXPECT_EQ(map2.bursts[1].start, 444, "10G burst after the 25G burst");
+  EXPECT_EQ(map2.bursts[1].rate, 0, "10G burst rate");
+  EXPECT_EQ(map2.allocs[2].start, 449, "10G allocation start");
+  EXPECT_EQ(map2.allocs[2].len, 500, "10G excess grant in full");
+  EXPECT_EQ(map2.end, 951, "25G frame 2 end cursor");
+
+  std::vector<uint64_t> d = map2.descriptors();
+  EXPECT_EQ(d[1], (3ull << 60) | (16ull << 36) | (8ull << 30) | (1ull << 28) | (1ull << 27) | 100,
+            "25G burst descriptor");
+  EXPECT_EQ(d[4], (3ull << 60) | (1ull << 52) | (444ull << 36) | (4ull << 30) | 200, "10G burst descriptor");
+  MapFrame parsed;
+  std::string error;
+  EXPECT_EQ(parse_map(d, parsed, error), true, "25G map parses");
+  EXPECT_EQ(parsed.bursts[0].rate, 1, "parsed 25G burst rate");
+  EXPECT_EQ(parsed.bursts[1].rate, 0, "parsed 10G burst rate");
+  EXPECT_EQ(parsed.burst_end(0), 428, "parsed 25G burst end");
+
+  // Capacity 951 leaves 48 for the excess grant: 523 words asked, 48 - 23 = 25 granted
+  Model tight(params);
+  tight.set_init_done(true);
+  write_onu_rate(tight, 0, 0, 8, 1, 100, true);
+  write_onu(tight, 0, 1, 4, 0, 200);
+  write_sla(tight, 0, 0, a0);
+  write_sla(tight, 0, 1, a1);
+  write_sla(tight, 0, 2, a2);
+  tight.write(kPortBase + kPregCapacity, 474, 0xFF, 0);
+  tight.write(kPortBase + kPregCtrl, 1, 0xFF, 0);
+  tight.write(kRegCommit, 1, 0xFF, 0);
+  tight.write(kRegCtrl, 1, 0xFF, 0);
+  tight.frame_start(0, 0);
+  tight.run_passes(0);
+  tight.slots[0][1][0] = ReportSlot{300, 0, true};
+  tight.slots[0][2][0] = ReportSlot{1000, 0, true};
+  tight.frame_start(1, 1);
+  tight.run_passes(1);
+  const MapFrame& cut = tight.timeline[0][2];
+  EXPECT_EQ(cut.allocs.size(), 3, "partial excess placed");
+  EXPECT_EQ(cut.allocs[2].len, 474 - 428 - 23, "excess cut to the budget after k = 2 and the overhead");
+  EXPECT_EQ(cut.end, 474, "partial excess fills capacity");
+}
+
+// Two runs of one ONU that read different rates open a burst each
+static void test_dba_split_runs() {
+  std::printf("dba: adjacent runs of one ONU merge only at equal rate\n");
+  BuildParams params{1, 32, 64};
+  for (int split = 0; split < 2; ++split) {
+    Model m(params);
+    m.set_init_done(true);
+    write_onu(m, 0, 5, 8, 1, 300);
+    write_onu(m, 0, 9, 4, 0, 0);
+    SlaEntry first;
+    first.fixed = 100;
+    first.onu = 5;
+    first.enable = true;
+    SlaEntry idle;
+    idle.onu = 9;
+    idle.enable = true;
+    SlaEntry second;
+    second.fixed = 50;
+    second.onu = 5;
+    second.enable = true;
+    write_sla(m, 0, 0, first);
+    write_sla(m, 0, 1, idle);
+    write_sla(m, 0, 2, second);
+    m.write(kPortBase + kPregCapacity, 1000, 0xFF, 0);
+    m.write(kPortBase + kPregCtrl, 1, 0xFF, 0);
+    m.write(kRegCommit, 1, 0xFF, 0);
+    m.write(kRegCtrl, 1, 0xFF, 0);
+    OnuEntry moved = m.onu[0][5];
+    moved.rate = split == 1;
+    m.run_entry_read[0][2] = moved;
+    m.frame_start(0, 0);
+    m.run_passes(0);
+    const MapFrame& map = m.timeline[0][1];
+    if (split == 0) {
+      EXPECT_EQ(map.bursts.size(), 1, "equal rates: one burst");
+      EXPECT_EQ(map.allocs[1].start, 128, "equal rates: second run right after the first");
+      EXPECT_EQ(map.end, 180, "equal rates: end cursor");
+    } else {
+      EXPECT_EQ(map.bursts.size(), 2, "other rate: a burst of its own");
+      EXPECT_EQ(map.bursts[1].start, 144, "other rate: guard before the second burst");
+      EXPECT_EQ(map.bursts[1].rate, 1, "other rate: second burst at 25G");
+      EXPECT_EQ(map.bursts[1].eqd, 300, "other rate: delay of the entry");
+      EXPECT_EQ(map.allocs[1].start, 154, "other rate: allocation after preamble and delimiter");
+      EXPECT_EQ(map.end, 205, "other rate: one report word");
+      EXPECT_EQ(m.map_trimmed, 0, "other rate: the accounting paid for both bursts");
+    }
+    EXPECT_EQ(m.run_entry_read[0].size(), 0, "run reads taken by the pass");
+  }
+}
+
+// A 25G line word: bytes from byte_base upward, byte j in bits [8j+7:8j]
+static void put_25g_bytes(PhySample& s, int byte_base) {
+  s.data = 0;
+  s.data_high = 0;
+  for (int j = 0; j < 10; ++j) {
+    uint64_t byte = static_cast<uint8_t>(byte_base + j);
+    if (j < 4)
+      s.data |= static_cast<uint32_t>(byte << (8 * j));
+    else
+      s.data_high |= byte << (8 * (j - 4));
+  }
+}
+
+// Lane of a beat that holds packet bytes from n upward, zero past the packet's end
+static uint32_t lane_bytes(int n, int packet_bytes) {
+  uint32_t value = 0;
+  for (int j = 0; j < 4; ++j)
+    if (n + j < packet_bytes) value |= static_cast<uint32_t>(static_cast<uint8_t>(n + j)) << (8 * j);
+  return value;
+}
+
+static void put_25g_report(PhySample& s, uint32_t global_alloc, uint32_t occupancy) {
+  uint32_t w0, w1;
+  make_report(global_alloc, occupancy, w0, w1);
+  s.data_high = w0;
+  s.data = w1;
+}
+
+// Byte packing of 25G words into beats: a word straddling two beats, a last word that completes
+// two beats, poison per 32-bit lane and a closing beat after an early end
+static void test_payload_25g() {
+  std::printf("payload: 25G byte packing, straddling words, closing beat\n");
+  BuildParams params{1, 32, 64};
+  Model m(params);
+  MapFrame map;
+  map.port = 0;
+  map.frame = 9;
+  map.quiet_start = 38784;
+  map.quiet_len = 96;
+  const int lens[2] = {7, 10};
+  for (int b = 0; b < 2; ++b) {
+    MapBurst burst;
+    burst.onu = b;
+    burst.start = 16 + 100 * b;
+    burst.pre = 4;
+    burst.delim = 1;
+    burst.rate = true;
+    burst.first_alloc = b;
+    burst.num_allocs = 1;
+    map.bursts.push_back(burst);
+    MapAlloc alloc;
+    alloc.alloc = b;
+    alloc.onu = b;
+    alloc.start = burst.start + 6;
+    alloc.len = lens[b];
+    map.allocs.push_back(alloc);
+  }
+  m.timeline[0][9] = map;
+
+  std::vector<PhySample> s(kFrameWords);
+  for (int b = 0; b < 2; ++b) {
+    const MapBurst& burst = map.bursts[b];
+    const int x = burst.delimiter_pos();
+    const int a = map.allocs[b].start;
+    const int end = map.burst_end(b);
+    EXPECT_EQ(end, a + 1 + lens[b], "25G burst end");
+    const int last_valid = b == 0 ? end - 1 : a + 5;
+    for (int q = burst.start; q <= last_valid + 2; ++q) s[q].signal = true;
+    s[x].delim = true;
+    s[x].rate = true;
+    for (int q = x + 1; q <= last_valid; ++q) {
+      s[q].valid = true;
+      s[q].rate = true;
+      put_25g_bytes(s[q], 10 * (q - a - 1));
+    }
+    put_25g_report(s[a], b, 40 + b);
+    s[a].fec_valid = true;
+  }
+
+  // Word 3 of the first packet, bytes 30 to 39, lies in an uncorrectable codeword of its own
+  const int a0 = map.allocs[0].start;
+  s[a0 + 4].fec_valid = true;
+  s[a0 + 4].fec_uncorrectable = true;
+  s[a0 + 5].fec_valid = true;
+
+  m.supervise(0, 9, s, 0);
+  EXPECT_EQ(m.outcomes.size(), 2, "two 25G outcomes");
+  EXPECT_EQ(m.outcomes[0].cls, kOnTime, "complete 25G burst on time");
+  EXPECT_EQ(m.outcomes[1].cls, kTruncated, "cut 25G burst truncated");
+  EXPECT_EQ(m.slots[0][0][1].valid, 1, "25G report taken from one word");
+  EXPECT_EQ(m.slots[0][0][1].occupancy, 40, "25G report occupancy");
+  EXPECT_EQ(m.slots[0][1][1].occupancy, 41, "report of the cut burst");
+
+  // 70 bytes in three beats, then 50 of 100 bytes in a full beat and a closing beat
+  const std::deque<Beat>& beats = m.expected_beats[0];
+  EXPECT_EQ(beats.size(), 5, "three beats and two beats");
+  if (beats.size() == 5) {
+    const int first_bytes = 70;
+    for (int beat = 0; beat < 3; ++beat)
+      for (int lane = 0; lane < 8; ++lane)
+        EXPECT_EQ(beats[beat].data[lane], lane_bytes(32 * beat + 4 * lane, first_bytes), "packed byte lane");
+    EXPECT_EQ(beats[0].keep, 0xFFFFFFFFu, "beat 0 keep");
+    EXPECT_EQ(beats[1].keep, 0xFFFFFFFFu, "beat 1 keep");
+    EXPECT_EQ(beats[2].keep, 0x3Fu, "last beat keeps bytes 64 to 69");
+    EXPECT_EQ(beats[0].last + beats[1].last, 0, "tlast only on the last beat");
+    EXPECT_EQ(beats[2].last, 1, "tlast on beat 2");
+    EXPECT_EQ(beats[0].user, 0x80, "bytes 30 and 31 poison lane 7 of beat 0");
+    EXPECT_EQ(beats[1].user, 0x03, "bytes 32 to 39 poison lanes 0 and 1 of beat 1");
+    EXPECT_EQ(beats[2].user, 0, "last beat clean");
+    EXPECT_EQ(beats[0].tid, 0, "first packet tid");
+
+    for (int lane = 0; lane < 8; ++lane)
+      EXPECT_EQ(beats[3].data[lane], lane_bytes(4 * lane, 50), "cut packet full beat");
+    EXPECT_EQ(beats[3].keep, 0xFFFFFFFFu, "cut packet full beat keep");
+    EXPECT_EQ(beats[4].keep, 0x3FFFFu, "closing beat holds bytes 32 to 49");
+    for (int lane = 0; lane < 5; ++lane)
+      EXPECT_EQ(beats[4].data[lane], lane_bytes(32 + 4 * lane, 50), "closing beat bytes");
+    EXPECT_EQ(beats[4].user, 0xFF, "closing beat tuser all set");
+    EXPECT_EQ(beats[4].last, 1, "closing beat tlast");
+    EXPECT_EQ(beats[4].tid, 1, "cut packet tid");
+  }
+  EXPECT_EQ(count_code(m, kCodePoisoned), 1, "one POISONED for the first packet");
+  EXPECT_EQ(m.port[0].packets_sent, 1, "one packet complete");
+  EXPECT_EQ(m.port[0].packets_closed, 1, "one packet closed");
+  EXPECT_EQ(beat_cost(true, 7), 3, "beat cost of seven 25G words");
+  EXPECT_EQ(beat_cost(true, 16), 5, "beat cost of sixteen 25G words");
+  EXPECT_EQ(beat_cost(false, 17), 3, "beat cost of seventeen 10G words");
+
+  // A 10G packet cut right after a full beat closes with four zero bytes
+  Model z(params);
+  MapFrame map10 = report_frame(4, {0}, 16);
+  map10.allocs[0].len = 20;
+  z.timeline[0][4] = map10;
+  std::vector<PhySample> t = burst_samples(map10, 0, 10);
+  const int cut_at = map10.allocs[0].start + 2 + 8;
+  for (int q = cut_at; q < kFrameWords; ++q) t[q].valid = false;
+  z.supervise(0, 4, t, 0);
+  EXPECT_EQ(z.expected_beats[0].size(), 2, "full beat and a zero closing beat");
+  if (z.expected_beats[0].size() == 2) {
+    EXPECT_EQ(z.expected_beats[0][1].keep, 0xF, "zero closing beat keep");
+    EXPECT_EQ(z.expected_beats[0][1].data[0], 0, "zero closing beat data");
+    EXPECT_EQ(z.expected_beats[0][1].user, 0xFF, "zero closing beat tuser");
+  }
+}
+
+// Class order with rate mismatch, parsing at the received rate and the drift samples
+static void test_rate_mismatch() {
+  std::printf("supervisor: rate mismatch against other classes, parsing at the received rate\n");
+  BuildParams params{1, 32, 64};
+  Model m(params);
+  MapFrame map;
+  map.port = 0;
+  map.frame = 11;
+  map.quiet_start = 38784;
+  map.quiet_len = 96;
+  const bool profile[4] = {false, true, true, true};
+  for (int b = 0; b < 4; ++b) {
+    MapBurst burst;
+    burst.onu = b;
+    burst.start = 16 + 200 * b;
+    burst.pre = 4;
+    burst.delim = 1;
+    burst.rate = profile[b];
+    burst.eqd = 1000;
+    burst.first_alloc = b;
+    burst.num_allocs = 1;
+    map.bursts.push_back(burst);
+    MapAlloc alloc;
+    alloc.alloc = b;
+    alloc.onu = b;
+    alloc.start = burst.start + 6;
+    alloc.len = 20;
+    map.allocs.push_back(alloc);
+  }
+  m.timeline[0][11] = map;
+  for (int o = 0; o < 4; ++o) m.eqd_history[0][o].base = 1000;
+
+  // Burst 0: 10G profile, sent at 25G 5 words late. Burst 1: 25G profile, sent at 10G and cut
+  // after 5 payload words. Burst 2: 25G profile, sent at 10G with the signal on since the window
+  // start. Burst 3: 25G on time.
+  const bool sent[4] = {true, false, false, true};
+  const int shift[4] = {5, 0, 0, 0};
+  std::vector<PhySample> s(kFrameWords);
+  for (int q = map.bursts[1].start + 30; q < map.bursts[2].start; ++q) s[q].signal = true;
+  for (int b = 0; b < 4; ++b) {
+    const MapBurst& burst = map.bursts[b];
+    const int d = shift[b];
+    const int x = burst.delimiter_pos();
+    const int a = map.allocs[b].start;
+    const int end = map.burst_end(b);
+    const int k_sent = sent[b] ? 1 : 2;
+    const int last_valid = b == 1 ? a + k_sent + 4 : end - 1;
+    for (int q = burst.start; q <= last_valid + 2; ++q) s[q + d].signal = true;
+    for (int q = x; q <= last_valid; ++q) s[q + d].rate = sent[b];
+    s[x + d].delim = true;
+    for (int q = x + 1; q <= last_valid; ++q) {
+      s[q + d].valid = true;
+      if (sent[b])
+        put_25g_bytes(s[q + d], 10 * (q - a - 1));
+      else
+        s[q + d].data = q;
+    }
+    if (sent[b]) {
+      put_25g_report(s[a + d], b, 500 + b);
+    } else {
+      uint32_t w0, w1;
+      make_report(b, 500 + b, w0, w1);
+      s[a + d].data = w0;
+      s[a + 1 + d].data = w1;
+    }
+  }
+
+  m.supervise(0, 11, s, 0);
+  EXPECT_EQ(m.outcomes.size(), 4, "four outcomes");
+  if (m.outcomes.size() == 4) {
+    EXPECT_EQ(m.outcomes[0].cls, kRateMismatch, "late at the other rate: rate mismatch");
+    EXPECT_EQ(m.outcomes[0].offset, 5, "late burst offset");
+    EXPECT_EQ(m.outcomes[1].cls, kRateMismatch, "cut at the other rate: rate mismatch");
+    EXPECT_EQ(m.outcomes[2].cls, kOverlap, "overlapping at the other rate: overlapping");
+    EXPECT_EQ(m.outcomes[3].cls, kOnTime, "25G on time");
+  }
+  const uint64_t misc1 = m.records.view(0).misc1;
+  EXPECT_EQ(bits(misc1, 47, 40), 2, "rate mismatch counter");
+  EXPECT_EQ(bits(misc1, 15, 8), 1, "overlapping counter");
+  EXPECT_EQ(bits(misc1, 39, 16), 0, "no truncated, early or late");
+  EXPECT_EQ(m.port[0].burst_count, 1, "one burst on time");
+  EXPECT_EQ(count_code(m, kCodeRateMismatch), 2, "two RATE_MISMATCH records");
+  for (const ErrorEvent& event : m.event_log)
+    if (event.code == kCodeRateMismatch && event.addr == ((11ull << 48) | (static_cast<uint64_t>(map.bursts[0].delimiter_pos()) << 32)))
+      EXPECT_EQ(event.severity, kSevCe, "RATE_MISMATCH is a CE with the burst class address");
+  EXPECT_EQ(m.records.view(0).status & kStV, kStV, "port record holds an error");
+
+  // Drift: rate-mismatched and on-time bursts send a sample, the overlapping one does not
+  EXPECT_EQ(m.eqd_history[0][0].corrections.size(), 1, "drift sample of the late rate mismatch");
+  if (!m.eqd_history[0][0].corrections.empty())
+    EXPECT_EQ(m.eqd_history[0][0].corrections[0].second, 995, "delay less the offset");
+  EXPECT_EQ(m.eqd_history[0][1].corrections.size(), 1, "drift sample of the cut rate mismatch");
+  EXPECT_EQ(m.eqd_history[0][2].corrections.size(), 0, "no drift sample when overlapping");
+  EXPECT_EQ(m.eqd_history[0][3].corrections.size(), 1, "drift sample on time");
+
+  // Reports at the received rate: one 25G word, two 10G words
+  for (int b = 0; b < 4; ++b) {
+    EXPECT_EQ(m.slots[0][b][1].valid, 1, "report at the received rate taken");
+    EXPECT_EQ(m.slots[0][b][1].occupancy, 500 + b, "report occupancy at the received rate");
+  }
+
+  // Payload at the received rate: 21 25G words, 5 10G words closed early, 19 10G words, 20 25G
+  std::vector<int> per_packet(4, 0);
+  std::vector<uint32_t> last_keep(4, 0);
+  for (const Beat& beat : m.expected_beats[0]) {
+    per_packet[beat.tid]++;
+    if (beat.last) last_keep[beat.tid] = beat.keep;
+  }
+  EXPECT_EQ(per_packet[0], 7, "21 25G words in 7 beats");
+  EXPECT_EQ(last_keep[0], 0x3FFFFu, "210 bytes end with 18");
+  EXPECT_EQ(per_packet[1], 1, "5 10G words closed in one beat");
+  EXPECT_EQ(last_keep[1], 0xFFFFFu, "closing beat of 20 bytes");
+  EXPECT_EQ(per_packet[2], 3, "19 10G words in 3 beats");
+  EXPECT_EQ(last_keep[2], 0xFFFu, "76 bytes end with 12");
+  EXPECT_EQ(per_packet[3], 7, "20 25G words in 7 beats");
+  EXPECT_EQ(last_keep[3], 0xFFu, "200 bytes end with 8");
+  EXPECT_EQ(m.port[0].packets_closed, 1, "the cut packet closed");
+
+  // The counter saturates at 255
+  Record r;
+  r.reset(true);
+  ErrorEvent event;
+  event.code = kCodeRateMismatch;
+  event.burst_class = kRateMismatch;
+  for (int i = 0; i < 300; ++i) r.record(event);
+  EXPECT_EQ(bits(r.misc1, 47, 40), 255, "rate mismatch counter saturates");
+  EXPECT_EQ(bits(r.misc1, 39, 0), 0, "other counters untouched");
+  EXPECT_EQ(std::string(class_name(kRateMismatch)) == "rate mismatch", true, "class name");
+  EXPECT_EQ(class_code(kRateMismatch), 0x15, "class code");
+}
+
+// Each report is clamped by the limit of its received rate
+static void test_rate_clamp() {
+  std::printf("ingest: occupancy limit per received rate\n");
+  BuildParams params{1, 32, 64};
+  Model m(params);
+  m.write(kPortBase + kPregOccMax, 1000, 0xFF, 0);
+  m.write(kPortBase + kPregOccMax25, 400, 0xFF, 0);
+  EXPECT_EQ(m.read(kPortBase + kPregOccMax25, 0).data, 400, "OCC_MAX25 reads back");
+  MapFrame map;
+  map.port = 0;
+  map.frame = 13;
+  map.quiet_start = 38784;
+  map.quiet_len = 96;
+  const bool profile[3] = {false, true, false};
+  const bool sent[3] = {false, true, true};
+  for (int b = 0; b < 3; ++b) {
+    MapBurst burst;
+    burst.onu = b;
+    burst.start = 16 + 100 * b;
+    burst.pre = 4;
+    burst.delim = 1;
+    burst.rate = profile[b];
+    burst.first_alloc = b;
+    burst.num_allocs = 1;
+    map.bursts.push_back(burst);
+    MapAlloc alloc;
+    alloc.alloc = b;
+    alloc.onu = b;
+    alloc.start = burst.start + 6;
+    alloc.len = 20;
+    map.allocs.push_back(alloc);
+  }
+  m.timeline[0][13] = map;
+  std::vector<PhySample> s(kFrameWords);
+  for (int b = 0; b < 3; ++b) {
+    const int x = map.bursts[b].delimiter_pos();
+    const int a = map.allocs[b].start;
+    const int end = map.burst_end(b);
+    for (int q = map.bursts[b].start; q < end + 2; ++q) s[q].signal = true;
+    s[x].delim = true;
+    for (int q = x; q < end; ++q) s[q].rate = sent[b];
+    for (int q = x + 1; q < end; ++q) s[q].valid = true;
+    if (sent[b]) {
+      put_25g_report(s[a], b, 500);
+    } else {
+      uint32_t w0, w1;
+      make_report(b, 500, w0, w1);
+      s[a].data = w0;
+      s[a + 1].data = w1;
+    }
+  }
+  m.supervise(0, 13, s, 0);
+  EXPECT_EQ(m.slots[0][0][1].occupancy, 500, "10G report under OCC_MAX");
+  EXPECT_EQ(m.slots[0][1][1].occupancy, 400, "25G report clamped to OCC_MAX25");
+  EXPECT_EQ(m.slots[0][2][1].occupancy, 400, "25G report in a 10G burst clamped to OCC_MAX25");
+  EXPECT_EQ(count_code(m, kCodeRptClamp), 2, "two RPT_CLAMP records");
+}
+
+// Windows at 25G: the rate latched with the request and kept through a remainder, packed
+// responses, and a response at the other rate taken as a bad CRC
+static void test_windows_25g() {
+  std::printf("windows: 25G rate, packed responses, response at the other rate\n");
+  BuildParams params{1, 32, 64};
+  Model m(params);
+  m.set_init_done(true);
+  write_onu(m, 0, 3, 8, 1, 555);
+  m.write(kPortBase + kPregCtrl, 1, 0xFF, 0);
+  m.write(kRegCtrl, 1, 0xFF, 0);
+  m.write(kRegEqdTarget, 100000, 0xFF, 0);
+
+  // A discovery window at 25G of 50,000 words and its remainder
+  m.write(kPortBase + kPregWindow, 1 | 4 | (50000u << 16), 0xFF, 0);
+  m.frame_start(0, 0);
+  m.write(kPortBase + kPregWindow, 0, 0xFF, 0);
+  m.run_passes(0);
+  MapFrame own = m.expected_maps[0].at(1);
+  EXPECT_EQ(own.window_rate, 1, "window rate latched at the tick");
+  std::vector<uint64_t> d = own.descriptors();
+  EXPECT_EQ(d[1], (2ull << 60) | (1ull << 58) | (1ull << 48) | 50000, "25G window descriptor");
+  EXPECT_EQ(bits(d[d.size() - 2], 48, 48), 0, "quiet window at rate 0");
+  m.frame_start(1, 60000);
+  m.run_passes(1);
+  MapFrame rest = m.expected_maps[0].at(2);
+  d = rest.descriptors();
+  EXPECT_EQ(d[1], (2ull << 60) | (1ull << 58) | (1ull << 49) | (1ull << 48) | (50000 - kFrameWords),
+            "25G remainder descriptor");
+  MapFrame parsed;
+  std::string error;
+  EXPECT_EQ(parse_map(d, parsed, error), true, "remainder map parses");
+  EXPECT_EQ(parsed.window_rate, 1, "parsed window rate");
+
+  // Two 25G responses, one of them across the boundary, and a good 10G response that the
+  // window takes as a bad CRC
+  std::vector<PhySample> f1(kFrameWords), f2(kFrameWords);
+  auto at = [&](int q) -> PhySample& { return q < kFrameWords ? f1[q] : f2[q - kFrameWords]; };
+  auto put_25g = [&](int xr, uint64_t serial) {
+    for (int q = xr - 17; q <= xr + 4; ++q) at(q).signal = true;
+    for (int q = xr - 17; q <= xr + 2; ++q) at(q).rate = true;
+    at(xr).delim = true;
+    at(xr + 1).valid = true;
+    at(xr + 1).data_high = static_cast<uint32_t>(serial >> 32);
+    at(xr + 1).data = static_cast<uint32_t>(serial);
+    at(xr + 2).valid = true;
+    at(xr + 2).data_high = discovery_crc(serial, 0);
+    at(xr + 2).data = 0;
+  };
+  put_25g(100, 0x1122334455667788ull);
+  put_25g(38878, 0xA5A5A5A5DEADBEEFull);
+  put_response(f1, f2, 20000, discovery_words(0x0102030405060708ull));
+  put_25g(25000, 0x0F0E0D0C0B0A0908ull);
+  for (int q = 25000 - 17; q <= 25000 + 2; ++q) f1[q].rate = false;
+  m.supervise(0, 1, f1, 0);
+  m.supervise(0, 2, f2, kFrameWords);
+  EXPECT_EQ(m.discovery.size(), 2, "two 25G responses taken");
+  EXPECT_EQ(m.read(kRegDiscoverySn, 0).data, 0x1122334455667788ull, "first 25G serial number");
+  m.read(kRegDiscoveryInfo, 0);
+  EXPECT_EQ(m.read(kRegDiscoverySn, 0).data, 0xA5A5A5A5DEADBEEFull, "straddling 25G serial number");
+
+  // A ranging window at 25G: one data word, {onu} in bits 63:32 and the CRC in bits 15:0
+  Model r(params);
+  r.set_init_done(true);
+  write_onu(r, 0, 3, 8, 1, 555);
+  r.write(kPortBase + kPregCtrl, 1, 0xFF, 0);
+  r.write(kRegCtrl, 1, 0xFF, 0);
+  r.write(kRegEqdTarget, 100000, 0xFF, 0);
+  r.write(kPortBase + kPregWindow, 2 | 4 | (3u << 8) | (300u << 16), 0xFF, 0);
+  r.frame_start(0, 0);
+  r.run_passes(0);
+  std::vector<PhySample> g1(kFrameWords), g2(kFrameWords);
+  for (int q = 150 - 17; q <= 150 + 3; ++q) {
+    g1[q].signal = true;
+    g1[q].rate = true;
+  }
+  g1[150].delim = true;
+  g1[151].valid = true;
+  g1[151].data_high = 3;
+  g1[151].data = ranging_crc(3, 0);
+  r.supervise(0, 1, g1, 0);
+  EXPECT_EQ(r.ranging_outcomes.size(), 1, "25G ranging decided");
+  if (!r.ranging_outcomes.empty()) {
+    EXPECT_EQ(r.ranging_outcomes[0].code, 0, "25G ranging response ranged");
+    EXPECT_EQ(r.ranging_outcomes[0].eqd, 100000 - (150 - 17), "25G ranging delay");
+  }
+
+  // The same window answered first at 10G: a bad CRC whatever the data, here a good 25G word
+  Model w(params);
+  w.set_init_done(true);
+  write_onu(w, 0, 3, 8, 1, 555);
+  w.write(kPortBase + kPregCtrl, 1, 0xFF, 0);
+  w.write(kRegCtrl, 1, 0xFF, 0);
+  w.write(kPortBase + kPregWindow, 2 | 4 | (3u << 8) | (300u << 16), 0xFF, 0);
+  w.frame_start(0, 0);
+  w.run_passes(0);
+  std::vector<PhySample> h1(kFrameWords);
+  for (int q = 150 - 17; q <= 150 + 3; ++q) h1[q].signal = true;
+  h1[150].delim = true;
+  h1[151].valid = true;
+  h1[151].data_high = 3;
+  h1[151].data = ranging_crc(3, 0);
+  w.supervise(0, 1, h1, 0);
+  EXPECT_EQ(w.ranging_outcomes.size(), 1, "10G response in a 25G window decided");
+  if (!w.ranging_outcomes.empty()) EXPECT_EQ(w.ranging_outcomes[0].code, kCodeRngCrc, "taken as a bad CRC");
+}
+
 int main() {
   test_crc();
   test_dba_plain();
@@ -1027,6 +1623,12 @@ int main() {
   test_windows();
   test_window_rogue();
   test_stored_errors();
+  test_dba_25g();
+  test_dba_split_runs();
+  test_payload_25g();
+  test_rate_mismatch();
+  test_rate_clamp();
+  test_windows_25g();
   std::printf("model unit tests: %d checks, %d failed\n", checks, failures);
   std::printf("%d passed, %d failed\n", checks - failures, failures);
   if (failures == 0) std::printf("TEST PASSED\n");
