@@ -111,6 +111,7 @@ struct BurstOutcome {
   int delimiter = 0;
   int cls = kOnTime;
   int offset = 0;
+  bool rate = false;  // received rate, phy_rate at the delimiter
 };
 
 struct PortRegs {

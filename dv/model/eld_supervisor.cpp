@@ -312,7 +312,7 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& recei
         break;
       }
 
-    // Received rate at the delimiter, which sets the report words of every allocation's air time
+    // Take the received rate at the delimiter, which sets the report words of every air time
     const bool received_rate = found_delim ? sample_at(samples, x + offset).rate : burst.rate;
     const int k = report_words(burst.rate);
     const int k_received = report_words(received_rate);
@@ -341,6 +341,7 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& recei
       continue;
     }
     outcome.offset = offset;
+    outcome.rate = received_rate;
 
     // Overlap: no signal gap before the delimiter, or a second delimiter
     int gap_from = b == 0 ? window : previous_end + release;
@@ -468,7 +469,7 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& recei
         r.reports_written++;
       }
 
-      // Payload words from the received report words to the end of the air time
+      // Count the payload words from after the received report words to the end of the air time
       const int first = a_start + k_received;
       const int expected_words = static_cast<int>(sat0(static_cast<int64_t>(alloc.len) + k - k_received));
       int received = 0;
@@ -517,7 +518,7 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& recei
         }
       }
 
-      // An early end closes the packet with the bytes since the last beat, or four zero bytes
+      // Close an early end with the bytes since the last beat, or four zero bytes
       if (!complete) {
         int64_t end_time = boundary_time + first + received + offset;
         if (filled == 0) {

@@ -1116,6 +1116,45 @@ static void test_dba_25g() {
   EXPECT_EQ(cut.end, 474, "partial excess fills capacity");
 }
 
+// Pass 2 charges a 25G run's overhead once even when it is a single word (extra = k + 1 = 2)
+static void test_dba_pass2_25g() {
+  std::printf("dba: pass 2 charges a 25G burst once\n");
+  BuildParams params{1, 32, 64};
+  Model m(params);
+  m.set_init_done(true);
+  write_onu_rate(m, 0, 0, 0, 0, 0, true);
+  SlaEntry excess;
+  excess.nonassured = 500;
+  excess.weight = 1;
+  excess.onu = 0;
+  excess.enable = true;
+  write_sla(m, 0, 0, excess);
+  write_sla(m, 0, 1, excess);
+  m.write(kPortBase + kPregBurst, 16u << 8 | 4u << 24, 0xFF, 0);
+  m.write(kPortBase + kPregCapacity, 1003, 0xFF, 0);
+  m.write(kPortBase + kPregCtrl, 1, 0xFF, 0);
+  m.write(kRegCommit, 1, 0xFF, 0);
+  m.write(kRegCtrl, 1, 0xFF, 0);
+  m.frame_start(0, 0);
+  m.run_passes(0);
+  m.slots[0][0][0] = ReportSlot{1000, 0, true};
+  m.slots[0][1][0] = ReportSlot{1000, 0, true};
+  m.frame_start(1, 1);
+  m.run_passes(1);
+
+  // 1 + 500 + 1 after a burst overhead of 1 fill 1003 words
+  const MapFrame& map = m.timeline[0][2];
+  EXPECT_EQ(map.bursts.size(), 1, "one 25G burst");
+  EXPECT_EQ(map.allocs.size(), 2, "two excess grants");
+  if (map.allocs.size() == 2) {
+    EXPECT_EQ(map.allocs[0].start, 1, "first grant after a one-word delimiter");
+    EXPECT_EQ(map.allocs[0].len, 500, "first excess grant");
+    EXPECT_EQ(map.allocs[1].start, 502, "second grant after one report word");
+    EXPECT_EQ(map.allocs[1].len, 500, "second excess grant not charged the overhead again");
+  }
+  EXPECT_EQ(map.end, 1003, "grants fill capacity");
+}
+
 // Two runs of one ONU that read different rates open a burst each
 static void test_dba_split_runs() {
   std::printf("dba: adjacent runs of one ONU merge only at equal rate\n");
@@ -1383,6 +1422,8 @@ static void test_rate_mismatch() {
   if (m.outcomes.size() == 4) {
     EXPECT_EQ(m.outcomes[0].cls, kRateMismatch, "late at the other rate: rate mismatch");
     EXPECT_EQ(m.outcomes[0].offset, 5, "late burst offset");
+    EXPECT_EQ(m.outcomes[0].rate, 1, "received rate of burst 0");
+    EXPECT_EQ(m.outcomes[1].rate, 0, "received rate of burst 1");
     EXPECT_EQ(m.outcomes[1].cls, kRateMismatch, "cut at the other rate: rate mismatch");
     EXPECT_EQ(m.outcomes[2].cls, kOverlap, "overlapping at the other rate: overlapping");
     EXPECT_EQ(m.outcomes[3].cls, kOnTime, "25G on time");
@@ -1624,6 +1665,7 @@ int main() {
   test_window_rogue();
   test_stored_errors();
   test_dba_25g();
+  test_dba_pass2_25g();
   test_dba_split_runs();
   test_payload_25g();
   test_rate_mismatch();
