@@ -50,6 +50,7 @@ bind eld_dba eld_dba_checker #(
     .map_grant_len          (map_grant_len),
     .map_grant_preamble     (map_grant_preamble),
     .map_grant_delim        (map_grant_delim),
+    .map_grant_rate         (map_grant_rate),
     .map_grant_eqd          (map_grant_eqd),
     .map_grant_last         (map_grant_last),
     .ev_valid               (ev_valid),
@@ -73,7 +74,8 @@ bind eld_dba eld_dba_window_checker #(
     .map_frame_window_kind     (map_frame_window_kind),
     .map_frame_window_onu      (map_frame_window_onu),
     .map_frame_window_length   (map_frame_window_length),
-    .map_frame_window_continued(map_frame_window_continued)
+    .map_frame_window_continued(map_frame_window_continued),
+    .map_frame_window_rate     (map_frame_window_rate)
 );
 
 bind eld_dba eld_dba_ahead_checker #(
@@ -98,6 +100,7 @@ bind eld_dba_pass1 eld_dba_pass1_checker #(
     .granted        (granted),
     .is_short       (is_short),
     .open_now       (open_now),
+    .f_rate         (f_rate),
     .grant          (grant),
     .budget_reg     (budget_reg),
     .budget_next    (budget_next),
@@ -117,6 +120,7 @@ bind eld_dba_pass2 eld_dba_pass2_checker #(
     .x_new_reg       (x_new_reg),
     .granted         (granted),
     .charged         (charged),
+    .x_rate_reg      (x_rate_reg),
     .excess_grant    (excess_grant),
     .budget_reg      (budget_reg),
     .budget_next     (budget_next),

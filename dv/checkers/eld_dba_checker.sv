@@ -55,6 +55,7 @@ module eld_dba_checker #(
     input logic [      `ELD_RATE_W-1:0] map_grant_len,
     input logic [                  5:0] map_grant_preamble,
     input logic [                  1:0] map_grant_delim,
+    input logic                         map_grant_rate,
     input logic [       `ELD_EQD_W-1:0] map_grant_eqd,
     input logic                         map_grant_last,
     // Error event
@@ -77,6 +78,9 @@ module eld_dba_checker #(
   logic [   INDEX_W-1:0] grant_position;
   logic [   INDEX_W-1:0] last_position;
   logic [`ELD_ONU_W-1:0] last_onu;
+  logic                  last_rate;
+  logic                  grant_opens;
+  int                    grant_report;
   int                    grants;
   int                    bursts;
   int                    cursor;
@@ -99,10 +103,12 @@ module eld_dba_checker #(
       ? int'(map_frame_window_length) : 0;
 
   // Lay the grants out as the map builder does
-  assign grant_bursts = bursts + ((first_grant || (map_grant_onu != last_onu)) ? 1 : 0);
-  assign grant_cursor = cursor + ((first_grant || (map_grant_onu != last_onu))
+  assign grant_opens = first_grant || (map_grant_onu != last_onu) || (map_grant_rate != last_rate);
+  assign grant_report = map_grant_rate ? `ELD_REPORT_WORDS_25G : `ELD_REPORT_WORDS;
+  assign grant_bursts = bursts + (grant_opens ? 1 : 0);
+  assign grant_cursor = cursor + (grant_opens
       ? int'(map_frame_guard) + int'(map_grant_preamble) + int'(map_grant_delim) + 1 : 0)
-      + `ELD_REPORT_WORDS + int'(map_grant_len);
+      + grant_report + int'(map_grant_len);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -125,6 +131,7 @@ module eld_dba_checker #(
         first_grant <= 1'b0;
         last_position <= grant_position;
         last_onu <= map_grant_onu;
+        last_rate <= map_grant_rate;
         grants <= grants + 1;
         bursts <= grant_bursts;
         cursor <= grant_cursor;
@@ -307,6 +314,7 @@ module eld_dba_pass1_checker #(
     input logic                  granted,
     input logic                  is_short,
     input logic                  open_now,
+    input logic                  f_rate,
     input logic [`ELD_POS_W-1:0] grant,
     input logic [`ELD_POS_W-1:0] budget_reg,
     input logic [`ELD_POS_W-1:0] budget_next,
@@ -339,7 +347,8 @@ module eld_dba_pass1_checker #(
 
   logic [`ELD_POS_W+1:0] charged;
 
-  assign charged = (`ELD_POS_W + 2)'(grant) + (open_now ? (`ELD_POS_W + 2)'(`ELD_REPORT_WORDS)
+  assign charged = (`ELD_POS_W + 2)'(grant) + (open_now
+      ? (`ELD_POS_W + 2)'(f_rate ? `ELD_REPORT_WORDS_25G : `ELD_REPORT_WORDS)
       : (`ELD_POS_W + 2)'(f_cost_reg));
 
   // The budget never goes below zero
@@ -367,6 +376,7 @@ module eld_dba_pass2_checker #(
     input logic                  x_new_reg,
     input logic                  granted,
     input logic                  charged,
+    input logic                  x_rate_reg,
     input logic [`ELD_POS_W-1:0] excess_grant,
     input logic [`ELD_POS_W-1:0] budget_reg,
     input logic [`ELD_POS_W-1:0] budget_next,
@@ -391,6 +401,13 @@ module eld_dba_pass2_checker #(
   assert property (@(posedge clk) disable iff (rst) x_valid_reg && !granted |-> budget_next == budget_reg);
   a_grant_nonzero :
   assert property (@(posedge clk) disable iff (rst) granted |-> excess_grant != '0);
+  a_paid_extra :
+  assert property (@(posedge clk) disable iff (rst)
+      x_valid_reg && x_new_reg |->
+      int'(x_extra_paid_reg) == (x_rate_reg ? `ELD_REPORT_WORDS_25G : `ELD_REPORT_WORDS));
+  a_open_extra :
+  assert property (@(posedge clk) disable iff (rst)
+      x_valid_reg && x_new_reg |-> int'(x_extra_open_reg) > int'(x_extra_paid_reg));
   a_new_grant_minimum :
   assert property (@(posedge clk) disable iff (rst) granted && x_new_reg |-> excess_grant >= 16);
   a_slot_limits :
@@ -431,7 +448,8 @@ module eld_dba_window_checker #(
     input logic [             1:0] map_frame_window_kind,
     input logic [  `ELD_ONU_W-1:0] map_frame_window_onu,
     input logic [  `ELD_POS_W-1:0] map_frame_window_length,
-    input logic                    map_frame_window_continued
+    input logic                    map_frame_window_continued,
+    input logic                    map_frame_window_rate
 );
 
   logic                    frame_fire;
@@ -441,6 +459,7 @@ module eld_dba_window_checker #(
   logic [             1:0] rest_kind     [NUM_PORTS];
   logic [  `ELD_ONU_W-1:0] rest_onu      [NUM_PORTS];
   logic [  `ELD_POS_W-1:0] rest_length   [NUM_PORTS];
+  logic                    rest_rate     [NUM_PORTS];
   logic [`ELD_FRAME_W-1:0] ahead;
   logic                    window_placed;
   logic                    rest_expected;
@@ -464,6 +483,7 @@ module eld_dba_window_checker #(
       rest_kind[map_frame_port] <= map_frame_window_kind;
       rest_onu[map_frame_port] <= map_frame_window_onu;
       rest_length[map_frame_port] <= map_frame_window_length - 16'(`ELD_FRAME_WORDS);
+      rest_rate[map_frame_port] <= map_frame_window_rate;
     end
   end
 
@@ -478,10 +498,16 @@ module eld_dba_window_checker #(
       frame_fire && rest_expected |-> map_frame_window_continued
       && (map_frame_window_kind == rest_kind[map_frame_port])
       && (map_frame_window_onu == rest_onu[map_frame_port])
-      && (map_frame_window_length == rest_length[map_frame_port]));
+      && (map_frame_window_length == rest_length[map_frame_port])
+      && (map_frame_window_rate == rest_rate[map_frame_port]));
   a_rest_only_after :
   assert property (@(posedge clk) disable iff (rst)
       frame_fire && map_frame_window_continued |-> rest_expected);
+
+  // Without a window the frame carries the quiet window's rate
+  a_window_rate_quiet :
+  assert property (@(posedge clk) disable iff (rst)
+      frame_fire && !window_placed |-> map_frame_window_rate == `ELD_RATE_10G);
 
   // A placed window is long enough for a response
   a_window_length :

@@ -23,9 +23,7 @@ module eld_dba #(
     input  wire [           2*NUM_PORTS-1:0] window_kind,
     input  wire [  `ELD_ONU_W*NUM_PORTS-1:0] window_onu,
     input  wire [  `ELD_POS_W*NUM_PORTS-1:0] window_length,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [             NUM_PORTS-1:0] window_rate,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`ELD_FRAME_W*NUM_PORTS-1:0] barrier_frame,
     // SLA table read
     output wire                              sla_rd_valid,
@@ -130,7 +128,7 @@ module eld_dba #(
   localparam UNREAD_W = 8;
   localparam [UNREAD_W-1:0] GAP_FRAMES = 8'd254;
   localparam [UNREAD_W-1:0] GAP_FRAMES_BEFORE = 8'd253;
-  localparam SCRATCH_W = 3 + INDEX_W + 3 * RATE_W + `ELD_WEIGHT_W + `ELD_ONU_W + 6 + 2 +
+  localparam SCRATCH_W = 4 + INDEX_W + 3 * RATE_W + `ELD_WEIGHT_W + `ELD_ONU_W + 6 + 2 +
   `ELD_EQD_W
   + 2 * `ELD_CREDIT_W + 2 * `ELD_OCC_W + `ELD_AGE_W + `ELD_SINCE_W;
 
@@ -175,6 +173,7 @@ module eld_dba #(
   reg  [         2*NUM_PORTS-1:0] window_kind_all_reg;
   reg  [`ELD_ONU_W*NUM_PORTS-1:0] window_onu_all_reg;
   reg  [     POS_W*NUM_PORTS-1:0] window_length_all_reg;
+  reg  [           NUM_PORTS-1:0] window_rate_all_reg;
 
   // Configuration of the port in its pass
   reg  [               POS_W-1:0] usable_end_reg;
@@ -187,6 +186,7 @@ module eld_dba #(
   reg  [          `ELD_ONU_W-1:0] window_onu_reg;
   reg  [               POS_W-1:0] window_length_reg;
   reg                             window_continued_reg;
+  reg                             window_rate_reg;
   reg  [               POS_W-1:0] window_rest_reg;
   reg  [             INDEX_W-1:0] port_rotation_reg;
   wire [               POS_W-1:0] select_capacity;
@@ -195,6 +195,11 @@ module eld_dba #(
   wire [               POS_W-1:0] select_window_length;
   wire                            select_window_own;
   wire                            select_hold;
+  // Only bit 0 of the shifted rates is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [           NUM_PORTS-1:0] window_rate_shifted;
+  wire [           NUM_PORTS-1:0] rest_rate_shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
   // Only bit 0 of the shifted flags is read
   /* verilator lint_off UNUSEDSIGNAL */
   wire [           NUM_PORTS-1:0] hold_shifted;
@@ -210,6 +215,7 @@ module eld_dba #(
   reg  [         2*NUM_PORTS-1:0] rest_kind_reg;
   reg  [`ELD_ONU_W*NUM_PORTS-1:0] rest_onu_reg;
   reg  [     POS_W*NUM_PORTS-1:0] rest_length_reg;
+  reg  [           NUM_PORTS-1:0] rest_rate_reg;
   reg  [             FRAME_W-1:0] next_target_reg;
   reg  [           NUM_PORTS-1:0] hold_ahead_reg;
   reg  [           NUM_PORTS-1:0] stale_ahead_reg;
@@ -265,6 +271,7 @@ module eld_dba #(
   wire [          `ELD_ONU_W-1:0] p1_onu;
   wire [                     5:0] p1_preamble;
   wire [                     1:0] p1_delim;
+  wire                            p1_rate;
   wire [          `ELD_EQD_W-1:0] p1_eqd;
   wire [       `ELD_CREDIT_W-1:0] p1_fc;
   wire [       `ELD_CREDIT_W-1:0] p1_ac;
@@ -309,6 +316,7 @@ module eld_dba #(
   wire [          `ELD_ONU_W-1:0] p2_onu;
   wire [                     5:0] p2_preamble;
   wire [                     1:0] p2_delim;
+  wire                            p2_rate;
   wire [          `ELD_EQD_W-1:0] p2_eqd;
   wire [       `ELD_CREDIT_W-1:0] p2_fc;
   wire [       `ELD_CREDIT_W-1:0] p2_ac;
@@ -474,6 +482,7 @@ module eld_dba #(
       window_kind_all_reg <= window_kind;
       window_onu_all_reg <= window_onu;
       window_length_all_reg <= window_length;
+      window_rate_all_reg <= window_rate;
     end
   end
 
@@ -484,6 +493,8 @@ module eld_dba #(
   assign select_window_length = window_length_all_reg[port*POS_W+:POS_W];
   assign hold_shifted = hold_reg >> port;
   assign select_hold = hold_shifted[0];
+  assign window_rate_shifted = window_rate_all_reg >> port;
+  assign rest_rate_shifted = rest_rate_reg >> port;
   assign select_window_own = ((select_window_kind == `ELD_WIN_DISCOVERY) || (select_window_kind == `ELD_WIN_RANGING))
       && (select_window_length >= WINDOW_MIN);
   assign select_barrier = barrier_frame[port*FRAME_W+:FRAME_W];
@@ -504,18 +515,21 @@ module eld_dba #(
         window_onu_reg <= rest_onu_reg[port*`ELD_ONU_W+:`ELD_ONU_W];
         window_length_reg <= rest_length_reg[port*POS_W+:POS_W];
         window_continued_reg <= 1'b1;
+        window_rate_reg <= rest_rate_shifted[0];
       end else if (select_window_own) begin
         window_words_reg <= select_window_length;
         window_kind_reg <= select_window_kind;
         window_onu_reg <= window_onu_all_reg[port*`ELD_ONU_W+:`ELD_ONU_W];
         window_length_reg <= select_window_length;
         window_continued_reg <= 1'b0;
+        window_rate_reg <= window_rate_shifted[0];
       end else begin
         window_words_reg <= {POS_W{1'b0}};
         window_kind_reg <= `ELD_WIN_QUIET;
         window_onu_reg <= {`ELD_ONU_W{1'b0}};
         window_length_reg <= {POS_W{1'b0}};
         window_continued_reg <= 1'b0;
+        window_rate_reg <= `ELD_RATE_10G;
       end
     end
     if (state_reg == STATE_PREPARE) begin
@@ -550,6 +564,7 @@ module eld_dba #(
       rest_kind_reg[port*2+:2] <= window_kind_reg;
       rest_onu_reg[port*`ELD_ONU_W+:`ELD_ONU_W] <= window_onu_reg;
       rest_length_reg[port*POS_W+:POS_W] <= window_rest_reg;
+      rest_rate_reg[port] <= window_rate_reg;
     end
   end
 
@@ -777,6 +792,7 @@ module eld_dba #(
       .sc_onu         (p1_onu),
       .sc_preamble    (p1_preamble),
       .sc_delim       (p1_delim),
+      .sc_rate        (p1_rate),
       .sc_eqd         (p1_eqd),
       .sc_fc          (p1_fc),
       .sc_ac          (p1_ac),
@@ -831,6 +847,7 @@ module eld_dba #(
     p1_onu,
     p1_preamble,
     p1_delim,
+    p1_rate,
     p1_eqd,
     p1_fc,
     p1_ac,
@@ -852,6 +869,7 @@ module eld_dba #(
     p2_onu,
     p2_preamble,
     p2_delim,
+    p2_rate,
     p2_eqd,
     p2_fc,
     p2_ac,
@@ -917,6 +935,7 @@ module eld_dba #(
       .sc_onu           (p2_onu),
       .sc_preamble      (p2_preamble),
       .sc_delim         (p2_delim),
+      .sc_rate          (p2_rate),
       .sc_eqd           (p2_eqd),
       .sc_fc            (p2_fc),
       .sc_ac            (p2_ac),
@@ -934,6 +953,7 @@ module eld_dba #(
       .grant_len        (map_grant_len),
       .grant_preamble   (map_grant_preamble),
       .grant_delim      (map_grant_delim),
+      .grant_rate       (map_grant_rate),
       .grant_eqd        (map_grant_eqd),
       .grant_last       (map_grant_last),
       .state_wr_valid   (state_wr_valid),
@@ -962,6 +982,7 @@ module eld_dba #(
   assign map_frame_window_onu = window_onu_reg;
   assign map_frame_window_length = window_length_reg;
   assign map_frame_window_continued = window_continued_reg;
+  assign map_frame_window_rate = window_rate_reg;
   assign map_frame_usable_end = usable_end_reg;
   assign map_frame_quiet_start = quiet_start_reg;
   assign map_frame_quiet_length = quiet_reg;
@@ -989,9 +1010,5 @@ module eld_dba #(
   assign ev_ierr = `ELD_IERR_PASS_OVERRUN;
   assign ev_addr = {{(64 - FRAME_W) {1'b0}}, ev_frame_reg};
   assign ev_covered = 1'b0;
-
-  // Burst profiles are not built yet: every ONU and window is at 10G
-  assign map_frame_window_rate = `ELD_RATE_10G;
-  assign map_grant_rate        = `ELD_RATE_10G;
 
 endmodule

@@ -45,6 +45,7 @@ module eld_dba_pass1 #(
     output wire [       `ELD_ONU_W-1:0] sc_onu,
     output wire [                  5:0] sc_preamble,
     output wire [                  1:0] sc_delim,
+    output wire                         sc_rate,
     output wire [       `ELD_EQD_W-1:0] sc_eqd,
     output wire [    `ELD_CREDIT_W-1:0] sc_fc,
     output wire [    `ELD_CREDIT_W-1:0] sc_ac,
@@ -82,13 +83,16 @@ module eld_dba_pass1 #(
   localparam COUNT_W = INDEX_W + 1;
   localparam integer LAST_VALUE = ALLOCS_PER_PORT - 1;
   localparam [COUNT_W-1:0] LAST_COUNT = LAST_VALUE[COUNT_W-1:0];
-  localparam [WANT_W:0] REPORT_WANT = `ELD_REPORT_WORDS;
-  localparam [POS_W-1:0] REPORT_POS = `ELD_REPORT_WORDS;
+  localparam [WANT_W:0] REPORT_WANT_10G = `ELD_REPORT_WORDS;
+  localparam [WANT_W:0] REPORT_WANT_25G = `ELD_REPORT_WORDS_25G;
+  localparam [POS_W-1:0] REPORT_POS_10G = `ELD_REPORT_WORDS;
+  localparam [POS_W-1:0] REPORT_POS_25G = `ELD_REPORT_WORDS_25G;
   localparam [COUNT_W-1:0] ONE_COUNT = 1;
   localparam [9:0] MAX_ALLOCS = `ELD_MAX_ALLOCS_FRAME;
   localparam [8:0] MAX_BURSTS = `ELD_MAX_BURSTS_FRAME;
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
-  localparam [COST_W-1:0] REPORT_AND_DELIM = `ELD_REPORT_WORDS + 1;
+  localparam [COST_W-1:0] REPORT_AND_DELIM_10G = `ELD_REPORT_WORDS + 1;
+  localparam [COST_W-1:0] REPORT_AND_DELIM_25G = `ELD_REPORT_WORDS_25G + 1;
 
   // Fields kept from the record to the scratch write
   localparam KEEP_SINCE_LSB = 0;
@@ -100,7 +104,8 @@ module eld_dba_pass1 #(
   localparam KEEP_WEIGHT_LSB = KEEP_NONASSURED_LSB + RATE_W;
   localparam KEEP_EQD_LSB = KEEP_WEIGHT_LSB + WEIGHT_W;
   localparam KEEP_DELIM_LSB = KEEP_EQD_LSB + `ELD_EQD_W;
-  localparam KEEP_PRE_LSB = KEEP_DELIM_LSB + 2;
+  localparam KEEP_RATE = KEEP_DELIM_LSB + 2;
+  localparam KEEP_PRE_LSB = KEEP_RATE + 1;
   localparam KEEP_ONU_LSB = KEEP_PRE_LSB + 6;
   localparam KEEP_BE = KEEP_ONU_LSB + `ELD_ONU_W;
   localparam KEEP_ZERO_STATE = KEEP_BE + 1;
@@ -134,6 +139,7 @@ module eld_dba_pass1 #(
   wire [                                           5:0] o_pre;
   wire [                                           1:0] o_delim;
   wire                                                  o_active;
+  wire                                                  o_rate;
 
   // Stage A: freshness, credit sums, overhead
   wire                                                  a_suppressed;
@@ -205,6 +211,7 @@ module eld_dba_pass1 #(
   wire                                                  e_want_zero;
   wire                                                  e_below_min;
   wire                                                  e_pick_min;
+  wire                                                  e_rate;
   reg                                                   f_valid_reg;
   reg  [                                    KEEP_W-1:0] f_keep_reg;
   reg  [                                  CREDIT_W-1:0] f_fc_reg;
@@ -215,6 +222,7 @@ module eld_dba_pass1 #(
   reg  [                                      WANT_W:0] f_want_new_reg;
   reg  [                                    COST_W-1:0] f_cost_reg;
   reg  [                                    COST_W+6:0] f_thr_new_reg;
+  reg  [                                    COST_W+6:0] f_thr_open_reg;
 
   // Stage G: budget step
   reg  [                                     POS_W-1:0] budget_reg;
@@ -225,10 +233,10 @@ module eld_dba_pass1 #(
   reg  [                                   INDEX_W-1:0] run_first_reg;
   reg                                                   short_found_reg;
   reg  [                                   INDEX_W-1:0] short_run_reg;
-  reg  [                                    COST_W+6:0] thr_open_reg;
   wire [                                   INDEX_W-1:0] f_index;
   wire                                                  f_run_start;
   wire                                                  f_in_run;
+  wire                                                  f_rate;
   wire                                                  open_now;
   wire                                                  eligible;
   wire                                                  slot_limit;
@@ -314,6 +322,7 @@ module eld_dba_pass1 #(
   wire [                                `ELD_ONU_W-1:0] j_onu;
   wire [                                           5:0] j_pre;
   wire [                                           1:0] j_delim;
+  wire                                                  j_rate;
   wire [                                `ELD_EQD_W-1:0] j_eqd;
   wire [                                  WEIGHT_W-1:0] j_weight;
   wire [                                     OCC_W-1:0] j_occ;
@@ -325,12 +334,12 @@ module eld_dba_pass1 #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`ELD_SLA_ONU_LSB+`ELD_ONU_W-1:`ELD_SLA_ONU_LSB] sla_onu_field;
   wire                                                  slot_spare;
-  wire [                                           4:0] onu_spare;
+  wire [                                           3:0] onu_spare;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign sla_onu_field = rec_sla[`ELD_SLA_ONU_LSB+:`ELD_ONU_W];
   assign slot_spare = rec_slot[`ELD_OCC_W];
-  assign onu_spare = rec_onu[`ELD_ONU_DATA_W-1:`ELD_ONU_ACTIVE+1];
+  assign onu_spare = rec_onu[`ELD_ONU_DATA_W-1:`ELD_ONU_RATE+1];
 
   // Split the entries
   assign s_fixed = rec_sla[`ELD_SLA_FIXED_LSB+:RATE_W];
@@ -356,6 +365,7 @@ module eld_dba_pass1 #(
   assign o_pre = rec_onu[`ELD_ONU_PRE_LSB+:6];
   assign o_delim = rec_onu[`ELD_ONU_DELIM_LSB+:2];
   assign o_active = rec_onu[`ELD_ONU_ACTIVE];
+  assign o_rate = rec_onu[`ELD_ONU_RATE];
 
   // Classify the allocation
   assign a_suppressed = rec_sla_ue || rec_slot_ue || rec_state_ue || (rec_in_run && rec_onu_ue);
@@ -376,6 +386,7 @@ module eld_dba_pass1 #(
     s_be,
     {{(`ELD_ONU_W - ONU_INDEX_W) {1'b0}}, s_onu},
     o_pre,
+    o_rate,
     o_delim,
     o_eqd,
     s_weight,
@@ -402,7 +413,7 @@ module eld_dba_pass1 #(
     a_sum_ac_reg <= {1'b0, t_ac} + {{(CREDIT_W - RATE_W + 1) {1'b0}}, s_assured};
     a_cap_ac_reg <= {{(CREDIT_W - RATE_W - 1) {1'b0}}, s_assured, 1'b0} + {{(CREDIT_W - RATE_W) {1'b0}}, s_assured};
     a_due_reg <= (s_poll != {`ELD_POLL_W{1'b0}}) && (({1'b0, t_since} + 1'b1) >= {1'b0, s_poll});
-    a_cost_reg <= {2'b00, guard} + {4'b0000, o_pre} + {8'b0, o_delim} + REPORT_AND_DELIM;
+    a_cost_reg <= {2'b00, guard} + {4'b0000, o_pre} + {8'b0, o_delim} + (o_rate ? REPORT_AND_DELIM_25G : REPORT_AND_DELIM_10G);
   end
 
   // Unpack the kept fields where a stage needs them
@@ -497,6 +508,7 @@ module eld_dba_pass1 #(
   assign e_want_zero = (e_want_reg == {WANT_W{1'b0}});
   assign e_below_min = (e_want_reg < {{(WANT_W - RATE_W) {1'b0}}, min_grant});
   assign e_pick_min = e_want_zero ? e_due_reg : e_below_min;
+  assign e_rate = e_keep_reg[KEEP_RATE];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -518,10 +530,12 @@ module eld_dba_pass1 #(
     end else begin
       f_want_reg <= e_want_reg;
     end
-    f_want_open_reg <= e_pick_min ? {{(WANT_W - RATE_W + 1) {1'b0}}, min_grant} + REPORT_WANT : {1'b0, e_want_reg} + REPORT_WANT;
+    f_want_open_reg <= (e_pick_min ? {{(WANT_W - RATE_W + 1) {1'b0}}, min_grant} : {1'b0, e_want_reg})
+        + (e_rate ? REPORT_WANT_25G : REPORT_WANT_10G);
     f_want_new_reg <= e_pick_min ? {{(WANT_W - COST_W - 6) {1'b0}}, e_thr_new_reg} : {1'b0, e_want_reg} + {{(WANT_W - COST_W + 1) {1'b0}}, e_cost_reg};
     f_cost_reg <= e_cost_reg;
     f_thr_new_reg <= e_thr_new_reg;
+    f_thr_open_reg <= {1'b0, min_grant} + (e_rate ? REPORT_POS_25G : REPORT_POS_10G);
   end
 
   // Take the guaranteed grant from the budget. Every candidate is formed in
@@ -529,17 +543,18 @@ module eld_dba_pass1 #(
   assign f_index = f_keep_reg[KEEP_INDEX_LSB+:INDEX_W];
   assign f_run_start = f_keep_reg[KEEP_RUN_START];
   assign f_in_run = f_keep_reg[KEEP_IN_RUN];
+  assign f_rate = f_keep_reg[KEEP_RATE];
 
   assign open_now = f_run_start ? 1'b0 : open_reg;
   assign eligible = f_valid_reg && (f_want_reg != {WANT_W{1'b0}});
   assign slot_limit = (alloc_count_reg == MAX_ALLOCS) || (!open_now && (burst_count_reg == MAX_BURSTS));
   assign full_open = ({{(WANT_W - POS_W + 1) {1'b0}}, budget_reg} >= f_want_open_reg);
   assign full_new = ({{(WANT_W - POS_W + 1) {1'b0}}, budget_reg} >= f_want_new_reg);
-  assign part_open = ({1'b0, budget_reg} >= thr_open_reg);
+  assign part_open = ({1'b0, budget_reg} >= f_thr_open_reg);
   assign part_new = ({1'b0, budget_reg} >= f_thr_new_reg);
   assign left_open = budget_reg - f_want_open_reg[POS_W-1:0];
   assign left_new = budget_reg - f_want_new_reg[POS_W-1:0];
-  assign partial_open = budget_reg - REPORT_POS;
+  assign partial_open = f_rate ? budget_reg - REPORT_POS_25G : budget_reg - REPORT_POS_10G;
   assign partial_new = budget_reg - {{(POS_W - COST_W) {1'b0}}, f_cost_reg};
   assign fits_full = open_now ? full_open : full_new;
   assign fits_part = open_now ? part_open : part_new;
@@ -560,7 +575,6 @@ module eld_dba_pass1 #(
       run_first_reg <= {INDEX_W{1'b0}};
       short_found_reg <= 1'b0;
       short_run_reg <= {INDEX_W{1'b0}};
-      thr_open_reg <= {(COST_W + 7) {1'b0}};
     end else if (start) begin
       budget_reg <= budget;
       alloc_count_reg <= 10'd0;
@@ -570,7 +584,6 @@ module eld_dba_pass1 #(
       run_first_reg <= {INDEX_W{1'b0}};
       short_found_reg <= 1'b0;
       short_run_reg <= {INDEX_W{1'b0}};
-      thr_open_reg <= {1'b0, min_grant} + {1'b0, REPORT_POS};
     end else if (f_valid_reg) begin
       budget_reg <= budget_next;
       if (granted) begin
@@ -692,6 +705,7 @@ module eld_dba_pass1 #(
     j_be,
     j_onu,
     j_pre,
+    j_rate,
     j_delim,
     j_eqd,
     j_weight,
@@ -746,6 +760,7 @@ module eld_dba_pass1 #(
   assign sc_onu = j_onu;
   assign sc_preamble = j_pre;
   assign sc_delim = j_delim;
+  assign sc_rate = j_rate;
   assign sc_eqd = j_eqd;
   assign sc_fc = j_fc_reg;
   assign sc_ac = j_ac_reg;

@@ -34,6 +34,7 @@ module eld_dba_pass2 #(
     input  wire [       `ELD_ONU_W-1:0] sc_onu,
     input  wire [                  5:0] sc_preamble,
     input  wire [                  1:0] sc_delim,
+    input  wire                         sc_rate,
     input  wire [       `ELD_EQD_W-1:0] sc_eqd,
     input  wire [    `ELD_CREDIT_W-1:0] sc_fc,
     input  wire [    `ELD_CREDIT_W-1:0] sc_ac,
@@ -53,6 +54,7 @@ module eld_dba_pass2 #(
     output wire [      `ELD_RATE_W-1:0] grant_len,
     output wire [                  5:0] grant_preamble,
     output wire [                  1:0] grant_delim,
+    output wire                         grant_rate,
     output wire [       `ELD_EQD_W-1:0] grant_eqd,
     output wire                         grant_last,
     // State table write
@@ -90,13 +92,15 @@ module eld_dba_pass2 #(
   localparam [8:0] MAX_BURSTS = `ELD_MAX_BURSTS_FRAME;
   localparam [SINCE_W-1:0] SINCE_MAX = {SINCE_W{1'b1}};
   localparam [OCC_W-1:0] GSINCE_MAX = {OCC_W{1'b1}};
-  localparam [COST_W-1:0] REPORT_AND_DELIM = `ELD_REPORT_WORDS + 1;
-  localparam [SIZE_W-1:0] REPORT_SIZE = `ELD_REPORT_WORDS;
+  localparam [COST_W-1:0] REPORT_AND_DELIM_10G = `ELD_REPORT_WORDS + 1;
+  localparam [COST_W-1:0] REPORT_AND_DELIM_25G = `ELD_REPORT_WORDS_25G + 1;
+  localparam [SIZE_W-1:0] REPORT_SIZE_10G = `ELD_REPORT_WORDS;
+  localparam [SIZE_W-1:0] REPORT_SIZE_25G = `ELD_REPORT_WORDS_25G;
   localparam FIFO_DEPTH = 16;
   localparam FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam INFLIGHT_W = 5;
   localparam [INFLIGHT_W:0] FIFO_LIMIT = FIFO_DEPTH;
-  localparam GRANT_W = 1 + INDEX_W + `ELD_ONU_W + RATE_W + 6 + 2 + EQD_W;
+  localparam GRANT_W = 1 + INDEX_W + `ELD_ONU_W + RATE_W + 6 + 2 + 1 + EQD_W;
   localparam STATE_ENTRY_W = INDEX_W + STATE_W;
 
   // Issue
@@ -125,6 +129,7 @@ module eld_dba_pass2 #(
   reg  [      `ELD_ONU_W-1:0] s_onu_reg;
   reg  [                 5:0] s_pre_reg;
   reg  [                 1:0] s_delim_reg;
+  reg                         s_rate_reg;
   reg  [           EQD_W-1:0] s_eqd_reg;
   reg  [        CREDIT_W-1:0] s_fc_reg;
   reg  [        CREDIT_W-1:0] s_ac_reg;
@@ -158,6 +163,7 @@ module eld_dba_pass2 #(
   reg  [      `ELD_ONU_W-1:0] t_onu_reg;
   reg  [                 5:0] t_pre_reg;
   reg  [                 1:0] t_delim_reg;
+  reg                         t_rate_reg;
   reg  [           EQD_W-1:0] t_eqd_reg;
   reg  [          COST_W-1:0] t_cost_reg;
   reg  [        CREDIT_W-1:0] t_fc_reg;
@@ -183,6 +189,7 @@ module eld_dba_pass2 #(
   reg  [      `ELD_ONU_W-1:0] u_onu_reg;
   reg  [                 5:0] u_pre_reg;
   reg  [                 1:0] u_delim_reg;
+  reg                         u_rate_reg;
   reg  [           EQD_W-1:0] u_eqd_reg;
   reg  [          COST_W-1:0] u_cost_reg;
   reg  [          COST_W+6:0] u_thr_new_reg;
@@ -208,6 +215,7 @@ module eld_dba_pass2 #(
   reg  [      `ELD_ONU_W-1:0] v_onu_reg;
   reg  [                 5:0] v_pre_reg;
   reg  [                 1:0] v_delim_reg;
+  reg                         v_rate_reg;
   reg  [           EQD_W-1:0] v_eqd_reg;
   reg  [          COST_W-1:0] v_cost_reg;
   reg  [          COST_W+6:0] v_thr_new_reg;
@@ -232,6 +240,7 @@ module eld_dba_pass2 #(
   reg  [      `ELD_ONU_W-1:0] w_onu_reg;
   reg  [                 5:0] w_pre_reg;
   reg  [                 1:0] w_delim_reg;
+  reg                         w_rate_reg;
   reg  [           EQD_W-1:0] w_eqd_reg;
   reg  [          COST_W-1:0] w_cost_reg;
   reg  [          COST_W+6:0] w_thr_new_reg;
@@ -246,6 +255,7 @@ module eld_dba_pass2 #(
   wire                        w_new;
   wire                        w_below_min;
   wire [        EXCESS_W-1:0] w_min_grant;
+  wire [          SIZE_W-1:0] w_report_size;
   reg                         x_valid_reg;
   reg  [         INDEX_W-1:0] x_index_reg;
   reg                         x_active_reg;
@@ -265,6 +275,7 @@ module eld_dba_pass2 #(
   reg  [      `ELD_ONU_W-1:0] x_onu_reg;
   reg  [                 5:0] x_pre_reg;
   reg  [                 1:0] x_delim_reg;
+  reg                         x_rate_reg;
   reg  [           EQD_W-1:0] x_eqd_reg;
   reg  [        CREDIT_W-1:0] x_fc_reg;
   reg  [        CREDIT_W-1:0] x_ac_reg;
@@ -309,6 +320,7 @@ module eld_dba_pass2 #(
   reg  [      `ELD_ONU_W-1:0] y_onu_reg;
   reg  [                 5:0] y_pre_reg;
   reg  [                 1:0] y_delim_reg;
+  reg                         y_rate_reg;
   reg  [           EQD_W-1:0] y_eqd_reg;
   reg  [        CREDIT_W-1:0] y_fc_reg;
   reg  [        CREDIT_W-1:0] y_ac_reg;
@@ -326,6 +338,7 @@ module eld_dba_pass2 #(
   reg  [      `ELD_ONU_W-1:0] z_onu_reg;
   reg  [                 5:0] z_pre_reg;
   reg  [                 1:0] z_delim_reg;
+  reg                         z_rate_reg;
   reg  [           EQD_W-1:0] z_eqd_reg;
   reg  [        CREDIT_W-1:0] z_fc_reg;
   reg  [        CREDIT_W-1:0] z_ac_reg;
@@ -407,6 +420,7 @@ module eld_dba_pass2 #(
     s_onu_reg <= sc_onu;
     s_pre_reg <= sc_preamble;
     s_delim_reg <= sc_delim;
+    s_rate_reg <= sc_rate;
     s_eqd_reg <= sc_eqd;
     s_fc_reg <= sc_fc;
     s_ac_reg <= sc_ac;
@@ -485,8 +499,9 @@ module eld_dba_pass2 #(
     t_onu_reg <= s_onu_reg;
     t_pre_reg <= s_pre_reg;
     t_delim_reg <= s_delim_reg;
+    t_rate_reg <= s_rate_reg;
     t_eqd_reg <= s_eqd_reg;
-    t_cost_reg <= {2'b00, guard} + {4'b0000, s_pre_reg} + {8'b0, s_delim_reg} + REPORT_AND_DELIM;
+    t_cost_reg <= {2'b00, guard} + {4'b0000, s_pre_reg} + {8'b0, s_delim_reg} + (s_rate_reg ? REPORT_AND_DELIM_25G : REPORT_AND_DELIM_10G);
     t_fc_reg <= s_fc_reg;
     t_ac_reg <= s_ac_reg;
     t_used_fixed_reg <= (s_fc_reg < {{(CREDIT_W - RATE_W) {1'b0}}, s_pg_used}) ? s_fc_reg : {{(CREDIT_W - RATE_W) {1'b0}}, s_pg_used};
@@ -519,6 +534,7 @@ module eld_dba_pass2 #(
     u_onu_reg <= t_onu_reg;
     u_pre_reg <= t_pre_reg;
     u_delim_reg <= t_delim_reg;
+    u_rate_reg <= t_rate_reg;
     u_eqd_reg <= t_eqd_reg;
     u_cost_reg <= t_cost_reg;
     u_thr_new_reg <= {7'b0, t_cost_reg} + {1'b0, min_grant};
@@ -561,6 +577,7 @@ module eld_dba_pass2 #(
     v_onu_reg <= u_onu_reg;
     v_pre_reg <= u_pre_reg;
     v_delim_reg <= u_delim_reg;
+    v_rate_reg <= u_rate_reg;
     v_eqd_reg <= u_eqd_reg;
     v_cost_reg <= u_cost_reg;
     v_thr_new_reg <= u_thr_new_reg;
@@ -594,6 +611,7 @@ module eld_dba_pass2 #(
     w_onu_reg <= v_onu_reg;
     w_pre_reg <= v_pre_reg;
     w_delim_reg <= v_delim_reg;
+    w_rate_reg <= v_rate_reg;
     w_eqd_reg <= v_eqd_reg;
     w_cost_reg <= v_cost_reg;
     w_thr_new_reg <= v_thr_new_reg;
@@ -610,6 +628,7 @@ module eld_dba_pass2 #(
   assign w_new = (w_pg_reg == {RATE_W{1'b0}});
   assign w_min_grant = {1'b0, min_grant};
   assign w_below_min = (w_excess_reg < w_min_grant);
+  assign w_report_size = w_rate_reg ? REPORT_SIZE_25G : REPORT_SIZE_10G;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -638,16 +657,17 @@ module eld_dba_pass2 #(
       x_extra_open_reg <= {COST_W{1'b0}};
     end else begin
       x_request_reg <= w_below_min ? min_grant : w_excess_reg[POS_W-1:0];
-      x_size_paid_reg <= w_below_min ? {1'b0, w_min_grant} + REPORT_SIZE : {1'b0, w_excess_reg} + REPORT_SIZE;
+      x_size_paid_reg <= (w_below_min ? {1'b0, w_min_grant} : {1'b0, w_excess_reg}) + w_report_size;
       x_size_open_reg <= w_below_min ? {1'b0, w_thr_new_reg} : {1'b0, w_excess_reg} + {{(SIZE_W - COST_W) {1'b0}}, w_cost_reg};
-      x_least_paid_reg <= {1'b0, w_min_grant} + REPORT_SIZE;
+      x_least_paid_reg <= {1'b0, w_min_grant} + w_report_size;
       x_least_open_reg <= {1'b0, w_thr_new_reg};
-      x_extra_paid_reg <= REPORT_SIZE[COST_W-1:0];
+      x_extra_paid_reg <= w_report_size[COST_W-1:0];
       x_extra_open_reg <= w_cost_reg;
     end
     x_onu_reg <= w_onu_reg;
     x_pre_reg <= w_pre_reg;
     x_delim_reg <= w_delim_reg;
+    x_rate_reg <= w_rate_reg;
     x_eqd_reg <= w_eqd_reg;
     x_fc_reg <= w_fc_reg;
     x_ac_reg <= w_ac_reg;
@@ -732,6 +752,7 @@ module eld_dba_pass2 #(
     y_onu_reg <= x_onu_reg;
     y_pre_reg <= x_pre_reg;
     y_delim_reg <= x_delim_reg;
+    y_rate_reg <= x_rate_reg;
     y_eqd_reg <= x_eqd_reg;
     y_fc_reg <= x_fc_reg;
     y_ac_reg <= x_ac_reg;
@@ -758,6 +779,7 @@ module eld_dba_pass2 #(
     z_onu_reg <= y_onu_reg;
     z_pre_reg <= y_pre_reg;
     z_delim_reg <= y_delim_reg;
+    z_rate_reg <= y_rate_reg;
     z_eqd_reg <= y_eqd_reg;
     z_fc_reg <= y_fc_reg;
     z_ac_reg <= y_ac_reg;
@@ -791,6 +813,7 @@ module eld_dba_pass2 #(
     z_grant_reg,
     z_pre_reg,
     z_delim_reg,
+    z_rate_reg,
     z_eqd_reg
   };
   assign state_in = {z_index_reg, z_state};
@@ -825,7 +848,7 @@ module eld_dba_pass2 #(
       .count  (state_count)
   );
 
-  assign {grant_last, grant_out_alloc, grant_onu, grant_len, grant_preamble, grant_delim, grant_eqd} = grant_out;
+  assign {grant_last, grant_out_alloc, grant_onu, grant_len, grant_preamble, grant_delim, grant_rate, grant_eqd} = grant_out;
   assign grant_alloc = {{(`ELD_ALLOC_W - INDEX_W) {1'b0}}, grant_out_alloc};
   assign {state_out_index, state_wr_data} = state_out;
   assign state_wr_index = {{(`ELD_ALLOC_W - INDEX_W) {1'b0}}, state_out_index};

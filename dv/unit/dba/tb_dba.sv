@@ -36,6 +36,7 @@ module tb_dba #(
   logic [ 2*NUM_PORTS-1:0] window_kind;
   logic [ 8*NUM_PORTS-1:0] window_onu;
   logic [16*NUM_PORTS-1:0] window_length;
+  logic [   NUM_PORTS-1:0] window_rate;
   logic [32*NUM_PORTS-1:0] barrier_frame;
 
   // Tables
@@ -84,6 +85,7 @@ module tb_dba #(
   logic [             7:0] map_frame_window_onu;
   logic [            15:0] map_frame_window_length;
   logic                    map_frame_window_continued;
+  logic                    map_frame_window_rate;
   logic [   NUM_PORTS-1:0] port_hold;
   logic [   NUM_PORTS-1:0] port_stale;
   logic [            15:0] map_frame_usable_end;
@@ -98,6 +100,7 @@ module tb_dba #(
   logic [            15:0] map_grant_len;
   logic [             5:0] map_grant_preamble;
   logic [             1:0] map_grant_delim;
+  logic                    map_grant_rate;
   logic [            17:0] map_grant_eqd;
   logic                    map_grant_last;
 
@@ -136,6 +139,7 @@ module tb_dba #(
       .window_kind            (window_kind),
       .window_onu             (window_onu),
       .window_length          (window_length),
+      .window_rate            (window_rate),
       .barrier_frame          (barrier_frame),
       .sla_rd_valid           (sla_rd_valid),
       .sla_rd_ready           (sla_rd_ready),
@@ -180,6 +184,7 @@ module tb_dba #(
       .map_frame_window_onu   (map_frame_window_onu),
       .map_frame_window_length(map_frame_window_length),
       .map_frame_window_continued(map_frame_window_continued),
+      .map_frame_window_rate  (map_frame_window_rate),
       .map_frame_usable_end   (map_frame_usable_end),
       .map_frame_quiet_start  (map_frame_quiet_start),
       .map_frame_quiet_length (map_frame_quiet_length),
@@ -192,6 +197,7 @@ module tb_dba #(
       .map_grant_len          (map_grant_len),
       .map_grant_preamble     (map_grant_preamble),
       .map_grant_delim        (map_grant_delim),
+      .map_grant_rate         (map_grant_rate),
       .map_grant_eqd          (map_grant_eqd),
       .map_grant_last         (map_grant_last),
       .pass_running           (pass_running),
@@ -226,6 +232,9 @@ module tb_dba #(
   bit           st_bad            [       TOTAL];
   logic [ 31:0] onu_mem           [NUM_PORTS*NO];
   bit           onu_bad           [NUM_PORTS*NO];
+  // Entries as the model reads them, and whether each read flips the rate
+  logic [ 31:0] onu_view          [NUM_PORTS*NO];
+  bit           flip_rate;
 
   int           sla_reads         [       TOTAL];
   int           rpt_reads         [       TOTAL];
@@ -320,6 +329,9 @@ module tb_dba #(
         onu_pipe_data[0] <= onu_bad[index] ? garbage() : onu_mem[index];
         onu_pipe_ue[0]   <= onu_bad[index];
         onu_reads[onu_rd_port].push_back(int'(onu_rd_index));
+
+        // Change the entry's rate after each read, as a host write between runs would
+        if (flip_rate) onu_mem[index][27] <= !onu_mem[index][27];
       end
     end
   end
@@ -361,6 +373,7 @@ module tb_dba #(
   int                 cfg_wkind     [NUM_PORTS];
   int                 cfg_wonu      [NUM_PORTS];
   int                 cfg_wlen      [NUM_PORTS];
+  bit                 cfg_wrate     [NUM_PORTS];
   int                 cfg_quiet;
   int                 cfg_lead;
   logic        [31:0] barrier       [NUM_PORTS];
@@ -379,6 +392,7 @@ module tb_dba #(
       window_kind[2*p+:2] = 2'(cfg_wkind[p]);
       window_onu[8*p+:8] = 8'(cfg_wonu[p]);
       window_length[16*p+:16] = 16'(cfg_wlen[p]);
+      window_rate[p] = cfg_wrate[p];
     end
     quiet_words = 16'(cfg_quiet);
     map_lead = 2'(cfg_lead);
@@ -394,6 +408,7 @@ module tb_dba #(
       port_age_limit[4*p+:4] = 4'($urandom());
       window_kind[2*p+:2] = 2'($urandom());
       window_length[16*p+:16] = 16'($urandom());
+      window_rate[p] = 1'($urandom());
     end
     quiet_words = 16'($urandom());
     map_lead = 2'($urandom());
@@ -415,6 +430,8 @@ module tb_dba #(
     int pre;
     int delim;
     int eqd;
+    bit rate;
+    int run;
   } grant_t;
 
   typedef struct {
@@ -434,11 +451,13 @@ module tb_dba #(
   int             m_rest_kind  [NUM_PORTS];
   int             m_rest_onu   [NUM_PORTS];
   int             m_rest_len   [NUM_PORTS];
+  bit             m_rest_rate  [NUM_PORTS];
   bit             exp_run      [NUM_PORTS];
   int             exp_wkind    [NUM_PORTS];
   int             exp_wonu     [NUM_PORTS];
   int             exp_wlen     [NUM_PORTS];
   bit             exp_wcont    [NUM_PORTS];
+  bit             exp_wrate    [NUM_PORTS];
   int             cov_rest, cov_skip, cov_short_window;
   logic   [107:0] exp_st       [    TOTAL];
   bit             exp_st_bad   [    TOTAL];
@@ -472,6 +491,7 @@ module tb_dba #(
       cov_gsince_max,
       cov_na_exact,
       cov_be_exact;
+  int cov_run_25g, cov_grant_25g, cov_window_25g, cov_rate_split, cov_rate_merge, cov_partial_25g;
 
   function automatic longint min2(longint a, longint b);
     return (a < b) ? a : b;
@@ -521,6 +541,9 @@ module tb_dba #(
     bit          short_of    [N];
     longint occ_v[N], gsince_v[N], age_v[N], fc_v[N], ac_v[N], pg_v[N], na_v[N], be_v[N];
     int since_v[N], weight_v[N], onu_v[N], pre_v[N], delim_v[N], eqd_v[N], ovh_v[N];
+    // Rate and report words of each allocation's run
+    bit          rate_v      [N];
+    int          report_v    [N];
 
     rot = model_rot[p];
     cap = (cfg_cap[p] > FRAME_WORDS) ? FRAME_WORDS : cfg_cap[p];
@@ -580,8 +603,10 @@ module tb_dba #(
           run_start[k] = 1;
           run_first = a;
           open = 0;
-          onu_entry = onu_mem[p*NO+onu];
+          onu_entry = onu_view[p*NO+onu];
           onu_ue = onu_bad[p*NO+onu];
+          if (flip_rate) onu_view[p*NO+onu][27] = !onu_view[p*NO+onu][27];
+          if (!onu_ue && onu_entry[27]) cov_run_25g++;
           exp_onu_reads[p].push_back(onu);
         end
         prev_onu = onu;
@@ -648,11 +673,13 @@ module tb_dba #(
       delim_v[k] = int'(onu_entry[25:24]);
       eqd_v[k] = int'(onu_entry[17:0]);
       ovh_v[k] = cfg_guard[p] + pre_v[k] + delim_v[k] + 1;
+      rate_v[k] = onu_entry[27];
+      report_v[k] = onu_entry[27] ? 1 : 2;
 
       // Guaranteed grant
       g = 0;
       if (want > 0) begin
-        extra = 2 + (open ? 0 : ovh_v[k]);
+        extra = report_v[k] + (open ? 0 : ovh_v[k]);
         if (n == 512 || (!open && m == 256)) begin
           g = 0;
           if (n == 512) cov_defer_allocs++;
@@ -662,6 +689,7 @@ module tb_dba #(
         end else if (remaining >= extra + min_grant) begin
           g = int'(remaining - extra);
           cov_partial1++;
+          if (rate_v[k]) cov_partial_25g++;
         end else begin
           g = 0;
           cov_defer_capacity++;
@@ -756,7 +784,7 @@ module tb_dba #(
           charged = reserved[run_of[k]] || paid;
           if (is_new && reserved[run_of[k]]) cov_reserved_run++;
           if (is_new && !reserved[run_of[k]] && paid) cov_paid_run++;
-          extra = is_new ? 2 + (charged ? 0 : ovh_v[k]) : 0;
+          extra = is_new ? report_v[k] + (charged ? 0 : ovh_v[k]) : 0;
           least = is_new ? min_grant : 1;
           if (is_new) x = max2(x, min_grant);
           if (is_new && (n == 512 || (!charged && m == 256))) begin
@@ -773,7 +801,7 @@ module tb_dba #(
           if (xg > 0) begin
             remaining = remaining - (xg + extra);
             if (is_new) n++;
-            if (extra > 2) begin
+            if (extra > report_v[k]) begin
               m++;
               paid = 1;
             end
@@ -811,6 +839,15 @@ module tb_dba #(
         grant.pre   = pre_v[k];
         grant.delim = delim_v[k];
         grant.eqd   = eqd_v[k];
+        grant.rate  = rate_v[k];
+        grant.run   = run_of[k];
+        if (grant.rate) cov_grant_25g++;
+        // Runs of one ONU that meet in the map, at different or equal rates
+        if (exp_grants[p].size() > 0 && exp_grants[p][$].onu == grant.onu
+            && exp_grants[p][$].run != grant.run) begin
+          if (exp_grants[p][$].rate != grant.rate) cov_rate_split++;
+          else cov_rate_merge++;
+        end
         exp_grants[p].push_back(grant);
       end
     end
@@ -846,6 +883,7 @@ module tb_dba #(
     exp_st_bad = st_bad;
     exp_rpt = rpt_mem;
     exp_rpt_bad = rpt_bad;
+    onu_view = onu_mem;
     for (int i = 0; i < TOTAL; i++) begin
       exp_st_write[i]  = 0;
       granted_words[i] = 0;
@@ -877,17 +915,21 @@ module tb_dba #(
         exp_wonu[p]  = m_rest_onu[p];
         exp_wlen[p]  = m_rest_len[p];
         exp_wcont[p] = 1;
+        exp_wrate[p] = m_rest_rate[p];
         cov_rest++;
       end else if (own) begin
         exp_wkind[p] = cfg_wkind[p];
         exp_wonu[p]  = cfg_wonu[p];
         exp_wlen[p]  = cfg_wlen[p];
         exp_wcont[p] = 0;
+        exp_wrate[p] = cfg_wrate[p];
+        if (cfg_wrate[p]) cov_window_25g++;
       end else begin
         exp_wkind[p] = 0;
         exp_wonu[p]  = 0;
         exp_wlen[p]  = 0;
         exp_wcont[p] = 0;
+        exp_wrate[p] = 0;
       end
       model_port(p, frame, withhold_plan[p]);
 
@@ -895,6 +937,7 @@ module tb_dba #(
       m_rest_kind[p] = exp_wkind[p];
       m_rest_onu[p] = exp_wonu[p];
       m_rest_len[p] = exp_wlen[p] - FRAME_WORDS;
+      m_rest_rate[p] = exp_wrate[p];
       m_seen[p] = 1;
       m_last[p] = target;
     end
@@ -937,6 +980,7 @@ module tb_dba #(
           end else if (map_frame_number != 32'(exp_frame[p].frame) || map_frame_lead != 2'(cfg_lead)
               || map_frame_window_kind != 2'(exp_wkind[p]) || map_frame_window_onu != 8'(exp_wonu[p])
               || map_frame_window_length != 16'(exp_wlen[p]) || map_frame_window_continued != exp_wcont[p]
+              || map_frame_window_rate != exp_wrate[p]
               || map_frame_usable_end != 16'(exp_frame[p].usable_end)
               || map_frame_quiet_start != 16'(exp_frame[p].quiet_start)
               || map_frame_quiet_length != 16'(cfg_quiet) || map_frame_guard != 8'(cfg_guard[p])) begin
@@ -965,12 +1009,13 @@ module tb_dba #(
             grant = exp_grants[sink_port].pop_front();
             if (int'(map_grant_alloc) != grant.alloc || int'(map_grant_len) != grant.len
                 || int'(map_grant_onu) != grant.onu || int'(map_grant_preamble) != grant.pre
-                || int'(map_grant_delim) != grant.delim || int'(map_grant_eqd) != grant.eqd) begin
+                || int'(map_grant_delim) != grant.delim || int'(map_grant_eqd) != grant.eqd
+                || map_grant_rate != grant.rate) begin
               $error(
-                  "port %0d: grant alloc %0d len %0d onu %0d pre %0d dc %0d eqd %0d, expected %0d %0d %0d %0d %0d %0d",
+                  "port %0d: grant alloc %0d len %0d onu %0d pre %0d dc %0d eqd %0d rate %0d, expected %0d %0d %0d %0d %0d %0d %0d",
                   sink_port, map_grant_alloc, map_grant_len, map_grant_onu, map_grant_preamble,
-                  map_grant_delim, map_grant_eqd, grant.alloc, grant.len, grant.onu, grant.pre,
-                  grant.delim, grant.eqd);
+                  map_grant_delim, map_grant_eqd, map_grant_rate, grant.alloc, grant.len, grant.onu,
+                  grant.pre, grant.delim, grant.eqd, grant.rate);
               errors++;
             end
           end
@@ -1072,13 +1117,14 @@ module tb_dba #(
     return s;
   endfunction
 
-  function automatic logic [31:0] onu_entry(int eqd, int pre, int delim, bit active);
+  function automatic logic [31:0] onu_entry(int eqd, int pre, int delim, bit active, bit rate);
     logic [31:0] o;
     o = '0;
     o[17:0] = 18'(eqd);
     o[23:18] = 6'(pre);
     o[25:24] = 2'(delim);
     o[26] = active;
+    o[27] = rate;
     return o;
   endfunction
 
@@ -1089,6 +1135,9 @@ module tb_dba #(
       1: return (a / 4) % NO;
       2: return a % NO;
       3: return ((a / 3) % NO) + NO * $urandom_range(1);
+      // Pairs of one ONU between pairs of the last ONU, so that two runs of one ONU meet
+      // in the map when the last ONU's allocations are disabled
+      5: return ((a / 2) % 2 == 0) ? (a / 8) % (NO - 1) : NO - 1;
       default: return $urandom_range(NO - 1);
     endcase
   endfunction
@@ -1103,8 +1152,10 @@ module tb_dba #(
       cfg_wkind[p] = 0;
       cfg_wonu[p] = 0;
       cfg_wlen[p] = 0;
+      cfg_wrate[p] = 0;
       withhold_plan[p] = 0;
     end
+    flip_rate = 0;
     cfg_quiet = 96;
     cfg_lead = 0;
     report_percent = 90;
@@ -1124,7 +1175,7 @@ module tb_dba #(
     stall_ev = 30;
   endtask
 
-  task automatic fill_onus(int pre_low, int pre_high, int inactive_percent);
+  task automatic fill_onus(int pre_low, int pre_high, int inactive_percent, int rate_percent);
     for (int i = 0; i < NUM_PORTS * NO; i++) begin
       onu_mem[i] = onu_entry(
           $urandom_range(
@@ -1137,7 +1188,9 @@ module tb_dba #(
               3
           ),
           $urandom_range(
-              99) >= inactive_percent
+              99) >= inactive_percent,
+          $urandom_range(
+              99) < rate_percent
       );
       onu_bad[i] = 0;
     end
@@ -1151,7 +1204,12 @@ module tb_dba #(
   // Load the SLA table and traffic for one case
   task automatic setup_case(string name);
     default_config();
-    fill_onus(4, 12, 0);
+    // The first cases keep every ONU at 10G, the others mix both rates
+    case (name)
+      "fixed", "assured": fill_onus(4, 12, 0, 0);
+      "rate25": fill_onus(4, 12, 0, 100);
+      default: fill_onus(4, 12, 0, 40);
+    endcase
     for (int i = 0; i < TOTAL; i++) begin
       int a;
       int onu;
@@ -1255,6 +1313,35 @@ module tb_dba #(
               1
           );
           set_arrivals(i, 0, 1500);
+        end
+        "rate25": begin
+          sla_mem[i] = sla_entry(
+              $urandom_range(1) ? $urandom_range(200) : 0,
+              $urandom_range(1) ? $urandom_range(800) : 0,
+              $urandom_range(1500),
+              $urandom_range(1500),
+              $urandom_range(255),
+              layout_onu(a, 1),
+              $urandom_range(3),
+              $urandom_range(1),
+              1
+          );
+          set_arrivals(i, 0, 2500);
+        end
+        "rate_runs": begin
+          onu = layout_onu(a, 5);
+          sla_mem[i] = sla_entry(
+              $urandom_range(60, 16),
+              $urandom_range(300),
+              $urandom_range(300),
+              $urandom_range(300),
+              $urandom_range(20, 1),
+              onu,
+              0,
+              1,
+              onu != NO - 1
+          );
+          set_arrivals(i, 0, 600);
         end
         "long": begin
           if (a % 16 == 3) begin
@@ -1510,7 +1597,7 @@ module tb_dba #(
         report_percent = 0;
         for (int p = 0; p < NUM_PORTS; p++) cfg_age[p] = (p % 2 == 0) ? 14 : 15;
       end
-      "inactive": fill_onus(4, 12, 25);
+      "inactive": fill_onus(4, 12, 25, 40);
       "withheld": withhold_percent = 50;
       "window": begin
         cfg_quiet = $urandom_range(4000, 96);
@@ -1519,13 +1606,14 @@ module tb_dba #(
           cfg_wkind[p] = $urandom_range(3);
           cfg_wonu[p]  = $urandom_range(255);
           cfg_wlen[p]  = $urandom_range(12000);
+          cfg_wrate[p] = $urandom_range(1);
         end
         // A request too short to place a window
         cfg_wkind[1] = 2;
         cfg_wlen[1]  = $urandom_range(20);
       end
       "random": begin
-        fill_onus(0, 63, 10);
+        fill_onus(0, 63, 10, 40);
         stale_percent = 20;
         next_percent = 10;
         report_percent = 70;
@@ -1562,6 +1650,7 @@ module tb_dba #(
       cfg_wkind[p] = $urandom_range(3);
       cfg_wonu[p] = $urandom_range(255);
       cfg_wlen[p] = $urandom_range(3) == 0 ? $urandom_range(65535) : $urandom_range(3000);
+      cfg_wrate[p] = $urandom_range(1);
     end
   endtask
 
@@ -1967,7 +2056,7 @@ module tb_dba #(
   // Full-size case: 256 fixed and 768 best-effort allocations per port
   task automatic setup_slot_limits();
     default_config();
-    fill_onus(4, 10, 0);
+    fill_onus(4, 10, 0, 30);
     barrier_max = 6400;
     stall_sla = 2;
     stall_rpt_rd = 10;
@@ -2071,6 +2160,8 @@ module tb_dba #(
           "inactive",
           "withheld",
           "window",
+          "rate25",
+          "rate_runs",
           "random"
       };
       foreach (cases[c]) begin
@@ -2078,6 +2169,8 @@ module tb_dba #(
         seed_frames = (cases[c] == "random") ? 40 : 8;
         for (int i = 0; i < seed_frames; i++) begin
           if (cases[c] == "random") random_frame_config();
+          // Alternate equal and different rates between the runs of one ONU
+          if (cases[c] == "rate_runs") flip_rate = (i % 2 == 1);
           run_frame((cases[c] == "random") && (i % 10 == 5));
         end
         $display("[%0t]   %0d frames, %0d grants so far, %0d errors", $time, seed_frames,
@@ -2090,7 +2183,9 @@ module tb_dba #(
       cfg_wkind[0] = 2;
       cfg_wonu[0] = 3;
       cfg_wlen[0] = 65535;
+      cfg_wrate[0] = 1;
       run_frame(0);
+      cfg_wrate[0] = 0;
       cfg_wkind[0] = 0;
       cfg_wlen[0] = 0;
       cfg_lead = 0;
@@ -2161,6 +2256,12 @@ module tb_dba #(
       errors += require_case("gsince at its limit", cov_gsince_max);
       errors += require_case("pass after a gap", cov_gap);
       errors += require_case("report of the compared stamp refused after a gap", cov_gap_refused);
+      errors += require_case("run of a 25G ONU", cov_run_25g);
+      errors += require_case("grant to a 25G ONU", cov_grant_25g);
+      errors += require_case("partial guaranteed grant at 25G", cov_partial_25g);
+      errors += require_case("window at 25G", cov_window_25g);
+      errors += require_case("runs of one ONU meeting at different rates", cov_rate_split);
+      errors += require_case("runs of one ONU meeting at equal rates", cov_rate_merge);
       if (events_seen != cov_overrun) begin
         $error("%0d overrun events for %0d overruns", events_seen, cov_overrun);
         errors++;
@@ -2183,11 +2284,15 @@ module tb_dba #(
       errors += require_case("rotation on a short allocation", cov_short_rotation);
       errors += require_case("rotation on a refused allocation", cov_refused_rotation);
       errors += require_case("partial guaranteed grant", cov_partial1);
+      errors += require_case("grant to a 25G ONU", cov_grant_25g);
+      errors += require_case("partial guaranteed grant at 25G", cov_partial_25g);
       $display("largest pass: %0d cycles (limit %0d), register maximum %0d", pass_cycles_seen,
                PASS_CYCLE_LIMIT, pass_cycles_max);
     end
 
     $display("frames %0d, grants compared %0d", frame, grants_seen);
+    $display("dual-rate events: 25G runs %0d, 25G grants %0d, 25G windows %0d, rate splits %0d, merges %0d",
+             cov_run_25g, cov_grant_25g, cov_window_25g, cov_rate_split, cov_rate_merge);
     $display(
         "model events: partial %0d, deferred %0d/%0d/%0d, refused %0d (slot %0d), short rotations %0d, refused rotations %0d, polls %0d",
         cov_partial1, cov_defer_capacity, cov_defer_allocs, cov_defer_bursts, cov_refused,
