@@ -20,6 +20,7 @@ module eld_map_checker (
   logic [31:0] last_end;
   logic [31:0] burst_data_start;
   logic        in_burst;
+  logic        burst_rate;
   int unsigned alloc_count;
   int unsigned burst_count;
 
@@ -29,13 +30,15 @@ module eld_map_checker (
   wire [31:0] burst_body = burst_start + desc_data[`ELD_BST_PRE_MSB:`ELD_BST_PRE_LSB] +
                            desc_data[`ELD_BST_DELIM_MSB:`ELD_BST_DELIM_LSB] + 32'd1;
   wire [31:0] alloc_start = {16'd0, desc_data[`ELD_ALC_START_MSB:`ELD_ALC_START_LSB]};
-  wire [31:0] alloc_end = alloc_start + 32'd2 + desc_data[`ELD_ALC_LEN_MSB:`ELD_ALC_LEN_LSB];
+  wire [31:0] alloc_report = burst_rate ? `ELD_REPORT_WORDS_25G : `ELD_REPORT_WORDS;
+  wire [31:0] alloc_end = alloc_start + alloc_report + desc_data[`ELD_ALC_LEN_MSB:`ELD_ALC_LEN_LSB];
 
   // Track the layout of the frame being written
   always_ff @(posedge clk) begin
     if (rst) begin
       last_end <= 0;
       in_burst <= 1'b0;
+      burst_rate <= 1'b0;
       alloc_count <= 0;
       burst_count <= 0;
       burst_data_start <= 0;
@@ -54,6 +57,7 @@ module eld_map_checker (
         end
         `ELD_DESC_BURST: begin
           in_burst <= 1'b1;
+          burst_rate <= desc_data[`ELD_BST_RATE];
           burst_count <= burst_count + 1;
           burst_data_start <= burst_body;
           last_end <= burst_body;
@@ -80,6 +84,11 @@ module eld_map_checker (
 
   a_quiet_clear: assert property (@(posedge clk) disable iff (rst)
       desc_valid && (desc_type == `ELD_DESC_ALLOC) |-> alloc_end <= quiet_start_reg);
+
+  // The quiet window always carries rate 0
+  a_quiet_rate: assert property (@(posedge clk) disable iff (rst)
+      desc_valid && (desc_type == `ELD_DESC_WINDOW) &&
+      (desc_data[`ELD_WIN_KIND_MSB:`ELD_WIN_KIND_LSB] == `ELD_WIN_QUIET) |-> !desc_data[`ELD_WIN_RATE]);
 
   // Slot limits per port frame
   a_alloc_limit: assert property (@(posedge clk) disable iff (rst)

@@ -25,6 +25,8 @@ module eld_map_layout_checker (
     input logic [`ELD_RATE_W-1:0] grant_len_reg,
     input logic [            5:0] grant_pre_reg,
     input logic [            1:0] grant_delim_reg,
+    input logic                   grant_rate_reg,
+    input logic                   prev_rate_reg,
     input logic [   `ELD_POS_W:0] grant_overhead_reg,
     input logic [ `ELD_POS_W+1:0] grant_cost_new_reg,
     input logic [ `ELD_POS_W+1:0] grant_cost_old_reg,
@@ -81,7 +83,10 @@ module eld_map_layout_checker (
   wire [SUM_W-1:0] burst_body = burst_start + SUM_W'(desc_data[`ELD_BST_PRE_MSB:`ELD_BST_PRE_LSB]) +
                                 SUM_W'(desc_data[`ELD_BST_DELIM_MSB:`ELD_BST_DELIM_LSB]) + SUM_W'(1);
   wire [SUM_W-1:0] alloc_start = SUM_W'(desc_data[`ELD_ALC_START_MSB:`ELD_ALC_START_LSB]);
-  wire [SUM_W-1:0] alloc_end = alloc_start + SUM_W'(2) +
+  wire desc_burst_rate = desc_data[`ELD_BST_RATE];
+  logic burst_rate_reg;
+  wire [SUM_W-1:0] alloc_report = burst_rate_reg ? SUM_W'(`ELD_REPORT_WORDS_25G) : SUM_W'(`ELD_REPORT_WORDS);
+  wire [SUM_W-1:0] alloc_end = alloc_start + alloc_report +
                                SUM_W'(desc_data[`ELD_ALC_LEN_MSB:`ELD_ALC_LEN_LSB]);
   wire [10:0] trailer_allocs = 11'(desc_data[`ELD_TRL_NALLOC_MSB:`ELD_TRL_NALLOC_LSB]);
   wire [10:0] trailer_bursts = 11'(desc_data[`ELD_TRL_NBURST_MSB:`ELD_TRL_NBURST_LSB]);
@@ -92,6 +97,7 @@ module eld_map_layout_checker (
   logic [SUM_W-1:0] last_end_next;
   logic in_burst_reg;
   logic in_burst_next;
+  logic burst_rate_next;
   logic [10:0] alloc_total_reg;
   logic [10:0] alloc_total_next;
   logic [10:0] burst_total_reg;
@@ -100,11 +106,13 @@ module eld_map_layout_checker (
   always_comb begin
     last_end_next    = last_end_reg;
     in_burst_next    = in_burst_reg;
+    burst_rate_next  = burst_rate_reg;
     alloc_total_next = alloc_total_reg;
     burst_total_next = burst_total_reg;
     if (desc_header) begin
       last_end_next    = '0;
       in_burst_next    = 1'b0;
+      burst_rate_next  = 1'b0;
       alloc_total_next = '0;
       burst_total_next = '0;
     end else if (desc_window) begin
@@ -112,6 +120,7 @@ module eld_map_layout_checker (
     end else if (desc_burst) begin
       last_end_next    = burst_body;
       in_burst_next    = 1'b1;
+      burst_rate_next  = desc_burst_rate;
       burst_total_next = burst_total_reg + 11'd1;
     end else if (desc_alloc) begin
       last_end_next    = alloc_end;
@@ -131,11 +140,13 @@ module eld_map_layout_checker (
     if (rst) begin
       last_end_reg    <= '0;
       in_burst_reg    <= 1'b0;
+      burst_rate_reg  <= 1'b0;
       alloc_total_reg <= '0;
       burst_total_reg <= '0;
     end else begin
       last_end_reg    <= last_end_next;
       in_burst_reg    <= in_burst_next;
+      burst_rate_reg  <= burst_rate_next;
       alloc_total_reg <= alloc_total_next;
       burst_total_reg <= burst_total_next;
     end
@@ -148,9 +159,11 @@ module eld_map_layout_checker (
   wire             closing = (state_reg == S_QUIET) || (state_reg == S_TRAILER);
   wire [SUM_W-1:0] cursor = SUM_W'(cursor_reg);
   wire [SUM_W-1:0] pending_start = SUM_W'(alloc_desc_reg[`ELD_ALC_START_MSB:`ELD_ALC_START_LSB]);
-  wire [SUM_W-1:0] pending_end = pending_start + SUM_W'(2) +
+  wire [SUM_W-1:0] pending_end = pending_start +
+                                 (burst_rate_next ? SUM_W'(`ELD_REPORT_WORDS_25G) : SUM_W'(`ELD_REPORT_WORDS)) +
                                  SUM_W'(alloc_desc_reg[`ELD_ALC_LEN_MSB:`ELD_ALC_LEN_LSB]);
   wire grant_held = grant_full_reg || (state_reg == S_TRIM);
+  wire [17:0] grant_report = grant_rate_reg ? 18'(`ELD_REPORT_WORDS_25G) : 18'(`ELD_REPORT_WORDS);
 
 `ifdef FORMAL
 
@@ -210,6 +223,7 @@ module eld_map_layout_checker (
         assert (alloc_count_reg == alloc_total_next + 11'(alloc_pending_reg));
         assert (burst_count_reg == burst_total_next);
         assert (!prev_valid_reg || in_burst_next);
+        assert (!prev_valid_reg || (prev_rate_reg == burst_rate_next));
         if (alloc_pending_reg) begin
           assert (state_reg == S_GRANTS);
           assert (in_burst_next);
@@ -226,7 +240,7 @@ module eld_map_layout_checker (
       if (grant_held) begin
         assert (grant_len_reg != '0);
         assert (grant_overhead_reg == 17'(guard_reg) + 17'(grant_pre_reg) + 17'(grant_delim_reg) + 17'd1);
-        assert (grant_cost_old_reg == 18'(grant_len_reg) + 18'd2);
+        assert (grant_cost_old_reg == 18'(grant_len_reg) + grant_report);
         assert (grant_cost_new_reg == 18'(grant_overhead_reg) + grant_cost_old_reg);
       end
       if (state_reg == S_TRIM) begin
@@ -330,6 +344,9 @@ module eld_map_layout_checker (
   assert property (@(posedge clk) disable iff (rst) in_layout |-> burst_count_reg == burst_total_next);
   a_layout_in_burst :
   assert property (@(posedge clk) disable iff (rst) in_layout && prev_valid_reg |-> in_burst_next);
+  a_layout_rate :
+  assert property (@(posedge clk) disable iff (rst)
+      in_layout && prev_valid_reg |-> prev_rate_reg == burst_rate_next);
   a_pending_state :
   assert property (@(posedge clk) disable iff (rst)
       in_layout && alloc_pending_reg |-> state_reg == S_GRANTS);
@@ -358,7 +375,7 @@ module eld_map_layout_checker (
       grant_overhead_reg == 17'(guard_reg) + 17'(grant_pre_reg) + 17'(grant_delim_reg) + 17'd1);
   a_grant_cost_old :
   assert property (@(posedge clk) disable iff (rst)
-      grant_held |-> grant_cost_old_reg == 18'(grant_len_reg) + 18'd2);
+      grant_held |-> grant_cost_old_reg == 18'(grant_len_reg) + grant_report);
   a_grant_cost_new :
   assert property (@(posedge clk) disable iff (rst)
       grant_held |-> grant_cost_new_reg == 18'(grant_overhead_reg) + grant_cost_old_reg);
@@ -426,6 +443,8 @@ bind eld_map_builder eld_map_layout_checker u_layout_checker (
     .grant_len_reg        (grant_len_reg),
     .grant_pre_reg        (grant_pre_reg),
     .grant_delim_reg      (grant_delim_reg),
+    .grant_rate_reg       (grant_rate_reg),
+    .prev_rate_reg        (prev_rate_reg),
     .grant_overhead_reg   (grant_overhead_reg),
     .grant_cost_new_reg   (grant_cost_new_reg),
     .grant_cost_old_reg   (grant_cost_old_reg),

@@ -15,6 +15,7 @@ module eld_map_formal #(
     input logic [  `ELD_ONU_W-1:0] map_frame_win_onu,
     input logic [  `ELD_POS_W-1:0] map_frame_win_len,
     input logic                    map_frame_win_continued,
+    input logic                    map_frame_win_rate,
     input logic [  `ELD_POS_W-1:0] map_frame_usable_end,
     input logic [  `ELD_POS_W-1:0] map_frame_quiet_start,
     input logic [  `ELD_POS_W-1:0] map_frame_quiet_len,
@@ -25,6 +26,7 @@ module eld_map_formal #(
     input logic [ `ELD_RATE_W-1:0] map_grant_len,
     input logic [             5:0] map_grant_pre,
     input logic [             1:0] map_grant_delim,
+    input logic                    map_grant_rate,
     input logic [  `ELD_EQD_W-1:0] map_grant_eqd,
     input logic                    map_grant_last,
     input logic [NUM_PORTS*11-1:0] map_fifo_count,
@@ -66,6 +68,7 @@ module eld_map_formal #(
       .map_frame_win_onu    (map_frame_win_onu),
       .map_frame_win_len    (map_frame_win_len),
       .map_frame_win_continued(map_frame_win_continued),
+      .map_frame_win_rate   (map_frame_win_rate),
       .map_frame_usable_end (map_frame_usable_end),
       .map_frame_quiet_start(map_frame_quiet_start),
       .map_frame_quiet_len  (map_frame_quiet_len),
@@ -78,6 +81,7 @@ module eld_map_formal #(
       .map_grant_len        (map_grant_len),
       .map_grant_pre        (map_grant_pre),
       .map_grant_delim      (map_grant_delim),
+      .map_grant_rate       (map_grant_rate),
       .map_grant_eqd        (map_grant_eqd),
       .map_grant_last       (map_grant_last),
       .map_fifo_count       (map_fifo_count),
@@ -123,12 +127,19 @@ module eld_map_formal #(
     map_frame_win_kind,
     map_frame_win_len,
     map_frame_win_continued,
+    map_frame_win_rate,
     map_frame_usable_end,
     map_frame_quiet_start,
     map_frame_guard
   };
   wire [63:0] grant_payload = {
-    map_grant_onu, map_grant_len, map_grant_pre, map_grant_delim, map_grant_last, map_grant_alloc
+    map_grant_onu,
+    map_grant_len,
+    map_grant_pre,
+    map_grant_delim,
+    map_grant_rate,
+    map_grant_last,
+    map_grant_alloc
   };
 
   always_ff @(posedge clk) begin

@@ -18,10 +18,7 @@ module eld_map #(
     input  wire [  `ELD_ONU_W-1:0] map_frame_win_onu,
     input  wire [  `ELD_POS_W-1:0] map_frame_win_len,
     input  wire                    map_frame_win_continued,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                    map_frame_win_rate,
-    input  wire                    map_grant_rate,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [  `ELD_POS_W-1:0] map_frame_usable_end,
     input  wire [  `ELD_POS_W-1:0] map_frame_quiet_start,
     input  wire [  `ELD_POS_W-1:0] map_frame_quiet_len,
@@ -36,6 +33,7 @@ module eld_map #(
     input  wire [ `ELD_RATE_W-1:0] map_grant_len,
     input  wire [             5:0] map_grant_pre,
     input  wire [             1:0] map_grant_delim,
+    input  wire                    map_grant_rate,
     input  wire [  `ELD_EQD_W-1:0] map_grant_eqd,
     input  wire                    map_grant_last,
 
@@ -113,6 +111,7 @@ module eld_map #(
       .map_frame_win_onu      (map_frame_win_onu),
       .map_frame_win_len      (map_frame_win_len),
       .map_frame_win_continued(map_frame_win_continued),
+      .map_frame_win_rate     (map_frame_win_rate),
       .map_frame_usable_end   (map_frame_usable_end),
       .map_frame_quiet_start  (map_frame_quiet_start),
       .map_frame_quiet_len    (map_frame_quiet_len),
@@ -125,6 +124,7 @@ module eld_map #(
       .map_grant_len          (map_grant_len),
       .map_grant_pre          (map_grant_pre),
       .map_grant_delim        (map_grant_delim),
+      .map_grant_rate         (map_grant_rate),
       .map_grant_eqd          (map_grant_eqd),
       .map_grant_last         (map_grant_last),
       .map_fifo_count         (map_count_all),

@@ -18,6 +18,7 @@ module eld_map_builder #(
     input  wire [  `ELD_ONU_W-1:0] map_frame_win_onu,
     input  wire [  `ELD_POS_W-1:0] map_frame_win_len,
     input  wire                    map_frame_win_continued,
+    input  wire                    map_frame_win_rate,
     input  wire [  `ELD_POS_W-1:0] map_frame_usable_end,
     input  wire [  `ELD_POS_W-1:0] map_frame_quiet_start,
     input  wire [  `ELD_POS_W-1:0] map_frame_quiet_len,
@@ -32,6 +33,7 @@ module eld_map_builder #(
     input  wire [ `ELD_RATE_W-1:0] map_grant_len,
     input  wire [             5:0] map_grant_pre,
     input  wire [             1:0] map_grant_delim,
+    input  wire                    map_grant_rate,
     input  wire [  `ELD_EQD_W-1:0] map_grant_eqd,
     input  wire                    map_grant_last,
 
@@ -69,6 +71,8 @@ module eld_map_builder #(
   localparam TL_FIFO_DEPTH = `ELD_TIMELINE_DEPTH;
   localparam WORST = `ELD_MAP_WORST_ENTRIES;
   localparam [`ELD_POS_W-1:0] FRAME_WORDS = `ELD_FRAME_WORDS;
+  localparam [`ELD_POS_W+1:0] REPORT_10G = `ELD_REPORT_WORDS;
+  localparam [`ELD_POS_W+1:0] REPORT_25G = `ELD_REPORT_WORDS_25G;
 
   localparam [2:0] S_IDLE = 3'd0;
   localparam [2:0] S_HEADER = 3'd1;
@@ -89,6 +93,7 @@ module eld_map_builder #(
   reg  [  `ELD_ONU_W-1:0] win_onu_reg;
   reg  [  `ELD_POS_W-1:0] win_len_reg;
   reg                     win_continued_reg;
+  reg                     win_rate_reg;
   reg  [  `ELD_POS_W-1:0] usable_end_reg;
   reg  [  `ELD_POS_W-1:0] quiet_start_reg;
   reg  [  `ELD_POS_W-1:0] quiet_len_reg;
@@ -99,6 +104,7 @@ module eld_map_builder #(
   // Layout state
   reg  [    `ELD_POS_W:0] cursor_reg;
   reg  [  `ELD_ONU_W-1:0] prev_onu_reg;
+  reg                     prev_rate_reg;
   reg                     prev_valid_reg;
   reg  [             9:0] alloc_count_reg;
   reg  [             8:0] burst_count_reg;
@@ -111,6 +117,7 @@ module eld_map_builder #(
   reg  [ `ELD_RATE_W-1:0] grant_len_reg;
   reg  [             5:0] grant_pre_reg;
   reg  [             1:0] grant_delim_reg;
+  reg                     grant_rate_reg;
   reg  [  `ELD_EQD_W-1:0] grant_eqd_reg;
   reg  [    `ELD_POS_W:0] grant_overhead_reg;
   reg  [  `ELD_POS_W+1:0] grant_cost_new_reg;
@@ -154,8 +161,9 @@ module eld_map_builder #(
   assign map_grant_ready = (state_reg == S_GRANTS) && !last_seen_reg && (!grant_full_reg || grant_free);
   wire grant_accept = map_grant_valid && map_grant_ready;
 
-  // Plan the captured grant
-  wire plan_new = !prev_valid_reg || (grant_onu_reg != prev_onu_reg);
+  // Plan the captured grant. A change of rate opens a burst, since two runs of
+  // one ONU may have read different entries.
+  wire plan_new = !prev_valid_reg || (grant_onu_reg != prev_onu_reg) || (grant_rate_reg != prev_rate_reg);
   wire [`ELD_POS_W:0] plan_end_new = cursor_reg + grant_cost_new_reg[`ELD_POS_W:0];
   wire [`ELD_POS_W:0] plan_end_old = cursor_reg + grant_cost_old_reg[`ELD_POS_W:0];
   wire [`ELD_POS_W:0] plan_end = plan_new ? plan_end_new : plan_end_old;
@@ -198,7 +206,7 @@ module eld_map_builder #(
   assign grant_free = plan_go && (plan_skip || plan_fits || plan_limit);
 
   // Trim arithmetic
-  wire [`ELD_POS_W+1:0] trim_payload_end = trim_alloc_start_reg + `ELD_REPORT_WORDS;
+  wire [`ELD_POS_W+1:0] trim_payload_end = trim_alloc_start_reg + (grant_rate_reg ? REPORT_25G : REPORT_10G);
   wire                  trim_room_ok = trim_payload_end <= {2'b00, usable_end_reg};
   wire [`ELD_POS_W+1:0] trim_len = {2'b00, usable_end_reg} - trim_payload_end;
   wire                  trim_keep = trim_room_ok && (trim_len >= `ELD_MIN_GRANT_FLOOR);
@@ -209,6 +217,7 @@ module eld_map_builder #(
     input [`ELD_POS_W-1:0] start;
     input [5:0] pre;
     input [1:0] delim;
+    input rate;
     input [`ELD_EQD_W-1:0] eqd;
     begin
       burst_desc = 64'd0;
@@ -217,6 +226,7 @@ module eld_map_builder #(
       burst_desc[`ELD_BST_START_MSB:`ELD_BST_START_LSB] = start;
       burst_desc[`ELD_BST_PRE_MSB:`ELD_BST_PRE_LSB] = pre;
       burst_desc[`ELD_BST_DELIM_MSB:`ELD_BST_DELIM_LSB] = delim;
+      burst_desc[`ELD_BST_RATE] = rate;
       burst_desc[`ELD_BST_EQD_MSB:`ELD_BST_EQD_LSB] = eqd;
     end
   endfunction
@@ -240,12 +250,14 @@ module eld_map_builder #(
     input [`ELD_POS_W-1:0] start;
     input [`ELD_POS_W-1:0] len;
     input continued;
+    input rate;
     begin
       window_desc = 64'd0;
       window_desc[`ELD_DESC_TYPE_MSB:`ELD_DESC_TYPE_LSB] = `ELD_DESC_WINDOW;
       window_desc[`ELD_WIN_KIND_MSB:`ELD_WIN_KIND_LSB] = kind;
       window_desc[`ELD_WIN_ONU_MSB:`ELD_WIN_ONU_LSB] = onu;
       window_desc[`ELD_WIN_CONTINUED] = continued;
+      window_desc[`ELD_WIN_RATE] = rate;
       window_desc[`ELD_WIN_START_MSB:`ELD_WIN_START_LSB] = start;
       window_desc[`ELD_WIN_LEN_MSB:`ELD_WIN_LEN_LSB] = len;
     end
@@ -355,6 +367,7 @@ module eld_map_builder #(
       win_onu_reg       <= {`ELD_ONU_W{1'b0}};
       win_len_reg       <= {`ELD_POS_W{1'b0}};
       win_continued_reg <= 1'b0;
+      win_rate_reg      <= `ELD_RATE_10G;
       usable_end_reg    <= {`ELD_POS_W{1'b0}};
       quiet_start_reg   <= {`ELD_POS_W{1'b0}};
       quiet_len_reg     <= {`ELD_POS_W{1'b0}};
@@ -369,6 +382,7 @@ module eld_map_builder #(
       win_onu_reg       <= map_frame_win_onu;
       win_len_reg       <= win_present ? map_frame_win_len : {`ELD_POS_W{1'b0}};
       win_continued_reg <= win_present && map_frame_win_continued;
+      win_rate_reg      <= win_present && map_frame_win_rate;
       usable_end_reg    <= map_frame_usable_end;
       quiet_start_reg   <= map_frame_quiet_start;
       quiet_len_reg     <= map_frame_quiet_len;
@@ -381,7 +395,7 @@ module eld_map_builder #(
   // Capture grants and precompute their costs
   wire [`ELD_POS_W:0]   grant_overhead_in = {9'd0, guard_reg} + {11'd0, map_grant_pre} +
                                             {15'd0, map_grant_delim} + 17'd1;
-  wire [`ELD_POS_W+1:0] grant_cost_in = {2'b00, map_grant_len} + `ELD_REPORT_WORDS;
+  wire [`ELD_POS_W+1:0] grant_cost_in = {2'b00, map_grant_len} + (map_grant_rate ? REPORT_25G : REPORT_10G);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -391,6 +405,7 @@ module eld_map_builder #(
       grant_len_reg      <= {`ELD_RATE_W{1'b0}};
       grant_pre_reg      <= 6'd0;
       grant_delim_reg    <= 2'd0;
+      grant_rate_reg     <= `ELD_RATE_10G;
       grant_eqd_reg      <= {`ELD_EQD_W{1'b0}};
       grant_overhead_reg <= {`ELD_POS_W + 1{1'b0}};
       grant_cost_new_reg <= {`ELD_POS_W + 2{1'b0}};
@@ -403,6 +418,7 @@ module eld_map_builder #(
         grant_len_reg      <= map_grant_len;
         grant_pre_reg      <= map_grant_pre;
         grant_delim_reg    <= map_grant_delim;
+        grant_rate_reg     <= map_grant_rate;
         grant_eqd_reg      <= map_grant_eqd;
         grant_overhead_reg <= grant_overhead_in;
         grant_cost_new_reg <= {1'b0, grant_overhead_in} + grant_cost_in;
@@ -427,6 +443,7 @@ module eld_map_builder #(
     if (rst) begin
       cursor_reg           <= {`ELD_POS_W + 1{1'b0}};
       prev_onu_reg         <= {`ELD_ONU_W{1'b0}};
+      prev_rate_reg        <= `ELD_RATE_10G;
       prev_valid_reg       <= 1'b0;
       alloc_count_reg      <= 10'd0;
       burst_count_reg      <= 9'd0;
@@ -449,6 +466,7 @@ module eld_map_builder #(
       if (plan_go && !plan_skip && !plan_limit && plan_fits) begin
         cursor_reg      <= plan_end;
         prev_onu_reg    <= grant_onu_reg;
+        prev_rate_reg   <= grant_rate_reg;
         prev_valid_reg  <= 1'b1;
         alloc_count_reg <= alloc_count_reg + 10'd1;
         if (plan_new) begin
@@ -470,6 +488,7 @@ module eld_map_builder #(
       if ((state_reg == S_TRIM) && !event_busy && trim_keep) begin
         cursor_reg      <= {1'b0, usable_end_reg};
         prev_onu_reg    <= grant_onu_reg;
+        prev_rate_reg   <= grant_rate_reg;
         prev_valid_reg  <= 1'b1;
         alloc_count_reg <= alloc_count_reg + 10'd1;
         if (trim_new_reg) begin
@@ -498,7 +517,7 @@ module eld_map_builder #(
       S_WINDOW: begin
         desc_emit = 1'b1;
         desc_next = window_desc(win_kind_reg, win_onu_reg, {`ELD_POS_W{1'b0}}, win_len_reg,
-                                win_continued_reg);
+                                win_continued_reg, win_rate_reg);
       end
       S_GRANTS: begin
         desc_emit = alloc_pending_reg || (plan_go && !plan_skip && !plan_limit && plan_fits);
@@ -506,7 +525,7 @@ module eld_map_builder #(
           desc_next = alloc_desc_reg;
         end else if (plan_new) begin
           desc_next = burst_desc(grant_onu_reg, plan_burst_start, grant_pre_reg, grant_delim_reg,
-                                 grant_eqd_reg);
+                                 grant_rate_reg, grant_eqd_reg);
         end else begin
           desc_next = alloc_desc(grant_alloc_reg, plan_alloc_start[`ELD_POS_W-1:0], grant_len_reg);
         end
@@ -515,7 +534,7 @@ module eld_map_builder #(
         desc_emit = !event_busy && trim_keep;
         if (trim_new_reg) begin
           desc_next = burst_desc(grant_onu_reg, trim_burst_start_reg, grant_pre_reg,
-                                 grant_delim_reg, grant_eqd_reg);
+                                 grant_delim_reg, grant_rate_reg, grant_eqd_reg);
         end else begin
           desc_next = alloc_desc(grant_alloc_reg, trim_alloc_start_reg[`ELD_POS_W-1:0],
                                  trim_len[`ELD_RATE_W-1:0]);
@@ -524,7 +543,8 @@ module eld_map_builder #(
       S_QUIET: begin
         desc_emit = 1'b1;
         desc_next =
-            window_desc(`ELD_WIN_QUIET, {`ELD_ONU_W{1'b0}}, quiet_start_reg, quiet_len_reg, 1'b0);
+            window_desc(`ELD_WIN_QUIET, {`ELD_ONU_W{1'b0}}, quiet_start_reg, quiet_len_reg, 1'b0,
+                        `ELD_RATE_10G);
       end
       S_TRAILER: begin
         desc_emit = 1'b1;

@@ -22,6 +22,8 @@ module tb_map;
   reg  [15:0]                frame_win_len = 16'd0;
   reg                        frame_win_cont = 1'b0;
   bit                        next_cont = 1'b0;
+  reg                        frame_win_rate = 1'b0;
+  bit                        next_win_rate = 1'b0;
   reg  [15:0]                frame_usable_end = 16'd0;
   reg  [15:0]                frame_quiet_start = 16'd0;
   reg  [15:0]                frame_quiet_len = 16'd0;
@@ -34,6 +36,7 @@ module tb_map;
   reg  [15:0]                grant_len = 16'd0;
   reg  [5:0]                 grant_pre = 6'd0;
   reg  [1:0]                 grant_delim = 2'd0;
+  reg                        grant_rate = 1'b0;
   reg  [17:0]                grant_eqd = 18'd0;
   reg                        grant_last = 1'b0;
 
@@ -68,6 +71,7 @@ module tb_map;
       .map_frame_win_onu    (frame_win_onu),
       .map_frame_win_len    (frame_win_len),
       .map_frame_win_continued(frame_win_cont),
+      .map_frame_win_rate   (frame_win_rate),
       .map_frame_usable_end (frame_usable_end),
       .map_frame_quiet_start(frame_quiet_start),
       .map_frame_quiet_len  (frame_quiet_len),
@@ -80,6 +84,7 @@ module tb_map;
       .map_grant_len        (grant_len),
       .map_grant_pre        (grant_pre),
       .map_grant_delim      (grant_delim),
+      .map_grant_rate       (grant_rate),
       .map_grant_eqd        (grant_eqd),
       .map_grant_last       (grant_last),
       .m_axis_map_tvalid    (map_tvalid),
@@ -108,6 +113,7 @@ module tb_map;
     int pre;
     int delim;
     int eqd;
+    bit rate;
   } grant_t;
 
   `include "eld_tl_entry.svh"
@@ -122,6 +128,15 @@ module tb_map;
   int errors = 0;
   int map_ready_pct[NUM_PORTS];
 
+  // Rate of each ONU for the generated grants, and the cases reached
+  bit onu_rate[256];
+  int cov_bursts_25g = 0;
+  int cov_rate_split = 0;
+  int cov_rate_merge = 0;
+  int cov_trim_25g = 0;
+  int cov_window_25g = 0;
+  int rate_flip_percent = 0;
+
   // Compute the map the specification gives for a frame
   task automatic expect_frame(input int port, input int frame, input int kind, input int onu_w, input int wlen,
                               input int usable, input int qstart, input int qlen, input int guard,
@@ -132,18 +147,25 @@ module tb_map;
     bit prev_valid;
     int nalloc;
     int nburst;
+    bit prev_rate;
+    bit win_rate;
+    win_rate = (kind == 1 || kind == 2) ? next_win_rate : 1'b0;
+    if (win_rate) cov_window_25g++;
     d.push_back({4'h1, port[2:0], withheld, 2'd0, 22'd0, frame[31:0]});
     // The layout starts after the window's part in this frame
-    if (kind == 1 || kind == 2) d.push_back({4'h2, kind[1:0], onu_w[7:0], next_cont, 1'b0, 16'd0, 16'd0, wlen[15:0]});
+    if (kind == 1 || kind == 2) d.push_back({4'h2, kind[1:0], onu_w[7:0], next_cont, win_rate, 16'd0, 16'd0, wlen[15:0]});
     cursor = (kind == 1 || kind == 2) ? ((wlen > 38880) ? 38880 : wlen) : 0;
     prev_valid = 0;
     prev_onu = 0;
+    prev_rate = 0;
     nalloc = 0;
     nburst = 0;
     if (!withheld) begin
       foreach (grants[i]) begin
         grant_t g = grants[i];
-        bit newb = !prev_valid || (g.onu != prev_onu);
+        // A burst opens at a new ONU or a new rate, and k report words lead each allocation
+        bit newb = !prev_valid || (g.onu != prev_onu) || (g.rate != prev_rate);
+        int k = g.rate ? 1 : 2;
         int ovh = guard + g.pre + g.delim + 1;
         int astart = cursor + (newb ? ovh : 0);
         int len = g.len;
@@ -152,19 +174,27 @@ module tb_map;
           exp_trim_events++;
           continue;
         end
-        if (astart + 2 + len > usable) begin
+        if (astart + k + len > usable) begin
           exp_trim_events++;
-          if (astart + 2 > usable || usable - astart - 2 < 16) continue;
-          len = usable - astart - 2;
+          if (astart + k > usable || usable - astart - k < 16) continue;
+          len = usable - astart - k;
+          if (g.rate) cov_trim_25g++;
+        end
+        if (prev_valid && g.onu == prev_onu) begin
+          if (g.rate != prev_rate) cov_rate_split++;
+          else cov_rate_merge++;
         end
         if (newb) begin
-          d.push_back({4'h3, g.onu[7:0], 16'(cursor + guard), g.pre[5:0], g.delim[1:0], 10'd0, g.eqd[17:0]});
+          d.push_back({4'h3, g.onu[7:0], 16'(cursor + guard), g.pre[5:0], g.delim[1:0], g.rate, 9'd0,
+                       g.eqd[17:0]});
           nburst++;
+          if (g.rate) cov_bursts_25g++;
         end
         d.push_back({4'h4, 2'd0, g.alloc[9:0], 16'(astart), 16'd0, 16'(len)});
         nalloc++;
-        cursor = astart + 2 + len;
+        cursor = astart + k + len;
         prev_onu = g.onu;
+        prev_rate = g.rate;
         prev_valid = 1;
       end
     end
@@ -189,6 +219,7 @@ module tb_map;
     frame_win_onu <= onu_w[7:0];
     frame_win_len <= wlen[15:0];
     frame_win_cont <= next_cont;
+    frame_win_rate <= next_win_rate;
     frame_usable_end <= usable[15:0];
     frame_quiet_start <= qstart[15:0];
     frame_quiet_len <= qlen[15:0];
@@ -204,6 +235,7 @@ module tb_map;
       grant_len <= grants[i].len[15:0];
       grant_pre <= grants[i].pre[5:0];
       grant_delim <= grants[i].delim[1:0];
+      grant_rate <= grants[i].rate;
       grant_eqd <= grants[i].eqd[17:0];
       grant_last <= (i == grants.size() - 1);
       do @(posedge clk); while (!grant_ready);
@@ -304,6 +336,7 @@ module tb_map;
       g.pre = 8 + (onu % 9);
       g.delim = onu % 4;
       g.eqd = onu * 77;
+      g.rate = onu_rate[onu] ^ ($urandom_range(0, 99) < rate_flip_percent);
       grants.push_back(g);
     end
   endfunction
@@ -387,6 +420,76 @@ module tb_map;
     repeat (2000) @(posedge clk);
     map_ready_pct[1] = 80;
     wait_drained();
+
+    $display("tb_map: mixed-rate frames with 10G and 25G ONUs");
+    foreach (onu_rate[o]) onu_rate[o] = $urandom_range(0, 1);
+    for (int n = 0; n < 20; n++) begin
+      grants.delete();
+      make_grants(grants, $urandom_range(0, 60), 16, 600, 4);
+      next_win_rate = $urandom_range(0, 1);
+      run_frame(n % 2, frame++, (n % 4 == 0) ? 1 + (n % 3 == 0) : 0, n, $urandom_range(21, 3000), 38784,
+                38784, 96, $urandom_range(0, 40), grants);
+    end
+    wait_drained();
+
+    $display("tb_map: 25G ONUs only, with grants past the usable end");
+    foreach (onu_rate[o]) onu_rate[o] = 1'b1;
+    for (int n = 0; n < 10; n++) begin
+      grants.delete();
+      make_grants(grants, 40, 16, 2000, 3);
+      run_frame(n % 2, frame++, 0, 0, 0, 20000 + n * 41, 38784, 96, 8 + n, grants);
+    end
+    wait_drained();
+
+    // Runs of one ONU that read different rates open a burst each, and merge
+    // only at equal rates. The trim keeps 16 words after the report at each rate.
+    $display("tb_map: runs of one ONU at different rates");
+    foreach (onu_rate[o]) onu_rate[o] = $urandom_range(0, 1);
+    grants.delete();
+    for (int i = 0; i < 8; i++) begin
+      grant_t g;
+      g.alloc = 10 + i;
+      g.onu = (i < 6) ? 5 : 6;
+      g.len = 100 + i;
+      g.pre = 12;
+      g.delim = 1;
+      g.eqd = 3000 + g.onu;
+      // Rates 0 0 1 1 0 1 at ONU 5, then 1 1 at ONU 6
+      g.rate = (i == 2) || (i == 3) || (i >= 5);
+      grants.push_back(g);
+    end
+    run_frame(0, frame++, 0, 0, 0, 38784, 38784, 96, 16, grants);
+    rate_flip_percent = 30;
+    for (int n = 0; n < 16; n++) begin
+      grants.delete();
+      make_grants(grants, $urandom_range(1, 80), 16, 900, 5);
+      next_win_rate = $urandom_range(0, 1);
+      run_frame(n % 2, frame++, (n % 3 == 0) ? 2 : 0, n, 2000, 12000 + n * 997, 38784, 96, 16 + n, grants);
+    end
+    rate_flip_percent = 0;
+    next_win_rate = 1'b0;
+    wait_drained();
+
+    $display("tb_map: continued windows at 25G");
+    for (int n = 0; n < 4; n++) begin
+      grants.delete();
+      make_grants(grants, $urandom_range(0, 20), 16, 300, 3);
+      next_win_rate = 1'b1;
+      next_cont = (n % 2 == 1);
+      run_frame(0, frame++, 1 + (n / 2), 4, (n % 2 == 0) ? 45000 : 6120, 38784, 38784, 96, 16, grants);
+    end
+    next_cont = 1'b0;
+    next_win_rate = 1'b0;
+    wait_drained();
+
+    if (cov_bursts_25g == 0 || cov_rate_split == 0 || cov_rate_merge == 0 || cov_trim_25g == 0
+        || cov_window_25g == 0) begin
+      $error("dual-rate cases not reached: 25G bursts %0d, rate splits %0d, merges %0d, 25G trims %0d, 25G windows %0d",
+             cov_bursts_25g, cov_rate_split, cov_rate_merge, cov_trim_25g, cov_window_25g);
+      errors++;
+    end
+    $display("tb_map: %0d 25G bursts, %0d rate splits, %0d merges, %0d 25G trims, %0d 25G windows",
+             cov_bursts_25g, cov_rate_split, cov_rate_merge, cov_trim_25g, cov_window_25g);
 
     if (exp_trim_events != seen_trim_events) begin
       $error("trim events: expected %0d seen %0d", exp_trim_events, seen_trim_events);
