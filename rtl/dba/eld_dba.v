@@ -555,6 +555,12 @@ module eld_dba #(
               && (window_length_reg > FRAME_WORDS) && !map_frame_withhold;
         end
       end
+
+      always @(posedge clk) begin
+        if ((state_reg == STATE_FRAME) && map_frame_ready && (port == PORT_ID)) begin
+          rest_rate_reg[mapped_port] <= window_rate_reg;
+        end
+      end
     end
   endgenerate
 
@@ -564,7 +570,6 @@ module eld_dba #(
       rest_kind_reg[port*2+:2] <= window_kind_reg;
       rest_onu_reg[port*`ELD_ONU_W+:`ELD_ONU_W] <= window_onu_reg;
       rest_length_reg[port*POS_W+:POS_W] <= window_rest_reg;
-      rest_rate_reg[port] <= window_rate_reg;
     end
   end
 

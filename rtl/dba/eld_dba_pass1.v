@@ -535,7 +535,7 @@ module eld_dba_pass1 #(
     f_want_new_reg <= e_pick_min ? {{(WANT_W - COST_W - 6) {1'b0}}, e_thr_new_reg} : {1'b0, e_want_reg} + {{(WANT_W - COST_W + 1) {1'b0}}, e_cost_reg};
     f_cost_reg <= e_cost_reg;
     f_thr_new_reg <= e_thr_new_reg;
-    f_thr_open_reg <= {1'b0, min_grant} + (e_rate ? REPORT_POS_25G : REPORT_POS_10G);
+    f_thr_open_reg <= {1'b0, min_grant} + {1'b0, e_rate ? REPORT_POS_25G : REPORT_POS_10G};
   end
 
   // Take the guaranteed grant from the budget. Every candidate is formed in

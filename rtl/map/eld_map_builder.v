@@ -207,9 +207,9 @@ module eld_map_builder #(
 
   // Trim arithmetic
   wire [`ELD_POS_W+1:0] trim_payload_end = trim_alloc_start_reg + (grant_rate_reg ? REPORT_25G : REPORT_10G);
-  wire                  trim_room_ok = trim_payload_end <= {2'b00, usable_end_reg};
+  wire trim_room_ok = trim_payload_end <= {2'b00, usable_end_reg};
   wire [`ELD_POS_W+1:0] trim_len = {2'b00, usable_end_reg} - trim_payload_end;
-  wire                  trim_keep = trim_room_ok && (trim_len >= `ELD_MIN_GRANT_FLOOR);
+  wire trim_keep = trim_room_ok && (trim_len >= `ELD_MIN_GRANT_FLOOR);
 
   // Build descriptors
   function [63:0] burst_desc;
@@ -516,16 +516,28 @@ module eld_map_builder #(
       end
       S_WINDOW: begin
         desc_emit = 1'b1;
-        desc_next = window_desc(win_kind_reg, win_onu_reg, {`ELD_POS_W{1'b0}}, win_len_reg,
-                                win_continued_reg, win_rate_reg);
+        desc_next = window_desc(
+          win_kind_reg,
+          win_onu_reg,
+          {`ELD_POS_W{1'b0}},
+          win_len_reg,
+          win_continued_reg,
+          win_rate_reg
+        );
       end
       S_GRANTS: begin
         desc_emit = alloc_pending_reg || (plan_go && !plan_skip && !plan_limit && plan_fits);
         if (alloc_pending_reg) begin
           desc_next = alloc_desc_reg;
         end else if (plan_new) begin
-          desc_next = burst_desc(grant_onu_reg, plan_burst_start, grant_pre_reg, grant_delim_reg,
-                                 grant_rate_reg, grant_eqd_reg);
+          desc_next = burst_desc(
+            grant_onu_reg,
+            plan_burst_start,
+            grant_pre_reg,
+            grant_delim_reg,
+            grant_rate_reg,
+            grant_eqd_reg
+          );
         end else begin
           desc_next = alloc_desc(grant_alloc_reg, plan_alloc_start[`ELD_POS_W-1:0], grant_len_reg);
         end
@@ -533,8 +545,14 @@ module eld_map_builder #(
       S_TRIM: begin
         desc_emit = !event_busy && trim_keep;
         if (trim_new_reg) begin
-          desc_next = burst_desc(grant_onu_reg, trim_burst_start_reg, grant_pre_reg,
-                                 grant_delim_reg, grant_rate_reg, grant_eqd_reg);
+          desc_next = burst_desc(
+            grant_onu_reg,
+            trim_burst_start_reg,
+            grant_pre_reg,
+            grant_delim_reg,
+            grant_rate_reg,
+            grant_eqd_reg
+          );
         end else begin
           desc_next = alloc_desc(grant_alloc_reg, trim_alloc_start_reg[`ELD_POS_W-1:0],
                                  trim_len[`ELD_RATE_W-1:0]);
@@ -542,9 +560,8 @@ module eld_map_builder #(
       end
       S_QUIET: begin
         desc_emit = 1'b1;
-        desc_next =
-            window_desc(`ELD_WIN_QUIET, {`ELD_ONU_W{1'b0}}, quiet_start_reg, quiet_len_reg, 1'b0,
-                        `ELD_RATE_10G);
+        desc_next = window_desc(`ELD_WIN_QUIET, {`ELD_ONU_W{1'b0}}, quiet_start_reg, quiet_len_reg,
+                                1'b0, `ELD_RATE_10G);
       end
       S_TRAILER: begin
         desc_emit = 1'b1;
