@@ -122,13 +122,13 @@ module eld_regs_port (
 
   always @(posedge clk) begin
     if (rst) begin
-      ctrl_reg     <= 1'b0;
-      capacity_reg <= CAPACITY_RESET;
-      burst_reg    <= BURST_RESET;
-      offset_reg   <= 12'd0;
-      occ_max_reg  <= OCC_MAX_RESET;
+      ctrl_reg      <= 1'b0;
+      capacity_reg  <= CAPACITY_RESET;
+      burst_reg     <= BURST_RESET;
+      offset_reg    <= 12'd0;
+      occ_max_reg   <= OCC_MAX_RESET;
       occ_max25_reg <= OCC_MAX_RESET;
-      window_reg   <= 32'd0;
+      window_reg    <= 32'd0;
     end else begin
       if (write_ctrl) begin
         ctrl_reg <= merged[0:0] & CTRL_MASK;

@@ -999,40 +999,40 @@ module eld_top #(
   );
 
   // Supervisor lanes
-  wire [              P-1:0] rpt_valid;
-  wire [              P-1:0] rpt_ready;
-  wire [           32*P-1:0] rpt_word0;
-  wire [           32*P-1:0] rpt_word1;
-  wire [ `ELD_FRAME_W*P-1:0] rpt_frame;
-  wire [`ELD_GALLOC_W*P-1:0] rpt_galloc;
-  wire [              P-1:0] rpt_missing;
-  wire [              P-1:0] rpt_fec;
-  wire [              P-1:0] rpt_rate;
-  wire [              P-1:0] bnd_valid;
-  wire [              P-1:0] bnd_ready;
-  wire [ `ELD_FRAME_W*P-1:0] bnd_frame;
-  wire [              P-1:0] pl_valid;
+  wire [                P-1:0] rpt_valid;
+  wire [                P-1:0] rpt_ready;
+  wire [             32*P-1:0] rpt_word0;
+  wire [             32*P-1:0] rpt_word1;
+  wire [   `ELD_FRAME_W*P-1:0] rpt_frame;
+  wire [  `ELD_GALLOC_W*P-1:0] rpt_galloc;
+  wire [                P-1:0] rpt_missing;
+  wire [                P-1:0] rpt_fec;
+  wire [                P-1:0] rpt_rate;
+  wire [                P-1:0] bnd_valid;
+  wire [                P-1:0] bnd_ready;
+  wire [   `ELD_FRAME_W*P-1:0] bnd_frame;
+  wire [                P-1:0] pl_valid;
   wire [`ELD_PHY_DATA_W*P-1:0] pl_data;
-  wire [              P-1:0] pl_rate;
-  wire [              P-1:0] pl_poison;
-  wire [`ELD_GALLOC_W*P-1:0] pl_galloc;
-  wire [              P-1:0] pl_first;
-  wire [              P-1:0] pl_last;
-  wire [              P-1:0] pl_close;
-  wire [              P-1:0] drift_valid;
-  wire [              P-1:0] drift_ready;
-  wire [  `ELD_GONU_W*P-1:0] drift_onu;
-  wire [            9*P-1:0] drift_offset;
-  wire [   `ELD_EQD_W*P-1:0] drift_eqd;
+  wire [                P-1:0] pl_rate;
+  wire [                P-1:0] pl_poison;
+  wire [  `ELD_GALLOC_W*P-1:0] pl_galloc;
+  wire [                P-1:0] pl_first;
+  wire [                P-1:0] pl_last;
+  wire [                P-1:0] pl_close;
+  wire [                P-1:0] drift_valid;
+  wire [                P-1:0] drift_ready;
+  wire [    `ELD_GONU_W*P-1:0] drift_onu;
+  wire [              9*P-1:0] drift_offset;
+  wire [     `ELD_EQD_W*P-1:0] drift_eqd;
 
   // Window responses
-  wire [              P-1:0] lane_disc_valid;
-  wire [           64*P-1:0] lane_disc_sn;
-  wire [   `ELD_POS_W*P-1:0] lane_disc_xr;
-  wire [ `ELD_FRAME_W*P-1:0] lane_disc_frame;
-  wire [              P-1:0] lane_range_valid;
-  wire [   `ELD_ONU_W*P-1:0] lane_range_onu;
-  wire [   `ELD_POS_W*P-1:0] lane_range_xr;
+  wire [                P-1:0] lane_disc_valid;
+  wire [             64*P-1:0] lane_disc_sn;
+  wire [     `ELD_POS_W*P-1:0] lane_disc_xr;
+  wire [   `ELD_FRAME_W*P-1:0] lane_disc_frame;
+  wire [                P-1:0] lane_range_valid;
+  wire [     `ELD_ONU_W*P-1:0] lane_range_onu;
+  wire [     `ELD_POS_W*P-1:0] lane_range_xr;
 
   eld_sup #(
       .NUM_PORTS      (NUM_PORTS),
