@@ -641,24 +641,33 @@ void Harness::compare_beats(int p) {
     const Beat& s = seen.front().beat;
     const Beat& w = want.front();
     std::ostringstream out;
+
+    // Check the form of tkeep: whole words for a 10G packet, an even byte count for a 25G one
     uint32_t keep_ok = s.keep;
-    bool keep_form = keep_ok != 0 && ((keep_ok & (keep_ok + 1)) == 0) &&
-                     (__builtin_popcount(keep_ok) % 4 == 0);
-    if (!keep_form) out << "tkeep " << hex64(s.keep) << " is not whole words; ";
+    bool wide = onus.sent_at_25g(p, s.tid);
+    int keep_bytes = __builtin_popcount(keep_ok);
+    bool keep_form = keep_ok != 0 && ((keep_ok & (keep_ok + 1)) == 0) && keep_bytes % (wide ? 2 : 4) == 0;
+    if (!keep_form) out << "tkeep " << hex64(s.keep) << (wide ? " is not contiguous even bytes; " : " is not whole words; ");
     if (s.tid != w.tid) out << "tid " << s.tid << " expected " << w.tid << "; ";
     if (s.last != w.last) out << "tlast " << s.last << " expected " << w.last << "; ";
     if (s.keep != w.keep) out << "tkeep " << hex64(s.keep) << " expected " << hex64(w.keep) << "; ";
-    int lanes = __builtin_popcount(w.keep) / 4;
+
+    // Compare the kept bytes, lane by lane; tuser covers every lane that holds a byte
+    int bytes = __builtin_popcount(w.keep);
+    int lanes = (bytes + 3) / 4;
     uint8_t lane_mask = static_cast<uint8_t>((1u << lanes) - 1);
     bool closing = w.last && w.user == 0xFF;
     uint8_t user_mask = closing ? 0xFF : lane_mask;
     if ((s.user & user_mask) != (w.user & user_mask))
       out << "tuser " << hex64(s.user) << " expected " << hex64(w.user) << "; ";
-    for (int i = 0; i < lanes; ++i)
-      if (s.data[i] != w.data[i]) {
+    for (int i = 0; i < lanes; ++i) {
+      int lane_bytes = std::min(4, bytes - 4 * i);
+      uint32_t byte_mask = lane_bytes >= 4 ? ~0u : (1u << (8 * lane_bytes)) - 1;
+      if ((s.data[i] ^ w.data[i]) & byte_mask) {
         out << "word " << i << " " << hex64(s.data[i]) << " expected " << hex64(w.data[i]) << "; ";
         break;
       }
+    }
     if (!out.str().empty())
       fail("port " + std::to_string(p) + " payload beat " + std::to_string(beats_compared) + ": " +
            out.str());

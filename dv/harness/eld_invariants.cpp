@@ -21,12 +21,14 @@ constexpr int kReadLead = 24;
 constexpr int64_t kCorePerLine = 125;
 constexpr int64_t kLinePerCore = 81;
 
-constexpr int kClassLsb[kNumClasses] = {-1, 0, 8, 16, 24, 32};
+constexpr int kClassLsb[dual::kClassSlots] = {-1, 0, 8, 16, 24, 32, 40};
 
 // A window request shorter than one response places no window
 constexpr int kMinWindow = 21;
 
-bool is_class_code(int code) { return code >= kCodeMissing && code <= kCodeLate; }
+bool is_class_code(int code) {
+  return (code >= kCodeMissing && code <= kCodeLate) || code == dual::kCodeRateMismatch;
+}
 
 }  // namespace
 
@@ -122,7 +124,9 @@ void Invariants::map_received(int p, const MapFrame& map, const std::vector<uint
   map_bursts_[p][map.frame] = static_cast<int>(map.bursts.size());
   if (!map.bursts.empty()) {
     map_first_delimiter_[p][map.frame] = map.bursts.front().delimiter_pos();
-    map_last_end_[p][map.frame] = map.burst_end(map.bursts.size() - 1);
+    const MapBurst& last_burst = map.bursts.back();
+    const MapAlloc& last_alloc = map.allocs[last_burst.first_alloc + last_burst.num_allocs - 1];
+    map_last_end_[p][map.frame] = last_alloc.start + dual::report_words(last_burst.rate) + last_alloc.len;
   }
   pending_maps_.push_back({p, pass_frame, map});
 }
@@ -211,7 +215,7 @@ void Invariants::check_layout(int p, const MapFrame& map, const std::vector<uint
         out << "allocation " << alloc.alloc << " granted " << alloc.len << ", below the minimum "
             << min_grant << "; ";
       if (alloc.alloc >= h_.params.allocs) out << "allocation " << alloc.alloc << " out of range; ";
-      next = alloc.start + 2 + alloc.len;
+      next = alloc.start + dual::report_words(burst.rate) + alloc.len;
     }
     cursor = next;
   }
@@ -251,11 +255,13 @@ void Invariants::check_guaranteed(const PendingMap& pending) {
 
   // Capacity spent on excess: words above Pg, new allocations and bursts opened by excess alone
   int64_t excess = 0;
-  for (const auto& alloc : map.allocs) {
-    int64_t pg = guaranteed_of(alloc.alloc);
-    excess += std::max<int64_t>(0, alloc.len - pg);
-    if (pg == 0) excess += 2;
-  }
+  for (const auto& burst : map.bursts)
+    for (int i = 0; i < burst.num_allocs; ++i) {
+      const MapAlloc& alloc = map.allocs[burst.first_alloc + i];
+      int64_t pg = guaranteed_of(alloc.alloc);
+      excess += std::max<int64_t>(0, alloc.len - pg);
+      if (pg == 0) excess += dual::report_words(burst.rate);
+    }
   int excess_only_bursts = 0, excess_only_allocs = 0;
   for (const auto& burst : map.bursts) {
     bool any_guaranteed = false;
@@ -402,14 +408,14 @@ void Invariants::evaluate_counters(int p, bool final_pass) {
       bool saturated = false;
       int classes = 0;
       std::ostringstream counts;
-      for (int c = 1; c < kNumClasses; ++c) {
+      for (int c = 1; c < dual::kClassSlots; ++c) {
         int before = bits(misc1_start, kClassLsb[c] + 7, kClassLsb[c]);
         int after = bits(misc1_end, kClassLsb[c] + 7, kClassLsb[c]);
         if (before == 255 || after == 255) saturated = true;
         if (!misc1_written && after < before)
-          out << class_name(c) << " counter fell from " << before << " to " << after << "; ";
+          out << dual::class_label(c) << " counter fell from " << before << " to " << after << "; ";
         classes += after - before;
-        counts << " " << class_name(c) << " " << after - before;
+        counts << " " << dual::class_label(c) << " " << after - before;
       }
 
       if (!misc1_written && !saturated) {

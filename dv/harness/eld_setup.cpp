@@ -21,11 +21,13 @@ void setup_port(Harness& h, int p, const PortSetup& setup) {
     onu.delim = h.rng() % 4;
     onu.eqd = 200 + h.rng() % 20000;
     onu.active = true;
+    onu.rate = o < static_cast<int>(setup.onu_rates.size()) && setup.onu_rates[o];
     OnuEntry entry;
     entry.eqd = onu.eqd;
     entry.pre = onu.pre;
     entry.delim = onu.delim;
     entry.active = true;
+    entry.rate = onu.rate;
     h.queue_write(onu_addr(p, o), entry.pack());
   }
 
@@ -74,8 +76,33 @@ void setup_port(Harness& h, int p, const PortSetup& setup) {
     h.queue_write(port_block(p) + kPregOccMax, *setup.occ_max);
     h.onus.occ_max[p] = *setup.occ_max;
   }
+  if (setup.occ_max25) queue_occ_max25(h, p, *setup.occ_max25);
   h.queue_write(port_block(p) + kPregCtrl, 1);
   h.offset[p] = setup.offset;
+}
+
+std::vector<char> spread_rates(int count, double share_25g) {
+  std::vector<char> rates(count, 0);
+  double carry = 0.0;
+  for (int o = 0; o < count; ++o) {
+    carry += share_25g;
+    if (carry >= 0.5) {
+      rates[o] = 1;
+      carry -= 1.0;
+    }
+  }
+  return rates;
+}
+
+void queue_occ_max25(Harness& h, int p, uint32_t value) {
+  h.queue_write(port_block(p) + dual::kPregOccMax25, value);
+  h.onus.occ_max25[p] = value & 0x3FFFFF;
+}
+
+void queue_onu_rate(Harness& h, int p, int o, bool rate) {
+  OnuEntry entry = h.model.onu[p][o];
+  entry.rate = rate;
+  h.queue_write(onu_addr(p, o), entry.pack());
 }
 
 }  // namespace eld

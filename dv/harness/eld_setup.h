@@ -52,10 +52,29 @@ struct PortSetup {
   uint32_t min_grant = 16;
   std::optional<uint32_t> capacity;
   std::optional<uint32_t> occ_max;
+  std::optional<uint32_t> occ_max25;
+
+  // Profile rate of each ONU (1 for 25G), 10G for ONUs past the list's end
+  std::vector<char> onu_rates;
 };
 
 // Queue the writes that configure and enable port p, without committing
 void setup_port(Harness& h, int p, const PortSetup& setup);
+
+// Rates for count ONUs: every one at 25G from the given share, spread evenly
+std::vector<char> spread_rates(int count, double share_25g);
+
+// Queue a port's 25G occupancy limit and keep it for the report log
+void queue_occ_max25(Harness& h, int p, uint32_t value);
+
+// WINDOW register value of a request
+inline uint32_t window_request(int kind, int onu, int length, bool rate) {
+  return static_cast<uint32_t>(kind) | (rate ? dual::kWindowRate : 0) | (static_cast<uint32_t>(onu & 0xFF) << 8) |
+         (static_cast<uint32_t>(length) << 16);
+}
+
+// Queue a host write of an ONU's profile rate over the model's view of its entry
+void queue_onu_rate(Harness& h, int p, int o, bool rate);
 
 // Payload words left per frame after the quiet window
 constexpr int kFrameBudget = kFrameWords - 96;

@@ -95,6 +95,62 @@ static void test_all_ports(Harness& h) {
   if (h.packets_compared == 0) h.fail("no payload was checked");
 }
 
+// ONUs of both rates on every port at line rate, with backpressure on the payload stream. Half
+// the ONUs of a port are 25G up to four ports and one in eight at eight ports, which keeps the
+// ports' beats together near the drain of the stream at full load.
+static void test_dual_rate(Harness& h) {
+  bring_up(h);
+  PortSetup setup = spread_setup();
+  setup.onus = std::min(64, h.params.onus);
+  setup.allocs = std::min(256, h.params.allocs);
+  setup.load = 1.5;
+  setup.fixed = 20;
+  setup.assured = 30;
+  setup.nonassured = 400;
+  setup.max = 2000;
+  setup.onu_rates = spread_rates(setup.onus, h.params.ports > 4 ? 0.125 : 0.5);
+  h.up_ready_probability = 0.8;
+  h.onus.noise_above_10g = true;
+  for (int p = 0; p < h.params.ports; ++p) {
+    setup.offset = h.rng() % 4096;
+    setup_port(h, p, setup);
+  }
+  h.start_scheduler(ports_mask(h), 1);
+  for (int f = 0; f < 6; ++f) {
+    h.wait_frames(1);
+    h.note("maps compared " + std::to_string(h.maps_compared) + ", packets " +
+           std::to_string(h.packets_compared) + ", beats " + std::to_string(h.beats_compared) +
+           ", bursts at 25G " + std::to_string(h.onus.bursts_25g));
+  }
+  h.finish_traffic();
+  h.check_tables(512);
+
+  // Count the reports written and packets sent, both rates must have carried traffic
+  uint64_t reports = 0, closed = 0;
+  for (int p = 0; p < h.params.ports; ++p) {
+    reports += h.model.port[p].reports_written;
+    closed += h.model.port[p].packets_closed;
+  }
+  std::printf("RESULT dual_rate bursts_at_10g %llu at_25g %llu reports_written %llu packets %llu closed %llu beats %llu\n",
+              static_cast<unsigned long long>(h.onus.bursts_10g),
+              static_cast<unsigned long long>(h.onus.bursts_25g), static_cast<unsigned long long>(reports),
+              static_cast<unsigned long long>(h.packets_compared), static_cast<unsigned long long>(closed),
+              static_cast<unsigned long long>(h.beats_compared));
+  if (h.packets_compared == 0 || reports == 0) h.fail("no payload or report was checked");
+
+  // With every packet complete, the beats are the beat costs of the words the ONUs sent
+  uint64_t cost = 0, lost = 0;
+  for (int p = 0; p < h.params.ports; ++p) {
+    cost += h.onus.beat_cost[p];
+    lost += h.model.buffer_outcomes[p][kBufferClosed] + h.model.buffer_outcomes[p][kBufferDropped];
+  }
+  if (closed == 0 && lost == 0 && cost != h.beats_compared)
+    h.fail(std::to_string(h.beats_compared) + " beats compared, the packets sent cost " + std::to_string(cost) +
+           " beats at their rates' bytes per word");
+  if (h.onus.bursts_25g == 0 || h.onus.bursts_10g == 0)
+    h.fail("the ports did not carry bursts of both rates");
+}
+
 // Report-to-grant latency, worst on the last port
 static void test_latency(Harness& h) {
   bring_up(h);
@@ -321,25 +377,41 @@ static void test_sla_64(Harness& h) {
   h.finish_traffic();
 }
 
+// One kind of injected burst fault, at the ONU's own rate or at the other one
+struct FaultMix {
+  int kind;
+  bool other_rate;
+};
+
+// Settings of a fault campaign: the kinds swept in turn, the share of 25G ONUs on every port
+// and the frames at the smaller sets
+struct CampaignSetup {
+  std::string name = "faults";
+  std::vector<FaultMix> kinds;
+  double share_25g = 0.0;
+  int frame_limit = 40;
+};
+
 // Burst fault campaign with per-frame class counts
-static void test_faults(Harness& h) {
+static void fault_campaign(Harness& h, const CampaignSetup& campaign) {
   bring_up(h);
   PortSetup setup = spread_setup();
   setup.onus = std::min(64, h.params.onus);
   setup.allocs = std::min(128, h.params.allocs);
   setup.load = 0.7;
   setup.offset = 0;
+  setup.onu_rates = spread_rates(setup.onus, campaign.share_25g);
   for (int p = 0; p < h.params.ports; ++p) setup_port(h, p, setup);
   h.start_scheduler(ports_mask(h), 0);
   h.wait_frames(3);
 
   // Enough faults at the largest set to resolve 99.9%, and a shorter sweep of every kind below it
   const int per_frame = 3;
-  const int frame_limit = h.params.ports < 8 ? 40 : 120;
+  const int frame_limit = h.params.ports < 8 ? campaign.frame_limit : 120;
   int frames = std::min(frame_limit, (1100 + h.params.ports * per_frame - 1) / (h.params.ports * per_frame));
   if (const char* env = std::getenv("ELD_FAULT_FRAMES")) frames = std::atoi(env);
-  const int kinds[] = {kFaultSilent, kFaultEarly, kFaultLate, kFaultTruncate, kFaultLaserOn,
-                       kFaultCollision};
+  const std::vector<FaultMix>& kinds = campaign.kinds;
+  const int kind_count = static_cast<int>(kinds.size());
   int sweep = 0;
   std::map<std::pair<int, int>, int> last_used;
   uint64_t total = 0, correct = 0, model_agrees = 0;
@@ -373,8 +445,9 @@ static void test_faults(Harness& h) {
     }
     for (size_t b : chosen) {
       FaultRequest request;
-      request.kind = kinds[sweep % 6];
-      int step = (sweep / 6) % (h.model.sup.margin + 2);
+      request.kind = kinds[sweep % kind_count].kind;
+      request.other_rate = kinds[sweep % kind_count].other_rate;
+      int step = (sweep / kind_count) % (h.model.sup.margin + 2);
       request.amount = request.kind == kFaultEarly || request.kind == kFaultLate ? 1 + step : 0;
       if (request.kind == kFaultEarly || request.kind == kFaultLate) {
         if (request.amount <= static_cast<int>(h.model.sup.tolerance)) request.amount += 3;
@@ -397,10 +470,10 @@ static void test_faults(Harness& h) {
     for (int p = 0; p < h.params.ports; ++p) {
       uint64_t misc1 = h.read(kRecordBase + kRecordStride * p + kRregMisc1, false);
       h.write(kRecordBase + kRecordStride * p + kRregMisc1, 0);
-      int seen[kNumClasses] = {}, expected[kNumClasses] = {}, injected[kNumClasses] = {},
-          injected_model[kNumClasses] = {};
-      static const int lsb_of_class[kNumClasses] = {-1, 0, 8, 16, 24, 32};
-      for (int c = 1; c < kNumClasses; ++c) seen[c] = bits(misc1, lsb_of_class[c] + 7, lsb_of_class[c]);
+      int seen[dual::kClassSlots] = {}, expected[dual::kClassSlots] = {}, injected[dual::kClassSlots] = {},
+          injected_model[dual::kClassSlots] = {};
+      static const int lsb_of_class[dual::kClassSlots] = {-1, 0, 8, 16, 24, 32, 40};
+      for (int c = 1; c < dual::kClassSlots; ++c) seen[c] = bits(misc1, lsb_of_class[c] + 7, lsb_of_class[c]);
       std::set<int> injected_onus;
       for (size_t i = injected_cursor; i < h.onus.injected.size(); ++i) {
         const InjectedFault& f = h.onus.injected[i];
@@ -410,39 +483,41 @@ static void test_faults(Harness& h) {
       }
       for (size_t i = outcome_cursor; i < h.model.outcomes.size(); ++i) {
         const BurstOutcome& o = h.model.outcomes[i];
-        if (o.port != p || o.frame != checked) continue;
+        if (o.port != p || o.frame != checked || o.cls < 0 || o.cls >= dual::kClassSlots) continue;
         expected[o.cls]++;
         if (injected_onus.count(o.onu)) injected_model[o.cls]++;
       }
       bool same = true;
-      for (int c = 1; c < kNumClasses; ++c) same = same && seen[c] == expected[c];
+      for (int c = 1; c < dual::kClassSlots; ++c) same = same && seen[c] == expected[c];
       if (!same) {
         mismatched_frames++;
         std::string text = "port " + std::to_string(p) + " frame " + std::to_string(checked) + " classes seen/expected:";
-        for (int c = 1; c < kNumClasses; ++c)
-          text += std::string(" ") + class_name(c) + " " + std::to_string(seen[c]) + "/" + std::to_string(expected[c]);
+        for (int c = 1; c < dual::kClassSlots; ++c)
+          text += std::string(" ") + dual::class_label(c) + " " + std::to_string(seen[c]) + "/" +
+                  std::to_string(expected[c]);
         h.fail(text);
       }
-      for (int c = 1; c < kNumClasses; ++c)
+      for (int c = 1; c < dual::kClassSlots; ++c)
         if (injected_model[c] < injected[c]) {
           std::string text = "port " + std::to_string(p) + " frame " + std::to_string(checked) +
                              ": model differs from the intent of faults:";
           for (size_t i = injected_cursor; i < h.onus.injected.size(); ++i) {
             const InjectedFault& f = h.onus.injected[i];
             if (f.port == p && f.frame == checked)
-              text += std::string(" ") + fault_name(f.kind) + " onu " + std::to_string(f.onu) +
-                      " x " + std::to_string(f.delimiter) + " intent " + class_name(f.expected_class);
+              text += std::string(" ") + fault_name(f.kind) + (f.other_rate ? " at the other rate" : "") +
+                      " onu " + std::to_string(f.onu) + " x " + std::to_string(f.delimiter) + " intent " +
+                      dual::class_label(f.expected_class);
           }
           for (size_t i = outcome_cursor; i < h.model.outcomes.size(); ++i) {
             const BurstOutcome& o = h.model.outcomes[i];
             if (o.port == p && o.frame == checked && injected_onus.count(o.onu))
-              text += std::string("; model onu ") + std::to_string(o.onu) + " " + class_name(o.cls) +
+              text += std::string("; model onu ") + std::to_string(o.onu) + " " + dual::class_label(o.cls) +
                       " offset " + std::to_string(o.offset);
           }
           h.note(text);
           break;
         }
-      for (int c = 1; c < kNumClasses; ++c) {
+      for (int c = 1; c < dual::kClassSlots; ++c) {
         int followups = expected[c] - injected_model[c];
         total += injected[c];
         correct += std::min(injected[c], std::max(0, seen[c] - followups));
@@ -456,13 +531,69 @@ static void test_faults(Harness& h) {
   h.before_plan = nullptr;
   h.on_frame_hook = nullptr;
   double fraction = total ? double(correct) / total : 0.0;
-  std::printf("RESULT faults injected %llu classified_correctly %llu fraction %.5f model_agrees %llu (target 0.999)\n",
-              static_cast<unsigned long long>(total), static_cast<unsigned long long>(correct),
+  std::printf("RESULT %s injected %llu classified_correctly %llu fraction %.5f model_agrees %llu (target 0.999)\n",
+              campaign.name.c_str(), static_cast<unsigned long long>(total), static_cast<unsigned long long>(correct),
               fraction, static_cast<unsigned long long>(model_agrees));
   if (total == 0) h.fail("no faults were injected");
+
+  // Count the faults at the other rate by the ONU's own rate
+  uint64_t other_rate[2] = {}, other_rate_right[2] = {};
+  for (const InjectedFault& f : h.onus.injected)
+    if (f.other_rate) {
+      bool own = h.onus.onus[f.port][f.onu].rate;
+      other_rate[own]++;
+      if (f.expected_class == dual::kRateMismatch) other_rate_right[own]++;
+    }
+  if (campaign.share_25g > 0) {
+    std::printf("RESULT %s other_rate_bursts 10g_onus %llu 25g_onus %llu intended_rate_mismatch %llu and %llu\n",
+                campaign.name.c_str(), static_cast<unsigned long long>(other_rate[0]),
+                static_cast<unsigned long long>(other_rate[1]), static_cast<unsigned long long>(other_rate_right[0]),
+                static_cast<unsigned long long>(other_rate_right[1]));
+    bool listed = false;
+    for (const FaultMix& mix : kinds) listed = listed || mix.other_rate;
+    if (listed && (other_rate_right[0] == 0 || other_rate_right[1] == 0))
+      h.fail("rate mismatches were not injected both ways");
+  }
   if (fraction < 0.999) h.fail("classification fraction below 99.9%");
   if (model_agrees != total) h.fail("the model disagrees with the intent of some injected faults");
   h.finish_traffic();
+}
+
+static void test_faults(Harness& h) {
+  CampaignSetup campaign;
+  campaign.kinds = {{kFaultSilent, false},   {kFaultEarly, false},   {kFaultLate, false},
+                    {kFaultTruncate, false}, {kFaultLaserOn, false}, {kFaultCollision, false}};
+  fault_campaign(h, campaign);
+}
+
+// The campaign on ports with ONUs of both rates, rate mismatches both ways among the faults and
+// overlapping bursts at the other rate
+static void test_faults_dual(Harness& h) {
+  CampaignSetup campaign;
+  campaign.name = "faults_dual";
+  campaign.share_25g = 0.5;
+  campaign.frame_limit = 20;
+  campaign.kinds = {{kFaultSilent, false},   {kFaultEarly, false},    {kFaultLate, false},
+                    {kFaultTruncate, false}, {kFaultLaserOn, false},  {kFaultCollision, false},
+                    {kFaultNone, true},      {kFaultCollision, true}, {kFaultLaserOn, true}};
+  fault_campaign(h, campaign);
+}
+
+// Bursts at the other rate both ways: on time, early, late, truncated and overlapping
+static void test_rate_mismatch(Harness& h) {
+  CampaignSetup campaign;
+  campaign.name = "rate_mismatch";
+  campaign.share_25g = 0.5;
+  campaign.frame_limit = 18;
+  campaign.kinds = {{kFaultNone, true},     {kFaultEarly, true},     {kFaultLate, true},
+                    {kFaultTruncate, true}, {kFaultCollision, true}, {kFaultLaserOn, true}};
+  h.onus.noise_above_10g = true;
+  fault_campaign(h, campaign);
+  std::printf("RESULT rate_mismatch bursts_at_25g %llu bursts_at_other_rate %llu packets %llu beats %llu\n",
+              static_cast<unsigned long long>(h.onus.bursts_25g),
+              static_cast<unsigned long long>(h.onus.bursts_other_rate),
+              static_cast<unsigned long long>(h.packets_compared), static_cast<unsigned long long>(h.beats_compared));
+  if (h.onus.bursts_other_rate == 0 || h.packets_compared == 0) h.fail("no burst at the other rate was checked");
 }
 
 // Stuck laser at swept points of the frame under full load
@@ -516,6 +647,8 @@ std::map<std::string, TestFunction> all_tests() {
       {"latency", test_latency},         {"pass_cycles", test_pass_cycles},
       {"resets", test_resets},           {"sla_64", test_sla_64},
       {"faults", test_faults},           {"rogue", test_rogue},
+      {"faults_dual", test_faults_dual}, {"rate_mismatch", test_rate_mismatch},
+      {"dual_rate", test_dual_rate},
   };
   register_extra_tests(tests);
   return tests;

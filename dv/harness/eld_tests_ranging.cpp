@@ -31,21 +31,25 @@ struct PortPlan {
   int cut_short = -1;
 };
 
-// Set up one port; ONUs from regular on are new, out of the ONU table's service
-void setup_ranging_port(Harness& h, int p, int onu_count, int regular, int offset) {
+// Set up one port; ONUs from regular on are new, out of the ONU table's service. With 25G
+// windows the regular ONUs are of both rates and the new ones 25G.
+void setup_ranging_port(Harness& h, int p, int onu_count, int regular, int offset, bool rate) {
   PortSetup setup;
   setup.onus = onu_count;
   setup.allocs = std::min(2 * onu_count, h.params.allocs);
   setup.poll = 2;
   setup.load = 0.5;
   setup.offset = offset;
+  if (rate) setup.onu_rates = spread_rates(regular, 0.5);
   setup_port(h, p, setup);
   for (int o = regular; o < onu_count; ++o) {
     OnuState& onu = h.onus.onus[p][o];
     onu.active = false;
+    onu.rate = rate;
     OnuEntry entry;
     entry.pre = onu.pre;
     entry.delim = onu.delim;
+    entry.rate = rate;
     h.queue_write(onu_addr(p, o), entry.pack());
   }
 }
@@ -161,8 +165,9 @@ void check_failed_window(Harness& h, int p, int code) {
   h.read(record_reg(p, kRregStatus));
 }
 
-// Discovery, ranging and failed ranging windows with lead 2, then bursts of the new ONUs
-void test_ranging(Harness& h) {
+// Discovery, ranging and failed ranging windows with lead 2, then bursts of the new ONUs, with
+// windows and new ONUs of one rate
+void ranging_windows(Harness& h, bool rate) {
   h.power_on();
   h.wait_init_done();
   h.write(kRegEqdTarget, kEqdTarget);
@@ -177,7 +182,7 @@ void test_ranging(Harness& h) {
   for (int p = 0; p < h.params.ports; ++p) {
     bool tested = std::find(ports.begin(), ports.end(), p) != ports.end();
     int offset = p == 0 ? 0 : p == h.params.ports - 1 ? 4095 : static_cast<int>(h.rng() % 4096);
-    setup_ranging_port(h, p, tested ? onu_count : regular, regular, offset);
+    setup_ranging_port(h, p, tested ? onu_count : regular, regular, offset, rate);
     if (!tested) continue;
     PortPlan& plan = plans[p];
     for (int i = 0; i < 4; ++i) {
@@ -203,7 +208,8 @@ void test_ranging(Harness& h) {
   h.wait_frames(3);
 
   // Discovery: the four new ONUs and two more near its ends answer a window of 65,535 words, and
-  // a response just past the reach of a window of 60,000 words, requested behind it, is cut off
+  // a response just past the reach of a window of 60,000 words, requested behind it, is cut off.
+  // The shorter window runs at 10G only, which keeps the 25G run short.
   const int full = kWindowMax;
   const int shorter = 60000;
   for (int p : ports) {
@@ -224,8 +230,8 @@ void test_ranging(Harness& h) {
   uint32_t first_window = h.model.frame() + 1 + 1 + 2;
   h.note("discovery windows of " + std::to_string(full) + " and " + std::to_string(shorter) +
          " words on every tested port");
-  request_windows(h, ports, std::vector<uint32_t>(ports.size(), kWinDiscovery | (static_cast<uint32_t>(full) << 16)));
-  request_windows(h, ports, std::vector<uint32_t>(ports.size(), kWinDiscovery | (static_cast<uint32_t>(shorter) << 16)));
+  request_windows(h, ports, std::vector<uint32_t>(ports.size(), window_request(kWinDiscovery, 0, full, rate)));
+  if (!rate) request_windows(h, ports, std::vector<uint32_t>(ports.size(), window_request(kWinDiscovery, 0, shorter, rate)));
   wait_supervised(h, h.model.frame() + 3 + static_cast<uint32_t>(h.model.lead()));
   std::set<std::pair<int, int>> ignored;
   for (int p : ports) ignored.insert({p, plans[p].cut_short});
@@ -248,12 +254,14 @@ void test_ranging(Harness& h) {
     int code;
     const char* what;
   };
-  const Failure failures[] = {{kAnswerMissing, kCodeRngNone, "no answer"},
-                              {kAnswerOtherOnu, kCodeRngOnu, "the 20 km ONU answering"},
-                              {kAnswerBadCrc, kCodeRngCrc, "a bad CRC"},
-                              {kAnswerTruncated, kCodeRngCrc, "the answer cut after its first data word"},
-                              {kAnswerNormal, kCodeRngLost, "a remainder that is never mapped"}};
-  const int failure_count = static_cast<int>(sizeof(failures) / sizeof(failures[0]));
+  std::vector<Failure> failures = {{kAnswerMissing, kCodeRngNone, "no answer"},
+                                   {kAnswerOtherOnu, kCodeRngOnu, "the 20 km ONU answering"},
+                                   {kAnswerBadCrc, kCodeRngCrc, "a bad CRC"},
+                                   {kAnswerTruncated, kCodeRngCrc, "the answer cut short by a data word"},
+                                   {kAnswerNormal, kCodeRngLost, "a remainder that is never mapped"}};
+  // At 25G the rule that differs: an answer at the other rate, whose CRC is taken as bad
+  if (rate) failures = {{kAnswerOtherRate, kCodeRngCrc, "an answer at 10G"}};
+  const int failure_count = static_cast<int>(failures.size());
   std::vector<uint32_t> values;
   for (int p : ports) {
     for (const Failure& failure : failures) {
@@ -262,8 +270,7 @@ void test_ranging(Harness& h) {
       fault.other_onu = plans[p].fresh[3];
       h.onus.window_faults[p].push_back(fault);
     }
-    values.push_back(kWinRanging | (static_cast<uint32_t>(plans[p].fresh[2]) << 8) |
-                     (static_cast<uint32_t>(full) << 16));
+    values.push_back(window_request(kWinRanging, plans[p].fresh[2], full, rate));
   }
   auto outcomes_of = [&](int p) {
     size_t count = 0;
@@ -276,7 +283,7 @@ void test_ranging(Harness& h) {
   for (int k = 0; k < failure_count; ++k) {
     h.note(std::string("ranging window with ") + failures[k].what);
     if (k + 1 < failure_count) request_windows(h, ports, values);
-    if (k + 1 == failure_count - 1) {
+    if (k + 1 < failure_count && failures[k + 1].code == kCodeRngLost) {
       h.write(kRegCtrl, 2u << 1);
       h.wait_frames(1);
       h.write(kRegCtrl, 1 | (2u << 1));
@@ -307,8 +314,7 @@ void test_ranging(Harness& h) {
   for (int i = 0; i < 4; ++i) {
     values.clear();
     for (int p : ports)
-      values.push_back(kWinRanging | (static_cast<uint32_t>(plans[p].fresh[i]) << 8) |
-                       (static_cast<uint32_t>(full) << 16));
+      values.push_back(window_request(kWinRanging, plans[p].fresh[i], full, rate));
     h.note("ranging window for the ONU at " + std::to_string(fibre_km[i]) + " km, round trip " +
            std::to_string(round_trip_of(fibre_km[i])) + " words");
     request_windows(h, ports, values);
@@ -347,7 +353,7 @@ void test_ranging(Harness& h) {
     }
   h.drain_axi();
   size_t first_outcome = h.model.outcomes.size();
-  h.wait_frames(6);
+  h.wait_frames(rate ? 3 : 6);
   std::map<std::pair<int, int>, int> on_time;
   int other = 0;
   for (size_t i = first_outcome; i < h.model.outcomes.size(); ++i) {
@@ -373,14 +379,20 @@ void test_ranging(Harness& h) {
     int ranged = 0, failed = 0;
     for (const RangingOutcome& o : h.model.ranging_outcomes)
       if (o.port == p) (o.code == 0 ? ranged : failed)++;
-    std::printf("RESULT ranging port %d: %d windows ranged, %d failed, %zu window responses sent\n", p, ranged,
-                failed, h.onus.responses.size());
+    std::printf("RESULT %s port %d: %d windows ranged, %d failed, %zu window responses sent\n",
+                rate ? "ranging_25g" : "ranging", p, ranged, failed, h.onus.responses.size());
   }
   h.finish_traffic();
 }
 
+void test_ranging(Harness& h) { ranging_windows(h, false); }
+void test_ranging_25g(Harness& h) { ranging_windows(h, true); }
+
 }  // namespace
 
-void register_ranging_tests(std::map<std::string, TestFunction>& tests) { tests["ranging"] = test_ranging; }
+void register_ranging_tests(std::map<std::string, TestFunction>& tests) {
+  tests["ranging"] = test_ranging;
+  tests["ranging_25g"] = test_ranging_25g;
+}
 
 }  // namespace eld

@@ -222,6 +222,96 @@ static void test_report_faults(Harness& h) {
   h.check_tables(0);
 }
 
+// Reports just above, at and just below each rate's occupancy limit from ONUs of both rates on
+// one port: a report is clamped by the limit of its received rate only, so a 10G report above
+// OCC_MAX25 passes and a 25G one below OCC_MAX is clamped
+static void test_occ_limits(Harness& h) {
+  h.power_on();
+  h.wait_init_done();
+  const int onu_count = std::min(16, h.params.onus);
+  const uint32_t limit10 = 0x20000 + h.rng() % 0x1000;
+  const uint32_t limit25 = 0xC000 + h.rng() % 0x1000;
+  PortSetup setup;
+  setup.onus = onu_count;
+  setup.allocs = 4 * onu_count;
+  setup.poll = 1;
+  setup.occ_max = limit10;
+  setup.occ_max25 = limit25;
+  setup.onu_rates = spread_rates(onu_count, 0.5);
+  setup_port(h, 0, setup);
+  h.read(port_block(0) + dual::kPregOccMax25);
+  h.start_scheduler(1, 0);
+  h.wait_frames(3);
+  h.check_records();
+  h.note("OCC_MAX " + std::to_string(limit10) + ", OCC_MAX25 " + std::to_string(limit25));
+
+  // Occupancies per rate, each on an ONU of its own in every round
+  const uint32_t amounts[2][4] = {{limit10 + 1, limit10, limit10 - 1, limit25 + 1},
+                                  {limit25 + 1, limit25, limit25 - 1, limit10 - 1}};
+  std::vector<int> by_rate[2];
+  for (int o = 0; o < onu_count; ++o) by_rate[h.onus.onus[0][o].rate ? 1 : 0].push_back(o);
+  if (by_rate[0].size() < 4 || by_rate[1].size() < 4) throw std::runtime_error("too few ONUs of each rate");
+  const int rounds = 4;
+  int clamps = 0, design_clamps = 0;
+  for (int round = 0; round < rounds; ++round) {
+    h.wait_line_position(36000);
+    const uint32_t frame = h.model.frame() + 2;
+    size_t events_from = h.model.event_log.size();
+    size_t faults_from = h.onus.report_faults.size();
+    uint64_t misc_before = h.read(record_reg(0, kRregMisc0), false);
+    auto& requests = h.onus.faults[{0, frame}];
+    std::vector<int> targets;
+    for (int rate = 0; rate < 2; ++rate) {
+      std::vector<int> order = by_rate[rate];
+      std::shuffle(order.begin(), order.end(), h.rng);
+      for (int i = 0; i < 4; ++i) {
+        FaultRequest request;
+        request.kind = kFaultOccupancy;
+        request.index = (round + i) % 4;
+        request.amount = static_cast<int>(amounts[rate][(round + i) % 4]);
+        requests[order[i]] = request;
+        targets.push_back(order[i] * 4 + request.index);
+        h.note(std::string(rate ? "25G" : "10G") + " ONU " + std::to_string(order[i]) + " reports " +
+               std::to_string(request.amount) + " on allocation " + std::to_string(order[i] * 4 + request.index) +
+               " in frame " + std::to_string(frame));
+      }
+    }
+    h.wait_frames(3);
+
+    // The clamps that the population expects are the model's, and the design counts as many
+    std::vector<ReportError> injected = injected_report_errors(h, faults_from);
+    std::vector<ReportError> modelled = model_report_errors(h, events_from);
+    if (injected != modelled)
+      h.fail("round " + std::to_string(round) + ": " + std::to_string(injected.size()) + " clamps intended, the model made " +
+             std::to_string(modelled.size()));
+    for (const auto& error : modelled)
+      if (std::get<2>(error) != kCodeRptClamp) h.fail("the model recorded " + describe(error));
+    uint64_t misc = h.read(record_reg(0, kRregMisc0), false);
+    uint64_t ces = (bits(misc, 39, 32) - bits(misc_before, 39, 32)) & 0xFF;
+    clamps += static_cast<int>(injected.size());
+    design_clamps += static_cast<int>(ces);
+    if (ces != injected.size())
+      h.fail("round " + std::to_string(round) + ": " + std::to_string(injected.size()) + " clamps expected, the design counted " +
+             std::to_string(ces) + " CEs");
+
+    // The slots of the targets hold the clamped occupancies, read against the model
+    for (int a : targets) {
+      h.queue_read(kTblReport + 16 * a);
+      h.queue_read(kTblReport + 16 * a + 8);
+    }
+    h.drain_axi();
+    h.check_records();
+    uint64_t status = h.read(record_reg(0, kRregStatus), false);
+    if (status & kStV) h.write(record_reg(0, kRregStatus), status);
+  }
+  std::printf("RESULT occ_limits OCC_MAX %u OCC_MAX25 %u reports_at_limits %d clamps_expected %d design_ces %d\n",
+              limit10, limit25, rounds * 8, clamps, design_clamps);
+  if (clamps != rounds * 3) h.fail("the population intended " + std::to_string(clamps) + " clamps, not " +
+                                   std::to_string(rounds * 3));
+  h.finish_traffic();
+  h.check_tables(0);
+}
+
 namespace {
 
 // Map lead of the gap rounds, at which the frames after the first pass of a gap have no maps
@@ -409,6 +499,7 @@ static void test_report_gap(Harness& h) {
 }
 
 void register_report_tests(std::map<std::string, TestFunction>& tests) {
+  tests["occ_limits"] = test_occ_limits;
   tests["report_faults"] = test_report_faults;
   tests["report_gap"] = test_report_gap;
 }

@@ -986,7 +986,100 @@ static void test_map_lead(Harness& h) {
   h.check_tables(256);
 }
 
+// Check a map's layout on its own: each burst's allocations follow its delimiter back to back
+// with the report words of its rate, each burst starts a guard after the previous one's end,
+// and two neighbouring bursts of one ONU differ in rate. Returns the first rule broken.
+static std::string layout_error(const MapFrame& map, int guard) {
+  int cursor = map.window_part();
+  for (size_t b = 0; b < map.bursts.size(); ++b) {
+    const MapBurst& burst = map.bursts[b];
+    const std::string where = "burst " + std::to_string(b) + " of ONU " + std::to_string(burst.onu);
+    if (burst.start != cursor + guard)
+      return where + " starts at " + std::to_string(burst.start) + ", expected " + std::to_string(cursor + guard);
+    if (b > 0 && map.bursts[b - 1].onu == burst.onu && map.bursts[b - 1].rate == burst.rate)
+      return where + " follows a burst of its ONU at the same rate";
+    int next = burst.delimiter_pos() + 1;
+    for (int i = 0; i < burst.num_allocs; ++i) {
+      const MapAlloc& alloc = map.allocs[burst.first_alloc + i];
+      if (alloc.start != next)
+        return where + " allocation " + std::to_string(alloc.alloc) + " starts at " + std::to_string(alloc.start) +
+               ", expected " + std::to_string(next);
+      next = alloc.start + dual::report_words(burst.rate) + alloc.len;
+    }
+    cursor = next;
+  }
+  return "";
+}
+
+// An ONU's rate changed by the host in mid-pass, between the reads of its two runs: ONU 5 owns
+// allocations 0, 1 and 3 onwards, allocation 2 of ONU 9 gets no grant. Each frame the rate
+// toggles at a later word of the pass span. Every map must be laid out legally, with the two
+// runs in one burst only at one rate, and agree with the model.
+static void test_rate_change(Harness& h) {
+  h.power_on();
+  h.wait_init_done();
+  const int owner = 5, other = 9;
+  PortSetup setup;
+  setup.onus = 16;
+  setup.capacity = kFrameWords;
+  const int count = std::min(h.params.allocs, 67);
+  setup.allocations.resize(count);
+  for (int a = 0; a < count; ++a) {
+    AllocSetup& alloc = setup.allocations[a];
+    alloc.onu = a == 2 ? other : owner;
+    if (a == 2) continue;
+    alloc.fixed = 48;
+    alloc.assured = 40;
+    alloc.poll = 2;
+    alloc.rate = 120;
+  }
+  setup_port(h, 0, setup);
+  h.start_scheduler(1, 0);
+  h.wait_frames(2);
+
+  // Check every map of port 0 on its own as it arrives
+  int maps = 0, split = 0, merged = 0;
+  h.on_map = [&](int p, const MapFrame& map, const std::vector<int64_t>&) {
+    if (p != 0) return;
+    maps++;
+    std::string error = layout_error(map, static_cast<int>(h.model.port[0].guard));
+    if (!error.empty()) h.fail("port 0 map for frame " + std::to_string(map.frame) + ": " + error);
+    int owner_bursts = 0;
+    bool rates[2] = {};
+    for (const MapBurst& burst : map.bursts)
+      if (burst.onu == owner) {
+        owner_bursts++;
+        rates[burst.rate] = true;
+      }
+    if (rates[0] && rates[1]) split++;
+    if (owner_bursts == 1) merged++;
+  };
+
+  // Toggle the rate at swept words of the pass span, which runs from the port boundary
+  const int positions[] = {8, 40, 90, 160, 250, 360, 480, 620, 760, 880};
+  bool rate = false;
+  h.axi_safe_window = false;
+  for (int position : positions) {
+    h.wait_line_position(position);
+    rate = !rate;
+    h.onus.onus[0][owner].rate = rate;
+    queue_onu_rate(h, 0, owner, rate);
+    h.drain_axi();
+    h.note("ONU " + std::to_string(owner) + " moved to " + (rate ? "25G" : "10G") + " from word " +
+           std::to_string(position));
+    h.wait_line_position(4200);
+  }
+  h.axi_safe_window = true;
+  h.wait_frames(2);
+  h.on_map = nullptr;
+  std::printf("RESULT rate_change maps %d with_runs_split_by_rate %d one_burst %d bursts_at_other_rate %llu\n", maps,
+              split, merged, static_cast<unsigned long long>(h.onus.bursts_other_rate));
+  if (maps < 10) h.fail("too few maps were checked");
+  h.finish_traffic();
+}
+
 void register_extra_tests(std::map<std::string, TestFunction>& tests) {
+  tests["rate_change"] = test_rate_change;
   tests["map_lead"] = test_map_lead;
   tests["map_withheld"] = test_map_withheld;
   tests["axil_rules"] = test_axil_rules;

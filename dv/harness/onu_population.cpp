@@ -15,6 +15,12 @@ const char* fault_name(int kind) {
   return kind >= 0 && kind < kNumFaultKinds ? names[kind] : "?";
 }
 
+const char* dual::class_label(int cls) {
+  static const char* names[kClassSlots] = {"on time", "missing", "overlapping", "truncated",
+                                           "early",   "late",    "rate mismatch"};
+  return cls >= 0 && cls < kClassSlots ? names[cls] : "?";
+}
+
 const char* report_fault_name(int kind) {
   static const char* names[kNumReportFaultKinds] = {"occupancy above OCC_MAX", "wrong allocation",
                                                     "uncorrectable codeword"};
@@ -32,12 +38,32 @@ uint32_t OnuPopulation::payload_word(int port, uint32_t frame, int alloc, int in
   return static_cast<uint32_t>(x);
 }
 
+uint64_t OnuPopulation::payload_high(int port, uint32_t frame, int alloc, int index) {
+  uint64_t low = payload_word(port, frame ^ 0x55555555u, alloc, index);
+  uint64_t high = payload_word(port ^ 0x40, frame, alloc, index) & 0xFFFF;
+  return (high << 32) | low;
+}
+
+bool OnuPopulation::sent_at_25g(int port, int tid) const { return sent_25g_.count({port, tid}) != 0; }
+
+// One past the last word of a burst's air time, with the report words of the burst's rate
+static int air_end(const MapFrame& map, size_t index) {
+  const MapBurst& burst = map.bursts[index];
+  if (burst.num_allocs == 0) return burst.delimiter_pos() + 1;
+  const MapAlloc& last = map.allocs[burst.first_alloc + burst.num_allocs - 1];
+  return last.start + dual::report_words(burst.rate) + last.len;
+}
+
 void merge_samples(std::vector<PhySample>& into, const std::vector<PhySample>& from) {
   if (into.size() < from.size()) into.resize(from.size());
   for (size_t q = 0; q < from.size(); ++q) {
     const PhySample& s = from[q];
     PhySample& d = into[q];
-    if (s.valid || s.delim || s.burst_start || s.fec_valid) d.data = s.data;
+    if (s.valid || s.delim || s.burst_start || s.fec_valid) {
+      d.data = s.data;
+      d.data_high = s.data_high;
+    }
+    if (s.signal) d.rate = s.rate;
     d.valid |= s.valid;
     d.burst_start |= s.burst_start;
     d.delim |= s.delim;
@@ -66,20 +92,33 @@ void OnuPopulation::window_responses(const MapFrame& map, const SupConfig& sup,
     return &(*next)[q - kFrameWords];
   };
   std::uniform_int_distribution<int> release_pick(0, static_cast<int>(sup.release));
+  const bool window_rate = map.window_rate;
 
-  // Preamble, delimiter and data words from window position start
-  auto send = [&](int start, const std::vector<uint32_t>& words, int sent_words) {
+  // Preamble, delimiter and data words from window position start; a 25G response packs two
+  // 32-bit data words to a line word, the first in bits 63:32. A cut response leaves out its
+  // last line word.
+  auto send = [&](int start, const std::vector<uint32_t>& words, bool cut, bool rate) {
+    const int line_words = rate ? static_cast<int>(words.size() + 1) / 2 : static_cast<int>(words.size());
+    const int sent_words = cut ? line_words - 1 : line_words;
     int xr = start + kResponsePreamble + kResponseDelimiter - 1;
     int last = xr + sent_words;
     int signal_end = last + release_pick(rng_);
     for (int q = start; q <= signal_end; ++q)
-      if (PhySample* s = at(q)) s->signal = true;
+      if (PhySample* s = at(q)) {
+        s->signal = true;
+        s->rate = rate;
+      }
     if (PhySample* s = at(start)) s->burst_start = true;
     if (PhySample* s = at(xr)) s->delim = true;
     for (int k = 0; k < sent_words; ++k)
       if (PhySample* s = at(xr + 1 + k)) {
         s->valid = true;
-        s->data = words[k];
+        if (rate) {
+          s->data_high = words[2 * k];
+          s->data = 2 * k + 1 < static_cast<int>(words.size()) ? words[2 * k + 1] : 0;
+        } else {
+          s->data = words[k];
+        }
       }
     return xr;
   };
@@ -94,18 +133,21 @@ void OnuPopulation::window_responses(const MapFrame& map, const SupConfig& sup,
     int target = map.window_onu % params_.onus;
     int sender = fault.answer == kAnswerOtherOnu ? fault.other_onu : target;
     const OnuState& onu = onus[port][sender];
-    if (fault.answer == kAnswerMissing || (fault.answer == kAnswerNormal && !onu.answers_ranging)) return;
+    if (fault.answer == kAnswerMissing ||
+        (fault.answer == kAnswerNormal && (!onu.answers_ranging || onu.transmit_rate() != window_rate)))
+      return;
     uint32_t word0 = static_cast<uint32_t>(sender) & 0xFF;
     uint32_t word1 = ranging_crc(word0, 0);
     if (fault.answer == kAnswerBadCrc) word1 ^= 1u << (rng_() % 16);
-    int sent = fault.answer == kAnswerTruncated ? 1 : kRangingDataWords;
+    const bool rate = fault.answer == kAnswerOtherRate ? !window_rate : window_rate;
     WindowResponse log;
     log.port = port;
     log.frame = map.frame;
     log.kind = kWinRanging;
     log.onu = sender;
     log.answer = fault.answer;
-    log.xr = send(static_cast<int>(onu.round_trip), {word0, word1}, sent);
+    log.rate = rate;
+    log.xr = send(static_cast<int>(onu.round_trip), {word0, word1}, fault.answer == kAnswerTruncated, rate);
     responses.push_back(log);
     return;
   }
@@ -117,7 +159,8 @@ void OnuPopulation::window_responses(const MapFrame& map, const SupConfig& sup,
   std::vector<size_t> order;
   for (int fixed = 1; fixed >= 0; --fixed)
     for (size_t o = 0; o < onus[port].size(); ++o)
-      if (onus[port][o].discovering && (onus[port][o].discovery_delay >= 0) == (fixed == 1) &&
+      if (onus[port][o].discovering && onus[port][o].transmit_rate() == window_rate &&
+          (onus[port][o].discovery_delay >= 0) == (fixed == 1) &&
           (onus[port][o].discovery_window == 0 || onus[port][o].discovery_window == length))
         order.push_back(o);
   for (size_t o : order) {
@@ -148,7 +191,8 @@ void OnuPopulation::window_responses(const MapFrame& map, const SupConfig& sup,
     log.frame = map.frame;
     log.kind = kWinDiscovery;
     log.onu = static_cast<int>(o);
-    log.xr = send(start, {word0, word1, word2}, kDiscoveryDataWords);
+    log.rate = window_rate;
+    log.xr = send(start, {word0, word1, word2}, false, window_rate);
     responses.push_back(log);
   }
 }
@@ -209,7 +253,12 @@ std::vector<PhySample> OnuPopulation::plan_frame(const MapFrame& map, const SupC
     }
     const int start = burst.start;
     const int x = burst.delimiter_pos();
-    const int end = map.burst_end(b);
+    const int end = air_end(map, b);
+
+    // The ONU fills each allocation's air time in the format of the rate it sends at
+    const bool sent_rate = onu.transmit_rate() != fault.other_rate;
+    const int sent_report_words = dual::report_words(sent_rate);
+    const int map_report_words = dual::report_words(burst.rate);
 
     // Early and late within the window are equalization errors that drift tracking corrects;
     // beyond the window the burst is found by no delimiter, so the shift is applied once.
@@ -229,6 +278,7 @@ std::vector<PhySample> OnuPopulation::plan_frame(const MapFrame& map, const SupC
     log.onu = burst.onu;
     log.delimiter = x;
     log.kind = fault.kind;
+    log.other_rate = fault.other_rate;
 
     // An ONU sends only if the map reached it a round trip before the burst arrives
     bool map_late = false;
@@ -243,7 +293,7 @@ std::vector<PhySample> OnuPopulation::plan_frame(const MapFrame& map, const SupC
                   (fault.kind == kFaultNone && missing_rate > 0 && unit(rng_) < missing_rate);
     if (silent) {
       bursts_silenced++;
-      if (fault.kind != kFaultNone) {
+      if (fault.kind != kFaultNone || fault.other_rate) {
         log.expected_class = kMissing;
         injected.push_back(log);
       }
@@ -261,14 +311,18 @@ std::vector<PhySample> OnuPopulation::plan_frame(const MapFrame& map, const SupC
     std::uniform_int_distribution<int> release_pick(0, static_cast<int>(sup.release));
     int last_word = (cut >= 0 && fault.kind == kFaultTruncate) ? cut - 1 : end - 1;
     int signal_end = last_word + release_pick(rng_);
-    for (int q = start; q <= signal_end; ++q)
+    for (int q = start; q <= signal_end; ++q) {
       at(q + offset).signal = true;
+      at(q + offset).rate = sent_rate;
+    }
     at(start + offset).burst_start = true;
     at(x + offset).delim = true;
     if (fault.kind == kFaultLaserOn) {
-      int from = b == 0 ? map.window_kind ? map.window_len : 0 : map.burst_end(b - 1);
+      int from = b == 0 ? map.window_kind ? map.window_len : 0 : air_end(map, b - 1);
       for (int q = std::max(0, from); q < start + offset; ++q) at(q).signal = true;
     }
+    (sent_rate ? bursts_25g : bursts_10g)++;
+    if (sent_rate != burst.rate) bursts_other_rate++;
 
     // Data words: report and payload per allocation
     int codeword_start = x + 1;
@@ -304,11 +358,29 @@ std::vector<PhySample> OnuPopulation::plan_frame(const MapFrame& map, const SupC
         reports_corrupted++;
         crc_bad[i] = 1;
       }
-      at(map_alloc.start + offset).data = word0;
-      at(map_alloc.start + 1 + offset).data = word1;
-      for (int k = 0; k < map_alloc.len; ++k)
-        at(map_alloc.start + 2 + k + offset).data =
-            payload_word(port, map.frame, map_alloc.alloc, k);
+      // Reports: two 10G words, or one 25G word with word 0 in bits 63:32
+      const int air = map_report_words + map_alloc.len;
+      if (sent_rate) {
+        PhySample& word = at(map_alloc.start + offset);
+        word.data = word1;
+        word.data_high = word0;
+      } else {
+        at(map_alloc.start + offset).data = word0;
+        at(map_alloc.start + 1 + offset).data = word1;
+        if (noise_above_10g)
+          for (int k = 0; k < 2; ++k)
+            at(map_alloc.start + k + offset).data_high = payload_high(port, ~map.frame, map_alloc.alloc, k);
+      }
+
+      // Payload to the end of the air time, 80-bit words at 25G
+      for (int k = 0; k < air - sent_report_words; ++k) {
+        PhySample& word = at(map_alloc.start + sent_report_words + k + offset);
+        word.data = payload_word(port, map.frame, map_alloc.alloc, k);
+        if (sent_rate || noise_above_10g) word.data_high = payload_high(port, map.frame, map_alloc.alloc, k);
+      }
+      const int payload_words = air - sent_report_words;
+      if (payload_words > 0) beat_cost[port] += (dual::word_bytes(sent_rate) * payload_words + 31) / 32;
+      if (sent_rate && payload_words > 0) sent_25g_[{port, port * kAllocStride + map_alloc.alloc}] = true;
     }
     for (int q = x + 1; q < end; ++q) at(q + offset).valid = true;
 
@@ -375,9 +447,9 @@ std::vector<PhySample> OnuPopulation::plan_frame(const MapFrame& map, const SupC
       first.fec_uncorrectable = true;
       first.fec_corrected = 0;
       bad_from = report_at;
-      bad_to = report_at + 2;
-      if (report_at + 2 < end && !at(report_at + 2 + offset).fec_valid) {
-        PhySample& next = at(report_at + 2 + offset);
+      bad_to = report_at + sent_report_words;
+      if (bad_to < end && !at(bad_to + offset).fec_valid) {
+        PhySample& next = at(bad_to + offset);
         next.fec_valid = true;
         next.fec_uncorrectable = false;
         next.fec_corrected = 0;
@@ -391,9 +463,10 @@ std::vector<PhySample> OnuPopulation::plan_frame(const MapFrame& map, const SupC
       for (int i = 0; i < burst.num_allocs; ++i) {
         ReportFault& report = burst_reports[i];
         int report_at = map.allocs[burst.first_alloc + i].start;
-        if (report_at < bad_to && report_at + 1 >= bad_from)
+        const uint32_t limit = sent_rate ? occ_max25[port] : occ_max[port];
+        if (report_at < bad_to && report_at + sent_report_words - 1 >= bad_from)
           report.kind = kReportBadCodeword;
-        else if (crc_bad[i] || (report.kind == kReportOverMax && report.occupancy <= occ_max[port]))
+        else if (crc_bad[i] || (report.kind == kReportOverMax && report.occupancy <= limit))
           continue;
         report_faults.push_back(report);
       }
@@ -413,7 +486,7 @@ std::vector<PhySample> OnuPopulation::plan_frame(const MapFrame& map, const SupC
       }
     }
 
-    if (fault.kind != kFaultNone) {
+    if (fault.kind != kFaultNone || fault.other_rate) {
       switch (fault.kind) {
         case kFaultEarly:
           log.expected_class = fault.amount > static_cast<int>(sup.margin) ? kMissing
@@ -430,6 +503,10 @@ std::vector<PhySample> OnuPopulation::plan_frame(const MapFrame& map, const SupC
         case kFaultCollision: log.expected_class = kOverlap; break;
         default: log.expected_class = kOnTime; break;
       }
+
+      // A burst at the other rate is rate mismatch unless it overlaps or is not found
+      if (sent_rate != burst.rate && log.expected_class != kMissing && log.expected_class != kOverlap)
+        log.expected_class = dual::kRateMismatch;
       injected.push_back(log);
     }
   }

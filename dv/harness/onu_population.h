@@ -31,19 +31,45 @@ enum FaultKind {
 };
 const char* fault_name(int kind);
 
+// Burst profile terms of the harness, kept in a namespace of their own beside the model's
+namespace dual {
+
+// Rate mismatch class and the class slots of MISC1
+constexpr int kRateMismatch = 6;
+constexpr int kClassSlots = 7;
+const char* class_label(int cls);
+
+// Report words of an allocation and payload bytes of a word, by rate (0 10G, 1 25G)
+inline int report_words(bool rate) { return rate ? 1 : 2; }
+inline int word_bytes(bool rate) { return rate ? 10 : 4; }
+
+// Error code of the rate mismatch class
+constexpr int kCodeRateMismatch = 0x15;
+
+// Port register of the 25G occupancy limit, and the WINDOW register's rate bit
+constexpr uint32_t kPregOccMax25 = 0x78;
+constexpr uint32_t kWindowRate = 1u << 2;
+
+}  // namespace dual
+
 struct InjectedFault {
   int port = 0;
   uint32_t frame = 0;
   int onu = 0;
   int delimiter = 0;
   int kind = kFaultNone;
+  bool other_rate = false;
   int expected_class = kOnTime;
 };
 
+// An ONU's profile rate is the one in its ONU entry, and it transmits at its own rate, which
+// differs from the profile only for a mismatched ONU
 struct OnuState {
   int pre = 8;
   int delim = 1;
   bool active = true;
+  bool rate = false;
+  bool mismatched = false;
   uint32_t eqd = 1000;
   int64_t round_trip = 0;
   int64_t delay_error = 0;
@@ -57,11 +83,21 @@ struct OnuState {
   bool answers_ranging = false;
   int discovery_delay = -1;
   int discovery_window = 0;
+
+  bool transmit_rate() const { return rate != mismatched; }
 };
 
 // How a ranging window is answered: by its ONU, by nobody, by another ONU, with a bad CRC,
-// or cut short after the first data word
-enum WindowAnswer { kAnswerNormal = 0, kAnswerMissing, kAnswerOtherOnu, kAnswerBadCrc, kAnswerTruncated };
+// or cut short after the first data word; or at the other rate than the window's, whose CRC the
+// lane takes as bad
+enum WindowAnswer {
+  kAnswerNormal = 0,
+  kAnswerMissing,
+  kAnswerOtherOnu,
+  kAnswerBadCrc,
+  kAnswerTruncated,
+  kAnswerOtherRate
+};
 
 struct WindowFault {
   int answer = kAnswerNormal;
@@ -76,6 +112,7 @@ struct WindowResponse {
   int onu = 0;
   int answer = kAnswerNormal;
   int xr = 0;
+  bool rate = false;
 };
 
 // Combine samples of two plans of one frame
@@ -93,11 +130,13 @@ struct AllocState {
 
 // Pending burst fault, consumed by the next burst of that ONU in the given frame. Report
 // faults hit the allocation numbered index within the burst, or its last one. A corrected
-// codeword fault hits the codeword numbered amount within the burst.
+// codeword fault hits the codeword numbered amount within the burst. With other_rate the burst
+// goes out at the other rate than the ONU's own, beside any other kind.
 struct FaultRequest {
   int kind = kFaultNone;
   int amount = 0;
   int index = 0;
+  bool other_rate = false;
 };
 
 // Report sent with a fault: occupancy above the port's OCC_MAX, a wrong allocation field, or
@@ -125,8 +164,12 @@ class OnuPopulation {
   std::vector<PhySample> plan_frame(const MapFrame& map, const SupConfig& sup, int guard,
                                     int64_t map_ahead = -1);
 
-  // Payload word of an allocation, unique per position
+  // Payload word of an allocation, unique per position, and bits 79:32 of a 25G one
   static uint32_t payload_word(int port, uint32_t frame, int alloc, int index);
+  static uint64_t payload_high(int port, uint32_t frame, int alloc, int index);
+
+  // Whether an allocation's payload went out at 25G in any burst so far
+  bool sent_at_25g(int port, int tid) const;
 
   std::vector<std::vector<OnuState>> onus;
   std::vector<std::vector<AllocState>> allocs;
@@ -150,6 +193,10 @@ class OnuPopulation {
   // OCC_MAX of each port as the test wrote it, for the report log
   uint32_t occ_max[kMaxPorts] = {0x3FFFFF, 0x3FFFFF, 0x3FFFFF, 0x3FFFFF,
                                  0x3FFFFF, 0x3FFFFF, 0x3FFFFF, 0x3FFFFF};
+  uint32_t occ_max25[kMaxPorts] = {0x3FFFFF, 0x3FFFFF, 0x3FFFFF, 0x3FFFFF,
+                                   0x3FFFFF, 0x3FFFFF, 0x3FFFFF, 0x3FFFFF};
+  // Random bits 79:32 on the data words of 10G bursts, which the block ignores
+  bool noise_above_10g = false;
   double bad_report_rate = 0.0;
   double missing_rate = 0.0;
   double corrected_rate = 0.0;
@@ -162,6 +209,11 @@ class OnuPopulation {
   uint64_t bursts_silenced = 0;
   uint64_t bursts_map_late = 0;
   uint64_t codewords_corrected[kMaxPorts] = {};
+  // Beats that each port's packets cost at the bytes of their received rate, all complete
+  uint64_t beat_cost[kMaxPorts] = {};
+  uint64_t bursts_10g = 0;
+  uint64_t bursts_25g = 0;
+  uint64_t bursts_other_rate = 0;
   int64_t least_map_slack = INT64_MAX;
 
  private:
@@ -169,6 +221,7 @@ class OnuPopulation {
   void window_responses(const MapFrame& map, const SupConfig& sup, std::vector<PhySample>& samples);
   BuildParams params_;
   std::mt19937 rng_;
+  std::map<std::pair<int, int>, bool> sent_25g_;
 };
 
 }  // namespace eld
