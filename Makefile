@@ -110,7 +110,6 @@ TOP_TESTS += report_gap@min.1
 TOP_TESTS += dual_rate@min.1
 TOP_TESTS += rate_mismatch@min.1
 TOP_TESTS += ranging_25g@min.1
-TOP_TESTS += sla_dual@min.1
 TOP_TESTS += stream_25g@min.1
 TOP_TESTS += stream_two_25g@min.1
 TOP_TESTS += faults_dual@min.1
@@ -183,6 +182,9 @@ REGRESS_TESTS += rate_mismatch@max.1
 REGRESS_TESTS += faults_dual@max.1
 REGRESS_TESTS += ranging_25g@mid.1
 REGRESS_TESTS += ranging_25g@max.1
+# sla_dual measures the 64-frame target of sla_mixed, which takes some 140 s of
+# processor time even at min
+REGRESS_TESTS += sla_dual@min.1
 REGRESS_TESTS += sla_dual@mid.1
 REGRESS_TESTS += sla_dual@max.1
 REGRESS_TESTS += stream_25g@mid.1
