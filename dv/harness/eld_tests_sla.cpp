@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 #include <map>
 #include <string>
 #include <vector>
@@ -419,6 +420,7 @@ static void test_stream_two_25g(Harness& h) {
     offered += beat_rate(setup, rates[p]) * std::min(1.0, double(setup.allocs) * (setup.fixed + 2) / kFrameBudget);
   }
   h.up_ready_probability = ports >= 8 ? 0.8 : ports >= 4 ? 0.45 : 0.15;
+  if (const char* env = std::getenv("ELD_STREAM_READY")) h.up_ready_probability = std::atof(env);
   const double drain = h.up_ready_probability * kCoreCyclesPerFrame / kFrameWords;
   h.model.payload_unbounded = true;
   h.relaxed_payload = true;
