@@ -108,6 +108,14 @@ TOP_TESTS += scrub_traffic@min.1
 TOP_TESTS += table_stored@min.1
 TOP_TESTS += payload_storm@min.1
 TOP_TESTS += report_gap@min.1
+TOP_TESTS += dual_rate@min.1
+TOP_TESTS += rate_mismatch@min.1
+TOP_TESTS += ranging_25g@min.1
+TOP_TESTS += stream_25g@min.1
+TOP_TESTS += stream_two_25g@min.1
+TOP_TESTS += faults_dual@min.1
+TOP_TESTS += rate_change@min.1
+TOP_TESTS += occ_limits@min.1
 TOP_TESTS += one_port@mid.1
 TOP_TESTS += all_ports@mid.1
 TOP_TESTS += latency@mid.1
@@ -132,6 +140,9 @@ TOP_TESTS += scrub_traffic@mid.1
 TOP_TESTS += table_stored@mid.1
 TOP_TESTS += payload_storm@mid.1
 TOP_TESTS += report_gap@mid.1
+TOP_TESTS += dual_rate@mid.1
+TOP_TESTS += rate_mismatch@mid.1
+TOP_TESTS += faults_dual@mid.1
 TOP_TESTS += all_ports@mid.2
 TOP_TESTS += faults@mid.2
 TOP_TESTS += sla_64@mid.2
@@ -166,6 +177,23 @@ REGRESS_TESTS += map_lead_held@max.1
 REGRESS_TESTS += line_reset_short@max.1
 REGRESS_TESTS += line_reset_short_lead0@max.1
 REGRESS_TESTS += line_reset_walk@max.1
+# Dual-rate runs beyond CI: the targets that need eight ports and the other sets
+REGRESS_TESTS += dual_rate@max.1
+REGRESS_TESTS += rate_mismatch@max.1
+REGRESS_TESTS += faults_dual@max.1
+REGRESS_TESTS += ranging_25g@mid.1
+REGRESS_TESTS += ranging_25g@max.1
+# sla_dual measures the 64-frame target of sla_mixed, which takes some 140 s of
+# processor time even at min
+REGRESS_TESTS += sla_dual@min.1
+REGRESS_TESTS += sla_dual@mid.1
+REGRESS_TESTS += sla_dual@max.1
+REGRESS_TESTS += stream_25g@mid.1
+REGRESS_TESTS += stream_25g@max.1
+REGRESS_TESTS += stream_two_25g@mid.1
+REGRESS_TESTS += stream_two_25g@max.1
+REGRESS_TESTS += rate_change@mid.1
+REGRESS_TESTS += occ_limits@mid.1
 
 TOP_TESTS_SIM += axil_rules@min.1
 # Harness runs under the simulator of make regress only, outside CI, because the
