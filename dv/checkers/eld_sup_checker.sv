@@ -13,6 +13,7 @@ module eld_sup_lane_checker (
     input logic [12:0] m_rpt_galloc,
     input logic        m_rpt_missing,
     input logic        m_rpt_fec,
+    input logic        m_rpt_rate,
     input logic        m_bnd_valid,
     input logic        m_bnd_ready,
     input logic [31:0] m_bnd_frame,
@@ -30,6 +31,7 @@ module eld_sup_lane_checker (
     input logic        m_pl_first,
     input logic        m_pl_last,
     input logic        m_pl_close,
+    input logic        m_pl_rate,
     input logic [12:0] m_pl_galloc,
     input logic        boundary_push,
     input logic        queue_s_ready,
@@ -45,11 +47,12 @@ module eld_sup_lane_checker (
 
   logic        packet_open;
   logic [12:0] packet_galloc;
+  logic        packet_rate;
 
   // Channels hold while stalled
   a_rpt_hold :
   assert property (@(posedge clk) disable iff (rst) m_rpt_valid && !m_rpt_ready |=> m_rpt_valid && $stable(
-      {m_rpt_word0, m_rpt_word1, m_rpt_frame, m_rpt_galloc, m_rpt_missing, m_rpt_fec}
+      {m_rpt_word0, m_rpt_word1, m_rpt_frame, m_rpt_galloc, m_rpt_missing, m_rpt_fec, m_rpt_rate}
   ));
   a_bnd_hold :
   assert property (@(posedge clk) disable iff (rst) m_bnd_valid && !m_bnd_ready |=> m_bnd_valid && $stable(
@@ -94,6 +97,7 @@ module eld_sup_lane_checker (
     end else if (m_pl_valid) begin
       packet_open   <= !m_pl_last;
       packet_galloc <= m_pl_galloc;
+      packet_rate   <= m_pl_rate;
     end
   end
 
@@ -101,13 +105,16 @@ module eld_sup_lane_checker (
   assert property (@(posedge clk) disable iff (rst) m_pl_valid |-> (m_pl_first == !packet_open));
   a_same_packet :
   assert property (@(posedge clk) disable iff (rst) m_pl_valid && packet_open |-> m_pl_galloc == packet_galloc);
+  // Every word of a packet comes at its burst's received rate
+  a_same_rate :
+  assert property (@(posedge clk) disable iff (rst) m_pl_valid && packet_open |-> m_pl_rate == packet_rate);
   a_close_open :
   assert property (@(posedge clk) disable iff (rst) m_pl_close |-> packet_open && !m_pl_valid);
 
 endmodule
 
 module eld_sup_parse_checker #(
-    parameter int WAIT_W = 9 + 1 + `ELD_POS_W + `ELD_ONU_W + `ELD_EQD_W + `ELD_FRAME_W
+    parameter int WAIT_W = 9 + 1 + `ELD_POS_W + `ELD_ONU_W + `ELD_EQD_W + 2 + `ELD_FRAME_W
 ) (
     input logic        clk,
     input logic        rst,
@@ -244,7 +251,7 @@ module eld_sup_entry_order_checker #(
     input logic                    s_fall,
     input logic                    s_live,
     input logic [  `ELD_POS_W-1:0] s_pos,
-    input logic [            31:0] s_data,
+    input logic [`ELD_PHY_DATA_W-1:0] s_data,
     input logic                    s_word_valid,
     input logic                    s_delim,
     input logic                    s_fec_valid,
@@ -257,11 +264,13 @@ module eld_sup_entry_order_checker #(
     input logic [  `ELD_POS_W-1:0] s_hand_delim,
     input logic [  `ELD_ONU_W-1:0] s_onu,
     input logic [  `ELD_EQD_W-1:0] s_eqd,
+    input logic                    s_rate,
+    input logic                    s_received,
     input logic [`ELD_FRAME_W-1:0] s_frame,
     input logic                    m_fall,
     input logic                    m_live,
     input logic [  `ELD_POS_W-1:0] m_pos,
-    input logic [            31:0] m_data,
+    input logic [`ELD_PHY_DATA_W-1:0] m_data,
     input logic                    m_word_valid,
     input logic                    m_delim,
     input logic                    m_fec_valid,
@@ -274,13 +283,15 @@ module eld_sup_entry_order_checker #(
     input logic [  `ELD_POS_W-1:0] m_hand_delim,
     input logic [  `ELD_ONU_W-1:0] m_onu,
     input logic [  `ELD_EQD_W-1:0] m_eqd,
+    input logic                    m_rate,
+    input logic                    m_received,
     input logic [`ELD_FRAME_W-1:0] m_frame,
     input logic                    empty
 );
 
   localparam int FLAGS_W = 4;
-  localparam int LINE_W = `ELD_POS_W + 32 + 3 + 4 + 1;
-  localparam int HAND_W = 9 + 1 + `ELD_POS_W + `ELD_ONU_W + `ELD_EQD_W + `ELD_FRAME_W;
+  localparam int LINE_W = `ELD_POS_W + `ELD_PHY_DATA_W + 3 + 4 + 1;
+  localparam int HAND_W = 9 + 1 + `ELD_POS_W + `ELD_ONU_W + `ELD_EQD_W + 2 + `ELD_FRAME_W;
   localparam int ITEM_W = FLAGS_W + LINE_W + HAND_W;
   localparam int SHADOW_DEPTH = 16;
   localparam int PTR_W = $clog2(SHADOW_DEPTH);
@@ -301,12 +312,12 @@ module eld_sup_entry_order_checker #(
   assign in_item = {
     s_fall, s_live, s_walk, s_drain,
     s_pos, s_data, s_word_valid, s_delim, s_fec_valid, s_fec_corrected, s_fec_uncorrectable,
-    s_offset, s_overlap, s_hand_delim, s_onu, s_eqd, s_frame
+    s_offset, s_overlap, s_hand_delim, s_onu, s_eqd, s_rate, s_received, s_frame
   };
   assign out_item = {
     m_fall, m_live, m_walk, m_drain,
     m_pos, m_data, m_word_valid, m_delim, m_fec_valid, m_fec_corrected, m_fec_uncorrectable,
-    m_offset, m_overlap, m_hand_delim, m_onu, m_eqd, m_frame
+    m_offset, m_overlap, m_hand_delim, m_onu, m_eqd, m_rate, m_received, m_frame
   };
   assign in_event = s_fall || s_live || s_walk || s_drain;
   assign out_event = m_fall || m_live || m_walk || m_drain;

@@ -97,6 +97,7 @@ bind eld_sup_lane eld_sup_lane_checker u_lane_checker (
     .m_rpt_galloc (m_rpt_galloc),
     .m_rpt_missing(m_rpt_missing),
     .m_rpt_fec    (m_rpt_fec),
+    .m_rpt_rate   (m_rpt_rate),
     .m_bnd_valid  (m_bnd_valid),
     .m_bnd_ready  (m_bnd_ready),
     .m_bnd_frame  (m_bnd_frame),
@@ -114,6 +115,7 @@ bind eld_sup_lane eld_sup_lane_checker u_lane_checker (
     .m_pl_first   (m_pl_first),
     .m_pl_last    (m_pl_last),
     .m_pl_close   (m_pl_close),
+    .m_pl_rate    (m_pl_rate),
     .m_pl_galloc  (m_pl_galloc),
     .boundary_push(boundary_push),
     .queue_s_ready(queue_s_ready),
@@ -161,8 +163,8 @@ bind eld_sup_parse eld_sup_parse_checker u_parse_checker (
     .class_fire     (class_fire),
     .word_reg       (word_reg),
     .word_before_reg(word_before_reg),
-    .hand_fields    ({hand_offset, hand_overlap, hand_delim, hand_onu, hand_eqd, hand_frame}),
-    .pend_fields    ({pend_offset, pend_overlap, pend_delim, pend_onu, pend_eqd, pend_frame})
+    .hand_fields    ({hand_offset, hand_overlap, hand_delim, hand_onu, hand_eqd, hand_rate, hand_received, hand_frame}),
+    .pend_fields    ({pend_offset, pend_overlap, pend_delim, pend_onu, pend_eqd, pend_rate, pend_received, pend_frame})
 );
 
 bind eld_sup_window eld_sup_window_checker u_window_checker (

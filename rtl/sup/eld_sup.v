@@ -98,11 +98,13 @@ module eld_sup #(
           .m_rpt_galloc(m_rpt_galloc[`ELD_GALLOC_W*p+:`ELD_GALLOC_W]),
           .m_rpt_missing(m_rpt_missing[p]),
           .m_rpt_fec(m_rpt_fec[p]),
+          .m_rpt_rate(m_rpt_rate[p]),
           .m_bnd_valid(m_bnd_valid[p]),
           .m_bnd_ready(m_bnd_ready[p]),
           .m_bnd_frame(m_bnd_frame[`ELD_FRAME_W*p+:`ELD_FRAME_W]),
           .m_pl_valid(m_pl_valid[p]),
-          .m_pl_data(m_pl_data[`ELD_PHY_DATA_W*p+:32]),
+          .m_pl_data(m_pl_data[`ELD_PHY_DATA_W*p+:`ELD_PHY_DATA_W]),
+          .m_pl_rate(m_pl_rate[p]),
           .m_pl_poison(m_pl_poison[p]),
           .m_pl_galloc(m_pl_galloc[`ELD_GALLOC_W*p+:`ELD_GALLOC_W]),
           .m_pl_first(m_pl_first[p]),
@@ -134,14 +136,5 @@ module eld_sup #(
       );
     end
   endgenerate
-
-  // Parsing at 25G is not built yet: every word is read as a 10G word
-  generate
-    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_rate_stub
-      assign m_pl_data[`ELD_PHY_DATA_W*p+32+:`ELD_PHY_DATA_W-32] = {(`ELD_PHY_DATA_W - 32) {1'b0}};
-    end
-  endgenerate
-  assign m_rpt_rate = {NUM_PORTS{1'b0}};
-  assign m_pl_rate  = {NUM_PORTS{1'b0}};
 
 endmodule

@@ -5,47 +5,53 @@
 module eld_sup_entry_queue #(
     parameter DEPTH = 4
 ) (
-    input  wire                    clk,
-    input  wire                    rst,
-    input  wire                    hold,
-    input  wire                    s_fall,
-    input  wire                    s_live,
-    input  wire [  `ELD_POS_W-1:0] s_pos,
-    input  wire [            31:0] s_data,
-    input  wire                    s_word_valid,
-    input  wire                    s_delim,
-    input  wire                    s_fec_valid,
-    input  wire [             3:0] s_fec_corrected,
-    input  wire                    s_fec_uncorrectable,
-    input  wire                    s_walk,
-    input  wire                    s_drain,
-    input  wire [             8:0] s_offset,
-    input  wire                    s_overlap,
-    input  wire [  `ELD_POS_W-1:0] s_hand_delim,
-    input  wire [  `ELD_ONU_W-1:0] s_onu,
-    input  wire [  `ELD_EQD_W-1:0] s_eqd,
-    input  wire [`ELD_FRAME_W-1:0] s_frame,
-    output wire                    m_fall,
-    output wire                    m_live,
-    output wire [  `ELD_POS_W-1:0] m_pos,
-    output wire [            31:0] m_data,
-    output wire                    m_word_valid,
-    output wire                    m_delim,
-    output wire                    m_fec_valid,
-    output wire [             3:0] m_fec_corrected,
-    output wire                    m_fec_uncorrectable,
-    output wire                    m_walk,
-    output wire                    m_drain,
-    output wire [             8:0] m_offset,
-    output wire                    m_overlap,
-    output wire [  `ELD_POS_W-1:0] m_hand_delim,
-    output wire [  `ELD_ONU_W-1:0] m_onu,
-    output wire [  `ELD_EQD_W-1:0] m_eqd,
-    output wire [`ELD_FRAME_W-1:0] m_frame,
-    output wire                    empty
+    input  wire                       clk,
+    input  wire                       rst,
+    input  wire                       hold,
+    input  wire                       s_fall,
+    input  wire                       s_live,
+    input  wire [     `ELD_POS_W-1:0] s_pos,
+    input  wire [`ELD_PHY_DATA_W-1:0] s_data,
+    input  wire                       s_word_valid,
+    input  wire                       s_delim,
+    input  wire                       s_fec_valid,
+    input  wire [                3:0] s_fec_corrected,
+    input  wire                       s_fec_uncorrectable,
+    input  wire                       s_walk,
+    input  wire                       s_drain,
+    input  wire [                8:0] s_offset,
+    input  wire                       s_overlap,
+    input  wire [     `ELD_POS_W-1:0] s_hand_delim,
+    input  wire [     `ELD_ONU_W-1:0] s_onu,
+    input  wire [     `ELD_EQD_W-1:0] s_eqd,
+    input  wire                       s_rate,
+    input  wire                       s_received,
+    input  wire [   `ELD_FRAME_W-1:0] s_frame,
+    output wire                       m_fall,
+    output wire                       m_live,
+    output wire [     `ELD_POS_W-1:0] m_pos,
+    output wire [`ELD_PHY_DATA_W-1:0] m_data,
+    output wire                       m_word_valid,
+    output wire                       m_delim,
+    output wire                       m_fec_valid,
+    output wire [                3:0] m_fec_corrected,
+    output wire                       m_fec_uncorrectable,
+    output wire                       m_walk,
+    output wire                       m_drain,
+    output wire [                8:0] m_offset,
+    output wire                       m_overlap,
+    output wire [     `ELD_POS_W-1:0] m_hand_delim,
+    output wire [     `ELD_ONU_W-1:0] m_onu,
+    output wire [     `ELD_EQD_W-1:0] m_eqd,
+    output wire                       m_rate,
+    output wire                       m_received,
+    output wire [   `ELD_FRAME_W-1:0] m_frame,
+    output wire                       empty
 );
 
-  localparam FIELDS_W = `ELD_POS_W + 32 + 3 + 4 + 1 + 9 + 1 + `ELD_POS_W + `ELD_ONU_W + `ELD_EQD_W + `ELD_FRAME_W;
+  localparam LINE_W = `ELD_POS_W + `ELD_PHY_DATA_W + 3 + 4 + 1;
+  localparam HAND_W = 9 + 1 + `ELD_POS_W + `ELD_ONU_W + `ELD_EQD_W + 2 + `ELD_FRAME_W;
+  localparam FIELDS_W = LINE_W + HAND_W;
   localparam ENTRY_W = 4 + FIELDS_W;
   localparam COUNT_W = $clog2(DEPTH + 1);
 
@@ -80,6 +86,8 @@ module eld_sup_entry_queue #(
     s_hand_delim,
     s_onu,
     s_eqd,
+    s_rate,
+    s_received,
     s_frame
   };
   assign s_entry = {s_fall, s_live, s_walk, s_drain, s_fields};
@@ -128,6 +136,8 @@ module eld_sup_entry_queue #(
     m_hand_delim,
     m_onu,
     m_eqd,
+    m_rate,
+    m_received,
     m_frame
   } = queued ? head_fields : s_fields;
 

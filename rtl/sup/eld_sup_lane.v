@@ -33,11 +33,13 @@ module eld_sup_lane #(
     output wire [    `ELD_GALLOC_W-1:0] m_rpt_galloc,
     output wire                         m_rpt_missing,
     output wire                         m_rpt_fec,
+    output wire                         m_rpt_rate,
     output wire                         m_bnd_valid,
     input  wire                         m_bnd_ready,
     output wire [     `ELD_FRAME_W-1:0] m_bnd_frame,
     output wire                         m_pl_valid,
-    output wire [                 31:0] m_pl_data,
+    output wire [  `ELD_PHY_DATA_W-1:0] m_pl_data,
+    output wire                         m_pl_rate,
     output wire                         m_pl_poison,
     output wire [    `ELD_GALLOC_W-1:0] m_pl_galloc,
     output wire                         m_pl_first,
@@ -73,7 +75,7 @@ module eld_sup_lane #(
   localparam integer ONU_MASK_VALUE = ONUS_PER_PORT - 1;
   localparam [`ELD_ONU_W-1:0] ONU_MASK = ONU_MASK_VALUE[`ELD_ONU_W-1:0];
   localparam [`ELD_PORT_W-1:0] PORT_INDEX = PORT[`ELD_PORT_W-1:0];
-  localparam RPT_W = 1 + 32 + 32 + `ELD_FRAME_W + `ELD_GALLOC_W + 2;
+  localparam RPT_W = 1 + 32 + 32 + `ELD_FRAME_W + `ELD_GALLOC_W + 3;
   localparam RPT_COUNT_W = $clog2(REPORT_DEPTH + 1);
   localparam integer REPORT_ROOM_VALUE = REPORT_DEPTH - 1;
   localparam [RPT_COUNT_W-1:0] REPORT_ROOM = REPORT_ROOM_VALUE[RPT_COUNT_W-1:0];
@@ -126,10 +128,11 @@ module eld_sup_lane #(
   wire [         `ELD_POS_W:0] rec_free;
   wire [         `ELD_POS_W:0] rec_close;
   wire                         rec_close_valid;
+  wire                         rec_rate;
   wire                         alc_valid;
   wire                         alc_ready;
   wire [     `ELD_ALLOC_W-1:0] alc_alloc;
-  wire [       `ELD_POS_W-1:0] alc_length;
+  wire [         `ELD_POS_W:0] alc_span;
   wire                         alc_last;
 
   // Tracker to parser
@@ -145,6 +148,8 @@ module eld_sup_lane #(
   wire [       `ELD_POS_W-1:0] hand_delim;
   wire [       `ELD_ONU_W-1:0] hand_onu;
   wire [       `ELD_EQD_W-1:0] hand_eqd;
+  wire                         hand_rate;
+  wire                         hand_received;
   wire [     `ELD_FRAME_W-1:0] check_frame;
   wire                         missing_valid;
   wire                         monitor_active;
@@ -163,6 +168,7 @@ module eld_sup_lane #(
   wire [       `ELD_ONU_W-1:0] wrec_onu;
   wire                         wrec_continued;
   wire [         `ELD_POS_W:0] wrec_limit;
+  wire                         wrec_rate;
   wire                         outcome_valid;
   wire [                  7:0] outcome_ierr;
   wire [                 63:0] outcome_addr;
@@ -178,7 +184,7 @@ module eld_sup_lane #(
   wire                         parse_fall;
   wire                         parse_live;
   wire [       `ELD_POS_W-1:0] parse_pos;
-  wire [                 31:0] parse_data;
+  wire [  `ELD_PHY_DATA_W-1:0] parse_data;
   wire                         parse_word_valid;
   wire                         parse_delim;
   wire                         parse_fec_valid;
@@ -191,6 +197,8 @@ module eld_sup_lane #(
   wire [       `ELD_POS_W-1:0] parse_hand_delim;
   wire [       `ELD_ONU_W-1:0] parse_onu;
   wire [       `ELD_EQD_W-1:0] parse_eqd;
+  wire                         parse_rate;
+  wire                         parse_received;
   wire [     `ELD_FRAME_W-1:0] parse_frame;
 
   // Parser outputs
@@ -203,6 +211,7 @@ module eld_sup_lane #(
   wire [    `ELD_GALLOC_W-1:0] rpt_galloc;
   wire                         rpt_missing;
   wire                         rpt_fec;
+  wire                         rpt_rate;
   wire                         class_valid;
   wire [                  7:0] class_ierr;
   wire [                 63:0] class_addr;
@@ -321,10 +330,11 @@ module eld_sup_lane #(
       .m_rec_free       (rec_free),
       .m_rec_close      (rec_close),
       .m_rec_close_valid(rec_close_valid),
+      .m_rec_rate       (rec_rate),
       .m_alc_valid      (alc_valid),
       .m_alc_ready      (alc_ready),
       .m_alc_alloc      (alc_alloc),
-      .m_alc_length     (alc_length),
+      .m_alc_span       (alc_span),
       .m_alc_last       (alc_last)
   );
 
@@ -343,6 +353,7 @@ module eld_sup_lane #(
       .ent_begun         (begun_reg),
       .ent_signal        (ent_reg[`ELD_LINE_SIGNAL]),
       .ent_delim         (ent_reg[`ELD_LINE_DELIM]),
+      .ent_rate          (ent_reg[`ELD_LINE_RATE]),
       .s_rec_valid       (rec_valid),
       .s_rec_ready       (rec_ready),
       .s_rec_header      (rec_header),
@@ -364,6 +375,7 @@ module eld_sup_lane #(
       .s_rec_free        (rec_free),
       .s_rec_close       (rec_close),
       .s_rec_close_valid (rec_close_valid),
+      .s_rec_rate        (rec_rate),
       .parse_drain_ready (parse_drain_ready),
       .hand_walk         (hand_walk),
       .hand_drain        (hand_drain),
@@ -372,6 +384,8 @@ module eld_sup_lane #(
       .hand_delim        (hand_delim),
       .hand_onu          (hand_onu),
       .hand_eqd          (hand_eqd),
+      .hand_rate         (hand_rate),
+      .hand_received     (hand_received),
       .frame             (check_frame),
       .missing_valid     (missing_valid),
       .monitor_active    (monitor_active),
@@ -389,6 +403,7 @@ module eld_sup_lane #(
       .wrec_onu          (wrec_onu),
       .wrec_continued    (wrec_continued),
       .wrec_limit        (wrec_limit),
+      .wrec_rate         (wrec_rate),
       .wrec_frame        (wrec_frame),
       .fall_valid        (fall_valid),
       .fall_frame        (fall_frame)
@@ -408,7 +423,8 @@ module eld_sup_lane #(
       .ent_pos           (ent_pos_reg),
       .ent_delim         (ent_reg[`ELD_LINE_DELIM]),
       .ent_word_valid    (ent_reg[`ELD_LINE_VALID]),
-      .ent_data          (ent_reg[`ELD_LINE_DATA_LSB+:32]),
+      .ent_data          (ent_reg[`ELD_LINE_DATA_LSB+:`ELD_PHY_DATA_W]),
+      .ent_rate          (ent_reg[`ELD_LINE_RATE]),
       .monitor_active    (monitor_active),
       .run_start         (run_start),
       .run_frame         (run_frame),
@@ -423,6 +439,7 @@ module eld_sup_lane #(
       .wrec_onu          (wrec_onu),
       .wrec_continued    (wrec_continued),
       .wrec_limit        (wrec_limit),
+      .wrec_rate         (wrec_rate),
       .m_disc_valid      (m_disc_valid),
       .m_disc_sn         (m_disc_sn),
       .m_disc_xr         (m_disc_xr),
@@ -450,7 +467,7 @@ module eld_sup_lane #(
       .s_fall             (line_fall),
       .s_live             (ent_live),
       .s_pos              (ent_pos_reg),
-      .s_data             (ent_reg[`ELD_LINE_DATA_LSB+:32]),
+      .s_data             (ent_reg[`ELD_LINE_DATA_LSB+:`ELD_PHY_DATA_W]),
       .s_word_valid       (ent_reg[`ELD_LINE_VALID]),
       .s_delim            (ent_reg[`ELD_LINE_DELIM]),
       .s_fec_valid        (ent_reg[`ELD_LINE_FEC_VALID]),
@@ -463,6 +480,8 @@ module eld_sup_lane #(
       .s_hand_delim       (hand_delim),
       .s_onu              (hand_onu),
       .s_eqd              (hand_eqd),
+      .s_rate             (hand_rate),
+      .s_received         (hand_received),
       .s_frame            (check_frame),
       .m_fall             (parse_fall),
       .m_live             (parse_live),
@@ -480,6 +499,8 @@ module eld_sup_lane #(
       .m_hand_delim       (parse_hand_delim),
       .m_onu              (parse_onu),
       .m_eqd              (parse_eqd),
+      .m_rate             (parse_rate),
+      .m_received         (parse_received),
       .m_frame            (parse_frame),
       .empty              (entry_empty)
   );
@@ -511,11 +532,13 @@ module eld_sup_lane #(
       .hand_delim           (parse_hand_delim),
       .hand_onu             (parse_onu),
       .hand_eqd             (parse_eqd),
+      .hand_rate            (parse_rate),
+      .hand_received        (parse_received),
       .hand_frame           (parse_frame),
       .alc_valid            (alc_valid),
       .alc_ready            (alc_ready),
       .alc_alloc            (alc_alloc),
-      .alc_length           (alc_length),
+      .alc_span             (alc_span),
       .alc_last             (alc_last),
       .idle                 (parse_idle),
       .drain_ready          (parse_drain_open),
@@ -529,8 +552,10 @@ module eld_sup_lane #(
       .rpt_galloc           (rpt_galloc),
       .rpt_missing          (rpt_missing),
       .rpt_fec              (rpt_fec),
+      .rpt_rate             (rpt_rate),
       .pl_valid             (m_pl_valid),
       .pl_data              (m_pl_data),
+      .pl_rate              (m_pl_rate),
       .pl_poison            (m_pl_poison),
       .pl_galloc            (m_pl_galloc),
       .pl_first             (m_pl_first),
@@ -605,10 +630,10 @@ module eld_sup_lane #(
   assign report_push = rpt_valid && rpt_ready;
   assign report_drop = rpt_valid && !rpt_ready && !rpt_can_wait;
   assign queue_s_data = boundary_push
-      ? {1'b1, 64'd0, port_frame_reg, {`ELD_GALLOC_W{1'b0}}, 2'b00}
+      ? {1'b1, 64'd0, port_frame_reg, {`ELD_GALLOC_W{1'b0}}, 3'b000}
       : cut_push
-      ? {1'b1, 64'd0, cut_frame_reg, {`ELD_GALLOC_W{1'b0}}, 2'b00}
-      : {1'b0, rpt_word0, rpt_word1, rpt_frame, rpt_galloc, rpt_missing, rpt_fec};
+      ? {1'b1, 64'd0, cut_frame_reg, {`ELD_GALLOC_W{1'b0}}, 3'b000}
+      : {1'b0, rpt_word0, rpt_word1, rpt_frame, rpt_galloc, rpt_missing, rpt_fec, rpt_rate};
 
   eld_fifo #(
       .WIDTH(RPT_W),
@@ -629,7 +654,8 @@ module eld_sup_lane #(
   assign m_rpt_valid = queue_m_valid && !queue_is_boundary;
   assign m_bnd_valid = queue_m_valid && queue_is_boundary;
   assign queue_m_ready = queue_is_boundary ? m_bnd_ready : m_rpt_ready;
-  assign {m_rpt_word0, m_rpt_word1, m_rpt_frame, m_rpt_galloc, m_rpt_missing, m_rpt_fec} = queue_m_data[RPT_W-2:0];
+  assign {m_rpt_word0, m_rpt_word1, m_rpt_frame, m_rpt_galloc, m_rpt_missing, m_rpt_fec, m_rpt_rate} =
+      queue_m_data[RPT_W-2:0];
   assign m_bnd_frame = m_rpt_frame;
 
   // Hold one drift sample. Drift tracking holds a lane off for at most one cycle and

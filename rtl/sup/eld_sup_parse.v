@@ -7,70 +7,75 @@ module eld_sup_parse #(
     parameter ONUS_PER_PORT   = 256,
     parameter ALLOCS_PER_PORT = 1024
 ) (
-    input  wire                     clk,
-    input  wire                     rst,
-    input  wire [              3:0] sup_tolerance,
-    input  wire                     line_fall,
-    input  wire                     ent_live,
-    input  wire [   `ELD_POS_W-1:0] ent_pos,
-    input  wire [             31:0] ent_data,
-    input  wire                     ent_word_valid,
-    input  wire                     ent_delim,
-    input  wire                     ent_fec_valid,
-    input  wire [              3:0] ent_fec_corrected,
-    input  wire                     ent_fec_uncorrectable,
-    input  wire                     hand_walk,
-    input  wire                     hand_drain,
-    input  wire [              8:0] hand_offset,
-    input  wire                     hand_overlap,
-    input  wire [   `ELD_POS_W-1:0] hand_delim,
-    input  wire [   `ELD_ONU_W-1:0] hand_onu,
-    input  wire [   `ELD_EQD_W-1:0] hand_eqd,
-    input  wire [ `ELD_FRAME_W-1:0] hand_frame,
-    input  wire                     alc_valid,
-    output reg                      alc_ready,
-    input  wire [ `ELD_ALLOC_W-1:0] alc_alloc,
-    input  wire [   `ELD_POS_W-1:0] alc_length,
-    input  wire                     alc_last,
-    output wire                     idle,
-    output wire                     drain_ready,
-    output wire                     entry_hold,
-    output reg                      rpt_valid,
-    input  wire                     rpt_ready,
-    output wire                     rpt_can_wait,
-    output wire [             31:0] rpt_word0,
-    output wire [             31:0] rpt_word1,
-    output wire [ `ELD_FRAME_W-1:0] rpt_frame,
-    output wire [`ELD_GALLOC_W-1:0] rpt_galloc,
-    output wire                     rpt_missing,
-    output wire                     rpt_fec,
-    output wire                     pl_valid,
-    output wire [             31:0] pl_data,
-    output wire                     pl_poison,
-    output wire [`ELD_GALLOC_W-1:0] pl_galloc,
-    output wire                     pl_first,
-    output wire                     pl_last,
-    output wire                     pl_close,
-    output wire                     class_valid,
-    output wire [              7:0] class_ierr,
-    output wire [             63:0] class_addr,
-    output wire                     fec_event_valid,
-    output wire [             63:0] fec_event_addr,
-    output wire                     drift_valid,
-    output wire [  `ELD_GONU_W-1:0] drift_onu,
-    output wire [              8:0] drift_offset,
-    output wire [   `ELD_EQD_W-1:0] drift_eqd,
-    output wire                     on_time
+    input  wire                       clk,
+    input  wire                       rst,
+    input  wire [                3:0] sup_tolerance,
+    input  wire                       line_fall,
+    input  wire                       ent_live,
+    input  wire [     `ELD_POS_W-1:0] ent_pos,
+    input  wire [`ELD_PHY_DATA_W-1:0] ent_data,
+    input  wire                       ent_word_valid,
+    input  wire                       ent_delim,
+    input  wire                       ent_fec_valid,
+    input  wire [                3:0] ent_fec_corrected,
+    input  wire                       ent_fec_uncorrectable,
+    input  wire                       hand_walk,
+    input  wire                       hand_drain,
+    input  wire [                8:0] hand_offset,
+    input  wire                       hand_overlap,
+    input  wire [     `ELD_POS_W-1:0] hand_delim,
+    input  wire [     `ELD_ONU_W-1:0] hand_onu,
+    input  wire [     `ELD_EQD_W-1:0] hand_eqd,
+    input  wire                       hand_rate,
+    input  wire                       hand_received,
+    input  wire [   `ELD_FRAME_W-1:0] hand_frame,
+    input  wire                       alc_valid,
+    output reg                        alc_ready,
+    input  wire [   `ELD_ALLOC_W-1:0] alc_alloc,
+    input  wire [       `ELD_POS_W:0] alc_span,
+    input  wire                       alc_last,
+    output wire                       idle,
+    output wire                       drain_ready,
+    output wire                       entry_hold,
+    output reg                        rpt_valid,
+    input  wire                       rpt_ready,
+    output wire                       rpt_can_wait,
+    output wire [               31:0] rpt_word0,
+    output wire [               31:0] rpt_word1,
+    output wire [   `ELD_FRAME_W-1:0] rpt_frame,
+    output wire [  `ELD_GALLOC_W-1:0] rpt_galloc,
+    output wire                       rpt_missing,
+    output wire                       rpt_fec,
+    output wire                       rpt_rate,
+    output wire                       pl_valid,
+    output wire [`ELD_PHY_DATA_W-1:0] pl_data,
+    output wire                       pl_rate,
+    output wire                       pl_poison,
+    output wire [  `ELD_GALLOC_W-1:0] pl_galloc,
+    output wire                       pl_first,
+    output wire                       pl_last,
+    output wire                       pl_close,
+    output wire                       class_valid,
+    output wire [                7:0] class_ierr,
+    output wire [               63:0] class_addr,
+    output wire                       fec_event_valid,
+    output wire [               63:0] fec_event_addr,
+    output wire                       drift_valid,
+    output wire [    `ELD_GONU_W-1:0] drift_onu,
+    output wire [                8:0] drift_offset,
+    output wire [     `ELD_EQD_W-1:0] drift_eqd,
+    output wire                       on_time
 );
 
   // Registered outputs
-  reg                     pl_valid_reg;
-  reg [             31:0] pl_data_reg;
-  reg                     pl_poison_reg;
-  reg [`ELD_GALLOC_W-1:0] pl_galloc_reg;
-  reg                     pl_first_reg;
-  reg                     pl_last_reg;
-  reg                     pl_close_reg;
+  reg                       pl_valid_reg;
+  reg [`ELD_PHY_DATA_W-1:0] pl_data_reg;
+  reg                       pl_rate_reg;
+  reg                       pl_poison_reg;
+  reg [  `ELD_GALLOC_W-1:0] pl_galloc_reg;
+  reg                       pl_first_reg;
+  reg                       pl_last_reg;
+  reg                       pl_close_reg;
 
   localparam POS_X_W = `ELD_POS_W + 1;
 
@@ -84,9 +89,9 @@ module eld_sup_parse #(
   localparam [QUEUED_W-1:0] ONE_QUEUED = 1;
   localparam [QUEUED_W-1:0] QUEUED_FULL = {QUEUED_W{1'b1}};
 
+  localparam [POS_X_W-1:0] ZERO_WORDS = 0;
   localparam [POS_X_W-1:0] ONE_WORD = 1;
-  localparam [POS_X_W-1:0] REPORT_LAST = 1;
-  localparam [POS_X_W-1:0] PAYLOAD_FIRST = 2;
+  localparam [POS_X_W-1:0] TWO_WORDS = 2;
   localparam integer ALLOC_MASK_VALUE = ALLOCS_PER_PORT - 1;
   localparam integer ONU_MASK_VALUE = ONUS_PER_PORT - 1;
   localparam [`ELD_ALLOC_W-1:0] ALLOC_MASK = ALLOC_MASK_VALUE[`ELD_ALLOC_W-1:0];
@@ -110,6 +115,8 @@ module eld_sup_parse #(
   reg  [`ELD_FRAME_W-1:0] frame_reg;
   reg                     overlap_reg;
   reg                     overlap_next;
+  reg                     received_reg;
+  reg                     mismatch_reg;
   reg                     truncated_reg;
   reg                     truncated_next;
   reg                     cut_reg;
@@ -135,6 +142,8 @@ module eld_sup_parse #(
   reg  [  `ELD_ONU_W-1:0] pend_onu_reg;
   reg  [  `ELD_EQD_W-1:0] pend_eqd_reg;
   reg  [`ELD_FRAME_W-1:0] pend_frame_reg;
+  reg                     pend_rate_reg;
+  reg                     pend_received_reg;
   reg                     pend_fall_reg;
 
   // Hand of the previous cycle and the wait as it stands
@@ -145,12 +154,16 @@ module eld_sup_parse #(
   reg  [  `ELD_ONU_W-1:0] handed_onu_reg;
   reg  [  `ELD_EQD_W-1:0] handed_eqd_reg;
   reg  [`ELD_FRAME_W-1:0] handed_frame_reg;
+  reg                     handed_rate_reg;
+  reg                     handed_received_reg;
   wire [             8:0] pend_offset;
   wire                    pend_overlap;
   wire [  `ELD_POS_W-1:0] pend_delim;
   wire [  `ELD_ONU_W-1:0] pend_onu;
   wire [  `ELD_EQD_W-1:0] pend_eqd;
   wire [`ELD_FRAME_W-1:0] pend_frame;
+  wire                    pend_rate;
+  wire                    pend_received;
   reg                     pend_fall_next;
   reg                     fall_due_reg;
   wire                    fall_now;
@@ -173,6 +186,9 @@ module eld_sup_parse #(
   wire                    overlap_now;
   wire                    truncated_now;
   wire                    report_word;
+  wire [     POS_X_W-1:0] report_last;
+  wire [     POS_X_W-1:0] payload_first;
+  wire                    in_payload;
   wire                    early;
   wire                    late;
   wire [             2:0] burst_class;
@@ -184,7 +200,7 @@ module eld_sup_parse #(
   assign walk_entry = walking && ent_live && !fall_due_reg;
   // Keep the word count less one beside it, so the allocation's end is an equality
   // with its length and no adder lies ahead of the walk's load enables
-  assign alloc_end = (word_before_reg == {1'b0, alc_length});
+  assign alloc_end = (word_before_reg == alc_span);
   assign data_ok = !cut_reg && ent_word_valid && !ent_delim;
   assign cut_now = walk_entry && !cut_reg && !data_ok;
   assign poison = ent_fec_valid ? ent_fec_uncorrectable : codeword_bad_reg;
@@ -196,7 +212,11 @@ module eld_sup_parse #(
   assign terminate = walking && !walk_done && (hand_walk || fall_now);
   assign overlap_now = overlap_reg || (walk_entry && ent_delim);
   assign truncated_now = truncated_reg || (walk_entry && !ent_word_valid) || (terminate && fall_now);
-  assign report_word = walk_entry && (word_reg == REPORT_LAST);
+  // Split the air time at the received rate: k' report words, then payload
+  assign report_last = received_reg ? ZERO_WORDS : ONE_WORD;
+  assign payload_first = received_reg ? ONE_WORD : TWO_WORDS;
+  assign in_payload = (word_reg >= payload_first);
+  assign report_word = walk_entry && (word_reg == report_last);
   assign drain_step = (state_reg == STATE_DRAIN) && alc_valid && (!flush_reg || rpt_ready);
 
   // Class by precedence
@@ -204,6 +224,8 @@ module eld_sup_parse #(
   assign late = $signed(offset_reg) > $signed({5'b0, sup_tolerance});
   assign burst_class = overlap_now ?
       `ELD_CLASS_OVERLAP
+      : mismatch_reg ?
+      `ELD_CLASS_RATE_MISMATCH
       : truncated_now ?
       `ELD_CLASS_TRUNCATED
       : early ?
@@ -234,7 +256,7 @@ module eld_sup_parse #(
     codeword_bad_next = (walk_entry && data_ok) ? poison : codeword_bad_reg;
     word_next = walk_entry ? word_reg + ONE_WORD : word_reg;
     word_before_next = walk_entry ? word_reg : word_before_reg;
-    started_next = started_reg || (walk_entry && data_ok && (word_reg >= PAYLOAD_FIRST));
+    started_next = started_reg || (walk_entry && data_ok && in_payload);
     case (state_reg)
       STATE_IDLE: begin
         if (hand_walk) begin
@@ -270,8 +292,8 @@ module eld_sup_parse #(
             flush_next = 1'b1;
           end else begin
             alc_ready = 1'b1;
-            report_missing_now = !report_word &&
-                (fall_now ? (word_reg == REPORT_LAST) : (word_reg <= REPORT_LAST));
+            report_missing_now = !report_word && (word_reg <= report_last) &&
+                !(fall_now && (word_reg == ZERO_WORDS));
             if (alc_last) begin
               state_next = STATE_IDLE;
             end else begin
@@ -378,6 +400,8 @@ module eld_sup_parse #(
       onu_reg <= start_from_pend ? pend_onu : hand_onu;
       eqd_reg <= start_from_pend ? pend_eqd : hand_eqd;
       frame_reg <= start_from_pend ? pend_frame : hand_frame;
+      received_reg <= start_from_pend ? pend_received : hand_received;
+      mismatch_reg <= start_from_pend ? (pend_received != pend_rate) : (hand_received != hand_rate);
     end
   end
 
@@ -391,6 +415,8 @@ module eld_sup_parse #(
     handed_onu_reg <= hand_onu;
     handed_eqd_reg <= hand_eqd;
     handed_frame_reg <= hand_frame;
+    handed_rate_reg <= hand_rate;
+    handed_received_reg <= hand_received;
     if (pend_load_reg) begin
       pend_offset_reg <= handed_offset_reg;
       pend_overlap_reg <= handed_overlap_reg;
@@ -398,6 +424,8 @@ module eld_sup_parse #(
       pend_onu_reg <= handed_onu_reg;
       pend_eqd_reg <= handed_eqd_reg;
       pend_frame_reg <= handed_frame_reg;
+      pend_rate_reg <= handed_rate_reg;
+      pend_received_reg <= handed_received_reg;
     end
   end
 
@@ -407,11 +435,13 @@ module eld_sup_parse #(
   assign pend_onu = pend_load_reg ? handed_onu_reg : pend_onu_reg;
   assign pend_eqd = pend_load_reg ? handed_eqd_reg : pend_eqd_reg;
   assign pend_frame = pend_load_reg ? handed_frame_reg : pend_frame_reg;
+  assign pend_rate = pend_load_reg ? handed_rate_reg : pend_rate_reg;
+  assign pend_received = pend_load_reg ? handed_received_reg : pend_received_reg;
 
-  // Keep the first report word
+  // Keep the first report word of a 10G report
   always @(posedge clk) begin
     if (walk_entry && (word_reg == {POS_X_W{1'b0}})) begin
-      word0_reg <= ent_data;
+      word0_reg <= ent_data[31:0];
       word0_ok_reg <= data_ok;
       word0_poison_reg <= poison;
     end
@@ -423,14 +453,16 @@ module eld_sup_parse #(
   end
 
   assign rpt_can_wait = (state_reg == STATE_DRAIN);
-  // Zero a first word the walk never reached, so it does not repeat the previous allocation's
+  // Zero a first word the walk never reached, so it does not repeat the previous
+  // allocation's. A 25G report is one word that carries both 10G words.
   assign rpt_word0 = ((state_reg == STATE_DRAIN) || (report_missing_now && (word_reg == {POS_X_W{1'b0}})))
-      ? 32'd0 : word0_reg;
-  assign rpt_word1 = report_word ? ent_data : 32'd0;
+      ? 32'd0 : received_reg ? ent_data[63:32] : word0_reg;
+  assign rpt_word1 = report_word ? ent_data[31:0] : 32'd0;
   assign rpt_frame = frame_reg;
   assign rpt_galloc = {PORT_INDEX, alc_alloc & ALLOC_MASK};
-  assign rpt_missing = !report_word || !(word0_ok_reg && data_ok);
-  assign rpt_fec = report_word && ((word0_ok_reg && word0_poison_reg) || (data_ok && poison));
+  assign rpt_missing = !report_word || !data_ok || (!received_reg && !word0_ok_reg);
+  assign rpt_fec = report_word && ((!received_reg && word0_ok_reg && word0_poison_reg) || (data_ok && poison));
+  assign rpt_rate = received_reg;
 
   // Payload words
   always @(posedge clk) begin
@@ -438,7 +470,7 @@ module eld_sup_parse #(
       pl_valid_reg <= 1'b0;
       pl_close_reg <= 1'b0;
     end else begin
-      pl_valid_reg <= walk_entry && data_ok && (word_reg >= PAYLOAD_FIRST);
+      pl_valid_reg <= walk_entry && data_ok && in_payload;
       pl_close_reg <= close_now;
     end
   end
@@ -446,9 +478,10 @@ module eld_sup_parse #(
   always @(posedge clk) begin
     if (walking) begin
       pl_data_reg   <= ent_data;
+      pl_rate_reg   <= received_reg;
       pl_poison_reg <= poison;
       pl_galloc_reg <= {PORT_INDEX, alc_alloc & ALLOC_MASK};
-      pl_first_reg  <= (word_reg == PAYLOAD_FIRST);
+      pl_first_reg  <= (word_reg == payload_first);
       pl_last_reg   <= alloc_end;
     end
   end
@@ -457,6 +490,8 @@ module eld_sup_parse #(
   assign class_valid = class_fire && (burst_class != `ELD_CLASS_ON_TIME);
   assign class_ierr = (burst_class == `ELD_CLASS_OVERLAP) ?
       `ELD_IERR_OVERLAP
+      : (burst_class == `ELD_CLASS_RATE_MISMATCH) ?
+      `ELD_IERR_RATE_MISMATCH
       : (burst_class == `ELD_CLASS_TRUNCATED) ?
       `ELD_IERR_TRUNCATED
       : (burst_class == `ELD_CLASS_EARLY) ?
@@ -467,7 +502,8 @@ module eld_sup_parse #(
   assign fec_event_valid = walk_entry && data_ok && ent_fec_valid && (ent_fec_corrected != 4'd0);
   assign fec_event_addr = {frame_reg[15:0], timeline_pos, 21'd0, onu_global};
 
-  assign drift_valid = class_fire && !overlap_now && !truncated_now;
+  // A rate-mismatched burst keeps its drift sample also when it is cut short
+  assign drift_valid = class_fire && !overlap_now && (mismatch_reg || !truncated_now);
   assign drift_onu = onu_global;
   assign drift_offset = offset_reg;
   assign drift_eqd = eqd_reg;
@@ -485,6 +521,7 @@ module eld_sup_parse #(
   // Drive the registered outputs
   assign pl_valid = pl_valid_reg;
   assign pl_data = pl_data_reg;
+  assign pl_rate = pl_rate_reg;
   assign pl_poison = pl_poison_reg;
   assign pl_galloc = pl_galloc_reg;
   assign pl_first = pl_first_reg;

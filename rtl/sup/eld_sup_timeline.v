@@ -39,10 +39,11 @@ module eld_sup_timeline #(
     output wire [    `ELD_POS_W:0] m_rec_free,
     output wire [    `ELD_POS_W:0] m_rec_close,
     output wire                    m_rec_close_valid,
+    output wire                    m_rec_rate,
     output wire                    m_alc_valid,
     input  wire                    m_alc_ready,
     output wire [`ELD_ALLOC_W-1:0] m_alc_alloc,
-    output wire [  `ELD_POS_W-1:0] m_alc_length,
+    output wire [    `ELD_POS_W:0] m_alc_span,
     output wire                    m_alc_last
 );
 
@@ -71,12 +72,13 @@ module eld_sup_timeline #(
   localparam FREE_LSB = HIGH_LSB + POS_X_W;
   localparam CLOSE_LSB = FREE_LSB + POS_X_W;
   localparam CLOSE_VALID_BIT = CLOSE_LSB + POS_X_W;
-  localparam RECORD_W = CLOSE_VALID_BIT + 1;
+  localparam RATE_BIT = CLOSE_VALID_BIT + 1;
+  localparam RECORD_W = RATE_BIT + 1;
 
   // Allocation fields
   localparam ALC_ALLOC_LSB = 0;
-  localparam ALC_LENGTH_LSB = `ELD_ALLOC_W;
-  localparam ALC_LAST_BIT = ALC_LENGTH_LSB + `ELD_POS_W;
+  localparam ALC_SPAN_LSB = `ELD_ALLOC_W;
+  localparam ALC_LAST_BIT = ALC_SPAN_LSB + POS_X_W;
   localparam ALC_W = ALC_LAST_BIT + 1;
 
   // Size the record queue to take a push while a freed slot refills from it
@@ -112,7 +114,10 @@ module eld_sup_timeline #(
   reg                     held_valid_reg;
   reg                     held_valid_next;
   reg  [`ELD_ALLOC_W-1:0] held_alloc_reg;
-  reg  [  `ELD_POS_W-1:0] held_length_reg;
+  reg  [     POS_X_W-1:0] held_span_reg;
+  reg                     burst_rate_reg;
+  wire [     POS_X_W-1:0] report_words;
+  wire [     POS_X_W-1:0] report_short;
 
   // Queue pushes
   reg                     rec_push;
@@ -294,9 +299,19 @@ module eld_sup_timeline #(
           + {{(POS_X_W - 6) {1'b0}}, s_tl_data[`ELD_TL_BST_PRE_MSB:`ELD_TL_BST_PRE_LSB]}
           + {{(POS_X_W - 2) {1'b0}}, s_tl_data[`ELD_TL_BST_DELIM_MSB:`ELD_TL_BST_DELIM_LSB]};
       desc_end_reg <= {1'b0, s_tl_data[`ELD_TL_START_MSB:`ELD_TL_START_LSB]}
-          + {1'b0, s_tl_data[`ELD_TL_LEN_MSB:`ELD_TL_LEN_LSB]} + TWO_POS;
+          + {1'b0, s_tl_data[`ELD_TL_LEN_MSB:`ELD_TL_LEN_LSB]} + report_words;
     end
   end
+
+  // Keep the rate of the latest burst descriptor for the allocations that follow it
+  always @(posedge clk) begin
+    if (desc_take && in_is_burst) begin
+      burst_rate_reg <= s_tl_data[`ELD_TL_RATE];
+    end
+  end
+
+  assign report_words = burst_rate_reg ? ONE_POS : TWO_POS;
+  assign report_short = {{(POS_X_W - 1) {1'b0}}, burst_rate_reg};
 
   // Clamp the margin of each burst to its own guard and preamble, over two cycles before
   // the record is built. The guard is the gap the map left before the burst.
@@ -359,6 +374,7 @@ module eld_sup_timeline #(
       rec_data[CONTINUED_BIT] = desc_reg[`ELD_TL_WIN_CONTINUED];
       rec_data[START_LSB+:POS_X_W] = window_start;
       rec_data[LIMIT_LSB+:POS_X_W] = window_start + window_length;
+      rec_data[RATE_BIT] = desc_reg[`ELD_TL_RATE];
     end else if (is_burst) begin
       rec_kind = KIND_BURST;
       rec_data[ONU_LSB+:`ELD_ONU_W] = desc_reg[`ELD_TL_BST_ONU_MSB:`ELD_TL_BST_ONU_LSB];
@@ -372,6 +388,7 @@ module eld_sup_timeline #(
       rec_data[FREE_LSB+:POS_X_W] = first_reg ? prev_end_reg : prev_end_reg + release_words;
       rec_data[CLOSE_LSB+:POS_X_W] = prev_end_reg + prev_margin_reg + release_words - ONE_POS;
       rec_data[CLOSE_VALID_BIT] = !first_reg;
+      rec_data[RATE_BIT] = desc_reg[`ELD_TL_RATE];
     end
     rec_data[KIND_LSB+:3] = rec_kind;
   end
@@ -407,7 +424,7 @@ module eld_sup_timeline #(
     end
   end
 
-  assign alc_data = {alc_push_last, held_length_reg, held_alloc_reg};
+  assign alc_data = {alc_push_last, held_span_reg, held_alloc_reg};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -421,10 +438,12 @@ module eld_sup_timeline #(
     end
   end
 
+  // Hold the allocation with the index of its last air-time word less one, which is
+  // len at 10G and len - 1 at 25G, so the walk finds its end with an equality
   always @(posedge clk) begin
     if (desc_done && is_alloc) begin
-      held_alloc_reg  <= desc_reg[`ELD_TL_ALC_ALLOC_MSB:`ELD_TL_ALC_ALLOC_LSB];
-      held_length_reg <= desc_reg[`ELD_TL_LEN_MSB:`ELD_TL_LEN_LSB];
+      held_alloc_reg <= desc_reg[`ELD_TL_ALC_ALLOC_MSB:`ELD_TL_ALC_ALLOC_LSB];
+      held_span_reg  <= {1'b0, desc_reg[`ELD_TL_LEN_MSB:`ELD_TL_LEN_LSB]} - report_short;
     end
   end
 
@@ -549,9 +568,10 @@ module eld_sup_timeline #(
   assign m_rec_free = rec_head[FREE_LSB+:POS_X_W];
   assign m_rec_close = rec_head[CLOSE_LSB+:POS_X_W];
   assign m_rec_close_valid = rec_head[CLOSE_VALID_BIT];
+  assign m_rec_rate = rec_head[RATE_BIT];
 
   assign m_alc_alloc = alc_head[ALC_ALLOC_LSB+:`ELD_ALLOC_W];
-  assign m_alc_length = alc_head[ALC_LENGTH_LSB+:`ELD_POS_W];
+  assign m_alc_span = alc_head[ALC_SPAN_LSB+:POS_X_W];
   assign m_alc_last = alc_head[ALC_LAST_BIT];
 
 endmodule

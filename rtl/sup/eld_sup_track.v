@@ -16,6 +16,7 @@ module eld_sup_track (
     input  wire                    ent_begun,
     input  wire                    ent_signal,
     input  wire                    ent_delim,
+    input  wire                    ent_rate,
     input  wire                    s_rec_valid,
     output wire                    s_rec_ready,
     input  wire                    s_rec_header,
@@ -37,6 +38,7 @@ module eld_sup_track (
     input  wire [    `ELD_POS_W:0] s_rec_free,
     input  wire [    `ELD_POS_W:0] s_rec_close,
     input  wire                    s_rec_close_valid,
+    input  wire                    s_rec_rate,
     input  wire                    parse_drain_ready,
     output reg                     hand_walk,
     output reg                     hand_drain,
@@ -45,6 +47,8 @@ module eld_sup_track (
     output wire [  `ELD_POS_W-1:0] hand_delim,
     output wire [  `ELD_ONU_W-1:0] hand_onu,
     output wire [  `ELD_EQD_W-1:0] hand_eqd,
+    output wire                    hand_rate,
+    output wire                    hand_received,
     output wire [`ELD_FRAME_W-1:0] frame,
     output reg                     missing_valid,
     output wire                    monitor_active,
@@ -63,12 +67,13 @@ module eld_sup_track (
     output wire [  `ELD_ONU_W-1:0] wrec_onu,
     output wire                    wrec_continued,
     output wire [    `ELD_POS_W:0] wrec_limit,
+    output wire                    wrec_rate,
     output wire                    fall_valid,
     output wire [`ELD_FRAME_W-1:0] fall_frame
 );
 
   localparam POS_X_W = `ELD_POS_W + 1;
-  localparam REC_W = 5 + `ELD_FRAME_W + 2 + 2 + `ELD_ONU_W + `ELD_EQD_W + 6 * POS_X_W + `ELD_POS_W + 1;
+  localparam REC_W = 5 + `ELD_FRAME_W + 2 + 2 + `ELD_ONU_W + `ELD_EQD_W + 6 * POS_X_W + `ELD_POS_W + 2;
 
   // Sequencer states
   localparam [2:0] STATE_IDLE = 3'd0;
@@ -100,6 +105,7 @@ module eld_sup_track (
   wire [     POS_X_W-1:0] rec_free;
   wire [     POS_X_W-1:0] rec_close;
   wire                    rec_close_valid;
+  wire                    rec_rate;
 
   reg  [             2:0] state_reg;
   reg  [             2:0] state_next;
@@ -180,7 +186,8 @@ module eld_sup_track (
     s_rec_search_high,
     s_rec_free,
     s_rec_close,
-    s_rec_close_valid
+    s_rec_close_valid,
+    s_rec_rate
   };
 
   eld_reg_slice #(
@@ -215,7 +222,8 @@ module eld_sup_track (
     rec_search_high,
     rec_free,
     rec_close,
-    rec_close_valid
+    rec_close_valid,
+    rec_rate
   } = rec_data;
 
   assign pos = {1'b0, ent_pos};
@@ -270,6 +278,8 @@ module eld_sup_track (
   assign hand_delim = rec_delim;
   assign hand_onu = rec_onu;
   assign hand_eqd = rec_eqd;
+  assign hand_rate = rec_rate;
+  assign hand_received = ent_rate;
   assign frame = frame_reg;
 
   // Step the sequencer
@@ -505,6 +515,7 @@ module eld_sup_track (
   assign wrec_onu = rec_onu;
   assign wrec_continued = rec_continued;
   assign wrec_limit = rec_limit;
+  assign wrec_rate = rec_rate;
   assign fall_valid = fall_valid_reg;
   assign fall_frame = cut_frame_reg;
 

@@ -7,49 +7,51 @@ module eld_sup_window #(
     parameter ONUS_PER_PORT = 256,
     parameter FRAME_LENGTH  = `ELD_FRAME_WORDS
 ) (
-    input  wire                    clk,
-    input  wire                    rst,
+    input  wire                       clk,
+    input  wire                       rst,
     // Line entry of the lane
-    input  wire                    line_fall,
-    input  wire                    ent_live,
-    input  wire                    ent_boundary,
-    input  wire [  `ELD_POS_W-1:0] ent_pos,
-    input  wire                    ent_delim,
-    input  wire                    ent_word_valid,
-    input  wire [            31:0] ent_data,
-    input  wire                    monitor_active,
+    input  wire                       line_fall,
+    input  wire                       ent_live,
+    input  wire                       ent_boundary,
+    input  wire [     `ELD_POS_W-1:0] ent_pos,
+    input  wire                       ent_delim,
+    input  wire                       ent_word_valid,
+    input  wire [`ELD_PHY_DATA_W-1:0] ent_data,
+    input  wire                       ent_rate,
+    input  wire                       monitor_active,
     // Frame and record events of the tracker
-    input  wire                    run_start,
-    input  wire [`ELD_FRAME_W-1:0] run_frame,
-    input  wire                    run_continued,
-    input  wire                    header_take,
-    input  wire [`ELD_FRAME_W-1:0] header_frame_taken,
-    input  wire                    wrec_valid,
-    input  wire                    wrec_checked,
-    input  wire                    wrec_withheld,
-    input  wire [`ELD_FRAME_W-1:0] wrec_frame,
-    input  wire [             1:0] wrec_kind,
-    input  wire [  `ELD_ONU_W-1:0] wrec_onu,
-    input  wire                    wrec_continued,
-    input  wire [    `ELD_POS_W:0] wrec_limit,
+    input  wire                       run_start,
+    input  wire [   `ELD_FRAME_W-1:0] run_frame,
+    input  wire                       run_continued,
+    input  wire                       header_take,
+    input  wire [   `ELD_FRAME_W-1:0] header_frame_taken,
+    input  wire                       wrec_valid,
+    input  wire                       wrec_checked,
+    input  wire                       wrec_withheld,
+    input  wire [   `ELD_FRAME_W-1:0] wrec_frame,
+    input  wire [                1:0] wrec_kind,
+    input  wire [     `ELD_ONU_W-1:0] wrec_onu,
+    input  wire                       wrec_continued,
+    input  wire [       `ELD_POS_W:0] wrec_limit,
+    input  wire                       wrec_rate,
     // Good discovery responses
-    output wire                    m_disc_valid,
-    output wire [            63:0] m_disc_sn,
-    output wire [  `ELD_POS_W-1:0] m_disc_xr,
-    output wire [`ELD_FRAME_W-1:0] m_disc_frame,
+    output wire                       m_disc_valid,
+    output wire [               63:0] m_disc_sn,
+    output wire [     `ELD_POS_W-1:0] m_disc_xr,
+    output wire [   `ELD_FRAME_W-1:0] m_disc_frame,
     // Ranged ONUs
-    output wire                    m_range_valid,
-    output wire [  `ELD_ONU_W-1:0] m_range_onu,
-    output wire [  `ELD_POS_W-1:0] m_range_xr,
+    output wire                       m_range_valid,
+    output wire [     `ELD_ONU_W-1:0] m_range_onu,
+    output wire [     `ELD_POS_W-1:0] m_range_xr,
     // Ranging outcomes for the port record
-    output wire                    outcome_valid,
-    output wire [             7:0] outcome_ierr,
-    output wire [            63:0] outcome_addr,
-    output wire                    lost_valid,
-    output wire [            63:0] lost_addr,
+    output wire                       outcome_valid,
+    output wire [                7:0] outcome_ierr,
+    output wire [               63:0] outcome_addr,
+    output wire                       lost_valid,
+    output wire [               63:0] lost_addr,
     // RANGING counts
-    output wire [            31:0] ranged_count,
-    output wire [            31:0] failed_count
+    output wire [               31:0] ranged_count,
+    output wire [               31:0] failed_count
 );
 
   localparam integer ONU_MASK_VALUE = ONUS_PER_PORT - 1;
@@ -60,15 +62,19 @@ module eld_sup_window #(
   localparam [`ELD_POS_W:0] FRAME_WORDS_X = FRAME_LENGTH_VALUE[`ELD_POS_W:0];
   localparam [`ELD_FRAME_W-1:0] ONE_FRAME = 1;
 
-  // Words counted in a response
+  // Words counted in a response, by kind and rate
   localparam [1:0] WORDS_DISCOVERY = 2'd3;
   localparam [1:0] WORDS_RANGING = 2'd2;
+  localparam [1:0] WORDS_DISCOVERY_25G = 2'd2;
+  localparam [1:0] WORDS_RANGING_25G = 2'd1;
 
   // Window context: the own part, then the continued part
   reg                     ctx_valid_reg;
   reg                     ctx_continued_reg;
   reg                     ctx_cut_reg;
   reg  [             1:0] ctx_kind_reg;
+  reg                     ctx_rate_reg;
+  reg  [             1:0] ctx_words_reg;
   reg  [  `ELD_ONU_W-1:0] ctx_onu_reg;
   reg  [`ELD_FRAME_W-1:0] ctx_frame_reg;
   reg  [`ELD_FRAME_W-1:0] ctx_next_frame_reg;
@@ -82,6 +88,7 @@ module eld_sup_window #(
   reg                     resp_first_reg;
   reg  [  `ELD_POS_W-1:0] resp_xr_reg;
   reg  [             1:0] resp_count_reg;
+  reg                     resp_mismatch_reg;
   reg  [            31:0] resp_word0_reg;
   reg  [            31:0] resp_word1_reg;
   reg  [            15:0] resp_crc_reg;
@@ -103,7 +110,6 @@ module eld_sup_window #(
   wire                    response_short;
   wire                    response_end;
   wire                    response_start;
-  wire [             1:0] words_needed;
   wire [  `ELD_POS_W-1:0] window_pos;
   wire [            15:0] crc_base;
   wire                    record_start;
@@ -112,6 +118,7 @@ module eld_sup_window #(
   // Response end stage
   reg                     end_valid_reg;
   reg                     end_complete_reg;
+  reg                     end_mismatch_reg;
   reg                     end_first_reg;
   reg  [             1:0] end_kind_reg;
   reg  [  `ELD_ONU_W-1:0] end_onu_reg;
@@ -150,6 +157,13 @@ module eld_sup_window #(
   wire                    ranging_close;
   wire                    ranged;
   wire [             7:0] end_ierr;
+  wire [             1:0] record_words;
+  wire                    crc_match;
+  wire                    split_last;
+  wire                    ranging_25g;
+  wire [            15:0] end_crc;
+  wire [            31:0] end_last;
+  wire [            31:0] end_word0;
 
   // Advance the CRC by one bit, MSB first
   function [15:0] crc_bit;
@@ -211,15 +225,19 @@ module eld_sup_window #(
   assign window_pos = (ctx_continued_reg || carry_on) ? ent_pos + FRAME_WORDS : ent_pos;
   assign in_window = ctx_valid_reg && !own_ends && !part_over;
   assign taking = ent_live && !line_fall && monitor_active && in_window;
-  assign words_needed = (ctx_kind_reg == `ELD_WIN_DISCOVERY) ? WORDS_DISCOVERY : WORDS_RANGING;
 
   assign response_cut = resp_active_reg && (close_end || close_drop);
   assign word_in = taking && resp_active_reg && !ent_delim && ent_word_valid;
-  assign response_full = word_in && (resp_count_reg + 2'd1 == words_needed);
+  assign response_full = word_in && (resp_count_reg + 2'd1 == ctx_words_reg);
   assign response_short = taking && resp_active_reg && (ent_delim || !ent_word_valid);
   assign response_end = response_full || response_short || response_cut;
   assign response_start = taking && ent_delim;
   assign crc_base = (resp_count_reg == 2'd0) ? `ELD_CRC16_INIT : resp_crc_reg;
+
+  // Count a response's words at the window's rate
+  assign record_words = (wrec_kind == `ELD_WIN_DISCOVERY)
+      ? (wrec_rate ? WORDS_DISCOVERY_25G : WORDS_DISCOVERY)
+      : (wrec_rate ? WORDS_RANGING_25G : WORDS_RANGING);
 
   // Step the context
   always @(posedge clk) begin
@@ -253,6 +271,8 @@ module eld_sup_window #(
   always @(posedge clk) begin
     if (record_start) begin
       ctx_kind_reg       <= wrec_kind;
+      ctx_rate_reg       <= wrec_rate;
+      ctx_words_reg      <= record_words;
       ctx_onu_reg        <= wrec_onu;
       ctx_frame_reg      <= wrec_frame;
       ctx_next_frame_reg <= wrec_frame + ONE_FRAME;
@@ -262,7 +282,10 @@ module eld_sup_window #(
     end
   end
 
-  // Assemble the response words and their CRC
+  // Assemble the response words and their CRC. A 25G word holds two 32-bit data
+  // words, so its CRC step takes 64 bits from the initial value: a 25G discovery
+  // response carries the serial number in its first word, and the CRC word in
+  // bits 63:32 of its second.
   always @(posedge clk) begin
     if (rst) begin
       resp_active_reg <= 1'b0;
@@ -277,20 +300,33 @@ module eld_sup_window #(
 
   always @(posedge clk) begin
     if (response_start) begin
-      resp_first_reg <= !ctx_seen_reg;
-      resp_xr_reg    <= window_pos;
-      resp_count_reg <= 2'd0;
+      resp_first_reg    <= !ctx_seen_reg;
+      resp_xr_reg       <= window_pos;
+      resp_count_reg    <= 2'd0;
+      resp_mismatch_reg <= (ent_rate != ctx_rate_reg);
     end else if (word_in) begin
       resp_count_reg <= resp_count_reg + 2'd1;
-      resp_crc_reg   <= crc_word(crc_base, ent_data);
-      if (resp_count_reg == 2'd0) begin
-        resp_word0_reg <= ent_data;
+      if (ctx_rate_reg) begin
+        resp_crc_reg <= crc_word(crc_word(`ELD_CRC16_INIT, ent_data[63:32]), ent_data[31:0]);
+      end else begin
+        resp_crc_reg <= crc_word(crc_base, ent_data[31:0]);
       end
-      if (resp_count_reg == 2'd1) begin
-        resp_word1_reg <= ent_data;
+      if (resp_count_reg == 2'd0) begin
+        resp_word0_reg <= ctx_rate_reg ? ent_data[63:32] : ent_data[31:0];
+      end
+      if (resp_count_reg == (ctx_rate_reg ? 2'd0 : 2'd1)) begin
+        resp_word1_reg <= ent_data[31:0];
       end
     end
   end
+
+  // Pick the last data word, the CRC ahead of it and data word 0 at the response's
+  // end. A 25G ranging response ends on its first word, which holds all three.
+  assign ranging_25g = ctx_rate_reg && (ctx_kind_reg == `ELD_WIN_RANGING);
+  assign split_last = ctx_rate_reg && (ctx_kind_reg == `ELD_WIN_DISCOVERY);
+  assign end_crc = ranging_25g ? crc_word(`ELD_CRC16_INIT, ent_data[63:32]) : resp_crc_reg;
+  assign end_last = split_last ? ent_data[63:32] : ent_data[31:0];
+  assign end_word0 = ranging_25g ? ent_data[63:32] : resp_word0_reg;
 
   // Register each response end, window close and lost record
   always @(posedge clk) begin
@@ -309,15 +345,16 @@ module eld_sup_window #(
 
   always @(posedge clk) begin
     end_complete_reg <= response_full;
+    end_mismatch_reg <= resp_mismatch_reg;
     end_first_reg    <= resp_first_reg;
     end_kind_reg     <= ctx_kind_reg;
     end_onu_reg      <= ctx_onu_reg;
     end_frame_reg    <= ctx_frame_reg;
     end_xr_reg       <= resp_xr_reg;
-    end_word0_reg    <= resp_word0_reg;
+    end_word0_reg    <= end_word0;
     end_word1_reg    <= resp_word1_reg;
-    end_last_reg     <= ent_data;
-    end_crc_reg      <= resp_crc_reg;
+    end_last_reg     <= end_last;
+    end_crc_reg      <= end_crc;
     close_ierr_reg   <= (abort || close_drop) ? `ELD_IERR_RNG_LOST : `ELD_IERR_RNG_NONE;
     close_onu_reg    <= ctx_onu_reg;
     close_frame_reg  <= ctx_frame_reg[15:0];
@@ -325,8 +362,10 @@ module eld_sup_window #(
     lost_frame_reg   <= wrec_frame[15:0];
   end
 
-  // Check the response and decide the outcome
-  assign crc_good = (crc_half(end_crc_reg, end_last_reg[31:16]) == end_last_reg[15:0]);
+  // Check the response and decide the outcome. A response at the other rate than
+  // the window's fails its CRC whatever its data.
+  assign crc_match = (crc_half(end_crc_reg, end_last_reg[31:16]) == end_last_reg[15:0]);
+  assign crc_good = !end_mismatch_reg && crc_match;
   assign onu_match = ((end_word0_reg[`ELD_ONU_W-1:0] & ONU_MASK) == (end_onu_reg & ONU_MASK));
   assign ranging_end = end_valid_reg && end_first_reg && (end_kind_reg == `ELD_WIN_RANGING);
   assign ranging_close = close_valid_reg;
