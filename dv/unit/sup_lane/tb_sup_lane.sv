@@ -45,10 +45,14 @@ module tb_sup_lane #(
     int uncorr_at;
     int codeword;
     int intent;
+    bit rate;
+    bit rx_rate;
   endclass
 
   class response_t;
     int delim;
+    bit rate;
+    bit wrong_rate;
     int words [$];
   endclass
 
@@ -62,6 +66,7 @@ module tb_sup_lane #(
     int window_kind;
     int window_onu;
     int window_len;
+    bit window_rate;
     bit window_cont;
     bit withheld;
     int quiet_start;
@@ -88,12 +93,14 @@ module tb_sup_lane #(
     logic [12:0] galloc;
     bit          missing;
     bit          fec;
+    bit          rate;
     bit          boundary;
   } report_item_t;
 
   typedef struct {
     int          kind;
-    logic [31:0] data;
+    logic [79:0] data;
+    bit          rate;
     bit          poison;
     logic [12:0] galloc;
     bit          first;
@@ -145,11 +152,13 @@ module tb_sup_lane #(
   logic [                 12:0] m_rpt_galloc;
   logic                         m_rpt_missing;
   logic                         m_rpt_fec;
+  logic                         m_rpt_rate;
   logic                         m_bnd_valid;
   logic                         m_bnd_ready;
   logic [                 31:0] m_bnd_frame;
   logic                         m_pl_valid;
-  logic [                 31:0] m_pl_data;
+  logic [                 79:0] m_pl_data;
+  logic                         m_pl_rate;
   logic                         m_pl_poison;
   logic [                 12:0] m_pl_galloc;
   logic                         m_pl_first;
@@ -239,11 +248,13 @@ module tb_sup_lane #(
       .m_rpt_galloc   (m_rpt_galloc),
       .m_rpt_missing  (m_rpt_missing),
       .m_rpt_fec      (m_rpt_fec),
+      .m_rpt_rate     (m_rpt_rate),
       .m_bnd_valid    (m_bnd_valid),
       .m_bnd_ready    (m_bnd_ready),
       .m_bnd_frame    (m_bnd_frame),
       .m_pl_valid     (m_pl_valid),
       .m_pl_data      (m_pl_data),
+      .m_pl_rate      (m_pl_rate),
       .m_pl_poison    (m_pl_poison),
       .m_pl_galloc    (m_pl_galloc),
       .m_pl_first     (m_pl_first),
@@ -285,6 +296,7 @@ module tb_sup_lane #(
       .m_rpt_galloc  (m_rpt_galloc),
       .m_rpt_missing (m_rpt_missing),
       .m_rpt_fec     (m_rpt_fec),
+      .m_rpt_rate    (m_rpt_rate),
       .m_bnd_valid   (m_bnd_valid),
       .m_bnd_ready   (m_bnd_ready),
       .m_bnd_frame   (m_bnd_frame),
@@ -302,6 +314,7 @@ module tb_sup_lane #(
       .m_pl_first    (m_pl_first),
       .m_pl_last     (m_pl_last),
       .m_pl_close    (m_pl_close),
+      .m_pl_rate     (m_pl_rate),
       .m_pl_galloc   (m_pl_galloc),
       .boundary_push (boundary_push),
       .queue_s_ready (queue_s_ready),
@@ -349,8 +362,8 @@ module tb_sup_lane #(
       .class_fire     (class_fire),
       .word_reg       (word_reg),
       .word_before_reg(word_before_reg),
-      .hand_fields    ({hand_offset, hand_overlap, hand_delim, hand_onu, hand_eqd, hand_frame}),
-      .pend_fields    ({pend_offset, pend_overlap, pend_delim, pend_onu, pend_eqd, pend_frame})
+      .hand_fields    ({hand_offset, hand_overlap, hand_delim, hand_onu, hand_eqd, hand_rate, hand_received, hand_frame}),
+      .pend_fields    ({pend_offset, pend_overlap, pend_delim, pend_onu, pend_eqd, pend_rate, pend_received, pend_frame})
   );
 
   bind eld_sup_window eld_sup_window_checker u_window_checker (
@@ -432,6 +445,8 @@ module tb_sup_lane #(
   int w_onu;
   int w_frame;
   int w_len;
+  bit w_rate;
+  bit w_mismatch;
   bit w_seen;
   bit w_active;
   bit w_first;
@@ -440,7 +455,7 @@ module tb_sup_lane #(
 
   // Response words that run past a frame's end, for the next frame
   int spill_pos[$];
-  logic [31:0] spill_word[$];
+  logic [79:0] spill_word[$];
   int seen_drift;
   bit report_hold;
   int next_onu;
@@ -502,9 +517,22 @@ module tb_sup_lane #(
   endfunction
 
   function automatic burst_t add_burst(frame_t fr, int pre, int dcode, int allocs, int offset);
+    return add_burst_rate(fr, pre, dcode, allocs, offset, 1'b0, 1'b0);
+  endfunction
+
+  // Report words of an allocation by rate
+  function automatic int report_words(bit rate);
+    return rate ? 1 : 2;
+  endfunction
+
+  // A burst whose map carries rate and whose ONU really sends at rx_rate
+  function automatic burst_t add_burst_rate(frame_t fr, int pre, int dcode, int allocs, int offset, bit rate,
+                                            bit rx_rate);
     burst_t b;
     int cursor;
     b = new();
+    b.rate = rate;
+    b.rx_rate = rx_rate;
     b.onu = next_onu;
     next_onu = (next_onu + 1) % 256;
     b.pre = pre;
@@ -526,7 +554,7 @@ module tb_sup_lane #(
       next_alloc = (next_alloc + 1) % 1024;
       b.alloc_start.push_back(cursor);
       b.alloc_len.push_back(len);
-      cursor += 2 + len;
+      cursor += report_words(rate) + len;
     end
     b.e = cursor;
     b.offset = offset;
@@ -554,8 +582,10 @@ module tb_sup_lane #(
     bit fec_valid[];
     bit uncorr[];
     int corrected[];
-    logic [31:0] data[];
+    bit rate[];
+    logic [79:0] data[];
     signal = new[FRAME_WORDS];
+    rate = new[FRAME_WORDS];
     valid = new[FRAME_WORDS];
     delim = new[FRAME_WORDS];
     start = new[FRAME_WORDS];
@@ -563,7 +593,11 @@ module tb_sup_lane #(
     uncorr = new[FRAME_WORDS];
     corrected = new[FRAME_WORDS];
     data = new[FRAME_WORDS];
-    foreach (data[t]) data[t] = $urandom();
+    // The receiver's rate is random away from the delimiters, where the lane must not look
+    foreach (data[t]) begin
+      data[t] = {16'($urandom()), 32'($urandom()), 32'($urandom())};
+      rate[t] = 1'($urandom());
+    end
 
     foreach (fr.bursts[k]) begin
       burst_t b;
@@ -574,8 +608,10 @@ module tb_sup_lane #(
       if (b.absent || b.e + b.offset >= FRAME_WORDS) continue;
       start[b.s+b.offset] = 1'b1;
       delim[b.x+b.offset] = 1'b1;
+      for (int t = b.s + b.offset; t <= b.e + b.offset && t < FRAME_WORDS; t++) rate[t] = b.rx_rate;
       last_t = b.x + b.offset;
       next_fec = b.x + 1;
+      // Each allocation's report in the ONU's own format
       for (int a = 0; a < b.alloc_id.size(); a++) begin
         logic [23:0] occupancy;
         logic [31:0] word0;
@@ -584,8 +620,12 @@ module tb_sup_lane #(
         word0 = {3'b000, galloc_of(b.alloc_id[a]), occupancy[23:8]};
         word1 = {occupancy[7:0], 8'h00, 16'h0000};
         word1[15:0] = crc16({word0, word1[31:16]});
-        data[b.alloc_start[a]+b.offset] = word0;
-        data[b.alloc_start[a]+1+b.offset] = word1;
+        if (b.rx_rate) begin
+          data[b.alloc_start[a]+b.offset] = {16'h0000, word0, word1};
+        end else begin
+          data[b.alloc_start[a]+b.offset][31:0] = word0;
+          data[b.alloc_start[a]+1+b.offset][31:0] = word1;
+        end
       end
       for (int p = b.x + 1; p < b.e; p++) begin
         int t;
@@ -620,19 +660,31 @@ module tb_sup_lane #(
 
     foreach (fr.responses[r]) begin
       response_t resp;
+      logic [79:0] line_words[$];
       resp = fr.responses[r];
+      // A 25G response packs its 32-bit data words two to a line word
+      line_words.delete();
+      if (resp.rate) begin
+        for (int i = 0; i < resp.words.size(); i += 2) begin
+          line_words.push_back({16'h0000, 32'(resp.words[i]),
+                                (i + 1 < resp.words.size()) ? 32'(resp.words[i+1]) : 32'd0});
+        end
+      end else begin
+        foreach (resp.words[i]) line_words.push_back({48'($urandom()), 32'(resp.words[i])});
+      end
       if (resp.delim >= 17) start[resp.delim-17] = 1'b1;
       delim[resp.delim] = 1'b1;
-      for (int t = resp.delim - 17; t <= resp.delim + resp.words.size() && t < FRAME_WORDS; t++) begin
+      rate[resp.delim] = resp.wrong_rate ? !resp.rate : resp.rate;
+      for (int t = resp.delim - 17; t <= resp.delim + line_words.size() && t < FRAME_WORDS; t++) begin
         if (t >= 0) signal[t] = 1'b1;
       end
-      foreach (resp.words[i]) begin
+      foreach (line_words[i]) begin
         if (resp.delim + 1 + i < FRAME_WORDS) begin
           valid[resp.delim+1+i] = 1'b1;
-          data[resp.delim+1+i]  = resp.words[i];
+          data[resp.delim+1+i]  = line_words[i];
         end else begin
           spill_pos.push_back(resp.delim + 1 + i - FRAME_WORDS);
-          spill_word.push_back(resp.words[i]);
+          spill_word.push_back(line_words[i]);
         end
       end
     end
@@ -647,7 +699,8 @@ module tb_sup_lane #(
     foreach (fr.entries[t]) begin
       logic [`ELD_LINE_ENTRY_W-1:0] entry;
       entry = '0;
-      entry[`ELD_LINE_DATA_LSB+:32] = data[t];
+      entry[`ELD_LINE_DATA_LSB+:80] = data[t];
+      entry[`ELD_LINE_RATE] = rate[t];
       entry[`ELD_LINE_VALID] = valid[t];
       entry[`ELD_LINE_BURST_START] = start[t];
       entry[`ELD_LINE_DELIM] = delim[t];
@@ -667,13 +720,13 @@ module tb_sup_lane #(
     allocs = 0;
     timeline.push_back({4'h1, 3'(PORT), fr.withheld, 2'd0, 22'd0, 32'(fr.number)});
     if (fr.window_len > 0) begin
-      timeline.push_back({4'h2, 2'(fr.window_kind), 8'(fr.window_onu), fr.window_cont, 1'b0, 16'd0, 16'd0,
-                          16'(fr.window_len)});
+      timeline.push_back({4'h2, 2'(fr.window_kind), 8'(fr.window_onu), fr.window_cont, fr.window_rate, 16'd0,
+                          16'd0, 16'(fr.window_len)});
     end
     foreach (fr.bursts[k]) begin
       burst_t b;
       b = fr.bursts[k];
-      timeline.push_back({4'h3, 8'(b.onu), 16'(b.s), 6'(b.pre), 2'(b.dcode), 10'd0, 18'(b.eqd)});
+      timeline.push_back({4'h3, 8'(b.onu), 16'(b.s), 6'(b.pre), 2'(b.dcode), b.rate, 9'd0, 18'(b.eqd)});
       foreach (b.alloc_id[a]) begin
         timeline.push_back(
             {4'h4, 2'd0, 10'(b.alloc_id[a]), 16'(b.alloc_start[a]), 16'd0, 16'(b.alloc_len[a])});
@@ -738,11 +791,12 @@ module tb_sup_lane #(
   function automatic void response_end(bit complete);
     bit good;
     w_active = 1'b0;
+    // A response at the other rate than the window's takes a bad CRC
     if (w_kind == `ELD_WIN_DISCOVERY) begin
-      good = complete && (crc16_words({w_words[0], w_words[1], w_words[2][31:16]}, 80) == w_words[2][15:0]);
+      good = complete && !w_mismatch && (crc16_words({w_words[0], w_words[1], w_words[2][31:16]}, 80) == w_words[2][15:0]);
       if (good) expected_disc.push_back('{sn: {w_words[0], w_words[1]}, xr: 16'(w_xr), frame: w_frame});
     end else if (w_first) begin
-      good = complete && (crc16_words({32'd0, w_words[0], w_words[1][31:16]}, 48) == w_words[1][15:0]);
+      good = complete && !w_mismatch && (crc16_words({32'd0, w_words[0], w_words[1][31:16]}, 48) == w_words[1][15:0]);
       if (good && w_words[0][7:0] == 8'(w_onu)) begin
         expected_range.push_back('{onu: 8'(w_onu), xr: 16'(w_xr)});
         expected_ranged++;
@@ -777,6 +831,7 @@ module tb_sup_lane #(
         w_onu = fr.window_onu;
         w_frame = fr.number;
         w_len = fr.window_len;
+        w_rate = fr.window_rate;
         w_seen = 1'b0;
         w_active = 1'b0;
       end else if (fr.window_kind == `ELD_WIN_RANGING) begin
@@ -787,7 +842,8 @@ module tb_sup_lane #(
       end
     end
     if (!w_valid || !fr.checked) return;
-    need = (w_kind == `ELD_WIN_DISCOVERY) ? 3 : 2;
+    // Line words of a response: 3 or 2 at 10G, 2 or 1 at 25G, each 25G word holding two data words
+    need = (w_kind == `ELD_WIN_DISCOVERY) ? (w_rate ? 4 : 3) : 2;
     for (int t = 0; t < fr.cut && w_valid; t++) begin
       logic [`ELD_LINE_ENTRY_W-1:0] e;
       if (t >= (w_cont ? w_len - FRAME_WORDS : w_len)) begin
@@ -797,6 +853,7 @@ module tb_sup_lane #(
       e = fr.entries[t];
       if (w_active && !e[`ELD_LINE_DELIM]) begin
         if (e[`ELD_LINE_VALID]) begin
+          if (w_rate) w_words.push_back(e[63:32]);
           w_words.push_back(e[31:0]);
           if (w_words.size() == need) response_end(1'b1);
         end else begin
@@ -808,6 +865,7 @@ module tb_sup_lane #(
         w_first = !w_seen;
         w_seen = 1'b1;
         w_xr = w_cont ? t + FRAME_WORDS : t;
+        w_mismatch = (e[`ELD_LINE_RATE] != w_rate);
         w_words.delete();
       end
     end
@@ -858,6 +916,8 @@ module tb_sup_lane #(
       int next_found;
       int close_at;
       int cls;
+      bit rx;
+      bit mismatch;
       logic [63:0] class_addr;
       b = fr.bursts[k];
       if (stop) break;
@@ -885,6 +945,9 @@ module tb_sup_lane #(
         continue;
       end
       d = found - b.x;
+      // The rate at the delimiter is the burst's received rate
+      rx = fr.entries[found][`ELD_LINE_RATE];
+      mismatch = (rx != b.rate);
       overlap = 1'b1;
       for (int t = prev_free; t <= found; t++) begin
         if (!fr.entries[t][`ELD_LINE_SIGNAL]) overlap = 1'b0;
@@ -911,6 +974,8 @@ module tb_sup_lane #(
       walk_end = line_end ? fr.cut : close_at;
       cls = (overlap || second) ?
       `ELD_CLASS_OVERLAP
+      : mismatch ?
+      `ELD_CLASS_RATE_MISMATCH
       : (truncated || line_end) ?
       `ELD_CLASS_TRUNCATED
       : (d < -tolerance) ?
@@ -920,6 +985,7 @@ module tb_sup_lane #(
       : `ELD_CLASS_ON_TIME;
       case (cls)
         `ELD_CLASS_OVERLAP: expect_event(`ELD_IERR_OVERLAP, class_addr);
+        `ELD_CLASS_RATE_MISMATCH: expect_event(`ELD_IERR_RATE_MISMATCH, class_addr);
         `ELD_CLASS_TRUNCATED: expect_event(`ELD_IERR_TRUNCATED, class_addr);
         `ELD_CLASS_EARLY: expect_event(`ELD_IERR_EARLY, class_addr);
         `ELD_CLASS_LATE: expect_event(`ELD_IERR_LATE, class_addr);
@@ -927,12 +993,14 @@ module tb_sup_lane #(
       endcase
       case (cls)
         `ELD_CLASS_OVERLAP: check_intent(b, `ELD_IERR_OVERLAP);
+        `ELD_CLASS_RATE_MISMATCH: check_intent(b, `ELD_IERR_RATE_MISMATCH);
         `ELD_CLASS_TRUNCATED: check_intent(b, `ELD_IERR_TRUNCATED);
         `ELD_CLASS_EARLY: check_intent(b, `ELD_IERR_EARLY);
         `ELD_CLASS_LATE: check_intent(b, `ELD_IERR_LATE);
         default: check_intent(b, 0);
       endcase
-      if (cls == `ELD_CLASS_ON_TIME || cls == `ELD_CLASS_EARLY || cls == `ELD_CLASS_LATE) begin
+      if (cls == `ELD_CLASS_ON_TIME || cls == `ELD_CLASS_EARLY || cls == `ELD_CLASS_LATE
+          || cls == `ELD_CLASS_RATE_MISMATCH) begin
         expected_drift.push_back('{onu: gonu_of(b.onu), offset: 9'(d), eqd: 18'(b.eqd)});
       end
 
@@ -952,16 +1020,18 @@ module tb_sup_lane #(
           poison[t] = status;
         end
 
-        // Reports and payload, realigned by the offset
+        // Reports and payload, realigned by the offset and split at the received rate
         foreach (b.alloc_id[a]) begin
           int w0;
           int w1;
+          int air_end;
           bit got0;
           bit got1;
           bit opened;
           report_item_t r;
           w0 = b.alloc_start[a] + d;
-          w1 = w0 + 1;
+          w1 = w0 + report_words(rx) - 1;
+          air_end = b.alloc_start[a] + report_words(b.rate) + b.alloc_len[a];
           // An allocation whose first report word comes after the line went down is
           // discarded without a report
           if (line_end && w0 >= walk_end) begin
@@ -971,28 +1041,35 @@ module tb_sup_lane #(
           got0 = (w0 < parse_end);
           got1 = (w1 < parse_end);
           // Take each word from the line, received or not, and zero from where the line went down
-          r.word0 = (w0 < walk_end) ? fr.entries[w0][31:0] : 32'd0;
-          r.word1 = (w1 < walk_end) ? fr.entries[w1][31:0] : 32'd0;
+          // A 25G report word carries 10G word 0 in bits 63:32 and word 1 in bits 31:0
+          if (rx) begin
+            r.word0 = (w0 < walk_end) ? fr.entries[w0][63:32] : 32'd0;
+            r.word1 = (w0 < walk_end) ? fr.entries[w0][31:0] : 32'd0;
+          end else begin
+            r.word0 = (w0 < walk_end) ? fr.entries[w0][31:0] : 32'd0;
+            r.word1 = (w1 < walk_end) ? fr.entries[w1][31:0] : 32'd0;
+          end
           if (w1 >= walk_end) cut_reports++;
           r.frame = fr.number;
           r.galloc = galloc_of(b.alloc_id[a]);
           r.missing = !(got0 && got1);
           r.fec = (got0 && poison[w0]) || (got1 && poison[w1]);
+          r.rate = rx;
           r.boundary = 1'b0;
           expected_reports.push_back(r);
           opened = 1'b0;
-          for (int p = b.alloc_start[a] + 2; p < b.alloc_start[a] + 2 + b.alloc_len[a]; p++) begin
+          for (int p = b.alloc_start[a] + report_words(rx); p < air_end; p++) begin
             int t;
             t = p + d;
             if (t < parse_end) begin
-              expected_payload.push_back('{kind: PL_WORD, data: fr.entries[t][31:0],
+              expected_payload.push_back('{kind: PL_WORD, data: fr.entries[t][79:0], rate: rx,
                                          poison: poison[t], galloc: galloc_of(b.alloc_id[a]),
-                                         first: (p == b.alloc_start[a] + 2),
-                                         last: (p == b.alloc_start[a] + 1 + b.alloc_len[a])});
+                                         first: (p == b.alloc_start[a] + report_words(rx)),
+                                         last: (p == air_end - 1)});
               opened = 1'b1;
             end else begin
               if (opened) begin
-                expected_payload.push_back('{kind: PL_CLOSE, data: 'x, poison: 1'b0,
+                expected_payload.push_back('{kind: PL_CLOSE, data: 'x, rate: rx, poison: 1'b0,
                                            galloc: galloc_of(b.alloc_id[a]), first: 1'b0,
                                            last: 1'b0});
               end
@@ -1080,11 +1157,12 @@ module tb_sup_lane #(
         end else begin
           r = expected_reports.pop_front();
           if (r.boundary || r.galloc !== m_rpt_galloc || r.frame !== m_rpt_frame || r.missing !== m_rpt_missing
-              || r.word0 !== m_rpt_word0 || r.word1 !== m_rpt_word1 || (!r.missing && r.fec !== m_rpt_fec)) begin
+              || r.word0 !== m_rpt_word0 || r.word1 !== m_rpt_word1 || (!r.missing && r.fec !== m_rpt_fec)
+              || r.rate !== m_rpt_rate) begin
             $error(
-                "report mismatch: got galloc %0d frame %0d missing %0d fec %0d words %h %h, expected %s galloc %0d frame %0d missing %0d fec %0d words %h %h",
-                m_rpt_galloc, m_rpt_frame, m_rpt_missing, m_rpt_fec, m_rpt_word0, m_rpt_word1,
-                r.boundary ? "boundary" : "report", r.galloc, r.frame, r.missing, r.fec, r.word0,
+                "report mismatch: got galloc %0d frame %0d missing %0d fec %0d rate %0d words %h %h, expected %s galloc %0d frame %0d missing %0d fec %0d rate %0d words %h %h",
+                m_rpt_galloc, m_rpt_frame, m_rpt_missing, m_rpt_fec, m_rpt_rate, m_rpt_word0, m_rpt_word1,
+                r.boundary ? "boundary" : "report", r.galloc, r.frame, r.missing, r.fec, r.rate, r.word0,
                 r.word1);
             errors++;
           end
@@ -1119,12 +1197,15 @@ module tb_sup_lane #(
                      p.galloc);
               errors++;
             end
-          end else if (p.kind != PL_WORD || p.data !== m_pl_data || p.poison !== m_pl_poison
-                       || p.galloc !== m_pl_galloc || p.first !== m_pl_first || p.last !== m_pl_last) begin
+          end else if (p.kind != PL_WORD || p.rate !== m_pl_rate
+                       || (p.rate ? p.data !== m_pl_data : p.data[31:0] !== m_pl_data[31:0])
+                       || p.poison !== m_pl_poison || p.galloc !== m_pl_galloc || p.first !== m_pl_first
+                       || p.last !== m_pl_last) begin
+            // A 10G word is bits 31:0, and the payload path ignores the rest
             $error(
-                "payload word %h poison %0d galloc %0d first %0d last %0d, expected kind %0d %h %0d %0d %0d %0d",
-                m_pl_data, m_pl_poison, m_pl_galloc, m_pl_first, m_pl_last, p.kind, p.data,
-                p.poison, p.galloc, p.first, p.last);
+                "payload word %h rate %0d poison %0d galloc %0d first %0d last %0d, expected kind %0d %h %0d %0d %0d %0d %0d",
+                m_pl_data, m_pl_rate, m_pl_poison, m_pl_galloc, m_pl_first, m_pl_last, p.kind, p.data,
+                p.rate, p.poison, p.galloc, p.first, p.last);
             errors++;
           end
         end
@@ -1432,7 +1513,7 @@ module tb_sup_lane #(
     foreach (frames[f]) begin
       if (!frames[f].never) render(frames[f]);
       expected_reports.push_back('{word0: 'x, word1: 'x, frame: frames[f].number, galloc: 'x,
-                                 missing: 0, fec: 0, boundary: 1'b1});
+                                 missing: 0, fec: 0, rate: 0, boundary: 1'b1});
       evaluate(frames[f], previous);
       window_frame(frames[f]);
       previous = frames[f].checked && frames[f].marked;
@@ -1493,6 +1574,211 @@ module tb_sup_lane #(
         default: ;
       endcase
     end
+  endtask
+
+  // Random traffic of both rates, one burst in six at the other rate than its map
+  task automatic fill_random_rates(frame_t fr);
+    while (fits(fr, 3)) begin
+      burst_t b;
+      bit rate;
+      bit rx_rate;
+      int offset;
+      rate = 1'($urandom());
+      rx_rate = ($urandom_range(0, 5) == 0) ? !rate : rate;
+      offset = ($urandom_range(0, 2) == 0) ? $urandom_range(0, 2 * margin + 4) - margin - 2
+          : $urandom_range(0, 2 * tolerance) - tolerance;
+      b = add_burst_rate(fr, $urandom_range(4, 16), $urandom_range(0, 3), $urandom_range(1, 3), offset, rate,
+                         rx_rate);
+      case ($urandom_range(0, 9))
+        0: b.trunc_at = $urandom_range(b.x + 1, b.e - 1);
+        1: b.delim2_at = $urandom_range(b.x + 2, b.e - 1);
+        2: b.uncorr_at = $urandom_range(b.x + 1, b.e - 1);
+        3: b.absent = 1'b1;
+        default: ;
+      endcase
+    end
+  endtask
+
+  function automatic response_t at_rate(response_t resp, bit rate);
+    resp.rate = rate;
+    return resp;
+  endfunction
+
+  // The receiver shows the other rate at the response's delimiter
+  function automatic response_t wrong_rate(response_t resp);
+    resp.wrong_rate = 1'b1;
+    return resp;
+  endfunction
+
+  // Phase G: 25G bursts, reports and payload, bursts at the other rate than their map
+  // both ways, and windows of both rates with responses at either rate
+  task automatic phase_rates();
+    frame_t fr;
+    burst_t b;
+    burst_t prev;
+    guard = 8;
+    release_words = 1;
+    margin = 6;
+    tolerance = 2;
+    filter = 16;
+    rogue_count = 1;
+    quiet = 2 * filter + 2 * margin + 8;
+    reset_lane();
+    expected_on_time = 0;
+    $display("[%0t] phase G: dual-rate bursts and windows", $time);
+
+    // 25G bursts with offsets swept across and beyond the window
+    for (int round = 0; round < 2; round++) begin
+      fr = new_frame(0, 0);
+      for (int d = -margin - 2; d <= margin + 2 && fits(fr, 2); d++) begin
+        b = add_burst_rate(fr, 4 + 8 * round, $urandom_range(0, 3), $urandom_range(1, 2), d, 1'b1, 1'b1);
+        b.intent = intent_of_offset(d, b.m);
+      end
+      frames.push_back(fr);
+    end
+
+    // Rate mismatch both ways, on time, early, late and cut short
+    fr = new_frame(0, 0);
+    b = add_burst_rate(fr, 8, 1, 2, 0, 1'b0, 1'b1);
+    b.intent = `ELD_IERR_RATE_MISMATCH;
+    b = add_burst_rate(fr, 8, 1, 2, 0, 1'b1, 1'b0);
+    b.intent = `ELD_IERR_RATE_MISMATCH;
+    b = add_burst_rate(fr, 8, 1, 2, -4, 1'b1, 1'b0);
+    b.intent = `ELD_IERR_RATE_MISMATCH;
+    b = add_burst_rate(fr, 8, 1, 2, 4, 1'b0, 1'b1);
+    b.intent = `ELD_IERR_RATE_MISMATCH;
+    b = add_burst_rate(fr, 8, 1, 2, 0, 1'b1, 1'b0);
+    b.trunc_at = b.alloc_start[0] + 5;
+    b.intent = `ELD_IERR_RATE_MISMATCH;
+    b = add_burst_rate(fr, 8, 1, 2, 0, 1'b0, 1'b1);
+    b.trunc_at = b.alloc_start[1] + 1;
+    b.intent = `ELD_IERR_RATE_MISMATCH;
+    b = add_burst_rate(fr, 8, 1, 2, 0, 1'b0, 1'b1);
+    b.trunc_at = b.alloc_start[1];
+    b.intent = `ELD_IERR_RATE_MISMATCH;
+    b = add_burst_rate(fr, 8, 1, 2, 2, 1'b1, 1'b1);
+    b.intent = 0;
+    frames.push_back(fr);
+
+    // Overlapping wins over rate mismatch, and 25G bursts cut short in and after their report
+    fr = new_frame(0, 0);
+    prev = add_burst_rate(fr, 8, 1, 1, 0, 1'b1, 1'b1);
+    b = add_burst_rate(fr, 8, 1, 2, -3, 1'b0, 1'b1);
+    prev.signal_to = b.s + b.offset + 1;
+    b.intent = `ELD_IERR_OVERLAP;
+    b = add_burst_rate(fr, 8, 1, 2, 0, 1'b1, 1'b0);
+    b.delim2_at = b.alloc_start[1] + 3;
+    b.intent = `ELD_IERR_OVERLAP;
+    b = add_burst_rate(fr, 8, 1, 2, 0, 1'b1, 1'b1);
+    b.trunc_at = b.alloc_start[1];
+    b.intent = `ELD_IERR_TRUNCATED;
+    b = add_burst_rate(fr, 8, 1, 2, 3, 1'b1, 1'b1);
+    b.trunc_at = b.alloc_start[0] + 1;
+    b.intent = `ELD_IERR_TRUNCATED;
+    b = add_burst_rate(fr, 8, 1, 2, 0, 1'b1, 1'b1);
+    b.delim2_at = b.alloc_start[1];
+    b.intent = `ELD_IERR_OVERLAP;
+    b = add_burst_rate(fr, 8, 1, 2, 0, 1'b1, 1'b1);
+    b.uncorr_at = b.alloc_start[0];
+    b.intent = 0;
+    b = add_burst_rate(fr, 8, 1, 2, 3, 1'b1, 1'b1);
+    b.uncorr_at = b.alloc_start[1] + 4;
+    b.intent = `ELD_IERR_LATE;
+    b = add_burst_rate(fr, 8, 1, 1, 0, 1'b0, 1'b0);
+    b.intent = 0;
+    b = add_burst_rate(fr, 8, 1, 1, 0, 1'b1, 1'b1);
+    b.intent = 0;
+    frames.push_back(fr);
+
+    // 25G windows: a good ranging response, responses at the other rate, and discovery
+    fr = new_frame(40, `ELD_WIN_RANGING);
+    fr.window_rate = 1'b1;
+    fr.window_onu = 21;
+    fr.responses.push_back(at_rate(ranging_response(25, 21, 1'b1, 2), 1'b1));
+    fill_random_rates(fr);
+    frames.push_back(fr);
+    fr = new_frame(40, `ELD_WIN_RANGING);
+    fr.window_rate = 1'b1;
+    fr.window_onu = 22;
+    fr.responses.push_back(at_rate(ranging_response(25, 22, 1'b1, 2), 1'b0));
+    frames.push_back(fr);
+    fr = new_frame(40, `ELD_WIN_RANGING);
+    fr.window_onu = 23;
+    fr.responses.push_back(at_rate(ranging_response(25, 23, 1'b1, 2), 1'b1));
+    frames.push_back(fr);
+    fr = new_frame(40, `ELD_WIN_RANGING);
+    fr.window_rate = 1'b1;
+    fr.window_onu = 24;
+    fr.responses.push_back(at_rate(ranging_response(25, 24, 1'b0, 2), 1'b1));
+    frames.push_back(fr);
+    fr = new_frame(40, `ELD_WIN_RANGING);
+    fr.window_rate = 1'b1;
+    fr.window_onu = 25;
+    fr.responses.push_back(at_rate(ranging_response(25, 99, 1'b1, 2), 1'b1));
+    frames.push_back(fr);
+    fr = new_frame(200, `ELD_WIN_DISCOVERY);
+    fr.window_rate = 1'b1;
+    fr.responses.push_back(at_rate(discovery_response(20, 1'b1, 3), 1'b1));
+    fr.responses.push_back(at_rate(discovery_response(50, 1'b0, 3), 1'b1));
+    fr.responses.push_back(at_rate(discovery_response(80, 1'b1, 3), 1'b0));
+    fr.responses.push_back(at_rate(discovery_response(110, 1'b1, 3), 1'b1));
+    fr.responses.push_back(at_rate(discovery_response(140, 1'b1, 1), 1'b1));
+    fr.responses.push_back(at_rate(discovery_response(142, 1'b1, 3), 1'b1));
+    fr.responses.push_back(wrong_rate(at_rate(discovery_response(170, 1'b1, 3), 1'b1)));
+    frames.push_back(fr);
+
+    // Good responses in the window's own format whose delimiter shows the other rate
+    fr = new_frame(40, `ELD_WIN_RANGING);
+    fr.window_rate = 1'b1;
+    fr.window_onu = 26;
+    fr.responses.push_back(wrong_rate(at_rate(ranging_response(25, 26, 1'b1, 2), 1'b1)));
+    frames.push_back(fr);
+    fr = new_frame(40, `ELD_WIN_RANGING);
+    fr.window_onu = 27;
+    fr.responses.push_back(wrong_rate(at_rate(ranging_response(25, 27, 1'b1, 2), 1'b0)));
+    frames.push_back(fr);
+    fr = new_frame(100, `ELD_WIN_DISCOVERY);
+    fr.responses.push_back(wrong_rate(at_rate(discovery_response(30, 1'b1, 3), 1'b0)));
+    fr.responses.push_back(at_rate(discovery_response(60, 1'b1, 3), 1'b0));
+    frames.push_back(fr);
+
+    // A 25G ranging response across the boundary into the window's remainder
+    fr = new_frame(FRAME_WORDS + 500, `ELD_WIN_RANGING);
+    fr.window_rate = 1'b1;
+    fr.window_onu = 31;
+    fr.responses.push_back(at_rate(ranging_response(FRAME_WORDS - 1, 31, 1'b1, 2), 1'b1));
+    frames.push_back(fr);
+    fr = new_frame(500, `ELD_WIN_RANGING);
+    fr.window_cont = 1'b1;
+    fr.window_rate = 1'b1;
+    fr.window_onu = 31;
+    fill_random_rates(fr);
+    frames.push_back(fr);
+
+    // A line reset cuts a rate-mismatched burst, which stays rate mismatch
+    fr = new_frame(0, 0);
+    b = add_burst_rate(fr, 8, 1, 2, 0, 1'b1, 1'b1);
+    b.intent = 0;
+    b = add_burst_rate(fr, 8, 1, 3, 0, 1'b0, 1'b1);
+    b.intent = `ELD_IERR_RATE_MISMATCH;
+    fr.cut = b.alloc_start[1] + 6;
+    fr.down = 30;
+    frames.push_back(fr);
+
+    // Random traffic of both rates
+    for (int r = 0; r < 6; r++) begin
+      fr = new_frame(0, 0);
+      fill_random_rates(fr);
+      frames.push_back(fr);
+    end
+
+    evaluate_all();
+    run_frames(0);
+    if (!class_seen.exists(`ELD_IERR_RATE_MISMATCH)) begin
+      $error("phase G: no burst reached rate mismatch");
+      errors++;
+    end
+    finish_phase("phase G", 0);
   endtask
 
   // Phase A: guard 8, release 1, margin 6 and a count of 1
@@ -2772,6 +3058,7 @@ module tb_sup_lane #(
       phase_pend();
       phase_entry_queue();
       phase_queue_after_walk();
+      phase_rates();
       if (!seen_outcomes.exists(0) || !seen_outcomes.exists(`ELD_IERR_RNG_NONE)
           || !seen_outcomes.exists(`ELD_IERR_RNG_ONU) || !seen_outcomes.exists(`ELD_IERR_RNG_CRC)
           || !seen_outcomes.exists(`ELD_IERR_RNG_LOST)) begin
