@@ -423,7 +423,7 @@ module eld_sup_lane #(
       .ent_pos           (ent_pos_reg),
       .ent_delim         (ent_reg[`ELD_LINE_DELIM]),
       .ent_word_valid    (ent_reg[`ELD_LINE_VALID]),
-      .ent_data          (ent_reg[`ELD_LINE_DATA_LSB+:`ELD_PHY_DATA_W]),
+      .ent_data          (ent_reg[`ELD_LINE_DATA_LSB+:64]),
       .ent_rate          (ent_reg[`ELD_LINE_RATE]),
       .monitor_active    (monitor_active),
       .run_start         (run_start),
