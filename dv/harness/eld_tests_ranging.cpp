@@ -353,7 +353,7 @@ void ranging_windows(Harness& h, bool rate) {
     }
   h.drain_axi();
   size_t first_outcome = h.model.outcomes.size();
-  h.wait_frames(rate ? 3 : 6);
+  h.wait_frames(6);
   std::map<std::pair<int, int>, int> on_time;
   int other = 0;
   for (size_t i = first_outcome; i < h.model.outcomes.size(); ++i) {

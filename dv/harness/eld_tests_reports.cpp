@@ -294,11 +294,11 @@ static void test_occ_limits(Harness& h) {
       h.fail("round " + std::to_string(round) + ": " + std::to_string(injected.size()) + " clamps expected, the design counted " +
              std::to_string(ces) + " CEs");
 
-    // The slots of the targets hold the clamped occupancies, read against the model
-    for (int a : targets) {
-      h.queue_read(kTblReport + 16 * a);
-      h.queue_read(kTblReport + 16 * a + 8);
-    }
+    // The state entries of the targets hold the clamped occupancies once the pass that took
+    // the reports has ended, read against the model. The report slots themselves are emptied
+    // by that pass before the model has seen the frame, so they are not read here.
+    h.wait_line_position(36000);
+    for (int a : targets) h.queue_read(kTblState + 16 * a);
     h.drain_axi();
     h.check_records();
     uint64_t status = h.read(record_reg(0, kRregStatus), false);
