@@ -449,16 +449,18 @@ map carries: the own window with its full length ``L``, the remainder with
 set when the port's map FIFO has fewer than 772 free entries. The DBA then runs
 pass 2 and offers each allocation with ``G > 0`` on
 ``map_grant_valid``/``map_grant_ready``: local allocation, ONU, payload length,
-preamble, delimiter code and equalization delay. ``map_grant_last`` marks the end
+preamble, delimiter code, rate and equalization delay. The frame start also
+carries the window's rate. ``map_grant_last`` marks the end
 of the port's pass; it may come with a grant or alone (``map_grant_len`` zero).
 
 Timeline FIFO
 ~~~~~~~~~~~~~
 
-The map builder writes each port's timeline FIFO with a 51-bit entry that holds
-only the descriptor fields the supervisor reads. Bit 50 marks a burst, whose
-fields fill bits 49 to 0. Every other entry carries its kind in bits 49:48 and
-its fields in bits 42 to 0:
+The map builder writes each port's timeline FIFO with a 52-bit entry that holds
+only the descriptor fields the supervisor reads. Bit 51 is the rate of a burst
+or window (0 for the other kinds). Bit 50 marks a burst, whose fields fill bits
+49 to 0. Every other entry carries its kind in bits 49:48 and its fields in
+bits 42 to 0:
 
 .. list-table::
    :header-rows: 1
@@ -466,13 +468,13 @@ its fields in bits 42 to 0:
    * - Entry
      - Bits
    * - burst
-     - [50] 1, ONU [49:42], start [41:26], preamble [25:20], delimiter code
-       [19:18], equalization delay [17:0]
+     - rate [51], [50] 1, ONU [49:42], start [41:26], preamble [25:20],
+       delimiter code [19:18], equalization delay [17:0]
    * - header (kind 0)
      - withheld [32], frame number [31:0]
    * - window (kind 1)
-     - window kind [42:41], continued [40], ONU [39:32], start [31:16], length
-       [15:0]
+     - rate [51], window kind [42:41], continued [40], ONU [39:32], start
+       [31:16], length [15:0]
    * - allocation (kind 2)
      - allocation [41:32], start [31:16], length [15:0]
    * - trailer (kind 3)
@@ -544,22 +546,25 @@ still takes one record a cycle. The window unit takes the window fields of a
 record from the same slice, beside the tracker's window record strobe, and the
 frame from the held header, which a run keeps. The parser finds the end of an
 allocation by comparing its word count less one, kept in a register of its own,
-with the allocation's length, so no adder lies ahead of its load enables.
+with the allocation's length plus its report words less two (``len + k - 2``,
+taken from the burst's rate when the record is built), so no adder lies ahead
+of its load enables.
 
 Supervisor outputs
 ~~~~~~~~~~~~~~~~~~
 
 Each lane drives:
 
-* report channel to ingest: both report words, frame number, expected global
-  allocation, and flags for words missing and words in an uncorrectable
-  codeword;
+* report channel to ingest: both 10G report words (the halves of a 25G report
+  word), frame number, expected global allocation, received rate, and flags for
+  words missing and words in an uncorrectable codeword;
 * boundary channel to ingest: the frame number of each port boundary, in order
   with the reports, which ingest turns into ``barrier_frame[p]`` once every
   earlier report of the port is written;
-* payload channel to the upstream unit: word, poison, global allocation, first
-  word of the allocation, last word (normal end), and close (early end, with or
-  without a word);
+* payload channel to the upstream unit: word (80 bits, of which a 10G word
+  uses bits 31:0), rate, poison, global allocation, first word of the
+  allocation, last word (normal end), and close (early end, with or without a
+  word);
 * drift channel: ONU, offset ``d`` (signed) and the equalization delay sent;
 * discovery channel: serial number, ``Xr`` and the window's own frame of each
   complete discovery response with a good CRC;
@@ -587,15 +592,15 @@ sample write, and the lanes are held off for one cycle when a sample write took
 that cycle.
 
 The ONU table takes one read-modify-write every 5 cycles, and none while pass 1
-reads it every cycle. A burst ends at least 20 words (31 cycles) after the one
-before it: 16 payload words, two report words, one delimiter word and one word
-without signal. Eight ports with 511 such bursts in a row across a frame
-boundary therefore bring 4,088 samples in 15,741 cycles, against 3,148 writes
+reads it every cycle. A burst ends at least 19 words (29 cycles) after the one
+before it: 16 payload words, one report word at 25G, one delimiter word and one
+word without signal. Eight ports with 511 such bursts in a row across a frame
+boundary therefore bring 4,088 samples in 14,983 cycles, against 2,996 writes
 that the table can take, and each port's pass 1 can take away 205 more. The
 queue holds each ONU at most once, so it never exceeds ``NUM_PORTS *
 ONUS_PER_PORT`` entries (2,048) and a sample is never refused. The lanes hold one
 sample each, and a lane is held off for at most one cycle while bursts end at
-least 31 cycles apart, so a sample never finds the previous one still waiting.
+least 29 cycles apart, so a sample never finds the previous one still waiting.
 The lanes therefore have no drop counter, and the lane checker asserts that
 every sample is taken.
 
@@ -641,3 +646,51 @@ In a quiet window that a window part runs into, the tracker holds the rogue mark
 (``mark_hold``) on every position but the quiet window's last, and the counter
 runs on as usual.
 
+
+Burst profiles
+~~~~~~~~~~~~~~
+
+The rate of a burst is decided once and travels with it. Pass 1 takes the
+``rate`` bit with the ONU entry that it reads once per run and keeps it in the
+scratch for pass 2, so both passes, the grant channel and the map builder use
+the rate of that one read. The report cost ``k`` is a select between two
+constants wherever 1.0 charged two words, in the run cost, the open-run size
+and threshold and the partial grant, so the budget loops of both passes keep
+their 1.0 logic. A partial grant is one of two subtractions chosen by the
+run's rate flop. The window's rate is latched at the tick beside its kind, ONU
+and length and kept with a remainder.
+
+The map builder opens a burst when the ONU or the rate changes from the
+previous placed grant, advances the cursor by ``len + k`` and keeps 16 payload
+words after ``k`` report words when it trims. Descriptor bits 27 (burst) and 48
+(window) reach the timeline in entry bit 51.
+
+Each lane samples ``phy_rate`` with the delimiter that decides the burst, in the
+same cycle as the offset ``d``. The end of each allocation follows the burst
+descriptor's rate (``A + k - 1 + len``), and the parser reads ``k'`` report
+words at the received rate and payload to the end of the air time. A 25G
+report goes to ingest as its two 32-bit halves with the received rate, at its
+only word's position. The class compares received and expected rate below the
+overlapping checks, and a rate-mismatched burst hands its drift sample like an
+on-time one. A window reads its responses at its own rate; a 25G response word
+carries two of the 10G data words, and a response whose delimiter shows the
+other rate is complete after the window's word count with its CRC forced bad.
+The lane checker asserts that every word of one packet has the same rate.
+
+Ingest chooses ``OCC_MAX`` or ``OCC_MAX25`` by the report's rate in its check
+stage. The record merge counts IERR 0x15 as the sixth class, in ``MISC1``
+bits 47:40.
+
+The packer takes a 32-bit or 80-bit word a cycle and rotates its halfwords to
+the beat's fill position, held as a one-hot register, so each output halfword
+is an and-or of at most five input halfwords. A 25G word that ends its
+allocation with bytes left after a full beat sends the full beat and, a cycle
+later, the rest from the held accumulator, which serves as a one-entry skid.
+The next allocation's first word cannot complete a beat in that cycle, because
+it brings at most 10 bytes, and the packer checker asserts that no word that
+ends its allocation arrives while the skid beat leaves (``a_spill_alone``). The
+buffer and merge carry a count of halfwords (1 to 16) in place of 1.0's word
+count, and ``tkeep`` is built from it at the output. ``tuser`` is set per 32-bit
+lane from the poison of every word that gave it bytes. Synthesis of
+``eld_up_pack`` alone met 480 MHz at the slow corner with 21.8 ps to spare, its
+worst path from ``s_pay_first`` to the held data.
