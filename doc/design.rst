@@ -691,6 +691,4 @@ it brings at most 10 bytes, and the packer checker asserts that no word that
 ends its allocation arrives while the skid beat leaves (``a_spill_alone``). The
 buffer and merge carry a count of halfwords (1 to 16) in place of 1.0's word
 count, and ``tkeep`` is built from it at the output. ``tuser`` is set per 32-bit
-lane from the poison of every word that gave it bytes. Synthesis of
-``eld_up_pack`` alone met 480 MHz at the slow corner with 21.8 ps to spare, its
-worst path from ``s_pay_first`` to the held data.
+lane from the poison of every word that gave it bytes.
