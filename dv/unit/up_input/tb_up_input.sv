@@ -59,7 +59,8 @@ module tb_up_input;
   logic                         frame_start;
   logic [        NUM_PORTS-1:0] line_boundary;
   logic                         line_running;
-  logic [     32*NUM_PORTS-1:0] phy_data;
+  logic [`ELD_PHY_DATA_W*NUM_PORTS-1:0] phy_data;
+  logic [        NUM_PORTS-1:0] phy_rate;
   logic [        NUM_PORTS-1:0] phy_valid;
   logic [        NUM_PORTS-1:0] phy_burst_start;
   logic [        NUM_PORTS-1:0] phy_delim_found;
@@ -115,6 +116,7 @@ module tb_up_input;
       .frame_start          (frame_start),
       .line_boundary        (line_boundary),
       .phy_data             (phy_data),
+      .phy_rate             (phy_rate),
       .phy_valid            (phy_valid),
       .phy_burst_start      (phy_burst_start),
       .phy_delim_found      (phy_delim_found),
@@ -316,10 +318,13 @@ module tb_up_input;
   // Drive new PHY inputs after every line edge
   always @(posedge line_clk) begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      phy_data[32*port+:32] <= {4'(port), sequence_number[port][15:0], 12'($urandom())};
+      phy_data[`ELD_PHY_DATA_W*port+:`ELD_PHY_DATA_W] <= {
+        16'($urandom()), $urandom(), 4'(port), sequence_number[port][15:0], 12'($urandom())
+      };
       sequence_number[port] = sequence_number[port] + 1;
     end
     phy_valid             <= NUM_PORTS'($urandom());
+    phy_rate              <= NUM_PORTS'($urandom());
     phy_burst_start       <= NUM_PORTS'($urandom());
     phy_delim_found       <= NUM_PORTS'($urandom());
     phy_signal_detect     <= NUM_PORTS'($urandom());
@@ -373,7 +378,9 @@ module tb_up_input;
       if (model_running && !line_rst) begin
         for (int port = 0; port < NUM_PORTS; port++) begin
           sample_t sample;
-          sample.entry[`ELD_LINE_DATA_LSB+:32] = phy_data[32*port+:32];
+          sample.entry[`ELD_LINE_DATA_LSB+:`ELD_PHY_DATA_W] =
+              phy_data[`ELD_PHY_DATA_W*port+:`ELD_PHY_DATA_W];
+          sample.entry[`ELD_LINE_RATE] = phy_rate[port];
           sample.entry[`ELD_LINE_VALID] = phy_valid[port];
           sample.entry[`ELD_LINE_BURST_START] = phy_burst_start[port];
           sample.entry[`ELD_LINE_DELIM] = phy_delim_found[port];
