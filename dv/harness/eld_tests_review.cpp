@@ -1014,7 +1014,7 @@ static std::string layout_error(const MapFrame& map, int guard) {
 // An ONU's rate changed by the host in mid-pass, between the reads of its two runs: ONU 5 owns
 // allocations 0, 1 and 3 onwards, allocation 2 of ONU 9 gets no grant. Each frame the rate
 // toggles at a later word of the pass span. Every map must be laid out legally, with the two
-// runs in one burst only at one rate, and agree with the model.
+// runs in one burst only at one rate, and agree with one of the splits that the model allows.
 static void test_rate_change(Harness& h) {
   h.power_on();
   h.wait_init_done();
@@ -1055,8 +1055,10 @@ static void test_rate_change(Harness& h) {
     if (owner_bursts == 1) merged++;
   };
 
-  // Toggle the rate at swept words of the pass span, which runs from the port boundary
-  const int positions[] = {8, 40, 90, 160, 250, 360, 480, 620, 760, 880};
+  // Toggle the rate at swept words of the pass span, which runs from the port boundary. The
+  // design reads the two runs' entries within the first few words, so the sweep is dense there
+  // and a write lands before both reads, between them or after both.
+  const int positions[] = {0, 4, 6, 7, 8, 9, 10, 12, 16, 40, 160, 480, 880};
   bool rate = false;
   h.axi_safe_window = false;
   for (int position : positions) {
@@ -1075,6 +1077,8 @@ static void test_rate_change(Harness& h) {
   std::printf("RESULT rate_change maps %d with_runs_split_by_rate %d one_burst %d bursts_at_other_rate %llu\n", maps,
               split, merged, static_cast<unsigned long long>(h.onus.bursts_other_rate));
   if (maps < 10) h.fail("too few maps were checked");
+  if (split == 0) h.fail("no map split ONU " + std::to_string(owner) + "'s runs by rate");
+  if (merged == 0) h.fail("no map put ONU " + std::to_string(owner) + "'s runs in one burst");
   h.finish_traffic();
 }
 

@@ -163,6 +163,9 @@ void Model::core_reset() {
     carry_[p] = WindowPart();
     open_window_[p] = OpenWindow();
     mapped_[p] = false;
+    map_choices[p].clear();
+    plan_[p].reset();
+    pending_rate_[p] = PendingRate();
   }
   ranging_outcomes.clear();
   discovery.clear();
@@ -619,12 +622,26 @@ int Model::write(uint32_t addr, uint64_t data, uint8_t strb, int64_t now_core) {
     bool referenced = false;
     for (const SlaEntry& s : sla[port[p].active_bank][p])
       if (static_cast<int>(s.onu % params.onus) == local) referenced = true;
+    const OnuEntry written = OnuEntry::unpack(data & 0x0FFFFFFF);
     if (referenced && pass_started_ && (tick_enabled_ports_ & (1u << p)) && since_tick >= port[p].offset &&
-        since_tick < kPassWords + kTickSlackWords)
-      undecided.push_back("host write to port " + std::to_string(p) + " ONU entry " + std::to_string(local) +
-                          " " + std::to_string(since_tick) + " words after tick " + std::to_string(frame_) +
-                          ", while that pass may still read it");
-    onu[p][local] = OnuEntry::unpack(data & 0x0FFFFFFF);
+        since_tick < kPassWords + kTickSlackWords) {
+      const std::string where = "host write to port " + std::to_string(p) + " ONU entry " + std::to_string(local) +
+                                " " + std::to_string(since_tick) + " words after tick " + std::to_string(frame_);
+      const bool rate_only = ((written.pack() ^ onu[p][local].pack()) & ~(1u << 27)) == 0;
+
+      // A change of the rate alone leaves a map for each split of the ONU's runs, taken before
+      // the pass or applied to the pass already laid out
+      if (!rate_only) {
+        undecided.push_back(where + ", while that pass may still read it");
+      } else if (pass_pending_) {
+        if (pending_rate_[p].valid)
+          undecided.push_back(where + ", the second rate change of the span");
+        pending_rate_[p] = PendingRate{true, local, onu[p][local].rate, written.rate, where};
+      } else {
+        rate_choices(p, local, onu[p][local].rate, written.rate, where);
+      }
+    }
+    onu[p][local] = written;
     eqd_history[p][local].base = onu[p][local].eqd;
     eqd_history[p][local].corrections.clear();
     onu_host_written_[entry] = now_core * 81 / 125;
@@ -1057,104 +1074,30 @@ struct PassRun {
   bool paid = false;
 };
 
-void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool withheld, bool&) {
-  const PortRegs& r = port[p];
-  const int count = params.allocs;
-  const int64_t min_grant = r.effective_min_grant();
-  const int64_t guard = r.guard;
-  const int quiet_len = quiet_interval();
-  const int usable = usable_end(p);
-  // A withheld map grants nothing beside its window, and has no remainder after it
-  WindowPart placed = request;
-  MapFrame map;
-  map.window_kind = placed.kind;
-  map.window_onu = placed.onu;
-  map.window_len = placed.len;
-  map.window_continued = placed.continued;
-  map.window_rate = placed.rate;
-  const int window = map.window_part();
-  const int64_t budget = sat0(static_cast<int64_t>(usable) - window);
-  const int parity = (frame - 1) & 1;
-  const uint32_t stamp_prev = (frame - 1) & 0xFF;
-  const int64_t time = tick_line_time_;
-  const int rotation = r.rotation % count;
-  const bool bank = r.active_bank;
-  const bool gap = tick_gap_[p];
-
-  std::vector<PassItem> items(count);
+// What a port's pass read and how it granted, kept through the pass span so that the maps of a
+// rate change in mid-pass can be laid out from the same reads
+struct PassPlan {
+  uint32_t frame = 0;
+  int64_t time = 0;
+  int64_t budget = 0;
+  int64_t min_grant = 0;
+  int64_t guard = 0;
+  int usable = 0;
+  bool withheld = false;
+  bool rate_changed = false;
+  MapFrame header;
+  std::vector<PassItem> items;
   std::vector<PassRun> runs;
-  int previous_onu = -1;
+  std::vector<PassItem> granted;
+};
 
-  // Pass 1 reads
-  for (int i = 0; i < count; ++i) {
-    PassItem& item = items[i];
-    int a = (rotation + i) % count;
-    item.alloc = a;
-    uint64_t index = static_cast<uint64_t>(p) * kAllocStride + a;
-
-    // Stored errors, then an injected flip, which the tests never put on a bad entry
-    ReadCheck sla_check = check_of(stored_error(0, bank, index));
-    ReadCheck slot_check = check_of(stored_error(1, parity, index));
-    ReadCheck state_check = check_of(stored_error(2, 0, index));
-    ReadCheck stored_checks[3] = {sla_check, slot_check, state_check};
-    if (injected_read(0, sla_check) && stored_checks[0] != kReadGood) undecided.push_back("injected flip on a bad SLA entry");
-    if (injected_read(1, slot_check) && stored_checks[1] != kReadGood) undecided.push_back("injected flip on a bad report slot");
-    if (injected_read(2, state_check) && stored_checks[2] != kReadGood) undecided.push_back("injected flip on a bad state entry");
-    record_table(0, sla_check, index | (bank ? 0x10000u : 0u), time);
-    record_table(1, slot_check, index, time);
-    record_table(2, state_check, index, time);
-
-    item.s = sla[bank][p][a];
-    item.t = state[p][a];
-    item.state_bad = state_check == kReadUncorrectable;
-    item.slot_bad = slot_check == kReadUncorrectable;
-    ReportSlot slot = slots[p][a][parity];
-
-    if (sla_check == kReadUncorrectable) {
-      previous_onu = -1;
-      item.run = -1;
-    } else {
-      int onu_local = item.s.onu % params.onus;
-      if (onu_local != previous_onu) {
-        PassRun run;
-        run.first_item = i;
-        run.onu = onu_local;
-        auto given = run_entry_read[p].find(a);
-        run.entry = given != run_entry_read[p].end() ? given->second : onu[p][onu_local];
-        run.entry.eqd = eqd_now(p, onu_local);
-        uint32_t onu_index = static_cast<uint32_t>(p * kOnuStride + onu_local);
-        ReadCheck onu_check = check_of(stored_error(3, 0, onu_index));
-        if (injected_read(3, onu_check) && stored_error(3, 0, onu_index) != kStoredClean)
-          undecided.push_back("injected flip on a bad ONU entry");
-        record_table(3, onu_check, static_cast<uint64_t>(p) * kOnuStride + onu_local, time);
-        run.bad = onu_check == kReadUncorrectable;
-        runs.push_back(run);
-        previous_onu = onu_local;
-      }
-      item.run = static_cast<int>(runs.size()) - 1;
-    }
-
-    bool suppressed = sla_check == kReadUncorrectable || slot_check == kReadUncorrectable ||
-                      state_check == kReadUncorrectable || (item.run >= 0 && runs[item.run].bad);
-    item.active = !suppressed && item.s.enable && runs[item.run].entry.active;
-    if (!item.active) continue;
-
-    const SlaEntry& s = item.s;
-    const StateEntry& t = item.t;
-    bool fresh = slot.valid && slot.stamp == stamp_prev && !gap;
-    item.occ = fresh ? slot.occupancy : t.occ;
-    item.gsince = fresh ? t.last : t.gsince;
-    item.age = fresh ? 0 : std::min<int64_t>(t.age + 1, 15);
-    item.demand = item.age > r.age_limit ? 0 : sat0(item.occ - item.gsince);
-    item.fc = std::min<int64_t>(static_cast<int64_t>(t.fc) + s.fixed, 3ll * s.fixed);
-    item.ac = std::min<int64_t>(static_cast<int64_t>(t.ac) + s.assured, 3ll * s.assured);
-    bool due = s.poll != 0 && static_cast<int64_t>(t.since) + 1 >= s.poll;
-    int64_t want = item.fc + std::min<int64_t>(item.ac, sat0(item.demand - item.fc));
-    item.want = want > 0 ? std::max(want, min_grant) : (due ? min_grant : 0);
-  }
+// Grant the items that pass 1 read: guaranteed grants, then excess grants
+static void grant_items(const PassPlan& plan, std::vector<PassItem>& items, std::vector<PassRun>& runs) {
+  const int64_t min_grant = plan.min_grant;
+  const int64_t guard = plan.guard;
 
   // Pass 1: guaranteed grants
-  int64_t remaining = budget;
+  int64_t remaining = plan.budget;
   int allocs_placed = 0;
   int bursts_placed = 0;
   for (auto& item : items) {
@@ -1264,12 +1207,181 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
   }
 
   // Withheld maps grant nothing
-  if (withheld)
+  if (plan.withheld)
     for (auto& item : items) {
       item.pg = 0;
       item.xg = 0;
       item.refused = false;
     }
+}
+
+// Lay out the granted items in rotation order after the header's window. Returns the allocations
+// that had to be trimmed or dropped, which the accounting rules out.
+static std::vector<int> layout_items(const PassPlan& plan, const std::vector<PassItem>& items,
+                                     const std::vector<PassRun>& runs, MapFrame& map) {
+  std::vector<int> trimmed;
+  const int64_t guard = plan.guard;
+  const int usable = plan.usable;
+  int cursor = map.window_part();
+  int previous = -1;
+  bool previous_rate = false;
+  if (!plan.withheld) {
+    for (auto& item : items) {
+      int64_t total = item.pg + item.xg;
+      if (!item.active || total == 0) continue;
+      const PassRun& run = runs[item.run];
+      const bool rate = run.entry.rate;
+      const int k = report_words(rate);
+      const bool opens = previous != run.onu || previous_rate != rate || map.bursts.empty();
+
+      // Trim a grant that would end after U, drop one past the allocation or burst limit
+      const int overhead = opens ? static_cast<int>(guard) + run.entry.pre + run.entry.delim_words() : 0;
+      const int room = usable - (cursor + overhead + k);
+      bool past_limit = map.allocs.size() == kMaxAllocsFrame || (opens && map.bursts.size() == kMaxBurstsFrame);
+      if (past_limit || room < total) {
+        trimmed.push_back(item.alloc);
+        if (past_limit || room < kMinGrantFloor) continue;
+        total = room;
+      }
+
+      if (opens) {
+        cursor += static_cast<int>(guard);
+        MapBurst burst;
+        burst.onu = run.onu;
+        burst.start = cursor;
+        burst.pre = run.entry.pre;
+        burst.delim = run.entry.delim;
+        burst.rate = rate;
+        burst.eqd = run.entry.eqd;
+        burst.first_alloc = static_cast<int>(map.allocs.size());
+        map.bursts.push_back(burst);
+        cursor += run.entry.pre + run.entry.delim_words();
+        previous = run.onu;
+        previous_rate = rate;
+      }
+      MapAlloc alloc;
+      alloc.alloc = item.alloc;
+      alloc.onu = run.onu;
+      alloc.start = cursor;
+      alloc.len = static_cast<int>(total);
+      alloc.guaranteed = static_cast<uint32_t>(std::min(item.pg, total));
+      map.allocs.push_back(alloc);
+      map.bursts.back().num_allocs++;
+      cursor += k + static_cast<int>(total);
+    }
+  }
+  map.end = cursor;
+  return trimmed;
+}
+
+void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool withheld, bool&) {
+  const PortRegs& r = port[p];
+  const int count = params.allocs;
+  const int64_t min_grant = r.effective_min_grant();
+  const int64_t guard = r.guard;
+  const int quiet_len = quiet_interval();
+  const int usable = usable_end(p);
+  // A withheld map grants nothing beside its window, and has no remainder after it
+  WindowPart placed = request;
+  MapFrame map;
+  map.window_kind = placed.kind;
+  map.window_onu = placed.onu;
+  map.window_len = placed.len;
+  map.window_continued = placed.continued;
+  map.window_rate = placed.rate;
+  const int window = map.window_part();
+  const int64_t budget = sat0(static_cast<int64_t>(usable) - window);
+  const int parity = (frame - 1) & 1;
+  const uint32_t stamp_prev = (frame - 1) & 0xFF;
+  const int64_t time = tick_line_time_;
+  const int rotation = r.rotation % count;
+  const bool bank = r.active_bank;
+  const bool gap = tick_gap_[p];
+
+  std::vector<PassItem> items(count);
+  std::vector<PassRun> runs;
+  int previous_onu = -1;
+
+  // Pass 1 reads
+  for (int i = 0; i < count; ++i) {
+    PassItem& item = items[i];
+    int a = (rotation + i) % count;
+    item.alloc = a;
+    uint64_t index = static_cast<uint64_t>(p) * kAllocStride + a;
+
+    // Stored errors, then an injected flip, which the tests never put on a bad entry
+    ReadCheck sla_check = check_of(stored_error(0, bank, index));
+    ReadCheck slot_check = check_of(stored_error(1, parity, index));
+    ReadCheck state_check = check_of(stored_error(2, 0, index));
+    ReadCheck stored_checks[3] = {sla_check, slot_check, state_check};
+    if (injected_read(0, sla_check) && stored_checks[0] != kReadGood) undecided.push_back("injected flip on a bad SLA entry");
+    if (injected_read(1, slot_check) && stored_checks[1] != kReadGood) undecided.push_back("injected flip on a bad report slot");
+    if (injected_read(2, state_check) && stored_checks[2] != kReadGood) undecided.push_back("injected flip on a bad state entry");
+    record_table(0, sla_check, index | (bank ? 0x10000u : 0u), time);
+    record_table(1, slot_check, index, time);
+    record_table(2, state_check, index, time);
+
+    item.s = sla[bank][p][a];
+    item.t = state[p][a];
+    item.state_bad = state_check == kReadUncorrectable;
+    item.slot_bad = slot_check == kReadUncorrectable;
+    ReportSlot slot = slots[p][a][parity];
+
+    if (sla_check == kReadUncorrectable) {
+      previous_onu = -1;
+      item.run = -1;
+    } else {
+      int onu_local = item.s.onu % params.onus;
+      if (onu_local != previous_onu) {
+        PassRun run;
+        run.first_item = i;
+        run.onu = onu_local;
+        auto given = run_entry_read[p].find(a);
+        run.entry = given != run_entry_read[p].end() ? given->second : onu[p][onu_local];
+        run.entry.eqd = eqd_now(p, onu_local);
+        uint32_t onu_index = static_cast<uint32_t>(p * kOnuStride + onu_local);
+        ReadCheck onu_check = check_of(stored_error(3, 0, onu_index));
+        if (injected_read(3, onu_check) && stored_error(3, 0, onu_index) != kStoredClean)
+          undecided.push_back("injected flip on a bad ONU entry");
+        record_table(3, onu_check, static_cast<uint64_t>(p) * kOnuStride + onu_local, time);
+        run.bad = onu_check == kReadUncorrectable;
+        runs.push_back(run);
+        previous_onu = onu_local;
+      }
+      item.run = static_cast<int>(runs.size()) - 1;
+    }
+
+    bool suppressed = sla_check == kReadUncorrectable || slot_check == kReadUncorrectable ||
+                      state_check == kReadUncorrectable || (item.run >= 0 && runs[item.run].bad);
+    item.active = !suppressed && item.s.enable && runs[item.run].entry.active;
+    if (!item.active) continue;
+
+    const SlaEntry& s = item.s;
+    const StateEntry& t = item.t;
+    bool fresh = slot.valid && slot.stamp == stamp_prev && !gap;
+    item.occ = fresh ? slot.occupancy : t.occ;
+    item.gsince = fresh ? t.last : t.gsince;
+    item.age = fresh ? 0 : std::min<int64_t>(t.age + 1, 15);
+    item.demand = item.age > r.age_limit ? 0 : sat0(item.occ - item.gsince);
+    item.fc = std::min<int64_t>(static_cast<int64_t>(t.fc) + s.fixed, 3ll * s.fixed);
+    item.ac = std::min<int64_t>(static_cast<int64_t>(t.ac) + s.assured, 3ll * s.assured);
+    bool due = s.poll != 0 && static_cast<int64_t>(t.since) + 1 >= s.poll;
+    int64_t want = item.fc + std::min<int64_t>(item.ac, sat0(item.demand - item.fc));
+    item.want = want > 0 ? std::max(want, min_grant) : (due ? min_grant : 0);
+  }
+
+  // Grants from the reads, kept for a rate change later in the span
+  PassPlan plan;
+  plan.frame = frame;
+  plan.time = time;
+  plan.budget = budget;
+  plan.min_grant = min_grant;
+  plan.guard = guard;
+  plan.usable = usable;
+  plan.withheld = withheld;
+  plan.items = items;
+  plan.runs = runs;
+  grant_items(plan, items, runs);
 
   // State and report slot updates. The pass empties every slot that it reads.
   for (auto& item : items) {
@@ -1324,65 +1436,19 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
   map.withheld = withheld;
   map.quiet_start = kFrameWords - quiet_len;
   map.quiet_len = quiet_len;
-  int cursor = window;
-  int previous = -1;
-  bool previous_rate = false;
-  if (!withheld) {
-    for (auto& item : items) {
-      int64_t total = item.pg + item.xg;
-      if (!item.active || total == 0) continue;
-      const PassRun& run = runs[item.run];
-      const uint32_t global_alloc = static_cast<uint32_t>(p * kAllocStride + item.alloc);
-      const bool rate = run.entry.rate;
-      const int k = report_words(rate);
-      const bool opens = previous != run.onu || previous_rate != rate || map.bursts.empty();
-
-      // Trim a grant that would end after U, drop one past the allocation or burst limit
-      const int overhead = opens ? static_cast<int>(guard) + run.entry.pre + run.entry.delim_words() : 0;
-      const int room = usable - (cursor + overhead + k);
-      bool past_limit = map.allocs.size() == kMaxAllocsFrame || (opens && map.bursts.size() == kMaxBurstsFrame);
-      if (past_limit || room < total) {
-        map_trimmed++;
-        ErrorEvent event;
-        event.record = p;
-        event.severity = kSevUe;
-        event.code = kCodeMapTrimmed;
-        event.addr = global_alloc;
-        event.time = time;
-        event.time_late = time + kPassWords;
-        event.unit = kUnitMap;
-        record_error(event);
-        if (past_limit || room < kMinGrantFloor) continue;
-        total = room;
-      }
-
-      if (opens) {
-        cursor += static_cast<int>(guard);
-        MapBurst burst;
-        burst.onu = run.onu;
-        burst.start = cursor;
-        burst.pre = run.entry.pre;
-        burst.delim = run.entry.delim;
-        burst.rate = rate;
-        burst.eqd = run.entry.eqd;
-        burst.first_alloc = static_cast<int>(map.allocs.size());
-        map.bursts.push_back(burst);
-        cursor += run.entry.pre + run.entry.delim_words();
-        previous = run.onu;
-        previous_rate = rate;
-      }
-      MapAlloc alloc;
-      alloc.alloc = item.alloc;
-      alloc.onu = run.onu;
-      alloc.start = cursor;
-      alloc.len = static_cast<int>(total);
-      alloc.guaranteed = static_cast<uint32_t>(std::min(item.pg, total));
-      map.allocs.push_back(alloc);
-      map.bursts.back().num_allocs++;
-      cursor += k + static_cast<int>(total);
-    }
+  plan.header = map;
+  for (int trimmed : layout_items(plan, items, runs, map)) {
+    map_trimmed++;
+    ErrorEvent event;
+    event.record = p;
+    event.severity = kSevUe;
+    event.code = kCodeMapTrimmed;
+    event.addr = static_cast<uint32_t>(p * kAllocStride + trimmed);
+    event.time = time;
+    event.time_late = time + kPassWords;
+    event.unit = kUnitMap;
+    record_error(event);
   }
-  map.end = cursor;
 
   // A window longer than the frame hands its remainder to the next pass
   if (placed.kind != 0 && !placed.continued && placed.len > kFrameWords && !withheld) {
@@ -1409,6 +1475,75 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
   }
   timeline[p][map.frame] = map;
   run_entry_read[p].clear();
+
+  // Keep the reads for a rate change within the span, and take one that came before the pass
+  plan.granted = std::move(items);
+  plan_[p] = std::make_shared<PassPlan>(std::move(plan));
+  for (auto it = map_choices[p].begin(); it != map_choices[p].end();)
+    it = static_cast<int32_t>(map.frame - it->first) > 16 ? map_choices[p].erase(it) : std::next(it);
+  if (pending_rate_[p].valid) {
+    const PendingRate change = pending_rate_[p];
+    pending_rate_[p] = PendingRate();
+    rate_choices(p, change.onu, change.old_rate, change.new_rate, change.where);
+  }
+}
+
+// Lay out the port's map once for every split of the ONU's runs between a rate read before a
+// host write and one read after it: runs before the split read the old rate. The grants must
+// not depend on the split, because the model cannot tell which one the design saw.
+void Model::rate_choices(int p, int onu_local, bool old_rate, bool new_rate, const std::string& where) {
+  if (!plan_[p] || plan_[p]->frame != pending_frame_) {
+    undecided.push_back(where + ", while that pass may still read it");
+    return;
+  }
+  PassPlan& plan = *plan_[p];
+  if (plan.withheld) return;
+  if (plan.rate_changed) {
+    undecided.push_back(where + ", the second rate change of the span");
+    return;
+  }
+  plan.rate_changed = true;
+
+  // Find the ONU's runs in rotation order
+  std::vector<size_t> own;
+  for (size_t r = 0; r < plan.runs.size(); ++r)
+    if (plan.runs[r].onu == onu_local) own.push_back(r);
+
+  // Grant and lay out each split
+  std::vector<MapFrame> choices;
+  for (size_t split = 0; split <= own.size(); ++split) {
+    std::vector<PassRun> runs = plan.runs;
+    for (size_t j = 0; j < own.size(); ++j) runs[own[j]].entry.rate = j < split ? old_rate : new_rate;
+    std::vector<PassItem> items = plan.items;
+    grant_items(plan, items, runs);
+    for (size_t i = 0; i < items.size(); ++i) {
+      const PassItem& seen = items[i];
+      const PassItem& first = plan.granted[i];
+      if (seen.pg != first.pg || seen.xg != first.xg || seen.is_short != first.is_short ||
+          seen.refused != first.refused || seen.short_reason != first.short_reason) {
+        undecided.push_back(where + ": the grant of allocation " + std::to_string(seen.alloc) +
+                            " depends on which of the ONU's runs read the new rate");
+        return;
+      }
+    }
+    MapFrame map = plan.header;
+    if (!layout_items(plan, items, runs, map).empty()) {
+      undecided.push_back(where + ": a split of the ONU's runs lays out past the budget");
+      return;
+    }
+    choices.push_back(map);
+  }
+  map_choices[p][plan.header.frame] = choices;
+}
+
+// Whether a received map equals an expected one, equalization delays aside
+static bool same_map(const std::vector<uint64_t>& seen, const std::vector<uint64_t>& want) {
+  if (seen.size() != want.size()) return false;
+  for (size_t i = 0; i < seen.size(); ++i) {
+    uint64_t mask = bits(want[i], 63, 60) == kDescBurst ? ~0x3FFFFull : ~0ull;
+    if ((seen[i] & mask) != (want[i] & mask)) return false;
+  }
+  return true;
 }
 
 // Compare a received map, accepting either delay a drift correction allows
@@ -1418,8 +1553,26 @@ std::string Model::check_map(int p, uint32_t map_frame, const std::vector<uint64
                                                " was not expected";
   MapFrame expected = found->second;
   expected_maps[p].erase(found);
-  std::vector<uint64_t> want = expected.descriptors();
   std::ostringstream out;
+
+  // Take the split of a mid-pass rate change that the map shows as the frame's timeline
+  auto choices = map_choices[p].find(map_frame);
+  if (choices != map_choices[p].end()) {
+    bool matched = false;
+    for (const MapFrame& choice : choices->second) {
+      if (!same_map(seen, choice.descriptors())) continue;
+      expected = choice;
+      auto line = timeline[p].find(map_frame);
+      if (line != timeline[p].end()) line->second = choice;
+      matched = true;
+      break;
+    }
+    if (!matched)
+      out << "port " << p << " frame " << map_frame << ": the map matches none of the " << choices->second.size()
+          << " splits that the rate change in mid-pass allows; ";
+    map_choices[p].erase(choices);
+  }
+  std::vector<uint64_t> want = expected.descriptors();
   if (seen.size() != want.size())
     out << "port " << p << " frame " << map_frame << ": " << seen.size()
         << " descriptors, expected " << want.size() << "; ";

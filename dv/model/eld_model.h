@@ -7,6 +7,7 @@
 #include <deque>
 #include <functional>
 #include <map>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -255,6 +256,8 @@ struct OpenWindow {
   bool decided = false;
 };
 
+struct PassPlan;
+
 class Model {
  public:
   explicit Model(const BuildParams& params);
@@ -319,6 +322,10 @@ class Model {
 
   // Timelines for supervision, keyed by frame
   std::map<uint32_t, MapFrame> timeline[kMaxPorts];
+  // Maps that a host write of an ONU's rate alone allows while the pass may still read the
+  // entry, one for each split of the ONU's runs, keyed by map frame. The received map picks one
+  // of them as the frame's timeline.
+  std::map<uint32_t, std::vector<MapFrame>> map_choices[kMaxPorts];
 
   // Outputs
   std::deque<Beat> expected_beats[kMaxPorts];
@@ -396,6 +403,18 @@ class Model {
  private:
   void pass_port(int p, uint32_t frame, const WindowPart& window, bool withheld,
                  bool& first_read_done);
+  // Rate change in mid-pass, kept until the pass reads its entries
+  struct PendingRate {
+    bool valid = false;
+    int onu = 0;
+    bool old_rate = false;
+    bool new_rate = false;
+    std::string where;
+  };
+  void rate_choices(int p, int onu_local, bool old_rate, bool new_rate, const std::string& where);
+  std::shared_ptr<PassPlan> plan_[kMaxPorts];
+  PendingRate pending_rate_[kMaxPorts];
+
   void scan_window(int p, OpenWindow& window, const std::vector<PhySample>* next, int upto);
   bool lost_words_cut_packet(int p, uint32_t frame, const MapFrame& line, size_t b, int offset, bool found_delim,
                              bool received_rate, const std::vector<PhySample>& samples, int cut,

@@ -1205,6 +1205,134 @@ static void test_dba_split_runs() {
   }
 }
 
+// Port 0 with ONU 5 on allocations 0 and 2 at 10G and ONU 9 idle on allocation 1, started at
+// frame 0, whose pass maps frame 1
+static void setup_rate_change(Model& m, uint32_t capacity) {
+  m.set_init_done(true);
+  write_onu(m, 0, 5, 8, 1, 300);
+  write_onu(m, 0, 9, 4, 0, 0);
+  SlaEntry first;
+  first.fixed = 100;
+  first.onu = 5;
+  first.enable = true;
+  SlaEntry idle;
+  idle.onu = 9;
+  idle.enable = true;
+  SlaEntry second;
+  second.fixed = 50;
+  second.onu = 5;
+  second.enable = true;
+  write_sla(m, 0, 0, first);
+  write_sla(m, 0, 1, idle);
+  write_sla(m, 0, 2, second);
+  m.write(kPortBase + kPregCapacity, capacity, 0xFF, 0);
+  m.write(kPortBase + kPregCtrl, 1, 0xFF, 0);
+  m.write(kRegCommit, 1, 0xFF, 0);
+  m.write(kRegCtrl, 1, 0xFF, 0);
+  m.frame_start(0, 0);
+}
+
+// Host write of ONU 5's entry at a core cycle of the pass span
+static void write_rate(Model& m, uint32_t pre, bool rate, int64_t now_core) {
+  OnuEntry e = m.onu[0][5];
+  e.pre = pre;
+  e.rate = rate;
+  m.write(kTblOnu + 8 * 5, e.pack(), 0xFF, now_core);
+}
+
+// A host write of the rate alone in mid-pass allows one map for each split of the ONU's runs
+static void test_rate_change_in_pass() {
+  std::printf("dba: rate change in mid-pass, one map for each split of the runs\n");
+  BuildParams params{1, 32, 64};
+
+  // Expected layouts by split: all 25G, first run 10G and second 25G, all 10G
+  const size_t bursts[3] = {1, 2, 1};
+  const int second_start[3] = {127, 154, 128};
+  const int ends[3] = {178, 205, 180};
+  for (int after_pass = 0; after_pass < 2; ++after_pass) {
+    for (int pick = 0; pick < 3; ++pick) {
+      const std::string name = std::string(after_pass ? "write after the model's pass" : "write before the pass") +
+                               ", split " + std::to_string(pick);
+      Model m(params);
+      setup_rate_change(m, 1000);
+      if (after_pass) m.run_passes(0);
+      write_rate(m, 8, true, 2000);
+      if (!after_pass) m.run_passes(0);
+      EXPECT_EQ(m.undecided.size(), 0, (name + ": decided").c_str());
+      for (const std::string& text : m.undecided) std::printf("  %s\n", text.c_str());
+      EXPECT_EQ(m.map_choices[0].count(1), 1, (name + ": choices kept").c_str());
+      if (!m.map_choices[0].count(1)) continue;
+      const std::vector<MapFrame> choices = m.map_choices[0][1];
+      EXPECT_EQ(choices.size(), 3, (name + ": one choice for each of 0, 1 and 2 runs read before").c_str());
+      if (choices.size() != 3) continue;
+
+      // Choices run from every run reading the new rate to none of them
+      const MapFrame& choice = choices[pick];
+      EXPECT_EQ(choice.bursts.size(), bursts[pick], (name + ": bursts").c_str());
+      EXPECT_EQ(choice.allocs.size(), 2, (name + ": allocations").c_str());
+      if (choice.bursts.size() != bursts[pick] || choice.allocs.size() != 2) continue;
+      EXPECT_EQ(choice.bursts[0].rate, pick == 0, (name + ": rate of the first run").c_str());
+      EXPECT_EQ(choice.bursts.back().rate, pick != 2, (name + ": rate of the second run").c_str());
+      EXPECT_EQ(choice.allocs[1].start, second_start[pick], (name + ": second run's allocation").c_str());
+      EXPECT_EQ(choice.allocs[1].len, 50, (name + ": grant unchanged").c_str());
+      EXPECT_EQ(choice.end, ends[pick], (name + ": end cursor").c_str());
+
+      // The design's map picks its split as the timeline
+      std::string error = m.check_map(0, 1, choice.descriptors());
+      EXPECT_EQ(error.empty(), true, (name + ": map accepted").c_str());
+      if (!error.empty()) std::printf("  %s\n", error.c_str());
+      EXPECT_EQ(m.timeline[0][1].bursts.size(), bursts[pick], (name + ": timeline takes the split").c_str());
+      EXPECT_EQ(m.timeline[0][1].end, ends[pick], (name + ": timeline end").c_str());
+      EXPECT_EQ(m.map_choices[0].size(), 0, (name + ": choices taken").c_str());
+    }
+  }
+
+  // Two bursts of one ONU at 10G side by side match no split
+  {
+    Model m(params);
+    setup_rate_change(m, 1000);
+    write_rate(m, 8, true, 2000);
+    m.run_passes(0);
+    MapFrame wrong = m.map_choices[0].count(1) ? m.map_choices[0][1][1] : MapFrame();
+    EXPECT_EQ(wrong.bursts.size(), 2, "no split: two bursts to start from");
+    if (wrong.bursts.size() == 2) wrong.bursts[1].rate = false;
+    std::string error = m.check_map(0, 1, wrong.descriptors());
+    EXPECT_EQ(error.find("matches none of the 3 splits") != std::string::npos, true, "no split: map rejected");
+  }
+
+  // With a budget that cuts the second run, its grant depends on the split
+  {
+    Model m(params);
+    setup_rate_change(m, 188);
+    write_rate(m, 8, true, 2000);
+    m.run_passes(0);
+    EXPECT_EQ(m.undecided.size(), 1, "tight budget: undecided");
+    EXPECT_EQ(m.map_choices[0].size(), 0, "tight budget: no choices");
+    EXPECT_EQ(m.timeline[0][1].allocs.size(), 2, "tight budget: both runs granted");
+    if (m.timeline[0][1].allocs.size() == 2) EXPECT_EQ(m.timeline[0][1].allocs[1].len, 34, "tight budget: cut at 25G");
+  }
+
+  // A write of another field stays undecided
+  {
+    Model m(params);
+    setup_rate_change(m, 1000);
+    write_rate(m, 6, true, 2000);
+    m.run_passes(0);
+    EXPECT_EQ(m.undecided.size(), 1, "other field: undecided");
+    EXPECT_EQ(m.map_choices[0].size(), 0, "other field: no choices");
+  }
+
+  // Outside the span the write reaches the pass for certain
+  {
+    Model m(params);
+    setup_rate_change(m, 1000);
+    m.run_passes(0);
+    write_rate(m, 8, true, (kPassWords + kTickSlackWords) * 125 / 81 + 2);
+    EXPECT_EQ(m.undecided.size(), 0, "after the span: decided");
+    EXPECT_EQ(m.map_choices[0].size(), 0, "after the span: no choices");
+  }
+}
+
 // A 25G line word: bytes from byte_base upward, byte j in bits [8j+7:8j]
 static void put_25g_bytes(PhySample& s, int byte_base) {
   s.data = 0;
@@ -1667,6 +1795,7 @@ int main() {
   test_dba_25g();
   test_dba_pass2_25g();
   test_dba_split_runs();
+  test_rate_change_in_pass();
   test_payload_25g();
   test_rate_mismatch();
   test_rate_clamp();
