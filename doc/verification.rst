@@ -660,7 +660,7 @@ Tests
        record holds ``EV_LOST`` (ADDR 0, UET 0) exactly when ``LOST_EVENTS``
        rose, and is otherwise the model's; ``LOST_EVENTS`` reads 0 before the
        storms and on the other port, ignores a write, never falls, and holds
-       its count afterwards; port offset 0x78 answers DECERR
+       its count afterwards; port offset 0x78 reads OCC_MAX25
      - lost lane errors, ``LOST_EVENTS``
    * - ``payload_storm``
      - one port of 64 (``min``) or 128 (``mid``) allocations of 24 fixed
@@ -706,6 +706,56 @@ Tests
        next frame's declaration; after the laser stops, no declaration, and
        CI and ``irq_cri`` held until the record is cleared
      - rogue detection, R6
+   * - ``dual_rate``
+     - ONUs of both rates on every port (half of them 25G at ``min``), full
+       traffic with reports and payload: maps, classes, records, reports and
+       every payload beat exact against the model, byte-packed 25G packets
+       included
+     - burst profiles, D2, D3 layout
+   * - ``rate_mismatch``
+     - the fault campaign of ``faults`` with bursts at the other rate both
+       ways, on time, early, late, truncated and overlapping; reports and
+       payload taken at the received rate, ``RATE_MISMATCH`` in its class
+       counter, drift from mismatched bursts only
+     - rate mismatch, E3
+   * - ``faults_dual``
+     - the ``faults`` campaign on ports with ONUs of both rates and rate
+       mismatches both ways among the injected faults, printing the share in
+       the right class
+     - D4, the 99.9% target with rate mismatches
+   * - ``ranging_25g``
+     - the ``ranging`` sequence with 25G windows: discovery of ONUs at 0, 5,
+       12.5 and 20 km, a ranging answer at 10G taken as a bad CRC, the four
+       ONUs ranged, activated and then on time
+     - 25G windows
+   * - ``stream_25g``
+     - one port all 25G beside the other ports at 10G, whole-beat fixed
+       grants from 64 words at full load, 20% random backpressure: nothing
+       lost, order kept per port (the eight-port target at ``max`` in ``make
+       regress``)
+     - E1, the stream rule
+   * - ``stream_two_25g``
+     - two ports at 25G loaded at the frame start beside 10G ports, the
+       output slowed so that they overflow: every allocation delivered
+       complete, closed with poison and ``BUF_OVERFLOW`` or dropped whole with
+       ``ALLOC_DROPPED``, order kept
+     - D1
+   * - ``occ_limits``
+     - reports at, just above and just below ``OCC_MAX`` and ``OCC_MAX25``
+       (set apart) from ONUs of both rates on one port: ``RPT_CLAMP`` by the
+       received rate's limit only, and the clamped occupancies in the state
+       entries after the pass, against the model
+     - D5
+   * - ``rate_change``
+     - the rate bit of an ONU with two runs (allocations 0 to 1 and 3 to 66,
+       allocation 2 ungranted) toggled by the host at swept words of the pass
+       span; the model accepts each split of the runs between old and new
+       rate, and the test fails unless some map splits the runs by rate and
+       some puts them in one burst
+     - D3
+   * - ``sla_dual`` (``make regress``)
+     - ``sla_mixed`` with a quarter of the ONUs at 25G
+     - the SLA target with 25G ONUs
    * - ``table_scrub_dba`` (unit test)
      - single- and double-bit errors planted in both SLA banks and the DBA
        state table through the RAM models: idle walks at intervals 5 and 9

@@ -66,7 +66,7 @@ static void test_event_storm(Harness& h) {
   h.wait_frames(3);
 
   // Decode, read-only and zero while no storm is possible
-  h.note("LOST_EVENTS before any storm: zero, read-only, and 0x78 unmapped");
+  h.note("LOST_EVENTS before any storm: zero and read-only, with OCC_MAX25 above it at 0x78");
   for (int p = 0; p < h.params.ports; ++p) {
     h.read(port_block(p) + kPregLostEvents);
     h.write(port_block(p) + kPregLostEvents, ~0ull);
