@@ -707,8 +707,8 @@ Tests
        CI and ``irq_cri`` held until the record is cleared
      - rogue detection, R6
    * - ``dual_rate``
-     - ONUs of both rates on every port (half of them 25G at ``min``), full
-       traffic with reports and payload: maps, classes, records, reports and
+     - ONUs of both rates on every port, full
+       traffic with reports and payload (half of the ONUs 25G at ``min`` and ``mid``, one in eight at ``max``): maps, classes, records, reports and
        every payload beat exact against the model, byte-packed 25G packets
        included
      - burst profiles, D2, D3 layout
@@ -754,7 +754,7 @@ Tests
        some puts them in one burst
      - D3
    * - ``sla_dual`` (``make regress``)
-     - ``sla_mixed`` with a quarter of the ONUs at 25G
+     - ``sla_mixed`` with half of the ONUs at 25G
      - the SLA target with 25G ONUs
    * - ``table_scrub_dba`` (unit test)
      - single- and double-bit errors planted in both SLA banks and the DBA
