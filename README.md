@@ -1,8 +1,9 @@
 # Erlian-DBA
 
 Erlian-DBA is the upstream scheduler block of an OLT line card for TDM-PON. It
-schedules up to eight 10-Gb/s ports, 1,024 allocations and 256 ONUs each, one
-map per port every 125 us frame. It checks every burst that arrives against
+schedules up to eight ports, 1,024 allocations and 256 ONUs each, one map per
+port every 125 us frame, with ONUs at 9.95328 Gb/s (10G) and 24.8832 Gb/s
+(25G) sharing each port's frame. It checks every burst that arrives against
 the map it sent, takes the ONU reports out of the bursts for the next schedule,
 and forwards burst payloads on one 256-bit stream, with poison on data that
 failed its FEC.
@@ -31,8 +32,17 @@ issues, and the min-set layout is clean at both corners.
   sharing, per-port capacity and the 512-allocation and 256-burst limits.
 - Maps built with burst merging per ONU, guard, preamble and delimiter per ONU,
   an end-of-frame quiet window and a programmable map lead for long fibres.
-- Burst supervision on every port: on time, early, late, missing, overlapping
-  and truncated bursts, and rogue transmitters in the quiet window.
+- Dual-rate burst profiles: each ONU's rate (10G or 25G) in its ONU entry
+  beside its preamble and delimiter, 32-bit or 80-bit words in the same word
+  time, so every position, grant and capacity stays in words. The DBA charges
+  two report words at 10G and one at 25G, runs of one ONU merge into a burst
+  only at equal rate, windows have a rate, and each port has an occupancy
+  limit per rate. The receiver's detected rate (`phy_rate`) decides how a
+  burst is parsed, so a burst at the wrong rate still delivers its report
+  and payload.
+- Burst supervision on every port: on time, early, late, missing, overlapping,
+  truncated and rate-mismatched bursts, and rogue transmitters in the quiet
+  window.
 - Discovery and ranging windows of up to 65,535 words that run on into the
   next frame, so ONUs out to 20 km of fibre are discovered and ranged, with a
   recorded outcome for every ranging window.
@@ -40,8 +50,10 @@ issues, and the min-set layout is clean at both corners.
   frame-stamped report slots, with the reports of a frame that a line reset
   starts discarded and no report taken as fresh after 254 frames without a
   pass of its slot parity.
-- Upstream payload at line rate on all ports with per-word poison, per-port
-  order and no silent loss in operation.
+- Upstream payload with bytes packed contiguously into 256-bit beats (a 25G
+  word can straddle two), poison per 32-bit lane, per-port order and no
+  silent loss in operation. The stream budget and the configuration rule
+  under which no buffer overflows are given below.
 - Every register value safe: limited fields are clamped where they are used.
 - SECDED on the SLA, report, DBA state and ONU tables, shadowed SLA tables
   committed at a frame boundary, and a background scrubber.
@@ -49,6 +61,29 @@ issues, and the min-set layout is clean at both corners.
   corrected-error counter, fault injection (synthetic port errors, bit flips
   in a pass read, and single-bit or double-bit errors stored at a chosen
   table entry) and the FHI, ERI and CRI interrupts.
+
+## Stream budget and configuration rule
+
+`m_axis_up` carries one beat per core cycle, 1.543 beats per word time and
+1.235 under 20% backpressure. An allocation of `len` payload words takes
+`k + len` words of air time (`k` report words, 2 at 10G and 1 at 25G) and
+`ceil(b * len / 32)` beats (`b` bytes per word, 4 at 10G and 10 at 25G). A
+port's peak beat rate is the largest such ratio over the grant lengths that
+its SLAs can produce:
+
+| Grants | 10G peak | 25G peak |
+|---|---|---|
+| any length from `MIN_GRANT` 16 | 0.158 | 0.333 |
+| any length from `MIN_GRANT` 64 | 0.134 | 0.321 |
+| whole beats (fixed-only SLAs in multiples of 8 or 16 words) | 0.125 | 0.3125 |
+
+In a configuration with any 25G ONU, the peaks of the enabled ports must sum
+to at most 1.20 beats per word time; within that rule no buffer overflows at
+20% random backpressure. One 25G port beside seven 10G ports with whole-beat
+grants sums to 1.19. A configuration with only 10G ONUs is lossless at line
+rate as in release 1.0. Beyond the rule a buffer overflows with `BUF_OVERFLOW`
+or `ALLOC_DROPPED` and the closing rules, never silently. The specification
+gives the derivation (Upstream payload, Stream budget).
 
 The ports, formats, arithmetic and registers are specified in
 [doc/interface.rst](doc/interface.rst). The unit structure is described in
