@@ -44,7 +44,7 @@ set_output_delay -min [expr {$delay_min * $core_period}] -clock clk $core_output
 set line_inputs [get_ports {
     line_rst
     phy_data phy_valid phy_burst_start phy_delim_found phy_signal_detect
-    phy_fec_valid phy_fec_corrected phy_fec_uncorrectable
+    phy_fec_valid phy_fec_corrected phy_fec_uncorrectable phy_rate
 }]
 set line_outputs [get_ports {frame_start}]
 
