@@ -88,7 +88,10 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(harness.beats_compared));
   // Cover points seen by the model in this run
   std::map<std::string, uint64_t> cover;
-  for (const auto& outcome : harness.model.outcomes) cover[std::string("class ") + eld::class_name(outcome.cls)]++;
+  for (const auto& outcome : harness.model.outcomes) {
+    cover[std::string("class ") + eld::class_name(outcome.cls)]++;
+    if (outcome.cls != eld::kMissing) cover[outcome.rate ? "bursts at 25G" : "bursts at 10G"]++;
+  }
   for (const auto& event : harness.model.event_log) {
     static const char* severity[] = {"-", "CE", "DE", "UE", "CI"};
     char key[48];
@@ -103,6 +106,7 @@ int main(int argc, char** argv) {
     cover["packets closed"] += harness.model.port[p].packets_closed;
     cover["maps withheld"] += harness.model.port[p].maps_withheld;
     cover["reports written"] += harness.model.port[p].reports_written;
+    cover["25G words across beats"] += harness.model.port[p].words_across_beats;
   }
   for (const auto& entry : cover)
     std::printf("COVER %s: %llu\n", entry.first.c_str(), static_cast<unsigned long long>(entry.second));

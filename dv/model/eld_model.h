@@ -136,6 +136,8 @@ struct PortRegs {
   uint64_t maps_withheld = 0;
   uint64_t packets_sent = 0;
   uint64_t packets_closed = 0;
+  // Not a register: payload words whose bytes fall in two beats, for the cover points
+  uint64_t words_across_beats = 0;
   uint64_t ranged = 0;
   uint64_t ranging_failed = 0;
 

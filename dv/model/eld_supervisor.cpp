@@ -488,6 +488,7 @@ void Model::supervise(int p, uint32_t frame, const std::vector<PhySample>& recei
         const bool poisoned = poison[position - x];
         const bool closes = complete && w == received - 1;
         bool completed_one = false;
+        if (filled + bytes_per_word > kBeatBytes) r.words_across_beats++;
         for (int j = 0; j < bytes_per_word; ++j) {
           if (filled == 0) item.first_time = time;
           item.beat.data[filled / 4] |= static_cast<uint32_t>(word_byte(s, j)) << (8 * (filled % 4));
