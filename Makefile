@@ -199,8 +199,13 @@ UNIT_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 UNIT_OPTIMIZED := up_input sup_lane_cut
 unit_opt = $(if $(filter $(1),$(UNIT_OPTIMIZED)),$(HARNESS_OPT),$(UNIT_OPT))
 # The harness runs for minutes, so its evaluation code, model and tests are
-# optimized, but not the code that only builds the model at time 0
-HARNESS_OPT := OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+# optimized, but not the code that only builds the model at time 0. That code
+# and the Verilator runtime are optimized again across files when they are
+# linked, so that the runtime's assertion control checks are inlined into every
+# assertion. gcc-ar writes the archive of the Verilated objects, because plain ar
+# indexes their link-time code only where the compiler's plugin is installed.
+HARNESS_OPT := OPT_FAST="-O2 -flto" OPT_SLOW=-O0 OPT_GLOBAL="-O2 -flto" \
+	USER_LDFLAGS="-O2 -flto=$(JOBS)" AR=gcc-ar
 
 # Synthesis libraries: ASAP7 slow corner, macros last
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
