@@ -189,12 +189,13 @@ VL_RUN_ARGS = +verilator+rand+reset+2 +verilator+seed+$(1)
 
 # Verilator builds compile under this make's own job slots, through a compiler
 # cache in the build folder where ccache is installed. Most unit testbenches run for
-# seconds, so their C++ is compiled without optimization.
+# seconds, so their C++ is compiled without optimization, and in one file, which
+# costs less than two precompiled headers and a compiler start for every file.
 CCACHE := $(shell command -v ccache 2> /dev/null)
 export CCACHE_DIR := $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR := $(CURDIR)
 VL_MAKE = $(MAKE) --no-print-directory -C $(1) -f $(2).mk $(if $(CCACHE),OBJCACHE=ccache)
-UNIT_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+UNIT_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 VM_PARALLEL_BUILDS=0
 # These run for minutes, so their evaluation code is optimized
 UNIT_OPTIMIZED := up_input sup_lane_cut
 unit_opt = $(if $(filter $(1),$(UNIT_OPTIMIZED)),$(HARNESS_OPT),$(UNIT_OPT))
