@@ -85,8 +85,12 @@ first, and the other top-level runs wait for the ``max`` harness, so that the
 Every Verilator build compiles its C++ in the job slots of that make, through
 ccache with its cache in ``build/ccache`` where ccache is installed, so that
 the Verilator runtime is compiled once for all builds. The unit testbenches are
-compiled without optimization, because most run for seconds, except those of
-``UNIT_OPTIMIZED``, which run for minutes. The harness's tests include the
+compiled without optimization and as one file each, because most run for
+seconds and their build time went to starting the compiler per file, except
+those of ``UNIT_OPTIMIZED``, which run for minutes. The harness builds and the
+optimized unit testbenches are compiled with link-time optimization, so that
+the runtime's assertion-control check, called twice for every assertion in
+every evaluation, is inlined into the model. The harness's tests include the
 Verilated top's header only where they use its ports, so that they compile
 alike for every parameter set and the cache serves every harness build.
 
