@@ -489,7 +489,7 @@ a frame that the port already has, so a lowered lead adds no frame. The withhold
 check against ``ELD_TIMELINE_DEPTH - 772`` therefore never withholds a map for
 the timeline's sake. Each FIFO maps to 25 register files of 128 x 64 bits, down
 from 32 for whole descriptors at a depth of 4,096. The entry is stored with its
-header mark in bit 51 of the 64-bit word.
+header mark in bit 52 of the 64-bit word.
 
 After a line reset that cut frame ``F``, the marker lets pass 2 start before the
 lane has finished frame ``F - 1``. The reader has skipped the rest of ``F - 1``

@@ -199,8 +199,8 @@ These weaknesses are known:
   clocks.
 - **Gate-level runs** use the synthesized netlist of the min set, not the
   routed one, and only the `one_port` test runs on it.
-- **Area.** The timeline FIFO of every port holds 3,088 entries of 51 bits and
-  a header mark in 25 register-file macros of 64 bits, so 12 bits of every
+- **Area.** The timeline FIFO of every port holds 3,088 entries of 52 bits and
+  a header mark in 25 register-file macros of 64 bits, so 11 bits of every
   macro word are unused, and the drift queue takes 16 more macros.
 - **Stored table errors.** Fault-injection kinds 3 and 4 on a table record
   store a single-bit or double-bit error at the next write to the entry
