@@ -317,6 +317,29 @@ These weaknesses are known:
   shortest interval under traffic, commits and table fault injection, and
   checks maps, payload, tables and records against the model, and
   `table_stored` gives it stored errors (see above).
+- **Stream rule and grant lengths (review rows E1 and E2).** With one 25G
+  port beside seven 10G ports, grants of any length from 64 words sum to
+  1.26 beats per word time, over the rule, and a 25G port that grants
+  77-word allocations back to back beside seven ports granting 65 words can
+  overflow its buffer. The registers cannot hold grants to whole beats, so
+  the lossless target is met and tested for whole-beat grants (fixed-only
+  SLAs in multiples of 8 and 16 words, `stream_25g`), and a mix of any
+  lengths needs `MIN_GRANT` 394 or more to stay within the rule.
+- **Dual-rate tests.** `rate_change` toggles an ONU's rate at swept words of
+  the pass span, and the model accepts every split of its runs between the
+  old and the new rate. The DBA reads both runs' entries within the first
+  few words of the pass, so only the write at word 8 split the runs (1 map of
+  15 at `min`); the case is also run in the `dba` and `map` unit tests,
+  which flip the rate between the two reads. `stream_two_25g` slows the
+  output (to 15% ready at `min` and 45% at `mid`) so that ports of those sets
+  overflow. `dual_rate@max` puts one 25G ONU in eight on every port, whose
+  peaks exceed the rule while the load it offers does not. The harness's
+  whole-word `tkeep` check is relaxed for every allocation that has once
+  arrived at 25G, and its bound on deferred allocations charges two report
+  words at both rates. The model's defence-in-depth trim with one report
+  word is reached only in the `map` unit test, because the model's own pass
+  never needs it. A window response at the other rate is always taken as a
+  bad CRC (`RNG_CRC` for ranging), and the discovery FIFO carries no rate.
 - **Mutants.** One mutant is waived (see `dv/mutants/table.csv`).
 - **CI time.** The aim is 30 minutes on 8 cores and 100 minutes on 2
   (`.ci/run` on a clean clone, `taskset -c 0,1` for 2 cores). On 8 cores
