@@ -814,8 +814,10 @@ Every run ends with ``COVER`` lines counted by the model: each burst class,
 each error code by severity and record kind (which includes the report
 outcomes, FEC-corrected codewords, poisoned packets, withheld maps, rogue
 declarations, injected errors and table errors), packets closed with poison,
-maps withheld and reports written. The plan expects, over the suite, a nonzero
-count for every burst class, every report code, every ranging outcome code
+maps withheld and reports written, bursts by received rate and 25G payload
+words whose bytes fall in two beats. The plan expects, over the suite, a nonzero
+count for every burst class (rate mismatch included), bursts at each rate, 25G
+words across beats, every report code, every ranging outcome code
 (``RNG_NONE``, ``RNG_ONU``, ``RNG_CRC``, ``RNG_LOST``), ``FEC_CORRECTED``,
 ``POISONED``, ``MAP_WITHHELD``, ``ROGUE``, ``INJECTED`` of each kind, and
 ``SINGLE_BIT`` and ``DOUBLE_BIT`` on each table. ``ranging@min.1`` provides the
