@@ -23,8 +23,10 @@ gold-match *
 
 # Keep the drop flag and the packer's packet state inside the same partitions. After a
 # reset the first beat that reaches the buffer is a first beat, which sets the flag
-# whatever it held, and a cut at the beat valid or first flag would lose that. The word
-# count is left matched, as the first flag does not depend on it.
+# whatever it held, and a cut at the beat valid or first flag would lose that. The
+# packer's skid beat is never an allocation's first and follows a full beat of its own
+# allocation, so the skid state stays inside too, or a cut would let a skid beat reach
+# the buffer first. The fill count is left matched, as the first flag does not depend on it.
 [match eld_up_payload]
 nodefault
 gold-nomatch *u_buffer.dropping_reg
@@ -48,6 +50,11 @@ gold-nomatch *u_pack.ends
 gold-nomatch *u_pack.word_ends
 gold-nomatch *u_pack.close_alone
 gold-nomatch *u_pack.emit
+gold-nomatch *u_pack.spill
+gold-nomatch *u_pack.spill_reg
+gold-nomatch *u_pack.spill_close_reg
+gold-nomatch *u_pack.close_held
+gold-nomatch *u_pack.word_beat
 
 # Match only the ports, the registers, the FIFO pins and the cut nets of the partitions
 # that hold the packet state. Each partition then takes in a register's whole next-state
