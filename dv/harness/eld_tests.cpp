@@ -566,12 +566,17 @@ static void test_faults(Harness& h) {
   fault_campaign(h, campaign);
 }
 
+// Share of 25G ONUs on ports that all pack their grants from the frame start. Beyond four
+// ports half of them at 25G would offer more beats than the stream drains at 20% backpressure
+// (outside the configuration rule), so the eight-port set takes one in eight, as dual_rate does.
+static double dual_share(const Harness& h) { return h.params.ports > 4 ? 0.125 : 0.5; }
+
 // The campaign on ports with ONUs of both rates, rate mismatches both ways among the faults and
 // overlapping bursts at the other rate
 static void test_faults_dual(Harness& h) {
   CampaignSetup campaign;
   campaign.name = "faults_dual";
-  campaign.share_25g = 0.5;
+  campaign.share_25g = dual_share(h);
   campaign.frame_limit = 20;
   campaign.kinds = {{kFaultSilent, false},   {kFaultEarly, false},    {kFaultLate, false},
                     {kFaultTruncate, false}, {kFaultLaserOn, false},  {kFaultCollision, false},
@@ -583,7 +588,7 @@ static void test_faults_dual(Harness& h) {
 static void test_rate_mismatch(Harness& h) {
   CampaignSetup campaign;
   campaign.name = "rate_mismatch";
-  campaign.share_25g = 0.5;
+  campaign.share_25g = dual_share(h);
   campaign.frame_limit = 18;
   campaign.kinds = {{kFaultNone, true},     {kFaultEarly, true},     {kFaultLate, true},
                     {kFaultTruncate, true}, {kFaultCollision, true}, {kFaultLaserOn, true}};

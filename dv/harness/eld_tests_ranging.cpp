@@ -40,7 +40,8 @@ void setup_ranging_port(Harness& h, int p, int onu_count, int regular, int offse
   setup.poll = 2;
   setup.load = 0.5;
   setup.offset = offset;
-  if (rate) setup.onu_rates = spread_rates(regular, 0.5);
+  // Beyond four ports, one regular ONU in eight at 25G keeps the stream within the rule
+  if (rate) setup.onu_rates = spread_rates(regular, h.params.ports > 4 ? 0.125 : 0.5);
   setup_port(h, p, setup);
   for (int o = regular; o < onu_count; ++o) {
     OnuState& onu = h.onus.onus[p][o];
