@@ -754,7 +754,7 @@ Tests
        some puts them in one burst
      - D3
    * - ``sla_dual`` (``make regress``)
-     - ``sla_mixed`` with half of the ONUs at 25G
+     - ``sla_mixed`` with half of the ONUs at 25G (one in eight at ``max``)
      - the SLA target with 25G ONUs
    * - ``table_scrub_dba`` (unit test)
      - single- and double-bit errors planted in both SLA banks and the DBA

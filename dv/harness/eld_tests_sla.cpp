@@ -257,7 +257,8 @@ static void sla_mixed(Harness& h, const char* name, double share_25g) {
 }
 
 static void test_sla_mixed(Harness& h) { sla_mixed(h, "sla_mixed", 0.0); }
-static void test_sla_dual(Harness& h) { sla_mixed(h, "sla_dual", 0.5); }
+// Beyond four ports, one ONU in eight at 25G keeps the stream within the rule
+static void test_sla_dual(Harness& h) { sla_mixed(h, "sla_dual", h.params.ports > 4 ? 0.125 : 0.5); }
 
 // Whole-beat fixed grants of one port at full load: fixed-only allocations in multiples of 8
 // words at 10G and 16 words at 25G, at least 64 words, filling the frame after the overhead
