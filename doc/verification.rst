@@ -719,7 +719,7 @@ Tests
        counter, drift from mismatched bursts only
      - rate mismatch, E3
    * - ``faults_dual``
-     - the ``faults`` campaign on ports with ONUs of both rates and rate
+     - the ``faults`` campaign on ports with ONUs of both rates (half at 25G, one in eight at ``max``) and rate
        mismatches both ways among the injected faults, printing the share in
        the right class
      - D4, the 99.9% target with rate mismatches
