@@ -20,10 +20,13 @@ failed its FEC.
 
 ## Status
 
-Version 1.0. Every feature below is built and every target of the
-requirements has its figure in the results table with the make target that
-measured it. The findings after the release are fixed or listed in the known
-issues, and the min-set layout is clean at both corners.
+Version 1.1, which adds dual-rate 10G/25G burst profiles to release 1.0.
+Every feature below is built, and every target of the requirements and of the
+dual-rate profiles has its figure in the results table with the make target
+that measured it. The review findings of the dual-rate specification are in
+[doc/design_review.rst](doc/design_review.rst) (rows D1 to D5 and E1 to E4),
+and what remains open is listed in the known issues. The min-set layout is
+clean at both corners.
 
 ## Features
 
@@ -140,10 +143,10 @@ accounting.
 | All ports at line rate, 20% random output backpressure | nothing lost, order kept per port | 0 beats lost or reordered, 12,288 packets compared | `make test-top-all_ports@max.1-vl` |
 | Injected burst faults in the right record class | at least 99.9% | 1,056 of 1,056 | `make test-top-faults@max.1-vl` |
 | Rogue transmitter flagged (CRI), worst of 10 | within 2 frames | 1.931 frames | `make test-top-rogue@max.1-vl` |
-| Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | met on `clk` by +137.6 ps (worst path from the host request index into an SLA RAM's write data), met on `line_clk` by +1,433.1 ps | `make synth` |
-| Cell area, full build | none given | 309,783 µm², 374,742 cells | `make synth` |
-| Layout of `eld_top`, min set (1 port, 32 ONUs, 64 allocations; 142,247 cells, 47 SRAM macros), ASAP7 | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC | met: all 161,230 nets routed, 0 router DRC violations; with extracted parasitics, worst setup +539.5 ps (`clk`, WC) and worst hold +10.1 ps (`clk`, BC), no negative slack on either clock at either corner | `make pnr` |
-| Clock-domain crossings of the min-set layout | every crossing bounded and met, no unconstrained endpoint | met: 20 endpoints into `line_clk`, worst +1,958.7 ps of a 3,215 ps bound (WC), 52 into `clk`, worst +1,792.0 ps of 2,083 ps (WC); 0 unbounded crossing paths, 0 unconstrained endpoints | `make pnr` |
+| Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | met on `clk` by +36.2 ps (worst path from the host request port into an SLA RAM's write data), met on `line_clk` by +1,307.7 ps | `make synth` |
+| Cell area, full build | none given | 316,446 µm², 418,967 cells | `make synth` |
+| Layout of `eld_top`, min set (1 port, 32 ONUs, 64 allocations; 150,611 cells, 47 SRAM macros), ASAP7 | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC | met: all 166,635 nets routed, 0 router DRC violations; with extracted parasitics, worst setup +433.5 ps (`clk`, WC) and worst hold +10.0 ps (`clk`, BC), no negative slack on either clock at either corner | `make pnr` |
+| Clock-domain crossings of the min-set layout | every crossing bounded and met, no unconstrained endpoint | met: 20 endpoints into `line_clk`, worst +1,964.9 ps of a 3,215 ps bound (WC), 101 into `clk`, worst +1,753.8 ps of 2,083 ps (WC); 0 unbounded crossing paths, 0 unconstrained endpoints | `make pnr` |
 | Routed netlist of the min set equal to its RTL | proved | proved equivalent (exit 0) on the final netlist (`6_final.v`), 47 SRAM macros compared at their pins | `make pnr-eq` |
 | Synthesized netlist of the min set, `one_port` test under the harness | pass | pass (8 maps, 512 packets and 20,229 beats compared) | `make gates-test` |
 | Netlist of the min set from unknown state through reset | every control output known | known from 16 core cycles after release, checked for 64 cycles | `make gates-reset` |
