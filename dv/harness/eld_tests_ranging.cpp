@@ -171,6 +171,9 @@ void check_failed_window(Harness& h, int p, int code) {
 void ranging_windows(Harness& h, bool rate) {
   h.power_on();
   h.wait_init_done();
+  // Eight mixed-rate ports at 20% backpressure lie outside the stream rule and fill their
+  // buffers, where the outcome is free, so they run with the output always ready
+  if (rate && h.params.ports > 4) h.up_ready_probability = 1.0;
   h.write(kRegEqdTarget, kEqdTarget);
 
   // Ports under test: port 0 and the last port, whose boundary is 4,095 words late

@@ -149,6 +149,9 @@ static void sla_mixed(Harness& h, const char* name, double share_25g) {
   std::vector<PortSetup> setups;
   h.onus.bad_report_rate = 0.05;
   h.onus.missing_rate = 0.05;
+  // Eight mixed-rate ports at 20% backpressure lie outside the stream rule and fill their
+  // buffers, where the outcome is free, so they run with the output always ready
+  if (share_25g > 0 && h.params.ports > 4) h.up_ready_probability = 1.0;
   for (int p = 0; p < h.params.ports; ++p) {
     setups.push_back(mixed_port(h, mix[p]));
     if (share_25g > 0) setups.back().onu_rates = spread_rates(setups.back().onus, share_25g);
