@@ -336,7 +336,12 @@ These weaknesses are known:
   which flip the rate between the two reads. `stream_two_25g` slows the
   output (to 15% ready at `min` and 45% at `mid`) so that ports of those sets
   overflow. `dual_rate@max` puts one 25G ONU in eight on every port, whose
-  peaks exceed the rule while the load it offers does not. The harness's
+  peaks exceed the rule while the load it offers does not. At the `max`
+  set `faults_dual`, `rate_mismatch`, `ranging_25g` and `sla_dual` take
+  one 25G ONU in eight and run the output without backpressure, because
+  eight mixed-rate ports with their grant lengths at 20% backpressure lie
+  outside the rule and filled a buffer to its limit, where the model cannot
+  tell which outcome the specification's free latency gives. The harness's
   whole-word `tkeep` check is relaxed for every allocation that has once
   arrived at 25G, and its bound on deferred allocations charges two report
   words at both rates. The model's defence-in-depth trim with one report
