@@ -143,6 +143,11 @@ accounting.
 | All ports at line rate, 20% random output backpressure | nothing lost, order kept per port | 0 beats lost or reordered, 12,288 packets compared | `make test-top-all_ports@max.1-vl` |
 | Injected burst faults in the right record class | at least 99.9% | 1,056 of 1,056 | `make test-top-faults@max.1-vl` |
 | Rogue transmitter flagged (CRI), worst of 10 | within 2 frames | 1.931 frames | `make test-top-rogue@max.1-vl` |
+| Dual rate: ONUs of both rates on every port, maps, classes, records, reports and payload exact against the model | exact | exact: 2,688 bursts at 10G and 384 at 25G, 12,288 packets and 153,391 beats compared | `make test-top-dual_rate@max.1-vl` (`make regress`) |
+| One 25G port beside seven 10G ports at full load, whole-beat grants from 64 words, 20% random backpressure | nothing lost, order kept per port | 0 lost or reordered, 3,072 packets and 269,952 beats compared, 1.184 beats offered per word time | `make test-top-stream_25g@max.1-vl` (`make regress`) |
+| Two 25G ports loaded at the frame start beside six 10G ports | overflow recorded, every allocation complete, closed with poison or dropped whole, order kept | 2,320 complete, 238 closed with `BUF_OVERFLOW`, 2 dropped with `ALLOC_DROPPED`, 0 out of order, every record as the model's | `make test-top-stream_two_25g@max.1-vl` (`make regress`) |
+| Injected burst faults in the right class, with rate mismatches both ways among them | at least 99.9% | 1,056 of 1,056, 120 of them at the other rate (98 from 10G ONUs, 22 from 25G ONUs) | `make test-top-faults_dual@max.1-vl` (`make regress`) |
+| Fixed plus assured bandwidth with 25G ONUs (one in eight), as `sla_mixed` | within 1% of its SLA | 264 allocations without excess weight at 100.00%; 760 others at least 100.00% of what their passes owed; 5,014 bursts at 25G | `make test-top-sla_dual@max.1-vl` (`make regress`) |
 | Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | met on `clk` by +36.2 ps (worst path from the host request port into an SLA RAM's write data), met on `line_clk` by +1,307.7 ps | `make synth` |
 | Cell area, full build | none given | 316,446 µm², 418,967 cells | `make synth` |
 | Layout of `eld_top`, min set (1 port, 32 ONUs, 64 allocations; 150,611 cells, 47 SRAM macros), ASAP7 | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC | met: all 166,635 nets routed, 0 router DRC violations; with extracted parasitics, worst setup +433.5 ps (`clk`, WC) and worst hold +10.0 ps (`clk`, BC), no negative slack on either clock at either corner | `make pnr` |
@@ -150,8 +155,8 @@ accounting.
 | Routed netlist of the min set equal to its RTL | proved | proved equivalent (exit 0) on the final netlist (`6_final.v`), 47 SRAM macros compared at their pins | `make pnr-eq` |
 | Synthesized netlist of the min set, `one_port` test under the harness | pass | pass (8 maps, 512 packets and 20,229 beats compared) | `make gates-test` |
 | Netlist of the min set from unknown state through reset | every control output known | known from 16 core cycles after release, checked for 64 cycles | `make gates-reset` |
-| Line and branch coverage of the RTL, over the unit tests | at least 90% each | 98.4% of 2,218 line points, 98.1% of 1,852 branch points; all 31 cover points of the test plan hit in the `min`-set runs | `make coverage` |
-| Mutants killed or proved equivalent | 30, at most 2 waived | 26 killed, 4 proved equivalent, 1 waived of the 31 rows in force (7 rows removed with their lines) | `make mutants` |
+| Line and branch coverage of the RTL, over the unit tests | at least 90% each | 98.4% of 2,283 line points, 98.1% of 1,911 branch points; all 35 cover points of the test plan hit in the `min`-set runs, rate mismatch, bursts at each rate and 25G words across beats among them | `make coverage` |
+| Mutants killed or proved equivalent | 30, at most 2 waived | 35 killed, 5 proved equivalent, 1 waived of the 41 rows in force (8 rows removed with their lines); 11 of them drawn on the lines changed for the dual-rate profiles | `make mutants` |
 | Formal proofs (map layout, error record, asynchronous FIFO), unbounded | pass | 3 of 3 proved, 3 of 3 cover tasks reached | `make formal` |
 
 The synthesis figures are estimates from the synthesis tool's own timing. The
