@@ -685,9 +685,9 @@ run that covers it.
        ingress; the specification gives the stream rate, the beat cost of a
        grant by rate and length and the configuration rule, and beyond the
        rule an overflow is recorded and closed as in release 1.0.
-     - Top test of two 25G ports loaded at the frame start: overflow
-       recorded, every allocation complete, closed with poison or dropped
-       whole, order kept.
+     - ``stream_two_25g`` (``min`` and, in ``make regress``, ``max``): at
+       ``max`` 2,320 allocations complete, 238 closed with ``BUF_OVERFLOW``
+       and 2 dropped with ``ALLOC_DROPPED``, 0 out of order.
    * - D2
      - One 25G port beside seven 10G ports at full load with 17-word grants
        (3 beats per 19 words): 50,266 beats a frame against 48,000, and 0.92
@@ -697,8 +697,8 @@ run that covers it.
      - The budget counts beats, partial beats included, and the lossless
        target for one 25G port beside seven 10G ports is set at grants of at
        least 64 words (restated by E1).
-     - Top test of one 25G port beside seven 10G ports at full load with
-       20% random backpressure: nothing lost, order kept.
+     - ``stream_25g`` (``min`` and, in ``make regress``, ``max``): at ``max``
+       3,072 packets and 269,952 beats, nothing lost or reordered.
    * - D3
      - ONU 5 owns allocations 0, 1 and 3 to 66, allocation 2 (ONU 9) gets
        no grant, and the host moves ONU 5 from 10G to 25G between the two
@@ -708,8 +708,9 @@ run that covers it.
      - medium
      - Two runs of one ONU merge into one burst only when both read the same
        rate.
-     - ``map`` unit test and a top test that change an ONU's rate between
-       its runs in mid-pass: legal map, exact against the model.
+     - ``dba`` and ``map`` unit tests, which flip the rate between the two
+       reads; ``rate_change`` at ``min``: 15 maps exact against the model,
+       one of them with the runs split by rate.
    * - D4
      - With a receiver that takes its rate from the map, ``phy_rate`` always
        equals the profile and rate mismatch never fires. With a receiver that
@@ -719,8 +720,8 @@ run that covers it.
      - The receiver detects the rate and reports it, an ONU fills each
        allocation's air time in its own format, and rate mismatch ranks
        above truncated (below overlapping, see E3).
-     - ``faults`` with rate mismatches both ways among the injected faults:
-       at least 99.9% in the right class.
+     - ``faults_dual`` (``max`` in ``make regress``): 1,056 of 1,056 in the
+       right class, 120 of them at the other rate.
    * - D5
      - Every ONU has a 1 MiB queue, 262,144 words at 10G and 104,858 at
        25G. One occupancy limit per port either passes an impossible 25G
@@ -728,8 +729,8 @@ run that covers it.
      - low
      - One occupancy limit per rate per port (``OCC_MAX`` and
        ``OCC_MAX25``), chosen by the received rate.
-     - ``ingest`` unit test and a top test with reports just above and
-       below each rate's limit, both rates on one port.
+     - ``ingest`` unit test (344 reports at and around both limits) and
+       ``occ_limits`` at ``min`` (12 clamps of 32 reports at the limits).
    * - E1
      - One 25G port beside seven 10G ports with ``MIN_GRANT`` 64, eight ONUs
        a port, each with 64 adjacent allocations. The 10G ports grant 65
@@ -744,9 +745,8 @@ run that covers it.
        = 1.19 within the rule). Grants of any length from 64 are outside the
        rule, and the specification says so with the ``MIN_GRANT`` (394) that
        such a mix needs.
-     - Top test ``stream_25g`` of one 25G port beside seven 10G ports with
-       whole-beat grants and 20% random backpressure: nothing lost, order
-       kept.
+     - ``stream_25g`` at ``max`` (``make regress``): 1.184 beats offered per
+       word time, nothing lost, order kept.
    * - E2
      - The rule's table gave whole-beat grants their peak at 64 words (0.121
        and 0.308), but ``k / (8k + 2)`` and ``5j / (16j + 1)`` rise with
@@ -768,8 +768,9 @@ run that covers it.
      - Classes rank missing, overlapping, rate mismatch, truncated, early,
        late, so an overlapping burst sends no drift. ``phy_rate`` is taken
        only at a delimiter and must give that delimiter's burst's rate.
-     - ``faults`` with overlapping bursts at the other rate and a stuck laser
-       on mixed-rate ports: overlapping, no drift.
+     - ``rate_mismatch`` and ``faults_dual``, whose overlapping bursts and
+       stuck lasers at the other rate are classified overlapping, with the
+       ONU entries and drift counts as the model's.
    * - E4
      - The configuration rule excluded the release 1.0 default (eight 10G
        ports, ``MIN_GRANT`` 16, peaks summing to 1.263), so the customer's
