@@ -398,6 +398,27 @@ def make_shares():
     return shares
 
 
+def draw_row(entry, kind, tests):
+    """The row of one drawn FILE:LINE, checked to build, or None when no unit test reaches it."""
+    relative, line = entry.rsplit(":", 1)
+    line = int(line)
+    found = [c for c in candidate_lines(os.path.join(ROOT, "rtl", relative)) if c[0] == line]
+    _, text, _, mutations = found[0]
+    operator, new_text = pick(f"{relative}:{text.strip()}", mutations)
+    test = test_for_file(relative, tests)
+    if test is None:
+        return None
+    row = {"unit": relative.split("/")[0], "file": "rtl/" + relative, "line": str(line), "kind": kind,
+           "operator": operator, "old": text.strip(), "new": new_text.strip(),
+           "test": test, "status": "active"}
+    if builds(relative, line, new_text, test):
+        log(f"  drew {kind:7} {relative}:{line} {operator} for {test}")
+    else:
+        row["status"] = "removed: does not build"
+        log(f"  drew {kind:7} {relative}:{line} {operator}, which does not build")
+    return row
+
+
 def draw_unit(unit, share, tests, rows):
     used = {(row["file"], row["old"].strip()) for row in rows}
     pools = {"control": [], "data": []}
@@ -413,23 +434,10 @@ def draw_unit(unit, share, tests, rows):
         for entry in shuffled(pools[kind], f"{unit}-{kind}"):
             if taken >= wanted[kind]:
                 break
-            relative, line = entry.rsplit(":", 1)
-            line = int(line)
-            found = [c for c in candidate_lines(os.path.join(ROOT, "rtl", relative)) if c[0] == line]
-            _, text, _, mutations = found[0]
-            operator, new_text = pick(f"{relative}:{text.strip()}", mutations)
-            test = test_for_file(relative, tests)
-            if test is None:
-                sys.exit(f"no passing unit test reaches rtl/{relative}")
-            row = {"unit": unit, "file": "rtl/" + relative, "line": str(line), "kind": kind,
-                   "operator": operator, "old": text.strip(), "new": new_text.strip(),
-                   "test": test, "status": "active"}
-            if builds(relative, line, new_text, test):
-                taken += 1
-                log(f"  drew {kind:7} {relative}:{line} {operator} for {test}")
-            else:
-                row["status"] = "removed: does not build"
-                log(f"  drew {kind:7} {relative}:{line} {operator}, which does not build")
+            row = draw_row(entry, kind, tests)
+            if row is None:
+                sys.exit(f"no passing unit test reaches rtl/{entry.rsplit(':', 1)[0]}")
+            taken += row["status"] == "active"
             drawn.append(row)
         if taken < wanted[kind]:
             sys.exit(f"{unit}: only {taken} {kind} lines could be drawn of {wanted[kind]}")
@@ -472,24 +480,11 @@ def draw_changed(base, count, tests, rows):
         for entry in shuffled(pools[kind], f"changed-{base}-{kind}"):
             if taken >= wanted[kind]:
                 break
-            relative, line = entry.rsplit(":", 1)
-            line = int(line)
-            found = [c for c in candidate_lines(os.path.join(ROOT, "rtl", relative)) if c[0] == line]
-            _, text, _, mutations = found[0]
-            operator, new_text = pick(f"{relative}:{text.strip()}", mutations)
-            test = test_for_file(relative, tests)
-            if test is None:
-                log(f"  skipped {relative}:{line}: no passing unit test reaches it")
+            row = draw_row(entry, kind, tests)
+            if row is None:
+                log(f"  skipped {entry}: no passing unit test reaches it")
                 continue
-            row = {"unit": relative.split("/")[0], "file": "rtl/" + relative, "line": str(line),
-                   "kind": kind, "operator": operator, "old": text.strip(),
-                   "new": new_text.strip(), "test": test, "status": "active"}
-            if builds(relative, line, new_text, test):
-                taken += 1
-                log(f"  drew {kind:7} {relative}:{line} {operator} for {test}")
-            else:
-                row["status"] = "removed: does not build"
-                log(f"  drew {kind:7} {relative}:{line} {operator}, which does not build")
+            taken += row["status"] == "active"
             drawn.append(row)
         if taken < wanted[kind]:
             sys.exit(f"only {taken} {kind} lines could be drawn of {wanted[kind]}")
