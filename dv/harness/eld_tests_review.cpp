@@ -1024,10 +1024,14 @@ static void test_rate_change(Harness& h) {
   setup.capacity = kFrameWords;
   const int count = std::min(h.params.allocs, 67);
   setup.allocations.resize(count);
+  // The other ONU's allocations between the two runs get no grant, so the runs meet in the
+  // layout while the pass reads their entries some 24 cycles apart
+  const int gap_end = 26;
   for (int a = 0; a < count; ++a) {
     AllocSetup& alloc = setup.allocations[a];
-    alloc.onu = a == 2 ? other : owner;
-    if (a == 2) continue;
+    const bool gap = a >= 2 && a < gap_end;
+    alloc.onu = gap ? other : owner;
+    if (gap) continue;
     alloc.fixed = 48;
     alloc.assured = 40;
     alloc.poll = 2;
@@ -1056,9 +1060,9 @@ static void test_rate_change(Harness& h) {
   };
 
   // Toggle the rate at swept words of the pass span, which runs from the port boundary. The
-  // design reads the two runs' entries within the first few words, so the sweep is dense there
-  // and a write lands before both reads, between them or after both.
-  const int positions[] = {0, 4, 6, 7, 8, 9, 10, 12, 16, 40, 160, 480, 880};
+  // design reads the two runs' entries within the first few dozen words, so the sweep is dense
+  // there and a write lands before both reads, between them or after both.
+  const int positions[] = {0, 2, 4, 6, 8, 10, 12, 14, 16, 18, 20, 24, 40, 160, 480, 880};
   bool rate = false;
   h.axi_safe_window = false;
   for (int position : positions) {
