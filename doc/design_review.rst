@@ -709,8 +709,8 @@ run that covers it.
      - Two runs of one ONU merge into one burst only when both read the same
        rate.
      - ``dba`` and ``map`` unit tests, which flip the rate between the two
-       reads; ``rate_change`` at ``min``: 15 maps exact against the model,
-       one of them with the runs split by rate.
+       reads; ``rate_change`` at ``min``: 18 maps exact against the model,
+       9 of them with the runs split by rate (13 of 18 at ``mid``).
    * - D4
      - With a receiver that takes its rate from the map, ``phy_rate`` always
        equals the profile and rate mismatch never fires. With a receiver that

@@ -747,9 +747,10 @@ Tests
        entries after the pass, against the model
      - D5
    * - ``rate_change``
-     - the rate bit of an ONU with two runs (allocations 0 to 1 and 3 to 66,
-       allocation 2 ungranted) toggled by the host at swept words of the pass
-       span; the model accepts each split of the runs between old and new
+     - the rate bit of an ONU with two runs (allocations 0 to 1 and 26 up to
+       66, allocations 2 to 25 of another ONU ungranted, so that the pass reads
+       the two runs' entries some 24 cycles apart) toggled by the host at
+       swept words of the pass span; the model accepts each split of the runs between old and new
        rate, and the test fails unless some map splits the runs by rate and
        some puts them in one burst
      - D3

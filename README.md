@@ -116,9 +116,9 @@ make gates-reset # the min set's netlist from unknown state through reset (outsi
 
 CI runs `.ci/run`, which installs what it needs and calls `make ci` with as
 many jobs as the machine has cores. A release must also pass `make regress`,
-which adds the 19 runs of `REGRESS_TESTS` to those of `make test`: on the RTL
-as it stands they took 4,863 s of processor time, 26 minutes on 4 cores with
-the `max` harness build, beside the time of `make test`.
+which adds the 35 runs of `REGRESS_TESTS` to those of `make test`. On the RTL
+as it stands all 35 passed: the 19 runs of release 1.0 took 4,643 s of
+processor time and the 16 dual-rate runs 2,326 s.
 A single
 test runs as `make test-unit-<name>-vl` or `make test-top-<test>@<set>.1-vl`
 (`-sim` for the simulator). Which tool runs each step, and the tool versions,
@@ -335,10 +335,11 @@ These weaknesses are known:
   lengths needs `MIN_GRANT` 394 or more to stay within the rule.
 - **Dual-rate tests.** `rate_change` toggles an ONU's rate at swept words of
   the pass span, and the model accepts every split of its runs between the
-  old and the new rate. The DBA reads both runs' entries within the first
-  few words of the pass, so only the write at word 8 split the runs (1 map of
-  15 at `min`); the case is also run in the `dba` and `map` unit tests,
-  which flip the rate between the two reads. `stream_two_25g` slows the
+  old and the new rate. Which split a write gives depends on when the pass
+  reads the entries, which the specification leaves free, so the test only
+  requires that some map splits the runs and some merges them (9 and 9 of
+  18 maps at `min`, 13 and 5 at `mid`); the `dba` and `map` unit tests flip
+  the rate between the two reads directly. `stream_two_25g` slows the
   output (to 15% ready at `min` and 45% at `mid`) so that ports of those sets
   overflow. `dual_rate@max` puts one 25G ONU in eight on every port, whose
   peaks exceed the rule while the load it offers does not. At the `max`
