@@ -357,16 +357,16 @@ These weaknesses are known:
 - **Mutants.** One mutant is waived (see `dv/mutants/table.csv`).
 - **CI time.** The aim is 30 minutes on 8 cores and 100 minutes on 2
   (`.ci/run` on a clean clone, `taskset -c 0,1` for 2 cores). On 8 cores
-  `.ci/run` passed in 1,884 s (`make ci` 1,881 s), 31 minutes, while three
-  or four other test jobs ran on the machine for most of that time; its 150
-  runs took 6,971 s and its 32 Verilator builds 2,750 s of processor time,
-  against 8,728 s and 3,140 s for the 137 runs before the dual-rate tests,
-  because the harness and the optimized unit testbenches are now built with
-  link-time optimization and the other unit testbenches as one file. No
-  2-core run was measured: from that processor time, with the formal, mutant,
-  lint and coverage steps beside it, a 2-core run would take some 85 to 95
-  minutes. An earlier 2-core run took 6,534 s of `make ci`. `make ci` stops
-  after 7,020 s, so that a run on 2 cores that does not finish still ends
-  inside two hours. Nearly all the time is the Verilated design's evaluation.
+  with nothing else running, `.ci/run` passed in 1,311 s (`make ci` 1,308 s),
+  22 minutes; its 150 runs took 6,793 s and its 32 Verilator builds 2,474 s
+  of processor time, against 8,728 s and 3,140 s for the 137 runs before
+  the dual-rate tests, because the harness and the optimized unit
+  testbenches are now built with link-time optimization and the other unit
+  testbenches as one file. No 2-core run was measured: from that processor
+  time, with the formal, mutant, lint and coverage steps beside it, a 2-core
+  run would take some 85 to 95 minutes. An earlier 2-core run took 6,534 s
+  of `make ci`. `make ci` stops after 7,020 s, so that a run on 2 cores that
+  does not finish still ends inside two hours. Nearly all the time is the
+  Verilated design's evaluation.
 - **Open readings of the specification** are listed in
   [doc/verification.rst](doc/verification.rst).
