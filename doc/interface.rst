@@ -183,6 +183,21 @@ Ports of several lanes are flat vectors, lane ``p`` in bits
      - 8
      - core
      - poison, one bit per 32-bit lane (bytes ``4i`` to ``4i+3``)
+   * - ``s_axis_hint_tvalid``, ``tready``
+     - in, out
+     - 1
+     - core
+     - fronthaul hint stream handshake (see Cooperative scheduling)
+   * - ``s_axis_hint_tdata``
+     - in
+     - 64
+     - core
+     - one hint
+   * - ``hint_frame``
+     - out
+     - 16
+     - core
+     - earliest map frame that a hint can still reach
    * - ``irq_fhi``, ``irq_eri``, ``irq_cri``
      - out
      - 1 each
@@ -604,7 +619,11 @@ Tables
    * - 89
      - ``enable``
      - allocation enabled
-   * - 95:90
+   * - 90
+     - ``coop``
+     - cooperative: pass 1 takes the allocation's hints (see Cooperative
+       scheduling)
+   * - 95:91
      - zero
      -
 
@@ -617,6 +636,20 @@ Tables
      - occupancy
    * - 30:23
      - frame stamp
+   * - 31
+     - valid
+
+.. list-table:: Hint slot (32 bits, one per map-frame parity)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:0
+     - ``words``
+   * - 23:16
+     - frame stamp, the low 8 bits of the map frame
+   * - 30:24
+     - zero
    * - 31
      - valid
 
@@ -685,17 +718,18 @@ Per-allocation inputs
 
 Pass 1 reads, for allocation ``a`` of port ``p``, the SLA entry ``s`` from the
 active bank, the report slot ``r`` of parity ``(F - 1) mod 2``, the state entry
-``t`` and, once per run, the ONU entry ``o``.
+``t``, the hint slot ``h`` of parity ``M mod 2`` for its map frame ``M = F + 1 +
+LEAD`` and, once per run, the ONU entry ``o``.
 
-* The allocation is suppressed if any of ``s``, ``r``, ``t`` or its run's ``o``
+* The allocation is suppressed if any of ``s``, ``r``, ``t``, ``h`` or its run's ``o``
   is uncorrectable. A UE is recorded in that table's record with the entry's
   index, once per failing read (once per run for an ONU entry).
 * Otherwise it is inactive if ``s.enable`` is 0 or ``o.active`` is 0.
 * Otherwise it is active.
 
 A suppressed or inactive allocation gets no grant and takes no part in any sum.
-Its report slot is emptied as for every allocation (see State and report
-updates). Pass 2 writes its state entry as zero if the state entry was
+Its report slot and hint slot are emptied as for every allocation (see State
+and report updates). Pass 2 writes its state entry as zero if the state entry was
 uncorrectable, and leaves it unchanged otherwise.
 
 For an active allocation, pass 1 computes (all values unsigned, ``sat0(x)`` is
@@ -708,6 +742,7 @@ For an active allocation, pass 1 computes (all values unsigned, ``sat0(x)`` is
    gsince = fresh ? t.last      : t.gsince
    age    = fresh ? 0           : min(t.age + 1, 15)
    demand = (age > AGE_LIMIT) ? 0 : sat0(occ - gsince)
+   demand = (s.coop and hinted) ? max(h.words, demand) : demand
    fc     = min(t.fc + s.fixed,   3 * s.fixed)
    ac     = min(t.ac + s.assured, 3 * s.assured)
    due    = s.poll != 0 and t.since + 1 >= s.poll
@@ -728,6 +763,10 @@ least 254, or when the port has run no such pass since the core reset and
 ``F`` is at least 253. A port that runs no pass at 252 or more frame starts in
 a row therefore finds no fresh report in its next pass of each parity, whatever
 the reason.
+
+``hinted`` is defined under Cooperative scheduling. It takes the larger of the
+hint and the report-derived demand, not their sum, because the hinted words
+appear in later reports.
 
 ``MIN_GRANT`` is the port's minimum grant, never less than 16. The budget of a
 port is ``B = max(U - W, 0)``, with ``W`` as in Frame layout, so a window that
@@ -828,8 +867,10 @@ Pass 2 writes, for every active allocation:
    t.since = (G > 0) ? 0 : min(t.since + 1, 255)
 
 The pass also empties (writes as all zero) the report slot of parity
-``(F - 1) mod 2`` of every allocation of the port. Every pass empties every
-slot it reads, whatever the slot holds and whether or not ``gap`` is set,
+``(F - 1) mod 2`` and the hint slot of parity ``M mod 2`` of every allocation
+of the port. Every pass empties every
+slot it reads, whatever the slot holds and whether or not ``gap`` or ``hgap``
+is set,
 including a slot that is uncorrectable when the pass reads it or that fault
 injection makes uncorrectable.
 
@@ -877,6 +918,235 @@ port's boundary and the end of ``PASS_CYCLES``. A host write to an ONU entry of
 a port in the running pass within that span therefore reaches either that
 pass's map or the next one. Software that needs a given map writes the entry
 outside that span.
+
+Cooperative scheduling
+----------------------
+
+A hint source beside the OLT, such as the scheduler of a mobile distributed
+unit, knows a slot or more ahead how many upstream words a radio unit will
+send. It turns that into hints. A hint names one allocation and one map frame
+and gives the number of words that will be waiting in the ONU's queue for that
+frame. Pass 1 grants a cooperative allocation from its hint in exactly that
+frame, so the grant does not wait up to 2 frames for the ONU's report.
+
+Hints work at frame granularity. A hint names the frame whose map it shapes,
+not a position in it, and the grant falls where the rotation places it. A hint
+gives no precedence in pass 1. Where the guaranteed words, allocations or
+bursts of a port exceed its limits, a hinted allocation is deferred like any
+other and catches up later from its credit and its reports.
+
+Hint format
+~~~~~~~~~~~
+
+``s_axis_hint`` carries one hint per beat and has no ``tlast``.
+
+.. list-table:: Hint (``s_axis_hint_tdata``)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 15:0
+     - ``words``
+     - words that will be waiting, in words of the ONU's own rate as for
+       occupancy
+   * - 31:16
+     - ``frame``
+     - the map frame ``M`` that the hint is for (the frame in which the ONU
+       transmits), low 16 bits of its frame number
+   * - 44:32
+     - ``alloc``
+     - global allocation index ``port * 1024 + local``
+   * - 63:45
+     - ignored
+     -
+
+The source holds ``tvalid`` and ``tdata`` until ``tready``, as AXI4-Stream
+requires. It sends hints in non-decreasing frame order, because a hint that
+waits holds back every hint behind it.
+
+Hint frame
+~~~~~~~~~~
+
+``hint_frame`` shows ``H``, the earliest map frame that a hint can still
+reach. A core reset sets ``H`` to 1. At the core frame tick of frame ``F``,
+that is at every frame start that the core sees, whether or not a pass starts,
+``H`` becomes ``(F + 2 + LEAD) mod 65536`` when that value is after ``H``,
+and keeps its value otherwise. ``LEAD`` is the effective ``CTRL.MAP_LEAD``
+at the tick, and a value ``v`` is after ``H`` when ``(v - H) mod 65536`` lies
+between 1 and 32,767. With a steady lead, ``H`` is therefore the map frame of
+the pass that the next tick starts, and a source can time its hints from the
+output alone. A raised lead moves ``H`` forward by more than one frame. A
+lowered lead holds it, so it never falls, while the following passes skip
+the ports whose frames are already mapped (see Ranging and discovery windows).
+``hint_frame`` changes only at ticks, in the cycle after the tick.
+
+Admission
+~~~~~~~~~
+
+``tready`` is low while the core is in reset and until table initialization
+has finished (``STATUS.INIT_DONE``). After that it is low exactly in the cycles
+in which a hint taken earlier waits. A hint taken in cycle ``c`` is decided in
+cycle ``c + 1`` against the value that ``hint_frame`` shows in that cycle. With
+``d = (frame - H) mod 65536``, the first matching row gives the outcome:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Outcome
+   * - ``d`` is 32,768 or more (the frame is before ``H``)
+     - late: discarded and counted in ``HINTS`` [63:32]
+   * - ``d`` is 16 or more, or ``alloc`` names a port at or above
+       ``NUM_PORTS`` or a local index at or above ``ALLOCS_PER_PORT``
+     - out of range: discarded and counted in ``HINT_DISCARDS`` [31:0]
+   * - ``d`` is 2 or more, or a running pass reads the slots of parity
+       ``frame mod 2`` (below)
+     - waits
+   * - otherwise
+     - admitted: the allocation's hint slot of parity ``frame mod 2`` is
+       written as ``{valid = 1, stamp = frame[7:0], words}``, and the hint
+       is counted in ``HINTS`` [31:0]
+
+A hint that waits is decided again in each later cycle against that cycle's
+``hint_frame``, until it is admitted or discarded. ``tready`` is high again in
+the cycle in which it leaves, so the port takes one hint per core cycle
+whenever no hint waits. A waiting hint becomes late only when a raised lead
+moves ``H`` past its frame.
+
+Pass ``F`` reads the hint slots of parity ``M mod 2``, with ``M = F + 1 +
+LEAD`` and ``LEAD`` taken at its tick. The parity is read from the cycle after
+the tick that starts the pass until the pass has ended (``STATUS`` bit 2
+clear), whether or not the pass visits any port. An overrun tick starts no
+pass and ends none.
+
+The tick's own cycle belongs to the admission before it. A hint decided in a
+cycle in which ``hint_frame`` still shows its value from before a tick is in
+the table before the pass of that tick reads the slot. A hint for frame ``H``
+decided in the last cycle before ``hint_frame`` advances past it therefore
+reaches the pass that builds frame ``H``, and one decided in the first cycle
+after is late. When a tick leaves ``hint_frame`` unchanged (a lowered lead),
+its cycle is not visible at the ports, and whether a hint of the pass's parity
+decided within 8 core cycles of that tick is admitted before the pass or waits
+for its end is free.
+
+A stored fault injection on the hint table (kinds 3 and 4) can hold the table's
+writes for up to 4 core cycles after the write that takes it. A hint decided
+in such a cycle is not decided and waits, with ``tready`` low, and is decided
+again in the next cycle.
+
+The following cases follow from the rules above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - steady lead, a pass every frame, after tick ``F``
+     - ``H = F + 2 + LEAD``. A hint for ``H`` is admitted at once. A hint for
+       ``H + 1`` waits until pass ``F`` ends, because that pass reads its
+       parity, and is admitted then. Hints for ``H + 2`` to ``H + 15`` wait
+       for later ticks.
+   * - a second hint for the same allocation and frame
+     - replaces the first, because the slot holds the last hint written
+   * - a hint for the same allocation and slot parity but another frame,
+       while the older one is still unread (for example on a disabled port)
+     - replaces it
+   * - lead raised at tick ``F``
+     - ``H`` moves forward by up to 3 frames. A waiting hint whose frame is
+       now before ``H`` is late. A hint already admitted for a frame that no
+       pass builds stays in its slot until the next pass of that port and
+       parity empties it, because its stamp never matches.
+   * - lead lowered at tick ``F``
+     - ``H`` is held. A pass that visits a port reads and empties the slots
+       of its own parity, which may hold hints admitted for a later frame;
+       those hints are lost. A port that the pass skips reads nothing.
+   * - overrun tick
+     - no pass starts, ``H`` advances as usual, and a hint of the running
+       pass's parity waits until that pass ends
+   * - ``DBA_ENABLE`` clear, or table initialization running, at a tick
+     - no pass starts, ``H`` advances as usual
+   * - core reset
+     - the hint in the port is lost, ``H`` returns to 1, the counters to 0,
+       and initialization writes every hint slot empty
+   * - line reset
+     - no effect on hints, ``H`` or the hint table. The pass of a frame that a
+       line reset starts uses the hints as written, while that frame's reports
+       are discarded (see Report ingest).
+
+Hint use in pass 1
+~~~~~~~~~~~~~~~~~~
+
+An allocation is cooperative when its SLA entry's ``coop`` bit is set. The bit
+is shadowed and committed with the rest of the entry, so a commit that sets or
+clears it takes effect at its tick, for the pass of that tick.
+
+Pass ``F`` reads the hint slot ``h`` of every allocation that it visits, with
+the other per-allocation inputs (see Per-allocation inputs), from the slots of
+parity ``M mod 2``:
+
+.. code-block:: text
+
+   hinted = h.valid and h.stamp == M mod 256 and not hgap
+
+For an active allocation with ``s.coop`` set and ``hinted``, the demand of the
+pass is the larger of ``h.words`` and the report-derived demand. Credits, the
+minimum grant, polling, capacity, the slot limits, excess sharing and the
+state update are unchanged, so a hint above the fixed plus assured credit
+competes for excess like any other demand. Without a hinted slot, the
+allocation is scheduled from its reports alone.
+
+``hgap`` guards the 8-bit stamp against a hint left in a slot from 256 frames
+before, as ``gap`` does for reports. Each port counts, for each hint slot
+parity, the frame starts since the tick of its last pass that read the hint
+slots of that parity, saturating at 254. The counts follow the rules of the
+report counts (every frame start counts, a core reset sets them to 0). Pass
+``F`` takes the count of parity ``M mod 2`` at its tick, with that frame start
+counted, and ``hgap`` is set for the whole of the port's pass when the count is
+254.
+
+Every pass empties the hint slot of parity ``M mod 2`` of every allocation of
+every port that it visits, whatever the slot holds, as it does report slots
+(see State and report updates). A port that the pass skips or that is disabled
+reads and empties none of its hint slots, which keep their hints.
+
+An uncorrectable hint slot suppresses the allocation for the pass and records a
+UE (``DOUBLE_BIT``) in the hint table's record, with ``ADDR`` the global index
+and the slot parity in bit 16. A corrected one records a CE (``SINGLE_BIT``).
+The clear then writes the slot good.
+
+Counters
+~~~~~~~~
+
+``HINTS`` and ``HINT_DISCARDS`` [31:0] count in the decision cycle, and a
+register read accepted 2 or more cycles later shows the count. A hinted slot
+of an allocation that is not suppressed counts as used when the allocation is
+active and cooperative, and as ignored (``HINT_DISCARDS`` [63:32]) otherwise,
+as pass 1 reads it. Both fields of ``HINT_USE`` change when the pass ends.
+Every count wraps from 0xFFFFFFFF to 0 and is reset to 0 by a core reset.
+
+Hint table
+~~~~~~~~~~
+
+The hint table holds one slot per allocation and per slot parity, in the
+format given under Tables, with SECDED check bits like every table. A slot
+parity is kept in RAMs of its own, so the writes of admitted hints, which never
+reach the parity that a running pass reads, never meet the pass's reads and
+clears. The table is initialized, scrubbed and read through its window (see
+Table windows) like the report table, and fault injection through record 12
+works as for the other tables (see Fault injection).
+
+A host read and the write of an admitted hint that meet on one slot are
+ordered by the table's arbiter, and either order is allowed: the read returns
+the slot as it was before or after the write. The same holds for a host read
+and a pass's clear.
+
+Admitted hints take one write cycle each and come before the pass, the host
+and the scrubber at their slot parity's RAMs. Hints for every allocation of
+the build for one frame, sent back to back once their parity is free, are all
+admitted within ``NUM_PORTS * ALLOCS_PER_PORT`` plus 16 core cycles. The pass
+reads the hint slots in parallel with its other tables, so ``PASS_CYCLES``
+keeps its bound.
 
 Report ingest
 -------------
@@ -1336,8 +1606,9 @@ is counted at its received rate and is not covered by the rule.
 Error records
 -------------
 
-There are 12 records: 0 to 7 for the ports, 8 for the SLA table, 9 for the
-report table, 10 for the DBA state table and 11 for the ONU table. Records exist
+There are 13 records: 0 to 7 for the ports, 8 for the SLA table, 9 for the
+report table, 10 for the DBA state table, 11 for the ONU table and 12 for the
+hint table. Records exist
 for every port index whatever ``NUM_PORTS`` is.
 
 Registers of record ``n`` at ``0x01000 + 0x40 * n``:
@@ -1426,10 +1697,10 @@ Registers of record ``n`` at ``0x01000 + 0x40 * n``:
    * - 15:8
      - IERR, error code
    * - 7:0
-     - SERR, source: 1 port, 2 SLA, 3 report, 4 state, 5 ONU
+     - SERR, source: 1 port, 2 SLA, 3 report, 4 state, 5 ONU, 6 hint
 
 Group status ``ERRGSR`` at 0x01E00 has bit ``n`` equal to record ``n``'s V.
-``ERRDEVID`` at 0x01FC8 reads 12.
+``ERRDEVID`` at 0x01FC8 reads 13.
 
 Recording
 ~~~~~~~~~
@@ -1444,7 +1715,8 @@ When ``CTLR.ED`` is set, an error of severity CE, DE, UE or CI is recorded:
   uncovered UE.
 
 The ADDR of a table error is the entry's global index (``port * 1024 +
-local`` or ``port * 256 + onu``), with the bank in bit 16 for the SLA table.
+local`` or ``port * 256 + onu``), with the bank in bit 16 for the SLA table and
+the slot parity in bit 16 for the hint table.
 Port records take these addresses:
 
 .. list-table::
@@ -1521,8 +1793,8 @@ fixed as follows, and free where this section says so.
 
 Two errors that reach one record in the same core cycle are both counted. The
 more severe one is held, and between equal severities the one from the earlier
-source in this list: input FIFOs, ingest, DBA, map builder, SLA, report, state
-and ONU tables, payload path of port 0 to 7, lane of port 0 to 7, fault
+source in this list: input FIFOs, ingest, DBA, map builder, SLA, report, state,
+ONU and hint tables, payload path of port 0 to 7, lane of port 0 to 7, fault
 injection.
 
 The errors that a port's lane records are ordered by the position in the
@@ -1627,7 +1899,8 @@ errors: a read of a kind 3 entry returns the written data and records a CE
 (``SINGLE_BIT``), and a read of a kind 4 entry records a UE with the code of
 its reader (``DOUBLE_BIT``, ``COPY_FORCED``, ``RMW_DROPPED`` or
 ``HOST_READ``). Data bit 0 is the entry's bit 0 in the table layouts (bit 0 of
-``fixed``, of the occupancy, of ``fc`` and of the equalization delay).
+``fixed``, of the occupancy, of ``fc``, of the equalization delay and of a
+hint's ``words``).
 
 The host names the target entry in the table record's MISC1, so that a test
 knows the entry and the data stored without knowing the order in which the
@@ -1643,7 +1916,8 @@ table's clients reach it:
        ``port * 256 + onu`` for the ONU table)
    * - 16
      - SLA table: bank, as in ADDR (``COMMIT_STATUS`` bit 33 gives the active
-       one); report table: slot; ignored by the state and ONU tables
+       one); report and hint tables: slot; ignored by the state and ONU
+       tables
    * - 63:17
      - zero
 
@@ -1676,6 +1950,9 @@ These writes are stored, and take a waiting injection:
    * - ONU
      - a host window write, the write-back of a drift update or of a ranging
        write, the scrubber's write-back
+   * - hint
+     - the write of an admitted hint, a pass's clear of a slot, the
+       scrubber's write-back
 
 These are not stored with data, so the injection goes on waiting: the
 initialization after reset, the copy engine's forced-uncorrectable pattern
@@ -1819,7 +2096,8 @@ Global registers
      - ID
      - RO
      - see text
-     - [63:32] 0x454C4442, [31:24] version 1, [23:20] ``NUM_PORTS``,
+     - [63:32] 0x454C4442, [31:24] version 0x12 (release 1.2: major in
+       [31:28], minor in [27:24]), [23:20] ``NUM_PORTS``,
        [19:16] log2 ``ONUS_PER_PORT``, [15:12] log2 ``ALLOCS_PER_PORT``
    * - 0x008
      - CTRL
@@ -1893,6 +2171,22 @@ Global registers
      - RW
      - 0
      - [17:0] equalized delay for ranging
+   * - 0x070
+     - HINTS
+     - RO
+     - 0
+     - [31:0] hints admitted, [63:32] hints late
+   * - 0x078
+     - HINT_DISCARDS
+     - RO
+     - 0
+     - [31:0] hints out of range, [63:32] hints ignored
+   * - 0x080
+     - HINT_USE
+     - RO
+     - 0
+     - [31:0] hints used by the latest pass that has ended, [63:32] hints
+       used since reset
 
 Port registers
 ~~~~~~~~~~~~~~
@@ -1998,7 +2292,7 @@ Table windows
 ~~~~~~~~~~~~~
 
 Entry ``e`` of a port-indexed table is at ``base + 16 * (1024 * p + local)``
-(SLA, report, state) or ``base + 8 * (256 * p + local)`` (ONU). Word 0 of an
+(SLA, report, state, hint) or ``base + 8 * (256 * p + local)`` (ONU). Word 0 of an
 entry holds data bits 63 to 0 and word 1 (at +8) holds the bits above, zero
 filled. Entries beyond the build's size answer DECERR. Table window writes must
 have every ``wstrb`` bit set; others answer SLVERR and do nothing.
@@ -2024,6 +2318,9 @@ have every ``wstrb`` bit set; others answer SLVERR and do nothing.
    * - 0x80000
      - ONU table, data in bits 31:0
      - RW
+   * - 0xC0000
+     - hint table: word 0 slot 0, word 1 slot 1, data in bits 31:0
+     - RO (writes answer SLVERR)
 
 A write to word 0 of an SLA shadow entry is held in a staging register and does
 not change the table. The next write to word 1 of the same entry writes the whole
