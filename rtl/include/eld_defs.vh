@@ -196,12 +196,31 @@
 `define ELD_SLA_POLL_LSB 80
 `define ELD_SLA_BE_ENABLE 88
 `define ELD_SLA_ENABLE 89
+`define ELD_SLA_COOP 90
 
 // Report slot (32 data bits, one per frame parity)
 `define ELD_SLOT_DATA_W 32
 `define ELD_SLOT_OCC_LSB 0
 `define ELD_SLOT_STAMP_LSB 23
 `define ELD_SLOT_VALID 31
+
+// Hint slot (32 data bits, one per map-frame parity)
+`define ELD_HSLOT_WORDS_LSB 0
+`define ELD_HSLOT_STAMP_LSB 16
+`define ELD_HSLOT_VALID 31
+
+// Fronthaul hint beat: words [15:0], map frame [31:16], global allocation [44:32]
+`define ELD_HINT_W 64
+`define ELD_HINT_WORDS_MSB 15
+`define ELD_HINT_WORDS_LSB 0
+`define ELD_HINT_FRAME_MSB 31
+`define ELD_HINT_FRAME_LSB 16
+`define ELD_HINT_ALLOC_MSB 44
+`define ELD_HINT_ALLOC_LSB 32
+`define ELD_HINT_FRAME_W 16
+`define ELD_HINT_RESET_FRAME 16'd1
+`define ELD_HINT_AHEAD 16
+`define ELD_HINT_NEXT 2
 
 // DBA state entry (108 data bits)
 `define ELD_STATE_DATA_W 108
@@ -226,12 +245,15 @@
 `define ELD_SLOT_CHECK_W 7
 `define ELD_STATE_CHECK_W 8
 `define ELD_ONU_CHECK_W 7
+`define ELD_HSLOT_CHECK_W 7
 
 // Tables
 `define ELD_TBL_SLA 2'd0
 `define ELD_TBL_REPORT 2'd1
 `define ELD_TBL_STATE 2'd2
 `define ELD_TBL_ONU 2'd3
+// Host table select beside the two-bit codes above, once the select is three bits wide
+`define ELD_TBL_HINT 3'd4
 `define ELD_TABLE_RD_LATENCY 3
 
 // Register map: regions (byte addresses, 20-bit space)
@@ -247,6 +269,7 @@
 `define ELD_REGION_STATE 20'h60000
 `define ELD_REGION_ONU 20'h80000
 `define ELD_REGION_SLA_ACTIVE 20'hA0000
+`define ELD_REGION_HINT 20'hC0000
 
 // Global registers
 `define ELD_REG_ID 12'h000
@@ -263,8 +286,11 @@
 `define ELD_REG_DBA_STATS 12'h058
 `define ELD_REG_DISCOVERY_INFO 12'h060
 `define ELD_REG_EQD_TARGET 12'h068
+`define ELD_REG_HINTS 12'h070
+`define ELD_REG_HINT_DISCARDS 12'h078
+`define ELD_REG_HINT_USE 12'h080
 `define ELD_ID_MAGIC 32'h454C_4442
-`define ELD_ID_VERSION 8'h01
+`define ELD_ID_VERSION 8'h12
 
 // Per-port registers (offset inside a port block)
 `define ELD_PREG_CTRL 7'h00
@@ -285,11 +311,12 @@
 `define ELD_PREG_OCC_MAX25 7'h78
 
 // Error records
-`define ELD_NUM_RECORDS 12
+`define ELD_NUM_RECORDS 13
 `define ELD_REC_SLA 8
 `define ELD_REC_REPORT 9
 `define ELD_REC_STATE 10
 `define ELD_REC_ONU 11
+`define ELD_REC_HINT 12
 `define ELD_RREG_FR 6'h00
 `define ELD_RREG_CTLR 6'h08
 `define ELD_RREG_STATUS 6'h10
@@ -372,6 +399,7 @@
 `define ELD_SERR_REPORT 8'h03
 `define ELD_SERR_STATE 8'h04
 `define ELD_SERR_ONU 8'h05
+`define ELD_SERR_HINT 8'h06
 
 // Burst classes
 `define ELD_CLASS_ON_TIME 3'd0
