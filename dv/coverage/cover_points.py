@@ -13,8 +13,11 @@ PLANNED_PORT = ("FEC_CORRECTED", "POISONED", "MAP_WITHHELD", "ROGUE", "INJECTED"
                 "RNG_CRC", "RNG_LOST")
 PLANNED_TABLE = ("SINGLE_BIT", "DOUBLE_BIT")
 
-# Counters the test plan expects to be nonzero: both rates, and 25G words across beats
-PLANNED_COUNTERS = ("bursts at 10G", "bursts at 25G", "25G words across beats")
+# Counters the test plan expects to be nonzero: both rates, 25G words across beats, and
+# every outcome of a hint
+PLANNED_COUNTERS = ("bursts at 10G", "bursts at 25G", "25G words across beats", "hints admitted",
+                    "hints late", "hints out of range", "hints waited", "hints replaced",
+                    "hints ignored", "hints suppressed", "hints passed by a raised lead")
 
 # Points the test plan does not expect, with the reason
 NOT_EXPECTED = {
