@@ -293,7 +293,8 @@ must be held high for at least ``LINE_RESET_MIN``, which is 16 line cycles.
    * - core reset asserted
      - All core state returns to its reset value at the first rising edge of
        ``clk`` after ``rst`` rises. From that edge on ``s_axil_awready``,
-       ``wready`` and ``arready`` are low and every stream ``tvalid`` is low,
+       ``wready``, ``arready`` and ``s_axis_hint_tready`` are low and every
+       stream ``tvalid`` is low,
        so a ``tvalid`` stays high for at most one core cycle after ``rst``
        rises. The synchronizer asserts its output as soon as ``rst`` rises and
        adds no cycle. A rise of ``rst`` at the same instant as a rising edge of
@@ -1011,29 +1012,36 @@ cycle ``c + 1`` against the value that ``hint_frame`` shows in that cycle. With
 A hint that waits is decided again in each later cycle against that cycle's
 ``hint_frame``, until it is admitted or discarded. ``tready`` is high again in
 the cycle in which it leaves, so the port takes one hint per core cycle
-whenever no hint waits. A waiting hint becomes late only when a raised lead
-moves ``H`` past its frame.
+whenever no hint waits. A waiting hint becomes late when ``H`` moves past its
+frame, which a raised lead does, and so do two or more ticks while it waits
+(overrun ticks that line resets bring during one pass, for example).
 
-Pass ``F`` reads the hint slots of parity ``M mod 2``, with ``M = F + 1 +
-LEAD`` and ``LEAD`` taken at its tick. The parity is read from the cycle after
-the tick that starts the pass until the pass has ended (``STATUS`` bit 2
-clear), whether or not the pass visits any port. An overrun tick starts no
-pass and ends none.
+A pass uses the hint table only when its tick advances ``H``. Pass ``F`` then
+builds ``M = F + 1 + LEAD = H - 1`` and reads the hint slots of parity ``M mod
+2``, from the cycle after its tick until the pass has ended (``STATUS`` bit 2
+clear), whether or not it visits any port. A pass whose tick leaves ``H``
+unchanged builds a frame before ``H`` after a lowered lead. It reads, uses and
+empties no hint slot, blocks no admission and leaves the hint gap counts as
+they are, so hints admitted for ``H`` and later wait for the passes that build
+those frames. An overrun tick starts no pass and ends none.
 
 The tick's own cycle belongs to the admission before it. A hint decided in a
 cycle in which ``hint_frame`` still shows its value from before a tick is in
 the table before the pass of that tick reads the slot. A hint for frame ``H``
 decided in the last cycle before ``hint_frame`` advances past it therefore
 reaches the pass that builds frame ``H``, and one decided in the first cycle
-after is late. When a tick leaves ``hint_frame`` unchanged (a lowered lead),
-its cycle is not visible at the ports, and whether a hint of the pass's parity
-decided within 8 core cycles of that tick is admitted before the pass or waits
-for its end is free.
+after is late.
 
-A stored fault injection on the hint table (kinds 3 and 4) can hold the table's
-writes for up to 4 core cycles after the write that takes it. A hint decided
-in such a cycle is not decided and waits, with ``tready`` low, and is decided
-again in the next cycle.
+Admitted hints go to the table through a queue of 4 writes. They come before
+the pass, the host and the scrubber at their slot parity's RAMs, except that a
+host or scrubber access that has waited 8 cycles behind them takes the next
+cycle, and that the take of a stored fault injection (kinds 3 and 4) holds the
+table's writes for up to 4 cycles. When the queue is full, the hint in the port
+is not decided and waits with ``tready`` low, and it is decided in the first
+cycle with room. This happens only when back-to-back hints meet such an access
+or hold on one slot parity, so a hint is decided in the cycle after its
+handshake whenever the hint window is not read, no injection is taken and the
+scrubber is off or between reads of that parity.
 
 The following cases follow from the rules above:
 
@@ -1058,9 +1066,11 @@ The following cases follow from the rules above:
        pass builds stays in its slot until the next pass of that port and
        parity empties it, because its stamp never matches.
    * - lead lowered at tick ``F``
-     - ``H`` is held. A pass that visits a port reads and empties the slots
-       of its own parity, which may hold hints admitted for a later frame;
-       those hints are lost. A port that the pass skips reads nothing.
+     - ``H`` is held, and so is the hint table: the passes of ticks that
+       leave ``H`` unchanged read no hint slot, so a port that they do not
+       skip (one disabled before, for example) is scheduled from its reports
+       alone. The hints admitted for ``H`` and later are used by the passes
+       that build those frames.
    * - overrun tick
      - no pass starts, ``H`` advances as usual, and a hint of the running
        pass's parity waits until that pass ends
@@ -1121,8 +1131,10 @@ Counters
 ``HINTS`` and ``HINT_DISCARDS`` [31:0] count in the decision cycle, and a
 register read accepted 2 or more cycles later shows the count. A hinted slot
 of an allocation that is not suppressed counts as used when the allocation is
-active and cooperative, and as ignored (``HINT_DISCARDS`` [63:32]) otherwise,
-as pass 1 reads it. Both fields of ``HINT_USE`` change when the pass ends.
+active and cooperative, and as ignored (``HINT_DISCARDS`` [63:32]) otherwise.
+The pass adds its used and ignored hints to ``HINT_USE`` and ``HINT_DISCARDS``
+[63:32] when it ends, all at once, so a register read accepted 2 or more
+cycles after ``STATUS`` bit 2 clears shows the pass's counts.
 Every count wraps from 0xFFFFFFFF to 0 and is reset to 0 by a core reset.
 
 Hint table
@@ -1141,10 +1153,11 @@ ordered by the table's arbiter, and either order is allowed: the read returns
 the slot as it was before or after the write. The same holds for a host read
 and a pass's clear.
 
-Admitted hints take one write cycle each and come before the pass, the host
-and the scrubber at their slot parity's RAMs. Hints for every allocation of
-the build for one frame, sent back to back once their parity is free, are all
-admitted within ``NUM_PORTS * ALLOCS_PER_PORT`` plus 16 core cycles. The pass
+Admitted hints take one write cycle each. Hints for every allocation of the
+build for one frame, sent back to back once their parity is free, are all
+admitted within ``NUM_PORTS * ALLOCS_PER_PORT`` plus 64 core cycles when the
+scrubber runs at its reset interval and the host does not read the hint
+window. The pass
 reads the hint slots in parallel with its other tables, so ``PASS_CYCLES``
 keeps its bound.
 
@@ -2015,8 +2028,9 @@ read-modify-write) is that of the arbiter, which is free.
 
 The scrubber walks every entry of every table, one read of each table every
 ``SCRUB.INTERVAL`` core cycles when enabled, in cycles that no other client
-uses. The two banks of the SLA table share its reads, so a walk of the SLA
-table takes twice as long as a walk of the state table. An interval below 5 acts as 5, the longest that a scrub read and its
+uses. The two banks of the SLA table share its reads, and so do the two slot
+parities of the report table and of the hint table, so a walk of each of
+these tables takes twice as long as a walk of the state table. An interval below 5 acts as 5, the longest that a scrub read and its
 write-back hold the scrubber. It writes back corrected data for a single-bit error (CE) and records a UE
 for a double-bit error, leaving the entry. Its write-back is cancelled when any
 other write hit the same entry between its read and its write.
