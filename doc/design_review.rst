@@ -14,7 +14,9 @@ line-reset frame's reports, the 254-frame rule, the payload path's lost count,
 stored table errors and the crossing constraints. Q1 onwards come from the
 review of the entry queue ahead of the supervisor parser. D1 to D5 come from
 the review of the plan for dual-rate 10G/25G burst profiles, and E1 onwards
-from the review of their specification. Each row gives the
+from the review of their specification. H1 to H5 come from the review of the
+plan for cooperative scheduling from fronthaul hints, and K1 onwards from the
+review of its specification. Each row gives the
 failing case, its severity, the fix or the reason for none, and the test or
 run that covers it.
 
@@ -781,3 +783,143 @@ run that covers it.
      - The rule applies to configurations with 25G ONUs, and a configuration
        with only 10G ONUs keeps release 1.0's lossless guarantee.
      - ``all_ports`` and ``buffer_overflow`` as in release 1.0.
+   * - H1
+     - Hint slots read without being cleared: at lead 0 allocation 300 is
+       hinted 4,000 words for frame 1,000 (stamp 232) and never again. Pass
+       1,255 builds frame 1,256, whose stamp is 232 again, with a gap count of
+       2, takes the old hint and grants 4,000 words to an empty queue every
+       256 frames. A double-bit upset in a never-hinted slot records a UE at
+       every pass of its parity.
+     - high
+     - Every pass empties every hint slot it reads, with good check bits, as
+       it does report slots. Hint writes to that parity wait while the pass
+       runs.
+     - ``hint_stale`` (one hint, then 300 frames without one; a stored
+       double-bit error records one UE and the slot is good at the next pass
+       of its parity)
+   * - H2
+     - With the demand taken as the hint alone, a cooperative allocation
+       with assured 1,000, hinted 1,000 every frame and deferred about half
+       the time at the max set under 150% load, strands 1,000 words at each
+       deferral and receives about 32,000 of its 64,000 assured words over
+       64 frames.
+     - high
+     - The demand is the larger of the hint and the report-derived demand,
+       never their sum, because hinted words reappear in later reports.
+     - ``sla_coop@max`` (150% load, every allocation loaded, one in eight
+       cooperative and hinted)
+   * - H3
+     - Hints give no precedence in rotation order, so where pass 1 defers,
+       a hinted allocation is deferred in its own frame and the target
+       "every hinted word within credit granted in its own frame" cannot be
+       met.
+     - medium
+     - No precedence, which would need a third scan of every port. The
+       specification states that a hinted allocation can be deferred, and
+       the own-frame target applies where pass 1 defers nothing.
+     - ``sla_coop_frame`` (pass 1 defers nothing, best effort brings the
+       load to 150%)
+   * - H4
+     - Two bits of a hint slot flip as the pass reads it, for an allocation
+       with fixed 500. Scheduling it as if it had no hint grants 500, where
+       every other table suppresses the allocation and records a UE.
+     - medium
+     - An uncorrectable hint slot suppresses the allocation for the pass and
+       records a UE, and the pass's clear writes the slot good.
+     - ``hint_errors`` (fault injection on the hint table during a pass) and
+       the ``table_hint`` and ``dba`` unit tests
+   * - H5
+     - ``MAP_LEAD`` raised from 0 to 2 while a hint for ``hint_frame + 1``
+       waits moves ``hint_frame`` past it, though the plan said a waiting
+       hint never becomes late, and hints admitted for the skipped frames are
+       never used.
+     - medium
+     - A waiting hint that ``hint_frame`` passes is late. Hints admitted for
+       skipped frames are emptied by the next pass of their parity, because
+       their stamps never match.
+     - ``hint_lead_change``
+   * - K1
+     - At lead 1, 1,000 words reach an empty queue between the bursts of
+       frames 9 and 10, and a hint for frame 12 is admitted. Pass 10 grants
+       1,000 in map 12 from the hint, pass 11 subtracts its grant from report
+       10, and pass 12 reads report 11, which still shows the 1,000 words
+       because they leave only in frame 12, while ``t.last`` is now 0, so map
+       14 grants them again. The same double grant follows at lead 1 without
+       hints, and at lead 2 a burst is granted three times, because a fresh
+       report subtracts only the latest pass's grant while ``LEAD + 1`` maps
+       are built after the report's frame.
+     - high
+     - None in this release. The fix keeps each allocation's grants by map
+       frame in its state entry and subtracts the grants of the maps built
+       after the report's frame, which widens the state entry and changes
+       the accounting of both passes since release 1.0. The extra grants are
+       excess the ONU fills with idle words; no map breaks a rule and every
+       guaranteed allocation is still served. Listed in the README's known
+       issues.
+     - none (the exact map comparison at leads 1 and 2 in ``map_lead`` and
+       ``coop_hints`` follows the rule as specified)
+   * - K2
+     - After a lowered lead, a tick leaves ``hint_frame`` unchanged, so its
+       cycle is not visible at the ports. A port re-enabled at that tick is
+       mapped for a frame before ``hint_frame``, and its pass empties hints
+       admitted for a later frame of the same parity if they arrived before
+       the tick, but not if they waited, so the outcome cannot be predicted.
+       The same pass blocks a back-to-back stream for a whole pass.
+     - medium
+     - A pass uses the hint table only when its tick advances
+       ``hint_frame``. Any other pass reads, uses and empties no hint slot,
+       blocks no admission and leaves the hint gap counts alone.
+     - ``hint_lead_change`` (leads lowered from 1 and 2 to 0 with a port
+       re-enabled at the tick and hints swept across it)
+   * - K3
+     - Admitted hints always came first at their parity's RAMs, so a
+       continuous stream of hints for one frame held a host read of the hint
+       window, and every register access queued behind it, for as long as
+       the stream lasted.
+     - medium
+     - A host or scrubber access that has waited 8 cycles takes the next
+       cycle. Admitted hints pass through a queue of 4 writes, and a hint
+       waits with ``tready`` low only when the queue is full.
+     - ``table_hint`` unit test (host and scrubber beside back-to-back
+       hint writes), ``hint_rate@max``
+   * - K4
+     - The ignored count rose as pass 1 read each slot, at times the
+       specification leaves open, while ``HINT_USE`` changed at the pass
+       end, so a read during a pass could return any value between and the
+       two registers disagreed.
+     - medium
+     - Used and ignored hints are added when the pass ends, all at once.
+     - ``coop_hints`` (counters read between passes, exact)
+   * - K5
+     - With kind 4 armed on a hint slot, two hints for that slot within 4
+       cycles of the countdown's zero give either a clean slot or a UE,
+       depending on which write takes the injection.
+     - low
+     - None. Whether a write within 4 cycles of the zero takes the injection
+       is free for every table, and the tests keep the target's writes out
+       of that window.
+     - ``hint_errors`` (injections timed outside the window)
+   * - K6
+     - The rule that a waiting hint becomes late only under a raised lead was
+       false: two overrun ticks from line resets during one pass move
+       ``hint_frame`` past a waiting hint without a change of lead.
+     - low
+     - The wording now says that a waiting hint is late whenever
+       ``hint_frame`` moves past its frame.
+     - ``hint_resets`` (overrun tick with a hint waiting)
+   * - K7
+     - The core reset row did not name ``s_axis_hint_tready``, so a hint
+       offered at the first edge after ``rst`` rises could be taken and lost
+       under one reading.
+     - low
+     - ``s_axis_hint_tready`` is low from that edge on, like the AXI4-Lite
+       readies.
+     - ``hint_resets`` (core reset in mid-stream, harness stream checks)
+   * - K8
+     - The specification did not say whether one scrub read covers both
+       slot parities of the hint table, so a test waiting one walk for the
+       scrubber's UE could be off by a factor of 2.
+     - low
+     - The two slot parities share the table's reads, as in the report
+       table, so a walk takes twice as long as a walk of the state table.
+     - ``table_hint`` unit test (scrubber walk)
