@@ -1,0 +1,2 @@
++incdir+include
+hint/eld_hint_admit.v
