@@ -1,0 +1,32 @@
+// Checker bind of hint admission
+
+bind eld_hint_admit eld_hint_checker u_hint_checker (
+    .clk               (clk),
+    .rst               (rst),
+    .init_done         (init_done),
+    .s_axis_hint_tvalid(s_axis_hint_tvalid),
+    .s_axis_hint_tready(s_axis_hint_tready),
+    .s_axis_hint_tdata (s_axis_hint_tdata),
+    .frame_tick        (frame_tick),
+    .frame_number      (frame_number),
+    .tick_advance      (tick_advance),
+    .pass_hint_active  (pass_hint_active),
+    .pass_hint_slot    (pass_hint_slot),
+    .hint_clear_pending(hint_clear_pending),
+    .hint_frame        (hint_frame),
+    .hint_wr_valid     (hint_wr_valid),
+    .hint_wr_ready     (hint_wr_ready),
+    .hint_wr_port      (hint_wr_port),
+    .hint_wr_index     (hint_wr_index),
+    .hint_wr_slot      (hint_wr_slot),
+    .hint_wr_data      (hint_wr_data),
+    .hint_write_pending(hint_write_pending),
+    .count_admitted    (count_admitted),
+    .count_late        (count_late),
+    .count_range       (count_range),
+    .held_valid_reg    (held_valid_reg),
+    .held_frame_reg    (held_frame_reg),
+    .decide_admit      (decide_admit),
+    .decide_late       (decide_late),
+    .decide_range      (decide_range)
+);
