@@ -55,6 +55,7 @@ UNIT_TESTS += sup_lane_cut
 UNIT_TESTS += sup_lane_pend
 UNIT_TESTS += sup_events
 UNIT_TESTS += ingest
+UNIT_TESTS += hint_admit
 
 # Top-level tests of the harness, one a line, as test.seed
 # Top-level harness runs, one a line, as test@set.seed, on the parameter sets below.
