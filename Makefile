@@ -258,6 +258,7 @@ MACRO_MODELS := $(addprefix $(dir $(MACRO_F)),$(shell grep -v '^[-+/]' $(MACRO_F
 MACROS := $(basename $(notdir $(MACRO_MODELS)))
 SOURCES := $(shell find rtl dv -type f) Makefile tools/tools.mk
 MODEL_SRCS := $(addprefix dv/model/,eld_crc16.cpp eld_records.cpp eld_model.cpp eld_supervisor.cpp)
+MODEL_SRCS += dv/model/eld_hints.cpp
 HARNESS_SRCS := $(MODEL_SRCS) $(addprefix dv/harness/,eld_main.cpp eld_harness.cpp eld_setup.cpp eld_tests.cpp \
 	eld_tests_review.cpp eld_tests_reports.cpp eld_tests_ranging.cpp eld_tests_drift.cpp eld_tests_sla.cpp \
 	eld_tests_behaviours.cpp eld_tests_events.cpp eld_tests_line.cpp eld_tests_stored.cpp onu_population.cpp \

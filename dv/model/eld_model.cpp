@@ -147,6 +147,7 @@ void Model::core_reset() {
     port[p] = PortRegs();
     for (int bank = 0; bank < 2; ++bank) sla[bank][p].assign(params.allocs, SlaEntry());
     slots[p].assign(params.allocs, {ReportSlot(), ReportSlot()});
+    hints[p].assign(params.allocs, {HintSlot(), HintSlot()});
     state[p].assign(params.allocs, StateEntry());
     onu[p].assign(params.onus, OnuEntry());
     eqd_history[p].assign(params.onus, EqdHistory());
@@ -159,6 +160,8 @@ void Model::core_reset() {
     map_withheld_forced[p] = false;
     unread_[p][0] = unread_[p][1] = 0;
     tick_gap_[p] = false;
+    hint_unread_[p][0] = hint_unread_[p][1] = 0;
+    tick_hint_gap_[p] = false;
     tick_window_[p] = WindowPart();
     carry_[p] = WindowPart();
     open_window_[p] = OpenWindow();
@@ -196,6 +199,21 @@ void Model::core_reset() {
   frame_ = 0xFFFFFFFF;
   pass_pending_ = false;
   sla_staged_ = false;
+
+  // The hint in the port is lost and H returns to 1; the tick's latency is kept
+  hint_h_ = kHintResetFrame;
+  hint_ticks_.clear();
+  hint_pending_ = HintRecord();
+  hint_behind_pass_.clear();
+  hint_slot_written_.clear();
+  hint_count = HintCounts();
+  hint_last_decision_ = -1000;
+  hint_first_ready_ = -1;
+  hint_hold_until_ = -1;
+  hint_frame_bad_ = false;
+  hint_ready_bad_ = false;
+  hint_used_pass_ = 0;
+  tick_hints_ = false;
 }
 
 void Model::line_reset(int64_t now_line) {
@@ -336,6 +354,7 @@ void Model::frame_start(int64_t now_line, int64_t now_core) {
   frame_ = frame_valid_ ? frame_ + 1 : 0;
   frame_valid_ = true;
   last_tick_frame = frame_;
+  hint_tick(now_core);
 
   // Remember the frame that the line reset starts, for as long as its reports can arrive
   if (line_down_) {
@@ -356,6 +375,7 @@ void Model::frame_start(int64_t now_line, int64_t now_core) {
   if (pass_started_ && now_line - tick_line_time_ < kPassWords) {
     tick_open_ = true;
     open_tick_line_ = now_line;
+    hint_ticks_.back().open = true;
     return;
   }
   start_tick(now_line);
@@ -365,6 +385,7 @@ void Model::frame_start(int64_t now_line, int64_t now_core) {
 void Model::resolve_tick(bool overrun) {
   if (!tick_open_) return;
   tick_open_ = false;
+  for (HintTick& tick : hint_ticks_) tick.open = false;
   if (!overrun) {
     start_tick(open_tick_line_);
     return;
@@ -422,6 +443,10 @@ void Model::start_tick(int64_t now_line) {
   }
   commit_pending = 0;
 
+  // A pass uses the hint table only when its tick advances H
+  tick_hints_ = !hint_ticks_.empty() && hint_ticks_.back().frame == frame_ &&
+                hint_ticks_.back().after != hint_ticks_.back().before;
+
   // Take the enables and window requests. A port is skipped when its map frame is not past the
   // last one mapped, and a port that carries a remainder keeps its request.
   tick_enabled_ports_ = 0;
@@ -450,6 +475,11 @@ void Model::start_tick(int64_t now_line) {
       const int parity = (frame_ - 1) & 1;
       tick_gap_[p] = unread_[p][parity] >= kUnreadLimit;
       unread_[p][parity] = 0;
+
+      // The same for the hint slots of the map frame's parity, when the pass uses them
+      const int hint_parity = map_frame & 1;
+      tick_hint_gap_[p] = hint_unread_[p][hint_parity] >= kUnreadLimit;
+      if (tick_hints_) hint_unread_[p][hint_parity] = 0;
       tick_enabled_ports_ |= 1u << p;
       mapped_[p] = true;
       last_mapped_[p] = map_frame;
@@ -459,6 +489,15 @@ void Model::start_tick(int64_t now_line) {
   pass_pending_ = true;
   pending_frame_ = frame_;
   passes_run++;
+
+  // The pass reads the hint slots of its map frame's parity, whether or not it visits a port
+  for (HintTick& tick : hint_ticks_)
+    if (tick.frame == frame_) {
+      tick.pass = true;
+      tick.uses_hints = tick_hints_;
+      tick.parity = map_frame & 1;
+      tick.visited = tick_enabled_ports_;
+    }
 }
 
 void Model::advance_core(int64_t now_core) {
@@ -515,7 +554,8 @@ int Model::write(uint32_t addr, uint64_t data, uint8_t strb, int64_t now_core) {
       case kRegScrub: scrub = data & 0xFFFF0001; return kRespOkay;
       case kRegEqdTarget: eqd_target = data & 0x3FFFF; return kRespOkay;
       case kRegId: case kRegStatus: case kRegFrame: case kRegPassCycles: case kRegIrq:
-      case kRegDiscoverySn: case kRegDbaStats: case kRegDiscoveryInfo:
+      case kRegDiscoverySn: case kRegDbaStats: case kRegDiscoveryInfo: case kRegHints:
+      case kRegHintDiscards: case kRegHintUse:
         return kRespOkay;
       default: return kRespDecerr;
     }
@@ -607,6 +647,12 @@ int Model::write(uint32_t addr, uint64_t data, uint8_t strb, int64_t now_core) {
       store_entry(0, shadow, entry, now_line, now_line, "host SLA word-1 write");
     }
     return kRespOkay;
+  }
+  if (a >= kTblHint && a < kTblHint + 16 * kMaxPorts * kAllocStride) {
+    uint32_t entry = (a - kTblHint) >> 4;
+    if (static_cast<int>(entry >> 10) >= params.ports || static_cast<int>(entry & 1023) >= params.allocs)
+      return kRespDecerr;
+    return kRespSlverr;
   }
   if (a >= kTblOnu && a < kTblOnu + 8 * 2048) {
     uint32_t entry = (a - kTblOnu) >> 3;
@@ -747,7 +793,7 @@ ReadResult Model::read(uint32_t addr, int64_t now_core) {
   if (a < kPortBase) {
     switch (a) {
       case kRegId:
-        result.data = (0x454C4442ull << 32) | (1ull << 24) | field(params.ports, 20, 4) |
+        result.data = (0x454C4442ull << 32) | field(kIdVersion, 24, 8) | field(params.ports, 20, 4) |
                       field(log2_of(params.onus), 16, 4) | field(log2_of(params.allocs), 12, 4);
         break;
       case kRegCtrl: result.data = ctrl; break;
@@ -781,6 +827,22 @@ ReadResult Model::read(uint32_t addr, int64_t now_core) {
         }
         break;
       case kRegEqdTarget: result.data = eqd_target; break;
+
+      // Decision counts show 2 cycles after the decision, and pass counts at the pass's reads
+      // and end, so a read is exact only away from both
+      case kRegHints:
+        result.data = (hint_count.admitted & 0xFFFFFFFF) | (hint_count.late << 32);
+        result.exact = hint_last_decision_ < (host_issued >= 0 ? host_issued : now_core - 16) - 2;
+        break;
+      case kRegHintDiscards:
+        result.data = (hint_count.range & 0xFFFFFFFF) | (hint_count.ignored << 32);
+        result.exact = hint_last_decision_ < (host_issued >= 0 ? host_issued : now_core - 16) - 2 &&
+                       !pass_may_run(now_core);
+        break;
+      case kRegHintUse:
+        result.data = (hint_count.used_last & 0xFFFFFFFF) | (hint_count.used_total << 32);
+        result.exact = !pass_may_run(now_core);
+        break;
       default: result.resp = kRespDecerr; break;
     }
     return result;
@@ -902,6 +964,32 @@ ReadResult Model::read(uint32_t addr, int64_t now_core) {
     }
     return result;
   }
+  if (a >= kTblHint && a < kTblHint + 16 * kMaxPorts * kAllocStride) {
+    const uint32_t entry = (a - kTblHint) >> 4;
+    const int word = (a >> 3) & 1;
+    const int p = entry >> 10;
+    const int local = entry & 1023;
+    if (p >= params.ports || local >= params.allocs) {
+      result.resp = kRespDecerr;
+      return result;
+    }
+    result.data = hints[p][local][word].pack();
+    result.exact = hint_read_exact(p, word, entry, now_core);
+    const int64_t now_line = now_core * 81 / 125;
+    const uint64_t record_addr = entry | (static_cast<uint32_t>(word) << 16);
+    const int level = stored_error(kTableHint, word, entry);
+    if (level != kStoredClean && !result.exact)
+      undecided.push_back("host read of hint slot " + hex64(record_addr) +
+                          " with a stored error, while an admitted hint or a pass's clear may meet it");
+    if (level == kStoredSingle)
+      record_client(kTableHint, kSevCe, kCodeSingleBit, record_addr, false, kUnitTableHost, now_line, now_line);
+    if (level == kStoredDouble) {
+      record_client(kTableHint, kSevUe, kCodeHostRead, record_addr, true, kUnitTableHost, now_line, now_line);
+      result.resp = kRespSlverr;
+      result.data = 0;
+    }
+    return result;
+  }
   if (a >= kTblOnu && a < kTblOnu + 8 * 2048) {
     uint32_t entry = (a - kTblOnu) >> 3;
     int p = entry >> 8;
@@ -959,13 +1047,17 @@ void Model::store_entry(int table, int bank, uint32_t index, int64_t early, int6
   uint8_t level = kStoredClean;
   if (injection.pending) {
     uint64_t target = records.view(kRecSla + table).misc1;
-    bool matches = bits(target, 15, 0) == index && (table > 1 || static_cast<int>(bits(target, 16, 16)) == bank);
+    const bool slot_table = table == 0 || table == 1 || table == kTableHint;
+    bool matches = bits(target, 15, 0) == index && (!slot_table || static_cast<int>(bits(target, 16, 16)) == bank);
     if (matches) {
       if (early > injection.armed_line + kInjectFreeWords) {
         level = injection.stored_kind == 3 ? kStoredSingle : kStoredDouble;
         injection.pending = false;
         injection.taken_by = writer;
         stored_writes_taken++;
+
+        // The hint table holds its writes for a few cycles after the write that takes it
+        if (table == kTableHint) hint_hold_until_ = late * 125 / 81 + 8;
       } else if (late >= injection.armed_line) {
         undecided.push_back(std::string(writer) + " to table " + std::to_string(table) + " entry " +
                             hex64(index) + " came as its stored-error injection armed, so it may or may not take it");
@@ -991,15 +1083,15 @@ void Model::record_client(int table, Severity severity, int code, uint64_t addr,
 }
 
 void Model::scrub_walks(int walks, int64_t from_line, int64_t to_line) {
-  for (int table = 0; table < 4; ++table)
-    for (int bank = 0; bank < (table < 2 ? 2 : 1); ++bank)
+  for (int table = 0; table < kNumTables; ++table)
+    for (int bank = 0; bank < (table < 2 || table == kTableHint ? 2 : 1); ++bank)
       for (int p = 0; p < params.ports; ++p) {
         int entries = table == 3 ? params.onus : params.allocs;
         for (int local = 0; local < entries; ++local) {
           uint32_t index = static_cast<uint32_t>(p * (table == 3 ? kOnuStride : kAllocStride) + local);
           int level = stored_error(table, bank, index);
           if (level == kStoredClean) continue;
-          uint64_t addr = index | (table == 0 && bank ? 0x10000u : 0u);
+          uint64_t addr = index | ((table == 0 || table == kTableHint) && bank ? 0x10000u : 0u);
           if (level == kStoredSingle) {
             record_client(table, kSevCe, kCodeSingleBit, addr, false, kUnitTableScrub, from_line, to_line);
             store_entry(table, bank, index, from_line, to_line, "scrubber write-back");
@@ -1042,10 +1134,18 @@ void Model::run_passes(int64_t now_line) {
   if (!pass_pending_) return;
   pass_pending_ = false;
   bool first_read_done = false;
+  hint_used_pass_ = 0;
   for (int p = 0; p < params.ports; ++p) {
     if (!(tick_enabled_ports_ & (1u << p))) continue;
     pass_port(p, pending_frame_, tick_window_[p], map_withheld_forced[p], first_read_done);
   }
+  hint_count.used_last = hint_used_pass_;
+  hint_count.used_total += hint_used_pass_;
+
+  // Hints of the pass's parity admitted after its tick reach the table once it has ended
+  std::vector<HintWrite> behind;
+  behind.swap(hint_behind_pass_);
+  for (const HintWrite& write : behind) hint_apply(write);
   (void)now_line;
 }
 
@@ -1057,6 +1157,8 @@ struct PassItem {
   StateEntry t;
   bool state_bad = false;
   bool slot_bad = false;
+  bool hinted = false;
+  uint32_t hint_words = 0;
   int64_t occ = 0, gsince = 0, age = 0, demand = 0, fc = 0, ac = 0, want = 0;
   int64_t pg = 0, na_dem = 0, be_dem = 0, xg = 0;
   bool is_short = false;
@@ -1297,6 +1399,10 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
   const int rotation = r.rotation % count;
   const bool bank = r.active_bank;
   const bool gap = tick_gap_[p];
+  const uint32_t map_frame = frame + 1 + static_cast<uint32_t>(tick_lead_);
+  const int hint_parity = map_frame & 1;
+  const bool hint_gap = tick_hint_gap_[p];
+  const bool uses_hints = tick_hints_;
 
   std::vector<PassItem> items(count);
   std::vector<PassRun> runs;
@@ -1313,13 +1419,17 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     ReadCheck sla_check = check_of(stored_error(0, bank, index));
     ReadCheck slot_check = check_of(stored_error(1, parity, index));
     ReadCheck state_check = check_of(stored_error(2, 0, index));
-    ReadCheck stored_checks[3] = {sla_check, slot_check, state_check};
+    ReadCheck hint_check = uses_hints ? check_of(stored_error(kTableHint, hint_parity, index)) : kReadGood;
+    ReadCheck stored_checks[kNumTables] = {sla_check, slot_check, state_check, kReadGood, hint_check};
     if (injected_read(0, sla_check) && stored_checks[0] != kReadGood) undecided.push_back("injected flip on a bad SLA entry");
     if (injected_read(1, slot_check) && stored_checks[1] != kReadGood) undecided.push_back("injected flip on a bad report slot");
     if (injected_read(2, state_check) && stored_checks[2] != kReadGood) undecided.push_back("injected flip on a bad state entry");
+    if (uses_hints && injected_read(kTableHint, hint_check) && stored_checks[kTableHint] != kReadGood)
+      undecided.push_back("injected flip on a bad hint slot");
     record_table(0, sla_check, index | (bank ? 0x10000u : 0u), time);
     record_table(1, slot_check, index, time);
     record_table(2, state_check, index, time);
+    record_table(kTableHint, hint_check, index | (static_cast<uint64_t>(hint_parity) << 16), time);
 
     item.s = sla[bank][p][a];
     item.t = state[p][a];
@@ -1352,8 +1462,20 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     }
 
     bool suppressed = sla_check == kReadUncorrectable || slot_check == kReadUncorrectable ||
-                      state_check == kReadUncorrectable || (item.run >= 0 && runs[item.run].bad);
+                      state_check == kReadUncorrectable || hint_check == kReadUncorrectable ||
+                      (item.run >= 0 && runs[item.run].bad);
     item.active = !suppressed && item.s.enable && runs[item.run].entry.active;
+    if (hint_check == kReadUncorrectable) hint_count.suppressed++;
+
+    // A hinted slot is used by an active cooperative allocation and ignored by any other
+    const HintSlot& hint = hints[p][a][hint_parity];
+    const bool hinted = uses_hints && hint.valid && hint.stamp == (map_frame & 0xFF) && !hint_gap;
+    if (hinted && !suppressed) {
+      if (item.active && item.s.coop)
+        hint_used_pass_++;
+      else
+        hint_count.ignored++;
+    }
     if (!item.active) continue;
 
     const SlaEntry& s = item.s;
@@ -1363,6 +1485,11 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     item.gsince = fresh ? t.last : t.gsince;
     item.age = fresh ? 0 : std::min<int64_t>(t.age + 1, 15);
     item.demand = item.age > r.age_limit ? 0 : sat0(item.occ - item.gsince);
+    if (s.coop && hinted) {
+      item.demand = std::max<int64_t>(hint.words, item.demand);
+      item.hinted = true;
+      item.hint_words = hint.words;
+    }
     item.fc = std::min<int64_t>(static_cast<int64_t>(t.fc) + s.fixed, 3ll * s.fixed);
     item.ac = std::min<int64_t>(static_cast<int64_t>(t.ac) + s.assured, 3ll * s.assured);
     bool due = s.poll != 0 && static_cast<int64_t>(t.since) + 1 >= s.poll;
@@ -1389,6 +1516,10 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     const uint32_t index = static_cast<uint32_t>(p * kAllocStride + a);
     slots[p][a][parity] = ReportSlot();
     store_entry(1, parity, index, time, time + kPassWords, "pass slot clear");
+    if (uses_hints) {
+      hints[p][a][hint_parity] = HintSlot();
+      store_entry(kTableHint, hint_parity, index, time, time + kPassWords, "pass hint clear");
+    }
     if (!item.active) {
       if (item.state_bad) {
         state[p][a] = StateEntry();
@@ -1412,6 +1543,8 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     grants.push_back({frame, p, a, static_cast<uint32_t>(item.pg), static_cast<uint32_t>(total),
                       item.short_reason, static_cast<uint32_t>(item.overhead),
                       static_cast<uint32_t>(std::min<int64_t>(item.demand, UINT32_MAX))});
+    grants.back().hinted = item.hinted;
+    grants.back().hint_words = item.hint_words;
   }
 
   // Rotation

@@ -204,6 +204,77 @@ struct GrantRecord {
   int short_reason = kNotShort;
   uint32_t overhead = 0;
   uint32_t demand = 0;
+  // A hinted slot that the pass took for the demand, and its words
+  bool hinted = false;
+  uint32_t hint_words = 0;
+};
+
+// Outcome of a hint at its decision
+enum HintOutcome { kHintWaiting = 0, kHintAdmitted, kHintLate, kHintRange };
+const char* hint_outcome_name(int outcome);
+
+// One hint taken on s_axis_hint, from its handshake to its decision
+struct HintRecord {
+  uint64_t tdata = 0;
+  int64_t taken = -1;
+  int64_t decided = -1;
+  uint16_t frame_seen = 0;
+  int outcome = kHintWaiting;
+  int64_t waited = 0;
+  // Whether it waited where the rule let it wait, cycles in a row that only a full write queue
+  // explains, and whether a breach was reported
+  bool waited_by_rule = false;
+  int64_t queue_waits = 0;
+  bool flagged = false;
+
+  uint32_t words() const { return static_cast<uint32_t>(bits(tdata, 15, 0)); }
+  uint16_t frame() const { return static_cast<uint16_t>(bits(tdata, 31, 16)); }
+  uint32_t alloc() const { return static_cast<uint32_t>(bits(tdata, 44, 32)); }
+};
+
+// Hint counters: the register fields (wrapping at 32 bits when read) and the cover counts
+struct HintCounts {
+  uint64_t admitted = 0;
+  uint64_t late = 0;
+  uint64_t range = 0;
+  uint64_t ignored = 0;
+  uint64_t used_last = 0;
+  uint64_t used_total = 0;
+  uint64_t waited = 0;
+  uint64_t replaced = 0;
+  uint64_t suppressed = 0;
+  uint64_t passed_by_lead = 0;
+};
+
+// A core tick as the hint port sees it: the value of H before and after it, and the pass it
+// starts. The design's tick cycle is known when H changes, and estimated otherwise.
+struct HintTick {
+  uint32_t frame = 0;
+  int64_t line_core = 0;
+  int64_t cycle = -1;
+  uint16_t before = 0;
+  uint16_t after = 0;
+  bool open = false;
+  bool pass = false;
+  // The pass uses the hint table only when its tick advances H
+  bool uses_hints = false;
+  int parity = 0;
+  uint32_t visited = 0;
+  int64_t pass_cycles = -1;
+  bool optional = false;
+  // Decisions taken while the parity's pass may or may not have ended, checked once
+  // PASS_CYCLES gives its end
+  int64_t first_admit = -1;
+  int64_t last_wait = -1;
+};
+
+// An admitted hint written behind the model's pass of its parity
+struct HintWrite {
+  int port = 0;
+  int local = 0;
+  int parity = 0;
+  HintSlot slot;
+  int64_t line_time = 0;
 };
 
 struct ReadResult {
@@ -310,6 +381,36 @@ class Model {
   bool port_boundary(int port, uint32_t frame, int64_t now_line);
   void run_passes(int64_t now_line);
 
+  // Hint port, observed before every core clock edge (cycle is the cycle that the edge ends).
+  // Returns the breaches of the stream and admission rules seen in that cycle.
+  std::string hint_cycle(int64_t cycle, bool valid, bool ready, uint64_t data, uint16_t frame_out, bool in_reset);
+  // PASS_CYCLES read after the latest pass ended, which fixes the end of its parity's reads
+  std::string hint_pass_cycles(uint64_t value, int64_t now_core);
+  uint16_t hint_frame() const { return hint_h_; }
+  // First cycle with s_axis_hint_tready high since the core reset, -1 for none
+  int64_t hint_first_ready() const { return hint_first_ready_; }
+  // Whether a hint is in the port or a decision came within the last cycles
+  bool hint_busy(int64_t now_core) const { return hint_pending_.taken >= 0 || now_core - hint_last_decision_ < 16; }
+  int64_t hint_last_decision() const { return hint_last_decision_; }
+  // Admission rule of the specification: the outcome of a hint against hint_frame, with the
+  // parity of its frame busy (a pass reads it), free, or either
+  enum ParityState { kParityFree = 0, kParityBusy, kParityUnknown };
+  int hint_rule(uint64_t tdata, uint16_t frame_seen, bool parity_busy) const;
+  std::vector<HintRecord> hint_log;
+  HintCounts hint_count;
+  std::vector<std::array<HintSlot, 2>> hints[kMaxPorts];
+  // Core cycle at which the harness issued the host access being answered
+  int64_t host_issued = -1;
+  // Whether a pass may still read or empty hint slots, or has yet to run in the model
+  bool pass_may_run(int64_t now_core) const;
+  // Set before a frame start that the core may miss, so soon after a core reset that it may
+  // leave hint_frame unchanged
+  bool hint_tick_optional = false;
+  // Host access to the hint window in flight, and the cycle in which the latest one ended. Such
+  // an access, the scrubber and the take of a stored injection may fill the hint write queue.
+  bool hint_window_open = false;
+  int64_t hint_window_closed = -1;
+
   // Whether a tick that came within PASS_CYCLES of the previous one was an overrun
   void resolve_tick(bool overrun);
   bool tick_open() const { return tick_open_; }
@@ -376,7 +477,7 @@ class Model {
   // delay of the table and clears the list
   std::map<int, OnuEntry> run_entry_read[kMaxPorts];
   std::vector<EqdHistory> eqd_history[kMaxPorts];
-  TableInjection table_injection[4];
+  TableInjection table_injection[kNumTables];
 
   // Stored errors, by table, bank or slot and global index
   int stored_error(int table, int bank, uint32_t index) const { return stored_[table][stored_key(bank, index)]; }
@@ -436,7 +537,7 @@ class Model {
   static ReadCheck check_of(int level) {
     return level == kStoredSingle ? kReadCorrected : level == kStoredDouble ? kReadUncorrectable : kReadGood;
   }
-  std::vector<uint8_t> stored_[4];
+  std::vector<uint8_t> stored_[kNumTables];
   std::vector<int64_t> onu_host_written_;
   uint32_t eqd_now(int p, int onu_local) const;
 
@@ -457,7 +558,33 @@ class Model {
   int buffer_write(int p, const PacketBeat& beat);
   int buffer_packet(int p, const std::vector<PacketBeat>& packet, bool& poison_sent);
   PayloadBuffer buffer_[kMaxPorts];
-  int64_t table_reads_[4] = {};
+  int64_t table_reads_[kNumTables] = {};
+
+  // Hint port and table
+  void hint_tick(int64_t now_core);
+  void hint_decide(HintRecord& hint, int64_t cycle, int outcome);
+  void hint_write(const HintWrite& write, int64_t cycle);
+  void hint_apply(const HintWrite& write);
+  bool hint_hold_possible(int64_t cycle) const;
+  bool hint_read_exact(int p, int parity, uint32_t index, int64_t now_core) const;
+  uint16_t hint_h_ = kHintResetFrame;
+  std::deque<HintTick> hint_ticks_;
+  HintRecord hint_pending_;
+  std::vector<HintWrite> hint_behind_pass_;
+  int64_t hint_last_decision_ = -1000;
+  int64_t hint_latency_low_ = -1;
+  int64_t hint_latency_high_ = -1;
+  int64_t hint_first_ready_ = -1;
+  int64_t hint_hold_until_ = -1;
+  bool hint_frame_bad_ = false;
+  bool hint_ready_bad_ = false;
+  const HintTick* pending_tick() const;
+  HintTick* parity_tick(int64_t cycle, int parity, ParityState& state);
+  std::map<uint32_t, int64_t> hint_slot_written_;
+  uint32_t hint_unread_[kMaxPorts][2] = {};
+  bool tick_hint_gap_[kMaxPorts] = {};
+  bool tick_hints_ = false;
+  uint64_t hint_used_pass_ = 0;
 
   bool init_done_ = false;
   bool line_down_ = false;

@@ -18,7 +18,7 @@ constexpr int kMaxBurstsFrame = 256;
 constexpr int kMinGrantFloor = 16;
 constexpr int kMapWorstEntries = 772;
 constexpr int kMapFifoDepth = 1024;
-constexpr int kNumRecords = 12;
+constexpr int kNumRecords = 13;
 constexpr uint32_t kGsinceMax = 4194303;
 constexpr uint32_t kEqdMax = 262143;
 constexpr int kCodewordWords = 62;
@@ -68,6 +68,11 @@ constexpr int kRecSla = 8;
 constexpr int kRecReport = 9;
 constexpr int kRecState = 10;
 constexpr int kRecOnu = 11;
+constexpr int kRecHint = 12;
+
+// Tables in record order: SLA, report, state, ONU, hint
+constexpr int kNumTables = 5;
+constexpr int kTableHint = 4;
 
 // Severities, ranked
 enum Severity { kSevNone = 0, kSevCe = 1, kSevDe = 2, kSevUe = 3, kSevCi = 4 };
@@ -78,6 +83,7 @@ constexpr int kSerrSla = 2;
 constexpr int kSerrReport = 3;
 constexpr int kSerrState = 4;
 constexpr int kSerrOnu = 5;
+constexpr int kSerrHint = 6;
 
 // Error codes
 constexpr int kCodeFecCorrected = 0x01;
@@ -161,6 +167,9 @@ constexpr uint32_t kRegDiscoverySn = 0x050;
 constexpr uint32_t kRegDbaStats = 0x058;
 constexpr uint32_t kRegDiscoveryInfo = 0x060;
 constexpr uint32_t kRegEqdTarget = 0x068;
+constexpr uint32_t kRegHints = 0x070;
+constexpr uint32_t kRegHintDiscards = 0x078;
+constexpr uint32_t kRegHintUse = 0x080;
 constexpr uint32_t kPortBase = 0x400;
 constexpr uint32_t kPortStride = 0x80;
 constexpr uint32_t kPregCtrl = 0x00;
@@ -196,6 +205,14 @@ constexpr uint32_t kTblReport = 0x40000;
 constexpr uint32_t kTblState = 0x60000;
 constexpr uint32_t kTblOnu = 0x80000;
 constexpr uint32_t kTblSlaActive = 0xA0000;
+constexpr uint32_t kTblHint = 0xC0000;
+
+// Release in ID [31:24]
+constexpr uint32_t kIdVersion = 0x12;
+
+// Hint admission: frames a hint may lead hint_frame by, and H after a core reset
+constexpr uint32_t kHintAhead = 16;
+constexpr uint32_t kHintResetFrame = 1;
 
 // AXI responses
 constexpr int kRespOkay = 0;

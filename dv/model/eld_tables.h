@@ -20,6 +20,7 @@ struct SlaEntry {
   uint32_t poll = 0;
   bool be = false;
   bool enable = false;
+  bool coop = false;
 
   uint64_t word0() const {
     return field(fixed, 0, 16) | field(assured, 16, 16) | field(nonassured, 32, 16) |
@@ -27,7 +28,7 @@ struct SlaEntry {
   }
   uint64_t word1() const {
     return field(weight, 0, 8) | field(onu, 8, 8) | field(poll, 16, 8) | field(be, 24, 1) |
-           field(enable, 25, 1);
+           field(enable, 25, 1) | field(coop, 26, 1);
   }
   static SlaEntry unpack(uint64_t word0, uint64_t word1) {
     SlaEntry entry;
@@ -40,6 +41,7 @@ struct SlaEntry {
     entry.poll = bits(word1, 23, 16);
     entry.be = bits(word1, 24, 24);
     entry.enable = bits(word1, 25, 25);
+    entry.coop = bits(word1, 26, 26);
     return entry;
   }
 };
@@ -56,6 +58,21 @@ struct ReportSlot {
     ReportSlot slot;
     slot.occupancy = bits(value, 21, 0);
     slot.stamp = bits(value, 30, 23);
+    slot.valid = bits(value, 31, 31);
+    return slot;
+  }
+};
+
+struct HintSlot {
+  uint32_t words = 0;
+  uint32_t stamp = 0;
+  bool valid = false;
+
+  uint32_t pack() const { return field(words, 0, 16) | field(stamp, 16, 8) | field(valid, 31, 1); }
+  static HintSlot unpack(uint32_t value) {
+    HintSlot slot;
+    slot.words = bits(value, 15, 0);
+    slot.stamp = bits(value, 23, 16);
     slot.valid = bits(value, 31, 31);
     return slot;
   }
