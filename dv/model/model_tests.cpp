@@ -1775,6 +1775,410 @@ static void test_windows_25g() {
   if (!w.ranging_outcomes.empty()) EXPECT_EQ(w.ranging_outcomes[0].code, kCodeRngCrc, "taken as a bad CRC");
 }
 
+// Hint port as a design that keeps the rules drives it: the tick 4 cycles after the line's
+// frame start, hint_frame one cycle later
+struct HintBench {
+  Model m;
+  int64_t cycle = 0;
+  uint16_t shown = kHintResetFrame;
+  int64_t change_at = -1;
+  uint16_t next_shown = kHintResetFrame;
+  std::string errors;
+
+  explicit HintBench(const BuildParams& params) : m(params) {}
+  void step(bool valid, bool ready, uint64_t data = 0) {
+    if (cycle == change_at) shown = next_shown;
+    errors += m.hint_cycle(cycle, valid, ready, data, shown, false);
+    cycle++;
+  }
+  void idle(int64_t cycles) {
+    for (int64_t i = 0; i < cycles; ++i) step(false, true);
+  }
+  void frame_start() {
+    m.frame_start(cycle * 81 / 125, cycle);
+    change_at = cycle + 5;
+    next_shown = m.hint_frame();
+  }
+  // One hint taken now and decided after waiting the given cycles
+  void send(uint64_t data, int64_t waits) {
+    step(true, true, data);
+    for (int64_t i = 0; i < waits; ++i) step(false, false);
+  }
+  std::string take_errors() {
+    std::string seen;
+    seen.swap(errors);
+    return seen;
+  }
+};
+
+static uint64_t hint_data(int p, int a, uint32_t frame, uint32_t words) {
+  return field(words, 0, 16) | field(frame, 16, 16) | field(static_cast<uint64_t>(p) * 1024 + a, 32, 13);
+}
+
+// hint_frame from a core reset through ticks at steady, raised and lowered leads, and its wrap
+static void test_hint_frame() {
+  std::printf("hints: hint_frame at every tick, raised and lowered leads, wrap\n");
+  BuildParams params{1, 32, 64};
+  Model m(params);
+  EXPECT_EQ(m.hint_frame(), 1, "H after a core reset");
+  const int leads[] = {0, 0, 2, 0, 0, 0, 1, 1};
+  const uint16_t expected[] = {2, 3, 6, 6, 6, 7, 9, 10};
+  for (int f = 0; f < 8; ++f) {
+    m.write(kRegCtrl, static_cast<uint64_t>(leads[f]) << 1, 0xFF, 0);
+    m.frame_start(f * kFrameWords, int64_t(f) * kCoreCyclesPerFrame);
+    EXPECT_EQ(m.hint_frame(), expected[f], ("H after tick " + std::to_string(f)).c_str());
+  }
+  m.write(kRegCtrl, 0, 0xFF, 0);
+  for (int f = 8; f <= 65535; ++f) m.frame_start(int64_t(f) * kFrameWords, int64_t(f) * kCoreCyclesPerFrame);
+  EXPECT_EQ(m.hint_frame(), 1, "H after tick 65535 wraps to 1");
+  m.core_reset();
+  EXPECT_EQ(m.hint_frame(), 1, "H back at 1 after a core reset");
+}
+
+// The admission table, first matching row
+static void test_hint_rule() {
+  std::printf("hints: admission rule against hint_frame\n");
+  BuildParams params{2, 32, 64};
+  Model m(params);
+  const uint16_t h = 100;
+  struct Case {
+    int port, local;
+    uint32_t frame;
+    bool busy;
+    int outcome;
+    const char* what;
+  } cases[] = {
+      {0, 0, 99, false, kHintLate, "frame before H"},
+      {0, 0, 100 + 32768, false, kHintLate, "d of 32768"},
+      {0, 0, 100 + 32767, false, kHintRange, "d of 32767"},
+      {0, 0, 116, false, kHintRange, "d of 16"},
+      {0, 0, 115, false, kHintWaiting, "d of 15"},
+      {0, 0, 102, false, kHintWaiting, "d of 2"},
+      {0, 0, 101, true, kHintWaiting, "d of 1, parity read by the pass"},
+      {0, 0, 101, false, kHintAdmitted, "d of 1"},
+      {1, 63, 100, false, kHintAdmitted, "d of 0, last allocation of the build"},
+      {2, 0, 100, false, kHintRange, "port beyond the build"},
+      {1, 64, 100, false, kHintRange, "local index beyond the build"},
+      {7, 1023, 98, false, kHintLate, "late before out of range"},
+      {0, 0, 0x10064, false, kHintAdmitted, "frame field takes 16 bits"},
+  };
+  for (const Case& c : cases) {
+    uint64_t data = hint_data(c.port, c.local, c.frame, 10) | (0x7FFFFull << 45);
+    EXPECT_EQ(m.hint_rule(data, h, c.busy), c.outcome, c.what);
+  }
+}
+
+static void setup_hint_port(Model& m, int allocs, bool coop) {
+  m.set_init_done(true);
+  write_onu(m, 0, 0, 8, 1, 100);
+  for (int a = 0; a < allocs; ++a) {
+    SlaEntry s;
+    s.fixed = 20;
+    s.assured = 1000;
+    s.onu = 0;
+    s.enable = true;
+    s.coop = coop;
+    write_sla(m, 0, a, s);
+  }
+  m.write(kPortBase + kPregCtrl, 1, 0xFF, 0);
+  m.write(kRegCommit, 1, 0xFF, 0);
+}
+
+// Handshakes and decisions cycle by cycle: admitted at once, waiting for the pass and for ticks,
+// late by a raised lead, and the breaches of the rules
+static void test_hint_port() {
+  std::printf("hints: decisions cycle by cycle against hint_frame and the pass\n");
+  BuildParams params{1, 32, 64};
+  HintBench b(params);
+  setup_hint_port(b.m, 8, true);
+  b.m.write(kRegCtrl, 1, 0xFF, 0);
+  b.idle(1000);
+  EXPECT_EQ(b.take_errors().empty(), true, "ready before the first tick");
+
+  // Tick 0: H becomes 2 and pass 0 reads parity 1 until cycle 3000
+  b.frame_start();
+  b.idle(1000);
+  EXPECT_EQ(b.shown, 2, "hint_frame after tick 0");
+  b.send(hint_data(0, 0, 2, 500), 0);
+  b.send(hint_data(0, 1, 3, 600), 999 - 1);
+  b.step(false, true);
+  b.m.run_passes(b.cycle * 81 / 125);
+  std::string seen = b.take_errors();
+  EXPECT_EQ(seen.empty(), true, ("admitted at once, then after the pass: " + seen).c_str());
+  EXPECT_EQ(b.m.hints[0][0][0].pack(), 0x800201F4u, "slot of a hint for H");
+  EXPECT_EQ(b.m.hints[0][1][1].valid, 1, "hint for H + 1 admitted at the pass's end, behind it");
+  EXPECT_EQ(b.m.hint_count.admitted, 2, "admitted count");
+  EXPECT_EQ(b.m.hint_count.waited, 1, "waited count");
+  EXPECT_EQ(b.m.hint_log.size(), 2, "decisions logged");
+  EXPECT_EQ(b.m.hint_log[1].waited, 998, "cycles waited for the pass");
+
+  // PASS_CYCLES of pass 0 fixes its end: the hint above left right after it
+  Model early = b.m;
+  EXPECT_EQ(b.m.hint_pass_cycles(1996, 60000).empty(), true, "admission at the pass's end");
+  EXPECT_EQ(early.hint_pass_cycles(3000, 60000).empty(), false, "admission before the pass's end is flagged");
+
+  // Late, out of range and waits that the design must not make
+  b.send(hint_data(0, 2, 1, 10), 0);
+  b.send(hint_data(0, 2, 18, 10), 0);
+  b.send(hint_data(1, 2, 2, 10), 0);
+  b.step(false, true);
+  EXPECT_EQ(b.take_errors().empty(), true, "late and out of range decided at once");
+  EXPECT_EQ(b.m.hint_count.late, 1, "late count");
+  EXPECT_EQ(b.m.hint_count.range, 2, "out of range count");
+  b.send(hint_data(0, 2, 1, 10), 3);
+  b.step(false, true);
+  EXPECT_EQ(b.take_errors().empty(), false, "a late hint that waits is flagged");
+  b.send(hint_data(0, 2, 5, 10), 0);
+  b.step(false, true);
+  EXPECT_EQ(b.take_errors().empty(), false, "a hint for H + 3 admitted at once is flagged");
+  b.idle(2);
+  b.step(false, false);
+  EXPECT_EQ(b.take_errors().empty(), false, "tready low with no hint waiting is flagged");
+  b.idle(2);
+  b.take_errors();
+
+  // A hint for H + 2 waits through tick 1 and for pass 1, which reads its parity
+  HintCounts before = b.m.hint_count;
+  b.send(hint_data(0, 3, 4, 700), 60000 - (b.cycle - 2000 + 1000) % 60000);
+  b.frame_start();
+  for (int i = 0; i < 1500; ++i) b.step(false, false);
+  b.step(false, true);
+  b.m.run_passes(b.cycle * 81 / 125);
+  seen = b.take_errors();
+  EXPECT_EQ(seen.empty(), true, ("waits for the tick and the pass: " + seen).c_str());
+  EXPECT_EQ(b.m.hint_count.admitted, before.admitted + 1, "admitted after the pass of tick 1");
+  EXPECT_EQ(b.m.hints[0][3][0].valid, 1, "slot written behind pass 1");
+  EXPECT_EQ(b.m.hint_pass_cycles(1496, b.cycle + 60000).empty(), true, "pass 1 ends as the hint leaves");
+
+  // A raised lead passes a waiting hint: H moves from 3 to 6 at tick 2
+  b.idle(60000 - 1501 - 2);
+  b.send(hint_data(0, 4, 5, 700), 58000);
+  b.m.write(kRegCtrl, 1 | (2 << 1), 0xFF, b.cycle);
+  for (int i = 0; i < 5; ++i) b.step(false, false);
+  b.frame_start();
+  for (int i = 0; i < 5; ++i) b.step(false, false);
+  b.step(false, true);
+  seen = b.take_errors();
+  EXPECT_EQ(seen.empty(), true, ("late at the raised lead: " + seen).c_str());
+  EXPECT_EQ(b.shown, 6, "hint_frame after the raised lead");
+  EXPECT_EQ(b.m.hint_log.back().outcome, kHintLate, "waiting hint passed by the lead");
+  EXPECT_EQ(b.m.hint_count.passed_by_lead, 1, "passed by a raised lead");
+  b.m.run_passes(b.cycle * 81 / 125);
+
+  // Reset: tready must be low, and nothing is taken
+  EXPECT_EQ(b.m.hint_cycle(b.cycle, true, false, 0, 6, true).empty(), true, "tready low in reset");
+  EXPECT_EQ(b.m.hint_cycle(b.cycle + 1, true, true, 0, 6, true).empty(), false, "a handshake in reset");
+}
+
+// Pass 1 takes the larger of hint and report demand for an active cooperative allocation,
+// counts hints used and ignored, and empties every hint slot of the parity it reads
+static void test_hint_pass() {
+  std::printf("hints: demand, use, ignored hints and the pass's clear\n");
+  BuildParams params{1, 32, 64};
+  Model m(params);
+  setup_hint_port(m, 8, true);
+  SlaEntry plain;
+  plain.fixed = 20;
+  plain.assured = 1000;
+  plain.onu = 0;
+  plain.enable = true;
+  write_sla(m, 0, 2, plain);
+  SlaEntry off = plain;
+  off.coop = true;
+  off.enable = false;
+  write_sla(m, 0, 4, off);
+  m.write(kRegCtrl, 1 | (1 << 1), 0xFF, 0);
+  m.frame_start(0, 0);
+  m.run_passes(0);
+
+  // Pass 1 at lead 1 builds frame 3 and reads hint parity 1
+  const uint32_t frame = 1, map_frame = 3;
+  m.slots[0][1][(frame - 1) & 1] = ReportSlot{900 + 20, frame - 1, true};
+  m.hints[0][0][1] = HintSlot{700, map_frame, true};
+  m.hints[0][1][1] = HintSlot{300, map_frame, true};
+  m.hints[0][2][1] = HintSlot{500, map_frame, true};
+  m.hints[0][3][1] = HintSlot{800, map_frame + 2, true};
+  m.hints[0][4][1] = HintSlot{900, map_frame, true};
+  m.hints[0][5][0] = HintSlot{400, map_frame + 1, true};
+  m.frame_start(kFrameWords, kCoreCyclesPerFrame);
+  m.run_passes(kFrameWords);
+  const MapFrame& map = m.timeline[0][map_frame];
+  std::map<int, int> len;
+  for (const MapAlloc& alloc : map.allocs) len[alloc.alloc] = alloc.len;
+  EXPECT_EQ(len[0], 700, "hint above report demand");
+  EXPECT_EQ(len[1], 900, "report demand above the hint");
+  EXPECT_EQ(len[2], 20, "hint of a plain allocation ignored");
+  EXPECT_EQ(len[3], 20, "hint with another stamp not taken");
+  EXPECT_EQ(len.count(4), 0, "disabled allocation not granted");
+  EXPECT_EQ(m.hint_count.used_last, 2, "hints used by the pass");
+  EXPECT_EQ(m.hint_count.ignored, 2, "hints ignored (plain and disabled)");
+  for (int a = 0; a < 8; ++a) EXPECT_EQ(m.hints[0][a][1].pack(), 0, "slot of the pass's parity emptied");
+  EXPECT_EQ(m.hints[0][5][0].valid, 1, "slot of the other parity kept");
+  EXPECT_EQ(m.read(kRegHintUse, 10 * kCoreCyclesPerFrame).data, 2ull | (2ull << 32), "HINT_USE");
+  EXPECT_EQ(m.read(kRegHintDiscards, 10 * kCoreCyclesPerFrame).data, 2ull << 32, "HINT_DISCARDS");
+  int64_t hinted = 0;
+  for (const GrantRecord& g : m.grants)
+    if (g.frame == frame && g.hinted) hinted += g.hint_words;
+  EXPECT_EQ(hinted, 1000, "hinted words in the grant records");
+
+  // Pass 2 reads parity 0: allocation 5's hint, then HINT_USE holds that pass alone
+  m.frame_start(2 * kFrameWords, 2 * kCoreCyclesPerFrame);
+  m.run_passes(2 * kFrameWords);
+  int len5 = 0;
+  for (const MapAlloc& alloc : m.timeline[0][4].allocs)
+    if (alloc.alloc == 5) len5 = alloc.len;
+  EXPECT_EQ(len5, 400, "hint for frame 4");
+  EXPECT_EQ(m.read(kRegHintUse, 20 * kCoreCyclesPerFrame).data, 1ull | (3ull << 32), "HINT_USE after pass 2");
+}
+
+// An uncorrectable hint slot suppresses its allocation, records one UE with the parity in bit 16
+// and is written good by the clear; a corrected one records a CE and is used
+static void test_hint_errors() {
+  std::printf("hints: stored and injected errors in hint slots, host window\n");
+  BuildParams params{1, 32, 64};
+  Model m(params);
+  setup_hint_port(m, 8, true);
+  m.write(kRegCtrl, 1, 0xFF, 0);
+  const uint32_t misc1 = kRecordBase + kRecordStride * kRecHint + kRregMisc1;
+  const uint32_t pfgctl = kRecordBase + kRecordStride * kRecHint + kRregPfgctl;
+
+  // Kind 4 on allocation 6's slot of parity 1: pass 0 (map frame 1) clears it and takes it
+  m.write(misc1, 6 | (1u << 16), 0xFF, 0);
+  m.write(pfgctl, 1 | (4 << 1), 0xFF, 0);
+  EXPECT_EQ(m.read(pfgctl, 10).data & 0x10, 0x10, "PENDING on the hint record");
+  m.frame_start(100, 200);
+  m.run_passes(100);
+  EXPECT_EQ(m.stored_error(kTableHint, 1, 6), kStoredDouble, "pass clear took the injection");
+  ReadResult r = m.read(kTblHint + 16 * 6 + 8, 20000);
+  EXPECT_EQ(r.resp, kRespSlverr, "host read of a bad hint slot");
+  EXPECT_EQ(count_code(m, kCodeHostRead), 1, "HOST_READ on the hint record");
+
+  // Pass 2 reads parity 1 again: UE, suppression, clear
+  m.frame_start(kFrameWords, kCoreCyclesPerFrame);
+  m.run_passes(kFrameWords);
+  m.frame_start(2 * kFrameWords, 2 * kCoreCyclesPerFrame);
+  m.run_passes(2 * kFrameWords);
+  int ue = 0;
+  for (const ErrorEvent& e : m.event_log)
+    if (e.record == kRecHint && e.code == kCodeDoubleBit) {
+      ue++;
+      EXPECT_EQ(e.addr, 6 | (1u << 16), "ADDR of the UE: index and parity");
+      EXPECT_EQ(e.source, kSerrHint, "SERR of the hint table");
+    }
+  EXPECT_EQ(ue, 1, "one UE for the bad slot");
+  bool granted = false;
+  for (const MapAlloc& alloc : m.timeline[0][3].allocs) granted = granted || alloc.alloc == 6;
+  EXPECT_EQ(granted, false, "allocation 6 suppressed in frame 3");
+  EXPECT_EQ(m.hint_count.suppressed, 1, "suppressed count");
+  EXPECT_EQ(m.stored_error(kTableHint, 1, 6), kStoredClean, "the clear writes the slot good");
+  m.frame_start(3 * kFrameWords, 3 * kCoreCyclesPerFrame);
+  m.run_passes(3 * kFrameWords);
+  m.frame_start(4 * kFrameWords, 4 * kCoreCyclesPerFrame);
+  m.run_passes(4 * kFrameWords);
+  granted = false;
+  for (const MapAlloc& alloc : m.timeline[0][5].allocs) granted = granted || alloc.alloc == 6;
+  EXPECT_EQ(granted, true, "allocation 6 granted at the next pass of the parity");
+  EXPECT_EQ(count_code(m, kCodeDoubleBit), 1, "no further UE");
+  EXPECT_EQ(m.read(kRegErrGsr, 5 * kCoreCyclesPerFrame).data >> kRecHint & 1, 1, "ERRGSR bit 12");
+
+  // A read flip (kind 1) records a CE at the first slot that pass 1 reads and keeps its hint
+  m.hints[0][0][0] = HintSlot{600, 6, true};
+  m.write(pfgctl, 1 | (1 << 1), 0xFF, 5 * kCoreCyclesPerFrame);
+  m.frame_start(5 * kFrameWords, 5 * kCoreCyclesPerFrame + 10);
+  m.run_passes(5 * kFrameWords);
+  EXPECT_EQ(count_code(m, kCodeSingleBit), 1, "CE of a corrected hint slot");
+  EXPECT_EQ(m.event_log.back().addr, 0u, "CE at allocation 0, parity 0");
+  EXPECT_EQ(m.timeline[0][6].allocs[0].len, 600, "corrected slot used");
+
+  // Window: read-only, zero filled, DECERR beyond the build, registers
+  m.hints[0][2][1] = HintSlot{0x1234, 0x56, true};
+  EXPECT_EQ(m.read(kTblHint + 16 * 2 + 8, 7 * kCoreCyclesPerFrame).data, 0x80561234ull, "window word 1");
+  EXPECT_EQ(m.write(kTblHint + 16 * 2, 0, 0xFF, 0), kRespSlverr, "window write");
+  EXPECT_EQ(m.write(kTblHint + 16 * 2, 0, 0x0F, 0), kRespSlverr, "partial window write");
+  EXPECT_EQ(m.read(kTblHint + 16 * 64, 0).resp, kRespDecerr, "entry beyond the build");
+  EXPECT_EQ(m.read(kTblHint + 16 * 1024, 0).resp, kRespDecerr, "port beyond the build");
+  EXPECT_EQ(m.read(0xE0000, 0).resp, kRespDecerr, "past the hint window");
+  EXPECT_EQ(m.write(kRegHints, 5, 0xFF, 0), kRespOkay, "write to HINTS ignored");
+  EXPECT_EQ(m.read(kRegErrDevId, 0).data, 13, "ERRDEVID");
+  EXPECT_EQ(bits(m.read(kRegId, 0).data, 31, 24), 0x12, "ID version");
+  EXPECT_EQ(m.read(kRecordBase + kRecordStride * kRecHint + kRregFr, 0).data, 0x1AD, "FR of the hint record");
+}
+
+// A port that runs no pass of a hint parity for 254 frame starts takes no hint of that parity
+// in its next pass, as in frame numbers
+static void test_hint_gap() {
+  std::printf("hints: no hint is taken after 254 frames without a pass of its parity\n");
+  BuildParams params{1, 32, 64};
+  const uint32_t last_pass = 9;
+  for (uint32_t skipped = 249; skipped <= 258; ++skipped) {
+    Model m(params);
+    setup_hint_port(m, 2, true);
+    m.write(kRegCtrl, 1, 0xFF, 0);
+    std::vector<uint32_t> passes;
+    const uint32_t first = last_pass + 1 + skipped;
+    for (uint32_t f = 0; f < first; ++f) {
+      if (f == last_pass + 1) m.write(kPortBase + kPregCtrl, 0, 0xFF, 0);
+      m.frame_start(f * kFrameWords, int64_t(f) * kCoreCyclesPerFrame);
+      m.run_passes(f * kFrameWords);
+      if (f <= last_pass) passes.push_back(f);
+    }
+    m.write(kPortBase + kPregCtrl, 1, 0xFF, 0);
+    auto hgap = [&](uint32_t f) {
+      for (auto it = passes.rbegin(); it != passes.rend(); ++it)
+        if (((*it + 1) & 1) == ((f + 1) & 1)) return f - *it >= 254;
+      return f + 1 >= 254;
+    };
+    const std::string what = std::to_string(skipped) + " ticks without a pass: ";
+    for (uint32_t f = first; f <= first + 1; ++f) {
+      m.hints[0][0][(f + 1) & 1] = HintSlot{2000, (f + 1) & 0xFF, true};
+      m.frame_start(f * kFrameWords, int64_t(f) * kCoreCyclesPerFrame);
+      m.run_passes(f * kFrameWords);
+      const MapFrame& map = m.timeline[0][f + 1];
+      int len = map.allocs.empty() ? 0 : map.allocs[0].len;
+      EXPECT_EQ(len, hgap(f) ? 20 : 2000, (what + "grant of pass " + std::to_string(f - first)).c_str());
+      EXPECT_EQ(m.hints[0][0][(f + 1) & 1].valid, 0, (what + "hint slot emptied").c_str());
+      passes.push_back(f);
+    }
+  }
+}
+
+// A pass whose tick leaves H unchanged, after a lowered lead, reads and empties no hint slot,
+// so the hint is used by the pass that builds its frame
+static void test_hint_lowered_lead() {
+  std::printf("hints: passes of a lowered lead leave the hint table alone\n");
+  BuildParams params{1, 32, 64};
+  Model m(params);
+  setup_hint_port(m, 2, true);
+  m.write(kPortBase + kPregCtrl, 0, 0xFF, 0);
+  m.write(kRegCtrl, 1 | (2 << 1), 0xFF, 0);
+  for (uint32_t f = 0; f < 3; ++f) {
+    m.frame_start(f * kFrameWords, int64_t(f) * kCoreCyclesPerFrame);
+    m.run_passes(f * kFrameWords);
+  }
+  EXPECT_EQ(m.hint_frame(), 6, "H at lead 2");
+  m.hints[0][0][0] = HintSlot{3000, 6, true};
+  m.hints[0][1][0] = HintSlot{3100, 4, true};
+  m.write(kRegCtrl, 1, 0xFF, 0);
+  m.write(kPortBase + kPregCtrl, 1, 0xFF, 0);
+  for (uint32_t f = 3; f < 5; ++f) {
+    m.frame_start(f * kFrameWords, int64_t(f) * kCoreCyclesPerFrame);
+    m.run_passes(f * kFrameWords);
+    EXPECT_EQ(m.hint_frame(), 6, "H held after the lowered lead");
+    const MapFrame& map = m.timeline[0][f + 1];
+    EXPECT_EQ(map.allocs.size(), 2, "port visited by the pass");
+    EXPECT_EQ(map.allocs.empty() ? 0 : map.allocs[std::min<size_t>(1, map.allocs.size() - 1)].len, 20,
+              "hint stamped with the pass's frame not used");
+  }
+  EXPECT_EQ(m.hints[0][0][0].valid, 1, "hint for frame 6 kept");
+  EXPECT_EQ(m.hints[0][1][0].valid, 1, "hint for frame 4 kept");
+  EXPECT_EQ(m.read(kRegHintUse, 10 * kCoreCyclesPerFrame).data, 0, "nothing used");
+  m.frame_start(5 * kFrameWords, 5 * kCoreCyclesPerFrame);
+  m.run_passes(5 * kFrameWords);
+  EXPECT_EQ(m.hint_frame(), 7, "H advances again");
+  EXPECT_EQ(m.timeline[0][6].allocs[0].len, 3000, "hint used by the pass that builds frame 6");
+  EXPECT_EQ(m.hints[0][1][0].valid, 0, "stale hint emptied by that pass");
+}
+
 int main() {
   test_crc();
   test_dba_plain();
@@ -1800,6 +2204,13 @@ int main() {
   test_rate_mismatch();
   test_rate_clamp();
   test_windows_25g();
+  test_hint_frame();
+  test_hint_rule();
+  test_hint_port();
+  test_hint_pass();
+  test_hint_errors();
+  test_hint_gap();
+  test_hint_lowered_lead();
   std::printf("model unit tests: %d checks, %d failed\n", checks, failures);
   std::printf("%d passed, %d failed\n", checks - failures, failures);
   if (failures == 0) std::printf("TEST PASSED\n");
