@@ -9,10 +9,52 @@
 #include <cstdlib>
 #include <sstream>
 #include <stdexcept>
+#include <type_traits>
+#include <utility>
 
 #include "signal_access.h"
 
 namespace eld {
+
+// Hint port pins of the top, where the build has them
+template <typename Top, typename = void>
+struct HasHintPort : std::false_type {};
+template <typename Top>
+struct HasHintPort<Top, std::void_t<decltype(std::declval<Top&>().s_axis_hint_tvalid)>> : std::true_type {};
+
+struct HintPins {
+  bool valid = false;
+  bool ready = false;
+  uint64_t data = 0;
+  uint16_t frame = 0;
+};
+
+template <typename Top>
+static bool read_hint_pins(const Top* t, HintPins& pins) {
+  if constexpr (HasHintPort<Top>::value) {
+    pins.valid = t->s_axis_hint_tvalid;
+    pins.ready = t->s_axis_hint_tready;
+    pins.data = t->s_axis_hint_tdata;
+    pins.frame = t->hint_frame;
+    return true;
+  } else {
+    (void)t;
+    (void)pins;
+    return false;
+  }
+}
+
+template <typename Top>
+static void drive_hint_pins(Top* t, bool valid, uint64_t data) {
+  if constexpr (HasHintPort<Top>::value) {
+    t->s_axis_hint_tvalid = valid;
+    t->s_axis_hint_tdata = data;
+  } else {
+    (void)t;
+    (void)valid;
+    (void)data;
+  }
+}
 
 // Half periods in units of 1/162 of a core period: 480 MHz and 311.04 MHz are 81:125
 constexpr int64_t kCoreHalf = 81;
@@ -55,6 +97,7 @@ Harness::Harness(const BuildParams& build, uint32_t seed_value, const std::strin
   top_->rst = 1;
   top_->line_rst = 1;
   top_->m_axis_up_tready = 0;
+  drive_hint_pins(top_.get(), false, 0);
   top_->eval();
 }
 
@@ -192,6 +235,8 @@ void Harness::core_rise() {
   if (up_stall_) up_stall_cycles++;
   up_stall_beat_ = up;
 
+  hint_port(false);
+
   // Reset rules: nothing accepted or offered while the core is in reset
   if (core_in_reset && core_cycle >= reset_checks_from_) {
     if (t->s_axil_awready || t->s_axil_wready || t->s_axil_arready)
@@ -227,16 +272,30 @@ void Harness::core_rise() {
   } else if (b_hs || r_hs) {
     AxiOp& op = *axi_current_;
     op.completed = core_cycle;
+    if (model.hint_window_open) {
+      model.hint_window_open = false;
+      model.hint_window_closed = core_cycle;
+    }
     op.resp = op.write ? bresp : rresp;
     if (op.write) {
       invariants.host_write(op.addr, core_cycle);
+      model.host_issued = op.issued;
       int expected = model.write(op.addr, op.data, op.strb, core_cycle);
+      model.host_issued = -1;
       if (op.check && expected != op.resp)
         fail("write " + hex64(op.addr) + " answered " + std::to_string(op.resp) + ", expected " +
              std::to_string(expected));
     } else {
       op.result = rdata;
+      model.host_issued = op.issued;
       ReadResult expected = model.read(op.addr, core_cycle);
+      model.host_issued = -1;
+
+      // tready stays low until table initialization has finished
+      if ((op.addr & 0xFFFF8) == kRegStatus && op.resp == kRespOkay && !(rdata & 1) &&
+          model.hint_first_ready() >= 0 && model.hint_first_ready() < op.issued)
+        fail("s_axis_hint_tready was high in cycle " + std::to_string(model.hint_first_ready()) +
+             ", before STATUS.INIT_DONE set");
       std::string lost = op.resp == kRespOkay ? model.check_readback(op.addr, rdata) : "";
       if (!lost.empty()) fail(lost);
       if (op.check && expected.resp != op.resp)
@@ -308,7 +367,135 @@ void Harness::core_rise() {
     set_bits(t->m_axis_map_tready, p, 1, ready);
   }
   t->m_axis_up_tready = !up_ready_forced_low && unit(rng) < up_ready_probability;
+  hint_port(true);
   t->eval();
+
+  // PASS_CYCLES of the frame's pass, for the end of its hint reads
+  if (pass_cycles_op_ && pass_cycles_op_->done) {
+    if (pass_cycles_op_->resp == kRespOkay && model.frame_valid() && model.frame() == pass_cycles_frame_) {
+      std::string error = model.hint_pass_cycles(pass_cycles_op_->result, pass_cycles_op_->completed);
+      if (!error.empty()) fail(error);
+    }
+    pass_cycles_op_.reset();
+  }
+}
+
+// Hint port: before the edge, check the cycle's handshake, hint_frame and decision against the
+// model; after it, offer the next queued hint, holding an offered one until it is taken
+void Harness::hint_port(bool after_edge) {
+  Veld_top* t = top_.get();
+  if (!after_edge) {
+    HintPins pins;
+    if (!read_hint_pins(t, pins)) return;
+    bool checked = !core_in_reset || core_cycle >= reset_checks_from_;
+    std::string error = model.hint_cycle(core_cycle, pins.valid, pins.ready, pins.data, pins.frame, core_in_reset);
+    if (checked && !error.empty()) fail(error);
+    hint_taken_ = pins.valid && pins.ready && !core_in_reset;
+    if (hint_taken_ && (hint_queue_.empty() || pins.data != hint_queue_.front())) {
+      fail("hint taken with data that the source did not offer");
+      hint_taken_ = !hint_queue_.empty();
+    }
+    while (hint_log_seen_ < model.hint_log.size()) {
+      if (on_hint) on_hint(model.hint_log[hint_log_seen_]);
+      hint_log_seen_++;
+    }
+    return;
+  }
+  if (hint_taken_) {
+    hint_queue_.pop_front();
+    hint_offered_ = false;
+    hint_taken_ = false;
+  }
+  if (!hint_offered_ && !hint_queue_.empty() && (!core_in_reset || hint_hold_through_reset)) {
+    std::uniform_real_distribution<double> unit(0.0, 1.0);
+    hint_offered_ = hint_gap <= 0.0 || unit(rng) >= hint_gap;
+  }
+  drive_hint_pins(t, hint_offered_, hint_offered_ ? hint_queue_.front() : 0);
+}
+
+bool Harness::has_hint_port() const { return HasHintPort<Veld_top>::value; }
+
+uint16_t Harness::hint_frame() const {
+  HintPins pins;
+  read_hint_pins(top_.get(), pins);
+  return pins.frame;
+}
+
+void Harness::queue_hint(uint64_t tdata) {
+  if (!has_hint_port()) {
+    fail("the top has no s_axis_hint port");
+    throw std::runtime_error("hint port");
+  }
+  hints_used_ = true;
+  hint_queue_.push_back(tdata);
+}
+
+void Harness::queue_hint(int port_index, int local, uint32_t frame, uint32_t words) {
+  queue_hint(field(words, 0, 16) | field(frame, 16, 16) |
+             field(static_cast<uint64_t>(port_index) * kAllocStride + local, 32, 13));
+}
+
+
+bool Harness::hints_idle() const { return hint_queue_.empty() && !model.hint_busy(core_cycle); }
+
+void Harness::wait_hints_idle(int64_t limit_cycles) {
+  run_until([&] { return hints_idle(); }, limit_cycles, "the hint source to empty");
+}
+
+HintCounterRead Harness::check_hint_counters() {
+  HintCounterRead seen;
+  for (int attempt = 0; attempt < 4; ++attempt) {
+    // Settle after every pass that may run and away from decisions
+    run_until(
+        [&] {
+          return line_known && line_position >= 32000 && line_position <= 36500 && !model.pass_may_run(core_cycle) &&
+                 !model.hint_busy(core_cycle);
+        },
+        3 * kCoreCyclesPerFrame, "a settled time for the hint counters");
+    auto hints = queue_read(kRegHints, false);
+    auto discards = queue_read(kRegHintDiscards, false);
+    auto use = queue_read(kRegHintUse, false);
+    const int64_t issued = core_cycle;
+    run_until([&] { return use->done; }, kCoreCyclesPerFrame, "hint counter reads");
+    if (model.hint_last_decision() >= issued - 2) continue;
+    seen = {hints->result, discards->result, use->result};
+    const HintCounts& c = model.hint_count;
+    const uint64_t want_hints = (c.admitted & 0xFFFFFFFF) | ((c.late & 0xFFFFFFFF) << 32);
+    const uint64_t want_discards = (c.range & 0xFFFFFFFF) | ((c.ignored & 0xFFFFFFFF) << 32);
+    const uint64_t want_use = (c.used_last & 0xFFFFFFFF) | ((c.used_total & 0xFFFFFFFF) << 32);
+    if (seen.hints != want_hints)
+      fail("HINTS reads admitted " + std::to_string(bits(seen.hints, 31, 0)) + " late " +
+           std::to_string(bits(seen.hints, 63, 32)) + ", model " + std::to_string(c.admitted) + " and " +
+           std::to_string(c.late));
+    if (seen.discards != want_discards)
+      fail("HINT_DISCARDS reads out of range " + std::to_string(bits(seen.discards, 31, 0)) + " ignored " +
+           std::to_string(bits(seen.discards, 63, 32)) + ", model " + std::to_string(c.range) + " and " +
+           std::to_string(c.ignored));
+    if (seen.use != want_use)
+      fail("HINT_USE reads latest pass " + std::to_string(bits(seen.use, 31, 0)) + " total " +
+           std::to_string(bits(seen.use, 63, 32)) + ", model " + std::to_string(c.used_last) + " and " +
+           std::to_string(c.used_total));
+    return seen;
+  }
+  fail("hint counters could not be read away from hint decisions");
+  return seen;
+}
+
+void Harness::check_hint_table(int samples) {
+  int total = params.ports * params.allocs;
+  std::vector<int> entries;
+  if (samples <= 0 || samples >= total) {
+    for (int e = 0; e < total; ++e) entries.push_back(e);
+  } else {
+    for (int i = 0; i < samples; ++i) entries.push_back(rng() % total);
+  }
+  for (int e : entries) {
+    uint32_t index = (e / params.allocs) * kAllocStride + e % params.allocs;
+    queue_read(kTblHint + 16 * index);
+    queue_read(kTblHint + 16 * index + 8);
+  }
+  drain_axi();
+  note("compared " + std::to_string(entries.size()) + " hint table entries");
 }
 
 void Harness::axi_engine(bool aw_hs, bool w_hs, bool, bool ar_hs, bool) {
@@ -339,6 +526,8 @@ void Harness::axi_engine(bool aw_hs, bool w_hs, bool, bool ar_hs, bool) {
   axi_queue_.pop_front();
   AxiOp& op = *axi_current_;
   op.issued = core_cycle;
+  if ((op.addr & 0xFFFF8) >= kTblHint && (op.addr & 0xFFFF8) < kTblHint + 16 * kMaxPorts * kAllocStride)
+    model.hint_window_open = true;
   if (op.write) {
     int skew = axi_w_skew_fixed_ >= -2 ? axi_w_skew_fixed_ : static_cast<int>(rng() % 5) - 2;
     aw_delay_ = skew < 0 ? -skew : 0;
@@ -366,7 +555,7 @@ std::shared_ptr<AxiOp> Harness::queue_write(uint32_t addr, uint64_t data, uint8_
   if (axi_prime_writes) {
     auto prime = std::make_shared<AxiOp>();
     prime->write = true;
-    prime->addr = 0x070;
+    prime->addr = 0x088;
     prime->data = data;
     prime->strb = strb;
     axi_queue_.push_back(prime);
@@ -441,6 +630,7 @@ void Harness::line_rise() {
     line_position = 0;
     if (!core_in_reset) {
       invariants.tick();
+      model.hint_tick_optional = core_release_cycle_ >= 0 && core_cycle - core_release_cycle_ < 64 + 110;
       model.frame_start(line_cycle, core_cycle);
       frame_start_time[model.frame()] = line_cycle;
     }
@@ -460,6 +650,11 @@ void Harness::line_rise() {
 
   if (line_known && line_position == kHookPosition && !core_in_reset && model.frame_valid())
     frame_hook();
+  if (line_known && line_position == 32000 && !core_in_reset && model.frame_valid() && hints_used_ &&
+      hint_pass_reads && !pass_cycles_op_) {
+    pass_cycles_op_ = queue_read(kRegPassCycles, false);
+    pass_cycles_frame_ = model.frame();
+  }
   invariants.line_word();
   drive_phy();
   t->eval();
@@ -693,6 +888,7 @@ void Harness::power_on() {
   context_->errorCount(0);
   top_->rst = 0;
   core_in_reset = false;
+  core_release_cycle_ = core_cycle;
 
   // Drop whatever the unreset start-up state put on the streams
   for (int p = 0; p < kMaxPorts; ++p) {
@@ -717,6 +913,7 @@ void Harness::core_reset_pulse(int64_t cycles) {
 void Harness::core_reset_release() {
   top_->rst = 0;
   core_in_reset = false;
+  core_release_cycle_ = core_cycle;
   axi_engine(false, false, false, false, false);
   top_->eval();
   note("core reset released");
@@ -738,6 +935,14 @@ void Harness::core_reset_assert() {
   top_->s_axil_wvalid = 0;
   top_->s_axil_arvalid = 0;
   aw_pending_ = w_pending_ = ar_pending_ = false;
+  pass_cycles_op_.reset();
+  model.hint_window_open = false;
+  if (!hint_hold_through_reset) {
+    hint_queue_.clear();
+    hint_offered_ = false;
+    drive_hint_pins(top_.get(), false, 0);
+  }
+  hint_taken_ = false;
   model.core_reset();
   invariants.core_reset();
   plans.clear();
@@ -869,6 +1074,9 @@ void Harness::check_counters() {
            std::to_string(closed) + ", model " + std::to_string(model_sent) + " and " +
            std::to_string(model_closed));
   }
+  read(kRegHints);
+  read(kRegHintDiscards);
+  read(kRegHintUse);
   uint64_t stats = read(kRegDbaStats, false);
   if (bits(stats, 47, 32) != (model.overruns & 0xFFFF))
     fail("DBA_STATS reports " + std::to_string(bits(stats, 47, 32)) + " overruns, model " +
@@ -896,9 +1104,11 @@ void Harness::check_tables(int samples) {
     queue_read(kTblReport + 16 * index + 8);
     queue_read(kTblSlaActive + 16 * index);
     queue_read(kTblSlaActive + 16 * index + 8);
+    queue_read(kTblHint + 16 * index);
+    queue_read(kTblHint + 16 * index + 8);
   }
   drain_axi();
-  note("compared " + std::to_string(entries.size()) + " state, report and SLA entries");
+  note("compared " + std::to_string(entries.size()) + " state, report, SLA and hint entries");
 }
 
 // Stop the scheduler, let every map in flight play out, then check the totals

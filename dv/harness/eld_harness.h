@@ -40,6 +40,13 @@ struct UpBeat {
   int64_t time = 0;
 };
 
+// Hint counters as read over the host port
+struct HintCounterRead {
+  uint64_t hints = 0;
+  uint64_t discards = 0;
+  uint64_t use = 0;
+};
+
 // Latency probe: a report whose effect is awaited in a map
 struct LatencyProbe {
   int port = 0;
@@ -99,6 +106,27 @@ class Harness {
   void check_tables(int samples);
   void check_payload_drained();
   void finish_traffic();
+
+  // Hint source on s_axis_hint: queued hints are offered in order, each held until taken
+  void queue_hint(uint64_t tdata);
+  void queue_hint(int port, int local, uint32_t frame, uint32_t words);
+  size_t hints_queued() const { return hint_queue_.size(); }
+  bool hints_idle() const;
+  void wait_hints_idle(int64_t limit_cycles);
+  uint16_t hint_frame() const;
+  bool has_hint_port() const;
+  // Hint counters read at a settled time and compared with the model
+  HintCounterRead check_hint_counters();
+  // Hint window entries of random allocations (every one for 0), compared where the model is exact
+  void check_hint_table(int samples);
+  // Chance that tvalid stays low in a cycle with a hint queued
+  double hint_gap = 0.0;
+  // Keep the queue and tvalid through a core reset instead of emptying the source
+  bool hint_hold_through_reset = false;
+  // Read PASS_CYCLES in every frame once hints were sent, so the model knows when each pass's
+  // reads of its hint parity end
+  bool hint_pass_reads = true;
+  std::function<void(const HintRecord&)> on_hint;
 
   // Configuration state shared with tests
   BuildParams params;
@@ -183,6 +211,7 @@ class Harness {
   void take_map(int port, const std::vector<uint64_t>& descriptors, const std::vector<int64_t>& times);
   void drive_phy();
   bool in_safe_window() const;
+  void hint_port(bool after_edge);
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Veld_top> top_;
@@ -207,6 +236,14 @@ class Harness {
   bool map_stall_[kMaxPorts] = {};
   uint64_t map_stall_data_[kMaxPorts] = {};
   bool map_stall_last_[kMaxPorts] = {};
+  std::deque<uint64_t> hint_queue_;
+  bool hint_offered_ = false;
+  bool hint_taken_ = false;
+  bool hints_used_ = false;
+  size_t hint_log_seen_ = 0;
+  int64_t core_release_cycle_ = -1;
+  std::shared_ptr<AxiOp> pass_cycles_op_;
+  uint32_t pass_cycles_frame_ = 0;
 };
 
 }  // namespace eld

@@ -48,6 +48,7 @@ void setup_port(Harness& h, int p, const PortSetup& setup) {
       s.poll = given.poll;
       s.be = given.be;
       s.enable = given.enable;
+      s.coop = given.coop;
       alloc.rate = given.rate;
     } else {
       s.fixed = setup.fixed;
@@ -58,6 +59,7 @@ void setup_port(Harness& h, int p, const PortSetup& setup) {
       s.poll = setup.poll;
       s.be = setup.be;
       s.enable = true;
+      s.coop = setup.coop_every > 0 && a % setup.coop_every == 0;
       alloc.rate = setup.load * kFrameBudget / alloc_count;
       if (setup.rate_spread) alloc.rate *= 0.5 + (h.rng() % 1000) / 1000.0;
     }
@@ -97,6 +99,12 @@ std::vector<char> spread_rates(int count, double share_25g) {
 void queue_occ_max25(Harness& h, int p, uint32_t value) {
   h.queue_write(port_block(p) + dual::kPregOccMax25, value);
   h.onus.occ_max25[p] = value & 0x3FFFFF;
+}
+
+void queue_sla(Harness& h, int p, int a) {
+  const SlaEntry& s = h.onus.allocs[p][a].sla;
+  h.queue_write(sla_addr(p, a), s.word0());
+  h.queue_write(sla_addr(p, a) + 8, s.word1());
 }
 
 void queue_onu_rate(Harness& h, int p, int o, bool rate) {

@@ -25,6 +25,7 @@ struct AllocSetup {
   uint32_t poll = 0;
   bool be = false;
   bool enable = true;
+  bool coop = false;
   double rate = 0.0;
   int onu = -1;
 };
@@ -45,6 +46,8 @@ struct PortSetup {
   bool be = true;
   double load = 0.6;
   bool rate_spread = false;
+  // With the shared class, allocation a is cooperative when a % coop_every is 0 (0 for none)
+  int coop_every = 0;
   std::vector<AllocSetup> allocations;
 
   int offset = 0;
@@ -71,6 +74,14 @@ void queue_occ_max25(Harness& h, int p, uint32_t value);
 inline uint32_t window_request(int kind, int onu, int length, bool rate) {
   return static_cast<uint32_t>(kind) | (rate ? dual::kWindowRate : 0) | (static_cast<uint32_t>(onu & 0xFF) << 8) |
          (static_cast<uint32_t>(length) << 16);
+}
+
+// Queue both words of an allocation's shadow SLA entry from the population's copy
+void queue_sla(Harness& h, int p, int a);
+
+// tdata of one hint
+inline uint64_t hint_beat(int p, int local, uint32_t frame, uint32_t words) {
+  return field(words, 0, 16) | field(frame, 16, 16) | field(static_cast<uint64_t>(p) * kAllocStride + local, 32, 13);
 }
 
 // Queue a host write of an ONU's profile rate over the model's view of its entry
