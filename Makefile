@@ -263,6 +263,7 @@ HARNESS_SRCS := $(MODEL_SRCS) $(addprefix dv/harness/,eld_main.cpp eld_harness.c
 	eld_tests_review.cpp eld_tests_reports.cpp eld_tests_ranging.cpp eld_tests_drift.cpp eld_tests_sla.cpp \
 	eld_tests_behaviours.cpp eld_tests_events.cpp eld_tests_line.cpp eld_tests_stored.cpp onu_population.cpp \
 	eld_invariants.cpp)
+HARNESS_SRCS += dv/harness/eld_tests_hints.cpp
 
 # Parts of a top-level entry test@set.seed
 top_name = $(word 1,$(subst @, ,$(basename $(1))))

@@ -32,6 +32,7 @@ void register_behaviour_tests(std::map<std::string, TestFunction>& tests);
 void register_event_tests(std::map<std::string, TestFunction>& tests);
 void register_line_tests(std::map<std::string, TestFunction>& tests);
 void register_stored_tests(std::map<std::string, TestFunction>& tests);
+void register_hint_tests(std::map<std::string, TestFunction>& tests);
 }  // namespace eld
 
 int main(int argc, char** argv) {
@@ -53,6 +54,7 @@ int main(int argc, char** argv) {
   eld::register_event_tests(tests);
   eld::register_line_tests(tests);
   eld::register_stored_tests(tests);
+  eld::register_hint_tests(tests);
   if (test == "list") {
     for (const auto& entry : tests) std::printf("%s\n", entry.first.c_str());
     return 0;
@@ -102,6 +104,15 @@ int main(int argc, char** argv) {
       std::snprintf(key, sizeof(key), "record %s code 0x%02x", severity[event.severity], event.code);
     cover[key]++;
   }
+  const eld::HintCounts& hints = harness.model.hint_count;
+  cover["hints admitted"] = hints.admitted;
+  cover["hints late"] = hints.late;
+  cover["hints out of range"] = hints.range;
+  cover["hints waited"] = hints.waited;
+  cover["hints replaced"] = hints.replaced;
+  cover["hints ignored"] = hints.ignored;
+  cover["hints suppressed"] = hints.suppressed;
+  cover["hints passed by a raised lead"] = hints.passed_by_lead;
   for (int p = 0; p < params.ports; ++p) {
     cover["packets closed"] += harness.model.port[p].packets_closed;
     cover["maps withheld"] += harness.model.port[p].maps_withheld;

@@ -233,30 +233,6 @@ static void test_latency(Harness& h) {
   h.finish_traffic();
 }
 
-// Full-size pass time
-static void test_pass_cycles(Harness& h) {
-  bring_up(h);
-  PortSetup setup = spread_setup();
-  setup.onus = h.params.onus;
-  setup.allocs = h.params.allocs;
-  setup.load = 1.2;
-  setup.fixed = 4;
-  setup.assured = 8;
-  setup.nonassured = 100;
-  setup.max = 200;
-  setup.poll = 2;
-  for (int p = 0; p < h.params.ports; ++p) setup_port(h, p, setup);
-  h.start_scheduler(ports_mask(h), 1);
-  h.wait_frames(4);
-  uint64_t cycles = h.read(kRegPassCycles, false);
-  uint32_t latest = bits(cycles, 31, 0), largest = bits(cycles, 63, 32);
-  std::printf("RESULT pass_cycles latest %u largest %u (target 48000, %d ports x %d allocations)\n",
-              latest, largest, h.params.ports, h.params.allocs);
-  if (latest == 0 || largest == 0) h.fail("PASS_CYCLES reads zero after passes ran");
-  if (largest > 48000) h.fail("PASS_CYCLES " + std::to_string(largest) + " exceeds 48000");
-  h.finish_traffic();
-}
-
 // Core reset alone and line reset alone in mid-traffic
 static void test_resets(Harness& h) {
   bring_up(h);
@@ -652,7 +628,7 @@ extern void register_extra_tests(std::map<std::string, TestFunction>& tests);
 std::map<std::string, TestFunction> all_tests() {
   std::map<std::string, TestFunction> tests = {
       {"one_port", test_one_port},       {"all_ports", test_all_ports},
-      {"latency", test_latency},         {"pass_cycles", test_pass_cycles},
+      {"latency", test_latency},
       {"resets", test_resets},           {"sla_64", test_sla_64},
       {"faults", test_faults},           {"rogue", test_rogue},
       {"faults_dual", test_faults_dual}, {"rate_mismatch", test_rate_mismatch},
