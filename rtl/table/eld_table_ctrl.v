@@ -10,7 +10,10 @@ module eld_table_ctrl #(
     parameter        CHECK_W        = 8,
     parameter [63:0] EV_ADDR_FLAGS  = 64'h0,
     parameter        DEPTH          = NUM_PORTS << LOCAL_W,
-    parameter        ADDR_W         = $clog2(DEPTH)
+    parameter        ADDR_W         = $clog2(DEPTH),
+    // Cycles a host or scrubber access waits behind write port A before the
+    // port yields it one cycle, 0 for never
+    parameter        WRITE_YIELD    = 0
 ) (
     input  wire clk,
     input  wire rst,
@@ -122,6 +125,7 @@ module eld_table_ctrl #(
   wire                     run;
 
   // Requests in priority order
+  wire                     wa_yield;
   wire                     req_wa;
   wire                     req_wb;
   wire                     req_rd;
@@ -239,7 +243,7 @@ module eld_table_ctrl #(
   assign init_done = !init_active_reg;
 
   // Collect the requests
-  assign req_wa = wa_valid;
+  assign req_wa = wa_valid && !wa_yield;
   assign req_wb = wb_valid;
   assign req_rd = rd_valid;
   assign req_rmw_wb = rmw_wb_valid_reg;
@@ -278,13 +282,43 @@ module eld_table_ctrl #(
   assign grant_host_rmw = grant_host && (host_op == HOST_RMW);
 
   // Tell each client whether it can go
-  assign wa_ready = run;
+  assign wa_ready = run && !wa_yield;
   assign wb_ready = run && !above_wb;
   assign rd_ready = run && !above_rd;
   assign rmw_ready = run && !above_rmw && !rmw_busy_reg;
   assign host_ready = run && !above_host && ((host_op != HOST_RMW) || !rmw_busy_reg);
   assign cw_ready = run && !above_cw;
   assign cr_ready = run && !above_cr && !rmw_busy_reg;
+
+  // Count the cycles that a host or scrubber access has waited behind port A
+  generate
+    if (WRITE_YIELD > 0) begin : g_yield
+      localparam YIELD_W = $clog2(WRITE_YIELD + 1);
+      localparam [YIELD_W-1:0] YIELD_LIMIT = WRITE_YIELD;
+      localparam [YIELD_W-1:0] YIELD_ONE = 1;
+
+      reg  [YIELD_W-1:0] yield_count_reg;
+      wire               waiting;
+      wire               waiting_granted;
+
+      assign waiting = req_host || req_scrub_rd || req_scrub_wb;
+      assign waiting_granted = grant_host || grant_scrub_rd || grant_scrub_wb;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          yield_count_reg <= {YIELD_W{1'b0}};
+        end else if (!waiting || waiting_granted) begin
+          yield_count_reg <= {YIELD_W{1'b0}};
+        end else if (grant_wa) begin
+          yield_count_reg <= yield_count_reg + YIELD_ONE;
+        end
+      end
+
+      assign wa_yield = (yield_count_reg == YIELD_LIMIT);
+    end else begin : g_no_yield
+      assign wa_yield = 1'b0;
+    end
+  endgenerate
 
   // Drive the RAM
   assign ram_en = grant_init || grant_wa || grant_wb || grant_rd || grant_rmw_wb || grant_rmw ||
