@@ -266,9 +266,9 @@ module tb_table_report;
       end
 
       // Ingest goes first when it and a clear want one slot
-      if (ing_wr_valid && u_report.clear_wb_valid && ing_wr_slot == u_report.head_slot) begin
+      if (ing_wr_valid && u_report.u_slots.clear_wb_valid && ing_wr_slot == u_report.u_slots.head_slot) begin
         same_slot_cycles++;
-        if (u_report.clear_wb_fire) begin
+        if (u_report.u_slots.clear_wb_fire) begin
           $error("clear write taken beside an ingest write to the same slot");
           errors++;
         end
@@ -278,8 +278,8 @@ module tb_table_report;
       end
 
       // Apply each clear as its write is granted, and bound its delay
-      if (u_report.clear_wb_fire) begin
-        settle_clear(int'(u_report.head_slot), int'(u_report.clear_addr_reg[u_report.clear_head_reg]));
+      if (u_report.u_slots.clear_wb_fire) begin
+        settle_clear(int'(u_report.u_slots.head_slot), int'(u_report.u_slots.clear_addr_reg[u_report.u_slots.clear_head_reg]));
       end
       if (clears_open.size() != 0 && cycle - clears_open[0].opened == CLEAR_WINDOW) begin
         $error("slot %0d entry %0d not emptied %0d cycles after its read", clears_open[0].slot,
@@ -556,7 +556,7 @@ module tb_table_report;
 
     // A report written in the cycle after the clear is taken, and one much later
     dba_read(1, 80);
-    while (u_report.clear_count_reg != 0) @(negedge clk);
+    while (u_report.u_slots.clear_count_reg != 0) @(negedge clk);
     ingest(1, 80, next_report);
     dba_read(1, 81);
     repeat (CLEAR_WINDOW) @(negedge clk);

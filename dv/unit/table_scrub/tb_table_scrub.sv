@@ -583,15 +583,15 @@ module tb_table_scrub;
       end
       // A DBA read also waits for room among the open clears and for a clear's write
       if (rep_rd_valid && (rep_rd_ready !== !((ing_valid && ing_slot == rep_rd_slot) ||
-                                              !u_report.clear_room ||
-                                              (u_report.clear_wb_valid && u_report.head_slot == rep_rd_slot)))) begin
+                                              !u_report.u_slots.clear_room ||
+                                              (u_report.u_slots.clear_wb_valid && u_report.u_slots.head_slot == rep_rd_slot)))) begin
         $error("report DBA read ready %b at cycle %0d", rep_rd_ready, cycle);
         errors++;
       end
       if (rep_host_valid && !rep_host_waiting &&
           (rep_host_ready !== !((ing_valid && ing_slot == rep_host_word) ||
-                                (u_report.clear_wb_valid && u_report.head_slot == rep_host_word) ||
-                                (rep_rd_valid && u_report.clear_room && rep_rd_slot == rep_host_word)))) begin
+                                (u_report.u_slots.clear_wb_valid && u_report.u_slots.head_slot == rep_host_word) ||
+                                (rep_rd_valid && u_report.u_slots.clear_room && rep_rd_slot == rep_host_word)))) begin
         $error("report host ready %b at cycle %0d", rep_host_ready, cycle);
         errors++;
       end
@@ -658,15 +658,15 @@ module tb_table_scrub;
           !(onu_host_valid && onu_host_ready)) begin
         scrub_read(int'(u_onu.u_ctrl.u_ram.addr));
       end
-      if (u_report.g_slot[0].u_ctrl.u_ram.en && !u_report.g_slot[0].u_ctrl.u_ram.we &&
+      if (u_report.u_slots.g_slot[0].u_ctrl.u_ram.en && !u_report.u_slots.g_slot[0].u_ctrl.u_ram.we &&
           !(rep_rd_valid && rep_rd_ready && rep_rd_slot == 1'b0) &&
           !(rep_host_valid && rep_host_ready && rep_host_word == 1'b0)) begin
-        scrub_read(REPORT_BASE + int'(u_report.g_slot[0].u_ctrl.u_ram.addr));
+        scrub_read(REPORT_BASE + int'(u_report.u_slots.g_slot[0].u_ctrl.u_ram.addr));
       end
-      if (u_report.g_slot[1].u_ctrl.u_ram.en && !u_report.g_slot[1].u_ctrl.u_ram.we &&
+      if (u_report.u_slots.g_slot[1].u_ctrl.u_ram.en && !u_report.u_slots.g_slot[1].u_ctrl.u_ram.we &&
           !(rep_rd_valid && rep_rd_ready && rep_rd_slot == 1'b1) &&
           !(rep_host_valid && rep_host_ready && rep_host_word == 1'b1)) begin
-        scrub_read(REPORT_BASE + REPORT_ENTRIES + int'(u_report.g_slot[1].u_ctrl.u_ram.addr));
+        scrub_read(REPORT_BASE + REPORT_ENTRIES + int'(u_report.u_slots.g_slot[1].u_ctrl.u_ram.addr));
       end
 
       // Accepted requests, reads before writes of the same cycle do not mix
@@ -706,9 +706,9 @@ module tb_table_scrub;
       if (ing_valid && ing_ready) begin
         model_write(report_unit(ing_slot, ing_port, ing_index), ing_data);
       end
-      if (u_report.clear_wb_fire) begin
-        take_clear(REPORT_BASE + int'(u_report.head_slot) * REPORT_ENTRIES +
-                   int'(u_report.clear_addr_reg[u_report.clear_head_reg]));
+      if (u_report.u_slots.clear_wb_fire) begin
+        take_clear(REPORT_BASE + int'(u_report.u_slots.head_slot) * REPORT_ENTRIES +
+                   int'(u_report.u_slots.clear_addr_reg[u_report.u_slots.clear_head_reg]));
       end
       settle_clears();
       if (rep_rd_valid && rep_rd_ready) begin
