@@ -1,14 +1,18 @@
 // Checkers for the table controllers
 
+`include "eld_defs.vh"
+
 module eld_table_ctrl_checker #(
-    parameter int ADDR_W = 8,
-    parameter int CODE_W = 16
+    parameter int ADDR_W      = 8,
+    parameter int CODE_W      = 16,
+    parameter int WRITE_YIELD = 0
 ) (
     input logic clk,
     input logic rst,
     input logic init_active_reg,
 
     // Client handshakes
+    input logic       wa_valid,
     input logic       wa_ready,
     input logic       wb_ready,
     input logic       rd_valid,
@@ -34,6 +38,9 @@ module eld_table_ctrl_checker #(
     input logic              grant_cr,
     input logic              grant_scrub_wb,
     input logic              grant_scrub_rd,
+    input logic              req_host,
+    input logic              req_scrub_rd,
+    input logic              req_scrub_wb,
     input logic              ram_en,
     input logic              ram_we,
     input logic [ADDR_W-1:0] ram_addr,
@@ -165,6 +172,34 @@ module eld_table_ctrl_checker #(
   a_store_flip_kind :
   assert property (@(posedge clk) disable iff (rst) store_valid |-> store_flip inside {2'b01, 2'b11});
 
+  // Port A goes first, except for one cycle after a host or scrubber access
+  // has waited behind it for WRITE_YIELD cycles
+  int unsigned waited;
+  logic        waiting;
+
+  assign waiting = req_host || req_scrub_rd || req_scrub_wb;
+
+  always_ff @(posedge clk) begin
+    if (rst || !waiting || grant_host || grant_scrub_rd || grant_scrub_wb) begin
+      waited <= 0;
+    end else if (grant_wa) begin
+      waited <= waited + 1;
+    end
+  end
+
+  if (WRITE_YIELD != 0) begin : g_yield
+    a_wa_first :
+    assert property (@(posedge clk) disable iff (rst) !init_active_reg |->
+        wa_ready == (waited != WRITE_YIELD));
+    a_wait_bound :
+    assert property (@(posedge clk) disable iff (rst) waited <= WRITE_YIELD);
+  end else begin : g_no_yield
+    a_wa_first :
+    assert property (@(posedge clk) disable iff (rst) !init_active_reg |-> wa_ready);
+  end
+  a_wa_grant :
+  assert property (@(posedge clk) disable iff (rst) grant_wa == (wa_valid && wa_ready));
+
   a_rmw_writeback_atomic :
   assert property (@(posedge clk) disable iff (rst) grant_rmw_wb |-> rmw_tracking && !rmw_dirty &&
       ram_addr == rmw_addr);
@@ -279,13 +314,17 @@ module eld_table_clear_checker #(
     input logic               clk,
     input logic               rst,
     input logic               read_fire,
+    input logic               read_slot,
+    input logic [ ADDR_W-1:0] read_addr,
     input logic               dba_rsp_valid,
     input logic               head_pop,
+    input logic               head_slot,
     input logic               clear_wb_valid,
     input logic               clear_wb_fire,
-    input logic               ingest_fire,
-    input logic               ingest_slot,
-    input logic [ ADDR_W-1:0] ingest_addr,
+    input logic [        1:0] clear_pending,
+    input logic               write_fire,
+    input logic               write_slot,
+    input logic [ ADDR_W-1:0] write_addr,
     input logic [ ADDR_W-1:0] clear_addr_reg [DEPTH],
     input logic [  DEPTH-1:0] clear_slot_reg,
     input logic [  DEPTH-1:0] clear_live_reg,
@@ -294,6 +333,52 @@ module eld_table_clear_checker #(
     input logic [  PTR_W-1:0] clear_answer_reg,
     input logic [COUNT_W-1:0] clear_count_reg
 );
+
+  localparam int LATENCY = 3;
+
+  typedef struct packed {
+    logic              slot;
+    logic [ADDR_W-1:0] addr;
+    logic [31:0]       granted;
+  } read_t;
+
+  read_t       reads_open[$];
+  logic [31:0] cycle;
+  logic        order_ok;
+  logic        answered_ok;
+  logic [ 1:0] open_slots;
+
+  // Keep every DBA read until its clear is written
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reads_open.delete();
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (clear_wb_fire && reads_open.size() != 0) void'(reads_open.pop_front());
+      if (read_fire) reads_open.push_back('{slot: read_slot, addr: read_addr, granted: cycle});
+    end
+  end
+
+  always_comb begin
+    order_ok = 1'b0;
+    answered_ok = 1'b0;
+    open_slots = 2'b00;
+    if (reads_open.size() != 0) begin
+      order_ok = (reads_open[0].slot == head_slot) &&
+          (reads_open[0].addr == clear_addr_reg[clear_head_reg]);
+      answered_ok = (cycle - reads_open[0].granted) > LATENCY;
+    end
+    foreach (reads_open[i]) open_slots[reads_open[i].slot] = 1'b1;
+  end
+
+  // Each clear empties the oldest read's slot, after that read has returned
+  a_clear_after_read_order :
+  assert property (@(posedge clk) disable iff (rst) clear_wb_fire |-> order_ok && answered_ok);
+
+  // A slot with a read still to be cleared shows as pending, and only such a slot
+  a_clear_pending :
+  assert property (@(posedge clk) disable iff (rst) clear_pending == open_slots);
 
   // The count matches the open entries, and a read needs room
   a_clear_count :
@@ -318,13 +403,42 @@ module eld_table_clear_checker #(
       clear_head_reg
   ));
 
-  // No ingest write reaches a slot between its read and its clear, which
-  // would otherwise empty a report that the pass never saw
+  // No write reaches a slot between its read and its clear, which would
+  // otherwise empty a report or hint that the pass never saw
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
-    a_clear_no_ingest :
-    assert property (@(posedge clk) disable iff (rst) ingest_fire && clear_live_reg[entry]
-        |-> ingest_slot != clear_slot_reg[entry] || ingest_addr != clear_addr_reg[entry]);
+    a_clear_no_write :
+    assert property (@(posedge clk) disable iff (rst) write_fire && clear_live_reg[entry]
+        |-> write_slot != clear_slot_reg[entry] || write_addr != clear_addr_reg[entry]);
   end
+
+endmodule
+
+module eld_table_hint_checker (
+    input logic        clk,
+    input logic        rst,
+    input logic        init_done,
+    input logic        hint_wr_valid,
+    input logic        hint_wr_ready,
+    input logic        hint_wr_slot,
+    input logic [ 1:0] hint_clear_pending,
+    input logic        ev_valid,
+    input logic [ 3:0] ev_record,
+    input logic [63:0] ev_addr
+);
+
+  // No hint is taken before initialization ends
+  a_hint_wait_init :
+  assert property (@(posedge clk) disable iff (rst) !init_done |-> !hint_wr_ready);
+
+  // No hint reaches a slot parity whose pass clears are still open
+  a_hint_after_clears :
+  assert property (@(posedge clk) disable iff (rst) hint_wr_valid && hint_wr_ready |->
+      !hint_clear_pending[hint_wr_slot]);
+
+  // Errors go to the hint record with the global index and the slot in bit 16
+  a_hint_record :
+  assert property (@(posedge clk) disable iff (rst) ev_valid |-> ev_record == 4'(`ELD_REC_HINT) &&
+      ev_addr[63:17] == '0 && ev_addr[15:13] == '0);
 
 endmodule
 
@@ -357,12 +471,14 @@ module eld_table_commit_checker (
 endmodule
 
 bind eld_table_ctrl eld_table_ctrl_checker #(
-    .ADDR_W(ADDR_W),
-    .CODE_W(CODE_W)
+    .ADDR_W     (ADDR_W),
+    .CODE_W     (CODE_W),
+    .WRITE_YIELD(WRITE_YIELD)
 ) u_table_ctrl_checker (
     .clk            (clk),
     .rst            (rst),
     .init_active_reg(init_active_reg),
+    .wa_valid       (wa_valid),
     .wa_ready       (wa_ready),
     .wb_ready       (wb_ready),
     .rd_valid       (rd_valid),
@@ -386,6 +502,9 @@ bind eld_table_ctrl eld_table_ctrl_checker #(
     .grant_cr       (grant_cr),
     .grant_scrub_wb (grant_scrub_wb),
     .grant_scrub_rd (grant_scrub_rd),
+    .req_host       (req_host),
+    .req_scrub_rd   (req_scrub_rd),
+    .req_scrub_wb   (req_scrub_wb),
     .ram_en         (ram_en),
     .ram_we         (ram_we),
     .ram_addr       (ram_addr),
@@ -444,19 +563,23 @@ bind eld_table_report eld_table_port_checker u_table_port_checker (
     .ev_payload    ({ev_sev, ev_ierr, ev_addr})
 );
 
-bind eld_table_report eld_table_clear_checker #(
+bind eld_table_slots eld_table_clear_checker #(
     .ADDR_W(ADDR_W)
 ) u_table_clear_checker (
     .clk             (clk),
     .rst             (rst),
     .read_fire       (read_fire),
+    .read_slot       (dba_rd_slot),
+    .read_addr       (dba_rd_wide[ADDR_W-1:0]),
     .dba_rsp_valid   (dba_rsp_valid),
     .head_pop        (head_pop),
+    .head_slot       (head_slot),
     .clear_wb_valid  (clear_wb_valid),
     .clear_wb_fire   (clear_wb_fire),
-    .ingest_fire     (ing_wr_valid && ing_wr_ready),
-    .ingest_slot     (ing_wr_slot),
-    .ingest_addr     (ing_wr_wide[ADDR_W-1:0]),
+    .clear_pending   (clear_pending),
+    .write_fire      (wr_valid && wr_ready),
+    .write_slot      (wr_slot),
+    .write_addr      (wr_wide[ADDR_W-1:0]),
     .clear_addr_reg  (clear_addr_reg),
     .clear_slot_reg  (clear_slot_reg),
     .clear_live_reg  (clear_live_reg),
@@ -464,6 +587,35 @@ bind eld_table_report eld_table_clear_checker #(
     .clear_head_reg  (clear_head_reg),
     .clear_answer_reg(clear_answer_reg),
     .clear_count_reg (clear_count_reg)
+);
+
+bind eld_table_hint eld_table_port_checker u_table_port_checker (
+    .clk           (clk),
+    .rst           (rst),
+    .init_done     (init_done),
+    .dba_rd_valid  (dba_rd_valid),
+    .dba_rd_ready  (dba_rd_ready),
+    .dba_rd_request({dba_rd_slot, dba_rd_port, dba_rd_index[8:0]}),
+    .dba_rsp_valid (dba_rsp_valid),
+    .host_req_valid(host_req_valid),
+    .host_req_ready(host_req_ready),
+    .host_rsp_valid(host_rsp_valid),
+    .ev_valid      (ev_valid),
+    .ev_ready      (ev_ready),
+    .ev_payload    ({ev_sev, ev_ierr, ev_addr})
+);
+
+bind eld_table_hint eld_table_hint_checker u_table_hint_checker (
+    .clk               (clk),
+    .rst               (rst),
+    .init_done         (init_done),
+    .hint_wr_valid     (hint_wr_valid),
+    .hint_wr_ready     (hint_wr_ready),
+    .hint_wr_slot      (hint_wr_slot),
+    .hint_clear_pending(hint_clear_pending),
+    .ev_valid          (ev_valid),
+    .ev_record         (ev_record),
+    .ev_addr           (ev_addr)
 );
 
 bind eld_table_state eld_table_port_checker u_table_port_checker (
