@@ -46,6 +46,7 @@ UNIT_TESTS += dba_full
 UNIT_TESTS += table_ctrl
 UNIT_TESTS += table_sla
 UNIT_TESTS += table_report
+UNIT_TESTS += table_hint
 UNIT_TESTS += table_scrub
 UNIT_TESTS += table_scrub_dba
 UNIT_TESTS += table_init
