@@ -32,14 +32,17 @@ module eld_err_record_checker #(
     input logic        cri_cond,
     input logic        inject_valid,
     input logic        inject_arm,
-    input logic        inject_double
+    input logic        inject_double,
+    input logic        store_wait,
+    input logic        store_taken
 );
 
   localparam bit PORT_RECORD = RECORD < `ELD_REC_SLA;
   localparam logic [7:0] SOURCE = (RECORD == `ELD_REC_SLA) ? `ELD_SERR_SLA :
                                   (RECORD == `ELD_REC_REPORT) ? `ELD_SERR_REPORT :
                                   (RECORD == `ELD_REC_STATE) ? `ELD_SERR_STATE :
-                                  (RECORD == `ELD_REC_ONU) ? `ELD_SERR_ONU : `ELD_SERR_PORT;
+                                  (RECORD == `ELD_REC_ONU) ? `ELD_SERR_ONU :
+                                  (RECORD == `ELD_REC_HINT) ? `ELD_SERR_HINT : `ELD_SERR_PORT;
 
   logic fire;
   logic pfgctl_write;
@@ -124,6 +127,22 @@ module eld_err_record_checker #(
   assert property (@(posedge clk) disable iff (rst) inject_double |-> inject_arm && $past(
       kind_reg
   ) == 3'd2);
+
+  // Only a table record waits for a stored write, and a take ends the wait
+  if (PORT_RECORD) begin : g_port_store
+    a_no_store_wait :
+    assert property (@(posedge clk) disable iff (rst) !store_wait);
+  end else begin : g_table_store
+    a_store_wait_starts :
+    assert property (@(posedge clk) disable iff (rst) !$past(
+        store_wait
+    ) && store_wait |-> $past(
+        fire && (kind_reg == 3'd3 || kind_reg == 3'd4)
+    ));
+    a_store_take_ends_wait :
+    assert property (@(posedge clk) disable iff (rst)
+        store_taken && !(fire && (kind_reg == 3'd3 || kind_reg == 3'd4)) |=> !store_wait);
+  end
   a_fire_disarms :
   assert property (@(posedge clk) disable iff (rst) fire && !pfgctl_write |=> !armed_reg);
   a_countdown_step :
@@ -150,9 +169,20 @@ module eld_err_checker #(
     input logic                          irq_fhi,
     input logic                          irq_eri,
     input logic                          irq_cri,
-    input logic [                   3:0] inject_arm,
-    input logic [                   3:0] inject_double
+    input logic [  `ELD_NUM_RECORDS-`ELD_REC_SLA-1:0] inject_arm,
+    input logic [  `ELD_NUM_RECORDS-`ELD_REC_SLA-1:0] inject_double,
+    input logic [  `ELD_NUM_RECORDS-`ELD_REC_SLA-1:0] store_wait,
+    input logic [                `ELD_NUM_RECORDS-1:0] record_inject_arm,
+    input logic [                `ELD_NUM_RECORDS-1:0] record_store_wait
 );
+
+  // Table vectors run from the SLA record to the hint record, the last one
+  a_table_arm :
+  assert property (@(posedge clk) disable iff (rst)
+      {inject_arm, {`ELD_REC_SLA{1'b0}}} == record_inject_arm);
+  a_table_wait :
+  assert property (@(posedge clk) disable iff (rst)
+      {store_wait, {`ELD_REC_SLA{1'b0}}} == record_store_wait);
 
   // Events are always taken outside reset and never in it
   a_ready :
@@ -178,6 +208,6 @@ module eld_err_checker #(
 
   // A double flip comes only with an arm
   a_double_with_arm :
-  assert property (@(posedge clk) disable iff (rst) (inject_double & ~inject_arm) == 4'd0);
+  assert property (@(posedge clk) disable iff (rst) (inject_double & ~inject_arm) == '0);
 
 endmodule

@@ -47,7 +47,8 @@ module eld_err_record #(
   localparam [7:0] SERR_VALUE = (RECORD == `ELD_REC_SLA) ? `ELD_SERR_SLA :
                                 (RECORD == `ELD_REC_REPORT) ? `ELD_SERR_REPORT :
                                 (RECORD == `ELD_REC_STATE) ? `ELD_SERR_STATE :
-                                (RECORD == `ELD_REC_ONU) ? `ELD_SERR_ONU : `ELD_SERR_PORT;
+                                (RECORD == `ELD_REC_ONU) ? `ELD_SERR_ONU :
+                                (RECORD == `ELD_REC_HINT) ? `ELD_SERR_HINT : `ELD_SERR_PORT;
   localparam [63:0] FR_VALUE = PORT_RECORD ? 64'h3AD : 64'h1AD;
   localparam [9:0] CTLR_MASK = 10'h30D;
   localparam [9:0] CTLR_RESET = 10'h30D;

@@ -29,13 +29,13 @@ module eld_err_records #(
     output reg                              irq_fhi,
     output reg                              irq_eri,
     output reg                              irq_cri,
-    // Table fault injection: SLA, report, state, ONU
-    output wire [                      3:0] inject_arm,
-    output wire [                      3:0] inject_double,
-    output wire [                      3:0] store_wait,
-    output wire [                      3:0] store_double,
-    output wire [                     67:0] store_target,
-    input  wire [                      3:0] store_taken
+    // Table fault injection: SLA, report, state, ONU, hint
+    output wire [                      4:0] inject_arm,
+    output wire [                      4:0] inject_double,
+    output wire [                      4:0] store_wait,
+    output wire [                      4:0] store_double,
+    output wire [                     84:0] store_target,
+    input  wire [                      4:0] store_taken
 );
 
   localparam CHANNELS = NUM_EVENT_CHANNELS;
@@ -214,11 +214,11 @@ module eld_err_records #(
   end
 
   assign errgsr = record_valid;
-  assign inject_arm = record_inject_arm[`ELD_REC_ONU:`ELD_REC_SLA];
-  assign inject_double = record_inject_double[`ELD_REC_ONU:`ELD_REC_SLA];
-  assign store_wait = record_store_wait[`ELD_REC_ONU:`ELD_REC_SLA];
-  assign store_double = record_store_double[`ELD_REC_ONU:`ELD_REC_SLA];
-  assign store_target = record_store_target[17*`ELD_REC_ONU+17-1:17*`ELD_REC_SLA];
+  assign inject_arm = record_inject_arm[`ELD_REC_HINT:`ELD_REC_SLA];
+  assign inject_double = record_inject_double[`ELD_REC_HINT:`ELD_REC_SLA];
+  assign store_wait = record_store_wait[`ELD_REC_HINT:`ELD_REC_SLA];
+  assign store_double = record_store_double[`ELD_REC_HINT:`ELD_REC_SLA];
+  assign store_target = record_store_target[17*`ELD_REC_HINT+17-1:17*`ELD_REC_SLA];
 
   // Only the table records wait for a stored write
   assign record_store_taken = {store_taken, {`ELD_REC_SLA{1'b0}}};

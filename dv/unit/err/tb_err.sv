@@ -7,6 +7,7 @@ module tb_err;
   localparam int CHANNELS = 4;
   localparam int RECORDS = `ELD_NUM_RECORDS;
   localparam int PORT_RECORDS = `ELD_REC_SLA;
+  localparam int TABLES = RECORDS - PORT_RECORDS;
 
   // Register indices
   localparam int IDX_FR = 0;
@@ -50,12 +51,12 @@ module tb_err;
   logic                   irq_fhi;
   logic                   irq_eri;
   logic                   irq_cri;
-  logic [            3:0] inject_arm;
-  logic [            3:0] inject_double;
-  logic [3:0] store_wait;
-  logic [3:0] store_double;
-  logic [67:0] store_target;
-  logic [3:0] store_taken;
+  logic [     TABLES-1:0] inject_arm;
+  logic [     TABLES-1:0] inject_double;
+  logic [     TABLES-1:0] store_wait;
+  logic [     TABLES-1:0] store_double;
+  logic [  17*TABLES-1:0] store_target;
+  logic [     TABLES-1:0] store_taken;
 
   eld_err_records #(
       .NUM_EVENT_CHANNELS(CHANNELS)
@@ -91,9 +92,13 @@ module tb_err;
 
   initial clk = 1'b0;
 
+  bit take_enable = 1'b1;
+
   // Answer a waiting stored injection now and then, as a table write would
   always @(negedge clk) begin
-    for (int t = 0; t < 4; t++) store_taken[t] <= store_wait[t] && ($urandom_range(15) == 0);
+    for (int t = 0; t < TABLES; t++) begin
+      store_taken[t] <= take_enable && store_wait[t] && ($urandom_range(15) == 0);
+    end
   end
   always #1 clk = !clk;
 
@@ -131,8 +136,8 @@ module tb_err;
   logic          m_irq_fhi;
   logic          m_irq_eri;
   logic          m_irq_cri;
-  logic   [ 3:0] m_inject_arm;
-  logic   [ 3:0] m_inject_double;
+  logic   [TABLES-1:0] m_inject_arm;
+  logic   [TABLES-1:0] m_inject_double;
   logic          m_rsp_valid;
   logic   [63:0] m_rsp_rdata;
 
@@ -151,6 +156,7 @@ module tb_err;
       `ELD_REC_REPORT: return `ELD_SERR_REPORT;
       `ELD_REC_STATE: return `ELD_SERR_STATE;
       `ELD_REC_ONU: return `ELD_SERR_ONU;
+      `ELD_REC_HINT: return `ELD_SERR_HINT;
       default: return `ELD_SERR_PORT;
     endcase
   endfunction
@@ -389,7 +395,7 @@ module tb_err;
              m_inject_double
              ));
       end
-      for (int t = 0; t < 4; t++) begin
+      for (int t = 0; t < TABLES; t++) begin
         if (store_wait[t] !== m_pending[PORT_RECORDS+t] ||
             store_target[17*t+:17] !== m_target[PORT_RECORDS+t] ||
             (store_wait[t] && store_double[t] !== (m_kind[PORT_RECORDS+t] == 4))) begin
@@ -443,7 +449,7 @@ module tb_err;
         end
       end
       // A table's taken write ends the wait, and a fire of kind 3 or 4 starts one
-      for (int t = 0; t < 4; t++) begin
+      for (int t = 0; t < TABLES; t++) begin
         if (store_taken[t]) m_pending[PORT_RECORDS+t] = 0;
         if (fire[PORT_RECORDS+t] && (m_kind[PORT_RECORDS+t] == 3 || m_kind[PORT_RECORDS+t] == 4))
           m_pending[PORT_RECORDS+t] = 1;
@@ -618,8 +624,59 @@ module tb_err;
   // Scenarios
   // ------------------------------------------------------------------
   task automatic test_reset_values();
+    logic [63:0] data;
     $display("reset values");
     check_all("reset values");
+    // Thirteen records: eight ports, then the SLA, report, state, ONU and hint tables
+    if (RECORDS != 13 || TABLES != 5) fail($sformatf("%0d records, %0d tables", RECORDS, TABLES));
+    for (int r = 0; r < 13; r++) begin
+      read_reg(r, IDX_FR, data);
+      if (data !== ((r < 8) ? 64'h3AD : 64'h1AD)) fail($sformatf("record %0d FR %h", r, data));
+    end
+  endtask
+
+  // The hint table's record records with source 6 and arms the hint table
+  task automatic test_hint_record();
+    logic [63:0] data;
+    $display("hint table record");
+    one_event(12, `ELD_SEV_UE, 8'h02, 64'h1_1405);
+    step(4);
+    read_reg(12, IDX_STATUS, data);
+    if (data[7:0] !== 8'd6 || data[15:8] !== 8'h02 || !data[30] || !data[29]) begin
+      fail($sformatf("hint record STATUS %h", data));
+    end
+    read_reg(12, IDX_ADDR, data);
+    if (data !== 64'h1_1405) fail($sformatf("hint record ADDR %h", data));
+    if (errgsr !== 13'h1000) fail($sformatf("ERRGSR %h after a hint table error", errgsr));
+    clear_record(12);
+
+    // Kind 4 waits for the target {slot 1, port 5, local 5} on the fifth vector
+    write_reg(12, IDX_MISC1, 64'hFFFF_FFFF_FFFF_5405);
+    read_reg(12, IDX_MISC1, data);
+    if (data !== 64'h1_5405) fail($sformatf("hint record MISC1 %h", data));
+    write_reg(12, IDX_PFGCDN, 64'd3);
+    write_reg(12, IDX_PFGCTL, 64'h9);
+    take_enable = 1'b0;
+    step(8);
+    read_reg(12, IDX_PFGCTL, data);
+    if (data !== 64'h18) fail($sformatf("hint record PFGCTL %h", data));
+    if (!store_wait[4]) fail("no wait on the hint table's vector");
+    if (store_target[84:68] !== 17'h1_5405 || !store_double[4]) begin
+      fail($sformatf("hint target %h double %b", store_target[84:68], store_double[4]));
+    end
+    write_reg(12, IDX_PFGCTL, 64'h0);
+    step(2);
+    if (store_wait[4]) fail("PFGCTL write left the hint wait");
+    take_enable = 1'b1;
+
+    // Kinds 1 and 2 pulse the hint table's arm
+    write_reg(12, IDX_PFGCDN, 64'd0);
+    write_reg(12, IDX_PFGCTL, 64'h5);
+    step(4);
+    write_reg(12, IDX_PFGCTL, 64'h3);
+    step(4);
+    check_all("hint table record");
+    clear_all();
   endtask
 
   task automatic test_severities();
@@ -1016,6 +1073,7 @@ module tb_err;
     test_race();
     test_same_cycle();
     test_injection();
+    test_hint_record();
     test_random(20000);
     test_reset_under_traffic();
 
