@@ -27,7 +27,7 @@ module eld_regs_checker #(
     input logic        host_req_valid,
     input logic        host_req_ready,
     input logic        host_req_write,
-    input logic [ 1:0] host_req_table,
+    input logic [ 2:0] host_req_table,
     input logic        host_req_active,
     input logic [ 2:0] host_req_port,
     input logic [ 9:0] host_req_index,
@@ -155,6 +155,15 @@ module eld_regs_checker #(
         host_req_wstrb
       }
   ));
+  // Five table selects, of which only the SLA shadow and ONU windows take writes
+  a_host_table :
+  assert property (@(posedge clk) disable iff (rst) host_req_valid |->
+      host_req_table <= `ELD_TBL_HINT &&
+      (host_req_active -> host_req_table == {1'b0, `ELD_TBL_SLA}));
+  a_host_write_windows :
+  assert property (@(posedge clk) disable iff (rst) host_req_valid && host_req_write |->
+      host_req_table == {1'b0, `ELD_TBL_SLA} || host_req_table == {1'b0, `ELD_TBL_ONU});
+
   a_host_full_strobes :
   assert property (@(posedge clk) disable iff (rst) host_req_valid && host_req_write |->
                    host_req_wstrb == 8'hFF && !host_req_active);

@@ -94,11 +94,18 @@ module eld_regs #(
     input  wire [           `ELD_MAX_PORTS*32-1:0] ranging_ranged,
     input  wire [           `ELD_MAX_PORTS*32-1:0] ranging_failed,
     input  wire [           `ELD_MAX_PORTS*32-1:0] lost_events,
+    // Hint counters
+    input  wire [                            31:0] count_admitted,
+    input  wire [                            31:0] count_late,
+    input  wire [                            31:0] count_range,
+    input  wire [                            31:0] hint_ignored,
+    input  wire [                            31:0] hint_used_last,
+    input  wire [                            31:0] hint_used_total,
     // Host table access
     output reg                                     host_req_valid,
     input  wire                                    host_req_ready,
     output wire                                    host_req_write,
-    output reg  [                             1:0] host_req_table,
+    output reg  [                             2:0] host_req_table,
     output reg                                     host_req_active,
     output reg  [                 `ELD_PORT_W-1:0] host_req_port,
     output reg  [                `ELD_ALLOC_W-1:0] host_req_index,
@@ -130,12 +137,14 @@ module eld_regs #(
   localparam [19:0] BASE_STATE = `ELD_REGION_STATE;
   localparam [19:0] BASE_ONU = `ELD_REGION_ONU;
   localparam [19:0] BASE_SLA_ACTIVE = `ELD_REGION_SLA_ACTIVE;
+  localparam [19:0] BASE_HINT = `ELD_REGION_HINT;
   localparam [2:0] WINDOW_REGISTERS = 3'd0;
   localparam [2:0] WINDOW_SLA_SHADOW = BASE_SLA_SHADOW[19:17];
   localparam [2:0] WINDOW_REPORT = BASE_REPORT[19:17];
   localparam [2:0] WINDOW_STATE = BASE_STATE[19:17];
   localparam [2:0] WINDOW_ONU = BASE_ONU[19:17];
   localparam [2:0] WINDOW_SLA_ACTIVE = BASE_SLA_ACTIVE[19:17];
+  localparam [2:0] WINDOW_HINT = BASE_HINT[19:17];
 
   // Identification
   localparam integer ONU_LOG2_VALUE = $clog2(ONUS_PER_PORT);
@@ -297,7 +306,7 @@ module eld_regs #(
           target_next = TARGET_DECERR;
         end else if (addr_reg[12] == 1'b0) begin
           if (addr_reg[11:10] == 2'd0) begin
-            if (global_offset <= REG_EQD_TARGET) begin
+            if (global_offset <= `ELD_REG_HINT_USE) begin
               target_next = TARGET_GLOBAL;
             end
           end else if (addr_reg[11:10] == 2'd1) begin
@@ -315,7 +324,7 @@ module eld_regs #(
           end
         end
       end
-      WINDOW_SLA_SHADOW, WINDOW_REPORT, WINDOW_STATE, WINDOW_SLA_ACTIVE: begin
+      WINDOW_SLA_SHADOW, WINDOW_REPORT, WINDOW_STATE, WINDOW_SLA_ACTIVE, WINDOW_HINT: begin
         if (({1'b0, addr_reg[16:14]} < PORT_COUNT) && ({1'b0, addr_reg[13:4]} < ALLOC_COUNT)) begin
           target_next = TARGET_TABLE;
         end
@@ -475,10 +484,11 @@ module eld_regs #(
   // tables and their arbiters start from flops
   always @(posedge clk) begin
     if (state_reg == STATE_DECODE) begin
-      host_req_table  <= (addr_reg[19:17] == WINDOW_SLA_SHADOW) ? `ELD_TBL_SLA :
-                         (addr_reg[19:17] == WINDOW_REPORT) ? `ELD_TBL_REPORT :
-                         (addr_reg[19:17] == WINDOW_STATE) ? `ELD_TBL_STATE :
-                         (addr_reg[19:17] == WINDOW_ONU) ? `ELD_TBL_ONU : `ELD_TBL_SLA;
+      host_req_table  <= (addr_reg[19:17] == WINDOW_SLA_SHADOW) ? {1'b0, `ELD_TBL_SLA} :
+                         (addr_reg[19:17] == WINDOW_REPORT) ? {1'b0, `ELD_TBL_REPORT} :
+                         (addr_reg[19:17] == WINDOW_STATE) ? {1'b0, `ELD_TBL_STATE} :
+                         (addr_reg[19:17] == WINDOW_ONU) ? {1'b0, `ELD_TBL_ONU} :
+                         (addr_reg[19:17] == WINDOW_HINT) ? `ELD_TBL_HINT : {1'b0, `ELD_TBL_SLA};
       host_req_active <= (addr_reg[19:17] == WINDOW_SLA_ACTIVE);
       host_req_port <= (addr_reg[19:17] == WINDOW_ONU) ? addr_reg[13:11] : addr_reg[16:14];
       host_req_index <= (addr_reg[19:17] == WINDOW_ONU) ? {2'b00, addr_reg[10:3]} : addr_reg[13:4];
@@ -525,6 +535,9 @@ module eld_regs #(
       `ELD_REG_DBA_STATS: global_rdata = {disc_dropped, dba_overruns, dba_passes};
       REG_DISCOVERY_INFO: global_rdata = {disc_valid, 12'd0, disc_port, disc_position, disc_frame};
       REG_EQD_TARGET: global_rdata = {46'd0, eqd_target_reg};
+      `ELD_REG_HINTS: global_rdata = {count_late, count_admitted};
+      `ELD_REG_HINT_DISCARDS: global_rdata = {hint_ignored, count_range};
+      `ELD_REG_HINT_USE: global_rdata = {hint_used_total, hint_used_last};
       default: global_rdata = 64'd0;
     endcase
   end

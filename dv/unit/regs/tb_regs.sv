@@ -29,6 +29,9 @@ module tb_regs #(
   localparam logic [19:0] A_DBA_STATS = 20'h00058;
   localparam logic [19:0] A_DISC_INFO = 20'h00060;
   localparam logic [19:0] A_EQD_TARGET = 20'h00068;
+  localparam logic [19:0] A_HINTS = 20'h00070;
+  localparam logic [19:0] A_HINT_DISCARDS = 20'h00078;
+  localparam logic [19:0] A_HINT_USE = 20'h00080;
   localparam logic [19:0] A_ERRGSR = 20'h01E00;
   localparam logic [19:0] A_ERRDEVID = 20'h01FC8;
 
@@ -118,12 +121,18 @@ module tb_regs #(
   logic [32*P-1:0] ranging_ranged;
   logic [32*P-1:0] ranging_failed;
   logic [32*P-1:0] lost_events;
+  logic [    31:0] count_admitted;
+  logic [    31:0] count_late;
+  logic [    31:0] count_range;
+  logic [    31:0] hint_ignored;
+  logic [    31:0] hint_used_last;
+  logic [    31:0] hint_used_total;
 
   // Table and record ports
   logic            host_req_valid;
   logic            host_req_ready;
   logic            host_req_write;
-  logic [     1:0] host_req_table;
+  logic [     2:0] host_req_table;
   logic            host_req_active;
   logic [     2:0] host_req_port;
   logic [     9:0] host_req_index;
@@ -141,7 +150,7 @@ module tb_regs #(
   logic [     7:0] rec_req_wstrb;
   logic            rec_rsp_valid;
   logic [    63:0] rec_rsp_rdata;
-  logic [    11:0] errgsr;
+  logic [    12:0] errgsr;
 
   eld_regs #(
       .NUM_PORTS      (NUM_PORTS),
@@ -228,6 +237,12 @@ module tb_regs #(
       .ranging_ranged    (ranging_ranged),
       .ranging_failed    (ranging_failed),
       .lost_events       (lost_events),
+      .count_admitted    (count_admitted),
+      .count_late        (count_late),
+      .count_range       (count_range),
+      .hint_ignored      (hint_ignored),
+      .hint_used_last    (hint_used_last),
+      .hint_used_total   (hint_used_total),
       .host_req_valid    (host_req_valid),
       .host_req_ready    (host_req_ready),
       .host_req_write    (host_req_write),
@@ -325,15 +340,15 @@ module tb_regs #(
   function automatic access_kind_e kind_of(logic [19:0] addr);
     int a;
     a = int'({addr[19:3], 3'b000});
-    if (a < 'h70) return KIND_GLOBAL;
+    if (a < 'h88) return KIND_GLOBAL;
     if (a >= 'h400 && a < 'h800) begin
       if ((a - 'h400) / 'h80 < NUM_PORTS) return KIND_PORT;
       return KIND_DECERR;
     end
-    if (a >= 'h1000 && a < 'h1000 + 12 * 'h40) return KIND_RECORD;
+    if (a >= 'h1000 && a < 'h1000 + 13 * 'h40) return KIND_RECORD;
     if (a == 'h1E00) return KIND_ERRGSR;
     if (a == 'h1FC8) return KIND_ERRDEVID;
-    if ((a >= 'h20000 && a < 'h80000) || (a >= 'hA0000 && a < 'hC0000)) begin
+    if ((a >= 'h20000 && a < 'h80000) || (a >= 'hA0000 && a < 'hE0000)) begin
       if (((a % 'h20000) / 16) / 1024 < NUM_PORTS && ((a % 'h20000) / 16) % 1024 < ALLOCS_PER_PORT)
         return KIND_TABLE;
       return KIND_DECERR;
@@ -353,7 +368,7 @@ module tb_regs #(
       A_ID: begin
         return {
           32'h454C_4442,
-          8'h01,
+          8'h12,
           4'(NUM_PORTS),
           4'(log2(ONUS_PER_PORT)),
           4'(log2(ALLOCS_PER_PORT)),
@@ -373,6 +388,9 @@ module tb_regs #(
       A_DBA_STATS: return {disc_dropped, dba_overruns, dba_passes};
       A_DISC_INFO: return {disc_valid, 12'd0, disc_port, disc_position, disc_frame};
       A_EQD_TARGET: return {46'd0, g_eqd};
+      A_HINTS: return {count_late, count_admitted};
+      A_HINT_DISCARDS: return {hint_ignored, count_range};
+      A_HINT_USE: return {hint_used_total, hint_used_last};
       default: return 64'd0;
     endcase
   endfunction
@@ -591,26 +609,26 @@ module tb_regs #(
   // ------------------------------------------------------------------
   // Table responder
   // ------------------------------------------------------------------
-  logic [63:0] table_mem       [logic [17:0]];
+  logic [63:0] table_mem       [logic [18:0]];
   int          table_requests;
   logic        exp_table_valid;
-  logic [ 1:0] exp_table;
+  logic [ 2:0] exp_table;
   logic        exp_active;
   logic [ 2:0] exp_port;
   logic [ 9:0] exp_index;
   logic        exp_word;
 
-  function automatic logic [17:0] table_key(logic active, logic [1:0] tbl, logic [2:0] port,
+  function automatic logic [18:0] table_key(logic active, logic [2:0] tbl, logic [2:0] port,
                                             logic [9:0] index, logic word);
     return {active, tbl, port, index, word, 1'b0};
   endfunction
 
-  function automatic logic [63:0] table_default(logic [17:0] key);
-    return {14'h2A5, key, 14'h1C3, key};
+  function automatic logic [63:0] table_default(logic [18:0] key);
+    return {13'h2A5, key, 13'h1C3, key};
   endfunction
 
   initial begin
-    logic [17:0] key;
+    logic [18:0] key;
     logic        write;
     logic [63:0] data;
     logic [ 7:0] strb;
@@ -673,14 +691,14 @@ module tb_regs #(
   // ------------------------------------------------------------------
   // Record responder
   // ------------------------------------------------------------------
-  logic [63:0] record_mem        [12][8];
+  logic [63:0] record_mem        [13][8];
   int          record_requests;
   logic [78:0] last_record_write;
 
   initial begin
     rec_rsp_valid = 1'b0;
     rec_rsp_rdata = 64'd0;
-    for (int r = 0; r < 12; r++) for (int i = 0; i < 8; i++) record_mem[r][i] = {r, i};
+    for (int r = 0; r < 13; r++) for (int i = 0; i < 8; i++) record_mem[r][i] = {r, i};
     forever begin
       @(posedge clk);
       if (!rst && rec_req_valid) begin
@@ -689,7 +707,7 @@ module tb_regs #(
         record_requests++;
         r = rec_req_record;
         i = rec_req_offset;
-        if (r > 11) fail("record request beyond 11");
+        if (r > 12) fail("record request beyond 12");
         @(negedge clk);
         // Vary the answer time to make the block wait
         repeat ($urandom_range(3)) @(negedge clk);
@@ -727,7 +745,7 @@ module tb_regs #(
     disc_port = 3'($urandom);
     disc_position = 16'($urandom);
     disc_frame = $urandom();
-    errgsr = 12'($urandom);
+    errgsr = 13'($urandom);
     commit_bank = 8'($urandom);
     copy_busy = 8'($urandom);
     for (int p = 0; p < P; p++) begin
@@ -745,6 +763,12 @@ module tb_regs #(
       ranging_failed[32*p+:32] = $urandom();
       lost_events[32*p+:32] = $urandom();
     end
+    count_admitted = $urandom();
+    count_late = $urandom();
+    count_range = $urandom();
+    hint_ignored = $urandom();
+    hint_used_last = $urandom();
+    hint_used_total = $urandom();
   endtask
 
   task automatic zero_status();
@@ -757,6 +781,8 @@ module tb_regs #(
     {reports_written, reports_discarded, drift_written} = '0;
     {maps_sent, maps_withheld, packets_sent, packets_closed} = '0;
     {ranging_ranged, ranging_failed, lost_events} = '0;
+    {count_admitted, count_late, count_range} = '0;
+    {hint_ignored, hint_used_last, hint_used_total} = '0;
   endtask
 
   // Count discovery pops and cycles
@@ -770,7 +796,7 @@ module tb_regs #(
   // ------------------------------------------------------------------
   // Scenarios
   // ------------------------------------------------------------------
-  logic [19:0] global_addrs[14] = '{
+  logic [19:0] global_addrs[17] = '{
       A_ID,
       A_CTRL,
       A_STATUS,
@@ -784,7 +810,10 @@ module tb_regs #(
       A_DISC_SN,
       A_DBA_STATS,
       A_DISC_INFO,
-      A_EQD_TARGET
+      A_EQD_TARGET,
+      A_HINTS,
+      A_HINT_DISCARDS,
+      A_HINT_USE
   };
   logic [19:0] rw_global[6] = '{A_CTRL, A_SUP_CFG, A_QUIET, A_COMMIT, A_SCRUB, A_EQD_TARGET};
 
@@ -799,7 +828,7 @@ module tb_regs #(
     // Reset values typed from the register tables
     read_check(A_ID, {
                32'h454C_4442,
-               8'h01,
+               8'h12,
                4'(NUM_PORTS),
                4'(log2(ONUS_PER_PORT)),
                4'(log2(ALLOCS_PER_PORT)),
@@ -818,8 +847,11 @@ module tb_regs #(
     read_check(A_DBA_STATS, 64'd0, OKAY);
     read_check(A_DISC_INFO, 64'd0, OKAY);
     read_check(A_EQD_TARGET, 64'd0, OKAY);
+    read_check(A_HINTS, 64'd0, OKAY);
+    read_check(A_HINT_DISCARDS, 64'd0, OKAY);
+    read_check(A_HINT_USE, 64'd0, OKAY);
     read_check(A_ERRGSR, 64'd0, OKAY);
-    read_check(A_ERRDEVID, 64'd12, OKAY);
+    read_check(A_ERRDEVID, 64'd13, OKAY);
     for (int p = 0; p < NUM_PORTS; p++) begin
       read_check(port_addr(p, 0), 64'd0, OKAY);
       read_check(port_addr(p, 1), 64'd38880, OKAY);
@@ -898,7 +930,7 @@ module tb_regs #(
     $display("read-only registers ignore writes and return their inputs");
     randomize_status();
     disc_valid = 1'b0;
-    for (int i = 0; i < 14; i++) begin
+    for (int i = 0; i < 17; i++) begin
       if (global_addrs[i] inside {A_CTRL, A_SUP_CFG, A_QUIET, A_COMMIT, A_SCRUB, A_EQD_TARGET})
         continue;
       write_check(global_addrs[i], {$urandom(), $urandom()}, 8'hFF, OKAY);
@@ -910,9 +942,9 @@ module tb_regs #(
         read_model(port_addr(p, i));
       end
     end
-    write_check(A_ERRGSR, 64'hFFF, 8'hFF, OKAY);
-    read_check(A_ERRGSR, {52'd0, errgsr}, OKAY);
-    read_check(A_ERRDEVID, 64'd12, OKAY);
+    write_check(A_ERRGSR, 64'h1FFF, 8'hFF, OKAY);
+    read_check(A_ERRGSR, {51'd0, errgsr}, OKAY);
+    read_check(A_ERRDEVID, 64'd13, OKAY);
     check_config("after read-only writes");
   endtask
 
@@ -1079,13 +1111,13 @@ module tb_regs #(
     logic [19:0] bad[$];
     $display("DECERR and SLVERR");
     bad = '{
-        20'h00070,
-        20'h00078,
+        20'h00088,
+        20'h00090,
         20'h00100,
         20'h003F8,
         20'h00800,
         20'h00FF8,
-        20'h01300,
+        20'h01340,
         20'h01DF8,
         20'h01E08,
         20'h01FC0,
@@ -1096,7 +1128,6 @@ module tb_regs #(
         20'h1FFF8,
         20'h84000,
         20'h9FFF8,
-        20'hC0000,
         20'hE0000,
         20'hFFFF8
     };
@@ -1112,7 +1143,9 @@ module tb_regs #(
     if (ALLOCS_PER_PORT < 1024) begin
       bad.push_back(20'h40000 + 20'(16 * ALLOCS_PER_PORT));
       bad.push_back(20'hA0008 + 20'(16 * (1024 + ALLOCS_PER_PORT)));
+      bad.push_back(20'hC0008 + 20'(16 * (1024 * (NUM_PORTS - 1) + ALLOCS_PER_PORT)));
     end
+    if (NUM_PORTS < 8) bad.push_back(20'hC0000 + 20'(16 * 1024 * NUM_PORTS));
     if (ONUS_PER_PORT < 256) bad.push_back(20'h80000 + 20'(8 * (256 + ONUS_PER_PORT)));
     table_requests  = 0;
     record_requests = 0;
@@ -1125,6 +1158,10 @@ module tb_regs #(
     write_check(20'hA0000, 64'd1, 8'hFF, SLVERR);
     write_check(20'h40018, 64'd1, 8'hFF, SLVERR);
     write_check(20'h60000, 64'd1, 8'hFF, SLVERR);
+    write_check(20'hC0000, 64'd1, 8'hFF, SLVERR);
+    write_check(20'hC0008 + 20'(16 * (1024 * (NUM_PORTS - 1) + ALLOCS_PER_PORT - 1)), 64'd1,
+                8'hFF, SLVERR);
+    write_check(20'hC0018, 64'd1, 8'h0F, SLVERR);
     write_check(20'h20000, 64'd1, 8'h7F, SLVERR);
     write_check(20'h80008, 64'd1, 8'h0F, SLVERR);
     write_check(20'h20008, 64'd1, 8'h00, SLVERR);
@@ -1141,14 +1178,15 @@ module tb_regs #(
   task automatic table_access(logic [19:0] addr, logic write, logic [63:0] data);
     logic [63:0] got;
     logic [1:0] resp;
-    logic [17:0] key;
+    logic [18:0] key;
     int e;
     exp_active = (addr[19:17] == 5);
     case (addr[19:17])
-      1, 5: exp_table = `ELD_TBL_SLA;
-      2: exp_table = `ELD_TBL_REPORT;
-      3: exp_table = `ELD_TBL_STATE;
-      default: exp_table = `ELD_TBL_ONU;
+      1, 5: exp_table = {1'b0, `ELD_TBL_SLA};
+      2: exp_table = {1'b0, `ELD_TBL_REPORT};
+      3: exp_table = {1'b0, `ELD_TBL_STATE};
+      6: exp_table = `ELD_TBL_HINT;
+      default: exp_table = {1'b0, `ELD_TBL_ONU};
     endcase
     if (addr[19:17] == 4) begin
       e = (int'(addr) - 'h80000) / 8;
@@ -1192,7 +1230,7 @@ module tb_regs #(
       int p;
       p = $urandom_range(NUM_PORTS - 1);
       case ($urandom_range(
-          4
+          5
       ))
         0:
         addr = 20'h20000 +
@@ -1205,6 +1243,9 @@ module tb_regs #(
             20'(16 * (1024 * p + $urandom_range(ALLOCS_PER_PORT - 1)) + 8 * $urandom_range(1));
         3:
         addr = 20'h60000 +
+            20'(16 * (1024 * p + $urandom_range(ALLOCS_PER_PORT - 1)) + 8 * $urandom_range(1));
+        4:
+        addr = 20'hC0000 +
             20'(16 * (1024 * p + $urandom_range(ALLOCS_PER_PORT - 1)) + 8 * $urandom_range(1));
         default: addr = 20'h80000 + 20'(8 * (256 * p + $urandom_range(ONUS_PER_PORT - 1)));
       endcase
@@ -1226,6 +1267,8 @@ module tb_regs #(
     table_access(20'h80000 + 20'(8 * (256 * (NUM_PORTS - 1) + ONUS_PER_PORT - 1)), 1'b1,
                  64'h0000_0000_0123_4567);
     table_access(20'h80000 + 20'(8 * (256 * (NUM_PORTS - 1) + ONUS_PER_PORT - 1)), 1'b0, 64'd0);
+    table_access(20'hC0000 + 20'(16 * (1024 * (NUM_PORTS - 1) + ALLOCS_PER_PORT - 1) + 8), 1'b0,
+                 64'd0);
     $display("  %0d table accesses", accesses - start);
   endtask
 
@@ -1238,8 +1281,8 @@ module tb_regs #(
       int i;
       logic [63:0] data;
       logic [7:0] strb;
-      r = $urandom_range(11);
-      i = $urandom_range(7);
+      r = (n < 8) ? 12 : $urandom_range(12);
+      i = (n < 8) ? n : $urandom_range(7);
       data = {$urandom(), $urandom()};
       strb = 8'($urandom);
       if ($urandom_range(1)) begin
@@ -1254,6 +1297,42 @@ module tb_regs #(
         fail($sformatf("record %0d reg %0d: %h, expected %h", r, i, got, record_mem[r][i]));
       end
     end
+  endtask
+
+  // The hint counters read as their inputs, also when they change in the cycle
+  // before the read is accepted
+  task automatic test_hint_counters();
+    logic [19:0] addrs[3] = '{A_HINTS, A_HINT_DISCARDS, A_HINT_USE};
+    int saved_delay;
+    $display("hint counters");
+    saved_delay = max_delay;
+    max_delay = 0;
+    for (int n = 0; n < 30; n++) begin
+      @(negedge clk);
+      count_admitted = $urandom();
+      count_late = $urandom();
+      count_range = $urandom();
+      hint_ignored = $urandom();
+      hint_used_last = $urandom();
+      hint_used_total = $urandom();
+      read_check(addrs[n % 3], expect_global(addrs[n % 3]), OKAY);
+    end
+    max_delay = saved_delay;
+    // Fields in place, checked against values typed from the register table
+    @(negedge clk);
+    count_admitted = 32'h0000_0011;
+    count_late = 32'h0000_0022;
+    count_range = 32'h0000_0033;
+    hint_ignored = 32'h0000_0044;
+    hint_used_last = 32'h0000_0055;
+    hint_used_total = 32'h0000_0066;
+    read_check(A_HINTS, 64'h0000_0022_0000_0011, OKAY);
+    read_check(A_HINT_DISCARDS, 64'h0000_0044_0000_0033, OKAY);
+    read_check(A_HINT_USE, 64'h0000_0066_0000_0055, OKAY);
+    write_check(A_HINT_USE, 64'hFFFF_FFFF_FFFF_FFFF, 8'hFF, OKAY);
+    read_check(A_HINT_USE, 64'h0000_0066_0000_0055, OKAY);
+    read_check(A_HINT_USE | 20'h7, 64'h0000_0066_0000_0055, OKAY);
+    read_check(20'h00088, 64'd0, DECERR);
   endtask
 
   task automatic test_discovery();
@@ -1426,6 +1505,7 @@ module tb_regs #(
     test_decode_errors();
     test_tables();
     test_records();
+    test_hint_counters();
     test_discovery();
     test_write_before_read();
     test_overlap();
