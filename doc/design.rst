@@ -23,14 +23,14 @@ Units
      - ``eld_axil_slave``, ``eld_regs``
      - AXI4-Lite slave, register file, decode to tables and records
    * - Tables
-     - ``eld_table_ctrl``, ``eld_table_sla``, ``eld_table_report``,
-       ``eld_table_state``, ``eld_table_onu``, ``eld_table_host``,
-       ``eld_table_inject``
+     - ``eld_table_ctrl``, ``eld_table_sla``, ``eld_table_slots``,
+       ``eld_table_report``, ``eld_table_state``, ``eld_table_onu``,
+       ``eld_table_hint``, ``eld_table_host``, ``eld_table_inject``
      - SECDED tables, arbitration, initialization, host access, copy-back,
        scrubber
    * - Error records
      - ``eld_err_*``
-     - 12 records, group status, fault injection, interrupts
+     - 13 records, group status, fault injection, interrupts
    * - DBA engine
      - ``eld_dba_*``
      - pass 1, shares, pass 2, state updates
@@ -81,7 +81,7 @@ record unit. A channel is:
      - the record unit takes it
    * - ``ev_record``
      - 4
-     - record index, 0 to 11
+     - record index, 0 to 12
    * - ``ev_sev``
      - 2
      - 0 CE, 1 DE, 2 UE, 3 CI
@@ -286,8 +286,8 @@ Read port (DBA), one per table:
        RAM
    * - ``dba_rd_port``, ``dba_rd_index``
      - in
-     - port and local index (SLA reads the port's active bank; report reads
-       the slot given by ``dba_rd_slot``)
+     - port and local index (SLA reads the port's active bank; report and
+       hint read the slot given by ``dba_rd_slot``)
    * - ``dba_rsp_valid``
      - out
      - exactly ``ELD_TABLE_RD_LATENCY`` (3) cycles after the accepting cycle
@@ -305,7 +305,9 @@ never stalled.
 Write port (hardware), valid/ready with port, index and whole-entry data; the
 report table's write port also carries the slot. The report table has one write
 port, for ingest (highest priority), and empties slots itself after the DBA
-reads them (see Report slot clear). The state table has one write port for
+reads them (see Report slot clear). The hint table has one write port, for
+admitted hints, and empties its slots in the same way (see Hint table). The
+state table has one write port for
 pass 2. The ONU table has a read-modify-write port for drift
 and ranging (``eqd`` field only), which is dropped with ``RMW_DROPPED`` when the
 read fails.
@@ -315,12 +317,13 @@ Host port, one request at a time: ``host_req_valid``, ``host_req_ready``,
 register block), ``host_req_wdata``, ``host_req_wstrb``; ``host_rsp_valid``,
 ``host_rsp_rdata``, ``host_rsp_resp`` (AXI encoding).
 
-Arbitration is by fixed priority: for the report table, ingest writes, then the
-report slot clears, DBA reads, host, scrubber; elsewhere DBA reads and writes, then
-hardware writers, host, copy engine (SLA only, which runs in cycles the DBA
-leaves idle), scrubber.
+Arbitration is by fixed priority: for the report and hint tables, slot writes
+(ingest or admitted hints), then the slot clears, DBA reads, host, scrubber;
+elsewhere DBA reads and writes, then hardware writers, host, copy engine (SLA
+only, which runs in cycles the DBA leaves idle), scrubber. The hint table alone
+bounds the wait behind its slot writes (see Hint table).
 
-The four controllers are built from the same parts. Each RAM has its own
+The five tables are built from the same parts. Each RAM has its own
 ``eld_table_ctrl``, which holds the SECDED logic, the arbiter, initialization
 and the scrubber's read and write-back. ``eld_table_host`` takes the host port
 one request at a time, checks the port and index against the build's size and
@@ -336,10 +339,10 @@ RAM's ``eld_table_ctrl`` flips data bits 0 (and 1) of the codeword after the
 encoder on the first granted data write to the address, so the check bits stay
 those of the data as written. The walk after reset and the forced pattern do
 not count. The take is reported back to the record (``store_taken``), which
-clears ``PENDING`` two cycles after the write, and ``eld_table_inject`` holds
-off any other write until then. The target is registered once in the table, so
-the compare beside the RAM address does not reach back into the register
-block. The controller compares every writer's address with the target ahead of
+clears ``PENDING`` two cycles after the write, and ``eld_table_inject`` keeps
+any other write from taking it until then. The writes themselves are not held.
+The target is registered once in the table, so the compare beside the RAM
+address does not reach back into the register block. The controller compares every writer's address with the target ahead of
 the address select, in the select's order, so the compare runs beside the
 grants and not after them on the way to the write data.
 
@@ -350,8 +353,9 @@ The report table empties each slot that pass 1 reads, so pass 2 writes no
 report slot. Every DBA read of the report table is followed by a clear of the
 same slot, whatever the read returns.
 
-``eld_table_report`` opens an entry in a four-entry queue at the grant of each
-DBA read and retires the entries in order. The oldest entry waits for its
+``eld_table_slots``, which holds the two slot RAMs of the report table and of
+the hint table, opens an entry in a four-entry queue at the grant of each DBA
+read and retires the entries in order. The oldest entry waits for its
 read's data, three cycles after the grant, then writes zero through write port
 B of its slot's controller and leaves in the cycle that write is granted. A
 read is granted only while the queue has room, or while its head leaves in the
@@ -413,6 +417,71 @@ cycles at most, against 17,698 with the clears in pass 2, so a pass still ends
 well within its 48,000 cycles. While pass 1 runs, a host read of the same
 parity waits, as it did behind pass 1's reads before, and the scrubber runs
 only in the idle cycles of pass 2 and between passes.
+
+Hint table
+~~~~~~~~~~
+
+``eld_table_hint`` and ``eld_table_report`` are the same ``eld_table_slots``
+with other parameters, so the hint table has the report table's controllers,
+clear queue, host front end, fault injection, scrubber pacing and event merge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Report table
+     - Hint table
+   * - ``RECORD``
+     - 9
+     - 12
+   * - ``HOST_TABLE`` (the top's table select)
+     - 2
+     - 5
+   * - ``SLOT_ADDR_FLAG`` (``ev_addr`` of a slot 1 error)
+     - 0
+     - bit 16
+   * - ``WRITE_YIELD``
+     - 0 (off)
+     - 8
+
+Each slot parity has its own controller and RAM of ``NUM_PORTS *
+ALLOCS_PER_PORT`` codewords of 39 bits. The RAM wrapper keeps the min set's
+2,496 bits in flops and maps the full size to four 2048x39 macros per parity.
+A pass reads and empties one parity in parallel with the report table, so its
+hint reads and clears add no cycle to ``PASS_CYCLES``.
+
+Admitted hints come first at their parity's RAM, and a granted write is in the
+RAM at the end of its cycle. ``hint_wr_ready`` is high from ``init_done`` on,
+except in the one cycle after a host or scrubber access of that parity has
+waited ``WRITE_YIELD`` cycles behind hint writes, which that access then takes.
+The count is kept in ``eld_table_ctrl`` and is off in every other table. The
+take of a stored error holds no write. With the scrubber at its reset interval,
+each parity's RAM sees one scrub read every 512 cycles, so 8,192 back-to-back
+hints lose at most 32 cycles to the yield.
+
+``hint_clear_pending`` has one bit per parity, set while a read of that parity
+waits for its clear. Admission keeps every hint off a parity while a pass that
+uses hints reads it and while this bit is set, so no hint reaches a slot between its read and
+its clear, and a hint written after the clears stays. The hint checker asserts
+that no granted hint write meets an open clear of its parity, and the clear
+checker, bound to ``eld_table_slots``, asserts the clear order and the pending
+bits for both tables.
+
+Record 12 holds the hint table's errors (SERR 6) and is a table record like 8
+to 11: FR 0x1AD, MISC1 the target of a stored error with the slot in bit 16,
+``PENDING`` in PFGCTL. The table vectors of ``eld_err_records`` are five bits
+wide, the SLA table in bit 0 and the hint table in bit 4.
+
+The register block decodes the hint window at 0xC0000 as it does the report
+window, word 0 for slot 0 and word 1 for slot 1. It answers a write with SLVERR
+and an entry beyond the build with DECERR before the table sees either.
+``host_req_table`` is 3 bits wide and carries ``ELD_TBL_HINT`` (4) for the hint
+window, which the top turns into table select 5. ``HINTS``, ``HINT_DISCARDS``
+and ``HINT_USE`` read the counters of admission and of the DBA straight from
+their inputs in the execute cycle, three cycles after the read's address
+handshake, so a read accepted 2 or more cycles after a count shows it.
+Neither the register block nor the SLA table masks bits 95:90 of an SLA entry,
+so the ``coop`` bit is stored as written, and so are bits 95:91.
 
 Gap count
 ~~~~~~~~~
