@@ -23,7 +23,8 @@ Testbench structure
      - register file, SECDED tables as good, correctable or uncorrectable
        reads, frame numbering, DBA passes, map layout with windows and their
        remainders, supervision, window responses, the discovery FIFO, ranging
-       outcomes, report ingest, payload packets, error records and interrupts
+       outcomes, report ingest, payload packets, error records and interrupts;
+       in ``eld_hints.cpp`` the hint port, ``hint_frame`` and the hint table
    * - ONU population
      - ``dv/harness/onu_population.*``
      - per-port ONUs and allocations from a seed, queues with offered load,
@@ -34,7 +35,8 @@ Testbench structure
    * - Harness
      - ``dv/harness/eld_harness.*``
      - clocks, resets, AXI4-Lite master, map and payload receivers with random
-       ``tready``, stream rule checks, cycle watchdog, and a failure for every
+       ``tready``, a hint source on ``s_axis_hint`` with random ``tvalid``
+       gaps, stream rule checks, cycle watchdog, and a failure for every
        bound assertion that fires after the power-on reset has reached the
        flops
    * - Port setup
@@ -49,7 +51,8 @@ Testbench structure
    * - Tests
      - ``dv/harness/eld_tests.cpp``, ``eld_tests_review.cpp``,
        ``eld_tests_reports.cpp``, ``eld_tests_ranging.cpp``,
-       ``eld_tests_drift.cpp``, ``eld_tests_sla.cpp``, ``eld_tests_behaviours.cpp``
+       ``eld_tests_drift.cpp``, ``eld_tests_sla.cpp``, ``eld_tests_behaviours.cpp``,
+       ``eld_tests_hints.cpp``
      - named scenarios with fixed seeds
 
 The core clock (480 MHz) and the line clock (311.04 MHz) are generated from one
@@ -141,6 +144,57 @@ Host writes that change pass inputs are made only while the scheduler is
 stopped, or for tick-sampled registers (``COMMIT``, ``CTRL``, port ``CTRL``,
 ``WINDOW``) away from frame starts. The host master holds every access between
 line word 37,500 and word 900 of the next frame for this reason.
+
+Hints
+~~~~~
+
+The hint port is checked cycle by cycle, unlike the rest of the model. Before
+every core clock edge the harness hands the model ``tvalid``, ``tready``,
+``tdata`` and ``hint_frame`` of the cycle. The model records each handshake and
+decides the hint in the next cycle against the ``hint_frame`` of that cycle,
+as the specification does. It then requires ``tready`` to follow the decision:
+low while the hint waits, high in the cycle in which it leaves, and low in no
+cycle without a waiting hint once ``INIT_DONE`` has been read. A hint that
+leaves is counted, logged with its cycles and outcome, and an admitted one is
+written into the model's hint table. The harness also fails a run in which
+``tready`` is high while the core is in reset, a hint is taken in reset, or
+``tready`` was high before a read of ``STATUS`` that still shows
+``INIT_DONE`` clear.
+
+The model keeps ``H`` itself and moves it at every frame start. The design
+shows the new value from the cycle after its core tick, so the model accepts
+the old value for up to 101 core cycles after the line's frame start, takes
+the first cycle that shows the new one as the cycle after the tick, and fails
+on any other value. A frame start within 174 core cycles of a core reset's
+end may be missed by the core (see Frame numbers), and then ``H`` keeps its
+value.
+
+Whether a hint must wait for a pass depends on when the pass that reads its
+parity ends, which the specification bounds from above only. From the cycle
+after the tick, the model accepts both a wait and an admission for such a
+hint. Once hints have been sent, the harness reads ``PASS_CYCLES`` at line word
+32,000 of every frame. The model takes the pass's reads to end at the tick
+plus that count, within 4 cycles, and then fails the run if a hint of that
+parity was admitted before the end or still waited after it. A hint decided
+in a cycle in which ``hint_frame`` still shows its old value goes into the
+table before the model's pass of that tick. One decided later, with the
+parity of that pass, goes in after the model's pass, because it can only have
+been admitted once the pass had ended.
+
+A hint may also wait when the write queue of the hint table is full. The model
+accepts such waits only while the scrubber is enabled, a host access to the
+hint window is in flight or ended within 16 cycles, or a stored injection on
+record 12 is waiting or was taken within 8 cycles, and never for more than 32
+cycles in a row.
+
+``HINTS`` and ``HINT_DISCARDS`` [31:0] are compared exactly when no hint was
+decided from 2 cycles before the read was issued, and ``HINT_USE`` and
+``HINT_DISCARDS`` [63:32] when no pass can be running. A read of the hint
+window is compared when no admitted hint of that slot can meet it and no pass
+of that slot's parity can be running on the port. Tests read the counters
+through ``check_hint_counters``, which waits for line word 32,000 or later and
+for a quiet hint port, and tests that need the hint table read it through
+``check_hint_table`` at the same point of a frame.
 
 Invariants
 ~~~~~~~~~~
@@ -327,7 +381,7 @@ add output. A run with a stimulus option prints a note. CI uses none of them.
      - Effect
    * - ``ELD_AXI_PRIME_WRITES=1``
      - every write is preceded by a write of the same data to the unmapped
-       address 0x070 (answered DECERR)
+       address 0x088 (answered DECERR)
    * - ``ELD_AXI_W_SKEW=N``
      - the write data leads (N < 0) or trails (N > 0) the write address by N
        cycles instead of a random skew from -2 to 2
@@ -372,7 +426,14 @@ Tests
        counter wrap, supervision of a hand-built frame, and windows by hand:
        the remainder and its descriptor, a request held during a remainder,
        discovery responses inside, across and past a window, and each ranging
-       outcome with its address
+       outcome with its address; for hints, ``hint_frame`` at steady, raised
+       and lowered leads and across its wrap, every row of the admission
+       table, a cycle-by-cycle port with waits for ticks and passes, breaches
+       of the rules and the check against ``PASS_CYCLES``, the larger of hint
+       and report demand, used and ignored counts, the pass's clear, a stored
+       double-bit error and a read flip on a hint slot, the hint window, the
+       hint gap count for 249 to 258 ticks without a pass, and the passes of a
+       lowered lead, which leave the hint table alone
      - model
    * - ``model_loop``
      - the model and the ONU population in a closed loop without RTL, 10% bad
@@ -395,8 +456,10 @@ Tests
        at the PHY to the first map descriptor with a grant above the poll size
      - 2-frame target
    * - ``pass_cycles``
-     - ``PASS_CYCLES`` with every allocation of every port enabled, fails above
-       48,000
+     - ``PASS_CYCLES`` with every allocation of every port enabled,
+       cooperative and hinted in every frame, fails above 48,000; the pass
+       after the last hints must have used a hint for every allocation
+       (``HINT_USE``)
      - pass-time target
    * - ``resets``
      - line reset alone in the quiet window, ``LINE_UP`` clear during it and a
@@ -757,6 +820,54 @@ Tests
    * - ``sla_dual`` (``make regress``)
      - ``sla_mixed`` with half of the ONUs at 25G (one in eight at ``max``)
      - the SLA target with 25G ONUs
+   * - ``coop_hints``
+     - every port at map lead 0, then 1 and 2, half of the allocations
+       cooperative, 5% bad reports and random ``tvalid`` gaps: in every frame
+       hints that are late, out of range (16 frames ahead, a port or local
+       index beyond the build), for ``H`` and ``H + 1`` to cooperative and
+       plain allocations with repeats, and one for ``H + 2`` that waits for
+       the next tick and its pass. Maps, payload, records and the three hint
+       counters exact after each lead, every outcome reached at each lead,
+       hints used, ignored and made to wait, and every table entry at the end
+     - cooperative scheduling, K4
+   * - ``hint_boundary``
+     - every allocation cooperative; back-to-back streams of hints for the
+       current ``H`` that run across a tick, two ticks of each lead, so that
+       ``H`` is even at one and odd at the other: the last hint decided before
+       ``hint_frame`` changes is admitted and taken by the pass of that tick,
+       the first one decided in the cycle that shows the change is late and
+       taken by no pass, and the two are decided in consecutive cycles. The
+       tick's latency after the line's frame start is measured first and
+       printed
+     - admission at the tick
+   * - ``hint_lead_change``
+     - map lead 0, 2, 0, 1, 2, 1, 0, 2, three frames each, with hints for
+       ``H`` to ``H + 3`` in every frame, so that some wait across ticks: a
+       waiting hint that a raised lead passes is late, hints admitted for
+       frames that no pass builds stay until the next pass of their parity
+       empties them (hint window read at word 33,000 of every frame), and at
+       each lowered lead the last port, disabled two frames before, is
+       enabled again at the tick while 96 back-to-back hints for ``H`` and
+       ``H + 1`` run across it; none of them may wait, because the passes of
+       a lowered lead use no hint slot
+     - H5, K2
+   * - ``hint_stale``
+     - one port, one hint of 1,234 words for allocation 0, then 300 frames
+       without hints for it: the hint is granted in its own frame and nothing
+       is granted 256 frames later, when the stamp comes round. Then a stored
+       double-bit error (kind 4 on record 12) taken by the write of a hint for
+       allocation 3: one ``DOUBLE_BIT`` UE with the slot's index and parity in
+       ``ADDR`` and no OF, allocation 3 suppressed in that frame and granted
+       its fixed 40 words at the next pass of the slot's parity
+     - H1
+   * - ``hint_rate``
+     - every allocation of the build cooperative, scrubber enabled at its
+       reset interval, map lead 1: hints for all of them for one frame, sent
+       back to back as soon as ``hint_frame`` advances, twice. Every hint
+       admitted within ``NUM_PORTS * ALLOCS_PER_PORT`` plus 64 cycles of the
+       first handshake (and within 10,000), and the next pass uses all of
+       them (``HINT_USE``). The measured cycles are printed
+     - hint rate target, K3
    * - ``table_scrub_dba`` (unit test)
      - single- and double-bit errors planted in both SLA banks and the DBA
        state table through the RAM models: idle walks at intervals 5 and 9
@@ -1079,3 +1190,35 @@ show which enable the lane took there. The readings that were open before, among
 it, are settled in the specification, and the model follows them, including
 an injected uncorrectable read of a slot, which empties a report of frame
 ``F + 1``.
+
+The hint rules leave a few points to reading, and the model takes these:
+
+* The specification gives no latency from a frame start to the core tick.
+  The model takes the first cycle in which ``hint_frame`` shows the new value
+  as the cycle after the tick, and accepts the old value for up to 101 core
+  cycles after the line's frame start (64 words and a margin). Only ticks
+  that advance ``H`` matter for hints, and those are visible.
+* ``PASS_CYCLES`` is taken as the number of cycles from the tick to the cycle
+  in which the pass stops reading its hint parity, within 4 cycles either
+  way, since the specification does not say whether the tick's cycle or the
+  cycle in which ``STATUS`` bit 2 clears is counted.
+* A register read is "accepted" at the AXI4-Lite address handshake, which the
+  harness does not record. The model takes the cycle in which the harness
+  raised ``arvalid`` as the earliest acceptance, so a hint decided from 2
+  cycles before that cycle to the response leaves ``HINTS`` and
+  ``HINT_DISCARDS`` [31:0] uncompared.
+* The specification bounds neither how often nor how long a full write queue
+  makes a hint wait. The model allows such a wait only while the scrubber is
+  enabled, a host access to the hint window is in flight or ended within 16
+  cycles, or a stored injection on record 12 is waiting or was taken within 8
+  cycles, and fails a run of more than 32 such cycles in a row.
+* An allocation that is not suppressed but inactive (``enable`` clear or its
+  ONU inactive) with a hinted slot counts as ignored, because the rule counts
+  as used only an allocation that is active and cooperative.
+* ``HINT_USE`` [31:0] is the sum over every port of the latest pass, and a
+  pass that visits no port but advances ``H`` ends with 0 used.
+* A hint taken in the cycle before the first clock edge of a core reset is
+  lost with the reset and counted nowhere.
+* The figure of ``hint_rate`` runs from the first handshake of the batch to
+  the decision of its last hint, so a batch with no wait measures exactly
+  the number of hints.
