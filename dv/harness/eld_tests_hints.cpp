@@ -245,21 +245,46 @@ static void test_hint_boundary(Harness& h) {
 
 // Map lead raised and lowered with hints waiting and admitted: a waiting hint passed by a raised
 // lead is late, hints admitted for frames that no pass builds are emptied by the next pass of
-// their parity, and the passes of a lowered lead leave the hint table alone
+// their parity, and the passes of a lowered lead leave the hint table alone. At each lowering the
+// last port, disabled two frames before, is enabled again at the tick, so the pass visits it, and
+// a back-to-back stream of hints for H and H + 1 runs across that tick.
 static void test_hint_lead_change(Harness& h) {
   bring_up(h);
   const int allocs = std::min(32, h.params.allocs);
   PortSetup setup = hint_ports(h, allocs, 1);
-  for (int p = 0; p < h.params.ports; ++p) setup_port(h, p, setup);
+  for (int p = 0; p < h.params.ports; ++p) {
+    setup.offset = 200 + 300 * p;
+    setup_port(h, p, setup);
+  }
   h.hint_gap = 0.2;
   h.start_scheduler(every_port(h), 0);
   const int leads[] = {0, 2, 0, 1, 2, 1, 0, 2};
+  const int last_port = h.params.ports - 1;
   std::uniform_int_distribution<int> port_of(0, h.params.ports - 1), local_of(0, allocs - 1), words_of(16, 600);
-  int step = 0;
-  for (int lead : leads) {
+  int previous = 0, sweeps = 0;
+  uint64_t sweep_waits = 0;
+  for (size_t step = 0; step < sizeof(leads) / sizeof(leads[0]); ++step) {
+    const int lead = leads[step];
+    const bool lowered = lead < previous;
     if (step > 0) {
       wait_line(h, 20000);
+      if (lowered) h.write(port_block(last_port) + kPregCtrl, 1);
       h.write(kRegCtrl, 1 | (lead << 1));
+      if (lowered) {
+        // Sweep hints for H and H + 1 across the tick of the lowered lead
+        const uint16_t frame = h.hint_frame();
+        wait_line(h, kFrameWords - 20);
+        h.hint_gap = 0.0;
+        const size_t from = h.model.hint_log.size();
+        for (int i = 0; i < 96; ++i) h.queue_hint(i % h.params.ports, (i / h.params.ports) % allocs, frame + (i & 1), 300 + i);
+        h.wait_hints_idle(kCoreCyclesPerFrame);
+        h.hint_gap = 0.2;
+        for (size_t i = from; i < h.model.hint_log.size(); ++i) sweep_waits += h.model.hint_log[i].waited;
+        sweeps++;
+        h.note("lead " + std::to_string(previous) + " lowered to " + std::to_string(lead) + " with port " +
+               std::to_string(last_port) + " enabled again at the tick: hint_frame " + std::to_string(h.hint_frame()) +
+               " held, 96 hints swept across the tick");
+      }
     }
     const uint64_t late_before = h.model.hint_count.passed_by_lead;
     for (int f = 0; f < 3; ++f) {
@@ -267,30 +292,31 @@ static void test_hint_lead_change(Harness& h) {
       const uint16_t frame = h.hint_frame();
       for (int d = 0; d <= 3; ++d)
         for (int i = 0; i < 3; ++i) h.queue_hint(port_of(h.rng), local_of(h.rng), frame + d, words_of(h.rng));
-      if (f == 2) {
-        // The last frame before a change: hints for H + 2 and H + 3 still wait at its tick
-        h.queue_hint(port_of(h.rng), local_of(h.rng), frame + 2, words_of(h.rng));
-        h.queue_hint(port_of(h.rng), local_of(h.rng), frame + 3, words_of(h.rng));
-      }
+      wait_line(h, 20000);
+      // Take the last port out ahead of a lowered lead
+      if (f == 0 && step + 1 < sizeof(leads) / sizeof(leads[0]) && leads[step + 1] < lead)
+        h.write(port_block(last_port) + kPregCtrl, 0);
       wait_line(h, 33000);
       h.check_hint_table(h.params.allocs <= 64 ? 0 : 64);
     }
     h.note("lead " + std::to_string(lead) + ": hint_frame " + std::to_string(h.hint_frame()) + ", " +
            std::to_string(h.model.hint_count.passed_by_lead - late_before) + " waiting hints passed by the lead, " +
            std::to_string(h.model.hint_count.admitted) + " admitted so far");
-    step++;
+    previous = lead;
   }
   h.wait_hints_idle(6 * kCoreCyclesPerFrame);
   h.check_hint_counters();
   h.finish_traffic();
   h.check_hint_table(h.params.allocs <= 64 ? 0 : 256);
   const HintCounts& c = h.model.hint_count;
-  std::printf("RESULT hint_lead_change admitted %llu late %llu passed_by_lead %llu waited %llu used %llu\n",
+  std::printf("RESULT hint_lead_change admitted %llu late %llu passed_by_lead %llu waited %llu used %llu sweeps %d "
+              "sweep_waits %llu\n",
               static_cast<unsigned long long>(c.admitted), static_cast<unsigned long long>(c.late),
               static_cast<unsigned long long>(c.passed_by_lead), static_cast<unsigned long long>(c.waited),
-              static_cast<unsigned long long>(c.used_total));
+              static_cast<unsigned long long>(c.used_total), sweeps, static_cast<unsigned long long>(sweep_waits));
   if (c.passed_by_lead == 0) h.fail("no waiting hint was passed by a raised lead");
   if (c.used_total == 0) h.fail("no hint was used");
+  if (sweep_waits != 0) h.fail("hints swept across the tick of a lowered lead waited");
 }
 
 // One hint, then 300 frames without hints for that allocation: the pass that builds the frame
