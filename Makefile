@@ -668,7 +668,7 @@ $(COV)/reference.dat: $(COV_SOURCES) dv/coverage/reference_main.cpp
 
 # Formal proofs, one SymbiYosys task each
 
-FORMAL_TASKS := map_builder.prove map_builder.cover err_record.prove err_record.cover async_fifo.prove async_fifo.cover
+FORMAL_TASKS := map_builder.prove map_builder.cover err_record.prove err_record.cover async_fifo.prove async_fifo.cover hint_admit.prove hint_admit.cover
 FORMAL_TIMEOUT ?= 1200
 FORMAL_IDS := $(addprefix formal-,$(FORMAL_TASKS))
 .PHONY: formal $(FORMAL_IDS)
