@@ -201,6 +201,13 @@ void OnuPopulation::arrivals(int port, uint32_t frame) {
   for (auto& alloc : allocs[port]) {
     if (alloc.last_arrival_frame == frame + 1) continue;
     alloc.last_arrival_frame = frame + 1;
+
+    // Fronthaul data of this frame and of any earlier one whose map never came
+    for (auto it = alloc.fronthaul.begin(); it != alloc.fronthaul.end() && static_cast<int32_t>(it->first - frame) <= 0;) {
+      alloc.queue = std::min(alloc.queue + it->second, queue_limit);
+      fronthaul_words += it->second;
+      it = alloc.fronthaul.erase(it);
+    }
     if (!alloc.arrivals_on) continue;
     alloc.carry += alloc.rate;
     int64_t whole = static_cast<int64_t>(alloc.carry);
@@ -513,6 +520,79 @@ std::vector<PhySample> OnuPopulation::plan_frame(const MapFrame& map, const SupC
   window_responses(map, sup, samples);
   (void)guard;
   return samples;
+}
+
+uint64_t HintSource::beat(int port, int local, uint32_t frame, uint32_t words) {
+  return field(words, 0, 16) | field(frame & 0xFFFF, 16, 16) | field(static_cast<uint64_t>(port) * kAllocStride + local, 32, 13);
+}
+
+void HintSource::target_cooperative(int ports) {
+  targets.clear();
+  for (int p = 0; p < ports; ++p)
+    for (size_t a = 0; a < onus_.allocs[p].size(); ++a)
+      if (onus_.allocs[p][a].sla.coop && onus_.allocs[p][a].sla.enable) targets.push_back({p, static_cast<int>(a)});
+}
+
+// A hint that admission discards as out of range: a frame 24 or more ahead of hint_frame, or an
+// allocation beyond the build where the build leaves room for one
+uint64_t HintSource::stray_beat(uint32_t frame) {
+  const uint32_t words = rng_() % 0x10000;
+  const int choice = rng_() % 3;
+  if (choice == 1 && params_.ports < kMaxPorts)
+    return beat(params_.ports + rng_() % (kMaxPorts - params_.ports), rng_() % kAllocStride, frame, words);
+  if (choice == 2 && params_.allocs < kAllocStride)
+    return beat(rng_() % params_.ports, params_.allocs + rng_() % (kAllocStride - params_.allocs), frame, words);
+  return beat(rng_() % params_.ports, rng_() % params_.allocs, frame + kHintAhead + 8 + rng_() % 1000, words);
+}
+
+std::vector<uint64_t> HintSource::frame_beats(uint32_t frame) {
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  std::vector<uint64_t> beats;
+  beats.swap(late_beats_);
+  std::vector<PlannedHint>& hints = planned[frame];
+  for (const auto& target : targets) {
+    const int p = target.first, a = target.second;
+    AllocState& alloc = onus_.allocs[p][a];
+    auto draw = [&] {
+      if (volume) return volume(p, a, frame);
+      return static_cast<uint32_t>(rng_() % (alloc.sla.fixed + alloc.sla.assured + 1));
+    };
+    PlannedHint hint;
+    hint.port = p;
+    hint.local = a;
+    hint.frame = frame;
+    hint.words = std::min<uint32_t>(draw(), 0xFFFF);
+    const double pick = unit(rng_);
+    hint.fate = pick < mix.late ? kFateLate : pick < mix.late + mix.missing ? kFateMissing : kFateOnTime;
+    if (hint.fate == kFateLate) {
+      late_beats_.push_back(beat(p, a, frame, hint.words));
+      late++;
+    } else if (hint.fate == kFateMissing) {
+      missing++;
+    } else {
+      beats.push_back(beat(p, a, frame, hint.words));
+      on_time++;
+
+      // A second hint for the same frame replaces the first, so the data follows the second
+      if (unit(rng_) < mix.duplicate) {
+        hint.words = std::min<uint32_t>(draw(), 0xFFFF);
+        hint.duplicated = true;
+        beats.push_back(beat(p, a, frame, hint.words));
+        duplicates++;
+      }
+    }
+    if (feed_queues) alloc.fronthaul[frame] += hint.words;
+    words_drawn += hint.words;
+    hints.push_back(hint);
+  }
+  const size_t real = beats.size();
+  for (size_t i = 0; i < real; ++i)
+    if (unit(rng_) < mix.stray) {
+      beats.push_back(stray_beat(frame));
+      strays++;
+    }
+  beats_sent += beats.size();
+  return beats;
 }
 
 }  // namespace eld

@@ -3,6 +3,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <map>
 #include <random>
 #include <string>
@@ -126,6 +127,8 @@ struct AllocState {
   int64_t queue = 0;
   uint32_t last_arrival_frame = 0;
   bool arrivals_on = true;
+  // Fronthaul words that reach the queue before the ONU transmits in a map frame, by that frame
+  std::map<uint32_t, int64_t> fronthaul;
 };
 
 // Pending burst fault, consumed by the next burst of that ONU in the given frame. Report
@@ -215,6 +218,7 @@ class OnuPopulation {
   uint64_t bursts_25g = 0;
   uint64_t bursts_other_rate = 0;
   int64_t least_map_slack = INT64_MAX;
+  uint64_t fronthaul_words = 0;
 
  private:
   void arrivals(int port, uint32_t frame);
@@ -222,6 +226,70 @@ class OnuPopulation {
   BuildParams params_;
   std::mt19937 rng_;
   std::map<std::pair<int, int>, bool> sent_25g_;
+};
+
+// How a hint source errs: the share of hints sent only after the tick that closed their frame
+// (late) or never sent (missing), of hints sent a second time with new words (duplicate), and
+// of extra hints outside the admission range (stray)
+struct HintMix {
+  double late = 0.0;
+  double missing = 0.0;
+  double duplicate = 0.0;
+  double stray = 0.0;
+};
+
+enum HintFate { kFateOnTime = 0, kFateLate, kFateMissing };
+
+// One hint as the source meant it, with the words of its last beat
+struct PlannedHint {
+  int port = 0;
+  int local = 0;
+  uint32_t frame = 0;
+  uint32_t words = 0;
+  int fate = kFateOnTime;
+  bool duplicated = false;
+};
+
+// Hint source of the cooperative allocations: for each map frame it draws the fronthaul words of
+// every target, puts them in the ONU's queue ahead of that frame, and gives the hint beats to send
+// once hint_frame shows the frame
+class HintSource {
+ public:
+  HintSource(OnuPopulation& onus, const BuildParams& params, uint32_t seed) : onus_(onus), params_(params), rng_(seed) {}
+
+  // Hint beat: words [15:0], frame [31:16], global allocation [44:32]
+  static uint64_t beat(int port, int local, uint32_t frame, uint32_t words);
+
+  // Take as targets every allocation of the enabled ports whose SLA entry is cooperative
+  void target_cooperative(int ports);
+
+  // Beats to send now that hint_frame shows frame: the late hints of earlier frames first, then
+  // this frame's hints with each duplicate behind its first beat, and the strays last
+  std::vector<uint64_t> frame_beats(uint32_t frame);
+
+  std::vector<std::pair<int, int>> targets;
+  HintMix mix;
+  // Words of a target for a frame, drawn from 0 to fixed plus assured unless set
+  std::function<uint32_t(int port, int local, uint32_t frame)> volume;
+  // Whether the hinted words reach the ONU's queue
+  bool feed_queues = true;
+
+  // Hints by map frame, as planned
+  std::map<uint32_t, std::vector<PlannedHint>> planned;
+  uint64_t beats_sent = 0;
+  uint64_t on_time = 0;
+  uint64_t late = 0;
+  uint64_t missing = 0;
+  uint64_t duplicates = 0;
+  uint64_t strays = 0;
+  uint64_t words_drawn = 0;
+
+ private:
+  uint64_t stray_beat(uint32_t frame);
+  OnuPopulation& onus_;
+  BuildParams params_;
+  std::mt19937 rng_;
+  std::vector<uint64_t> late_beats_;
 };
 
 }  // namespace eld
