@@ -28,6 +28,10 @@ Units
        ``eld_table_hint``, ``eld_table_host``, ``eld_table_inject``
      - SECDED tables, arbitration, initialization, host access, copy-back,
        scrubber
+   * - Hint admission
+     - ``eld_hint_admit``
+     - fronthaul hint stream, hint frame, decision, write queue to the hint
+       table, pass interlock, hint counters
    * - Error records
      - ``eld_err_*``
      - 13 records, group status, fault injection, interrupts
@@ -482,6 +486,80 @@ their inputs in the execute cycle, three cycles after the read's address
 handshake, so a read accepted 2 or more cycles after a count shows it.
 Neither the register block nor the SLA table masks bits 95:90 of an SLA entry,
 so the ``coop`` bit is stored as written, and so are bits 95:91.
+
+Hint admission
+~~~~~~~~~~~~~~
+
+``eld_hint_admit`` holds one hint, the hint frame ``H``, a queue of four writes
+to the hint table and the counters of ``HINTS`` and ``HINT_DISCARDS`` [31:0]. A
+beat is taken into the held hint's registers whenever none is held or the held
+one leaves in that cycle, and the held hint is decided in every cycle until it
+leaves. The decision is one stage between registers: the 16-bit distance
+``frame - H``, its compares against 32,768, 16 and 2, the allocation range flag
+that was registered with the beat, the parity of the pass and the queue's
+room. ``s_axis_hint_tdata`` and ``tvalid`` reach only load enables, and
+``tready`` is ``init_done`` and the decision. Synthesized alone at the slow
+corner with the ports' 30% budgets, the unit meets 2,083 ps, and ``tready``
+arrives at 1,152 ps against 1,309 ps needed.
+
+The frame number steps by exactly one at every tick, so the frame that a tick
+gives at each lead, ``F + 2 + LEAD``, is registered in the cycle before from
+``frame_number + 3 + LEAD``. The tick cycle then holds only the three distances
+from ``H``, the select by ``map_lead`` (3 taken as 2) and the move.
+``tick_advance`` is the select's result in the tick cycle, and the DBA latches
+it at ``pass_start`` as the pass's hint enable.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``tick_advance``
+     - out, to the DBA
+     - this tick sets ``H`` to a later value, so the pass uses hints
+   * - ``pass_hint_active``, ``pass_hint_slot``
+     - in, from the DBA
+     - a pass that uses hints runs, and the parity it reads; valid from the
+       first running cycle
+   * - ``hint_write_pending``
+     - out, to the DBA
+     - per parity, admitted hints still in the queue
+   * - ``hint_clear_pending``
+     - in, from the hint table
+     - per parity, reads of a pass whose clears are still open
+
+In the tick's cycle ``H`` still shows its old value, because it moves at the
+edge that ends that cycle, and ``pass_hint_active`` rises only in the next
+cycle. A hint decided in the tick's cycle is therefore admitted against the old
+frame and may still be in the queue when the pass starts. The queue counts its
+entries per parity, and ``hint_write_pending`` is set from the cycle after the
+decision until the write is granted. The DBA reads its parity only after it has
+seen that bit clear during the pass, and from the pass's first cycle no hint of
+its parity is admitted, so the bit cannot rise again and every hint decided up
+to the tick's cycle is in the RAM before the pass's first hint read. A granted
+hint write is in the RAM at the end of its cycle, so the queue is all that the
+bit needs to count.
+
+The queue's head waits while ``hint_clear_pending`` is set for its parity, so
+a hint never lands between a pass's read and its clear of the same slot. The
+decision does not wait for the clears. Only the read parity of a running pass
+makes a hint wait, and a hint admitted in the cycle after the pass ends waits
+in the queue for the last clears instead. The queue fills only when hints come
+back to back while the table takes a yield cycle, and the held hint then waits
+undecided, as the specification allows.
+
+The hint checker, bound to ``eld_hint_admit``, asserts the stream rule on the
+source, ``tready`` low in reset and before ``init_done``, at most one decision
+a cycle and one per taken hint, a step of exactly one in each counter per
+decision of its kind, ``H`` moving only after a tick and never back, and the
+interlock: no admission of the read parity, ``hint_write_pending`` equal to its
+own count of admitted hints not yet written, and no write to a parity that the
+pass may read or whose clears are open. Each property is a single expression
+over registered history, so ``dv/formal/hint_admit.sby`` proves them unchanged
+at 2 ports and 8 allocations, by k-induction at depth 4, with the DBA and the
+table as free inputs kept to the rules above and the stream rule as an
+assumption.
 
 Gap count
 ~~~~~~~~~
