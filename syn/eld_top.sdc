@@ -23,6 +23,7 @@ set core_inputs [get_ports {
     s_axil_rready
     m_axis_map_tready
     m_axis_up_tready
+    s_axis_hint_tvalid s_axis_hint_tdata
 }]
 set core_outputs [get_ports {
     s_axil_awready s_axil_wready
@@ -32,6 +33,7 @@ set core_outputs [get_ports {
     m_axis_map_tvalid m_axis_map_tdata m_axis_map_tlast
     m_axis_up_tvalid m_axis_up_tdata m_axis_up_tkeep m_axis_up_tlast
     m_axis_up_tdest m_axis_up_tid m_axis_up_tuser
+    s_axis_hint_tready hint_frame
     irq_fhi irq_eri irq_cri
 }]
 
