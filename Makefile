@@ -265,6 +265,7 @@ HARNESS_SRCS := $(MODEL_SRCS) $(addprefix dv/harness/,eld_main.cpp eld_harness.c
 	eld_tests_behaviours.cpp eld_tests_events.cpp eld_tests_line.cpp eld_tests_stored.cpp onu_population.cpp \
 	eld_invariants.cpp)
 HARNESS_SRCS += dv/harness/eld_tests_hints.cpp
+HARNESS_SRCS += dv/harness/eld_tests_coop.cpp
 
 # Parts of a top-level entry test@set.seed
 top_name = $(word 1,$(subst @, ,$(basename $(1))))
