@@ -877,6 +877,73 @@ Tests
        every double error reported and left, ``COPY_FORCED`` for every double
        error copied, write-backs that met a newer write cancelled
      - scrubber on the SLA and state tables
+   * - ``sla_coop_frame``
+     - one allocation in eight cooperative, with about four times the
+       guaranteed words of the others and no data but its fronthaul, which
+       reaches the queue after the ONU's report of the frame before. The
+       worst credit of every allocation fills 80% of the budget, so pass 1
+       defers nothing, and the others' best-effort excess brings the offered
+       load to 150%. 5% of reports corrupted and 5% missing; of the hints, 5%
+       sent after their frame's tick, 5% not sent, 2% sent twice with new
+       words and 1% extra ones out of range. Over 24 passes (64 at ``max``)
+       after 16 frames of warm-up: no allocation short, every admitted hint
+       taken by the pass that builds its frame, its words up to fixed plus
+       assured in the design's map of that frame and in the model's ``Pg``,
+       and each hint's outcome the one the source meant. The share of hinted
+       words granted in their own frame is printed. In a closed loop of the
+       model and population without RTL, kept outside the repository, the
+       same population with the coop bits clear got 30% of those words in
+       their own frame
+     - H3
+   * - ``sla_coop``
+     - every allocation of every port loaded with at least its fixed plus
+       assured, in the classes of ``sla_mixed``, fixed plus assured at 70% of
+       the budget left after the report words of 512 allocations and every
+       burst's overhead (minimum grant 16 beyond 512 allocations). One in
+       eight is cooperative and hinted with its fixed plus assured in every
+       frame, which is all its data. No report is lost, because at ``max``
+       an allocation that pass 1 defers every other frame reports only every
+       other frame and two lost reports age its demand out. 64 passes after
+       24 frames of warm-up, accounted as ``sla_mixed``, with the cooperative
+       allocations printed apart; beyond 512 allocations pass 1 must defer.
+       In the closed loop without RTL, a copy of the model that took the
+       hint alone as demand gave the cooperative allocations with excess 50%
+       of what their passes owed at ``max``. At ``min`` and ``mid`` pass 1
+       defers nothing
+     - H2
+   * - ``hint_errors``
+     - 32 allocations a port, all cooperative, hinted every frame. Kind 2
+       and then kind 1 on record 12, armed after a pass: a ``DOUBLE_BIT``
+       UE or a ``SINGLE_BIT`` CE at the first slot that the next pass reads,
+       with the slot parity in bit 16 of ``ADDR``, the allocation not granted
+       in that frame after the UE and granted after the CE, and granted in
+       the next frame. Kinds 3 and 4 on one slot, taken by the write of a
+       hint sent once ``PENDING`` shows, so that no write of the slot comes
+       near the countdown's zero: a host read of the hint window (the data
+       as written and a CE, or SLVERR, zero data and ``HOST_READ``), then the
+       pass that builds the frame (the hint granted, or ``DOUBLE_BIT`` and
+       the allocation suppressed). Kinds 3 and 4 on an empty slot, taken by
+       the next pass's clear: the scrubber at interval 5 before the next pass
+       of that parity (a CE and the write-back, or a UE in each walk), then
+       that pass (nothing, or ``DOUBLE_BIT`` and suppression). Records, maps,
+       hint window and counters as the model gives
+     - H4, K5
+   * - ``hint_resets``
+     - light traffic that ends by word 20,000, half of the allocations
+       cooperative and hinted every frame: a line reset of 16 line cycles at
+       word 36,500, after which the pass of the frame it starts takes hints
+       and its reports are discarded; a commit that sets coop on every plain
+       allocation and clears it on the others, with all of them hinted; a
+       port disabled, then the scheduler stopped, three frames each, with
+       the hint window compared; a core reset in a back-to-back stream whose
+       ``tvalid`` is held through it, with no handshake and no ``tready``
+       from the first edge after ``rst`` rises to ``INIT_DONE`` and every
+       held hint decided afterwards; then port 0 alone with every allocation
+       and its boundary at 3,000 words, a hint for ``H + 1`` waiting for the
+       running pass and one or two line resets just before the boundary,
+       the overrun of each tick read from ``DBA_STATS``: the hint waits for
+       the pass after one overrun tick and is late after two
+     - K6, K7, resets and modes
 
 SLA accounting
 ~~~~~~~~~~~~~~
