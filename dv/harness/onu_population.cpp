@@ -548,6 +548,7 @@ uint64_t HintSource::stray_beat(uint32_t frame) {
 std::vector<uint64_t> HintSource::frame_beats(uint32_t frame) {
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   std::vector<uint64_t> beats;
+  late += late_beats_.size();
   beats.swap(late_beats_);
   std::vector<PlannedHint>& hints = planned[frame];
   for (const auto& target : targets) {
@@ -566,7 +567,6 @@ std::vector<uint64_t> HintSource::frame_beats(uint32_t frame) {
     hint.fate = pick < mix.late ? kFateLate : pick < mix.late + mix.missing ? kFateMissing : kFateOnTime;
     if (hint.fate == kFateLate) {
       late_beats_.push_back(beat(p, a, frame, hint.words));
-      late++;
     } else if (hint.fate == kFateMissing) {
       missing++;
     } else {

@@ -276,6 +276,7 @@ class HintSource {
 
   // Hints by map frame, as planned
   std::map<uint32_t, std::vector<PlannedHint>> planned;
+  // Beats returned so far, by kind; a late hint counts once it is returned
   uint64_t beats_sent = 0;
   uint64_t on_time = 0;
   uint64_t late = 0;
