@@ -33,6 +33,7 @@ void register_event_tests(std::map<std::string, TestFunction>& tests);
 void register_line_tests(std::map<std::string, TestFunction>& tests);
 void register_stored_tests(std::map<std::string, TestFunction>& tests);
 void register_hint_tests(std::map<std::string, TestFunction>& tests);
+void register_coop_tests(std::map<std::string, TestFunction>& tests);
 }  // namespace eld
 
 int main(int argc, char** argv) {
@@ -55,6 +56,7 @@ int main(int argc, char** argv) {
   eld::register_line_tests(tests);
   eld::register_stored_tests(tests);
   eld::register_hint_tests(tests);
+  eld::register_coop_tests(tests);
   if (test == "list") {
     for (const auto& entry : tests) std::printf("%s\n", entry.first.c_str());
     return 0;
