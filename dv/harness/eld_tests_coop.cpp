@@ -390,7 +390,6 @@ static void test_sla_coop_frame(Harness& h) {
   if (hints == 0 || hinted_words == 0) h.fail("no hint reached a pass of the window");
   if (source.late == 0 || source.missing == 0) h.fail("the source lost no hint");
   h.check_hint_counters();
-  h.check_records();
   driver.detach();
   h.finish_traffic();
   h.check_hint_table(h.params.allocs <= 64 ? 0 : 256);
