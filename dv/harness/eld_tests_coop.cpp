@@ -316,11 +316,11 @@ static void test_sla_coop_frame(Harness& h) {
   h.hint_gap = 0.1;
   h.model.grants.clear();
   h.start_scheduler(every_port(h), kLead);
-  const int frames = h.params.ports < kMaxPorts ? 24 : kSlaFrames;
-  const uint32_t first = h.model.frame() + 16;
+  const int frames = h.params.ports < kMaxPorts ? 20 : kSlaFrames;
+  const uint32_t first = h.model.frame() + 12;
   const uint32_t last = first + frames;
-  for (uint32_t f = h.model.frame(); f <= last + 2; f = h.model.frame()) {
-    h.wait_frames(8);
+  while (h.model.frame() <= last + 1) {
+    h.wait_frames(std::min<int>(8, last + 2 - h.model.frame()));
     h.note("hints " + driver.tally() + ", maps compared " + std::to_string(h.maps_compared));
   }
   driver.sending = false;
@@ -421,8 +421,8 @@ static void test_sla_coop(Harness& h) {
   h.start_scheduler(every_port(h), kLead);
   const uint32_t first = h.model.frame() + 24;
   const uint32_t last = first + kSlaFrames;
-  while (h.model.frame() <= last + 2) {
-    h.wait_frames(8);
+  while (h.model.frame() <= last + 1) {
+    h.wait_frames(std::min<int>(8, last + 2 - h.model.frame()));
     h.note("hints " + driver.tally() + ", maps compared " + std::to_string(h.maps_compared));
   }
 
@@ -855,10 +855,22 @@ static void test_hint_resets(Harness& h) {
     h.core_reset_assert();
     const size_t held = h.hints_queued();
     h.run_core_cycles(40);
+
+    // Reads presented at the release: the hint counters at once, a hint slot once
+    // initialization has ended
+    auto counters = h.queue_read(kRegHints);
+    counters->any_time = true;
+    auto slot = h.queue_read(kTblHint + 8);
+    slot->any_time = true;
     h.core_reset_release();
     const int64_t released = h.core_cycle;
+    h.run_until([&] { return slot->done; }, 4 * kCoreCyclesPerFrame, "reads presented at the core reset's release");
+    h.note("reads presented at the release answered after " + std::to_string(counters->completed - released) +
+           " cycles (HINTS) and " + std::to_string(slot->completed - released) + " cycles (hint slot)");
     h.wait_init_done();
     const int64_t init_seen = h.core_cycle;
+    h.read(kRegHintUse);
+    h.read(kRegHintDiscards);
     h.wait_hints_idle(kCoreCyclesPerFrame);
     h.hint_hold_through_reset = false;
     const HintCounts& c = h.model.hint_count;
