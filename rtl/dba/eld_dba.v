@@ -64,6 +64,19 @@ module eld_dba #(
     input  wire                              onu_rsp_valid,
     input  wire [       `ELD_ONU_DATA_W-1:0] onu_rsp_data,
     input  wire                              onu_rsp_ue,
+    // Hint table read
+    output wire                              hint_rd_valid,
+    input  wire                              hint_rd_ready,
+    output wire [           `ELD_PORT_W-1:0] hint_rd_port,
+    output wire [          `ELD_ALLOC_W-1:0] hint_rd_index,
+    output wire                              hint_rd_slot,
+    input  wire                              hint_rsp_valid,
+    input  wire [        `ELD_HSLOT_VALID:0] hint_rsp_data,
+    input  wire                              hint_rsp_ue,
+    input  wire [                       1:0] hint_write_pending,
+    input  wire                              hint_pass_enable,
+    output wire                              pass_hint_slot,
+    output wire                              pass_hint_active,
     // Map builder
     output wire                              map_frame_valid,
     input  wire                              map_frame_ready,
@@ -99,6 +112,9 @@ module eld_dba #(
     output wire [                      31:0] pass_count,
     output wire [                      15:0] overrun_count,
     output wire [`ELD_ALLOC_W*NUM_PORTS-1:0] rotation,
+    output wire [                      31:0] hint_used_last,
+    output wire [                      31:0] hint_used_total,
+    output wire [                      31:0] hint_ignored,
     // Error event
     output wire                              ev_valid,
     input  wire                              ev_ready,
@@ -128,6 +144,7 @@ module eld_dba #(
   localparam UNREAD_W = 8;
   localparam [UNREAD_W-1:0] GAP_FRAMES = 8'd254;
   localparam [UNREAD_W-1:0] GAP_FRAMES_BEFORE = 8'd253;
+  localparam USED_W = $clog2(NUM_PORTS * ALLOCS_PER_PORT + 1);
   localparam SCRATCH_W = 4 + INDEX_W + 3 * RATE_W + `ELD_WEIGHT_W + `ELD_ONU_W + 6 + 2 +
   `ELD_EQD_W
   + 2 * `ELD_CREDIT_W + 2 * `ELD_OCC_W + `ELD_AGE_W + `ELD_SINCE_W;
@@ -233,6 +250,19 @@ module eld_dba #(
   /* verilator lint_on UNUSEDSIGNAL */
   reg                             gap_reg;
 
+  // Hint reads of the pass
+  reg                             hint_enable_reg;
+  wire                            tick_hint_slot;
+  wire                            hint_open;
+  wire [           NUM_PORTS-1:0] hgap_all;
+  // Only bit 0 of the shifted flags is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [           NUM_PORTS-1:0] hgap_shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg                             hgap_reg;
+  wire                            p1_hint_used;
+  wire                            p1_hint_ignored;
+
   // Status
   reg  [   INDEX_W*NUM_PORTS-1:0] rotation_reg;
   reg  [                    31:0] cycles_reg;
@@ -246,12 +276,14 @@ module eld_dba #(
   // Fetch to pass 1
   wire                            rec_valid;
   wire [             INDEX_W-1:0] rec_index;
-  wire [       `ELD_SLA_ENABLE:0] rec_sla;
+  wire [         `ELD_SLA_COOP:0] rec_sla;
   wire                            rec_sla_ue;
   wire [    `ELD_SLOT_DATA_W-1:0] rec_slot;
   wire                            rec_slot_ue;
   wire [   `ELD_STATE_DATA_W-1:0] rec_state;
   wire                            rec_state_ue;
+  wire [      `ELD_HSLOT_VALID:0] rec_hint;
+  wire                            rec_hint_ue;
   wire [     `ELD_ONU_DATA_W-1:0] rec_onu;
   wire                            rec_onu_ue;
   wire                            rec_run_start;
@@ -467,6 +499,44 @@ module eld_dba #(
 
   assign gap_shifted = gap_all_reg >> port;
 
+  // Pass F reads the hint slots of its map frame's parity, (F + 1 + LEAD) mod 2,
+  // when its tick advances the hint frame. The pass of a tick that leaves the
+  // hint frame alone reads no hint slot.
+  assign tick_hint_slot = frame_number[0] ^ map_lead[0] ^ 1'b1;
+  assign hgap_shifted = hgap_all >> port;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hint_enable_reg <= 1'b0;
+    end else if (pass_accept) begin
+      hint_enable_reg <= hint_pass_enable;
+    end
+  end
+
+  eld_dba_hint #(
+      .NUM_PORTS(NUM_PORTS),
+      .USED_W   (USED_W)
+  ) u_hint (
+      .clk               (clk),
+      .rst               (rst),
+      .frame_tick        (frame_tick),
+      .tick_slot         (tick_hint_slot),
+      .pass_accept       (pass_accept),
+      .tick_enable       (hint_pass_enable),
+      .sweep             (sweep),
+      .pass_running      (pass_hint_active),
+      .pass_end          (state_reg == STATE_FINISH),
+      .pass_slot         (map_frame_number_reg[0]),
+      .hint_write_pending(hint_write_pending),
+      .hint_used         (p1_hint_used),
+      .hint_ignored      (p1_hint_ignored),
+      .hint_open         (hint_open),
+      .hgap_all          (hgap_all),
+      .hint_used_last    (hint_used_last),
+      .hint_used_total   (hint_used_total),
+      .hint_ignored_count(hint_ignored)
+  );
+
   always @(posedge clk) begin
     if (pass_accept) begin
       frame_reg <= frame_number;
@@ -506,6 +576,7 @@ module eld_dba #(
       min_grant_reg <= (select_min_grant < MIN_GRANT_FLOOR) ? MIN_GRANT_FLOOR : select_min_grant;
       age_limit_reg <= age_limit_all_reg[port*`ELD_AGE_W+:`ELD_AGE_W];
       gap_reg <= gap_shifted[0];
+      hgap_reg <= hgap_shifted[0];
       port_rotation_reg <= rotation_reg[port*INDEX_W+:INDEX_W];
 
       // Place the remainder carried from the frame before, the port's own window, or none
@@ -718,6 +789,8 @@ module eld_dba #(
       .rst            (rst),
       .start          (pass1_start),
       .rotation       (port_rotation_reg),
+      .hint_enable    (hint_enable_reg),
+      .hint_open      (hint_open),
       .sla_rd_valid   (sla_rd_valid),
       .sla_rd_ready   (sla_rd_ready),
       .sla_rd_index   (sla_rd_index),
@@ -742,6 +815,12 @@ module eld_dba #(
       .onu_rsp_valid  (onu_rsp_valid),
       .onu_rsp_data   (onu_rsp_data),
       .onu_rsp_ue     (onu_rsp_ue),
+      .hint_rd_valid  (hint_rd_valid),
+      .hint_rd_ready  (hint_rd_ready),
+      .hint_rd_index  (hint_rd_index),
+      .hint_rsp_valid (hint_rsp_valid),
+      .hint_rsp_data  (hint_rsp_data),
+      .hint_rsp_ue    (hint_rsp_ue),
       .rec_valid      (rec_valid),
       .rec_index      (rec_index),
       .rec_sla        (rec_sla),
@@ -750,6 +829,8 @@ module eld_dba #(
       .rec_slot_ue    (rec_slot_ue),
       .rec_state      (rec_state),
       .rec_state_ue   (rec_state_ue),
+      .rec_hint       (rec_hint),
+      .rec_hint_ue    (rec_hint_ue),
       .rec_onu        (rec_onu),
       .rec_onu_ue     (rec_onu_ue),
       .rec_run_start  (rec_run_start),
@@ -768,6 +849,8 @@ module eld_dba #(
       .start          (pass1_start),
       .prev_stamp     (frame_reg[`ELD_STAMP_W-1:0] - 1'b1),
       .gap            (gap_reg),
+      .hint_stamp     (map_frame_number_reg[`ELD_STAMP_W-1:0]),
+      .hgap           (hgap_reg),
       .age_limit      (age_limit_reg),
       .min_grant      (min_grant_reg),
       .guard          (guard_reg),
@@ -780,6 +863,8 @@ module eld_dba #(
       .rec_slot_ue    (rec_slot_ue),
       .rec_state      (rec_state),
       .rec_state_ue   (rec_state_ue),
+      .rec_hint       (rec_hint),
+      .rec_hint_ue    (rec_hint_ue),
       .rec_onu        (rec_onu),
       .rec_onu_ue     (rec_onu_ue),
       .rec_run_start  (rec_run_start),
@@ -808,6 +893,8 @@ module eld_dba #(
       .reserved_we    (p1_reserved_we),
       .reserved_addr  (p1_reserved_addr),
       .reserved_data  (p1_reserved_data),
+      .hint_used      (p1_hint_used),
+      .hint_ignored   (p1_hint_ignored),
       .done           (p1_done),
       .budget_left    (p1_budget_left),
       .alloc_count    (p1_alloc_count),
@@ -977,6 +1064,10 @@ module eld_dba #(
   assign state_rd_port = port;
   assign state_wr_port = port;
   assign onu_rd_port = port;
+  assign hint_rd_port = port;
+  assign hint_rd_slot = map_frame_number_reg[0];
+  assign pass_hint_slot = map_frame_number_reg[0];
+  assign pass_hint_active = pass_running && hint_enable_reg;
 
   // Map frame start
   assign map_frame_valid = (state_reg == STATE_FRAME);

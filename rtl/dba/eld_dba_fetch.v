@@ -11,6 +11,8 @@ module eld_dba_fetch #(
     input  wire                         rst,
     input  wire                         start,
     input  wire [          INDEX_W-1:0] rotation,
+    input  wire                         hint_enable,
+    input  wire                         hint_open,
     // SLA table
     output wire                         sla_rd_valid,
     input  wire                         sla_rd_ready,
@@ -39,15 +41,24 @@ module eld_dba_fetch #(
     input  wire                         onu_rsp_valid,
     input  wire [  `ELD_ONU_DATA_W-1:0] onu_rsp_data,
     input  wire                         onu_rsp_ue,
+    // Hint table
+    output wire                         hint_rd_valid,
+    input  wire                         hint_rd_ready,
+    output wire [     `ELD_ALLOC_W-1:0] hint_rd_index,
+    input  wire                         hint_rsp_valid,
+    input  wire [   `ELD_HSLOT_VALID:0] hint_rsp_data,
+    input  wire                         hint_rsp_ue,
     // Allocation records in rotation order
     output wire                         rec_valid,
     output wire [          INDEX_W-1:0] rec_index,
-    output wire [    `ELD_SLA_ENABLE:0] rec_sla,
+    output wire [      `ELD_SLA_COOP:0] rec_sla,
     output wire                         rec_sla_ue,
     output wire [ `ELD_SLOT_DATA_W-1:0] rec_slot,
     output wire                         rec_slot_ue,
     output wire [`ELD_STATE_DATA_W-1:0] rec_state,
     output wire                         rec_state_ue,
+    output wire [   `ELD_HSLOT_VALID:0] rec_hint,
+    output wire                         rec_hint_ue,
     output wire [  `ELD_ONU_DATA_W-1:0] rec_onu,
     output wire                         rec_onu_ue,
     output wire                         rec_run_start,
@@ -56,19 +67,21 @@ module eld_dba_fetch #(
 
   localparam ONU_INDEX_W = $clog2(ONUS_PER_PORT);
   localparam COUNT_W = INDEX_W + 1;
-  localparam SLA_USED_W = `ELD_SLA_ENABLE + 1;
+  localparam SLA_USED_W = `ELD_SLA_COOP + 1;
+  localparam HINT_W = `ELD_HSLOT_VALID + 1;
   localparam integer ALLOCS_VALUE = ALLOCS_PER_PORT;
   localparam [COUNT_W-1:0] ALLOC_COUNT = ALLOCS_VALUE[COUNT_W-1:0];
   localparam [COUNT_W-1:0] ONE_COUNT = 1;
   localparam CHANNEL_DEPTH = 8;
   localparam RECORD_DEPTH = 8;
   localparam ONU_QUEUE_DEPTH = 4;
-  localparam RECORD_W = INDEX_W + SLA_USED_W + `ELD_SLOT_DATA_W + `ELD_STATE_DATA_W + 5;
+  localparam RECORD_W = INDEX_W + SLA_USED_W + `ELD_SLOT_DATA_W + `ELD_STATE_DATA_W + HINT_W + 6;
 
   // Issue counters, one per table
   reg  [                 COUNT_W-1:0] sla_count_reg;
   reg  [                 COUNT_W-1:0] rpt_count_reg;
   reg  [                 COUNT_W-1:0] state_count_reg;
+  reg  [                 COUNT_W-1:0] hint_count_reg;
   reg  [                 COUNT_W-1:0] join_count_reg;
   wire                                sla_issue_valid;
   wire                                sla_issue_ready;
@@ -76,12 +89,16 @@ module eld_dba_fetch #(
   wire                                rpt_issue_ready;
   wire                                state_issue_valid;
   wire                                state_issue_ready;
+  wire                                hint_issue_valid;
+  wire                                hint_issue_ready;
   wire [                 INDEX_W-1:0] sla_issue_index;
   wire [                 INDEX_W-1:0] rpt_issue_index;
   wire [                 INDEX_W-1:0] state_issue_index;
+  wire [                 INDEX_W-1:0] hint_issue_index;
   wire [                 INDEX_W-1:0] sla_channel_index;
   wire [                 INDEX_W-1:0] rpt_channel_index;
   wire [                 INDEX_W-1:0] state_channel_index;
+  wire [                 INDEX_W-1:0] hint_channel_index;
 
   // Response heads
   wire                                sla_out_valid;
@@ -93,6 +110,12 @@ module eld_dba_fetch #(
   wire                                state_out_valid;
   wire [       `ELD_STATE_DATA_W-1:0] state_out_data;
   wire                                state_out_ue;
+  wire                                hint_out_valid;
+  wire [                  HINT_W-1:0] hint_out_data;
+  wire                                hint_out_ue;
+  wire                                hint_present;
+  wire [                  HINT_W-1:0] join_hint;
+  wire                                join_hint_ue;
 
   // Join and run detection
   reg                                 first_reg;
@@ -118,6 +141,8 @@ module eld_dba_fetch #(
   wire                                head_slot_ue;
   wire [       `ELD_STATE_DATA_W-1:0] head_state;
   wire                                head_state_ue;
+  wire [                  HINT_W-1:0] head_hint;
+  wire                                head_hint_ue;
   wire                                head_run_start;
   wire                                head_in_run;
 
@@ -140,6 +165,8 @@ module eld_dba_fetch #(
   reg                                 rec_slot_ue_reg;
   reg  [       `ELD_STATE_DATA_W-1:0] rec_state_reg;
   reg                                 rec_state_ue_reg;
+  reg  [                  HINT_W-1:0] rec_hint_reg;
+  reg                                 rec_hint_ue_reg;
   reg  [         `ELD_ONU_DATA_W-1:0] rec_onu_reg;
   reg                                 rec_onu_ue_reg;
   reg                                 rec_run_start_reg;
@@ -160,10 +187,12 @@ module eld_dba_fetch #(
       sla_count_reg   <= ALLOC_COUNT;
       rpt_count_reg   <= ALLOC_COUNT;
       state_count_reg <= ALLOC_COUNT;
+      hint_count_reg  <= ALLOC_COUNT;
     end else if (start) begin
       sla_count_reg   <= {COUNT_W{1'b0}};
       rpt_count_reg   <= {COUNT_W{1'b0}};
       state_count_reg <= {COUNT_W{1'b0}};
+      hint_count_reg  <= hint_enable ? {COUNT_W{1'b0}} : ALLOC_COUNT;
     end else begin
       if (sla_issue_valid && sla_issue_ready) begin
         sla_count_reg <= sla_count_reg + ONE_COUNT;
@@ -174,15 +203,20 @@ module eld_dba_fetch #(
       if (state_issue_valid && state_issue_ready) begin
         state_count_reg <= state_count_reg + ONE_COUNT;
       end
+      if (hint_issue_valid && hint_issue_ready) begin
+        hint_count_reg <= hint_count_reg + ONE_COUNT;
+      end
     end
   end
 
   assign sla_issue_valid   = (sla_count_reg != ALLOC_COUNT);
   assign rpt_issue_valid   = (rpt_count_reg != ALLOC_COUNT);
   assign state_issue_valid = (state_count_reg != ALLOC_COUNT);
+  assign hint_issue_valid  = (hint_count_reg != ALLOC_COUNT) && hint_open;
   assign sla_issue_index   = rotation + sla_count_reg[INDEX_W-1:0];
   assign rpt_issue_index   = rotation + rpt_count_reg[INDEX_W-1:0];
   assign state_issue_index = rotation + state_count_reg[INDEX_W-1:0];
+  assign hint_issue_index  = rotation + hint_count_reg[INDEX_W-1:0];
 
   eld_dba_read_channel #(
       .INDEX_W(INDEX_W),
@@ -250,18 +284,46 @@ module eld_dba_fetch #(
       .out_ue     (state_out_ue)
   );
 
+  // Hint reads wait for the pass's interlock
+  eld_dba_read_channel #(
+      .INDEX_W(INDEX_W),
+      .DATA_W (HINT_W),
+      .DEPTH  (CHANNEL_DEPTH)
+  ) u_hint_channel (
+      .clk        (clk),
+      .rst        (rst),
+      .issue_valid(hint_issue_valid),
+      .issue_ready(hint_issue_ready),
+      .issue_index(hint_issue_index),
+      .rd_valid   (hint_rd_valid),
+      .rd_ready   (hint_rd_ready),
+      .rd_index   (hint_channel_index),
+      .rsp_valid  (hint_rsp_valid),
+      .rsp_data   (hint_rsp_data),
+      .rsp_ue     (hint_rsp_ue),
+      .out_valid  (hint_out_valid),
+      .out_ready  (join_fire),
+      .out_data   (hint_out_data),
+      .out_ue     (hint_out_ue)
+  );
+
   assign sla_rd_index = {{(`ELD_ALLOC_W - INDEX_W) {1'b0}}, sla_channel_index};
   assign rpt_rd_index = {{(`ELD_ALLOC_W - INDEX_W) {1'b0}}, rpt_channel_index};
   assign state_rd_index = {{(`ELD_ALLOC_W - INDEX_W) {1'b0}}, state_channel_index};
+  assign hint_rd_index = {{(`ELD_ALLOC_W - INDEX_W) {1'b0}}, hint_channel_index};
 
   // Detect run starts on the ONU index
   assign join_onu = sla_out_data[`ELD_SLA_ONU_LSB+:ONU_INDEX_W];
   assign join_run_start = first_reg || no_run_reg || (join_onu != prev_onu_reg);
   assign join_need_onu = !sla_out_ue && join_run_start;
 
-  // Join the three responses of one allocation
+  // Join the four responses of one allocation. A pass without hints reads no
+  // hint slot and joins an empty one.
+  assign hint_present = hint_out_valid || !hint_enable;
+  assign join_hint = hint_enable ? hint_out_data : {HINT_W{1'b0}};
+  assign join_hint_ue = hint_enable && hint_out_ue;
   assign join_ready = record_in_ready && (!join_need_onu || onu_queue_ready);
-  assign join_fire = sla_out_valid && rpt_out_valid && state_out_valid && join_ready;
+  assign join_fire = sla_out_valid && rpt_out_valid && state_out_valid && hint_present && join_ready;
   assign join_index = rotation + join_count_reg[INDEX_W-1:0];
 
   always @(posedge clk) begin
@@ -294,6 +356,8 @@ module eld_dba_fetch #(
     rpt_out_ue,
     state_out_data,
     state_out_ue,
+    join_hint,
+    join_hint_ue,
     join_need_onu,
     !sla_out_ue
   };
@@ -368,6 +432,8 @@ module eld_dba_fetch #(
     head_slot_ue,
     head_state,
     head_state_ue,
+    head_hint,
+    head_hint_ue,
     head_run_start,
     head_in_run
   } = record_out;
@@ -392,6 +458,8 @@ module eld_dba_fetch #(
       rec_slot_ue_reg <= head_slot_ue;
       rec_state_reg <= head_state;
       rec_state_ue_reg <= head_state_ue;
+      rec_hint_reg <= head_hint;
+      rec_hint_ue_reg <= head_hint_ue;
       rec_run_start_reg <= head_run_start;
       rec_in_run_reg <= head_in_run;
     end
@@ -409,6 +477,8 @@ module eld_dba_fetch #(
   assign rec_slot_ue = rec_slot_ue_reg;
   assign rec_state = rec_state_reg;
   assign rec_state_ue = rec_state_ue_reg;
+  assign rec_hint = rec_hint_reg;
+  assign rec_hint_ue = rec_hint_ue_reg;
   assign rec_onu = rec_onu_reg;
   assign rec_onu_ue = rec_onu_ue_reg;
   assign rec_run_start = rec_run_start_reg;

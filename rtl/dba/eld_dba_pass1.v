@@ -14,6 +14,8 @@ module eld_dba_pass1 #(
     input  wire                         start,
     input  wire [     `ELD_STAMP_W-1:0] prev_stamp,
     input  wire                         gap,
+    input  wire [     `ELD_STAMP_W-1:0] hint_stamp,
+    input  wire                         hgap,
     input  wire [       `ELD_AGE_W-1:0] age_limit,
     input  wire [      `ELD_RATE_W-1:0] min_grant,
     input  wire [                  7:0] guard,
@@ -21,12 +23,14 @@ module eld_dba_pass1 #(
     // Allocation records
     input  wire                         rec_valid,
     input  wire [          INDEX_W-1:0] rec_index,
-    input  wire [    `ELD_SLA_ENABLE:0] rec_sla,
+    input  wire [      `ELD_SLA_COOP:0] rec_sla,
     input  wire                         rec_sla_ue,
     input  wire [ `ELD_SLOT_DATA_W-1:0] rec_slot,
     input  wire                         rec_slot_ue,
     input  wire [`ELD_STATE_DATA_W-1:0] rec_state,
     input  wire                         rec_state_ue,
+    input  wire [   `ELD_HSLOT_VALID:0] rec_hint,
+    input  wire                         rec_hint_ue,
     input  wire [  `ELD_ONU_DATA_W-1:0] rec_onu,
     input  wire                         rec_onu_ue,
     input  wire                         rec_run_start,
@@ -57,6 +61,9 @@ module eld_dba_pass1 #(
     output wire                         reserved_we,
     output wire [          INDEX_W-1:0] reserved_addr,
     output wire                         reserved_data,
+    // Hints as read
+    output wire                         hint_used,
+    output wire                         hint_ignored,
     // Results
     output wire                         done,
     output wire [       `ELD_POS_W-1:0] budget_left,
@@ -93,6 +100,7 @@ module eld_dba_pass1 #(
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
   localparam [COST_W-1:0] REPORT_AND_DELIM_10G = `ELD_REPORT_WORDS + 1;
   localparam [COST_W-1:0] REPORT_AND_DELIM_25G = `ELD_REPORT_WORDS_25G + 1;
+  localparam HINT_SPARE_LSB = `ELD_HSLOT_STAMP_LSB + `ELD_STAMP_W;
 
   // Fields kept from the record to the scratch write
   localparam KEEP_SINCE_LSB = 0;
@@ -125,9 +133,13 @@ module eld_dba_pass1 #(
   wire [                               `ELD_POLL_W-1:0] s_poll;
   wire                                                  s_be;
   wire                                                  s_enable;
+  wire                                                  s_coop;
   wire [                                     OCC_W-1:0] r_occ;
   wire [                              `ELD_STAMP_W-1:0] r_stamp;
   wire                                                  r_valid;
+  wire [                                    RATE_W-1:0] h_words;
+  wire [                              `ELD_STAMP_W-1:0] h_stamp;
+  wire                                                  h_valid;
   wire [                                  CREDIT_W-1:0] t_fc;
   wire [                                  CREDIT_W-1:0] t_ac;
   wire [                                     OCC_W-1:0] t_occ;
@@ -149,6 +161,8 @@ module eld_dba_pass1 #(
   wire [                                     OCC_W-1:0] a_gsince_in;
   wire [                                     AGE_W-1:0] a_age_in;
   wire [                                    KEEP_W-1:0] a_keep_in;
+  wire                                                  a_hinted;
+  wire                                                  a_coop_active;
   reg                                                   a_valid_reg;
   reg  [                                    KEEP_W-1:0] a_keep_reg;
   reg  [                                    CREDIT_W:0] a_sum_fc_reg;
@@ -157,6 +171,9 @@ module eld_dba_pass1 #(
   reg  [                                  CREDIT_W-1:0] a_cap_ac_reg;
   reg                                                   a_due_reg;
   reg  [                                    COST_W-1:0] a_cost_reg;
+  reg                                                   a_hint_used_reg;
+  reg                                                   a_hint_ignored_reg;
+  reg  [                                    RATE_W-1:0] a_hint_words_reg;
 
   // Stage B: credits and demand
   wire [                                     OCC_W-1:0] a_occ;
@@ -171,9 +188,22 @@ module eld_dba_pass1 #(
   reg                                                   b_due_reg;
   reg  [                                    COST_W-1:0] b_cost_reg;
   reg  [                                    COST_W+6:0] b_thr_new_reg;
+  reg                                                   b_hint_used_reg;
+  reg  [                                    RATE_W-1:0] b_hint_words_reg;
+
+  // Stage B2: larger of the hint and the report demand
+  wire                                                  b_hint_above;
+  reg                                                   b2_valid_reg;
+  reg  [                                    KEEP_W-1:0] b2_keep_reg;
+  reg  [                                  CREDIT_W-1:0] b2_fc_reg;
+  reg  [                                  CREDIT_W-1:0] b2_ac_reg;
+  reg  [                                     OCC_W-1:0] b2_demand_reg;
+  reg                                                   b2_due_reg;
+  reg  [                                    COST_W-1:0] b2_cost_reg;
+  reg  [                                    COST_W+6:0] b2_thr_new_reg;
 
   // Stage C: demand above fixed credit
-  wire [                                       OCC_W:0] b_dfc_diff;
+  wire [                                       OCC_W:0] b2_dfc_diff;
   reg                                                   c_valid_reg;
   reg  [                                    KEEP_W-1:0] c_keep_reg;
   reg  [                                  CREDIT_W-1:0] c_fc_reg;
@@ -334,11 +364,13 @@ module eld_dba_pass1 #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`ELD_SLA_ONU_LSB+`ELD_ONU_W-1:`ELD_SLA_ONU_LSB] sla_onu_field;
   wire                                                  slot_spare;
+  wire [             `ELD_HSLOT_VALID-1:HINT_SPARE_LSB] hint_spare;
   wire [                                           3:0] onu_spare;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign sla_onu_field = rec_sla[`ELD_SLA_ONU_LSB+:`ELD_ONU_W];
   assign slot_spare = rec_slot[`ELD_OCC_W];
+  assign hint_spare = rec_hint[`ELD_HSLOT_VALID-1:HINT_SPARE_LSB];
   assign onu_spare = rec_onu[`ELD_ONU_DATA_W-1:`ELD_ONU_RATE+1];
 
   // Split the entries
@@ -351,9 +383,13 @@ module eld_dba_pass1 #(
   assign s_poll = rec_sla[`ELD_SLA_POLL_LSB+:`ELD_POLL_W];
   assign s_be = rec_sla[`ELD_SLA_BE_ENABLE];
   assign s_enable = rec_sla[`ELD_SLA_ENABLE];
+  assign s_coop = rec_sla[`ELD_SLA_COOP];
   assign r_occ = rec_slot[`ELD_SLOT_OCC_LSB+:OCC_W];
   assign r_stamp = rec_slot[`ELD_SLOT_STAMP_LSB+:`ELD_STAMP_W];
   assign r_valid = rec_slot[`ELD_SLOT_VALID];
+  assign h_words = rec_hint[`ELD_HSLOT_WORDS_LSB+:RATE_W];
+  assign h_stamp = rec_hint[`ELD_HSLOT_STAMP_LSB+:`ELD_STAMP_W];
+  assign h_valid = rec_hint[`ELD_HSLOT_VALID];
   assign t_fc = rec_state[`ELD_ST_FIXED_LSB+:CREDIT_W];
   assign t_ac = rec_state[`ELD_ST_ASSURED_LSB+:CREDIT_W];
   assign t_occ = rec_state[`ELD_ST_OCC_LSB+:OCC_W];
@@ -368,8 +404,12 @@ module eld_dba_pass1 #(
   assign o_rate = rec_onu[`ELD_ONU_RATE];
 
   // Classify the allocation
-  assign a_suppressed = rec_sla_ue || rec_slot_ue || rec_state_ue || (rec_in_run && rec_onu_ue);
+  assign a_suppressed = rec_sla_ue || rec_slot_ue || rec_state_ue || rec_hint_ue || (rec_in_run && rec_onu_ue);
   assign a_active_in = !a_suppressed && s_enable && o_active;
+
+  // Take the hint of the map frame, used by an active cooperative allocation
+  assign a_hinted = h_valid && (h_stamp == hint_stamp) && !hgap;
+  assign a_coop_active = a_active_in && s_coop;
 
   // Pick the report or the state copy
   assign a_fresh = r_valid && (r_stamp == prev_stamp) && !gap;
@@ -414,7 +454,14 @@ module eld_dba_pass1 #(
     a_cap_ac_reg <= {{(CREDIT_W - RATE_W - 1) {1'b0}}, s_assured, 1'b0} + {{(CREDIT_W - RATE_W) {1'b0}}, s_assured};
     a_due_reg <= (s_poll != {`ELD_POLL_W{1'b0}}) && (({1'b0, t_since} + 1'b1) >= {1'b0, s_poll});
     a_cost_reg <= {2'b00, guard} + {4'b0000, o_pre} + {8'b0, o_delim} + (o_rate ? REPORT_AND_DELIM_25G : REPORT_AND_DELIM_10G);
+    a_hint_used_reg <= a_hinted && a_coop_active;
+    a_hint_ignored_reg <= a_hinted && !a_suppressed && !a_coop_active;
+    a_hint_words_reg <= h_words;
   end
+
+  // Flag each hint for the counters
+  assign hint_used = a_valid_reg && a_hint_used_reg;
+  assign hint_ignored = a_valid_reg && a_hint_ignored_reg;
 
   // Unpack the kept fields where a stage needs them
   assign a_occ = a_keep_reg[KEEP_OCC_LSB+:OCC_W];
@@ -439,28 +486,52 @@ module eld_dba_pass1 #(
     b_due_reg <= a_due_reg;
     b_cost_reg <= a_cost_reg;
     b_thr_new_reg <= {7'b0, a_cost_reg} + {1'b0, min_grant};
+    b_hint_used_reg <= a_hint_used_reg;
+    b_hint_words_reg <= a_hint_words_reg;
+  end
+
+  // Raise the demand to the hint. The compare has a stage of its own, as the
+  // demand stage already holds a subtract.
+  assign b_hint_above = b_hint_used_reg && ({{(OCC_W - RATE_W) {1'b0}}, b_hint_words_reg} > b_demand_reg);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      b2_valid_reg <= 1'b0;
+    end else begin
+      b2_valid_reg <= b_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    b2_keep_reg <= b_keep_reg;
+    b2_fc_reg <= b_fc_reg;
+    b2_ac_reg <= b_ac_reg;
+    b2_demand_reg <= b_hint_above ? {{(OCC_W - RATE_W) {1'b0}}, b_hint_words_reg} : b_demand_reg;
+    b2_due_reg <= b_due_reg;
+    b2_cost_reg <= b_cost_reg;
+    b2_thr_new_reg <= b_thr_new_reg;
   end
 
   // Subtract the fixed credit from the demand
-  assign b_dfc_diff = {1'b0, b_demand_reg} - {{(OCC_W - CREDIT_W + 1) {1'b0}}, b_fc_reg};
+  assign b2_dfc_diff = {1'b0, b2_demand_reg} - {{(OCC_W - CREDIT_W + 1) {1'b0}}, b2_fc_reg};
 
   always @(posedge clk) begin
     if (rst) begin
       c_valid_reg <= 1'b0;
     end else begin
-      c_valid_reg <= b_valid_reg;
+      c_valid_reg <= b2_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    c_keep_reg <= b_keep_reg;
-    c_fc_reg <= b_fc_reg;
-    c_ac_reg <= b_ac_reg;
-    c_demand_reg <= b_demand_reg;
-    c_dfc_reg <= b_dfc_diff[OCC_W] ? {OCC_W{1'b0}} : b_dfc_diff[OCC_W-1:0];
-    c_due_reg <= b_due_reg;
-    c_cost_reg <= b_cost_reg;
-    c_thr_new_reg <= b_thr_new_reg;
+    c_keep_reg <= b2_keep_reg;
+    c_fc_reg <= b2_fc_reg;
+    c_ac_reg <= b2_ac_reg;
+    c_demand_reg <= b2_demand_reg;
+    c_dfc_reg <= b2_dfc_diff[OCC_W] ? {OCC_W{1'b0}} : b2_dfc_diff[OCC_W-1:0];
+    c_due_reg <= b2_due_reg;
+    c_cost_reg <= b2_cost_reg;
+    c_thr_new_reg <= b2_thr_new_reg;
   end
 
   // Limit the assured part to its credit
