@@ -11,6 +11,7 @@ bind eld_dba eld_dba_checker #(
     .pass_start             (pass_start),
     .pass_running           (pass_running),
     .frame_number           (frame_number),
+    .map_lead               (map_lead),
     .port_active            (port_active),
     .port_stale             (port_stale),
     .sla_rd_valid           (sla_rd_valid),
@@ -35,6 +36,18 @@ bind eld_dba eld_dba_checker #(
     .onu_rd_ready           (onu_rd_ready),
     .onu_rd_port            (onu_rd_port),
     .onu_rd_index           (onu_rd_index),
+    .hint_rd_valid          (hint_rd_valid),
+    .hint_rd_ready          (hint_rd_ready),
+    .hint_rd_port           (hint_rd_port),
+    .hint_rd_index          (hint_rd_index),
+    .hint_rd_slot           (hint_rd_slot),
+    .hint_write_pending     (hint_write_pending),
+    .hint_pass_enable       (hint_pass_enable),
+    .pass_hint_slot         (pass_hint_slot),
+    .pass_hint_active       (pass_hint_active),
+    .hint_used_last         (hint_used_last),
+    .hint_used_total        (hint_used_total),
+    .hint_ignored           (hint_ignored),
     .map_frame_valid        (map_frame_valid),
     .map_frame_ready        (map_frame_ready),
     .map_frame_port         (map_frame_port),
@@ -58,7 +71,10 @@ bind eld_dba eld_dba_checker #(
     .ev_addr                (ev_addr),
     .port_rotation          (port_rotation_reg),
     .budget                 (budget_reg),
-    .gap                    (gap_reg)
+    .gap                    (gap_reg),
+    .hgap                   (hgap_reg),
+    .pass1_start            (pass1_start),
+    .pass1_end              (share_start)
 );
 
 bind eld_dba eld_dba_window_checker #(

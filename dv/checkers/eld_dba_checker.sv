@@ -14,6 +14,7 @@ module eld_dba_checker #(
     input logic                         pass_start,
     input logic                         pass_running,
     input logic [     `ELD_FRAME_W-1:0] frame_number,
+    input logic [                  1:0] map_lead,
     input logic [        NUM_PORTS-1:0] port_active,
     input logic [        NUM_PORTS-1:0] port_stale,
     // Table requests
@@ -39,6 +40,19 @@ module eld_dba_checker #(
     input logic                         onu_rd_ready,
     input logic [      `ELD_PORT_W-1:0] onu_rd_port,
     input logic [       `ELD_ONU_W-1:0] onu_rd_index,
+    input logic                         hint_rd_valid,
+    input logic                         hint_rd_ready,
+    input logic [      `ELD_PORT_W-1:0] hint_rd_port,
+    input logic [     `ELD_ALLOC_W-1:0] hint_rd_index,
+    input logic                         hint_rd_slot,
+    input logic [                  1:0] hint_write_pending,
+    input logic                         hint_pass_enable,
+    input logic                         pass_hint_slot,
+    input logic                         pass_hint_active,
+    // Hint counters
+    input logic [                 31:0] hint_used_last,
+    input logic [                 31:0] hint_used_total,
+    input logic [                 31:0] hint_ignored,
     // Map builder
     input logic                         map_frame_valid,
     input logic                         map_frame_ready,
@@ -65,7 +79,10 @@ module eld_dba_checker #(
     // Internal
     input logic [          INDEX_W-1:0] port_rotation,
     input logic [       `ELD_POS_W-1:0] budget,
-    input logic                         gap
+    input logic                         gap,
+    input logic                         hgap,
+    input logic                         pass1_start,
+    input logic                         pass1_end
 );
 
   localparam int MAX_ALLOCS = `ELD_MAX_ALLOCS_FRAME;
@@ -95,6 +112,15 @@ module eld_dba_checker #(
   longint                last_read      [NUM_PORTS] [2];
   logic [ NUM_PORTS-1:0] gap_expected;
   logic [`ELD_FRAME_W-1:0] pass_frame;
+  logic [`ELD_FRAME_W-1:0] tick_map_frame;
+  logic [`ELD_FRAME_W-1:0] pass_map_frame;
+  longint                last_hint_read [NUM_PORTS] [2];
+  logic [ NUM_PORTS-1:0] hgap_expected;
+  logic                  hint_enabled;
+  logic                  pending_clear_seen;
+  logic                  pending_clear_now;
+  int                    hint_reads;
+  logic                  in_pass1;
 
   assign frame_fire = map_frame_valid && map_frame_ready;
   assign grant_fire = map_grant_valid && map_grant_ready;
@@ -163,6 +189,15 @@ module eld_dba_checker #(
   ) && $stable(
       state_rd_port
   ));
+  a_hint_rd_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      hint_rd_valid && !hint_rd_ready |=> hint_rd_valid && $stable(
+      hint_rd_index
+  ) && $stable(
+      hint_rd_port
+  ) && $stable(
+      hint_rd_slot
+  ));
   a_onu_rd_hold :
   assert property (@(posedge clk) disable iff (rst)
       onu_rd_valid && !onu_rd_ready |=> onu_rd_valid && $stable(
@@ -210,25 +245,34 @@ module eld_dba_checker #(
   // parity, as the specification defines the gap
   assign accepted = pass_start && !running_before;
   assign ticks_now = ticks + (frame_tick ? 1 : 0);
+  assign tick_map_frame = frame_number + `ELD_FRAME_W'(map_lead) + 1;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       running_before <= 1'b0;
       ticks <= 0;
       gap_expected <= '0;
+      hgap_expected <= '0;
+      hint_enabled <= 1'b0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         last_read[p][0] <= 0;
         last_read[p][1] <= 0;
+        last_hint_read[p][0] <= 0;
+        last_hint_read[p][1] <= 0;
       end
     end else begin
       running_before <= pass_running;
       ticks <= ticks_now;
       if (accepted) begin
         pass_frame <= frame_number;
+        pass_map_frame <= tick_map_frame;
+        hint_enabled <= hint_pass_enable;
         for (int p = 0; p < NUM_PORTS; p++) begin
           if (port_active[p] && !port_stale[p]) begin
             gap_expected[p] <= (ticks_now - last_read[p][!frame_number[0]]) >= 254;
             last_read[p][!frame_number[0]] <= ticks_now;
+            hgap_expected[p] <= (ticks_now - last_hint_read[p][tick_map_frame[0]]) >= 254;
+            if (hint_pass_enable) last_hint_read[p][tick_map_frame[0]] <= ticks_now;
           end
         end
       end
@@ -243,21 +287,98 @@ module eld_dba_checker #(
   c_rpt_gap :
   cover property (@(posedge clk) disable iff (rst) rpt_rd_valid && gap_expected[rpt_rd_port]);
 
+  // Read the hint parity of the map frame, with the hint gap of this port's count
+  a_hint_read_parity :
+  assert property (@(posedge clk) disable iff (rst) hint_rd_valid |-> hint_rd_slot == pass_map_frame[0]);
+  a_hint_gap :
+  assert property (@(posedge clk) disable iff (rst) hint_rd_valid |-> hgap == hgap_expected[hint_rd_port]);
+  c_hint_gap :
+  cover property (@(posedge clk) disable iff (rst) hint_rd_valid && hgap_expected[hint_rd_port]);
+
+  // The hint parity shows from the first cycle of the pass and holds to its end
+  a_pass_hint_slot :
+  assert property (@(posedge clk) disable iff (rst) pass_running |-> pass_hint_slot == pass_map_frame[0]);
+  a_pass_hint_slot_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      pass_running && $past(pass_running) |-> $stable(pass_hint_slot));
+
+  // Only a pass whose tick advances the hint frame reads hints
+  a_pass_hint_active :
+  assert property (@(posedge clk) disable iff (rst) pass_hint_active == (pass_running && hint_enabled));
+  a_hint_read_enabled :
+  assert property (@(posedge clk) disable iff (rst) hint_rd_valid |-> hint_enabled);
+  c_pass_without_hints :
+  cover property (@(posedge clk) disable iff (rst) pass_running && !hint_enabled);
+
+  // No hint read before the admitted hints of its parity are written
+  assign pending_clear_now = pending_clear_seen
+      || (pass_running && !hint_write_pending[pass_map_frame[0]]);
+
+  always_ff @(posedge clk) begin
+    if (rst || accepted) begin
+      pending_clear_seen <= 1'b0;
+    end else begin
+      pending_clear_seen <= pending_clear_now;
+    end
+  end
+
+  a_hint_interlock :
+  assert property (@(posedge clk) disable iff (rst) hint_rd_valid |-> pending_clear_now);
+  c_hint_interlock_wait :
+  cover property (@(posedge clk) disable iff (rst)
+      pass1_start && !pending_clear_now);
+
+  // One hint read per allocation in rotation order, inside the port's pass 1
+  always_ff @(posedge clk) begin
+    if (rst || pass1_start) begin
+      hint_reads <= 0;
+    end else if (hint_rd_valid && hint_rd_ready) begin
+      hint_reads <= hint_reads + 1;
+    end
+    if (rst || pass1_end) begin
+      in_pass1 <= 1'b0;
+    end else if (pass1_start) begin
+      in_pass1 <= 1'b1;
+    end
+  end
+
+  a_hint_read_in_pass1 :
+  assert property (@(posedge clk) disable iff (rst) hint_rd_valid |-> in_pass1);
+
+  a_hint_read_order :
+  assert property (@(posedge clk) disable iff (rst)
+      hint_rd_valid |-> hint_reads < ALLOCS_PER_PORT
+      && INDEX_W'(hint_rd_index) == port_rotation + INDEX_W'(hint_reads));
+  a_hint_reads_all :
+  assert property (@(posedge clk) disable iff (rst)
+      pass1_end |-> hint_reads == (hint_enabled ? ALLOCS_PER_PORT : 0));
+
+  // The counts move when the pass ends
+  a_hint_counts_at_end :
+  assert property (@(posedge clk) disable iff (rst)
+      !$stable(hint_used_last) || !$stable(hint_used_total) || !$stable(hint_ignored)
+      |-> $fell(pass_running));
+  a_hint_used_total_step :
+  assert property (@(posedge clk) disable iff (rst)
+      !$stable(hint_used_total) |-> hint_used_total == $past(hint_used_total) + hint_used_last);
+
   // Table traffic only inside a pass
   a_reads_in_pass :
   assert property (@(posedge clk) disable iff (rst)
-      (sla_rd_valid || rpt_rd_valid || state_rd_valid || onu_rd_valid || state_wr_valid)
-      |-> pass_running);
+      (sla_rd_valid || rpt_rd_valid || state_rd_valid || onu_rd_valid || state_wr_valid
+      || hint_rd_valid) |-> pass_running);
   a_ports_agree :
   assert property (@(posedge clk) disable iff (rst)
       sla_rd_port == state_rd_port && sla_rd_port == rpt_rd_port && sla_rd_port == onu_rd_port
-      && sla_rd_port == state_wr_port);
+      && sla_rd_port == state_wr_port && sla_rd_port == hint_rd_port);
   a_sla_index_range :
   assert property (@(posedge clk) disable iff (rst) sla_rd_valid |-> int'(sla_rd_index) < ALLOCS_PER_PORT);
   a_state_index_range :
   assert property (@(posedge clk) disable iff (rst) state_wr_valid |-> int'(state_wr_index) < ALLOCS_PER_PORT);
   a_rpt_index_range :
   assert property (@(posedge clk) disable iff (rst) rpt_rd_valid |-> int'(rpt_rd_index) < ALLOCS_PER_PORT);
+  a_hint_index_range :
+  assert property (@(posedge clk) disable iff (rst) hint_rd_valid |-> int'(hint_rd_index) < ALLOCS_PER_PORT);
 
   // One map frame per port pass, grants only inside it
   a_grant_in_frame :
