@@ -74,6 +74,18 @@ module tb_dba #(
   logic                    onu_rsp_valid;
   logic [            31:0] onu_rsp_data;
   logic                    onu_rsp_ue;
+  logic                    hint_rd_valid;
+  logic                    hint_rd_ready;
+  logic [             2:0] hint_rd_port;
+  logic [             9:0] hint_rd_index;
+  logic                    hint_rd_slot;
+  logic                    hint_rsp_valid;
+  logic [            31:0] hint_rsp_data;
+  logic                    hint_rsp_ue;
+  logic [             1:0] hint_write_pending;
+  logic                    hint_pass_enable;
+  logic                    pass_hint_slot;
+  logic                    pass_hint_active;
 
   // Map builder
   logic                    map_frame_valid;
@@ -111,6 +123,9 @@ module tb_dba #(
   logic [            31:0] pass_count;
   logic [            15:0] overrun_count;
   logic [10*NUM_PORTS-1:0] rotation;
+  logic [            31:0] hint_used_last;
+  logic [            31:0] hint_used_total;
+  logic [            31:0] hint_ignored;
   logic                    ev_valid;
   logic                    ev_ready;
   logic [             3:0] ev_record;
@@ -175,6 +190,18 @@ module tb_dba #(
       .onu_rsp_valid          (onu_rsp_valid),
       .onu_rsp_data           (onu_rsp_data),
       .onu_rsp_ue             (onu_rsp_ue),
+      .hint_rd_valid          (hint_rd_valid),
+      .hint_rd_ready          (hint_rd_ready),
+      .hint_rd_port           (hint_rd_port),
+      .hint_rd_index          (hint_rd_index),
+      .hint_rd_slot           (hint_rd_slot),
+      .hint_rsp_valid         (hint_rsp_valid),
+      .hint_rsp_data          (hint_rsp_data),
+      .hint_rsp_ue            (hint_rsp_ue),
+      .hint_write_pending     (hint_write_pending),
+      .hint_pass_enable       (hint_pass_enable),
+      .pass_hint_slot         (pass_hint_slot),
+      .pass_hint_active       (pass_hint_active),
       .map_frame_valid        (map_frame_valid),
       .map_frame_ready        (map_frame_ready),
       .map_frame_port         (map_frame_port),
@@ -208,6 +235,9 @@ module tb_dba #(
       .pass_count             (pass_count),
       .overrun_count          (overrun_count),
       .rotation               (rotation),
+      .hint_used_last         (hint_used_last),
+      .hint_used_total        (hint_used_total),
+      .hint_ignored           (hint_ignored),
       .ev_valid               (ev_valid),
       .ev_ready               (ev_ready),
       .ev_record              (ev_record),
@@ -230,8 +260,21 @@ module tb_dba #(
   bit           rpt_bad           [           2] [TOTAL];
   logic [107:0] st_mem            [       TOTAL];
   bit           st_bad            [       TOTAL];
+  logic [ 31:0] hint_mem          [           2] [TOTAL];
+  bit           hint_bad          [           2] [TOTAL];
   logic [ 31:0] onu_mem           [NUM_PORTS*NO];
   bit           onu_bad           [NUM_PORTS*NO];
+  // Hints admitted before the tick that reach the table only when the pass
+  // already runs, with their write pending until then
+  typedef struct {
+    int slot;
+    int index;
+    logic [31:0] value;
+  } late_hint_t;
+  late_hint_t   late_hints        [$];
+  int           late_hold;
+  bit           other_pending;
+  bit           late_released;
   // Entries as the model reads them, and whether each read flips the rate
   logic [ 31:0] onu_view          [NUM_PORTS*NO];
   bit           flip_rate;
@@ -242,9 +285,12 @@ module tb_dba #(
   int           st_writes         [       TOTAL];
   int           onu_reads         [   NUM_PORTS] [    $];
   int           wrong_slot_reads;
+  int           hint_reads        [       TOTAL];
+  int           wrong_hint_slot_reads;
 
   int           stall_sla;
   int           stall_rpt_rd;
+  int           stall_hint_rd;
   int           stall_state_rd;
   int           stall_onu;
   int           stall_state_wr;
@@ -252,6 +298,7 @@ module tb_dba #(
   int           stall_grant;
   int           stall_ev;
   bit           expected_slot;
+  bit           expected_hint_slot;
 
   logic [  2:0] sla_pipe_valid;
   logic [ 95:0] sla_pipe_data     [           3];
@@ -262,6 +309,9 @@ module tb_dba #(
   logic [  2:0] st_pipe_valid;
   logic [107:0] st_pipe_data      [           3];
   logic [  2:0] st_pipe_ue;
+  logic [  2:0] hint_pipe_valid;
+  logic [ 31:0] hint_pipe_data    [           3];
+  logic [  2:0] hint_pipe_ue;
   logic [  2:0] onu_pipe_valid;
   logic [ 31:0] onu_pipe_data     [           3];
   logic [  2:0] onu_pipe_ue;
@@ -281,8 +331,10 @@ module tb_dba #(
     rpt_rd_ready   <= ready_draw(stall_rpt_rd);
     state_rd_ready <= ready_draw(stall_state_rd);
     onu_rd_ready   <= ready_draw(stall_onu);
+    hint_rd_ready  <= ready_draw(stall_hint_rd);
     for (int stage = 2; stage > 0; stage--) begin
       sla_pipe_data[stage] <= sla_pipe_data[stage-1];
+      hint_pipe_data[stage] <= hint_pipe_data[stage-1];
       rpt_pipe_data[stage] <= rpt_pipe_data[stage-1];
       st_pipe_data[stage]  <= st_pipe_data[stage-1];
       onu_pipe_data[stage] <= onu_pipe_data[stage-1];
@@ -291,7 +343,9 @@ module tb_dba #(
     rpt_pipe_ue <= {rpt_pipe_ue[1:0], 1'b0};
     st_pipe_ue  <= {st_pipe_ue[1:0], 1'b0};
     onu_pipe_ue <= {onu_pipe_ue[1:0], 1'b0};
+    hint_pipe_ue <= {hint_pipe_ue[1:0], 1'b0};
     if (rst) begin
+      hint_pipe_valid <= '0;
       sla_pipe_valid <= '0;
       rpt_pipe_valid <= '0;
       st_pipe_valid  <= '0;
@@ -301,6 +355,18 @@ module tb_dba #(
       rpt_pipe_valid <= {rpt_pipe_valid[1:0], rpt_rd_valid && rpt_rd_ready};
       st_pipe_valid  <= {st_pipe_valid[1:0], state_rd_valid && state_rd_ready};
       onu_pipe_valid <= {onu_pipe_valid[1:0], onu_rd_valid && onu_rd_ready};
+      hint_pipe_valid <= {hint_pipe_valid[1:0], hint_rd_valid && hint_rd_ready};
+      if (hint_rd_valid && hint_rd_ready) begin
+        index = int'(hint_rd_port) * N + int'(hint_rd_index);
+        if (hint_rd_slot != expected_hint_slot) wrong_hint_slot_reads++;
+        hint_pipe_data[0] <= hint_bad[hint_rd_slot][index] ? garbage() : hint_mem[hint_rd_slot][index];
+        hint_pipe_ue[0]   <= hint_bad[hint_rd_slot][index];
+        hint_reads[index]++;
+
+        // The hint table empties the slot after the read, as the report table does
+        hint_mem[hint_rd_slot][index] <= '0;
+        hint_bad[hint_rd_slot][index] <= 1'b0;
+      end
       if (sla_rd_valid && sla_rd_ready) begin
         index = int'(sla_rd_port) * N + int'(sla_rd_index);
         sla_pipe_data[0] <= sla_bad[index] ? garbage() : sla_mem[index];
@@ -345,6 +411,9 @@ module tb_dba #(
   assign state_rsp_valid = st_pipe_valid[2];
   assign state_rsp_data = st_pipe_data[2];
   assign state_rsp_ue = st_pipe_ue[2];
+  assign hint_rsp_valid = hint_pipe_valid[2];
+  assign hint_rsp_data = hint_pipe_data[2];
+  assign hint_rsp_ue = hint_pipe_ue[2];
   assign onu_rsp_valid = onu_pipe_valid[2];
   assign onu_rsp_data = onu_pipe_data[2];
   assign onu_rsp_ue = onu_pipe_ue[2];
@@ -469,6 +538,24 @@ module tb_dba #(
   int             model_unread [NUM_PORTS] [2];
   bit             exp_gap      [NUM_PORTS];
   int             granted_words[    TOTAL];
+  // Hint slots as the pass reads them, with the hints still waiting for their write
+  logic   [ 31:0] hint_view    [        2] [TOTAL];
+  bit             hint_bad_view[        2] [TOTAL];
+  logic   [ 31:0] exp_hint     [        2] [TOTAL];
+  bit             exp_hint_bad [        2] [TOTAL];
+  // Frame starts since each port's last pass of each hint parity, and the hint gap
+  int             model_hunread[NUM_PORTS] [2];
+  bit             exp_hgap     [NUM_PORTS];
+  // Hint frame H as admission keeps it, whether the latest tick advanced it,
+  // and so whether the pass uses hints
+  int unsigned    model_hint_frame;
+  bit             tick_advance_model;
+  bit             exp_hint_enable;
+  // Hints used by the pass and by each port's pass, since reset, and ignored
+  int             model_used_pass;
+  int             model_used_port[NUM_PORTS];
+  longint         model_used_total;
+  longint         model_ignored;
 
   // Events seen by the model, used to show each case was reached
   int cov_fresh, cov_stale, cov_aged, cov_poll, cov_min_raised, cov_partial1, cov_defer_capacity;
@@ -492,6 +579,9 @@ module tb_dba #(
       cov_na_exact,
       cov_be_exact;
   int cov_run_25g, cov_grant_25g, cov_window_25g, cov_rate_split, cov_rate_merge, cov_partial_25g;
+  int cov_hint_used, cov_hint_above, cov_hint_below, cov_hint_above_credit, cov_coop_unhinted;
+  int cov_hint_stale, cov_hint_ignored, cov_coop_clear_hinted, cov_supp_hint, cov_hgap;
+  int cov_hgap_refused, cov_hint_late, cov_hint_wait, cov_gap_split, cov_hint_off;
 
   function automatic longint min2(longint a, longint b);
     return (a < b) ? a : b;
@@ -514,6 +604,8 @@ module tb_dba #(
     int     window;
     int     budget;
     int     slot;
+    int     hslot;
+    logic [7:0] hstamp;
     int     prev_onu;
     int     run;
     int     run_first;
@@ -553,6 +645,8 @@ module tb_dba #(
     window = exp_wlen[p];
     budget = (usable_end > window) ? usable_end - window : 0;
     slot = (frame - 1) % 2;
+    hslot = (frame + 1 + cfg_lead) % 2;
+    hstamp = 8'(frame + 1 + cfg_lead);
     if (window > 0) cov_window++;
     if (budget == 0) cov_budget_zero++;
     exp_frame[p].usable_end = usable_end;
@@ -583,15 +677,18 @@ module tb_dba #(
       logic [95:0] s;
       logic [31:0] r;
       logic [107:0] t;
+      logic [31:0] h;
       longint fixed, assured, nonassured, maxrate, weight, poll;
       longint demand, want, fc, ac, occ, gsince, age, rem, extra;
-      bit fresh, due;
+      bit fresh, due, hinted, h_bad;
 
       a = (rot + k) % N;
       alloc_of[k] = a;
       s = sla_mem[p*N+a];
       r = rpt_mem[slot][p*N+a];
       t = st_mem[p*N+a];
+      h = exp_hint_enable ? hint_view[hslot][p*N+a] : '0;
+      h_bad = exp_hint_enable && hint_bad_view[hslot][p*N+a];
       run_start[k] = 0;
       in_run = 0;
       if (!sla_bad[p*N+a]) begin
@@ -617,12 +714,30 @@ module tb_dba #(
       end
       run_of[k] = run;
       run_first_of[k] = run_first;
-      suppressed = sla_bad[p*N+a] || rpt_bad[slot][p*N+a] || st_bad[p*N+a] || (in_run && onu_ue);
+      suppressed = sla_bad[p*N+a] || rpt_bad[slot][p*N+a] || st_bad[p*N+a]
+          || h_bad || (in_run && onu_ue);
       if (sla_bad[p*N+a]) cov_supp_sla++;
       else if (rpt_bad[slot][p*N+a]) cov_supp_rpt++;
       else if (st_bad[p*N+a]) cov_supp_state++;
+      else if (h_bad) cov_supp_hint++;
       else if (onu_ue) cov_supp_onu++;
       active[k] = !suppressed && s[89] && onu_entry[26];
+
+      // A hint counts when its stamp is the map frame's and no gap hides it
+      hinted = h[31] && (h[23:16] == hstamp) && !exp_hgap[p];
+      if (!suppressed && h[31] && (h[23:16] != hstamp)) cov_hint_stale++;
+      if (!suppressed && h[31] && (h[23:16] == hstamp) && exp_hgap[p]) cov_hgap_refused++;
+      if (!suppressed && hinted) begin
+        if (active[k] && s[90]) begin
+          model_used_pass++;
+          model_used_port[p]++;
+          cov_hint_used++;
+        end else begin
+          model_ignored++;
+          cov_hint_ignored++;
+          if (active[k] && !s[90]) cov_coop_clear_hinted++;
+        end
+      end
       if (!suppressed && !s[89]) cov_inactive_sla++;
       if (!suppressed && s[89] && !onu_entry[26]) cov_inactive_onu++;
       zero_state[k] = st_bad[p*N+a];
@@ -647,6 +762,14 @@ module tb_dba #(
       demand = (age > cfg_age[p]) ? 0 : sat0(occ - gsince);
       fc = min2(longint'(t[17:0]) + fixed, 3 * fixed);
       ac = min2(longint'(t[35:18]) + assured, 3 * assured);
+      if (s[90] && hinted) begin
+        if (longint'(h[15:0]) > demand) cov_hint_above++;
+        else cov_hint_below++;
+        if (longint'(h[15:0]) > fc + ac) cov_hint_above_credit++;
+        demand = max2(longint'(h[15:0]), demand);
+      end else if (s[90]) begin
+        cov_coop_unhinted++;
+      end
       if (longint'(t[17:0]) + fixed > 3 * fixed && fixed > 0) cov_credit_cap++;
       due  = (poll != 0) && (longint'(t[107:100]) + 1 >= poll);
       want = fc + min2(ac, sat0(demand - fc));
@@ -764,6 +887,10 @@ module tb_dba #(
       // Empty every slot the pass reads
       exp_rpt[slot][idx] = '0;
       exp_rpt_bad[slot][idx] = 0;
+      if (exp_hint_enable) begin
+        exp_hint[hslot][idx] = '0;
+        exp_hint_bad[hslot][idx] = 0;
+      end
       if (!active[k]) begin
         if (zero_state[k]) begin
           exp_st[idx] = '0;
@@ -862,11 +989,21 @@ module tb_dba #(
     end
   endtask
 
-  // Count a frame start for every port and parity
-  task automatic model_tick();
+  // Count a frame start for every port and parity, and move the hint frame to
+  // F + 2 + LEAD when that is after it
+  task automatic model_tick(int unsigned f);
+    int unsigned next;
+    int unsigned ahead;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int q = 0; q < 2; q++) model_unread[p][q] = (model_unread[p][q] < 254) ? model_unread[p][q] + 1 : 254;
+      for (int q = 0; q < 2; q++) begin
+        model_unread[p][q]  = (model_unread[p][q] < 254) ? model_unread[p][q] + 1 : 254;
+        model_hunread[p][q] = (model_hunread[p][q] < 254) ? model_hunread[p][q] + 1 : 254;
+      end
     end
+    next = (f + 2 + cfg_lead) % 65536;
+    ahead = (next - model_hint_frame) % 65536;
+    tick_advance_model = (ahead >= 1) && (ahead <= 32767);
+    if (tick_advance_model) model_hint_frame = next;
   endtask
 
   task automatic model_reset_unread();
@@ -874,16 +1011,33 @@ module tb_dba #(
       model_unread[p][0] = 0;
       model_unread[p][1] = 0;
       exp_gap[p] = 0;
+      model_hunread[p][0] = 0;
+      model_hunread[p][1] = 0;
+      exp_hgap[p] = 0;
     end
   endtask
 
   task automatic model_pass(int unsigned frame);
-    model_tick();
+    model_tick(frame);
+    exp_hint_enable = tick_advance_model;
+    if (!exp_hint_enable) cov_hint_off++;
     exp_st = st_mem;
     exp_st_bad = st_bad;
     exp_rpt = rpt_mem;
     exp_rpt_bad = rpt_bad;
     onu_view = onu_mem;
+
+    // The pass reads the hints that wait for their write as written
+    hint_view = hint_mem;
+    hint_bad_view = hint_bad;
+    foreach (late_hints[j]) begin
+      hint_view[late_hints[j].slot][late_hints[j].index] = late_hints[j].value;
+      hint_bad_view[late_hints[j].slot][late_hints[j].index] = 0;
+    end
+    exp_hint = hint_view;
+    exp_hint_bad = hint_bad_view;
+    model_used_pass = 0;
+    for (int p = 0; p < NUM_PORTS; p++) model_used_port[p] = 0;
     for (int i = 0; i < TOTAL; i++) begin
       exp_st_write[i]  = 0;
       granted_words[i] = 0;
@@ -906,6 +1060,13 @@ module tb_dba #(
       exp_gap[p] = (model_unread[p][(frame-1)%2] == 254);
       model_unread[p][(frame-1)%2] = 0;
       if (exp_gap[p]) cov_gap++;
+
+      // Likewise for the hint parity of the map frame, in a pass with hints
+      if (exp_hint_enable) begin
+        exp_hgap[p] = (model_hunread[p][target%2] == 254);
+        model_hunread[p][target%2] = 0;
+        if (exp_hgap[p]) cov_hgap++;
+      end
 
       // Place the remainder due for this frame, the own window, or none
       own = (cfg_wkind[p] == 1 || cfg_wkind[p] == 2) && (cfg_wlen[p] >= 21);
@@ -941,6 +1102,7 @@ module tb_dba #(
       m_seen[p] = 1;
       m_last[p] = target;
     end
+    model_used_total += model_used_pass;
   endtask
 
   // ------------------------------------------------------------------
@@ -1052,6 +1214,12 @@ module tb_dba #(
   int          arrival_low      [TOTAL];
   int          arrival_high     [TOTAL];
   int          report_percent;
+  // Cooperative allocations, hinted slots, stale stamps among them, and frames
+  // whose hints are still being written at the tick
+  int          coop_percent;
+  int          hint_percent;
+  int          hint_stale_percent;
+  int          hint_late_percent;
   // Ports that receive no reports, as while they have no maps
   bit          quiet_port[NUM_PORTS];
   int          stale_percent;
@@ -1159,6 +1327,10 @@ module tb_dba #(
     cfg_quiet = 96;
     cfg_lead = 0;
     report_percent = 90;
+    coop_percent = 0;
+    hint_percent = 0;
+    hint_stale_percent = 10;
+    hint_late_percent = 0;
     stale_percent = 0;
     next_percent = 0;
     ue_percent = 0;
@@ -1167,6 +1339,7 @@ module tb_dba #(
     scramble = 0;
     stall_sla = 10;
     stall_rpt_rd = 10;
+    stall_hint_rd = 10;
     stall_state_rd = 10;
     stall_onu = 10;
     stall_state_wr = 10;
@@ -1200,6 +1373,25 @@ module tb_dba #(
     arrival_low[a]  = low;
     arrival_high[a] = high;
   endtask
+
+  // Set the coop bit of a share of the allocations
+  task automatic set_coop();
+    for (int i = 0; i < TOTAL; i++) begin
+      sla_mem[i][90] = (coop_percent > 0) && ($urandom_range(99) < coop_percent);
+    end
+  endtask
+
+  // Words of a hint: small, about the guaranteed rate, or anywhere up to the field's limit
+  function automatic int hint_words(int i);
+    int guaranteed;
+    guaranteed = int'(sla_mem[i][15:0]) + int'(sla_mem[i][31:16]);
+    case ($urandom_range(3))
+      0: return $urandom_range(64);
+      1: return $urandom_range(3000);
+      2: return $urandom_range(65535);
+      default: return int'(sat0(guaranteed + int'($urandom_range(200)) - 100));
+    endcase
+  endfunction
 
   // Load the SLA table and traffic for one case
   task automatic setup_case(string name);
@@ -1514,6 +1706,20 @@ module tb_dba #(
           );
           set_arrivals(i, 0, 0);
         end
+        "coop": begin
+          sla_mem[i] = sla_entry(
+              $urandom_range(1) ? $urandom_range(200) : 0,
+              $urandom_range(1) ? $urandom_range(800) : 0,
+              $urandom_range(1500),
+              $urandom_range(1500),
+              $urandom_range(255),
+              layout_onu(a, 1),
+              $urandom_range(3),
+              $urandom_range(1),
+              $urandom_range(7) != 0
+          );
+          set_arrivals(i, 0, 400);
+        end
         "window": begin
           sla_mem[i] = sla_entry(
               $urandom_range(
@@ -1588,7 +1794,26 @@ module tb_dba #(
         next_percent   = 20;
         for (int p = 0; p < NUM_PORTS; p++) cfg_age[p] = $urandom_range(2);
       end
-      "errors": ue_percent = 3;
+      "errors": begin
+        ue_percent = 3;
+        coop_percent = 30;
+        hint_percent = 40;
+        hint_late_percent = 30;
+      end
+      "mixed": begin
+        coop_percent = 20;
+        hint_percent = 30;
+        hint_late_percent = 30;
+      end
+      "coop": begin
+        coop_percent = 60;
+        hint_percent = 70;
+        hint_stale_percent = 15;
+        hint_late_percent = 50;
+        report_percent = 60;
+        // Start from short queues, so that hints lie above and below the reports
+        for (int i = 0; i < TOTAL; i++) queue_words[i] = $urandom_range(500);
+      end
       "boundary": begin
         report_percent = 0;
         for (int p = 0; p < NUM_PORTS; p++) cfg_cap[p] = 600 * N;
@@ -1623,6 +1848,11 @@ module tb_dba #(
         barrier_max = 3000;
         stall_sla = 30;
         stall_rpt_rd = 40;
+        stall_hint_rd = 40;
+        coop_percent = 30;
+        hint_percent = 40;
+        hint_stale_percent = 15;
+        hint_late_percent = 40;
         stall_state_rd = 30;
         stall_onu = 50;
         stall_state_wr = 30;
@@ -1632,6 +1862,7 @@ module tb_dba #(
       end
       default: ;
     endcase
+    set_coop();
     $display("[%0t] case %s", $time, name);
   endtask
 
@@ -1657,7 +1888,24 @@ module tb_dba #(
   // Write the reports and faults that arrive before the tick of a frame
   task automatic prepare_frame(int unsigned f);
     int slot;
+    int unsigned map_frame;
+    int hslot;
+    bit late;
     slot = (f - 1) % 2;
+    map_frame = f + 1 + cfg_lead;
+    hslot = map_frame % 2;
+
+    // Plan the writes still pending at the tick: late hints of the pass's
+    // parity, and other hints that hold the other parity through the pass
+    late_hints.delete();
+    late_hold = 0;
+    other_pending = 0;
+    late = 0;
+    if (hint_percent > 0) begin
+      late = ($urandom_range(99) < hint_late_percent);
+      if (late) late_hold = $urandom_range(300, 1);
+      other_pending = ($urandom_range(2) == 0);
+    end
     for (int i = 0; i < TOTAL; i++) begin
       if (quiet_port[i/N]) continue;
       queue_words[i] += $urandom_range(arrival_high[i], arrival_low[i]);
@@ -1679,6 +1927,7 @@ module tb_dba #(
         if ($urandom_range(99) < ue_percent) rpt_bad[slot][i] = 1;
         if ($urandom_range(99) < ue_percent) st_bad[i] = 1;
       end
+      if (hint_percent > 0) prepare_hint(i, hslot, map_frame, late);
     end
     if (ue_percent > 0) begin
       for (int i = 0; i < NUM_PORTS * NO; i++) begin
@@ -1687,6 +1936,104 @@ module tb_dba #(
     end
     for (int p = 0; p < NUM_PORTS; p++) withhold_plan[p] = ($urandom_range(99) < withhold_percent);
     if (directed_mode != 0) directed_entries(f);
+  endtask
+
+  // Write the hint slot of the map frame's parity, some of it only after the tick,
+  // and junk of a later frame into the other parity
+  task automatic prepare_hint(int i, int hslot, int unsigned map_frame, bit late);
+    if ($urandom_range(99) < hint_percent) begin
+      logic [7:0] stamp;
+      logic [31:0] value;
+      stamp = 8'(map_frame);
+      if ($urandom_range(99) < hint_stale_percent) stamp = 8'(map_frame + 2 * $urandom_range(127, 1));
+      value = {1'b1, 7'b0, stamp, 16'(hint_words(i))};
+      if (late && $urandom_range(1) == 0) begin
+        late_hint_t hint;
+        hint.slot = hslot;
+        hint.index = i;
+        hint.value = value;
+        late_hints.push_back(hint);
+      end else begin
+        hint_mem[hslot][i] = value;
+        hint_bad[hslot][i] = 0;
+      end
+    end else if ($urandom_range(9) == 0) begin
+      hint_mem[hslot][i] = garbage();
+      hint_bad[hslot][i] = 0;
+    end
+    if ($urandom_range(3) == 0) begin
+      hint_mem[1-hslot][i] = garbage();
+      hint_bad[1-hslot][i] = 0;
+    end
+    if ((ue_percent > 0) && ($urandom_range(99) < ue_percent)) hint_bad[hslot][i] = 1;
+  endtask
+
+  // Write the late hints at once
+  task automatic flush_late_hints();
+    foreach (late_hints[j]) begin
+      hint_mem[late_hints[j].slot][late_hints[j].index] = late_hints[j].value;
+      hint_bad[late_hints[j].slot][late_hints[j].index] = 0;
+    end
+    late_hints.delete();
+    late_hold = 0;
+    other_pending = 0;
+    hint_write_pending = '0;
+    late_released = 1;
+  endtask
+
+  // Hold the pending flags over the tick, then write the late hints and clear
+  // their flag some cycles into the pass
+  task automatic drive_pending(int unsigned f);
+    hint_write_pending = '0;
+    if (late_hold > 0) hint_write_pending[expected_hint_slot] = 1'b1;
+    if (other_pending) hint_write_pending[!expected_hint_slot] = 1'b1;
+    late_released = (late_hold == 0);
+    if (late_hold > 0) cov_hint_late++;
+  endtask
+
+  task automatic release_pending();
+    if (late_hold > 0) begin
+      fork
+        automatic int hold = late_hold;
+        automatic bit slot = expected_hint_slot;
+        begin
+          int reads;
+          repeat (hold) @(negedge clk);
+          // The interlock holds while the other tables are read
+          reads = 0;
+          for (int i = 0; i < TOTAL; i++) reads += sla_reads[i];
+          if (reads > 0) cov_hint_wait++;
+          foreach (late_hints[j]) begin
+            hint_mem[late_hints[j].slot][late_hints[j].index] = late_hints[j].value;
+            hint_bad[late_hints[j].slot][late_hints[j].index] = 0;
+          end
+          hint_write_pending[slot] = 1'b0;
+          late_released = 1;
+        end
+      join_none
+    end
+    // Admission writes hints of a later frame into the other parity during the pass
+    if (hint_percent > 0) begin
+      fork
+        automatic bit other = !expected_hint_slot;
+        begin
+          @(negedge clk);
+          while (pass_running) begin
+            if ($urandom_range(15) == 0) begin
+              int i;
+              i = $urandom_range(TOTAL - 1);
+              if (!quiet_port[i/N]) begin
+                hint_mem[other][i] = garbage();
+                hint_bad[other][i] = 0;
+                exp_hint[other][i] = hint_mem[other][i];
+                exp_hint_bad[other][i] = 0;
+              end
+            end
+            @(negedge clk);
+          end
+        end
+      join_none
+    end
   endtask
 
   // Write state and reports for the directed cases
@@ -1743,9 +2090,11 @@ module tb_dba #(
       rpt_reads[i]  = 0;
       st_reads[i]   = 0;
       st_writes[i]  = 0;
+      hint_reads[i] = 0;
     end
     for (int p = 0; p < NUM_PORTS; p++) onu_reads[p].delete();
     wrong_slot_reads = 0;
+    wrong_hint_slot_reads = 0;
     frames_seen = 0;
     lasts_seen = 0;
   endtask
@@ -1789,12 +2138,24 @@ module tb_dba #(
       $error("frame %0d: %0d reads of the wrong report slot", f, wrong_slot_reads);
       errors++;
     end
+    if (wrong_hint_slot_reads != 0) begin
+      $error("frame %0d: %0d reads of the wrong hint slot", f, wrong_hint_slot_reads);
+      errors++;
+    end
+    if (hint_used_last != 32'(model_used_pass) || hint_used_total != 32'(model_used_total)
+        || hint_ignored != 32'(model_ignored)) begin
+      $error("frame %0d: hints used %0d, since reset %0d, ignored %0d, expected %0d, %0d, %0d", f,
+             hint_used_last, hint_used_total, hint_ignored, model_used_pass, 32'(model_used_total),
+             32'(model_ignored));
+      errors++;
+    end
     for (int i = 0; i < TOTAL; i++) begin
       int expected_reads;
       expected_reads = exp_run[i/N] ? 1 : 0;
-      if (sla_reads[i] != expected_reads || rpt_reads[i] != expected_reads || st_reads[i] != expected_reads) begin
-        $error("frame %0d entry %0d: read %0d/%0d/%0d times, expected %0d", f, i, sla_reads[i],
-               rpt_reads[i], st_reads[i], expected_reads);
+      if (sla_reads[i] != expected_reads || rpt_reads[i] != expected_reads || st_reads[i] != expected_reads
+          || hint_reads[i] != (exp_hint_enable ? expected_reads : 0)) begin
+        $error("frame %0d entry %0d: read %0d/%0d/%0d/%0d times, expected %0d", f, i, sla_reads[i],
+               rpt_reads[i], st_reads[i], hint_reads[i], expected_reads);
         errors++;
       end
       if (st_writes[i] != int'(exp_st_write[i])) begin
@@ -1811,6 +2172,11 @@ module tb_dba #(
         if (rpt_mem[s][i] !== exp_rpt[s][i] || rpt_bad[s][i] != exp_rpt_bad[s][i]) begin
           $error("frame %0d entry %0d slot %0d: report %h, expected %h", f, i, s, rpt_mem[s][i],
                  exp_rpt[s][i]);
+          errors++;
+        end
+        if (hint_mem[s][i] !== exp_hint[s][i] || hint_bad[s][i] != exp_hint_bad[s][i]) begin
+          $error("frame %0d entry %0d slot %0d: hint %h (bad %0d), expected %h (bad %0d)", f, i, s,
+                 hint_mem[s][i], hint_bad[s][i], exp_hint[s][i], exp_hint_bad[s][i]);
           errors++;
         end
       end
@@ -1851,9 +2217,11 @@ module tb_dba #(
     model_pass(f);
     clear_counts();
     expected_slot = 1'((f - 1) % 2);
+    expected_hint_slot = 1'((f + 1 + cfg_lead) % 2);
     check_frames  = 1;
     passes_before = int'(pass_count);
     drive_config();
+    drive_pending(f);
 
     // Hold the previous frame number before the tick, as the frame core does
     frame_number = f - 1;
@@ -1861,9 +2229,17 @@ module tb_dba #(
     frame_number = f;
     frame_tick   = 1'b1;
     pass_start   = 1'b1;
+    hint_pass_enable = exp_hint_enable;
     @(negedge clk);
     frame_tick = 1'b0;
     pass_start = 1'b0;
+    hint_pass_enable = 1'b0;
+    if (!pass_running || pass_hint_slot != expected_hint_slot || pass_hint_active != exp_hint_enable) begin
+      $error("frame %0d: pass running %0d with hint slot %0d and hints %0d, expected slot %0d and %0d",
+             f, pass_running, pass_hint_slot, pass_hint_active, expected_hint_slot, exp_hint_enable);
+      errors++;
+    end
+    release_pending();
     raise_barriers(f);
     if (scramble) scramble_config();
     if (overrun_test) begin
@@ -1875,10 +2251,13 @@ module tb_dba #(
       frame_number = expected_event_frame;
       frame_tick = 1'b1;
       pass_start = 1'b1;
-      model_tick();
+      // The tick of the next frame, which a line reset brought early
+      model_tick(f + 1);
+      hint_pass_enable = tick_advance_model;
       @(negedge clk);
       frame_tick = 1'b0;
       pass_start = 1'b0;
+      hint_pass_enable = 1'b0;
       if (int'(overrun_count) != overruns_before + 1) begin
         $error("overrun not counted");
         errors++;
@@ -1886,6 +2265,8 @@ module tb_dba #(
       cov_overrun++;
     end
     wait_pass_end(f);
+    while (!late_released) @(negedge clk);
+    hint_write_pending = '0;
     if (int'(pass_count) != passes_before + 1) begin
       $error("frame %0d: pass count %0d, expected %0d", f, pass_count, passes_before + 1);
       errors++;
@@ -1906,6 +2287,7 @@ module tb_dba #(
     $display("[%0t] case reset during a pass", $time);
     f = frame;
     prepare_frame(f);
+    flush_late_hints();
     model_pass(f);
     check_frames = 0;
     drive_config();
@@ -1914,16 +2296,18 @@ module tb_dba #(
     frame_number = f;
     frame_tick   = 1'b1;
     pass_start   = 1'b1;
+    hint_pass_enable = exp_hint_enable;
     @(negedge clk);
     frame_tick = 1'b0;
     pass_start = 1'b0;
+    hint_pass_enable = 1'b0;
     raise_barriers(f);
     repeat ($urandom_range(N + 200, 50)) @(negedge clk);
     rst = 1'b1;
     repeat (3) @(negedge clk);
     if (pass_running || map_frame_valid || map_grant_valid || sla_rd_valid || state_wr_valid || rpt_rd_valid
-        || ev_valid || pass_count != 0 || rotation != '0 || pass_cycles_last != 0
-        || pass_cycles_max != 0) begin
+        || hint_rd_valid || ev_valid || pass_count != 0 || rotation != '0 || pass_cycles_last != 0
+        || pass_cycles_max != 0 || hint_used_last != 0 || hint_used_total != 0 || hint_ignored != 0) begin
       $error("outputs not idle in reset");
       errors++;
     end
@@ -1933,23 +2317,30 @@ module tb_dba #(
       m_rest[p] = 0;
     end
     model_reset_unread();
+    model_used_total = 0;
+    model_ignored = 0;
+    model_hint_frame = 1;
     frame++;
 
     // The tables hold what the pass wrote before the reset; the next pass
     // starts from there and from rotation 0
     f = frame;
     prepare_frame(f);
+    flush_late_hints();
     model_pass(f);
     clear_counts();
     expected_slot = 1'((f - 1) % 2);
+    expected_hint_slot = 1'((f + 1 + cfg_lead) % 2);
     check_frames = 1;
     rst = 1'b0;
     frame_number = f;
     frame_tick = 1'b1;
     pass_start = 1'b1;
+    hint_pass_enable = exp_hint_enable;
     @(negedge clk);
     frame_tick = 1'b0;
     pass_start = 1'b0;
+    hint_pass_enable = 1'b0;
     raise_barriers(f);
     @(negedge clk);
     if (!pass_running) begin
@@ -1970,23 +2361,30 @@ module tb_dba #(
     repeat (4) @(negedge clk);
     frame_number = frame;
     frame_tick = 1'b1;
-    model_tick();
+    model_tick(frame);
+    hint_pass_enable = tick_advance_model;
     @(negedge clk);
     frame_tick = 1'b0;
+    hint_pass_enable = 1'b0;
     frame++;
   endtask
 
   // Leave reports in both slots of the ports that then run no pass for a
   // number of frames, stamped as the two passes after the gap look for them.
   // They keep the parity of their stamp, as ingest writes them.
-  task automatic gap_test(int gap_frames, bit dba_off, int lead);
+  // The lead can change at the end of the gap, which moves the hint parity
+  // against the report parity.
+  task automatic gap_test(int gap_frames, bit dba_off, int lead, int lead_after);
     int unsigned first;
     bit gone[NUM_PORTS];
     bit expect_gap;
+    bit expect_hgap;
     int unread;
+    int unsigned hint_unread;
     string idle;
     idle = dba_off ? "DBA disabled" : "port 0 disabled";
-    $display("[%0t] case %0d frames without a pass, %s, lead %0d", $time, gap_frames, idle, lead);
+    $display("[%0t] case %0d frames without a pass, %s, lead %0d then %0d", $time, gap_frames, idle,
+             lead, lead_after);
     setup_case("mixed");
     cfg_lead = lead;
     // A lowered lead skips the port for up to two frames, so end on two passes
@@ -2004,7 +2402,14 @@ module tb_dba #(
           if ($urandom_range(1) != 0) stamp += 2;
           rpt_mem[q][p*N+a] = {1'b1, 8'(stamp), 1'b0, 22'($urandom_range(4194303, 100000))};
           rpt_bad[q][p*N+a] = 0;
+
+          // Hints for the map frames of the same two passes, in their own parity
+          stamp = ((first + 1 + lead_after) % 2 == q) ? first + 1 + lead_after : first + 2 + lead_after;
+          if ($urandom_range(1) != 0) stamp += 2;
+          hint_mem[q][p*N+a] = {1'b1, 7'b0, 8'(stamp), 16'($urandom_range(65535, 1000))};
+          hint_bad[q][p*N+a] = 0;
         end
+        sla_mem[p*N+a][90] = 1'b1;
       end
     end
 
@@ -2016,6 +2421,7 @@ module tb_dba #(
       repeat (gap_frames) run_frame(0);
       cfg_active[0] = 1;
     end
+    cfg_lead = lead_after;
 
     // Check the two passes after it, which read one parity each. The two passes
     // before the gap read that parity last, one or two frames before it.
@@ -2026,16 +2432,38 @@ module tb_dba #(
       slot = (f - 1) % 2;
       unread = gap_frames + 1 + k + (((gap_frames + k) % 2 == 0) ? 1 : 0);
       expect_gap = (unread >= 254);
+
+      // The pass before the gap that read this pass's hint parity
+      hint_unread = 0;
+      for (int unsigned x = first - gap_frames - 2; x < first - gap_frames; x++) begin
+        if ((x + 1 + lead) % 2 == (f + 1 + lead_after) % 2) hint_unread = f - x;
+      end
+      expect_hgap = (hint_unread >= 254);
+      if (expect_gap != expect_hgap) cov_gap_split++;
       run_frame(0);
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (!gone[p]) continue;
-        if (exp_gap[p] != expect_gap) begin
-          $error("frame %0d port %0d: model gap %0d after %0d frames, expected %0d", f, p,
-                 exp_gap[p], gap_frames, expect_gap);
+        if (exp_gap[p] != expect_gap || exp_hgap[p] != expect_hgap) begin
+          $error("frame %0d port %0d: model gaps %0d and %0d after %0d frames, expected %0d and %0d",
+                 f, p, exp_gap[p], exp_hgap[p], gap_frames, expect_gap, expect_hgap);
           errors++;
         end
-        if (!expect_gap) continue;
+        // Hints left before a gap just short of the limit are still taken
+        if (!expect_hgap && model_used_port[p] == 0) begin
+          $error("frame %0d port %0d: no hint used after %0d frames", f, p, gap_frames);
+          errors++;
+        end
+        if (expect_hgap && model_used_port[p] != 0) begin
+          $error("frame %0d port %0d: %0d hints used after a hint gap", f, p, model_used_port[p]);
+          errors++;
+        end
         for (int a = 0; a < N; a++) begin
+          if (expect_hgap && hint_mem[(f+1+lead_after)%2][p*N+a] != '0) begin
+            $error("frame %0d port %0d alloc %0d: hint slot %0d holds %h after the gap", f, p, a,
+                   (f + 1 + lead_after) % 2, hint_mem[(f+1+lead_after)%2][p*N+a]);
+            errors++;
+          end
+          if (!expect_gap) continue;
           if (rpt_mem[slot][p*N+a] != '0) begin
             $error("frame %0d port %0d alloc %0d: slot %0d holds %h after the gap", f, p, a, slot,
                    rpt_mem[slot][p*N+a]);
@@ -2060,6 +2488,7 @@ module tb_dba #(
     barrier_max = 6400;
     stall_sla = 2;
     stall_rpt_rd = 10;
+    stall_hint_rd = 10;
     stall_state_rd = 2;
     stall_onu = 2;
     stall_state_wr = 2;
@@ -2100,6 +2529,11 @@ module tb_dba #(
         set_arrivals(i, 200, 2000);
       end
     end
+    // One allocation in eight cooperative, with hints on a fifth of the slots
+    coop_percent = 12;
+    hint_percent = 20;
+    hint_late_percent = 100;
+    set_coop();
     $display("[%0t] case slot limits: 256 fixed and 768 best-effort allocations per port", $time);
   endtask
 
@@ -2136,8 +2570,20 @@ module tb_dba #(
       rpt_mem[1][i] = '0;
       rpt_bad[0][i] = 0;
       rpt_bad[1][i] = 0;
+      hint_mem[0][i] = '0;
+      hint_mem[1][i] = '0;
+      hint_bad[0][i] = 0;
+      hint_bad[1][i] = 0;
       queue_words[i] = 0;
     end
+    hint_write_pending = '0;
+    hint_pass_enable = 1'b0;
+    model_hint_frame = 1;
+    late_hold = 0;
+    other_pending = 0;
+    late_released = 1;
+    model_used_total = 0;
+    model_ignored = 0;
     default_config();
     drive_config();
     repeat (5) @(negedge clk);
@@ -2162,11 +2608,12 @@ module tb_dba #(
           "window",
           "rate25",
           "rate_runs",
+          "coop",
           "random"
       };
       foreach (cases[c]) begin
         setup_case(cases[c]);
-        seed_frames = (cases[c] == "random") ? 40 : 8;
+        seed_frames = (cases[c] == "random") ? 40 : (cases[c] == "coop") ? 16 : 8;
         for (int i = 0; i < seed_frames; i++) begin
           if (cases[c] == "random") random_frame_config();
           // Alternate equal and different rates between the runs of one ONU
@@ -2210,13 +2657,16 @@ module tb_dba #(
       for (int i = 0; i < 2; i++) run_frame(0);
 
       // Ports that run no pass for about 256 frames, and one just short of a gap
-      gap_test(251, 0, 0);
-      gap_test(253, 0, 0);
-      gap_test(254, 0, 1);
-      gap_test(255, 0, 2);
-      gap_test(256, 0, 0);
-      gap_test(254, 1, 2);
-      gap_test(255, 1, 1);
+      gap_test(251, 0, 0, 0);
+      gap_test(253, 0, 0, 0);
+      gap_test(254, 0, 1, 1);
+      gap_test(255, 0, 2, 2);
+      gap_test(256, 0, 0, 0);
+      gap_test(254, 1, 2, 2);
+      gap_test(255, 1, 1, 1);
+      // A raised lead after the gap, so that the hint gap and the report gap part
+      gap_test(252, 1, 0, 1);
+      gap_test(251, 1, 1, 2);
 
       // Every case must have been reached
       errors += require_case("fresh report", cov_fresh);
@@ -2262,6 +2712,21 @@ module tb_dba #(
       errors += require_case("window at 25G", cov_window_25g);
       errors += require_case("runs of one ONU meeting at different rates", cov_rate_split);
       errors += require_case("runs of one ONU meeting at equal rates", cov_rate_merge);
+      errors += require_case("hint used", cov_hint_used);
+      errors += require_case("hint above the report demand", cov_hint_above);
+      errors += require_case("hint at or below the report demand", cov_hint_below);
+      errors += require_case("hint above fixed plus assured credit", cov_hint_above_credit);
+      errors += require_case("cooperative allocation without a hinted slot", cov_coop_unhinted);
+      errors += require_case("stale hint stamp", cov_hint_stale);
+      errors += require_case("hint ignored", cov_hint_ignored);
+      errors += require_case("hinted slot of an active allocation without coop", cov_coop_clear_hinted);
+      errors += require_case("hint double-bit error", cov_supp_hint);
+      errors += require_case("pass after a hint gap", cov_hgap);
+      errors += require_case("hint of the compared stamp refused after a gap", cov_hgap_refused);
+      errors += require_case("hints written after the tick", cov_hint_late);
+      errors += require_case("hint reads held by the interlock", cov_hint_wait);
+      errors += require_case("hint gap apart from the report gap", cov_gap_split);
+      errors += require_case("pass without hints after a lowered lead", cov_hint_off);
       if (events_seen != cov_overrun) begin
         $error("%0d overrun events for %0d overruns", events_seen, cov_overrun);
         errors++;
@@ -2286,11 +2751,16 @@ module tb_dba #(
       errors += require_case("partial guaranteed grant", cov_partial1);
       errors += require_case("grant to a 25G ONU", cov_grant_25g);
       errors += require_case("partial guaranteed grant at 25G", cov_partial_25g);
+      errors += require_case("hint used", cov_hint_used);
+      errors += require_case("hints written after the tick", cov_hint_late);
       $display("largest pass: %0d cycles (limit %0d), register maximum %0d", pass_cycles_seen,
                PASS_CYCLE_LIMIT, pass_cycles_max);
     end
 
     $display("frames %0d, grants compared %0d", frame, grants_seen);
+    $display("hint events: used %0d (above %0d, below %0d, above credit %0d), ignored %0d, stale %0d, UE %0d, hint gaps %0d, held reads %0d",
+             cov_hint_used, cov_hint_above, cov_hint_below, cov_hint_above_credit, cov_hint_ignored,
+             cov_hint_stale, cov_supp_hint, cov_hgap, cov_hint_wait);
     $display("dual-rate events: 25G runs %0d, 25G grants %0d, 25G windows %0d, rate splits %0d, merges %0d",
              cov_run_25g, cov_grant_25g, cov_window_25g, cov_rate_split, cov_rate_merge);
     $display(
