@@ -10,4 +10,5 @@
 -F sup.f
 -F ingest.f
 -F rng.f
+-F hint.f
 top/eld_top.v

@@ -61,6 +61,12 @@ module eld_top #(
     output wire [`ELD_GALLOC_W-1:0] m_axis_up_tid,
     output wire [              7:0] m_axis_up_tuser,
 
+    // Fronthaul hints
+    input  wire                         s_axis_hint_tvalid,
+    output wire                         s_axis_hint_tready,
+    input  wire [      `ELD_HINT_W-1:0] s_axis_hint_tdata,
+    output wire [`ELD_HINT_FRAME_W-1:0] hint_frame,
+
     // Interrupts
     output wire irq_fhi,
     output wire irq_eri,
@@ -71,7 +77,7 @@ module eld_top #(
   localparam MAXP = `ELD_MAX_PORTS;
   localparam PAD = MAXP - P;
 
-  // Event channels: input FIFOs, ingest, DBA, map, four tables, payload and lanes per port
+  // Event channels: input FIFOs, ingest, DBA, map, five tables, payload and lanes per port
   localparam CH_INPUT = 0;
   localparam CH_INGEST = 1;
   localparam CH_DBA = 2;
@@ -80,9 +86,10 @@ module eld_top #(
   localparam CH_REPORT = 5;
   localparam CH_STATE = 6;
   localparam CH_ONU = 7;
-  localparam CH_PAYLOAD = 8;
-  localparam CH_LANE = 8 + P;
-  localparam CHANNELS = 8 + 2 * P;
+  localparam CH_HINT = 8;
+  localparam CH_PAYLOAD = 9;
+  localparam CH_LANE = 9 + P;
+  localparam CHANNELS = 9 + 2 * P;
 
   // Synchronize the resets
   wire core_rst;
@@ -146,7 +153,7 @@ module eld_top #(
   wire host_req_valid;
   wire host_req_ready;
   wire host_req_write;
-  wire [1:0] host_req_table;
+  wire [2:0] host_req_table;
   wire host_req_active;
   wire [`ELD_PORT_W-1:0] host_req_port;
   wire [`ELD_ALLOC_W-1:0] host_req_index;
@@ -167,12 +174,12 @@ module eld_top #(
   wire rec_rsp_valid;
   wire [63:0] rec_rsp_rdata;
   wire [`ELD_NUM_RECORDS-1:0] errgsr;
-  wire [3:0] inject_arm;
-  wire [3:0] inject_double;
-  wire [3:0] store_wait;
-  wire [3:0] store_double;
-  wire [67:0] store_target;
-  wire [3:0] store_taken;
+  wire [4:0] inject_arm;
+  wire [4:0] inject_double;
+  wire [4:0] store_wait;
+  wire [4:0] store_double;
+  wire [84:0] store_target;
+  wire [4:0] store_taken;
 
   // Frame timing
   wire line_up;
@@ -198,7 +205,8 @@ module eld_top #(
   wire report_init_done;
   wire state_init_done;
   wire onu_init_done;
-  wire init_done = sla_init_done && report_init_done && state_init_done && onu_init_done;
+  wire hint_init_done;
+  wire init_done = sla_init_done && report_init_done && state_init_done && onu_init_done && hint_init_done;
   wire [MAXP-1:0] active_bank;
   wire [MAXP-1:0] copy_busy;
 
@@ -211,6 +219,25 @@ module eld_top #(
   wire [31:0] dba_passes;
   wire [15:0] dba_overruns;
   wire [`ELD_ALLOC_W*P-1:0] rotation;
+  wire pass_hint_slot;
+  wire pass_hint_active;
+  wire [31:0] hint_used_last;
+  wire [31:0] hint_used_total;
+  wire [31:0] hint_ignored;
+
+  // Hint admission
+  wire tick_advance;
+  wire [1:0] hint_write_pending;
+  wire [1:0] hint_clear_pending;
+  wire hint_wr_valid;
+  wire hint_wr_ready;
+  wire [`ELD_PORT_W-1:0] hint_wr_port;
+  wire [`ELD_ALLOC_W-1:0] hint_wr_index;
+  wire hint_wr_slot;
+  wire [`ELD_SLOT_DATA_W-1:0] hint_wr_data;
+  wire [31:0] hints_admitted;
+  wire [31:0] hints_late;
+  wire [31:0] hints_range;
 
   // Per-port counters
   wire [32*P-1:0] burst_count;
@@ -345,6 +372,12 @@ module eld_top #(
       .ranging_ranged    (pad32(ranging_ranged)),
       .ranging_failed    (pad32(ranging_failed)),
       .lost_events       (pad32(lane_events_lost)),
+      .count_admitted    (hints_admitted),
+      .count_late        (hints_late),
+      .count_range       (hints_range),
+      .hint_ignored      (hint_ignored),
+      .hint_used_last    (hint_used_last),
+      .hint_used_total   (hint_used_total),
       .host_req_valid    (host_req_valid),
       .host_req_ready    (host_req_ready),
       .host_req_write    (host_req_write),
@@ -479,9 +512,9 @@ module eld_top #(
       .frame_window_rate  (frame_window_rate)
   );
 
-  // Tables
-  wire [2:0] host_table_select = (host_req_table == `ELD_TBL_SLA) ? {2'b00, host_req_active} :
-                                 {1'b0, host_req_table} + 3'd1;
+  // Tables, selected for the host as 0 SLA shadow, 1 SLA active, 2 report, 3 state, 4 ONU, 5 hint
+  wire [2:0] host_table_select = (host_req_table == {1'b0, `ELD_TBL_SLA}) ? {2'b00, host_req_active} :
+                                 host_req_table + 3'd1;
 
   wire sla_host_ready;
   wire sla_host_rsp_valid;
@@ -499,20 +532,27 @@ module eld_top #(
   wire onu_host_rsp_valid;
   wire [63:0] onu_host_rdata;
   wire [1:0] onu_host_resp;
+  wire hint_host_ready;
+  wire hint_host_rsp_valid;
+  wire [63:0] hint_host_rdata;
+  wire [1:0] hint_host_resp;
 
-  assign host_req_ready = (host_req_table == `ELD_TBL_SLA) ? sla_host_ready :
-                          (host_req_table == `ELD_TBL_REPORT) ? report_host_ready :
-                          (host_req_table == `ELD_TBL_STATE) ? state_host_ready : onu_host_ready;
+  assign host_req_ready = (host_req_table == {1'b0, `ELD_TBL_SLA}) ? sla_host_ready :
+                          (host_req_table == {1'b0, `ELD_TBL_REPORT}) ? report_host_ready :
+                          (host_req_table == {1'b0, `ELD_TBL_STATE}) ? state_host_ready :
+                          (host_req_table == {1'b0, `ELD_TBL_ONU}) ? onu_host_ready : hint_host_ready;
   assign host_rsp_valid = sla_host_rsp_valid | report_host_rsp_valid | state_host_rsp_valid |
-                          onu_host_rsp_valid;
+                          onu_host_rsp_valid | hint_host_rsp_valid;
   assign host_rsp_rdata = ({64{sla_host_rsp_valid}} & sla_host_rdata) |
                           ({64{report_host_rsp_valid}} & report_host_rdata) |
                           ({64{state_host_rsp_valid}} & state_host_rdata) |
-                          ({64{onu_host_rsp_valid}} & onu_host_rdata);
+                          ({64{onu_host_rsp_valid}} & onu_host_rdata) |
+                          ({64{hint_host_rsp_valid}} & hint_host_rdata);
   assign host_rsp_resp = ({2{sla_host_rsp_valid}} & sla_host_resp) |
                          ({2{report_host_rsp_valid}} & report_host_resp) |
                          ({2{state_host_rsp_valid}} & state_host_resp) |
-                         ({2{onu_host_rsp_valid}} & onu_host_resp);
+                         ({2{onu_host_rsp_valid}} & onu_host_resp) |
+                         ({2{hint_host_rsp_valid}} & hint_host_resp);
 
   // DBA table ports
   wire                         sla_rd_valid;
@@ -549,6 +589,14 @@ module eld_top #(
   wire                         onu_rsp_valid;
   wire [  `ELD_ONU_DATA_W-1:0] onu_rsp_data;
   wire                         onu_rsp_ue;
+  wire                         hint_rd_valid;
+  wire                         hint_rd_ready;
+  wire [      `ELD_PORT_W-1:0] hint_rd_port;
+  wire [     `ELD_ALLOC_W-1:0] hint_rd_index;
+  wire                         hint_rd_slot;
+  wire                         hint_rsp_valid;
+  wire [ `ELD_SLOT_DATA_W-1:0] hint_rsp_data;
+  wire                         hint_rsp_ue;
 
   // Ingest and drift writers
   wire                         ing_wr_valid;
@@ -569,6 +617,7 @@ module eld_top #(
   wire [                  1:0] report_ev_lost;
   wire [                  1:0] state_ev_lost;
   wire [                  1:0] onu_ev_lost;
+  wire [                  1:0] hint_ev_lost;
   wire                         rmw_rsp_valid;
   wire                         rmw_rsp_dropped;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -775,6 +824,90 @@ module eld_top #(
       .ev_lost        (onu_ev_lost)
   );
 
+  eld_table_hint #(
+      .NUM_PORTS      (NUM_PORTS),
+      .ONUS_PER_PORT  (ONUS_PER_PORT),
+      .ALLOCS_PER_PORT(ALLOCS_PER_PORT)
+  ) u_hint_table (
+      .clk               (clk),
+      .rst               (core_rst),
+      .init_done         (hint_init_done),
+      .dba_rd_valid      (hint_rd_valid),
+      .dba_rd_ready      (hint_rd_ready),
+      .dba_rd_port       (hint_rd_port),
+      .dba_rd_index      (hint_rd_index),
+      .dba_rd_slot       (hint_rd_slot),
+      .dba_rsp_valid     (hint_rsp_valid),
+      .dba_rsp_data      (hint_rsp_data),
+      .dba_rsp_ue        (hint_rsp_ue),
+      .hint_wr_valid     (hint_wr_valid),
+      .hint_wr_ready     (hint_wr_ready),
+      .hint_wr_port      (hint_wr_port),
+      .hint_wr_index     (hint_wr_index),
+      .hint_wr_slot      (hint_wr_slot),
+      .hint_wr_data      (hint_wr_data),
+      .hint_clear_pending(hint_clear_pending),
+      .host_req_valid    (host_req_valid),
+      .host_req_ready    (hint_host_ready),
+      .host_req_write    (host_req_write),
+      .host_req_table    (host_table_select),
+      .host_req_port     (host_req_port),
+      .host_req_index    (host_req_index),
+      .host_req_word     (host_req_word),
+      .host_req_wdata    (host_req_wdata),
+      .host_req_wstrb    (host_req_wstrb),
+      .host_rsp_valid    (hint_host_rsp_valid),
+      .host_rsp_rdata    (hint_host_rdata),
+      .host_rsp_resp     (hint_host_resp),
+      .scrub_enable      (scrub_enable),
+      .scrub_interval    (scrub_interval),
+      .inject_arm        (inject_arm[4]),
+      .inject_double     (inject_double[4]),
+      .store_wait        (store_wait[4]),
+      .store_double      (store_double[4]),
+      .store_target      (store_target[84:68]),
+      .store_taken       (store_taken[4]),
+      .ev_valid          (ev_valid[CH_HINT]),
+      .ev_ready          (ev_ready[CH_HINT]),
+      .ev_record         (ev_record[4*CH_HINT+:4]),
+      .ev_sev            (ev_sev[2*CH_HINT+:2]),
+      .ev_ierr           (ev_ierr[8*CH_HINT+:8]),
+      .ev_addr           (ev_addr[64*CH_HINT+:64]),
+      .ev_covered        (ev_covered[CH_HINT]),
+      .ev_lost           (hint_ev_lost)
+  );
+
+  // Hint admission
+  eld_hint_admit #(
+      .NUM_PORTS      (NUM_PORTS),
+      .ALLOCS_PER_PORT(ALLOCS_PER_PORT)
+  ) u_hint_admit (
+      .clk               (clk),
+      .rst               (core_rst),
+      .init_done         (init_done),
+      .s_axis_hint_tvalid(s_axis_hint_tvalid),
+      .s_axis_hint_tready(s_axis_hint_tready),
+      .s_axis_hint_tdata (s_axis_hint_tdata),
+      .frame_tick        (frame_tick),
+      .frame_number      (frame_number),
+      .map_lead          (map_lead),
+      .tick_advance      (tick_advance),
+      .hint_frame        (hint_frame),
+      .pass_hint_active  (pass_hint_active),
+      .pass_hint_slot    (pass_hint_slot),
+      .hint_clear_pending(hint_clear_pending),
+      .hint_wr_valid     (hint_wr_valid),
+      .hint_wr_ready     (hint_wr_ready),
+      .hint_wr_port      (hint_wr_port),
+      .hint_wr_index     (hint_wr_index),
+      .hint_wr_slot      (hint_wr_slot),
+      .hint_wr_data      (hint_wr_data),
+      .hint_write_pending(hint_write_pending),
+      .count_admitted    (hints_admitted),
+      .count_late        (hints_late),
+      .count_range       (hints_range)
+  );
+
   // DBA engine and map builder
   wire                      map_frame_valid;
   wire                      map_frame_ready;
@@ -870,6 +1003,18 @@ module eld_top #(
       .onu_rsp_valid             (onu_rsp_valid),
       .onu_rsp_data              (onu_rsp_data),
       .onu_rsp_ue                (onu_rsp_ue),
+      .hint_rd_valid             (hint_rd_valid),
+      .hint_rd_ready             (hint_rd_ready),
+      .hint_rd_port              (hint_rd_port),
+      .hint_rd_index             (hint_rd_index),
+      .hint_rd_slot              (hint_rd_slot),
+      .hint_rsp_valid            (hint_rsp_valid),
+      .hint_rsp_data             (hint_rsp_data),
+      .hint_rsp_ue               (hint_rsp_ue),
+      .hint_write_pending        (hint_write_pending),
+      .hint_pass_enable          (tick_advance),
+      .pass_hint_slot            (pass_hint_slot),
+      .pass_hint_active          (pass_hint_active),
       .map_frame_valid           (map_frame_valid),
       .map_frame_ready           (map_frame_ready),
       .map_frame_port            (map_frame_port),
@@ -903,6 +1048,9 @@ module eld_top #(
       .pass_count                (dba_passes),
       .overrun_count             (dba_overruns),
       .rotation                  (rotation),
+      .hint_used_last            (hint_used_last),
+      .hint_used_total           (hint_used_total),
+      .hint_ignored              (hint_ignored),
       .ev_valid                  (ev_valid[CH_DBA]),
       .ev_ready                  (ev_ready[CH_DBA]),
       .ev_record                 (ev_record[4*CH_DBA+:4]),
