@@ -12,4 +12,5 @@ checkers/eld_rng_checker.sv
 checkers/eld_async_fifo_order_checker.sv
 checkers/eld_map_layout_checker.sv
 checkers/eld_err_clear_checker.sv
+checkers/eld_hint_checker.sv
 checkers/eld_top_binds.sv

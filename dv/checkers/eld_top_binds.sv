@@ -78,6 +78,8 @@ bind eld_fifo_skip eld_fifo_skip_checker #(
 
 `include "eld_dba_binds.svh"
 
+`include "eld_hint_binds.svh"
+
 bind eld_err_record eld_err_record_checker #(.RECORD(RECORD)) u_checker (.*);
 
 bind eld_err_records eld_err_checker #(.NUM_EVENT_CHANNELS(NUM_EVENT_CHANNELS)) u_checker (.*);
