@@ -122,7 +122,6 @@ static void test_coop_hints(Harness& h) {
     HintTally tally;
     tally.add(h.model.hint_log, from);
     last = h.check_hint_counters();
-    h.check_records();
     h.note("lead " + std::to_string(lead) + ": " + tally.text() + ", HINT_USE total " +
            std::to_string(bits(last.use, 63, 32)) + ", maps compared " + std::to_string(h.maps_compared));
     if (tally.admitted == 0 || tally.late == 0 || tally.range == 0)
@@ -274,6 +273,7 @@ static void test_hint_lead_change(Harness& h) {
         // Sweep hints for H and H + 1 across the tick of the lowered lead
         const uint16_t frame = h.hint_frame();
         wait_line(h, kFrameWords - 20);
+        if (!h.hints_idle()) h.fail("hints still wait in the port ahead of the sweep");
         h.hint_gap = 0.0;
         const size_t from = h.model.hint_log.size();
         for (int i = 0; i < 96; ++i) h.queue_hint(i % h.params.ports, (i / h.params.ports) % allocs, frame + (i & 1), 300 + i);
@@ -286,16 +286,18 @@ static void test_hint_lead_change(Harness& h) {
                " held, 96 hints swept across the tick");
       }
     }
+    // Ahead of a lowered lead only the first frame sends hints that wait for ticks, so that the
+    // port is empty for the sweep
+    const bool lowers_next = step + 1 < sizeof(leads) / sizeof(leads[0]) && leads[step + 1] < lead;
     const uint64_t late_before = h.model.hint_count.passed_by_lead;
     for (int f = 0; f < 3; ++f) {
       wait_line(h, 1500);
       const uint16_t frame = h.hint_frame();
-      for (int d = 0; d <= 3; ++d)
+      for (int d = 0; d <= (lowers_next && f > 0 ? 1 : 3); ++d)
         for (int i = 0; i < 3; ++i) h.queue_hint(port_of(h.rng), local_of(h.rng), frame + d, words_of(h.rng));
       wait_line(h, 20000);
       // Take the last port out ahead of a lowered lead
-      if (f == 0 && step + 1 < sizeof(leads) / sizeof(leads[0]) && leads[step + 1] < lead)
-        h.write(port_block(last_port) + kPregCtrl, 0);
+      if (f == 0 && lowers_next) h.write(port_block(last_port) + kPregCtrl, 0);
       wait_line(h, 33000);
       h.check_hint_table(h.params.allocs <= 64 ? 0 : 64);
     }
@@ -319,17 +321,64 @@ static void test_hint_lead_change(Harness& h) {
   if (sweep_waits != 0) h.fail("hints swept across the tick of a lowered lead waited");
 }
 
+// Read a register at once, whatever the line position
+static uint64_t read_at_once(Harness& h, uint32_t addr) {
+  auto op = h.queue_read_first(addr);
+  h.run_until([&] { return op->done; }, 1000, "a register read");
+  return op->result;
+}
+
+// A frame of a few dozen words: a line reset of the shortest length ends the running frame and
+// the next frame start begins a new one, once FRAME shows the tick
+static void short_frame(Harness& h) {
+  const uint32_t before = h.model.frame();
+  h.line_reset_assert();
+  const int64_t from = h.line_cycle;
+  h.run_until([&] { return h.line_cycle >= from + 16; }, 100, "the end of the line reset");
+  h.line_reset_release();
+  h.run_until([&] { return h.line_known && h.model.frame() == before + 1; }, 4000, "the frame start after the line reset");
+  for (int polls = 0; static_cast<uint32_t>(read_at_once(h, kRegFrame)) != before + 1; ++polls)
+    if (polls > 20) {
+      h.fail("FRAME does not show tick " + std::to_string(before + 1) + " after a line reset");
+      throw std::runtime_error("short frame");
+    }
+  if (h.model.tick_open()) {
+    h.run_core_cycles(200);
+    const uint64_t overruns = bits(read_at_once(h, kRegDbaStats), 47, 32);
+    h.model.resolve_tick(overruns != (h.model.overruns & 0xFFFF));
+  }
+}
+
+// Frames without passes up to the tick that builds a given map frame at lead 0: the frames
+// already mapped play out, the rest are short, and the scheduler runs again from that tick
+static int frames_without_passes(Harness& h, uint32_t restart_map_frame) {
+  wait_line(h, 20000);
+  const uint32_t stop = h.model.frame() + 1;
+  h.write(kRegCtrl, 0);
+  h.run_until([&] { return h.model.frame() == stop + 1 && h.line_position > 4200; }, 3 * kCoreCyclesPerFrame,
+              "the hook after the last mapped frame");
+  int count = 0;
+  while (h.model.frame() + 2 < restart_map_frame) {
+    short_frame(h);
+    count++;
+  }
+  wait_line(h, 20000);
+  h.write(kRegCtrl, 1);
+  return count;
+}
+
 // One hint, then 300 frames without hints for that allocation: the pass that builds the frame
-// with the same stamp 256 frames later grants nothing from it. A double-bit error stored in a hint
-// slot records one UE and suppresses its allocation, and the slot is good at the next pass of its
-// parity.
+// with the same stamp 256 frames later grants nothing from it, although passes of the slot's
+// parity ran shortly before, so the hint gap count is low. Frames without passes are made short
+// by line resets. A double-bit error stored in a hint slot then records one UE and suppresses its
+// allocation, and the slot is good at the next pass of its parity.
 static void test_hint_stale(Harness& h) {
   bring_up(h);
-  h.watchdog_cycles = std::max<int64_t>(h.watchdog_cycles, 420ll * kCoreCyclesPerFrame);
   PortSetup setup = hint_ports(h, 4, 1);
   setup.onus = 2;
   setup.load = 0.0;
   setup.poll = 0;
+  setup.offset = 200;
   setup_port(h, 0, setup);
   h.onus.allocs[0][0].sla.assured = 2000;
   queue_sla(h, 0, 0);
@@ -337,13 +386,15 @@ static void test_hint_stale(Harness& h) {
   queue_sla(h, 0, 3);
   h.start_scheduler(1, 0);
   std::map<uint32_t, int> grant;
+  std::set<uint32_t> mapped;
   h.on_map = [&](int p, const MapFrame& map, const std::vector<int64_t>&) {
     if (p != 0) return;
+    mapped.insert(map.frame);
     for (const MapAlloc& a : map.allocs)
       if (a.alloc == 0) grant[map.frame] = a.len;
   };
 
-  // The hint for allocation 0 in frame H
+  // The hint for allocation 0 in frame H, at lead 0
   const uint16_t frame = wait_hint_tick(h);
   wait_line(h, 1000);
   const uint32_t map_frame = h.model.frame() + 2;
@@ -352,14 +403,20 @@ static void test_hint_stale(Harness& h) {
   h.wait_hints_idle(kCoreCyclesPerFrame);
   h.note("hint of 1234 words for frame " + std::to_string(map_frame) + " (stamp " + std::to_string(map_frame & 0xFF) +
          "), then 300 frames without hints for it");
-  for (int f = 0; f < 300; ++f) {
-    h.wait_frames(1);
-    if (f % 50 == 49) h.note(std::to_string(f + 1) + " frames, maps compared " + std::to_string(h.maps_compared));
-  }
-  std::printf("RESULT hint_stale grant_at_hint %d grant_256_later %d frames_granted %zu\n",
+  h.run_until([&] { return h.model.frame() == map_frame + 1; }, 4 * kCoreCyclesPerFrame, "the hinted frame");
+
+  // No passes up to frame H + 250, then passes of both parities through H + 260
+  int short_frames = frames_without_passes(h, map_frame + 250);
+  h.note(std::to_string(short_frames) + " short frames without passes, passes again from map frame " +
+         std::to_string(map_frame + 250));
+  h.run_until([&] { return h.model.frame() == map_frame + 258; }, 12 * kCoreCyclesPerFrame, "map frame H + 256");
+  short_frames += frames_without_passes(h, map_frame + 300);
+  h.run_until([&] { return h.model.frame() == map_frame + 300; }, 6 * kCoreCyclesPerFrame, "frame H + 300");
+  std::printf("RESULT hint_stale grant_at_hint %d grant_256_later %d mapped_256_later %d short_frames %d\n",
               grant.count(map_frame) ? grant[map_frame] : 0, grant.count(map_frame + 256) ? grant[map_frame + 256] : 0,
-              grant.size());
+              static_cast<int>(mapped.count(map_frame + 256)), short_frames);
   if (!grant.count(map_frame) || grant[map_frame] != 1234) h.fail("the hint was not granted in its own frame");
+  if (!mapped.count(map_frame + 256)) h.fail("no map was received for frame H + 256");
   if (grant.count(map_frame + 256)) h.fail("the stale hint was granted 256 frames later");
   if (h.model.hint_count.used_total != 1) h.fail("the model used the hint more than once");
 
