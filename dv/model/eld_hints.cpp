@@ -85,15 +85,11 @@ HintTick* Model::parity_tick(int64_t cycle, int parity, ParityState& state) {
       open = &tick;
       continue;
     }
-    if (!tick.uses_hints || tick.parity != parity) continue;
+    // A pass that uses hints advances H, so it has not begun while hint_frame shows the old value
+    if (!tick.uses_hints || tick.parity != parity || tick.cycle < 0) continue;
     int64_t low, high;
     tick_span(tick, hint_latency_low_, hint_latency_high_, low, high);
     if (cycle <= low) continue;
-    if (cycle <= high) {
-      state = kParityUnknown;
-      open = &tick;
-      continue;
-    }
     if (tick.pass_cycles >= 0) {
       if (cycle < low + tick.pass_cycles - kHintPassTolerance) {
         state = kParityBusy;
