@@ -1374,11 +1374,19 @@ module tb_dba #(
     arrival_high[a] = high;
   endtask
 
+  // Give an SLA entry its coop bit. Write the whole entry, because a single bit
+  // written in a loop over the table makes slang's loop analysis run out of
+  // memory at the full size.
+  task automatic write_coop(int i, bit coop);
+    logic [95:0] entry;
+    entry = sla_mem[i];
+    entry[90] = coop;
+    sla_mem[i] = entry;
+  endtask
+
   // Set the coop bit of a share of the allocations
   task automatic set_coop();
-    for (int i = 0; i < TOTAL; i++) begin
-      sla_mem[i][90] = (coop_percent > 0) && ($urandom_range(99) < coop_percent);
-    end
+    for (int i = 0; i < TOTAL; i++) write_coop(i, (coop_percent > 0) && ($urandom_range(99) < coop_percent));
   endtask
 
   // Words of a hint: small, about the guaranteed rate, or anywhere up to the field's limit
@@ -2409,7 +2417,7 @@ module tb_dba #(
           hint_mem[q][p*N+a] = {1'b1, 7'b0, 8'(stamp), 16'($urandom_range(65535, 1000))};
           hint_bad[q][p*N+a] = 0;
         end
-        sla_mem[p*N+a][90] = 1'b1;
+        write_coop(p * N + a, 1'b1);
       end
     end
 
