@@ -584,6 +584,79 @@ the other parity's slots. When pass ``S`` last read a parity, its slots hold
 only reports of frames after ``S``. While ``F - S`` is at most 252, a stamp
 there that equals ``(F - 1) mod 256`` can only belong to frame ``F - 1``.
 
+Hint read
+~~~~~~~~~
+
+Pass 1 reads the hint slot of every allocation beside its SLA, report and state
+entries. The fetch has a fourth read channel with its own issue counter, which
+steps through the port in rotation order like the other three, and an
+allocation's record is joined once all four responses are there, so the pass
+still takes one allocation per cycle. The slot parity is that of the map frame
+``M = F + 1 + LEAD`` at the tick, and the hint table empties every slot after
+the DBA reads it, as the report table does. Its RAMs alternate a read and a
+clear beside the report RAMs, so the hint reads add no cycles to a pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``hint_rd_*``, ``hint_rsp_*``
+     - out, in
+     - read port of the hint table, as for the other tables, with
+       ``hint_rd_slot`` the parity ``M mod 2``
+   * - ``hint_pass_enable``
+     - in
+     - admission's ``tick_advance`` in the tick's cycle, latched at
+       ``pass_start``
+   * - ``pass_hint_slot``
+     - out
+     - ``M mod 2`` of the running pass, from its first cycle to its end
+   * - ``pass_hint_active``
+     - out
+     - a pass that uses hints is running
+   * - ``hint_write_pending``
+     - in
+     - per parity, admitted hints not yet written
+   * - ``hint_used_last``, ``hint_used_total``, ``hint_ignored``
+     - out
+     - 32-bit counts for ``HINT_USE`` and ``HINT_DISCARDS`` [63:32]
+
+A pass whose tick leaves the hint frame unchanged has ``pass_hint_active`` low.
+Its fetch issues no hint read and joins an empty slot to every record, so no
+allocation is hinted or suppressed by the hint table, no slot is emptied, and
+the hint gap counts go on counting.
+
+A hint decided in the tick's cycle can still wait in admission's write queue
+when the pass starts. The DBA therefore opens its hint reads only after it has
+seen ``hint_write_pending[pass_hint_slot]`` clear during the pass, and it keeps
+them open until the next pass, because admission takes no hint of that parity
+while the pass runs. The flag is registered, and the first port's pass 1
+starts three cycles after the tick at the earliest, so the wait costs nothing
+unless the queue is still draining.
+
+Stage A of pass 1 forms ``hinted`` from the slot's valid bit, its stamp against
+``M mod 256`` and ``hgap``, and marks each hinted slot of an allocation that is
+not suppressed as used (active and ``coop`` set) or ignored. An uncorrectable
+slot suppresses the allocation, and the hint table records the UE. Stage B2,
+right after the demand stage, raises the demand of a used hint to ``h.words``
+when the hint is the larger. It has a stage of its own, because stage B already
+holds the demand's subtract, so pass 1 is one stage longer than before.
+
+``eld_dba_hint`` holds the hint gap counts, the read interlock and the
+counters. The counts are built as the report gap counts, but indexed by
+``(F + 1 + LEAD) mod 2`` at the tick, and only a pass that uses hints restarts
+them. ``hgap_reg`` takes the port's flag when the pass selects the port, beside
+``gap_reg``. The pass counts its used and ignored hints and adds them to the
+totals when it ends, so all three counts change in the cycle that
+``pass_running`` falls.
+
+The DBA checker asserts the parity and the hint gap of every hint read against
+its own frame counts, the interlock, one read per allocation in rotation order
+inside the port's pass 1, no hint read in a pass without hints, and counts that
+move only at the end of a pass.
+
 DBA to map builder
 ~~~~~~~~~~~~~~~~~~
 
