@@ -276,7 +276,10 @@ static void test_hint_lead_change(Harness& h) {
         if (!h.hints_idle()) h.fail("hints still wait in the port ahead of the sweep");
         h.hint_gap = 0.0;
         const size_t from = h.model.hint_log.size();
-        for (int i = 0; i < 96; ++i) h.queue_hint(i % h.params.ports, (i / h.params.ports) % allocs, frame + (i & 1), 300 + i);
+        for (int i = 0; i < 96; ++i) {
+          const int p = i % h.params.ports, round = i / h.params.ports;
+          h.queue_hint(p, (round / 2) % allocs, frame + (round & 1), 300 + i);
+        }
         h.wait_hints_idle(kCoreCyclesPerFrame);
         h.hint_gap = 0.2;
         for (size_t i = from; i < h.model.hint_log.size(); ++i) sweep_waits += h.model.hint_log[i].waited;
