@@ -118,6 +118,11 @@ TOP_TESTS += stream_two_25g@min.1
 TOP_TESTS += faults_dual@min.1
 TOP_TESTS += rate_change@min.1
 TOP_TESTS += occ_limits@min.1
+TOP_TESTS += coop_hints@min.1
+TOP_TESTS += hint_boundary@min.1
+TOP_TESTS += hint_lead_change@min.1
+TOP_TESTS += hint_stale@min.1
+TOP_TESTS += hint_rate@min.1
 TOP_TESTS += one_port@mid.1
 TOP_TESTS += all_ports@mid.1
 TOP_TESTS += latency@mid.1
@@ -145,6 +150,11 @@ TOP_TESTS += report_gap@mid.1
 TOP_TESTS += dual_rate@mid.1
 TOP_TESTS += rate_mismatch@mid.1
 TOP_TESTS += faults_dual@mid.1
+TOP_TESTS += coop_hints@mid.1
+TOP_TESTS += hint_boundary@mid.1
+TOP_TESTS += hint_lead_change@mid.1
+TOP_TESTS += hint_stale@mid.1
+TOP_TESTS += hint_rate@mid.1
 TOP_TESTS += all_ports@mid.2
 TOP_TESTS += faults@mid.2
 TOP_TESTS += sla_64@mid.2
@@ -162,6 +172,8 @@ TOP_TESTS += rogue@max.1
 TOP_TESTS += latency@max.1
 TOP_TESTS += all_ports@max.1
 TOP_TESTS += pass_cycles@max.1
+TOP_TESTS += hint_rate@max.1
+TOP_TESTS += coop_hints@max.1
 # Runs of make regress only, outside CI: the max-set runs that measure no target
 # of the requirements, and sla_64, whose SLA target sla_mixed measures at the same
 # set under mixed classes and corrupted reports. make regress runs these and every
@@ -202,6 +214,9 @@ REGRESS_TESTS += stream_two_25g@mid.1
 REGRESS_TESTS += stream_two_25g@max.1
 REGRESS_TESTS += rate_change@mid.1
 REGRESS_TESTS += occ_limits@mid.1
+REGRESS_TESTS += hint_boundary@max.1
+REGRESS_TESTS += hint_lead_change@max.1
+REGRESS_TESTS += hint_stale@max.1
 
 TOP_TESTS_SIM += axil_rules@min.1
 # Harness runs under the simulator of make regress only, outside CI, because the
