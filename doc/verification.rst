@@ -904,12 +904,19 @@ Tests
        frame, which is all its data. No report is lost, because at ``max``
        an allocation that pass 1 defers every other frame reports only every
        other frame and two lost reports age its demand out. 64 passes after
-       24 frames of warm-up, accounted as ``sla_mixed``, with the cooperative
-       allocations printed apart; beyond 512 allocations pass 1 must defer.
-       In the closed loop without RTL, a copy of the model that took the
-       hint alone as demand gave the cooperative allocations with excess 50%
-       of what their passes owed at ``max``. At ``min`` and ``mid`` pass 1
-       defers nothing
+       24 frames of warm-up; beyond 512 allocations pass 1 must defer. The
+       figures of ``sla_mixed`` are printed for the cooperative and the other
+       allocations apart. An allocation served every other pass takes two
+       frames' credit at a time, so 64 passes can hold one frame's credit
+       more or less than they accrued, and pass 2 can grant as excess what a
+       later pass owes as guaranteed. The checks therefore add the fixed and
+       assured credit carried out of the window less that carried into it,
+       and hold the total of an allocation without excess weight within 1%
+       of 64 times fixed plus assured and the total of every other one to at
+       least 99% of what its passes owed. In the closed loop without RTL, a
+       copy of the model that took the hint alone as demand gave the
+       cooperative allocations with excess 50% of what their passes owed at
+       ``max``. At ``min`` and ``mid`` pass 1 defers nothing
      - H2
    * - ``hint_errors``
      - 32 allocations a port, all cooperative, hinted every frame. Kind 2
