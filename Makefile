@@ -166,6 +166,7 @@ TOP_TESTS += hint_resets@min.1
 TOP_TESTS += sla_coop_frame@mid.1
 TOP_TESTS += hint_errors@mid.1
 TOP_TESTS += hint_resets@mid.1
+TOP_TESTS += sla_coop@mid.1
 TOP_TESTS += sla_mixed@max.1
 TOP_TESTS += faults@max.1
 TOP_TESTS += rogue@max.1
@@ -217,6 +218,9 @@ REGRESS_TESTS += occ_limits@mid.1
 REGRESS_TESTS += hint_boundary@max.1
 REGRESS_TESTS += hint_lead_change@max.1
 REGRESS_TESTS += hint_stale@max.1
+# sla_coop measures its target at max in some 450 s of processor time, so CI runs it at mid
+REGRESS_TESTS += sla_coop@max.1
+REGRESS_TESTS += sla_coop_frame@max.1
 
 TOP_TESTS_SIM += axil_rules@min.1
 # Harness runs under the simulator of make regress only, outside CI, because the
