@@ -581,7 +581,7 @@ module tb_dba #(
   int cov_run_25g, cov_grant_25g, cov_window_25g, cov_rate_split, cov_rate_merge, cov_partial_25g;
   int cov_hint_used, cov_hint_above, cov_hint_below, cov_hint_above_credit, cov_coop_unhinted;
   int cov_hint_stale, cov_hint_ignored, cov_coop_clear_hinted, cov_supp_hint, cov_hgap;
-  int cov_hgap_refused, cov_hint_late, cov_hint_wait, cov_gap_split, cov_hint_off;
+  int cov_hgap_refused, cov_hint_late, cov_hint_wait, cov_gap_split, cov_hint_off, cov_gap_hint_off;
 
   function automatic longint min2(longint a, longint b);
     return (a < b) ? a : b;
@@ -2380,15 +2380,21 @@ module tb_dba #(
   // Leave reports in both slots of the ports that then run no pass for a
   // number of frames, stamped as the two passes after the gap look for them.
   // They keep the parity of their stamp, as ingest writes them.
-  // The lead can change at the end of the gap, which moves the hint parity
-  // against the report parity.
+  // The lead can change at the end of the gap. A raised lead moves the hint
+  // parity against the report parity, and a lowered one holds the hint frame,
+  // so that the first passes after the gap use no hints.
   task automatic gap_test(int gap_frames, bit dba_off, int lead, int lead_after);
     int unsigned first;
     bit gone[NUM_PORTS];
     bit expect_gap;
     bit expect_hgap;
-    int unread;
-    int unsigned hint_unread;
+    bit expect_enable[3];
+    bit first_read;
+    int unsigned last_report[2];
+    int unsigned last_hint[2];
+    int unsigned hint_map[2];
+    bit hint_stamped[2];
+    int unsigned hint_frame_ahead;
     string idle;
     idle = dba_off ? "DBA disabled" : "port 0 disabled";
     $display("[%0t] case %0d frames without a pass, %s, lead %0d then %0d", $time, gap_frames, idle,
@@ -2398,7 +2404,31 @@ module tb_dba #(
     // A lowered lead skips the port for up to two frames, so end on two passes
     for (int i = 0; i < 5; i++) run_frame(0);
 
+    // The two passes before the gap read one parity of each table last
     first = frame + gap_frames;
+    for (int unsigned x = first - gap_frames - 2; x < first - gap_frames; x++) begin
+      last_report[(x-1)%2] = x;
+      last_hint[(x+1+lead)%2] = x;
+    end
+
+    // Follow the hint frame, F + 2 + LEAD after the gap's last tick, through the
+    // three passes after the gap, and note the map frame of the first one of
+    // each parity that uses hints
+    hint_frame_ahead = first + 1 + lead;
+    hint_stamped = '{0, 0};
+    for (int k = 0; k < 3; k++) begin
+      int unsigned next;
+      next = first + k + 2 + lead_after;
+      expect_enable[k] = (next > hint_frame_ahead);
+      if (expect_enable[k]) begin
+        hint_frame_ahead = next;
+        if (!hint_stamped[(next-1)%2]) begin
+          hint_map[(next-1)%2] = next - 1;
+          hint_stamped[(next-1)%2] = 1;
+        end
+      end
+    end
+
     for (int p = 0; p < NUM_PORTS; p++) begin
       gone[p] = dba_off || (p == 0);
       quiet_port[p] = gone[p];
@@ -2411,8 +2441,8 @@ module tb_dba #(
           rpt_mem[q][p*N+a] = {1'b1, 8'(stamp), 1'b0, 22'($urandom_range(4194303, 100000))};
           rpt_bad[q][p*N+a] = 0;
 
-          // Hints for the map frames of the same two passes, in their own parity
-          stamp = ((first + 1 + lead_after) % 2 == q) ? first + 1 + lead_after : first + 2 + lead_after;
+          // Hints for the first passes of each parity that use them
+          stamp = hint_stamped[q] ? hint_map[q] : first + 7;
           if ($urandom_range(1) != 0) stamp += 2;
           hint_mem[q][p*N+a] = {1'b1, 7'b0, 8'(stamp), 16'($urandom_range(65535, 1000))};
           hint_bad[q][p*N+a] = 0;
@@ -2431,44 +2461,46 @@ module tb_dba #(
     end
     cfg_lead = lead_after;
 
-    // Check the two passes after it, which read one parity each. The two passes
-    // before the gap read that parity last, one or two frames before it.
-    for (int k = 0; k < 2; k++) begin
+    // Check the three passes after it against the frames of the last passes
+    // that read each parity
+    for (int k = 0; k < 3; k++) begin
       int unsigned f;
       int slot;
+      int hslot;
       f = frame;
       slot = (f - 1) % 2;
-      unread = gap_frames + 1 + k + (((gap_frames + k) % 2 == 0) ? 1 : 0);
-      expect_gap = (unread >= 254);
-
-      // The pass before the gap that read this pass's hint parity
-      hint_unread = 0;
-      for (int unsigned x = first - gap_frames - 2; x < first - gap_frames; x++) begin
-        if ((x + 1 + lead) % 2 == (f + 1 + lead_after) % 2) hint_unread = f - x;
-      end
-      expect_hgap = (hint_unread >= 254);
-      if (expect_gap != expect_hgap) cov_gap_split++;
+      hslot = (f + 1 + lead_after) % 2;
+      expect_gap = (f - last_report[slot] >= 254);
+      last_report[slot] = f;
+      expect_hgap = (f - last_hint[hslot] >= 254);
+      first_read = (last_hint[hslot] < first - gap_frames);
       run_frame(0);
+      if (exp_hint_enable != expect_enable[k]) begin
+        $error("frame %0d: model hint enable %0d, expected %0d", f, exp_hint_enable, expect_enable[k]);
+        errors++;
+      end
+      if (expect_enable[k]) begin
+        last_hint[hslot] = f;
+        if (expect_gap != expect_hgap) cov_gap_split++;
+      end else begin
+        cov_gap_hint_off++;
+      end
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (!gone[p]) continue;
-        if (exp_gap[p] != expect_gap || exp_hgap[p] != expect_hgap) begin
+        if (exp_gap[p] != expect_gap || (expect_enable[k] && exp_hgap[p] != expect_hgap)) begin
           $error("frame %0d port %0d: model gaps %0d and %0d after %0d frames, expected %0d and %0d",
                  f, p, exp_gap[p], exp_hgap[p], gap_frames, expect_gap, expect_hgap);
           errors++;
         end
         // Hints left before a gap just short of the limit are still taken
-        if (!expect_hgap && model_used_port[p] == 0) begin
+        if (expect_enable[k] && first_read && !expect_hgap && model_used_port[p] == 0) begin
           $error("frame %0d port %0d: no hint used after %0d frames", f, p, gap_frames);
           errors++;
         end
-        if (expect_hgap && model_used_port[p] != 0) begin
-          $error("frame %0d port %0d: %0d hints used after a hint gap", f, p, model_used_port[p]);
-          errors++;
-        end
         for (int a = 0; a < N; a++) begin
-          if (expect_hgap && hint_mem[(f+1+lead_after)%2][p*N+a] != '0) begin
-            $error("frame %0d port %0d alloc %0d: hint slot %0d holds %h after the gap", f, p, a,
-                   (f + 1 + lead_after) % 2, hint_mem[(f+1+lead_after)%2][p*N+a]);
+          if (expect_enable[k] && hint_mem[hslot][p*N+a] != '0) begin
+            $error("frame %0d port %0d alloc %0d: hint slot %0d holds %h after its pass", f, p, a,
+                   hslot, hint_mem[hslot][p*N+a]);
             errors++;
           end
           if (!expect_gap) continue;
@@ -2675,6 +2707,8 @@ module tb_dba #(
       // A raised lead after the gap, so that the hint gap and the report gap part
       gap_test(252, 1, 0, 1);
       gap_test(251, 1, 1, 2);
+      // A lowered lead after the gap, whose passes without hints leave the hint gap
+      gap_test(252, 0, 2, 0);
 
       // Every case must have been reached
       errors += require_case("fresh report", cov_fresh);
@@ -2735,6 +2769,7 @@ module tb_dba #(
       errors += require_case("hint reads held by the interlock", cov_hint_wait);
       errors += require_case("hint gap apart from the report gap", cov_gap_split);
       errors += require_case("pass without hints after a lowered lead", cov_hint_off);
+      errors += require_case("pass without hints after a gap", cov_gap_hint_off);
       if (events_seen != cov_overrun) begin
         $error("%0d overrun events for %0d overruns", events_seen, cov_overrun);
         errors++;
