@@ -177,6 +177,14 @@ module eld_hint_formal #(
         else held_even = held_even + 3'd1;
       end
     end
+    if (u_admit.u_write.out_valid_reg) begin
+      if (u_admit.u_write.out_data_reg[ENTRY_SLOT]) held_odd = held_odd + 3'd1;
+      else held_even = held_even + 3'd1;
+    end
+    if (u_admit.u_write.skid_valid_reg) begin
+      if (u_admit.u_write.skid_data_reg[ENTRY_SLOT]) held_odd = held_odd + 3'd1;
+      else held_even = held_even + 3'd1;
+    end
   end
 
   always_comb begin
@@ -192,6 +200,17 @@ module eld_hint_formal #(
                   [`ELD_HSLOT_VALID-1:`ELD_HSLOT_STAMP_LSB+`ELD_STAMP_W] == '0);
         end
       end
+      assert (!u_admit.u_write.skid_valid_reg || u_admit.u_write.out_valid_reg);
+      if (u_admit.u_write.out_valid_reg) begin
+        assert (u_admit.u_write.out_data_reg[`ELD_HSLOT_VALID]);
+        assert (u_admit.u_write.out_data_reg[`ELD_HSLOT_VALID-1:`ELD_HSLOT_STAMP_LSB+`ELD_STAMP_W] == '0);
+      end
+      if (u_admit.u_write.skid_valid_reg) begin
+        assert (u_admit.u_write.skid_data_reg[`ELD_HSLOT_VALID]);
+        assert (u_admit.u_write.skid_data_reg[`ELD_HSLOT_VALID-1:`ELD_HSLOT_STAMP_LSB+`ELD_STAMP_W] == '0);
+      end
+      assert (u_admit.owed_count_reg <= 3'd4);
+      assert (u_admit.owed_count_reg == held_even + held_odd);
       assert (u_admit.even_count_reg == held_even);
       assert (u_admit.odd_count_reg == held_odd);
       assert (u_admit.u_hint_checker.owed_even_reg == 4'(held_even));
@@ -217,8 +236,8 @@ module eld_hint_formal #(
   always_comb begin
     if (!rst) begin
       cover (write && pass_hint_active && !reading && (hint_wr_slot == pass_hint_slot) && admitted_at_tick_reg);
-      cover (u_admit.queue_valid && !hint_wr_valid);
-      cover (u_admit.held_valid_reg && (u_admit.queue_count == 3'd4));
+      cover (u_admit.write_valid && !hint_wr_valid);
+      cover (u_admit.held_valid_reg && (u_admit.owed_count_reg == 3'd4));
       cover (reading && admitted_at_tick_reg && (hint_write_pending == 2'b00) && (count_admitted == 32'd2));
     end
   end

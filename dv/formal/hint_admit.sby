@@ -6,7 +6,7 @@
 # parity and may stay open past the pass's end. The proof also takes every
 # assertion of the bound checker, whose source rule becomes an assumption. It is
 # unbounded: the harness adds lemmas on the write queue's count, pointers and
-# entries, so k-induction closes at depth 4. The cover runs to 24 steps.
+# entries and on the write register, so k-induction closes at depth 4. The cover runs to 24 steps.
 
 [tasks]
 prove
@@ -22,7 +22,7 @@ cover: depth 24
 smtbmc yices
 
 [script]
-read_slang --std 1800-2017 -D FORMAL eld_hint_formal.sv eld_hint_checker.sv eld_hint_admit.v eld_fifo_flops.v
+read_slang --std 1800-2017 -D FORMAL eld_hint_formal.sv eld_hint_checker.sv eld_hint_admit.v eld_fifo_flops.v eld_reg_slice.v
 prep -top eld_hint_formal
 flatten
 setundef -anyseq
@@ -34,3 +34,4 @@ eld_hint_formal.sv
 ../checkers/eld_hint_binds.svh
 ../../rtl/hint/eld_hint_admit.v
 ../../rtl/common/eld_fifo_flops.v
+../../rtl/common/eld_reg_slice.v

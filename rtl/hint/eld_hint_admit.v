@@ -115,9 +115,20 @@ module eld_hint_admit #(
   wire                     queue_valid;
   wire                     queue_pop;
   wire [      ENTRY_W-1:0] queue_head;
+  // The hints owed to the table are counted below instead
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [QUEUE_COUNT_W-1:0] queue_count;
-  wire                     head_slot;
-  wire                     head_blocked;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [QUEUE_COUNT_W-1:0] owed_count_reg;
+
+  // Write register
+  wire                     slice_ready;
+  wire                     write_valid;
+  wire                     write_ready;
+  wire [      ENTRY_W-1:0] write_entry;
+  wire                     write_slot;
+  wire                     write_blocked;
+  wire                     write_fire;
   reg  [QUEUE_COUNT_W-1:0] even_count_reg;
   reg  [QUEUE_COUNT_W-1:0] odd_count_reg;
   wire                     push_even;
@@ -188,7 +199,7 @@ module eld_hint_admit #(
   assign near = (distance[FRAME_W-1:1] == {(FRAME_W - 1) {1'b0}});
 
   // Decide it in the first matching row, once the queue has room
-  assign room = (queue_count != QUEUE_FULL);
+  assign room = (owed_count_reg != QUEUE_FULL);
   assign decide = held_valid_reg && room;
   assign pass_blocks = pass_hint_active && (pass_hint_slot == held_frame_reg[0]);
   assign decide_late = decide && late;
@@ -243,25 +254,49 @@ module eld_hint_admit #(
       .count(queue_count)
   );
 
-  // Hold the head while the table still owes clears of its parity, so that a
-  // clear never empties a slot after its hint was written
-  assign {hint_wr_port, hint_wr_index, head_slot, hint_wr_data} = queue_head;
-  assign head_blocked = head_slot ? hint_clear_pending[1] : hint_clear_pending[0];
-  assign hint_wr_valid = queue_valid && !head_blocked;
-  assign hint_wr_slot = head_slot;
-  assign queue_pop = hint_wr_valid && hint_wr_ready;
+  // Register the write ahead of the table, whose arbiter and check-bit encoder
+  // leave no room for the queue's read select in the same cycle
+  assign queue_pop = queue_valid && slice_ready;
 
-  // Count the queued hints of each parity for the pass interlock
+  eld_reg_slice #(
+      .WIDTH(ENTRY_W)
+  ) u_write (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(queue_valid),
+      .s_ready(slice_ready),
+      .s_data (queue_head),
+      .m_valid(write_valid),
+      .m_ready(write_ready),
+      .m_data (write_entry)
+  );
+
+  // Hold the write while the table still owes clears of its parity, so that a
+  // clear never empties a slot after its hint was written
+  assign {hint_wr_port, hint_wr_index, write_slot, hint_wr_data} = write_entry;
+  assign write_blocked = write_slot ? hint_clear_pending[1] : hint_clear_pending[0];
+  assign hint_wr_valid = write_valid && !write_blocked;
+  assign hint_wr_slot = write_slot;
+  assign write_ready = hint_wr_ready && !write_blocked;
+  assign write_fire = hint_wr_valid && hint_wr_ready;
+
+  // Count the hints of each parity on their way to the table, for the pass interlock
   assign push_even = decide_admit && !held_frame_reg[0];
   assign push_odd = decide_admit && held_frame_reg[0];
-  assign pop_even = queue_pop && !head_slot;
-  assign pop_odd = queue_pop && head_slot;
+  assign pop_even = write_fire && !write_slot;
+  assign pop_odd = write_fire && write_slot;
 
   always @(posedge clk) begin
     if (rst) begin
       even_count_reg <= {QUEUE_COUNT_W{1'b0}};
       odd_count_reg  <= {QUEUE_COUNT_W{1'b0}};
+      owed_count_reg <= {QUEUE_COUNT_W{1'b0}};
     end else begin
+      if (decide_admit && !write_fire) begin
+        owed_count_reg <= owed_count_reg + COUNT_ONE;
+      end else if (write_fire && !decide_admit) begin
+        owed_count_reg <= owed_count_reg - COUNT_ONE;
+      end
       if (push_even && !pop_even) begin
         even_count_reg <= even_count_reg + COUNT_ONE;
       end else if (pop_even && !push_even) begin
