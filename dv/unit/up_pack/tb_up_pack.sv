@@ -1006,6 +1006,22 @@ module tb_up_pack;
   initial clk = 1'b0;
   always #1.0415 clk = !clk;
 
+  // Stream checker on both payload paths
+  bind eld_up_payload eld_up_stream_checker #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_stream_checker (
+      .clk             (clk),
+      .rst             (rst),
+      .m_axis_up_tvalid(m_axis_up_tvalid),
+      .m_axis_up_tready(m_axis_up_tready),
+      .m_axis_up_tdata (m_axis_up_tdata),
+      .m_axis_up_tkeep (m_axis_up_tkeep),
+      .m_axis_up_tlast (m_axis_up_tlast),
+      .m_axis_up_tdest (m_axis_up_tdest),
+      .m_axis_up_tid   (m_axis_up_tid),
+      .m_axis_up_tuser (m_axis_up_tuser)
+  );
+
   up_pack_bench #(
       .NUM_PORTS(1)
   ) u_one (
@@ -1043,7 +1059,13 @@ module tb_up_pack;
     if (rates != "10G" && rates != "25G" && rates != "both") $fatal(1, "unknown +rates=%s", rates);
     $display("rate groups: %s", rates);
     rst = 1'b1;
-    repeat (10) @(posedge clk);
+
+    // Hold the checkers off until the reset has reached every flop from the random start state
+    $assertoff(0, u_one.u_dut, u_two.u_dut);
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    $asserton(0, u_one.u_dut, u_two.u_dut);
+    repeat (8) @(posedge clk);
     @(negedge clk);
     rst = 1'b0;
     wait (done_one && done_two);
