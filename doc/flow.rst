@@ -333,6 +333,33 @@ FILE`` is instead proved equal to the original by eqy with the file in
 ``dv/mutants/proofs``. At most two rows may be waived, each with its reason.
 The table must be committed before a run.
 
+A proof is only worth its pass if it can fail. The M11 proof was run as
+``run.py`` runs it, against a copy of the RTL with one more line changed in
+the partition that the proof keeps whole, and eqy found the designs not
+equivalent. Each change also fails the ``up_pack`` unit test under Verilator,
+so it does change the behaviour. The unchanged mutant still proves in about
+40 s.
+
+.. list-table:: Planted changes against the M11 proof
+   :header-rows: 1
+
+   * - File and line
+     - Old text
+     - New text
+     - How the proof ended
+   * - ``rtl/up/eld_up_buffer.v``, 102
+     - ``dropping_next = !s_beat_last;``
+     - ``dropping_next = 1'b0;``
+     - FAIL (exit 2), with and without the mutant. The buffer's
+       ``write_beat`` and ``write_close`` partitions failed, each with a
+       counterexample at step 4
+   * - ``rtl/up/eld_up_pack.v``, 255
+     - ``if (word_beat) begin``
+     - ``if (word_ends) begin``
+     - FAIL (exit 2), with the mutant. The buffer's ``drop_whole``,
+       ``write_beat`` and ``write_close`` partitions failed, with
+       counterexamples at steps 3 and 4
+
 Synthesis
 ---------
 
