@@ -16,6 +16,8 @@ using TestFunction = void (*)(Harness&);
 namespace {
 
 constexpr int kTableSla = 0;
+constexpr int kTableReport = 1;
+constexpr int kTableState = 2;
 constexpr int kTableOnu = 3;
 constexpr uint64_t kPending = 1ull << 4;
 
@@ -29,6 +31,18 @@ constexpr int kCancelTrialsPerCheck = 50;
 // follow the host accesses made there
 constexpr int kAfterPass = 31400;
 constexpr int kLastBurstEnd = 33000;
+
+// Last line position of a scrubber span, early enough that the checks after it end inside the
+// host port's safe window and before the tick
+constexpr int kScrubEnd = 35000;
+
+// Ranging of an ONU without allocations: round trip, window length, equalized delays and a
+// delay that the host writes
+constexpr int kRangingRoundTrip = 100;
+constexpr int kRangingWindow = 200;
+constexpr uint32_t kEqdTargetFirst = 5000;
+constexpr uint32_t kEqdTargetSecond = 6000;
+constexpr uint32_t kHostDelay = 1234;
 
 // Frames in which an allocation was granted, from the checked maps
 struct Grants {
@@ -117,6 +131,68 @@ void scrub_for(Harness& h, int frames, int walks) {
   h.write(kRegScrub, 5u << 16);
   h.run_core_cycles(16);
   h.model.scrub_walks(walks, from, line_now(h));
+}
+
+uint32_t report_slot_addr(int p, int a, int slot) { return kTblReport + 16 * (kAllocStride * p + a) + 8 * slot; }
+
+uint32_t state_word_addr(int p, int a, int word) { return kTblState + 16 * (kAllocStride * p + a) + 8 * word; }
+
+// Run to a line position of a given frame
+void wait_at(Harness& h, uint32_t frame, int position) {
+  h.run_until(
+      [&] {
+        return h.model.frame_valid() && h.model.frame() == frame && h.line_known && h.line_position == position;
+      },
+      3ll * kCoreCyclesPerFrame, "a line position of a later frame");
+}
+
+// Scrubber on at interval 5 until scrub_off, which tells the model of the walks in between
+int64_t scrub_on(Harness& h) {
+  h.write(kRegScrub, 1 | (5u << 16));
+  return line_now(h);
+}
+
+void scrub_off(Harness& h, int64_t from, int walks) {
+  h.write(kRegScrub, 5u << 16);
+  h.run_core_cycles(16);
+  h.model.scrub_walks(walks, from, line_now(h));
+}
+
+// Map frames in which an allocation must have no grant, with a granted map on either side
+struct Suppression {
+  int alloc = 0;
+  uint32_t first = 0;
+  uint32_t last = 0;
+  std::string what;
+};
+
+// Request a ranging window for an ONU of port 0 and wait for its outcome, which must be ranged,
+// then for a line position past the passes
+RangingOutcome range_onu(Harness& h, int onu, const std::string& what) {
+  const size_t before = h.model.ranging_outcomes.size();
+  const uint64_t ranged_before = h.model.port[0].ranged;
+  h.note("ranging window for ONU " + std::to_string(onu) + ", " + what);
+  h.write(port_block(0) + kPregWindow, window_request(kWinRanging, onu, kRangingWindow, false));
+  h.run_until([&] { return h.model.ranging_outcomes.size() > before; }, 6ll * kCoreCyclesPerFrame,
+              "a ranging outcome");
+  h.wait_line_position(kAfterPass);
+  RangingOutcome outcome = h.model.ranging_outcomes.back();
+  if (outcome.code != 0 || outcome.onu != onu || outcome.port != 0)
+    h.fail(what + ": the model's ranging outcome is " + hex64(outcome.code) + " for port " +
+           std::to_string(outcome.port) + " ONU " + std::to_string(outcome.onu) + ", expected ranged");
+  uint64_t ranging = h.read(port_block(0) + kPregRanging);
+  if (bits(ranging, 31, 0) != ranged_before + 1)
+    h.fail(what + ": RANGING " + hex64(ranging) + " after " + std::to_string(ranged_before) +
+           " windows ranged, expected one more");
+  return outcome;
+}
+
+// Read an ONU entry that must answer OKAY with the model's value
+void read_onu_entry(Harness& h, int onu, const std::string& what) {
+  uint64_t value = h.read(onu_addr(0, onu));
+  if (h.last_resp != kRespOkay || value != h.model.onu[0][onu].pack())
+    h.fail(what + ": ONU entry " + std::to_string(onu) + " reads " + hex64(value) + " (resp " +
+           std::to_string(h.last_resp) + "), model " + hex64(h.model.onu[0][onu].pack()));
 }
 
 }  // namespace
@@ -398,6 +474,365 @@ static void test_table_stored(Harness& h) {
               static_cast<unsigned long long>(h.maps_compared), static_cast<unsigned long long>(h.packets_compared));
 }
 
-void register_stored_tests(std::map<std::string, TestFunction>& tests) { tests["table_stored"] = test_table_stored; }
+// Stored errors in the report and state tables from each writer to each reader, and ranging
+// writes that meet a stored error in the ONU table
+static void test_table_stored_dba(Harness& h) {
+  h.power_on();
+  h.wait_init_done();
+  PortSetup setup;
+  setup.onus = 8;
+  setup.allocs = 32;
+  setup.poll = 2;
+  // Fixed grants alone, so that no allocation is short and a ranging window leaves every grant
+  setup.fixed = 1050;
+  setup.assured = 0;
+  setup.nonassured = 0;
+  setup.max = 0;
+  setup.weight = 0;
+  setup.be = false;
+  setup.load = 0.9;
+  // Boundaries past the tick's slack, because port 0 is left out of two ticks below
+  setup.offset = 256;
+  for (int p = 0; p < h.params.ports; ++p) setup_port(h, p, setup);
+
+  // An ONU of port 0 without allocations and out of service, which answers ranging windows
+  const int ranged = setup.onus;
+  {
+    OnuState& onu = h.onus.onus[0][ranged];
+    onu.active = false;
+    onu.round_trip = kRangingRoundTrip;
+    onu.answers_ranging = true;
+    OnuEntry entry;
+    entry.pre = onu.pre;
+    entry.delim = onu.delim;
+    h.queue_write(onu_addr(0, ranged), entry.pack());
+  }
+  h.queue_write(kRegEqdTarget, kEqdTargetFirst);
+  Grants grants;
+  grants.attach(h);
+  h.start_scheduler((1u << h.params.ports) - 1, 0);
+  h.wait_frames(3);
+  h.check_records();
+
+  // Allocations of port 0: three granted in every frame, and one that is never enabled, so that
+  // only the passes write its report slots
+  const int suppressed_alloc = 3;
+  const int corrected_alloc = 12;
+  const int state_alloc = 9;
+  const int unused_alloc = setup.allocs + 8;
+  std::vector<Suppression> suppressions;
+  int cases = 0;
+
+  // Kind 4 taken by ingest's write of a report: the pass that reads the slot records DOUBLE_BIT
+  // and suppresses the allocation, then empties the slot
+  {
+    h.wait_line_position(kAfterPass);
+    const uint32_t f = h.model.frame();
+    const int a = suppressed_alloc;
+    const int slot = (f + 1) & 1;
+    const std::string what = "report slot " + std::to_string(slot) + " of allocation " + std::to_string(a);
+    arm_stored(h, kTableReport, 4, a, slot, what + " before its report of frame " + std::to_string(f + 1));
+    wait_at(h, f + 1, 1000);
+    check_pending(h, kTableReport, true, what + " before its report");
+    wait_at(h, f + 2, kAfterPass);
+    check_pending(h, kTableReport, false, what + " after its report");
+    h.check_records();
+    expect_flags(h, kRecReport, kStAv | kStV | kStUe | kStMv, kCodeDoubleBit, "pass read of " + what);
+    clear_table_records(h);
+    h.read(report_slot_addr(0, a, slot));
+    h.check_records();
+    suppressions.push_back({a, f + 3, f + 3, what});
+    cases++;
+  }
+
+  // Kind 3 taken by ingest's write of a report: the pass records SINGLE_BIT and takes the
+  // corrected occupancy into the state entry
+  {
+    const uint32_t f = h.model.frame();
+    const int a = corrected_alloc;
+    const int slot = (f + 1) & 1;
+    const std::string what = "report slot " + std::to_string(slot) + " of allocation " + std::to_string(a);
+    arm_stored(h, kTableReport, 3, a, slot, what + " before its report of frame " + std::to_string(f + 1));
+    wait_at(h, f + 2, kAfterPass);
+    check_pending(h, kTableReport, false, what + " after its report");
+    h.check_records();
+    expect_flags(h, kRecReport, kStAv | kStV | kStMv | kStCe, kCodeSingleBit, "pass read of " + what);
+    clear_table_records(h);
+    const StateEntry& t = h.model.state[0][a];
+    if (t.age != 0)
+      h.fail(what + ": the model's pass did not take the report as fresh (age " + std::to_string(t.age) +
+             "), so the state entry does not show the corrected occupancy");
+    h.note("state entry of allocation " + std::to_string(a) + " read with occupancy " + std::to_string(t.occ) +
+           " as reported");
+    h.read(state_word_addr(0, a, 0));
+    h.read(state_word_addr(0, a, 1));
+    h.read(report_slot_addr(0, a, slot));
+    h.check_records();
+    expect_flags(h, kRecReport, 0, -1, "reads after the pass emptied " + what);
+    cases++;
+  }
+
+  // Kind 4 taken by a pass's clear of an unused allocation's slot: host reads answer SLVERR,
+  // the scrubber records DOUBLE_BIT and leaves it, and the pass that reads it two frames later
+  // records DOUBLE_BIT and empties it
+  {
+    const uint32_t f = h.model.frame();
+    const int a = unused_alloc;
+    const int slot = f & 1;
+    const std::string what = "report slot " + std::to_string(slot) + " of unused allocation " + std::to_string(a);
+    arm_stored(h, kTableReport, 4, a, slot, what + " before pass " + std::to_string(f + 1) + " empties it");
+    wait_at(h, f + 1, kAfterPass);
+    check_pending(h, kTableReport, false, what + " after pass " + std::to_string(f + 1));
+    read_bad(h, report_slot_addr(0, a, slot), "host read of " + what);
+    h.check_records();
+    expect_flags(h, kRecReport, kStAv | kStV | kStUe | kStMv, kCodeHostRead, "host read of " + what);
+    clear_table_records(h);
+
+    h.note("scrubber on until frame " + std::to_string(f + 2) + " over " + what);
+    const int64_t from = scrub_on(h);
+    wait_at(h, f + 2, kScrubEnd);
+    scrub_off(h, from, 2);
+    h.check_records();
+    expect_flags(h, kRecReport, kStAv | kStV | kStUe | kStMv | kStOf, kCodeDoubleBit, "scrubber over " + what);
+    clear_table_records(h);
+    read_bad(h, report_slot_addr(0, a, slot), "host read of " + what + " after the scrubber");
+    h.check_records();
+    clear_table_records(h);
+
+    wait_at(h, f + 3, kAfterPass);
+    h.check_records();
+    expect_flags(h, kRecReport, kStAv | kStV | kStUe | kStMv, kCodeDoubleBit, "pass read of " + what);
+    clear_table_records(h);
+    h.read(report_slot_addr(0, a, slot));
+    h.check_records();
+    expect_flags(h, kRecReport, 0, -1, "host read of " + what + " after the pass emptied it");
+    cases++;
+  }
+
+  // Kind 3 taken by a pass's clear: a host read returns the written zero with a CE, the
+  // scrubber corrects it once, and later reads are clean
+  {
+    const uint32_t f = h.model.frame();
+    const int a = unused_alloc;
+    const int slot = f & 1;
+    const std::string what = "report slot " + std::to_string(slot) + " of unused allocation " + std::to_string(a);
+    arm_stored(h, kTableReport, 3, a, slot, what + " before pass " + std::to_string(f + 1) + " empties it");
+    wait_at(h, f + 1, kAfterPass);
+    check_pending(h, kTableReport, false, what + " after pass " + std::to_string(f + 1));
+    h.read(report_slot_addr(0, a, slot));
+    h.check_records();
+    expect_flags(h, kRecReport, kStAv | kStV | kStMv | kStCe, kCodeSingleBit, "host read of " + what);
+    clear_table_records(h);
+
+    h.note("scrubber on until frame " + std::to_string(f + 2) + " over " + what);
+    const int64_t from = scrub_on(h);
+    wait_at(h, f + 2, kScrubEnd);
+    scrub_off(h, from, 2);
+    h.check_records();
+    expect_flags(h, kRecReport, kStAv | kStV | kStMv | kStCe, kCodeSingleBit, "scrubber correction of " + what);
+    clear_table_records(h);
+    h.read(report_slot_addr(0, a, slot));
+    h.check_records();
+    expect_flags(h, kRecReport, 0, -1, "host read of " + what + " after the scrubber");
+
+    wait_at(h, f + 3, kAfterPass);
+    h.check_records();
+    expect_flags(h, kRecReport, 0, -1, "pass read of " + what + " after the scrubber");
+    cases++;
+  }
+
+  // Kind 4 taken by a pass's state write-back: host reads of both words answer SLVERR, the
+  // scrubber records DOUBLE_BIT while port 0 is left out of one tick, and the next pass records
+  // DOUBLE_BIT, suppresses the allocation and writes the entry as zero
+  {
+    const uint32_t f = h.model.frame();
+    const int a = state_alloc;
+    const std::string what = "state entry of allocation " + std::to_string(a);
+    arm_stored(h, kTableState, 4, a, 0, what + " before pass " + std::to_string(f + 1) + " writes it");
+    wait_at(h, f + 1, kAfterPass);
+    check_pending(h, kTableState, false, what + " after pass " + std::to_string(f + 1));
+    read_bad(h, state_word_addr(0, a, 0), "host read of word 0 of " + what);
+    read_bad(h, state_word_addr(0, a, 1), "host read of word 1 of " + what);
+    h.check_records();
+    expect_flags(h, kRecState, kStAv | kStV | kStUe | kStMv | kStOf, kCodeHostRead, "host reads of " + what);
+    clear_table_records(h);
+
+    h.note("port 0 left out of tick " + std::to_string(f + 2) + " while the scrubber walks over " + what);
+    h.write(port_block(0) + kPregCtrl, 0);
+    const int64_t from = scrub_on(h);
+    wait_at(h, f + 2, kAfterPass);
+    h.write(port_block(0) + kPregCtrl, 1);
+    wait_at(h, f + 2, kScrubEnd);
+    scrub_off(h, from, 2);
+    h.check_records();
+    expect_flags(h, kRecState, kStAv | kStV | kStUe | kStMv | kStOf, kCodeDoubleBit, "scrubber over " + what);
+    clear_table_records(h);
+    read_bad(h, state_word_addr(0, a, 0), "host read of " + what + " after the scrubber");
+    h.check_records();
+    clear_table_records(h);
+
+    wait_at(h, f + 3, kAfterPass);
+    h.check_records();
+    expect_flags(h, kRecState, kStAv | kStV | kStUe | kStMv, kCodeDoubleBit, "pass read of " + what);
+    clear_table_records(h);
+    if (!(h.model.state[0][a] == StateEntry())) h.fail(what + ": the model's pass did not write it as zero");
+    h.read(state_word_addr(0, a, 0));
+    h.read(state_word_addr(0, a, 1));
+    h.check_records();
+    expect_flags(h, kRecState, 0, -1, "host reads of " + what + " after the pass wrote it");
+    suppressions.push_back({a, f + 3, f + 4, what});
+    cases++;
+  }
+
+  // Kind 3 taken by a pass's state write-back: a host read returns the corrected entry, and the
+  // next pass records SINGLE_BIT and grants from the corrected credit, which the map shows
+  {
+    const uint32_t f = h.model.frame();
+    const int a = state_alloc;
+    const std::string what = "state entry of allocation " + std::to_string(a);
+    arm_stored(h, kTableState, 3, a, 0, what + " before pass " + std::to_string(f + 1) + " writes it");
+    wait_at(h, f + 1, kAfterPass);
+    check_pending(h, kTableState, false, what + " after pass " + std::to_string(f + 1));
+    h.note(what + " holds fixed credit " + std::to_string(h.model.state[0][a].fc) + " as written");
+    h.read(state_word_addr(0, a, 0));
+    h.check_records();
+    expect_flags(h, kRecState, kStAv | kStV | kStMv | kStCe, kCodeSingleBit, "host read of " + what);
+    clear_table_records(h);
+
+    wait_at(h, f + 2, kAfterPass);
+    h.check_records();
+    expect_flags(h, kRecState, kStAv | kStV | kStMv | kStCe, kCodeSingleBit, "pass read of " + what);
+    clear_table_records(h);
+    h.read(state_word_addr(0, a, 0));
+    h.read(state_word_addr(0, a, 1));
+    h.check_records();
+    expect_flags(h, kRecState, 0, -1, "host reads of " + what + " after the pass wrote it");
+    cases++;
+  }
+
+  // Kind 3 taken by a pass's state write-back, corrected by the scrubber while port 0 is left out
+  // of one tick: one CE, and clean reads after it
+  {
+    const uint32_t f = h.model.frame();
+    const int a = state_alloc;
+    const std::string what = "state entry of allocation " + std::to_string(a);
+    arm_stored(h, kTableState, 3, a, 0, what + " before pass " + std::to_string(f + 1) + " writes it");
+    wait_at(h, f + 1, kAfterPass);
+    check_pending(h, kTableState, false, what + " after pass " + std::to_string(f + 1));
+
+    h.note("port 0 left out of tick " + std::to_string(f + 2) + " while the scrubber walks over " + what);
+    h.write(port_block(0) + kPregCtrl, 0);
+    const int64_t from = scrub_on(h);
+    wait_at(h, f + 2, kAfterPass);
+    h.write(port_block(0) + kPregCtrl, 1);
+    wait_at(h, f + 2, kScrubEnd);
+    scrub_off(h, from, 2);
+    h.check_records();
+    expect_flags(h, kRecState, kStAv | kStV | kStMv | kStCe, kCodeSingleBit, "scrubber correction of " + what);
+    clear_table_records(h);
+    h.read(state_word_addr(0, a, 0));
+    h.read(state_word_addr(0, a, 1));
+    h.check_records();
+    expect_flags(h, kRecState, 0, -1, "host reads of " + what + " after the scrubber");
+
+    wait_at(h, f + 3, kAfterPass);
+    h.check_records();
+    expect_flags(h, kRecState, 0, -1, "pass read of " + what + " after the scrubber");
+    cases++;
+  }
+
+  // Ranging writes to the ONU entry of an ONU without allocations, which no drift update
+  // touches. Kind 3 taken by the ranging write's write-back: a host read records SINGLE_BIT and
+  // returns the ranged delay.
+  const std::string ranged_what = "ONU entry " + std::to_string(ranged);
+  {
+    arm_stored(h, kTableOnu, 3, ranged, 0, ranged_what + " before a ranging window");
+    RangingOutcome outcome = range_onu(h, ranged, "its write-back to take a single-bit error");
+    check_pending(h, kTableOnu, false, ranged_what + " after its ranging write");
+    if (h.model.onu[0][ranged].eqd != outcome.eqd)
+      h.fail(ranged_what + ": the model holds delay " + std::to_string(h.model.onu[0][ranged].eqd) +
+             " after ranging to " + std::to_string(outcome.eqd));
+    read_onu_entry(h, ranged, "host read after the ranging write");
+    h.check_records();
+    expect_flags(h, kRecOnu, kStAv | kStV | kStMv | kStCe, kCodeSingleBit, "host read of " + ranged_what);
+    clear_table_records(h);
+    cases++;
+  }
+
+  // A second ranging write reads the single-bit entry: SINGLE_BIT, and the new delay is written
+  // with fresh check bits
+  {
+    h.write(kRegEqdTarget, kEqdTargetSecond);
+    RangingOutcome outcome = range_onu(h, ranged, "its read-modify-write to meet a single-bit error");
+    h.check_records();
+    expect_flags(h, kRecOnu, kStAv | kStV | kStMv | kStCe, kCodeSingleBit, "ranging write over " + ranged_what);
+    clear_table_records(h);
+    if (h.model.onu[0][ranged].eqd != outcome.eqd || outcome.eqd != kEqdTargetSecond - kRangingRoundTrip)
+      h.fail(ranged_what + ": the model holds delay " + std::to_string(h.model.onu[0][ranged].eqd) +
+             " after ranging to " + std::to_string(outcome.eqd) + ", the round trip gives " +
+             std::to_string(kEqdTargetSecond - kRangingRoundTrip));
+    read_onu_entry(h, ranged, "host read after the second ranging write");
+    h.check_records();
+    expect_flags(h, kRecOnu, 0, -1, "host read of " + ranged_what + " after the second ranging write");
+  }
+
+  // Kind 4 taken by a host write: the ranging write is dropped with RMW_DROPPED, the window
+  // still counts as ranged, and the entry stays bad until the host writes it again
+  {
+    arm_stored(h, kTableOnu, 4, ranged, 0, ranged_what + " before a host write");
+    OnuEntry written = h.model.onu[0][ranged];
+    written.eqd = kHostDelay;
+    h.write(onu_addr(0, ranged), written.pack());
+    check_pending(h, kTableOnu, false, ranged_what + " after the host write");
+    read_bad(h, onu_addr(0, ranged), "host read of " + ranged_what);
+    h.check_records();
+    expect_flags(h, kRecOnu, kStAv | kStV | kStUe | kStMv, kCodeHostRead, "host read of " + ranged_what);
+    clear_table_records(h);
+
+    range_onu(h, ranged, "its read-modify-write to meet a double-bit error");
+    h.check_records();
+    expect_flags(h, kRecOnu, kStAv | kStV | kStUe | kStMv, kCodeRmwDropped, "ranging write over " + ranged_what);
+    clear_table_records(h);
+    read_bad(h, onu_addr(0, ranged), "host read of " + ranged_what + " after the dropped ranging write");
+    h.check_records();
+    clear_table_records(h);
+
+    h.write(onu_addr(0, ranged), written.pack());
+    read_onu_entry(h, ranged, "host read after the host rewrote the entry");
+    h.check_records();
+    expect_flags(h, kRecOnu, 0, -1, "host read of " + ranged_what + " after the rewrite");
+    cases++;
+  }
+
+  h.finish_traffic();
+  h.check_tables(0);
+  h.check_records();
+  h.on_map = nullptr;
+
+  // Each suppressed allocation has no grant in its maps, and a grant in the maps on either side
+  for (const Suppression& s : suppressions) {
+    int before = grants.count_between(0, s.alloc, s.first - 1, s.first - 1);
+    int during = grants.count_between(0, s.alloc, s.first, s.last);
+    int after = grants.count_between(0, s.alloc, s.last + 1, s.last + 1);
+    std::printf("RESULT table_stored_dba allocation %d maps %u to %u: grants before %d during %d after %d\n", s.alloc,
+                s.first, s.last, before, during, after);
+    if (before != 1 || during != 0 || after != 1)
+      h.fail(s.what + ": allocation " + std::to_string(s.alloc) + " granted " + std::to_string(before) +
+             " times in map " + std::to_string(s.first - 1) + ", " + std::to_string(during) + " times in maps " +
+             std::to_string(s.first) + " to " + std::to_string(s.last) + " and " + std::to_string(after) +
+             " times in map " + std::to_string(s.last + 1) + ", expected 1, 0 and 1");
+  }
+  if (h.model.stored_writes_taken != static_cast<uint64_t>(cases))
+    h.fail(std::to_string(h.model.stored_writes_taken) + " writes took a stored-error injection in the model, " +
+           std::to_string(cases) + " cases expected one each");
+  std::printf("RESULT table_stored_dba cases %d stored_writes %llu maps %llu packets %llu\n", cases,
+              static_cast<unsigned long long>(h.model.stored_writes_taken),
+              static_cast<unsigned long long>(h.maps_compared), static_cast<unsigned long long>(h.packets_compared));
+}
+
+void register_stored_tests(std::map<std::string, TestFunction>& tests) {
+  tests["table_stored"] = test_table_stored;
+  tests["table_stored_dba"] = test_table_stored_dba;
+}
 
 }  // namespace eld
