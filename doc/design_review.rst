@@ -522,7 +522,9 @@ run that covers it.
      - top test ``table_stored`` (``min`` and ``mid``: scrubber correction
        and UE, cancelled write-back, ``COPY_FORCED``, ``RMW_DROPPED`` on a
        drift update and a host word-1 write, ``HOST_READ``, on the SLA and ONU
-       tables); ``table_ctrl``, ``table_sla``, ``table_report``,
+       tables), top test ``table_stored_dba`` (``min`` and ``mid``: the report
+       and state tables from the pass's read, the scrubber and host reads);
+       ``table_ctrl``, ``table_sla``, ``table_report``,
        ``table_scrub`` and ``table_scrub_dba`` unit tests
    * - N1
      - At lead 1, port 7 (offset 4,095) is enabled again at tick ``F - 1``
@@ -576,8 +578,10 @@ run that covers it.
        ``RMW_DROPPED`` on a bad entry while the window still counts as
        ranged, and the ONU table's stored writes include its write-back. The
        RTL already behaved so.
-     - not covered: the proposed ``ranging`` case with a stored error at the
-       window's ONU has not been written (known issue)
+     - top test ``table_stored_dba`` (``min`` and ``mid``: a ranging write's
+       write-back that takes a single-bit injection, a ranging write over a
+       single-bit entry, and one over a double-bit entry dropped with
+       ``RMW_DROPPED`` while ``RANGING`` counts the window)
    * - N3
      - The read pointer of an input FIFO can change in two successive core
        cycles, 2,083 ps apart, when the lanes pop two entries back to back

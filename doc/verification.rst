@@ -698,6 +698,34 @@ Tests
        never granted until a rewrite and commit. Records, maps, payload,
        ``PENDING`` and the tables as the model gives
      - stored table errors
+   * - ``table_stored_dba``
+     - the traffic of ``table_stored``, with stored errors in the report and
+       state tables of port 0 and in the ONU entry of an ONU that has no
+       allocation. Report table: a double-bit error taken by ingest's write
+       of a granted allocation's report, which the pass that reads the slot
+       records (``DOUBLE_BIT``) and suppresses the allocation for one map, and
+       a single-bit one, which the pass records and corrects, so that the
+       state entry holds the reported occupancy; errors of both kinds taken
+       by a pass's clear of an allocation that is never enabled, met by a
+       host read (``HOST_READ`` with SLVERR, or a CE with zero data), by the
+       scrubber over two frames (``DOUBLE_BIT`` with the slot left bad, or one
+       CE and its write-back) and by the pass two frames later (``DOUBLE_BIT``
+       and the slot emptied, or nothing). State table: errors taken by the
+       pass's write-back of a granted allocation, met by host reads of both
+       words (``HOST_READ`` twice), by the scrubber while port 0 is left out
+       of one tick (``DOUBLE_BIT`` with the entry left bad, or one CE and
+       later reads clean) and by the next pass (``DOUBLE_BIT``, the
+       allocation suppressed for one map and the entry written as zero, or a
+       CE with the grant from the corrected credit). ONU table (review row
+       N2): a single-bit error taken by a ranging write's write-back, which a
+       host read then records; a second ranging write over it (a CE, and the
+       new delay clean); a double-bit error taken by a host write, over
+       which the ranging write is dropped (``RMW_DROPPED``) while
+       ``RANGING`` still counts it, the entry bad until the host rewrites it.
+       Every record, ``PENDING``, map, payload beat and table read as the
+       model gives, and each suppressed allocation granted in the maps on
+       either side of its gap
+     - stored report, state and ONU table errors, N2
    * - ``rogue_stays_on``
      - a laser switched on at word 20,000 and left on for four frames under
        full load, at ``rogue_count`` 1 and 2: a ``ROGUE`` CI in every marked
@@ -960,9 +988,7 @@ The weaknesses below are known and not yet covered.
   tick, and the model takes the enable that the register holds at the
   boundary, not the one that the lane took at the tick. With port 0's
   boundary at the frame start the lane checked the frame of the map already
-  sent while the model discarded it. Stored
-  errors in the report and state tables, which only the hardware writes, are
-  not run at the top level. The model does not predict when the scrubber
+  sent while the model discarded it. The model does not predict when the scrubber
   reaches an entry: the test tells it that a walk happened in a span, and
   keeps single-bit errors that the scrubber may meet out of the entries that
   pass 1 reads. A scrubber write-back cancelled by a host write cannot be
@@ -974,6 +1000,28 @@ The weaknesses below are known and not yet covered.
   gives no time for a drift update's write, and the model takes it as made
   within 1,000 words of its burst's end, so that a host write to the ONU
   entry later than that replaces it.
+* ``table_stored_dba`` meets stored errors in the report table only where
+  the model can place them. The model takes a frame's reports at the next
+  frame's hook, together with the pass that reads and empties them, so a
+  host read or a scrubber walk over a slot that ingest's write made bad
+  between those two points is not run. Host reads and the scrubber meet
+  errors that a pass's clear stored, in the slots of an allocation that is
+  never enabled, which no report rewrites. The pass's read of such a slot
+  records ``DOUBLE_BIT`` but changes no map, because the allocation is not
+  granted anyway, and suppression in the map is shown for a slot that ingest
+  made bad and for the state table. With fixed grants only, the correction
+  of a single-bit report slot shows only in the state entry's occupancy,
+  while that of a state entry shows in the map through the fixed credit.
+  The scrubber spans hold at least two walks of every table: two frames for
+  a slot that no pass reads in between, and for a state entry, which every
+  pass writes while its allocation is granted, a frame in which port 0 is
+  left out of the tick. The delay that a ranging write dropped with
+  ``RMW_DROPPED`` leaves cannot be seen from the ports, because the entry
+  answers SLVERR until it is rewritten and no pass reads the entry of an
+  ONU without allocations. The test checks the record, ``RANGING`` and the
+  bad entry instead. A scrubber write-back that takes an injection is not
+  run, because the model does not know how many of the span's later walks
+  meet the error that the write-back stores.
 * No payload error was lost in ``payload_storm``: a port's allocations end at
   least 18 words apart, and the record kept up with one ``POISONED`` and one
   ``ALLOC_DROPPED`` error each time beside a run of corrected codewords. This
