@@ -216,13 +216,25 @@ These weaknesses are known:
   `table_stored` (`min` and `mid`) makes them from the ports on the SLA and
   ONU tables and checks the scrubber's correction and UE, a cancelled
   write-back, `COPY_FORCED`, `RMW_DROPPED` on a drift update and on a host
-  word-1 write, and `HOST_READ` against the model. Stored errors in the
-  report and state tables, a scrubber write-back that takes an injection,
-  and a ranging write that meets a stored error (review row N2) are tested
-  in unit tests only or not at all. From the ports a cancelled write-back
-  cannot be told from one made before the write that cancelled it, so the
-  test shows only that no write-back replaced a newer write. Whether a write
-  within 4 cycles of the countdown's zero takes the injection is left free.
+  word-1 write, and `HOST_READ` against the model. `table_stored_dba`
+  (`min` and `mid`) stores them in the report table by ingest's write of a
+  report and by a pass's clear, and in the state table by the pass's
+  write-back. It meets them with the pass's read (the allocation suppressed
+  on a double-bit error, the corrected value used on a single-bit one), the
+  scrubber and host reads. It also ranges an ONU over a stored error in its
+  entry (review row N2): the ranging write-back takes a single-bit
+  injection, a second ranging write corrects the entry, and a ranging write
+  over a double-bit entry is dropped with `RMW_DROPPED` while `RANGING`
+  counts the window. Host reads and the scrubber meet a report slot only
+  where a pass's clear made it bad, because the model takes a frame's
+  reports together with the pass that empties them. A scrubber write-back
+  that takes an injection is not run. The delay that a dropped ranging
+  write leaves cannot be seen from the ports, since the entry answers SLVERR
+  until it is rewritten. From the ports a cancelled write-back cannot be
+  told from one made before the write that cancelled it, so `table_stored`
+  shows only that no write-back replaced a newer write. Whether a write
+  within 4 cycles of the countdown's zero takes the injection is left free,
+  and the tests keep every write that takes one clear of those 4 cycles.
 - **Drift.** A drift step of 1.5 guard is tested only in steps no larger than
   the search margin (`drift_tracking`). `drift_full_load` drifts every ONU of
   every port with its minimum burst at the end of the frame, at lead 0 with
@@ -324,7 +336,7 @@ These weaknesses are known:
   and `table_scrub_dba`). `scrub_traffic` runs it at the top level at the
   shortest interval under traffic, commits and table fault injection, and
   checks maps, payload, tables and records against the model, and
-  `table_stored` gives it stored errors (see above).
+  `table_stored` and `table_stored_dba` give it stored errors (see above).
 - **Stream rule and grant lengths (review rows E1 and E2).** With one 25G
   port beside seven 10G ports, grants of any length from 64 words sum to
   1.26 beats per word time, over the rule, and a 25G port that grants
