@@ -202,7 +202,7 @@ with one guard never gives. From a drain, a missing burst whose longer preamble
 widens its margin must end its window a few words before the next delimiter,
 while allocations of it are still to be drained. The parser does not read the
 line while a walk waits, so the lane holds the line's entries for it in an entry
-queue of four (``eld_sup_entry_queue``), and the parser checker asserts that no
+queue of four places (``eld_sup_entry_queue``), and the parser checker asserts that no
 entry reaches the parser while a walk waits (``a_no_pending_word``).
 
 The queue takes every entry, with the hand and fall of its cycle, from the first
@@ -218,11 +218,13 @@ least 18 words the clamps of the margin let the next delimiter come during that
 drain only when 17 times the missing burst's allocations is less than the
 difference of the two preambles plus 16. A walk therefore waits behind at most
 four allocations, for at most three cycles, and the queue holds at most three
-entries. The entry checker, bound into the lane, asserts that the queue never
-overflows (``a_entry_room``), that every hand it holds came with an entry, and
-that it is empty at each boundary, so the parser's reports of a frame go ahead
-of the boundary in the report queue. A line-reset marker also waits for the
-queue to empty, so the report of a walk that the fall cut goes first.
+entries. The order checker on the queue asserts that no fourth entry arrives
+while three wait (``a_entry_depth``). The entry checker, bound into the lane,
+asserts that the queue's FIFO never refuses an entry (``a_entry_room``), that
+every hand it holds came with an entry, and that it is empty at each
+boundary, so the parser's reports of a frame go ahead of the boundary in the
+report queue. A line-reset marker also waits for the queue to empty, so the
+report of a walk that the fall cut goes first.
 
 A line fall while a walk waits closes that burst, as it closes an open burst.
 A fall that comes after words of the burst is queued behind them, and the walk
@@ -241,13 +243,55 @@ tracker's search compares and would otherwise enable every wait register. The
 checker asserts that a walk started from the wait takes the fields handed when
 it began to wait (``a_pend_fields``).
 
+The queue lets at most three entries wait, although its FIFO has four
+places. The FIFO's ready is registered, so a full FIFO refuses an entry even
+in a cycle in which its head leaves, and the fourth place takes the entry of
+the cycle in which the hold ends. An entry that arrives while three wait is an
+overflow. Operation never reaches it, but a wait behind a walk's drain, which
+waits for room in the report queue, has no bound of its own. The queue drops
+that entry and raises ``overflow``, and the parser ends the waiting walk in the
+same cycle:
+
+* it records the walk's class from the fields held for the wait, as for a walk
+  that a line fall ends in its first cycle, but sends no drift sample,
+* it clears the wait, so the hold ends in the next cycle. The entries still
+  queued and the rest of the burst then reach the parser, which is draining
+  and reads none of them,
+* it queues the walk's allocations as the last drain behind the current one,
+  because they follow every allocation ahead of them in the allocation queue.
+  A flag for each of the eight places of the drain list (``queued_drop_reg``)
+  marks that drain, and each of its allocations raises the lane's report-drop
+  event (``RPT_DROPPED``) instead of a report. When the current drain ends in
+  that cycle with none queued, the walk's drain starts at once.
+
+A later walk or drain then finds no walk waiting and is taken as usual, so a
+later wait holds the line again. The dropped entry and those still queued are
+words of the waiting burst or a line fall, which a draining parser ignores.
+The next burst's search window opens only after the waiting burst's expected
+end, so a hand can come among them only from a second delimiter a few words
+after the delimiter of a waiting burst that is late by nearly its whole
+margin. A hand in the dropped entry would be lost, and a dropped entry behind
+a queued hand would be lost to the walk that the hand starts. The order
+checker asserts that the queue flags exactly the entry that it drops and that
+neither it nor any waiting entry is a hand (``a_entry_overflow``,
+``a_overflow_no_hand``), and the parser checker that an overflow comes only
+while a walk waits with the line held and ends that wait
+(``a_overflow_in_wait``, ``a_overflow_ends_wait``). The drain list's count has
+four bits, and the tracker still hands a drain of its own only while fewer
+than seven are queued.
+
 The ``sup_lane`` unit test reaches the wait from a walk and from a drain, with
 the line pausing after the delimiter and with the line falling while the walk
 waits, and checks the frame after each fall. Its phase of queued words sends
 the line back to back from a missing burst's window end, cuts the line 2 to 6
 words after the delimiter of the walk that waits, and ends such a walk in its
 only allocation by the next burst's delimiter while its words are still
-queued. The ``sup_lane_pend`` unit test places the next delimiter 1 to 3 words
+queued. Its overflow phase holds the reports back while a walk waits behind
+the drain of a walk cut short, with the line running on, and checks that the
+walk ends with its class (truncated, rate mismatch and overlapping), that both
+of its allocations record ``RPT_DROPPED`` and nothing else, and that the next
+burst and frame are checked. The testbench switches ``a_entry_depth`` off for
+that phase only. The ``sup_lane_pend`` unit test places the next delimiter 1 to 3 words
 after the window of a missing burst of three or four allocations and sends the
 line on without a pause.
 

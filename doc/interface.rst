@@ -887,8 +887,10 @@ expected global allocation index and the received rate (see Parsing). At 10G
 the report is the two words at positions ``A + d`` and ``A + 1 + d``. At 25G it
 is the word at ``A + d``, taken as the two 10G words that its bits 63:32 and
 31:0 carry, so every rule below reads the same at both rates.
-The only exception is an allocation of a burst cut by a line reset whose word
-``A + d`` would have come after the reset, which hands no report (see Resets).
+The exceptions are an allocation of a burst cut by a line reset whose word
+``A + d`` would have come after the reset, which hands no report (see Resets),
+and an allocation of a burst that the lane does not parse, whose report is
+dropped (see Parsing).
 The report is bad, and is discarded with a CE in the port's record, when (first
 match):
 
@@ -1016,6 +1018,17 @@ corrected count records a CE (``FEC_CORRECTED``) in the port's record.
 For each on-time, early, late or rate-mismatched burst, the lane sends the ONU,
 the offset ``d`` and the equalization delay from the burst descriptor to drift
 tracking.
+
+A burst whose delimiter comes while the lane is still finishing an earlier
+burst's allocations waits for them, and the lane holds up to three line
+entries for it. In operation no wait is longer. If a fourth entry arrives
+while the burst still waits, the lane does not parse that burst. It records
+the class that a line reset right after the delimiter would give
+(``OVERLAP``, ``RATE_MISMATCH``, or otherwise ``TRUNCATED``), but sends no
+drift sample, no payload and no ``FEC_CORRECTED``, and hands no report.
+Instead each of the burst's allocations records a UE (``RPT_DROPPED``, not
+covered) with ``ADDR`` the expected global allocation index, in allocation
+order after the burst's class. The next burst is parsed as usual.
 
 Rogue detection
 ~~~~~~~~~~~~~~~
@@ -1541,13 +1554,15 @@ recorded in the order ``ROGUE``, ``MISSING``, burst class, ``RPT_DROPPED``,
        ``EARLY``, ``LATE``)
      - the end of the burst's parse: ``E - 1 + d``, or earlier the position
        of the next burst's delimiter or the last position before the line
-       went down
+       went down, or for a burst that is not parsed (see Parsing) the
+       position of the fourth entry that arrived while it waited
    * - ``FEC_CORRECTED``
      - the codeword's first data word
    * - ``ROGUE``
      - the position where the frame is marked
    * - ``RPT_DROPPED``
-     - the report's handover (below)
+     - the report's handover (below), or after the class of a burst that is
+       not parsed
 
 A report is handed to ingest at its last word ``A + k' - 1 + d`` (``k'`` by the
 received rate), or, for an
