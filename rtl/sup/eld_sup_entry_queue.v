@@ -46,7 +46,8 @@ module eld_sup_entry_queue #(
     output wire                       m_rate,
     output wire                       m_received,
     output wire [   `ELD_FRAME_W-1:0] m_frame,
-    output wire                       empty
+    output wire                       empty,
+    output wire                       overflow
 );
 
   localparam LINE_W = `ELD_POS_W + `ELD_PHY_DATA_W + 3 + 4 + 1;
@@ -54,6 +55,8 @@ module eld_sup_entry_queue #(
   localparam FIELDS_W = LINE_W + HAND_W;
   localparam ENTRY_W = 4 + FIELDS_W;
   localparam COUNT_W = $clog2(DEPTH + 1);
+  localparam integer WAIT_LIMIT_VALUE = DEPTH - 1;
+  localparam [COUNT_W-1:0] WAIT_LIMIT = WAIT_LIMIT_VALUE[COUNT_W-1:0];
 
   wire [ ENTRY_W-1:0] s_entry;
   wire [ ENTRY_W-1:0] head;
@@ -64,11 +67,13 @@ module eld_sup_entry_queue #(
   wire                head_walk;
   wire                head_drain;
   wire                queued;
-  // Only the lane checker reads the room, and nothing reads the count
+  // Only the lane checker reads the room
   /* verilator lint_off UNUSEDSIGNAL */
   wire                room;
-  wire [ COUNT_W-1:0] count;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [ COUNT_W-1:0] count;
+  wire                offer;
+  wire                held_full;
   wire                push;
   wire                pop;
   wire                direct;
@@ -97,7 +102,17 @@ module eld_sup_entry_queue #(
   // decided from the entry flags and the hand's late compares reach no enable.
   // A fall is queued only behind a queued entry. With the queue empty it goes
   // straight to a waiting walk, which no word of its burst has reached.
-  assign push = (queued || hold) && (s_live || (s_fall && queued));
+  assign offer = (queued || hold) && (s_live || (s_fall && queued));
+
+  // Let at most DEPTH - 1 entries wait under the hold. The FIFO's ready is
+  // registered, so a full FIFO refuses an entry even in a cycle that pops, and
+  // the last place takes the entry of the cycle in which the hold ends. An
+  // entry that would be the fourth to wait is dropped instead, and the parser
+  // ends the waiting walk. The entries already queued then go on to the parser,
+  // which drains and reads none of them.
+  assign held_full = hold && (count == WAIT_LIMIT);
+  assign overflow = offer && held_full;
+  assign push = offer && !held_full;
   assign pop = queued && !hold;
   assign direct = !queued && !hold;
 

@@ -181,6 +181,7 @@ module eld_sup_lane #(
   wire                         parse_drain_open;
   wire                         entry_hold;
   wire                         entry_empty;
+  wire                         entry_overflow;
   wire                         parse_fall;
   wire                         parse_live;
   wire [       `ELD_POS_W-1:0] parse_pos;
@@ -212,6 +213,7 @@ module eld_sup_lane #(
   wire                         rpt_missing;
   wire                         rpt_fec;
   wire                         rpt_rate;
+  wire                         rpt_drop;
   wire                         class_valid;
   wire [                  7:0] class_ierr;
   wire [                 63:0] class_addr;
@@ -459,7 +461,7 @@ module eld_sup_lane #(
   // Hold the line for a walk that waits behind a drain. A hand in a search
   // comes with an entry and is queued with it, and the tracker hands any other
   // drain only with the queue empty, so the parser takes every hand in line
-  // order.
+  // order. An entry that finds no room to wait ends the waiting walk instead.
   eld_sup_entry_queue u_entry_queue (
       .clk                (clk),
       .rst                (rst),
@@ -502,7 +504,8 @@ module eld_sup_lane #(
       .m_rate             (parse_rate),
       .m_received         (parse_received),
       .m_frame            (parse_frame),
-      .empty              (entry_empty)
+      .empty              (entry_empty),
+      .overflow           (entry_overflow)
   );
 
   assign parse_drain_ready = parse_drain_open && entry_empty;
@@ -540,6 +543,7 @@ module eld_sup_lane #(
       .alc_alloc            (alc_alloc),
       .alc_span             (alc_span),
       .alc_last             (alc_last),
+      .entry_overflow       (entry_overflow),
       .idle                 (parse_idle),
       .drain_ready          (parse_drain_open),
       .entry_hold           (entry_hold),
@@ -553,6 +557,7 @@ module eld_sup_lane #(
       .rpt_missing          (rpt_missing),
       .rpt_fec              (rpt_fec),
       .rpt_rate             (rpt_rate),
+      .rpt_drop             (rpt_drop),
       .pl_valid             (m_pl_valid),
       .pl_data              (m_pl_data),
       .pl_rate              (m_pl_rate),
@@ -628,7 +633,10 @@ module eld_sup_lane #(
   assign boundary_push = ent_valid_reg && ent_boundary;
   assign rpt_ready = !boundary_push && !cut_push && queue_s_ready && (queue_count < REPORT_ROOM);
   assign report_push = rpt_valid && rpt_ready;
-  assign report_drop = rpt_valid && !rpt_ready && !rpt_can_wait;
+
+  // Drop a report that cannot wait for room, and each report of a walk that the
+  // entry queue's overflow ended, with an error
+  assign report_drop = (rpt_valid && !rpt_ready && !rpt_can_wait) || rpt_drop;
   assign queue_s_data = boundary_push
       ? {1'b1, 64'd0, port_frame_reg, {`ELD_GALLOC_W{1'b0}}, 3'b000}
       : cut_push

@@ -34,6 +34,7 @@ module eld_sup_parse #(
     input  wire [   `ELD_ALLOC_W-1:0] alc_alloc,
     input  wire [       `ELD_POS_W:0] alc_span,
     input  wire                       alc_last,
+    input  wire                       entry_overflow,
     output wire                       idle,
     output wire                       drain_ready,
     output wire                       entry_hold,
@@ -47,6 +48,7 @@ module eld_sup_parse #(
     output wire                       rpt_missing,
     output wire                       rpt_fec,
     output wire                       rpt_rate,
+    output wire                       rpt_drop,
     output wire                       pl_valid,
     output wire [`ELD_PHY_DATA_W-1:0] pl_data,
     output wire                       pl_rate,
@@ -84,10 +86,12 @@ module eld_sup_parse #(
   localparam [1:0] STATE_WALK = 2'd1;
   localparam [1:0] STATE_DRAIN = 2'd2;
 
-  localparam QUEUED_W = 3;
+  localparam QUEUED_W = 4;
+  localparam DRAIN_PLACES = 8;
   localparam [QUEUED_W-1:0] ZERO_QUEUED = 0;
   localparam [QUEUED_W-1:0] ONE_QUEUED = 1;
-  localparam [QUEUED_W-1:0] QUEUED_FULL = {QUEUED_W{1'b1}};
+  localparam [QUEUED_W-1:0] QUEUED_FULL = 7;
+  localparam [DRAIN_PLACES-1:0] FIRST_PLACE = 1;
 
   localparam [POS_X_W-1:0] ZERO_WORDS = 0;
   localparam [POS_X_W-1:0] ONE_WORD = 1;
@@ -103,9 +107,13 @@ module eld_sup_parse #(
   reg                     flush_reg;
   reg                     flush_next;
 
-  // Drains handed behind the current one
+  // Drains handed behind the current one, and those of them that drop their reports
   reg  [    QUEUED_W-1:0] queued_reg;
   reg  [    QUEUED_W-1:0] queued_next;
+  reg  [DRAIN_PLACES-1:0] queued_drop_reg;
+  reg  [DRAIN_PLACES-1:0] queued_drop_next;
+  reg                     drop_reg;
+  reg                     drop_next;
 
   // Burst under walk
   reg  [             8:0] offset_reg;
@@ -194,6 +202,9 @@ module eld_sup_parse #(
   wire [             2:0] burst_class;
   wire [  `ELD_POS_W-1:0] timeline_pos;
   wire [ `ELD_GONU_W-1:0] onu_global;
+  wire [             7:0] walk_class_ierr;
+  wire [             7:0] pend_class_ierr;
+  wire [ `ELD_GONU_W-1:0] pend_onu_global;
   wire                    drain_step;
 
   assign walking = (state_reg == STATE_WALK);
@@ -242,6 +253,8 @@ module eld_sup_parse #(
     state_next = state_reg;
     flush_next = flush_reg;
     queued_next = queued_reg;
+    queued_drop_next = queued_drop_reg;
+    drop_next = drop_reg;
     pend_next = pend_reg;
     pend_fall_next = pend_fall_reg || (pend_reg && line_fall);
     alc_ready = 1'b0;
@@ -314,18 +327,33 @@ module eld_sup_parse #(
         if (drain_step) begin
           alc_ready = 1'b1;
         end
-        // Go straight on to a drain handed meanwhile
+        // Go straight on to a drain handed meanwhile, the oldest queued one first
         if (drain_step && alc_last && ((queued_reg != ZERO_QUEUED) || hand_drain)) begin
           flush_next = 1'b0;
+          drop_next  = 1'b0;
+          if (queued_reg != ZERO_QUEUED) begin
+            drop_next = queued_drop_reg[0];
+            queued_drop_next = queued_drop_reg >> 1;
+          end
           if (!hand_drain) begin
             queued_next = queued_reg - ONE_QUEUED;
           end
           if (hand_walk) begin
             pend_next = 1'b1;
           end
+          // No hand comes with an overflow, so the late hand stays out of the list
+          if (entry_overflow) begin
+            queued_drop_next = (queued_drop_reg >> 1) | (FIRST_PLACE << (queued_reg - ONE_QUEUED));
+            queued_next = queued_reg;
+          end
         end else if (drain_step && alc_last) begin
           state_next = STATE_IDLE;
-          if (pend_reg) begin
+          drop_next  = 1'b0;
+          if (pend_reg && entry_overflow) begin
+            state_next = STATE_DRAIN;
+            flush_next = 1'b0;
+            drop_next  = 1'b1;
+          end else if (pend_reg) begin
             start_walk = 1'b1;
             start_from_pend = 1'b1;
             pend_next = 1'b0;
@@ -340,6 +368,17 @@ module eld_sup_parse #(
           if (hand_drain) begin
             queued_next = queued_reg + ONE_QUEUED;
           end
+          if (entry_overflow) begin
+            queued_drop_next = queued_drop_reg | (FIRST_PLACE << queued_reg);
+            queued_next = queued_reg + ONE_QUEUED;
+          end
+        end
+        // End a walk that waits when the entry queue overflows. It records its
+        // class now, and its allocations, which follow those of every drain
+        // ahead of it, are drained last with their reports dropped.
+        if (entry_overflow) begin
+          pend_next = 1'b0;
+          pend_fall_next = 1'b0;
         end
       end
       default: begin
@@ -363,6 +402,8 @@ module eld_sup_parse #(
       state_reg <= STATE_IDLE;
       flush_reg <= 1'b0;
       queued_reg <= ZERO_QUEUED;
+      queued_drop_reg <= {DRAIN_PLACES{1'b0}};
+      drop_reg <= 1'b0;
       pend_reg <= 1'b0;
       pend_fall_reg <= 1'b0;
       pend_load_reg <= 1'b0;
@@ -378,6 +419,8 @@ module eld_sup_parse #(
       state_reg <= state_next;
       flush_reg <= flush_next;
       queued_reg <= queued_next;
+      queued_drop_reg <= queued_drop_next;
+      drop_reg <= drop_next;
       pend_reg <= pend_next;
       pend_fall_reg <= pend_fall_next;
       pend_load_reg <= hand_walk && !start_walk;
@@ -463,6 +506,7 @@ module eld_sup_parse #(
   assign rpt_missing = !report_word || !data_ok || (!received_reg && !word0_ok_reg);
   assign rpt_fec = report_word && ((!received_reg && word0_ok_reg && word0_poison_reg) || (data_ok && poison));
   assign rpt_rate = received_reg;
+  assign rpt_drop = drain_step && drop_reg;
 
   // Payload words
   always @(posedge clk) begin
@@ -487,8 +531,7 @@ module eld_sup_parse #(
   end
 
   // Events, drift and the on-time count
-  assign class_valid = class_fire && (burst_class != `ELD_CLASS_ON_TIME);
-  assign class_ierr = (burst_class == `ELD_CLASS_OVERLAP) ?
+  assign walk_class_ierr = (burst_class == `ELD_CLASS_OVERLAP) ?
       `ELD_IERR_OVERLAP
       : (burst_class == `ELD_CLASS_RATE_MISMATCH) ?
       `ELD_IERR_RATE_MISMATCH
@@ -497,7 +540,21 @@ module eld_sup_parse #(
       : (burst_class == `ELD_CLASS_EARLY) ?
       `ELD_IERR_EARLY
       : `ELD_IERR_LATE;
-  assign class_addr = {frame_reg[15:0], delim_reg, 21'd0, onu_global};
+
+  // Class a walk that the entry queue's overflow ends from its wait, as if the
+  // line fell before its first word. It sends no drift sample.
+  assign pend_class_ierr = pend_overlap ?
+      `ELD_IERR_OVERLAP
+      : (pend_received != pend_rate) ?
+      `ELD_IERR_RATE_MISMATCH
+      : `ELD_IERR_TRUNCATED;
+  assign pend_onu_global = {PORT_INDEX, pend_onu & ONU_MASK};
+
+  assign class_valid = (class_fire && (burst_class != `ELD_CLASS_ON_TIME)) || entry_overflow;
+  assign class_ierr = entry_overflow ? pend_class_ierr : walk_class_ierr;
+  assign class_addr = entry_overflow
+      ? {pend_frame[15:0], pend_delim, 21'd0, pend_onu_global}
+      : {frame_reg[15:0], delim_reg, 21'd0, onu_global};
 
   assign fec_event_valid = walk_entry && data_ok && ent_fec_valid && (ent_fec_corrected != 4'd0);
   assign fec_event_addr = {frame_reg[15:0], timeline_pos, 21'd0, onu_global};
@@ -513,7 +570,7 @@ module eld_sup_parse #(
 
   // Take a drain behind the current one, which discards a frame's bursts one a
   // cycle, but never behind a waiting walk
-  assign drain_ready = idle || ((state_reg == STATE_DRAIN) && !pend_reg && (queued_reg != QUEUED_FULL));
+  assign drain_ready = idle || ((state_reg == STATE_DRAIN) && !pend_reg && (queued_reg < QUEUED_FULL));
 
   // Hold the line's entries while a walk waits, until a line fall ends it
   assign entry_hold = pend_reg && !pend_fall_reg;
