@@ -131,6 +131,9 @@ module eld_sup_parse_checker #(
     input logic        ent_live,
     input logic        start_walk,
     input logic        class_fire,
+    input logic        entry_overflow,
+    input logic        drop_reg,
+    input logic [ 3:0] queued_reg,
     input logic [16:0] word_reg,
     input logic [16:0] word_before_reg,
     input logic [WAIT_W-1:0] hand_fields,
@@ -169,6 +172,19 @@ module eld_sup_parse_checker #(
       start_walk && start_from_pend && (pend_fall_reg || line_fall) |=> class_fire && !walk_entry);
   a_fall_due_once :
   assert property (@(posedge clk) disable iff (rst) fall_due_reg |=> !fall_due_reg);
+
+  // An overflow of the entry queue comes only while a walk waits with the
+  // line held, and ends that wait. Only a drain drops its reports, and the
+  // drains behind the current one fit their eight places.
+  a_overflow_in_wait :
+  assert property (@(posedge clk) disable iff (rst)
+      entry_overflow |-> pend_reg && !pend_fall_reg && state_reg == STATE_DRAIN);
+  a_overflow_ends_wait :
+  assert property (@(posedge clk) disable iff (rst) entry_overflow |=> !pend_reg);
+  a_drop_in_drain :
+  assert property (@(posedge clk) disable iff (rst) drop_reg |-> state_reg == STATE_DRAIN);
+  a_queued_places :
+  assert property (@(posedge clk) disable iff (rst) queued_reg <= 4'd8);
 
   // A walk started from the wait takes the fields handed when it began to wait
   logic [WAIT_W-1:0] waited_fields;
@@ -221,8 +237,9 @@ module eld_sup_entry_checker (
     input logic boundary_push
 );
 
-  // The entry queue never overflows. A walk waits at most three cycles behind
-  // a drain, which is the most that it can hold in operation.
+  // The queue's FIFO never refuses an entry. At most three entries wait under
+  // the hold, and the queue drops one that would be the fourth, so the FIFO has
+  // room also when the hold ends with three queued.
   a_entry_room :
   assert property (@(posedge clk) disable iff (rst) push |-> room);
 
@@ -286,7 +303,8 @@ module eld_sup_entry_order_checker #(
     input logic                    m_rate,
     input logic                    m_received,
     input logic [`ELD_FRAME_W-1:0] m_frame,
-    input logic                    empty
+    input logic                    empty,
+    input logic                    overflow
 );
 
   localparam int FLAGS_W = 4;
@@ -303,9 +321,12 @@ module eld_sup_entry_order_checker #(
   logic [ITEM_W-1:0] compare_mask;
   logic              in_event;
   logic              out_event;
+  logic              held_full;
+  logic              dropped;
   logic [COUNT_W-1:0] taken_reg;
   logic [COUNT_W-1:0] given_reg;
   logic [COUNT_W-1:0] waiting;
+  logic [COUNT_W-1:0] hands_waiting_reg;
   logic [ITEM_W-1:0] shadow_reg[SHADOW_DEPTH];
 
   // Pack an item as flags, line fields and hand fields
@@ -324,6 +345,11 @@ module eld_sup_entry_order_checker #(
 
   // The oldest item still owed, or this cycle's own when none waits
   assign waiting = taken_reg - given_reg;
+
+  // An item that would be the fourth to wait under the hold is dropped, and
+  // the parser is owed only the others
+  assign held_full = hold && (waiting == COUNT_W'(ENTRY_LIMIT));
+  assign dropped = held_full && in_event;
   assign expected = (waiting == '0) ? in_item : shadow_reg[given_reg[PTR_W-1:0]];
 
   // Compare the line fields of an entry and the hand fields of a hand only
@@ -338,13 +364,23 @@ module eld_sup_entry_order_checker #(
       taken_reg <= '0;
       given_reg <= '0;
     end else begin
-      taken_reg <= taken_reg + COUNT_W'(in_event);
+      taken_reg <= taken_reg + COUNT_W'(in_event && !dropped);
       given_reg <= given_reg + COUNT_W'(out_event);
     end
   end
 
+  // Count the hands among the waiting items
   always_ff @(posedge clk) begin
-    if (in_event) begin
+    if (rst) begin
+      hands_waiting_reg <= '0;
+    end else begin
+      hands_waiting_reg <= hands_waiting_reg + COUNT_W'(in_event && !dropped && (s_walk || s_drain))
+          - COUNT_W'(out_event && (m_walk || m_drain));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_event && !dropped) begin
       shadow_reg[taken_reg[PTR_W-1:0]] <= in_item;
     end
   end
@@ -360,11 +396,25 @@ module eld_sup_entry_order_checker #(
   assert property (@(posedge clk) disable iff (rst)
       (waiting != '0 || in_event) && (!hold || (waiting == '0 && s_fall)) |-> out_event);
 
-  // At most three items wait, and the queue is empty exactly when none does
+  // At most three items wait, and in operation no fourth arrives under the
+  // hold, so the queue never overflows. A testbench that drives an overflow on
+  // purpose clears depth_check for that time. The queue is empty exactly when
+  // none waits.
+  bit depth_check = 1'b1;
+
   a_entry_depth :
-  assert property (@(posedge clk) disable iff (rst) waiting <= COUNT_W'(ENTRY_LIMIT));
+  assert property (@(posedge clk) disable iff (rst || !depth_check)
+      waiting <= COUNT_W'(ENTRY_LIMIT) && !dropped);
   a_entry_empty :
   assert property (@(posedge clk) disable iff (rst) empty == (waiting == '0));
+
+  // The queue flags exactly the item that it drops. Neither that item nor any
+  // that waits carries a hand, so the parser, which then drains, reads none of
+  // them and a later walk sees every word and fall of its own.
+  a_entry_overflow :
+  assert property (@(posedge clk) disable iff (rst) overflow == dropped);
+  a_overflow_no_hand :
+  assert property (@(posedge clk) disable iff (rst) dropped |-> !s_walk && !s_drain && hands_waiting_reg == '0);
 
   c_entry_full :
   cover property (@(posedge clk) disable iff (rst) waiting == COUNT_W'(ENTRY_LIMIT));
