@@ -47,6 +47,7 @@ module tb_sup_lane #(
     int intent;
     bit rate;
     bit rx_rate;
+    bit overflow;
   endclass
 
   class response_t;
@@ -83,6 +84,7 @@ module tb_sup_lane #(
     int pause_at;
     int pause_cycles;
     bit hold_reports;
+    int release_at;
     logic [`ELD_LINE_ENTRY_W-1:0] entries[];
   endclass
 
@@ -511,6 +513,7 @@ module tb_sup_lane #(
     fr.pause_at = -1;
     fr.pause_cycles = 0;
     fr.hold_reports = 1'b0;
+    fr.release_at = -1;
     return fr;
   endfunction
 
@@ -568,6 +571,7 @@ module tb_sup_lane #(
     b.uncorr_at = -1;
     b.codeword = $urandom_range(6, 20);
     b.intent = -1;
+    b.overflow = 1'b0;
     fr.bursts.push_back(b);
     return b;
   endfunction
@@ -954,6 +958,16 @@ module tb_sup_lane #(
       overlap = 1'b1;
       for (int t = prev_free; t <= found; t++) begin
         if (!fr.entries[t][`ELD_LINE_SIGNAL]) overlap = 1'b0;
+      end
+      // A walk that the lane could not hold the line for reads no word. Its class
+      // is that of a walk cut before its first word, it sends no drift sample,
+      // and each of its allocations drops its report with a UE.
+      if (b.overflow) begin
+        cls = overlap ? `ELD_IERR_OVERLAP : mismatch ? `ELD_IERR_RATE_MISMATCH : `ELD_IERR_TRUNCATED;
+        expect_event(8'(cls), class_addr);
+        check_intent(b, cls);
+        foreach (b.alloc_id[a]) expect_event(`ELD_IERR_RPT_DROPPED, 64'(galloc_of(b.alloc_id[a])));
+        continue;
       end
       end_line = b.e + d;
       second = 1'b0;
@@ -1397,6 +1411,7 @@ module tb_sup_lane #(
       for (int t = 0; t < fr.cut; t++) begin
         send_entry(fr.entries[t], t >= fr.dense_from && t <= fr.dense_to);
         if (t == fr.pause_at) repeat (fr.pause_cycles) @(negedge clk);
+        if (t == fr.release_at) report_hold = 1'b0;
         if (t == 50 && next_push == f) begin
           push_timeline(fr);
           next_push++;
@@ -2946,6 +2961,90 @@ module tb_sup_lane #(
     end
   endtask
 
+  // Count the entries that find no room to wait, and the reports dropped for them
+  int overflows;
+  int overflow_drops;
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (u_dut.u_entry_queue.overflow) overflows++;
+      if (u_dut.rpt_drop) overflow_drops++;
+    end
+  end
+
+  // Drive the entry queue past its room, which operation never does. A walk
+  // waits behind the drain of the walk before it, which ends short of its last
+  // allocation at the next delimiter and cannot hand that allocation's report
+  // while the reports are held back. The line runs on, so the fourth entry of
+  // the wait finds the queue full. The walk must end with its class, truncated,
+  // rate mismatch or overlapping, drop the reports of both its allocations with
+  // RPT_DROPPED and send nothing else, and the burst after it and the next
+  // frame must be checked as usual. In the first two cases the walked burst
+  // stops 5 words before the next delimiter, so that burst does not overlap.
+  task automatic phase_overflow();
+    frame_t fr;
+    burst_t walked;
+    burst_t next;
+    burst_t b;
+    int codes[3];
+    guard = 16;
+    release_words = 0;
+    margin = 200;
+    tolerance = 2;
+    filter = 24;
+    rogue_count = 1;
+    quiet = 2 * filter + 2 * margin + 8;
+    reset_lane();
+    expected_on_time = 0;
+    overflows = 0;
+    overflow_drops = 0;
+    codes = '{`ELD_IERR_TRUNCATED, `ELD_IERR_RATE_MISMATCH, `ELD_IERR_OVERLAP};
+
+    // Switch a_entry_depth off for this phase only. It states that operation
+    // never lets a fourth entry wait, which this phase breaks on purpose.
+    // $assertoff would do, but Verilator applies it to every assertion.
+    u_dut.u_entry_queue.u_order_checker.depth_check = 1'b0;
+
+    fr = new_frame(0, 0);
+    fill_random(fr);
+    frames.push_back(fr);
+
+    for (int k = 0; k < 3; k++) begin
+      alloc_len_max = 16;
+      fr = new_frame(0, 0);
+      guard = 60;
+      walked = add_burst(fr, 40, 0, 3, 30);
+      walked.intent = `ELD_IERR_OVERLAP;
+      if (k < 2) walked.trunc_at = walked.alloc_start[1] + 6;
+      guard = 10;
+      next = add_burst_rate(fr, 4, 0, 2, -9, 1'b0, k == 1);
+      next.overflow = 1'b1;
+      next.intent = codes[k];
+      guard = 16;
+      b = add_burst(fr, 4, 0, 2, 0);
+      b.intent = 0;
+      fr.hold_reports = 1'b1;
+      fr.release_at = next.x + next.offset + 12;
+      frames.push_back(fr);
+      alloc_len_max = 40;
+
+      fr = new_frame(0, 0);
+      fill_random(fr);
+      frames.push_back(fr);
+    end
+
+    evaluate_all();
+    run_frames(0);
+    finish_phase("entry queue overflow", 0);
+    u_dut.u_entry_queue.u_order_checker.depth_check = 1'b1;
+    $display("  entry queue: %0d entries found no room, %0d reports dropped", overflows, overflow_drops);
+    if (overflows != 3 || overflow_drops != 6) begin
+      $error("entry queue overflow: %0d entries found no room and %0d reports were dropped, expected 3 and 6",
+             overflows, overflow_drops);
+      errors++;
+    end
+  endtask
+
   // Line resets cut the walks of bursts of 60 and of 500 allocations at different
   // allocations: in a payload, between the report words and at the first report word,
   // and after a truncation or a second delimiter. The rest of each burst takes no
@@ -3061,6 +3160,7 @@ module tb_sup_lane #(
       phase_pend();
       phase_entry_queue();
       phase_queue_after_walk();
+      phase_overflow();
       phase_rates();
       if (!seen_outcomes.exists(0) || !seen_outcomes.exists(`ELD_IERR_RNG_NONE)
           || !seen_outcomes.exists(`ELD_IERR_RNG_ONU) || !seen_outcomes.exists(`ELD_IERR_RNG_CRC)
