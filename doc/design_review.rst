@@ -610,12 +610,27 @@ run that covers it.
        by ingest, has no bound of its own. Only ``a_entry_room`` in simulation
        would see an overflow.
      - low
-     - Make an overflow safe: on a push with no room, set a flag that ends
-       the waiting walk in its first cycle as truncated, as a line fall does,
-       and drops the queued entries of its burst, or record an error event.
-       Otherwise state the bound as a limit of the specification.
-     - none (``a_entry_room`` in every run has not fired, and the ``sup_lane``
-       unit test reaches three entries)
+     - An entry that arrives while three wait is an overflow, because the
+       queue's FIFO refuses an entry when full even in a cycle that pops.
+       The queue drops that entry and the parser ends the waiting walk at
+       once with the class that a line fall before its first word gives
+       (truncated unless it overlaps or is at the other rate), no drift
+       sample and no report. Its allocations are drained after the drains
+       ahead of them, and each records ``RPT_DROPPED``. The queued entries
+       go on to the draining parser, which reads none of them, and a later
+       walk waits as usual. The specification states the rule under Parsing.
+       ``a_entry_depth`` states that operation never overflows, and
+       ``a_overflow_no_hand`` that no hand is among the entries involved,
+       which the rule does not cover.
+     - ``sup_lane`` under both simulators, overflow phase: three walks wait
+       behind a walk's drain with the reports held and the line running on,
+       three entries find no room, the walks end truncated, rate mismatch
+       and overlapping, six reports record ``RPT_DROPPED``, and the next
+       burst and frame are checked, with ``a_entry_depth`` off for that
+       phase only. On a copy of the RTL with the old push without a room
+       check, the test failed at ``a_entry_overflow``, and with the queue's
+       checkers unbound as well, on a report of the wrong allocation. With
+       the dropped reports not raised, it failed on ``RPT_DROPPED`` not seen
    * - Q2
      - Two assertions cannot fail. ``a_no_pending_word`` takes the queue's
        hold as its antecedent, and under hold the queue drives the parser's

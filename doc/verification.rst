@@ -942,7 +942,29 @@ three entries wait. The order checker bound into every entry queue compares
 the parser's entries, falls and hands with those that the queue took, in
 order and field by field, and bounds the queue at three entries.
 
+The ``sup_lane`` overflow phase drives the entry queue past its room, which
+operation never does. Three walks wait behind the drain of a walk that the
+next delimiter ended short of its last allocation, with the reports held back
+and the line running on, so the fourth entry of each wait finds three
+waiting. The walks end truncated, rate mismatched and overlapping, the six
+reports of their allocations record ``RPT_DROPPED``, and the burst after each
+and the next frame are checked. The testbench clears the order checker's
+``depth_check`` for that phase only, because ``a_entry_depth`` states that
+operation never overflows. ``$assertoff`` would serve under the simulator, but
+Verilator applies it to every assertion. On a copy of the RTL whose queue
+pushed without a room check, as before, the phase failed at
+``a_entry_overflow`` under both simulators. With the queue's checkers unbound
+as well, it failed under Verilator on a report of the waiting burst's
+allocation (3448) where that of the burst after it (3450) was due. With the
+parser's report drops removed, it failed on an ``RPT_DROPPED`` not seen.
+
 The weaknesses below are known and not yet covered.
+
+* The ``sup_lane`` overflow phase ends each waiting walk in the middle of the
+  drain ahead of it. No test overflows the entry queue in the cycle in which
+  that drain takes its last allocation, or while other drains are queued
+  ahead of the waiting walk, so the parser's two other ways of queuing the
+  walk's drain are unreached.
 
 * A pass reads a port's ONU entries at times of its own, from the port's
   boundary to the end of ``PASS_CYCLES``, so a host write to an ONU entry of a

@@ -235,19 +235,24 @@ These weaknesses are known:
   two at the `min` and `mid` sets only.
 - **Supervisor pending walk.** A walk handed while the parser still
   drains an earlier burst waits for that drain, and the lane's entry queue
-  holds the line's entries for it (review row P1). The queue holds four
-  entries, and by the margin clamps a wait behind a missing burst fills at
+  holds the line's entries for it (review row P1). At most three entries
+  wait, and by the margin clamps a wait behind a missing burst fills at
   most three, which a checker asserts. A walk that waits behind a
   walk's drain needs guards that differ between bursts, which a map with one
   guard never has. Such a drain hands a report for each allocation, so a
   wait behind it could outlast the queue while ingest holds the reports
-  back. The queue takes an entry without a room check, so an entry past the
-  fourth would be lost with no error, and only the checker's assertion
-  would show it (review row Q1). The `sup_lane` unit test reaches the wait
-  from a walk only with a pause or a fall after the delimiter, and its
-  queue phases reach three queued entries, a missing burst's drain handed
-  through the queue, a drain and a line-reset marker held back behind it
-  (review rows Q2 and Q3).
+  back. A fourth entry is an overflow: the queue drops it, the waiting walk
+  ends with its class (truncated unless it overlaps or is at the other
+  rate), and each of its allocations records `RPT_DROPPED` instead of a
+  report (review row Q1). The overflow would still lose a walk if the
+  dropped entry, or an entry queued ahead of it, carried the next burst's
+  hand. That needs a second delimiter a few words after that of a waiting
+  burst late by nearly its whole margin, and only `a_overflow_no_hand` in
+  simulation would show it. The `sup_lane` unit test reaches the wait
+  from a walk only with a pause, a fall or held reports after the
+  delimiter, and its queue phases reach three queued entries, a missing
+  burst's drain handed through the queue, a drain and a line-reset marker
+  held back behind it (review rows Q2 and Q3), and three overflows.
 - **Error events under a storm of corrected codewords.** A lane's sources
   cannot wait, so errors that come faster than the record takes them fill the
   lane's event queue. A lost event is recorded as `EV_LOST` in the port's
