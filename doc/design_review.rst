@@ -524,7 +524,9 @@ run that covers it.
      - top test ``table_stored`` (``min`` and ``mid``: scrubber correction
        and UE, cancelled write-back, ``COPY_FORCED``, ``RMW_DROPPED`` on a
        drift update and a host word-1 write, ``HOST_READ``, on the SLA and ONU
-       tables); ``table_ctrl``, ``table_sla``, ``table_report``,
+       tables), top test ``table_stored_dba`` (``min`` and ``mid``: the report
+       and state tables from the pass's read, the scrubber and host reads);
+       ``table_ctrl``, ``table_sla``, ``table_report``,
        ``table_scrub`` and ``table_scrub_dba`` unit tests
    * - N1
      - At lead 1, port 7 (offset 4,095) is enabled again at tick ``F - 1``
@@ -578,8 +580,10 @@ run that covers it.
        ``RMW_DROPPED`` on a bad entry while the window still counts as
        ranged, and the ONU table's stored writes include its write-back. The
        RTL already behaved so.
-     - not covered: the proposed ``ranging`` case with a stored error at the
-       window's ONU has not been written (known issue)
+     - top test ``table_stored_dba`` (``min`` and ``mid``: a ranging write's
+       write-back that takes a single-bit injection, a ranging write over a
+       single-bit entry, and one over a double-bit entry dropped with
+       ``RMW_DROPPED`` while ``RANGING`` counts the window)
    * - N3
      - The read pointer of an input FIFO can change in two successive core
        cycles, 2,083 ps apart, when the lanes pop two entries back to back
@@ -612,12 +616,27 @@ run that covers it.
        by ingest, has no bound of its own. Only ``a_entry_room`` in simulation
        would see an overflow.
      - low
-     - Make an overflow safe: on a push with no room, set a flag that ends
-       the waiting walk in its first cycle as truncated, as a line fall does,
-       and drops the queued entries of its burst, or record an error event.
-       Otherwise state the bound as a limit of the specification.
-     - none (``a_entry_room`` in every run has not fired, and the ``sup_lane``
-       unit test reaches three entries)
+     - An entry that arrives while three wait is an overflow, because the
+       queue's FIFO refuses an entry when full even in a cycle that pops.
+       The queue drops that entry and the parser ends the waiting walk at
+       once with the class that a line fall before its first word gives
+       (truncated unless it overlaps or is at the other rate), no drift
+       sample and no report. Its allocations are drained after the drains
+       ahead of them, and each records ``RPT_DROPPED``. The queued entries
+       go on to the draining parser, which reads none of them, and a later
+       walk waits as usual. The specification states the rule under Parsing.
+       ``a_entry_depth`` states that operation never overflows, and
+       ``a_overflow_no_hand`` that no hand is among the entries involved,
+       which the rule does not cover.
+     - ``sup_lane`` under both simulators, overflow phase: three walks wait
+       behind a walk's drain with the reports held and the line running on,
+       three entries find no room, the walks end truncated, rate mismatch
+       and overlapping, six reports record ``RPT_DROPPED``, and the next
+       burst and frame are checked, with ``a_entry_depth`` off for that
+       phase only. On a copy of the RTL with the old push without a room
+       check, the test failed at ``a_entry_overflow``, and with the queue's
+       checkers unbound as well, on a report of the wrong allocation. With
+       the dropped reports not raised, it failed on ``RPT_DROPPED`` not seen
    * - Q2
      - Two assertions cannot fail. ``a_no_pending_word`` takes the queue's
        hold as its antecedent, and under hold the queue drives the parser's

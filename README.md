@@ -216,13 +216,25 @@ These weaknesses are known:
   `table_stored` (`min` and `mid`) makes them from the ports on the SLA and
   ONU tables and checks the scrubber's correction and UE, a cancelled
   write-back, `COPY_FORCED`, `RMW_DROPPED` on a drift update and on a host
-  word-1 write, and `HOST_READ` against the model. Stored errors in the
-  report and state tables, a scrubber write-back that takes an injection,
-  and a ranging write that meets a stored error (review row N2) are tested
-  in unit tests only or not at all. From the ports a cancelled write-back
-  cannot be told from one made before the write that cancelled it, so the
-  test shows only that no write-back replaced a newer write. Whether a write
-  within 4 cycles of the countdown's zero takes the injection is left free.
+  word-1 write, and `HOST_READ` against the model. `table_stored_dba`
+  (`min` and `mid`) stores them in the report table by ingest's write of a
+  report and by a pass's clear, and in the state table by the pass's
+  write-back. It meets them with the pass's read (the allocation suppressed
+  on a double-bit error, the corrected value used on a single-bit one), the
+  scrubber and host reads. It also ranges an ONU over a stored error in its
+  entry (review row N2): the ranging write-back takes a single-bit
+  injection, a second ranging write corrects the entry, and a ranging write
+  over a double-bit entry is dropped with `RMW_DROPPED` while `RANGING`
+  counts the window. Host reads and the scrubber meet a report slot only
+  where a pass's clear made it bad, because the model takes a frame's
+  reports together with the pass that empties them. A scrubber write-back
+  that takes an injection is not run. The delay that a dropped ranging
+  write leaves cannot be seen from the ports, since the entry answers SLVERR
+  until it is rewritten. From the ports a cancelled write-back cannot be
+  told from one made before the write that cancelled it, so `table_stored`
+  shows only that no write-back replaced a newer write. Whether a write
+  within 4 cycles of the countdown's zero takes the injection is left free,
+  and the tests keep every write that takes one clear of those 4 cycles.
 - **Drift.** A drift step of 1.5 guard is tested only in steps no larger than
   the search margin (`drift_tracking`). `drift_full_load` drifts every ONU of
   every port with its minimum burst at the end of the frame, at lead 0 with
@@ -235,19 +247,24 @@ These weaknesses are known:
   two at the `min` and `mid` sets only.
 - **Supervisor pending walk.** A walk handed while the parser still
   drains an earlier burst waits for that drain, and the lane's entry queue
-  holds the line's entries for it (review row P1). The queue holds four
-  entries, and by the margin clamps a wait behind a missing burst fills at
+  holds the line's entries for it (review row P1). At most three entries
+  wait, and by the margin clamps a wait behind a missing burst fills at
   most three, which a checker asserts. A walk that waits behind a
   walk's drain needs guards that differ between bursts, which a map with one
   guard never has. Such a drain hands a report for each allocation, so a
   wait behind it could outlast the queue while ingest holds the reports
-  back. The queue takes an entry without a room check, so an entry past the
-  fourth would be lost with no error, and only the checker's assertion
-  would show it (review row Q1). The `sup_lane` unit test reaches the wait
-  from a walk only with a pause or a fall after the delimiter, and its
-  queue phases reach three queued entries, a missing burst's drain handed
-  through the queue, a drain and a line-reset marker held back behind it
-  (review rows Q2 and Q3).
+  back. A fourth entry is an overflow: the queue drops it, the waiting walk
+  ends with its class (truncated unless it overlaps or is at the other
+  rate), and each of its allocations records `RPT_DROPPED` instead of a
+  report (review row Q1). The overflow would still lose a walk if the
+  dropped entry, or an entry queued ahead of it, carried the next burst's
+  hand. That needs a second delimiter a few words after that of a waiting
+  burst late by nearly its whole margin, and only `a_overflow_no_hand` in
+  simulation would show it. The `sup_lane` unit test reaches the wait
+  from a walk only with a pause, a fall or held reports after the
+  delimiter, and its queue phases reach three queued entries, a missing
+  burst's drain handed through the queue, a drain and a line-reset marker
+  held back behind it (review rows Q2 and Q3), and three overflows.
 - **Error events under a storm of corrected codewords.** A lane's sources
   cannot wait, so errors that come faster than the record takes them fill the
   lane's event queue. A lost event is recorded as `EV_LOST` in the port's
@@ -324,7 +341,7 @@ These weaknesses are known:
   and `table_scrub_dba`). `scrub_traffic` runs it at the top level at the
   shortest interval under traffic, commits and table fault injection, and
   checks maps, payload, tables and records against the model, and
-  `table_stored` gives it stored errors (see above).
+  `table_stored` and `table_stored_dba` give it stored errors (see above).
 - **Stream rule and grant lengths (review rows E1 and E2).** With one 25G
   port beside seven 10G ports, grants of any length from 64 words sum to
   1.26 beats per word time, over the rule, and a 25G port that grants
