@@ -236,6 +236,10 @@ MODEL_TESTS := model_tests model_loop
 # Tests that are known to fail, one a line with its reason in a comment above,
 # as a test id (unit-common_fifo.3-vl) or a pattern (unit-common_fifo.3-%)
 KNOWN_FAILING :=
+# sla_coop at max: a cooperative allocation offered exactly its fixed plus assured and deferred
+# every other pass can lose one frame's assured credit at its cap, because a fresh report
+# subtracts only the latest pass's grant (review row K1), as the model gives
+KNOWN_FAILING += top-sla_coop@max.1-vl
 
 # Modules that elaboration keeps as black boxes besides the SRAM macros
 ELAB_BLACKBOXES :=

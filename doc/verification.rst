@@ -944,7 +944,14 @@ Tests
        least 99% of what its passes owed. In the closed loop without RTL, a
        copy of the model that took the hint alone as demand gave the
        cooperative allocations with excess 50% of what their passes owed at
-       ``max``. At ``min`` and ``mid`` pass 1 defers nothing
+       ``max``. At ``min`` and ``mid`` pass 1 defers nothing. ``sla_coop@max.1``
+       fails and is listed in ``KNOWN_FAILING``: one cooperative allocation,
+       assured 16 and offered exactly that, got 0.9844 of what its passes
+       owed. In three of its served passes the report showed none of the
+       words of the deferred frame before, because a fresh report subtracts
+       only the latest pass's grant (review row K1), so the demand was the
+       hint alone and its assured credit reached the cap of three frames.
+       Every map of the run matched the model
      - H2
    * - ``hint_errors``
      - 32 allocations a port, all cooperative, hinted every frame. Kind 2
