@@ -947,10 +947,11 @@ Tests
        ``max``. At ``min`` and ``mid`` pass 1 defers nothing. ``sla_coop@max.1``
        fails and is listed in ``KNOWN_FAILING``: one cooperative allocation,
        assured 16 and offered exactly that, got 0.9844 of what its passes
-       owed. In three of its served passes the report showed none of the
-       words of the deferred frame before, because a fresh report subtracts
-       only the latest pass's grant (review row K1), so the demand was the
-       hint alone and its assured credit reached the cap of three frames.
+       owed. In three of its served passes the report-derived demand did not
+       count the words of the deferred frame before, because a fresh report
+       subtracts only the latest pass's grant (review row K1), so the demand
+       was the hint alone and its assured credit reached the cap of three
+       frames.
        Every map of the run matched the model
      - H2
    * - ``hint_errors``
