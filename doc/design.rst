@@ -535,13 +535,14 @@ Hint admission
 ~~~~~~~~~~~~~~
 
 ``eld_hint_admit`` holds one hint, the hint frame ``H``, a queue of four writes
-to the hint table and the counters of ``HINTS`` and ``HINT_DISCARDS`` [31:0]. A
+to the hint table with a register slice at its output, and the counters of ``HINTS`` and ``HINT_DISCARDS`` [31:0]. A
 beat is taken into the held hint's registers whenever none is held or the held
 one leaves in that cycle, and the held hint is decided in every cycle until it
 leaves. The decision is one stage between registers: the 16-bit distance
 ``frame - H``, its compares against 32,768, 16 and 2, the allocation range flag
 that was registered with the beat, the parity of the pass and the queue's
-room. ``s_axis_hint_tdata`` and ``tvalid`` reach only load enables, and
+room. The room is a count of the hints admitted and not yet written, so the
+register slice, which holds up to two of them, does not add to the four. ``s_axis_hint_tdata`` and ``tvalid`` reach only load enables, and
 ``tready`` is ``init_done`` and the decision. Synthesized alone at the slow
 corner with the ports' 30% budgets, the unit meets 2,083 ps, and ``tready``
 arrives at 1,152 ps against 1,309 ps needed.
@@ -568,7 +569,7 @@ it at ``pass_start`` as the pass's hint enable.
        first running cycle
    * - ``hint_write_pending``
      - out, to the DBA
-     - per parity, admitted hints still in the queue
+     - per parity, admitted hints not yet written into the table
    * - ``hint_clear_pending``
      - in, from the hint table
      - per parity, reads of a pass whose clears are still open
@@ -582,14 +583,16 @@ decision until the write is granted. The DBA reads its parity only after it has
 seen that bit clear during the pass, and from the pass's first cycle no hint of
 its parity is admitted, so the bit cannot rise again and every hint decided up
 to the tick's cycle is in the RAM before the pass's first hint read. A granted
-hint write is in the RAM at the end of its cycle, so the queue is all that the
-bit needs to count.
+hint write is in the RAM at the end of its cycle, so the queue and the slice
+are all that the bit needs to count.
 
-The queue's head waits while ``hint_clear_pending`` is set for its parity, so
-a hint never lands between a pass's read and its clear of the same slot. The
+The write leaves from the slice's output register, because the queue's read
+select in front of the table's arbiter and check-bit encoder missed the core
+clock by 198 ps in full-size synthesis. The slice's output waits while
+``hint_clear_pending`` is set for its parity, so a hint never lands between a pass's read and its clear of the same slot. The
 decision does not wait for the clears. Only the read parity of a running pass
 makes a hint wait, and a hint admitted in the cycle after the pass ends waits
-in the queue for the last clears instead. The queue fills only when hints come
+in the queue or the slice for the last clears instead. The queue fills only when hints come
 back to back while the table takes a yield cycle, and the held hint then waits
 undecided, as the specification allows.
 
