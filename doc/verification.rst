@@ -196,6 +196,25 @@ through ``check_hint_counters``, which waits for line word 32,000 or later and
 for a quiet hint port, and tests that need the hint table read it through
 ``check_hint_table`` at the same point of a frame.
 
+The hint checks were shown to fail on copies of the model with one rule
+changed, kept outside the repository:
+
+.. list-table:: Deliberate model bugs
+   :header-rows: 1
+
+   * - Change
+     - How the run ended
+   * - demand taken as the sum of the hint and the report-derived demand
+       instead of the larger (``dv/model/eld_model.cpp``)
+     - ``coop_hints@min.1``: failed (exit 1) from the first map with hinted
+       allocations (frame 6), 41 errors: maps differ from the model, and the
+       guaranteed invariant fails on grants below the model's ``Pg``
+   * - each hint decided against the ``hint_frame`` of its handshake cycle
+       instead of the next cycle (``dv/model/eld_hints.cpp``)
+     - ``hint_boundary@min.1``: failed (exit 1) at every round, the hint taken
+       in the last cycle before the change of ``hint_frame`` flagged as
+       leaving where the model made it wait, and the boundary not met
+
 Invariants
 ~~~~~~~~~~
 
@@ -355,8 +374,9 @@ regress`` (``REGRESS_TESTS_SIM``), outside CI, because they took 432 s and
 613 s of processor time there against 26 s and 38 s under Verilator.
 ``TOP_TESTS`` holds every run of the ``min`` and ``mid`` sets and the ``max``
 runs that measure a target of the requirements (the results table below).
-The other ``max`` runs are entries of ``REGRESS_TESTS``, which ``make
-regress`` runs together with every test of ``make test``, outside CI. One run by
+``coop_hints@max.1`` is in ``TOP_TESTS`` too, so that CI sees hints on
+eight ports. The other ``max`` runs are entries of ``REGRESS_TESTS``, which
+``make regress`` runs together with every test of ``make test``, outside CI. One run by
 hand looks like this:
 
 .. code-block:: sh
@@ -882,7 +902,10 @@ Tests
    * - ``hint_stale``
      - one port, one hint of 1,234 words for allocation 0, then 300 frames
        without hints for it: the hint is granted in its own frame and nothing
-       is granted 256 frames later, when the stamp comes round. Then a stored
+       is granted 256 frames later, when the stamp comes round, although
+       passes of both parities run again from map frame ``H + 250``. The
+       frames in which the scheduler is stopped (283 of them) are made a few
+       dozen words long by line resets of 16 line cycles. Then a stored
        double-bit error (kind 4 on record 12) taken by the write of a hint for
        allocation 3: one ``DOUBLE_BIT`` UE with the slot's index and parity in
        ``ADDR`` and no OF, allocation 3 suppressed in that frame and granted
@@ -1074,10 +1097,15 @@ third ``RESULT`` line counts no pass that granted less than it owed).
      - ``latency@max.1``
      - 1.397 frames
      - 2 frames
-   * - ``PASS_CYCLES``
+   * - ``PASS_CYCLES``, every allocation cooperative and hinted
      - ``pass_cycles@max.1``
-     - 25,858
+     - 25,866
      - 48,000
+   * - cycles from the first handshake until every one of 8,192 hints for one
+       frame is admitted, scrubber at its reset interval, worst of 2
+     - ``hint_rate@max.1``
+     - 8,206
+     - 10,000 (8,256 by the specification)
    * - burst faults in the class the model gives and the injection intended
      - ``faults@max.1``
      - 1,056 of 1,056
@@ -1180,6 +1208,30 @@ allocation (3448) where that of the burst after it (3450) was due. With the
 parser's report drops removed, it failed on an ``RPT_DROPPED`` not seen.
 
 The weaknesses below are known and not yet covered.
+
+* The model supervises a frame at the next frame's hook, so a record read in
+  mid-frame under traffic can show errors that the model has not yet logged.
+  ``coop_hints`` therefore compares the records only after the traffic has
+  stopped, and the hint counters, which do not depend on supervision, after
+  each lead.
+* The end of a pass's hint reads is known only from ``PASS_CYCLES``, within 4
+  cycles, so a design that admitted a hint of the pass's parity up to 4
+  cycles early, or kept it waiting up to 4 cycles late, would pass. While the
+  scrubber is enabled every wait of up to 32 cycles is accepted as a full
+  write queue, so ``hint_rate`` checks only its total. No test sends
+  back-to-back hints while a stored injection on the hint table is taken,
+  and no test reads the hint window during a back-to-back stream, so the
+  write queue is never seen full.
+* The frames of ``hint_stale`` without passes are made short by line resets,
+  with the scheduler stopped. Passes of both parities run again from map
+  frame ``H + 250``, so the hint gap count is low when the pass that builds
+  ``H + 256`` reads the slot, and a design that kept the slot would grant the
+  hint there.
+* A host read of the hint window while a pass of the slot's parity may run on
+  its port, or while an admitted hint for the slot is on its way, is not
+  compared. Tests read the window at line word 33,000 and later.
+* The tick came 10 core cycles after the line's frame start in every run, and
+  the model would accept it anywhere up to 101 cycles after.
 
 * The ``sup_lane`` overflow phase ends each waiting walk in the middle of the
   drain ahead of it. No test overflows the entry queue in the cycle in which
