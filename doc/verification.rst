@@ -1065,8 +1065,12 @@ count for every burst class (rate mismatch included), bursts at each rate, 25G
 words across beats, every report code, every ranging outcome code
 (``RNG_NONE``, ``RNG_ONU``, ``RNG_CRC``, ``RNG_LOST``), ``FEC_CORRECTED``,
 ``POISONED``, ``MAP_WITHHELD``, ``ROGUE``, ``INJECTED`` of each kind, and
-``SINGLE_BIT`` and ``DOUBLE_BIT`` on each table. ``ranging@min.1`` provides the
-ranging codes. ``EV_LOST`` has no cover point, because no top-level stimulus
+``SINGLE_BIT`` and ``DOUBLE_BIT`` on each table (the hint table included), and
+every outcome of a hint: admitted, late, out of range, waited, replaced (an
+admitted hint written over a valid slot of the same allocation and parity),
+ignored, suppressed (an allocation suppressed by an uncorrectable hint slot)
+and passed by a raised lead (a waiting hint made late by a raised
+``MAP_LEAD``). ``ranging@min.1`` provides the ranging codes. ``EV_LOST`` has no cover point, because no top-level stimulus
 has been found that loses a lane error (see Known issues). Partial grants,
 deferrals and rotation moves are covered by the exact map comparison in
 ``sla_64`` and ``all_ports``, and are not counted
