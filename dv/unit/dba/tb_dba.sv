@@ -2289,6 +2289,19 @@ module tb_dba #(
     frame++;
   endtask
 
+  // Return the model to its state after a core reset
+  task automatic model_reset();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      model_rot[p] = 0;
+      m_seen[p] = 0;
+      m_rest[p] = 0;
+    end
+    model_reset_unread();
+    model_used_total = 0;
+    model_ignored = 0;
+    model_hint_frame = 1;
+  endtask
+
   // Reset in the middle of a pass, then start a pass in the first cycle after it
   task automatic reset_test();
     int unsigned f;
@@ -2319,15 +2332,7 @@ module tb_dba #(
       $error("outputs not idle in reset");
       errors++;
     end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      model_rot[p] = 0;
-      m_seen[p] = 0;
-      m_rest[p] = 0;
-    end
-    model_reset_unread();
-    model_used_total = 0;
-    model_ignored = 0;
-    model_hint_frame = 1;
+    model_reset();
     frame++;
 
     // The tables hold what the pass wrote before the reset; the next pass
@@ -2383,7 +2388,8 @@ module tb_dba #(
   // The lead can change at the end of the gap. A raised lead moves the hint
   // parity against the report parity, and a lowered one holds the hint frame,
   // so that the first passes after the gap use no hints.
-  task automatic gap_test(int gap_frames, bit dba_off, int lead, int lead_after);
+  // With reset_gap a core reset starts the gap, which sets every count to 0.
+  task automatic gap_test(int gap_frames, bit dba_off, int lead, int lead_after, bit reset_gap = 0);
     int unsigned first;
     bit gone[NUM_PORTS];
     bit expect_gap;
@@ -2397,6 +2403,7 @@ module tb_dba #(
     int unsigned hint_frame_ahead;
     string idle;
     idle = dba_off ? "DBA disabled" : "port 0 disabled";
+    if (reset_gap) idle = {idle, " from a core reset"};
     $display("[%0t] case %0d frames without a pass, %s, lead %0d then %0d", $time, gap_frames, idle,
              lead, lead_after);
     setup_case("mixed");
@@ -2449,6 +2456,17 @@ module tb_dba #(
         end
         write_coop(p * N + a, 1'b1);
       end
+    end
+
+    // Reset the core, whose counts then stand as after a pass in the frame
+    // before the gap
+    if (reset_gap) begin
+      rst = 1'b1;
+      repeat (3) @(negedge clk);
+      rst = 1'b0;
+      model_reset();
+      last_report = '{first - gap_frames - 1, first - gap_frames - 1};
+      last_hint = '{first - gap_frames - 1, first - gap_frames - 1};
     end
 
     // Run the gap
@@ -2709,6 +2727,10 @@ module tb_dba #(
       gap_test(251, 1, 1, 2);
       // A lowered lead after the gap, whose passes without hints leave the hint gap
       gap_test(252, 0, 2, 0);
+      // A gap from a core reset that brings one hint parity to 253 and the
+      // other to 254 at their first passes, once for each parity
+      gap_test(252, 1, 0, 0, 1);
+      gap_test(252, 1, 1, 1, 1);
 
       // Every case must have been reached
       errors += require_case("fresh report", cov_fresh);
