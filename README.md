@@ -6,7 +6,8 @@ port every 125 us frame, with ONUs at 9.95328 Gb/s (10G) and 24.8832 Gb/s
 (25G) sharing each port's frame. It checks every burst that arrives against
 the map it sent, takes the ONU reports out of the bursts for the next schedule,
 and forwards burst payloads on one 256-bit stream, with poison on data that
-failed its FEC.
+failed its FEC. Cooperative allocations can be granted from fronthaul timing
+hints in the very frame that a hint names.
 
 ```
   PHY x8 (line clock) --> input FIFOs --> supervisor lanes --+--> report ingest --> report table
@@ -14,17 +15,22 @@ failed its FEC.
                         timeline  |            +--> drift tracking --> ONU table (equalization delay)
                                   |
   frame timing --> DBA engine (pass 1, shares, pass 2) --> map builder --+--> m_axis_map per port
-                      ^  SLA (two banks), report, state, ONU tables      +--> timeline FIFO per port
+        |             ^  SLA (two banks), report, state, ONU, hint tables +--> timeline FIFO per port
+        v             |
+  s_axis_hint --> hint admission (hint_frame)
   AXI4-Lite --> register block --> tables, records, control     error records --> irq_fhi, irq_eri, irq_cri
 ```
 
 ## Status
 
-Version 1.1, which adds dual-rate 10G/25G burst profiles to release 1.0.
-Every feature below is built, and every target of the requirements and of the
-dual-rate profiles has its figure in the results table with the make target
-that measured it. The review findings of the dual-rate specification are in
-[doc/design_review.rst](doc/design_review.rst) (rows D1 to D5 and E1 to E4),
+Version 1.2, which adds cooperative scheduling from mobile-fronthaul timing
+hints to release 1.1 (dual-rate 10G/25G burst profiles). Every feature below is
+built, and every target of the requirements, of the dual-rate profiles and of
+cooperative scheduling has its figure in the results table with the make
+target that measured it. One target is missed at the max set and is listed in
+the known issues (`sla_coop`). The review findings of the cooperative
+scheduling plan and specification are in
+[doc/design_review.rst](doc/design_review.rst) (rows H1 to H5 and K1 to K8),
 and what remains open is listed in the known issues. The min-set layout is
 clean at both corners.
 
@@ -57,10 +63,22 @@ clean at both corners.
   word can straddle two), poison per 32-bit lane, per-port order and no
   silent loss in operation. The stream budget and the configuration rule
   under which no buffer overflows are given below.
+- Cooperative scheduling from fronthaul timing hints: a hint source sends, on
+  `s_axis_hint`, the words that one allocation's ONU will hold in one map
+  frame, and pass 1 grants a cooperative allocation (SLA bit `coop`) the
+  larger of its hint and its report-derived demand in exactly that frame.
+  `hint_frame` shows the earliest frame a hint can still reach, so a source
+  can time its hints from the port alone. Hints are admitted one per core
+  cycle, late and out-of-range hints are discarded and counted, and a hint
+  gives no precedence in pass 1: where a port's guaranteed words, allocations
+  or bursts exceed its limits, a hinted allocation is deferred like any other
+  and catches up from its credit and its reports. Hints are held in a
+  SECDED hint table with one slot per allocation and map-frame parity, which
+  every pass empties as it reads.
 - Every register value safe: limited fields are clamped where they are used.
-- SECDED on the SLA, report, DBA state and ONU tables, shadowed SLA tables
+- SECDED on the SLA, report, DBA state, ONU and hint tables, shadowed SLA tables
   committed at a frame boundary, and a background scrubber.
-- Twelve error records in the RAS style with write-one-to-clear status, a
+- Thirteen error records in the RAS style with write-one-to-clear status, a
   corrected-error counter, fault injection (synthetic port errors, bit flips
   in a pass read, and single-bit or double-bit errors stored at a chosen
   table entry) and the FHI, ERI and CRI interrupts.
@@ -137,7 +155,7 @@ accounting.
 
 | Measure | Target | Result | Make target |
 |---|---|---|---|
-| DBA pass over 8,192 allocations | at most 48,000 cycles | 25,858 cycles | `make test-top-pass_cycles@max.1-vl` |
+| DBA pass over 8,192 allocations, every allocation cooperative and hinted | at most 48,000 cycles | 25,866 cycles | `make test-top-pass_cycles@max.1-vl` |
 | New report reflected in grants | within 2 frames | 1.397 frames | `make test-top-latency@max.1-vl` |
 | Fixed plus assured bandwidth of every allocation over 64 frames, mixed SLA classes, 150% offered load, 10% of reports corrupted or missing | within 1% of its SLA | Total grant of the 264 allocations without excess weight 100.00% of fixed plus assured, lowest and highest; guaranteed words of the 760 others at least 100.00% of what their passes owed (237 of them owed less than fixed plus assured) | `make test-top-sla_mixed@max.1-vl` |
 | All ports at line rate, 20% random output backpressure | nothing lost, order kept per port | 0 beats lost or reordered, 12,288 packets compared | `make test-top-all_ports@max.1-vl` |
@@ -148,12 +166,12 @@ accounting.
 | Two 25G ports loaded at the frame start beside six 10G ports | overflow recorded, every allocation complete, closed with poison or dropped whole, order kept | 2,320 complete, 238 closed with `BUF_OVERFLOW`, 2 dropped with `ALLOC_DROPPED`, 0 out of order, every record as the model's | `make test-top-stream_two_25g@max.1-vl` (`make regress`) |
 | Injected burst faults in the right class, with rate mismatches both ways among them | at least 99.9% | 1,056 of 1,056, 120 of them at the other rate (98 from 10G ONUs, 22 from 25G ONUs) | `make test-top-faults_dual@max.1-vl` (`make regress`) |
 | Fixed plus assured bandwidth with 25G ONUs (one in eight), as `sla_mixed` | within 1% of its SLA | 264 allocations without excess weight at 100.00%; 760 others at least 100.00% of what their passes owed; 5,014 bursts at 25G | `make test-top-sla_dual@max.1-vl` (`make regress`) |
-| Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | met on `clk` by +36.2 ps (worst path from the host request port into an SLA RAM's write data), met on `line_clk` by +1,307.7 ps | `make synth` |
-| Cell area, full build | none given | 316,446 µm², 418,967 cells | `make synth` |
-| Layout of `eld_top`, min set (1 port, 32 ONUs, 64 allocations; 150,611 cells, 47 SRAM macros), ASAP7 | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC | met: all 166,635 nets routed, 0 router DRC violations; with extracted parasitics, worst setup +433.5 ps (`clk`, WC) and worst hold +10.0 ps (`clk`, BC), no negative slack on either clock at either corner | `make pnr` |
-| Clock-domain crossings of the min-set layout | every crossing bounded and met, no unconstrained endpoint | met: 20 endpoints into `line_clk`, worst +1,964.9 ps of a 3,215 ps bound (WC), 101 into `clk`, worst +1,753.8 ps of 2,083 ps (WC); 0 unbounded crossing paths, 0 unconstrained endpoints | `make pnr` |
+| Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | met on `clk` by +83.4 ps (worst path from the host request port into an SLA RAM's write data), met on `line_clk` by +1,249.5 ps | `make synth` |
+| Cell area, full build | none given | 344,876 µm², 428,904 cells | `make synth` |
+| Layout of `eld_top`, min set (1 port, 32 ONUs, 64 allocations; 175,224 cells, 47 SRAM macros), ASAP7 | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC | met: all 194,942 nets routed, 0 router DRC violations; with extracted parasitics, worst setup +163.0 ps (`clk`, WC) and worst hold +15.9 ps (`clk`, BC), no negative slack on either clock at either corner | `make pnr` |
+| Clock-domain crossings of the min-set layout | every crossing bounded and met, no unconstrained endpoint | met: 20 endpoints into `line_clk`, worst +1,969.7 ps of a 3,215 ps bound (WC), 101 into `clk`, worst +1,740.9 ps of 2,083 ps (WC); 0 unbounded crossing paths, 0 unconstrained endpoints | `make pnr` |
 | Routed netlist of the min set equal to its RTL | proved | proved equivalent (exit 0) on the final netlist (`6_final.v`), 47 SRAM macros compared at their pins | `make pnr-eq` |
-| Synthesized netlist of the min set, `one_port` test under the harness | pass | pass (8 maps, 512 packets and 20,229 beats compared) | `make gates-test` |
+| Synthesized netlist of the min set, `one_port` test under the harness | pass | pass (8 maps, 512 packets and 19,473 beats compared) | `make gates-test` |
 | Netlist of the min set from unknown state through reset | every control output known | known from 16 core cycles after release, checked for 64 cycles | `make gates-reset` |
 | Line and branch coverage of the RTL, over the unit tests | at least 90% each | 98.4% of 2,283 line points, 98.1% of 1,911 branch points; all 35 cover points of the test plan hit in the `min`-set runs, rate mismatch, bursts at each rate and 25G words across beats among them | `make coverage` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 35 killed, 5 proved equivalent, 1 waived of the 41 rows in force (8 rows removed with their lines); 11 of them drawn on the lines changed for the dual-rate profiles | `make mutants` |
@@ -169,9 +187,57 @@ and gate-level figures were taken on the RTL as it stands.
 This list is kept current with the test lists in the Makefile. Tests listed in
 `KNOWN_FAILING` run in every CI pass and are reported, but do not fail it.
 
-No test is listed in `KNOWN_FAILING`.
+One run is listed in `KNOWN_FAILING`, and it runs in `make regress`, not in
+CI:
+
+- **`sla_coop@max.1`: the fixed plus assured target of a cooperative
+  allocation under deferral (review row H2).** At 150% offered load with every
+  allocation of every port loaded, so that pass 1 defers about half of them
+  in every pass, and one allocation in eight cooperative and hinted with its
+  fixed plus assured in every frame, 8,191 of the 8,192 allocations are within
+  1% of what their passes owed over 64 frames, and one is not: a cooperative
+  allocation with assured 16 words (port 0, allocation 472) got 98.44%
+  (1,008 of 1,024 words, counting the credit carried across the window's
+  edges). Deferred in every other pass, it is served with 32 words of
+  assured credit but a demand of 16, because the hint names only the frame's
+  new words and the report-derived demand does not yet show the deferred
+  frame's words, so its credit reaches the cap of three times assured and 16
+  words are lost. At the `mid` set, where pass 1 defers nothing,
+  `sla_coop@mid.1` passes in CI. The rule of the plan and of the
+  specification, the larger of the hint and the report-derived demand, was
+  kept, and the miss is listed here rather than the target changed. The
+  test adds to each allocation's grants the credit it carries out of the
+  window and takes off the credit it carried in, and judges allocations with
+  excess weight on their total grant. By the plain accounting of
+  `sla_mixed`, in which an allocation served every other pass can take one
+  frame's credit too many or too few at the window's edges, 12 allocations
+  without excess weight lie outside 1% (98.44% to 101.56%) and 23 with
+  excess weight fall below 99% of what their passes owed as guaranteed
+  words (worst 92.19%).
 
 These weaknesses are known:
+
+- **A fresh report subtracts only the latest pass's grant (review row K1).**
+  At `MAP_LEAD` 1 or 2, `LEAD + 1` maps are built after the frame of the
+  report that a pass reads, but the report-derived demand subtracts only the
+  grant of the latest pass, so words already granted in an earlier map can
+  be granted again, once at lead 1 and twice at lead 2. This has been so
+  since release 1.0, with or without hints. No map breaks a rule and every
+  guaranteed allocation is still served, but the extra grants are air time
+  that the ONU fills with idle words. The fix keeps each allocation's grants
+  by map frame in its state entry, which widens the entry and changes both
+  passes, and is not in this release.
+- **Hint checks.** The end of a pass's hint reads is seen at the ports only
+  through `PASS_CYCLES`, so the top-level tests would not notice a hint of
+  the pass's parity admitted up to 4 cycles early or held up to 4 cycles
+  late. No top-level test sends back-to-back hints while a stored injection
+  on the hint table is taken or while the host reads the hint window, so the
+  admission's write queue is seen full only in the `hint_admit` and
+  `table_hint` unit tests. The frames of `hint_stale` without passes are
+  shortened by line resets. The hint gap count after a core reset is tested
+  in the `dba` unit test only, as the report gap count after a core reset is
+  not run at the top level. The DBA's gate on a hint UE in a pass without
+  hints has no test that fails without it.
 
 - **Layout at the min set only, and its macro move.** Only the min set (1
   port, 32 ONUs, 64 allocations) of `eld_top` is laid out, because the full
