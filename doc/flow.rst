@@ -315,6 +315,13 @@ assertions in the unit and top-level tests.
        lemmas in the harness (unbounded)
      - nothing lost, duplicated or reordered, no overflow or underflow,
        progress within the synchronizer depth
+   * - ``hint_admit.prove``, ``.cover``
+     - hint admission, 2 ports and 8 allocations, the DBA and the hint table
+       as free inputs kept to their rules, k-induction at depth 4 with lemmas
+       on the write queue and register (unbounded)
+     - no hint write reaches the slot parity that a running pass reads or
+       whose clears are open, the pass's reads wait for the writes owed to
+       its parity, the stream rule and the counts of every decision
 
 Mutants
 -------
