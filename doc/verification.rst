@@ -1108,7 +1108,7 @@ third ``RESULT`` line counts no pass that granted less than it owed).
    * - cycles from the first handshake until every one of 8,192 hints for one
        frame is admitted, scrubber at its reset interval, worst of 2
      - ``hint_rate@max.1``
-     - 8,206
+     - 8,207
      - 10,000 (8,256 by the specification)
    * - burst faults in the class the model gives and the injection intended
      - ``faults@max.1``
