@@ -166,6 +166,12 @@ accounting.
 | Two 25G ports loaded at the frame start beside six 10G ports | overflow recorded, every allocation complete, closed with poison or dropped whole, order kept | 2,320 complete, 238 closed with `BUF_OVERFLOW`, 2 dropped with `ALLOC_DROPPED`, 0 out of order, every record as the model's | `make test-top-stream_two_25g@max.1-vl` (`make regress`) |
 | Injected burst faults in the right class, with rate mismatches both ways among them | at least 99.9% | 1,056 of 1,056, 120 of them at the other rate (98 from 10G ONUs, 22 from 25G ONUs) | `make test-top-faults_dual@max.1-vl` (`make regress`) |
 | Fixed plus assured bandwidth with 25G ONUs (one in eight), as `sla_mixed` | within 1% of its SLA | 264 allocations without excess weight at 100.00%; 760 others at least 100.00% of what their passes owed; 5,014 bursts at 25G | `make test-top-sla_dual@max.1-vl` (`make regress`) |
+| Cooperative scheduling: every hint admitted for map frame M shapes map M, at `MAP_LEAD` 0, 1 and 2; maps, hint counters and records against the model | exact | exact at the `min`, `mid` and `max` sets | `make test-top-coop_hints@max.1-vl` |
+| Hints decided in the last cycle before and the first cycle after the tick that advances `hint_frame`, both parities | the first reaches the pass, the second is late | met at 6 boundaries, both parities | `make test-top-hint_boundary@max.1-vl` (`make regress`) |
+| One hint, then 300 frames without a hint for that allocation; a stored double-bit error in a hint slot | no grant from it at frame + 256; one UE, slot good at the next pass of its parity | no grant 256 frames later; one UE, the allocation suppressed in that frame and granted two frames later | `make test-top-hint_stale@max.1-vl` (`make regress`) |
+| Hints for all 8,192 allocations of one frame, back to back once their parity is free, scrubber at its reset interval | admitted within 10,000 core cycles | 8,207 cycles | `make test-top-hint_rate@max.1-vl` |
+| Hinted words within fixed plus assured credit, one allocation in eight cooperative, 10% of reports and 10% of hints bad, late or missing, pass 1 deferring nothing, 150% offered load | every one granted in its own frame | 1,000,345 of 1,000,345 words | `make test-top-sla_coop_frame@max.1-vl` (`make regress`) |
+| Fixed plus assured bandwidth over 64 frames, 150% load with every allocation loaded (pass 1 defers), one allocation in eight cooperative and hinted | within 1% of its SLA | missed by one allocation: 8,191 of 8,192 within, the worst at 98.44% (see the known issues) | `make test-top-sla_coop@max.1-vl` (`make regress`, listed in `KNOWN_FAILING`) |
 | Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | met on `clk` by +83.4 ps (worst path from the host request port into an SLA RAM's write data), met on `line_clk` by +1,249.5 ps | `make synth` |
 | Cell area, full build | none given | 344,876 µm², 428,904 cells | `make synth` |
 | Layout of `eld_top`, min set (1 port, 32 ONUs, 64 allocations; 175,224 cells, 47 SRAM macros), ASAP7 | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC | met: all 194,942 nets routed, 0 router DRC violations; with extracted parasitics, worst setup +163.0 ps (`clk`, WC) and worst hold +15.9 ps (`clk`, BC), no negative slack on either clock at either corner | `make pnr` |
