@@ -134,9 +134,11 @@ make gates-reset # the min set's netlist from unknown state through reset (outsi
 
 CI runs `.ci/run`, which installs what it needs and calls `make ci` with as
 many jobs as the machine has cores. A release must also pass `make regress`,
-which adds the 35 runs of `REGRESS_TESTS` to those of `make test`. On the RTL
-as it stands all 35 passed: the 19 runs of release 1.0 took 4,643 s of
-processor time and the 16 dual-rate runs 2,326 s.
+which adds the runs of `REGRESS_TESTS` to those of `make test`. The runs of
+releases 1.0 and 1.1 passed on the RTL of release 1.1. On the RTL as
+it stands `make regress` was not run as a whole. Its five new runs, the hint
+runs at the `max` set, were run on it: four passed and `sla_coop@max.1`
+failed as listed in the known issues.
 A single
 test runs as `make test-unit-<name>-vl` or `make test-top-<test>@<set>.1-vl`
 (`-sim` for the simulator). Which tool runs each step, and the tool versions,
@@ -179,9 +181,9 @@ accounting.
 | Routed netlist of the min set equal to its RTL | proved | proved equivalent (exit 0) on the final netlist (`6_final.v`), 47 SRAM macros compared at their pins | `make pnr-eq` |
 | Synthesized netlist of the min set, `one_port` test under the harness | pass | pass (8 maps, 512 packets and 19,473 beats compared) | `make gates-test` |
 | Netlist of the min set from unknown state through reset | every control output known | known from 16 core cycles after release, checked for 64 cycles | `make gates-reset` |
-| Line and branch coverage of the RTL, over the unit tests | at least 90% each | 98.4% of 2,283 line points, 98.1% of 1,911 branch points; all 35 cover points of the test plan hit in the `min`-set runs, rate mismatch, bursts at each rate and 25G words across beats among them | `make coverage` |
-| Mutants killed or proved equivalent | 30, at most 2 waived | 35 killed, 5 proved equivalent, 1 waived of the 41 rows in force (8 rows removed with their lines); 11 of them drawn on the lines changed for the dual-rate profiles | `make mutants` |
-| Formal proofs (map layout, error record, asynchronous FIFO), unbounded | pass | 3 of 3 proved, 3 of 3 cover tasks reached | `make formal` |
+| Line and branch coverage of the RTL, over the unit tests | at least 90% each | 98.3% of 2,397 line points, 98.0% of 2,010 branch points; all 45 cover points of the test plan hit in the `min`-set runs, every outcome of a hint among them (admitted, late, out of range, waited, replaced, ignored, suppressed, passed by a raised lead) | `make coverage` |
+| Mutants killed or proved equivalent | 30, at most 2 waived | 45 killed, 5 proved equivalent, 1 waived of the 51 rows in force (8 rows removed with their lines); 10 of them drawn on the lines changed for cooperative scheduling and the entry queue | `make mutants` |
+| Formal proofs (map layout, error record, asynchronous FIFO, hint admission), unbounded | pass | 4 of 4 proved, 4 of 4 cover tasks reached | `make formal` |
 
 The synthesis figures are estimates from the synthesis tool's own timing. The
 layout is of the min set only (see the known issues), and its slack figures
