@@ -447,17 +447,16 @@ These weaknesses are known:
   bad CRC (`RNG_CRC` for ranging), and the discovery FIFO carries no rate.
 - **Mutants.** One mutant is waived (see `dv/mutants/table.csv`).
 - **CI time.** The aim is 30 minutes on 8 cores and 100 minutes on 2
-  (`.ci/run` on a clean clone, `taskset -c 0,1` for 2 cores). On 8 cores
-  with nothing else running, `.ci/run` passed in 1,311 s (`make ci` 1,308 s),
-  22 minutes; its 150 runs took 6,793 s and its 32 Verilator builds 2,474 s
-  of processor time, against 8,728 s and 3,140 s for the 137 runs before
-  the dual-rate tests, because the harness and the optimized unit
-  testbenches are now built with link-time optimization and the other unit
-  testbenches as one file. No 2-core run was measured: from that processor
-  time, with the formal, mutant, lint and coverage steps beside it, a 2-core
-  run would take some 85 to 95 minutes. An earlier 2-core run took 6,534 s
-  of `make ci`. `make ci` stops after 7,020 s, so that a run on 2 cores that
-  does not finish still ends inside two hours. Nearly all the time is the
+  (`.ci/run` on a clean clone). On the RTL of release 1.2, two clean clones
+  ran at the same time on one 8-core machine, one held to 6 cores
+  (`taskset -c 2-7`) and one to 2 (`taskset -c 0,1`). The 6-core run passed
+  in 1,593 s (`make ci` 1,587 s), 27 minutes; its 175 runs took 6,835 s and
+  its 34 Verilator builds 1,713 s of processor time. The 2-core run passed in
+  4,686 s (`make ci` 4,684 s), 78 minutes, of which the first 45 minutes
+  shared the machine with the 6-core run and five `max`-set runs. No run on
+  8 cores alone was measured for this release; release 1.1 took 1,311 s
+  there. `make ci` stops after 7,020 s, so that a run on 2 cores that does
+  not finish still ends inside two hours. Nearly all the time is the
   Verilated design's evaluation.
 - **Open readings of the specification** are listed in
   [doc/verification.rst](doc/verification.rst).
