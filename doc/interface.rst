@@ -43,7 +43,12 @@ allocations are numbered locally from 0 to ``ALLOCS_PER_PORT`` - 1 and its ONUs
 from 0 to ``ONUS_PER_PORT`` - 1. Where a global index is used (stream ``tid``,
 report allocation field, record addresses), it is ``port * 1024 + local`` for an
 allocation (13 bits) and ``port * 256 + local`` for an ONU (11 bits). An ONU
-field wider than the build uses is taken modulo ``ONUS_PER_PORT``.
+field wider than the build uses is taken modulo ``ONUS_PER_PORT`` wherever it
+selects or names an ONU: in forming runs, in choosing the ONU table entry that
+is read or written, in burst descriptors, in record addresses (the ranging
+outcome's included) and in comparing a ranging response with the window's ONU.
+Only the window descriptor carries the ``WINDOW`` register's ONU field as
+written.
 
 Ports
 -----
@@ -275,8 +280,13 @@ found the pass running. Every overrun records one error. An overrun tick takes
 no commit and no window request, so both stay pending for the next tick.
 
 ``LEAD`` lets the map travel to distant ONUs. A map for frame ``F + 1 + LEAD``
-leaves during frame ``F``, so it is at least ``125 * LEAD + 67`` us ahead of its
-first burst. A lead of 2 covers a 20 km round trip.
+leaves during frame ``F``. It is at least ``125 * LEAD + 67`` us ahead of its
+first burst when no lower-numbered port's boundary comes later than the port's
+own. A lower port whose boundary comes later delays the map by up to the
+difference of the two offsets, because the passes run from port 0 and each
+waits for its own port's boundary. With any offsets the map is therefore at
+least ``125 * LEAD + 67`` us less 4,095 words ahead of its first burst. A lead
+of 2 covers a 20 km round trip.
 
 Resets
 ~~~~~~
@@ -305,9 +315,10 @@ must be held high for at least ``LINE_RESET_MIN``, which is 16 line cycles.
        return reset values. The table controllers write every entry of every
        table with zero data and valid check bits (``STATUS.INIT_DONE`` is
        clear meanwhile). A host access to a table window during
-       initialization is accepted and answered when initialization ends. No
-       pass starts before it ends. The supervisor checks only frames whose map
-       was built after the reset.
+       initialization is accepted and answered when that table's
+       initialization ends, which can be before ``INIT_DONE`` sets. No
+       pass starts before ``INIT_DONE`` sets. The supervisor checks only
+       frames whose map was built after the reset.
    * - line reset asserted
      - The frame timer stops, ``frame_start`` is low, PHY samples are
        discarded and the input FIFOs are emptied. The core sees it through a
@@ -1220,7 +1231,10 @@ Burst supervisor
 Each enabled port's lane follows the port's timeline. It takes the next frame
 header; a header whose frame has already begun at the port is stale, and that
 frame's entries are discarded unchecked. Otherwise the lane checks that frame
-from its boundary, if the port is enabled at that boundary.
+from its boundary, if the port is enabled at that boundary by the enable that
+the latest tick took before the lane reached it. At offset 0 that is the
+enable of the tick before, and at any other offset the enable of the tick of
+the frame start that the boundary follows.
 
 Classification
 ~~~~~~~~~~~~~~
@@ -1291,6 +1305,9 @@ Parsing
 Words at ``p + d`` are read as position ``p`` of the timeline. A missing burst
 delivers nothing. A burst's parsing ends at ``E + d``, at the first position
 where ``phy_valid`` is low, or at a second delimiter, whichever comes first.
+A second delimiter that is not the next burst's ends the parse but not the
+burst, so the burst's class is still decided when it closes (see Order of
+recording).
 The lane parses every burst at its received rate ``k'``, whatever its class:
 each allocation's air time holds ``k'`` report words at ``A`` and payload words
 from ``A + k'`` to the end of its air time (see Burst layout). An
@@ -1454,8 +1471,8 @@ A ranging window has exactly one outcome, decided by the first response in it:
 
    * - First response
      - Outcome
-   * - complete, good CRC, ONU field (data word 0 bits 7:0, modulo
-       ``ONUS_PER_PORT``) equal to the window's ONU
+   * - complete, good CRC, ONU field (data word 0 bits 7:0) equal to the
+       window's ONU, both modulo ``ONUS_PER_PORT``
      - ranged: the round-trip delay is ``rtd = sat0(Xr - 17)``, the ranging unit
        writes ``sat0(EQD_TARGET - rtd)`` into the ONU entry's equalization
        delay, and ``RANGING`` counts it
@@ -1793,7 +1810,7 @@ record as it comes, and the payload path records no ``EV_LOST``.
 
 Every CE, whether or not ED is set, adds 1 to the CE counter in ``MISC0``; when
 it wraps from 255 to 0, OFO is set. Port records also count burst classes in
-``MISC1``.
+``MISC1``, whether or not ED is set.
 
 Clearing
 ~~~~~~~~
@@ -1837,10 +1854,11 @@ recorded in the order ``ROGUE``, ``MISSING``, burst class, ``RPT_DROPPED``,
      - ``X + m``
    * - burst class (``RATE_MISMATCH``, ``OVERLAP``, ``TRUNCATED``,
        ``EARLY``, ``LATE``)
-     - the end of the burst's parse: ``E - 1 + d``, or earlier the position
-       of the next burst's delimiter or the last position before the line
-       went down, or for a burst that is not parsed (see Parsing) the
-       position of the fourth entry that arrived while it waited
+     - the burst's close: ``E - 1 + d``, or earlier the position of the
+       next burst's delimiter or the last position before the line went
+       down, also when a second delimiter that is not the next burst's ended
+       the parse before it, or for a burst that is not parsed (see Parsing)
+       the position of the fourth entry that arrived while it waited
    * - ``FEC_CORRECTED``
      - the codeword's first data word
    * - ``ROGUE``
@@ -1852,7 +1870,9 @@ recorded in the order ``ROGUE``, ``MISSING``, burst class, ``RPT_DROPPED``,
 A report is handed to ingest at its last word ``A + k' - 1 + d`` (``k'`` by the
 received rate), or, for an
 allocation whose words the parse did not reach, at the end of the burst's
-parse, in allocation order. A report error (``RPT_TRUNC``, ``RPT_FEC``,
+parse, in allocation order. When a second delimiter that is not the next
+burst's ended the parse, those reports are handed at the delimiter's position,
+which lies before the burst's close. A report error (``RPT_TRUNC``, ``RPT_FEC``,
 ``RPT_CRC``, ``RPT_ALLOC``, ``RPT_CLAMP``) is recorded after every lane error
 of its port decided at or before its handover and before every lane error
 decided 16 or more words after it. Against lane errors decided in between the
@@ -2067,8 +2087,8 @@ whose value the block limits reads back as written, and the block uses the
 effective value below. Limits between fields of different registers are applied
 where the value is used, because the fields are written in any order. Fields
 not listed (``tolerance``, ``release``, ``EQD_TARGET``, ``guard``,
-``AGE_LIMIT``, ``OFFSET``, ``OCC_MAX``, ``OCC_MAX25``, the window's ONU, rate and length) are used as
-written over their whole range.
+``AGE_LIMIT``, ``OFFSET``, ``OCC_MAX``, ``OCC_MAX25``, the window's rate and length) are used as
+written over their whole range. The window's ONU is used as Parameters states.
 
 .. list-table::
    :header-rows: 1
@@ -2235,7 +2255,9 @@ Port ``p`` has its block at ``0x00400 + 0x80 * p``. Blocks of ports at or above
      - CTRL
      - RW
      - 0
-     - [0] enable, taken at the next tick
+     - [0] enable, taken at the next tick for the pass and for the lane's
+       next boundary, which at offset 0 is that of the following frame (see
+       Burst supervisor)
    * - 0x08
      - CAPACITY
      - RW
@@ -2290,7 +2312,8 @@ Port ``p`` has its block at ``0x00400 + 0x80 * p``. Blocks of ports at or above
      - DRIFT
      - RO
      - 0
-     - [31:0] drift samples written; [63:32] read as zero
+     - [31:0] drift samples taken, including samples replaced while waiting
+       and samples whose write is dropped; [63:32] read as zero
    * - 0x58
      - MAPS
      - RO
@@ -2355,7 +2378,8 @@ A write to word 0 of an SLA shadow entry is held in a staging register and does
 not change the table. The next write to word 1 of the same entry writes the whole
 entry, both words, with fresh check bits and without reading it, and clears the
 staging register. A word 1 write with no staged word 0 for that entry is a
-read-modify-write of bits 95 to 64. A later word 0 write replaces a staged one.
+read-modify-write of bits 95 to 64. The block has one staging register, so a
+word 0 write to any SLA entry replaces the staged one.
 This lets the host rewrite an entry that holds a double-bit error.
 
 A host write to the shadow bank of a port whose copy-back is running waits until

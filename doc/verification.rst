@@ -713,7 +713,7 @@ Tests
      - S4, map withholding
    * - ``map_lead_held_lead0``, ``map_lead_held_lead1``
      - ``map_lead_held`` at lead 0 and 1, with the farthest ONU at the round
-       trip that the lead covers (20,839 and 59,719 words)
+       trip that the lead covers at any offsets (16,744 and 55,624 words)
      - S4, map withholding
    * - ``poisoned_unsent``
      - one port of 16 allocations with 256 fixed words each, the output held
