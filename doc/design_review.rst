@@ -209,8 +209,8 @@ run that covers it.
      - low
      - A length below 21 places no window, and the specification states the
        length a window needs for an ONU's round trip.
-     - ``dba`` unit test (short windows); DBA bound checker (a placed window
-       is at least 21 words)
+     - ``dba`` unit test (short windows); DBA bound checker (a window placed
+       in its own frame is at least 21 words)
    * - W8
      - Pass 1 started from ``U - W`` unclipped, which a window longer than the
        frame makes negative.

@@ -654,7 +654,10 @@ Tests
      - commit corner case
    * - ``windows``
      - discovery and ranging windows and a larger quiet interval in the layout,
-       and the ``RNG_NONE`` outcome of an unanswered ranging window
+       the ``RNG_NONE`` outcome of an unanswered ranging window, and windows of
+       38,881, 38,900 and 38,901 words, whose remainders of 1, 20 and 21 words
+       lead the next frame's map. A window checker that holds a remainder to
+       the 21-word minimum of a window fails on the first two
      - frame layout
    * - ``map_lead``
      - 16 ONUs per port from 0 to 20 km of fibre (round trip up to 62,208
@@ -1332,7 +1335,8 @@ The weaknesses below are known and not yet covered.
   because the specification gives no latency for it. Its other-CE count
   comes from the model, so it also fails wherever the model supervises a
   frame other than the design's.
-* Only ``ranging`` and ``map_lead`` run windows longer than the frame.
+* Only ``ranging``, ``map_lead`` and ``windows`` run windows longer than the
+  frame.
 * The model does not predict which lane errors are lost, because the
   specification gives no rate at which a record takes a lane's errors. A
   test whose stimulus can fill a lane's queue allows losses on the port.

@@ -630,10 +630,12 @@ module eld_dba_window_checker #(
   assert property (@(posedge clk) disable iff (rst)
       frame_fire && !window_placed |-> map_frame_window_rate == `ELD_RATE_10G);
 
-  // A placed window is long enough for a response
+  // A window placed in its own frame is long enough for a response. A remainder can be
+  // shorter, and a_rest_placed gives its length.
   a_window_length :
   assert property (@(posedge clk) disable iff (rst)
-      frame_fire && window_placed |-> map_frame_window_length >= 16'(`ELD_WIN_MIN_LEN));
+      frame_fire && window_placed && !map_frame_window_continued
+      |-> map_frame_window_length >= 16'(`ELD_WIN_MIN_LEN));
 
   c_rest :
   cover property (@(posedge clk) disable iff (rst) frame_fire && map_frame_window_continued);

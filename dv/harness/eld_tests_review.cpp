@@ -760,6 +760,15 @@ static void test_windows(Harness& h) {
   h.read(port_block(0) + kPregWindow);
   h.write(port_block(0) + kPregWindow, 2 | (5u << 8) | (300u << 16));
   h.wait_frames(2);
+
+  // Run windows into the next frame with remainders of 1, 20 and 21 words
+  const uint32_t long_windows[][2] = {{1, 38881}, {2, 38900}, {1, 38901}};
+  for (const auto& window : long_windows) {
+    h.note("window of kind " + std::to_string(window[0]) + " and " + std::to_string(window[1]) + " words");
+    h.write(port_block(0) + kPregWindow, window[0] | (5u << 8) | (window[1] << 16));
+    h.wait_frames(3);
+    h.read(port_block(0) + kPregWindow);
+  }
   h.wait_line_position(36000);
   h.write(kRegQuiet, 500);
   h.wait_frames(3);
