@@ -2182,7 +2182,8 @@ Global registers
      - DISCOVERY_SN
      - RO
      - 0
-     - serial number of the discovery FIFO's head entry
+     - serial number of the discovery FIFO's head entry, 0 while the FIFO is
+       empty
    * - 0x058
      - DBA_STATS
      - RO
@@ -2193,8 +2194,8 @@ Global registers
      - RO, pops
      - 0
      - [63] valid, [50:48] port, [47:32] delimiter position ``Xr`` in the
-       window, [31:0] frame of the window's own frame;
-       a read with valid set pops the head entry
+       window, [31:0] frame of the window's own frame, all 0 while the FIFO
+       is empty; a read with valid set pops the head entry
    * - 0x068
      - EQD_TARGET
      - RW

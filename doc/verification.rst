@@ -632,9 +632,14 @@ Tests
        counter as the model gives
      - scrubber
    * - ``axil_rules``
-     - DECERR, SLVERR, read-only writes, ignored address bits, SLA staging,
-       write-back clear racing an injected error, injected UE and CI raising
-       FHI and CRI, a write and a read presented in the same cycle
+     - reset values, DECERR, SLVERR, read-only writes, ignored address bits,
+       SLA staging, write-back clear racing an injected error, injected UE and
+       CI raising FHI and CRI, a write and a read presented in the same cycle.
+       ``DISCOVERY_SN`` and ``DISCOVERY_INFO`` must read 0 after reset from
+       the random start, so a register block that returns the discovery
+       FIFO's unreset head storage while the FIFO is empty fails here, as it
+       does in the ``regs`` unit test, which reads an empty head with random
+       fields
      - records and register map
    * - ``table_errors``
      - single- and double-bit injections into each table's pass-1 read: CE or
@@ -670,7 +675,8 @@ Tests
      - lead 2, port 0 and the last port (boundary offset 4,095): a discovery
        window of 65,535 words finds ONUs at 0, 5, 12.5 and 20 km and two more
        that answer at its two ends (serial number, ``Xr`` and frame read from
-       ``DISCOVERY_SN`` and ``DISCOVERY_INFO``), and a window of 60,000 words
+       ``DISCOVERY_SN`` and ``DISCOVERY_INFO``, both 0 once the last entry
+       is popped), and a window of 60,000 words
        requested behind it ignores a response cut by its end; ranging windows
        requested back to back fail for the 12.5 km ONU with no answer, another
        ONU's answer, a bad CRC, a response cut short and a remainder that no

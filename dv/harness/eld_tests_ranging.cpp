@@ -79,13 +79,19 @@ void request_windows(Harness& h, const std::vector<int>& ports, const std::vecto
 }
 
 // Read the discovery FIFO until it is empty. The order of entries from different ports is free,
-// so the reads are compared as a set with the responses sent, and per port in order.
+// so the reads are compared as a set with the responses sent, and per port in order. Once the
+// last entry is popped, both registers are read again against the model's empty FIFO.
 std::vector<DiscoveryEntry> drain_discovery(Harness& h) {
   std::vector<DiscoveryEntry> found;
   for (int reads = 0; reads <= kDiscoveryDepth; ++reads) {
     uint64_t serial = h.read(kRegDiscoverySn, false);
     uint64_t info = h.read(kRegDiscoveryInfo, false);
-    if (!bits(info, 63, 63)) return found;
+    if (!bits(info, 63, 63)) {
+      h.note("discovery FIFO empty after " + std::to_string(found.size()) + " entries");
+      h.read(kRegDiscoverySn);
+      h.read(kRegDiscoveryInfo);
+      return found;
+    }
     DiscoveryEntry entry;
     entry.serial = serial;
     entry.port = static_cast<int>(bits(info, 50, 48));

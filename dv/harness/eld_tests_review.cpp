@@ -55,6 +55,8 @@ static void test_axil_rules(Harness& h) {
   h.read(kRegCommit);
   h.read(kRegErrDevId);
   h.read(kRegErrGsr);
+  h.read(kRegDiscoverySn);
+  h.read(kRegDiscoveryInfo);
   for (int n = 0; n < kNumRecords; ++n)
     for (uint32_t offset = 0; offset < kRecordStride; offset += 8) h.read(record_reg(n, offset));
   for (int p = 0; p < h.params.ports; ++p)

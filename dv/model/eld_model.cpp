@@ -809,19 +809,14 @@ ReadResult Model::read(uint32_t addr, int64_t now_core) {
                       field(records.irq_cri(), 2, 1);
         break;
       case kRegDiscoverySn:
-        if (discovery.empty())
-          result.exact = false;
-        else
-          result.data = discovery.front().serial;
+        if (!discovery.empty()) result.data = discovery.front().serial;
         break;
       case kRegDbaStats:
         result.data = (passes_run & 0xFFFFFFFF) | field(overruns, 32, 16) | field(discovery_dropped, 48, 16);
         result.exact = false;
         break;
       case kRegDiscoveryInfo:
-        if (discovery.empty()) {
-          result.mask = 1ull << 63;
-        } else {
+        if (!discovery.empty()) {
           result.data = discovery.front().info();
           discovery.pop_front();
         }

@@ -747,7 +747,8 @@ static void test_windows() {
   EXPECT_EQ(m.read(kRegDiscoveryInfo, 0).data, (1ull << 63) | (100ull << 32) | 1, "head entry");
   EXPECT_EQ(m.read(kRegDiscoverySn, 0).data, 0xA5A5A5A5DEADBEEFull, "second serial number");
   EXPECT_EQ(m.read(kRegDiscoveryInfo, 0).data, (1ull << 63) | (38878ull << 32) | 1, "second entry");
-  EXPECT_EQ(m.read(kRegDiscoveryInfo, 0).data >> 63, 0, "FIFO empty");
+  EXPECT_EQ(m.read(kRegDiscoverySn, 0).data, 0, "serial number of the empty FIFO");
+  EXPECT_EQ(m.read(kRegDiscoveryInfo, 0).data, 0, "empty FIFO");
 
   // Frame 3: the ranging window, answered with a bad CRC first
   m.frame_start(2, 120000);

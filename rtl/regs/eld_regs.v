@@ -518,7 +518,8 @@ module eld_regs #(
   assign execute = (state_reg == STATE_EXECUTE);
   assign global_write = execute && write_reg && (target_reg == TARGET_GLOBAL);
 
-  // Read the global registers
+  // Read the global registers. The discovery head's storage is not reset and
+  // keeps a popped entry, so its fields read as zero while the FIFO is empty.
   always @* begin
     case (global_offset)
       `ELD_REG_ID: global_rdata = ID_VALUE;
@@ -531,9 +532,10 @@ module eld_regs #(
       `ELD_REG_COMMIT: global_rdata = {56'd0, commit_reg};
       `ELD_REG_SCRUB: global_rdata = {32'd0, scrub_reg};
       `ELD_REG_IRQ: global_rdata = {61'd0, irq_cri, irq_eri, irq_fhi};
-      `ELD_REG_DISCOVERY: global_rdata = disc_sn;
+      `ELD_REG_DISCOVERY: global_rdata = disc_valid ? disc_sn : 64'd0;
       `ELD_REG_DBA_STATS: global_rdata = {disc_dropped, dba_overruns, dba_passes};
-      REG_DISCOVERY_INFO: global_rdata = {disc_valid, 12'd0, disc_port, disc_position, disc_frame};
+      REG_DISCOVERY_INFO:
+      global_rdata = disc_valid ? {1'b1, 12'd0, disc_port, disc_position, disc_frame} : 64'd0;
       REG_EQD_TARGET: global_rdata = {46'd0, eqd_target_reg};
       `ELD_REG_HINTS: global_rdata = {count_late, count_admitted};
       `ELD_REG_HINT_DISCARDS: global_rdata = {hint_ignored, count_range};

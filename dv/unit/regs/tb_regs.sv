@@ -384,9 +384,9 @@ module tb_regs #(
       A_COMMIT: return {56'd0, g_commit};
       A_SCRUB: return {32'd0, g_scrub};
       A_IRQ: return {61'd0, irq_cri, irq_eri, irq_fhi};
-      A_DISC_SN: return disc_sn;
+      A_DISC_SN: return disc_valid ? disc_sn : 64'd0;
       A_DBA_STATS: return {disc_dropped, dba_overruns, dba_passes};
-      A_DISC_INFO: return {disc_valid, 12'd0, disc_port, disc_position, disc_frame};
+      A_DISC_INFO: return disc_valid ? {1'b1, 12'd0, disc_port, disc_position, disc_frame} : 64'd0;
       A_EQD_TARGET: return {46'd0, g_eqd};
       A_HINTS: return {count_late, count_admitted};
       A_HINT_DISCARDS: return {hint_ignored, count_range};
@@ -776,7 +776,8 @@ module tb_regs #(
     {init_done, line_up, pass_running} = 3'b000;
     frame_number = 32'hFFFF_FFFF;
     {pass_cycles_last, pass_cycles_max, dba_passes, dba_overruns, disc_dropped} = '0;
-    {irq_fhi, irq_eri, irq_cri, disc_valid, disc_sn, disc_port, disc_position, disc_frame} = '0;
+    // Keep the discovery head's fields random, because the FIFO resets only its valid
+    {irq_fhi, irq_eri, irq_cri, disc_valid} = '0;
     {errgsr, commit_bank, copy_busy, commit_frame, rotation, burst_count} = '0;
     {reports_written, reports_discarded, drift_written} = '0;
     {maps_sent, maps_withheld, packets_sent, packets_closed} = '0;
@@ -1339,9 +1340,15 @@ module tb_regs #(
     int start_pops;
     $display("discovery head pops only on a valid read");
     start_pops = disc_pops;
+
+    // Read an empty FIFO whose head storage holds stale or random bits
     disc_valid = 1'b0;
-    read_model(A_DISC_INFO);
-    read_model(A_DISC_SN);
+    disc_sn = {$urandom(), $urandom()} | 64'd1;
+    disc_port = 3'($urandom);
+    disc_position = 16'($urandom) | 16'd1;
+    disc_frame = $urandom() | 32'd1;
+    read_check(A_DISC_INFO, 64'd0, OKAY);
+    read_check(A_DISC_SN, 64'd0, OKAY);
     if (disc_pops != start_pops) fail("pop without a valid head");
     disc_valid = 1'b1;
     read_model(A_DISC_SN);
