@@ -376,9 +376,9 @@ endef
 LINT_VL := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 LINT_TB := $(addprefix lint-tb-,$(UNIT_NAMES))
-.PHONY: $(LINT_VL) $(LINT_SLANG) $(LINT_TB) lint-format
+.PHONY: $(LINT_VL) $(LINT_SLANG) $(LINT_TB) lint-gates lint-format
 
-lint: $(LINT_VL) $(LINT_SLANG) $(LINT_TB) lint-format
+lint: $(LINT_VL) $(LINT_SLANG) $(LINT_TB) lint-gates lint-format
 
 $(LINT_VL): lint-verilator-%:
 	$(call logged,$(BUILD)/lint/verilator-$*.log,lint $* build with Verilator,\
@@ -431,6 +431,13 @@ lint-format:
 $(LINT_TB): lint-tb-%:
 	$(call logged,$(BUILD)/lint/slang-tb_$*.log,parse tb_$* with slang,\
 	$(SLANG) --top tb_$* -F dv/unit/$*/tb.f)
+
+# The gate-level reset testbench must connect every port of the top. It is read
+# against the RTL top, whose default build has eight ports.
+lint-gates:
+	$(call logged,$(BUILD)/lint/slang-tb_gates_reset.log,check that tb_gates_reset connects every port,\
+	$(SLANG) -Werror -Wunconnected-port --timescale 1ns/1ps --top tb_gates_reset -G NUM_PORTS=8 \
+	-F $(TOP_F) -F $(MACRO_F) dv/gates/tb_gates_reset.sv)
 
 # Elaboration
 

@@ -21,7 +21,8 @@ Targets
      - Output
    * - ``make lint``
      - Verilator ``--lint-only -Wall`` and slang on each shipped build,
-       slang on every unit testbench, and Verible's format check of the RTL
+       slang on every unit testbench and on the gate-level reset testbench,
+       and Verible's format check of the RTL
      - ``build/lint/``
    * - ``make elab``
      - The synthesis tool's elaboration check of the full build
@@ -124,7 +125,10 @@ Two builds of ``eld_top`` are shipped, and both are linted.
 Verilator reads ``rtl/eld_top.f`` with the SRAM macro models. Slang reads the
 same files together with the bound checkers of ``dv/checkers.f``, and treats
 every warning as an error. Each testbench is compiled by slang on its own
-``tb.f``, where only errors fail.
+``tb.f``, where only errors fail. The gate-level reset testbench
+``dv/gates/tb_gates_reset.sv`` is compiled against the RTL top at the full
+build, and any warning fails, so that a port of ``eld_top`` that it leaves
+unconnected fails the lint.
 
 Every RTL file of ``rtl/eld_top.f`` and ``rtl/macro_models.f``, and every
 header in their include folders, must be in the format that
@@ -615,5 +619,5 @@ with the kit's own cell models and their timing paths and checks off. Every
 register starts unknown. The testbench holds both resets for 64 core cycles
 with every input known, releases them and, from 16 core cycles after the
 release, checks at each of 64 core cycles that every handshake valid and
-ready, ``frame_start`` and each interrupt is known, and that the data of any
-asserted valid is known. It took 4 seconds here.
+ready, ``frame_start``, ``hint_frame`` and each interrupt is known, and that
+the data of any asserted valid is known. It took 4 seconds here.

@@ -388,6 +388,17 @@ Every run prints its progress and ends with ``TEST PASSED`` (exit 0) or
 ``TEST FAILED`` (exit 1). A run stops with an error when the cycle watchdog
 (400 frames, ``ELD_WATCHDOG_FRAMES`` overrides it) or a wait limit expires.
 
+``make gates-reset`` runs the ``min`` set's synthesized netlist from unknown
+state through reset, outside this harness (see ``doc/flow.rst``). Its
+testbench drives every input of the top with a known value, with
+``s_axis_hint_tvalid`` low, and checks ``s_axis_hint_tready`` and
+``hint_frame`` with the other control outputs. The simulator accepts a top
+port left unconnected without a warning, so ``make lint`` reads the testbench
+against the RTL top and fails on any such port. A testbench without the hint
+port or ``phy_rate`` therefore fails the lint. The check was shown to fail on
+copies of the testbench that force ``s_axis_hint_tready`` or one bit of
+``hint_frame`` unknown: each run failed with 64 unknown samples.
+
 Debug options
 ~~~~~~~~~~~~~
 

@@ -38,6 +38,8 @@ module tb_gates_reset;
   wire [2:0] m_axis_up_tdest;
   wire [`ELD_GALLOC_W-1:0] m_axis_up_tid;
   wire [7:0] m_axis_up_tuser;
+  wire s_axis_hint_tready;
+  wire [`ELD_HINT_FRAME_W-1:0] hint_frame;
   wire irq_fhi;
   wire irq_eri;
   wire irq_cri;
@@ -71,6 +73,7 @@ module tb_gates_reset;
       .s_axil_rdata         (s_axil_rdata),
       .s_axil_rresp         (s_axil_rresp),
       .phy_data             ('0),
+      .phy_rate             ('0),
       .phy_valid            ('0),
       .phy_burst_start      ('0),
       .phy_delim_found      ('0),
@@ -90,6 +93,10 @@ module tb_gates_reset;
       .m_axis_up_tdest      (m_axis_up_tdest),
       .m_axis_up_tid        (m_axis_up_tid),
       .m_axis_up_tuser      (m_axis_up_tuser),
+      .s_axis_hint_tvalid   (1'b0),
+      .s_axis_hint_tready   (s_axis_hint_tready),
+      .s_axis_hint_tdata    ('0),
+      .hint_frame           (hint_frame),
       .irq_fhi              (irq_fhi),
       .irq_eri              (irq_eri),
       .irq_cri              (irq_cri)
@@ -125,6 +132,8 @@ module tb_gates_reset;
     check_control("s_axil_rvalid", 64'(s_axil_rvalid), 1);
     check_control("m_axis_map_tvalid", 64'(m_axis_map_tvalid), NUM_PORTS);
     check_control("m_axis_up_tvalid", 64'(m_axis_up_tvalid), 1);
+    check_control("s_axis_hint_tready", 64'(s_axis_hint_tready), 1);
+    check_control("hint_frame", 64'(hint_frame), `ELD_HINT_FRAME_W);
     check_control("irq_fhi", 64'(irq_fhi), 1);
     check_control("irq_eri", 64'(irq_eri), 1);
     check_control("irq_cri", 64'(irq_cri), 1);
