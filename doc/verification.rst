@@ -388,6 +388,17 @@ Every run prints its progress and ends with ``TEST PASSED`` (exit 0) or
 ``TEST FAILED`` (exit 1). A run stops with an error when the cycle watchdog
 (400 frames, ``ELD_WATCHDOG_FRAMES`` overrides it) or a wait limit expires.
 
+``make gates-reset`` runs the ``min`` set's synthesized netlist from unknown
+state through reset, outside this harness (see ``doc/flow.rst``). Its
+testbench drives every input of the top with a known value, with
+``s_axis_hint_tvalid`` low, and checks ``s_axis_hint_tready`` and
+``hint_frame`` with the other control outputs. The simulator accepts a top
+port left unconnected without a warning, so ``make lint`` reads the testbench
+against the RTL top and fails on any such port. A testbench without the hint
+port or ``phy_rate`` therefore fails the lint. The check was shown to fail on
+copies of the testbench that force ``s_axis_hint_tready`` or one bit of
+``hint_frame`` unknown: each run failed with 64 unknown samples.
+
 Debug options
 ~~~~~~~~~~~~~
 
@@ -632,9 +643,14 @@ Tests
        counter as the model gives
      - scrubber
    * - ``axil_rules``
-     - DECERR, SLVERR, read-only writes, ignored address bits, SLA staging,
-       write-back clear racing an injected error, injected UE and CI raising
-       FHI and CRI, a write and a read presented in the same cycle
+     - reset values, DECERR, SLVERR, read-only writes, ignored address bits,
+       SLA staging, write-back clear racing an injected error, injected UE and
+       CI raising FHI and CRI, a write and a read presented in the same cycle.
+       ``DISCOVERY_SN`` and ``DISCOVERY_INFO`` must read 0 after reset from
+       the random start, so a register block that returns the discovery
+       FIFO's unreset head storage while the FIFO is empty fails here, as it
+       does in the ``regs`` unit test, which reads an empty head with random
+       fields
      - records and register map
    * - ``table_errors``
      - single- and double-bit injections into each table's pass-1 read: CE or
@@ -654,7 +670,10 @@ Tests
      - commit corner case
    * - ``windows``
      - discovery and ranging windows and a larger quiet interval in the layout,
-       and the ``RNG_NONE`` outcome of an unanswered ranging window
+       the ``RNG_NONE`` outcome of an unanswered ranging window, and windows of
+       38,881, 38,900 and 38,901 words, whose remainders of 1, 20 and 21 words
+       lead the next frame's map. A window checker that holds a remainder to
+       the 21-word minimum of a window fails on the first two
      - frame layout
    * - ``map_lead``
      - 16 ONUs per port from 0 to 20 km of fibre (round trip up to 62,208
@@ -667,7 +686,8 @@ Tests
      - lead 2, port 0 and the last port (boundary offset 4,095): a discovery
        window of 65,535 words finds ONUs at 0, 5, 12.5 and 20 km and two more
        that answer at its two ends (serial number, ``Xr`` and frame read from
-       ``DISCOVERY_SN`` and ``DISCOVERY_INFO``), and a window of 60,000 words
+       ``DISCOVERY_SN`` and ``DISCOVERY_INFO``, both 0 once the last entry
+       is popped), and a window of 60,000 words
        requested behind it ignores a response cut by its end; ranging windows
        requested back to back fail for the 12.5 km ONU with no answer, another
        ONU's answer, a bad CRC, a response cut short and a remainder that no
@@ -1332,7 +1352,8 @@ The weaknesses below are known and not yet covered.
   because the specification gives no latency for it. Its other-CE count
   comes from the model, so it also fails wherever the model supervises a
   frame other than the design's.
-* Only ``ranging`` and ``map_lead`` run windows longer than the frame.
+* Only ``ranging``, ``map_lead`` and ``windows`` run windows longer than the
+  frame.
 * The model does not predict which lane errors are lost, because the
   specification gives no rate at which a record takes a lane's errors. A
   test whose stimulus can fill a lane's queue allows losses on the port.
