@@ -222,15 +222,25 @@
 `define ELD_HINT_AHEAD 16
 `define ELD_HINT_NEXT 2
 
-// DBA state entry (108 data bits)
-`define ELD_STATE_DATA_W 108
+// DBA state entry (218 data bits): credits, last good report, running sums
+// since that report, and the grant and hinted words of the last three map frames
+`define ELD_STATE_DATA_W 218
 `define ELD_ST_FIXED_LSB 0
 `define ELD_ST_ASSURED_LSB 18
 `define ELD_ST_OCC_LSB 36
 `define ELD_ST_AGE_LSB 58
 `define ELD_ST_GSINCE_LSB 62
-`define ELD_ST_LASTGRANT_LSB 84
+`define ELD_ST_GRANT0_LSB 84
 `define ELD_ST_SINCE_LSB 100
+`define ELD_ST_HSINCE_LSB 108
+`define ELD_ST_STAMP_LSB 130
+`define ELD_ST_HINT0_LSB 138
+`define ELD_ST_GRANT1_LSB 154
+`define ELD_ST_HINT1_LSB 170
+`define ELD_ST_GRANT2_LSB 186
+`define ELD_ST_HINT2_LSB 202
+`define ELD_ST_STAMP_W 8
+`define ELD_ST_RECORD_DEPTH 3
 
 // ONU entry (32 data bits)
 `define ELD_ONU_DATA_W 32
@@ -243,7 +253,7 @@
 // SECDED check widths
 `define ELD_SLA_CHECK_W 8
 `define ELD_SLOT_CHECK_W 7
-`define ELD_STATE_CHECK_W 8
+`define ELD_STATE_CHECK_W 9
 `define ELD_ONU_CHECK_W 7
 `define ELD_HSLOT_CHECK_W 7
 
@@ -270,6 +280,7 @@
 `define ELD_REGION_ONU 20'h80000
 `define ELD_REGION_SLA_ACTIVE 20'hA0000
 `define ELD_REGION_HINT 20'hC0000
+`define ELD_REGION_STATE_HIGH 20'hE0000
 
 // Global registers
 `define ELD_REG_ID 12'h000
