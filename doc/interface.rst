@@ -654,7 +654,7 @@ Tables
    * - 31
      - valid
 
-.. list-table:: DBA state entry (108 bits)
+.. list-table:: DBA state entry (218 bits)
    :header-rows: 1
 
    * - Bits
@@ -668,19 +668,46 @@ Tables
      - assured credit
    * - 57:36
      - ``occ``
-     - last good occupancy
+     - occupancy of the newest good report
    * - 61:58
      - ``age``
      - frames since the last good report, saturating at 15
    * - 83:62
      - ``gsince``
-     - payload words granted since that report, saturating at 4,194,303
+     - payload words granted in the maps built since that report, saturating
+       at 4,194,303
    * - 99:84
-     - ``last``
-     - payload words granted by the latest pass
+     - ``g0``
+     - payload words granted in map frame ``stamp``
    * - 107:100
      - ``since``
      - passes since the last grant, saturating at 255
+   * - 129:108
+     - ``hsince``
+     - hinted words of the maps built since that report, saturating at
+       4,194,303
+   * - 137:130
+     - ``stamp``
+     - low 8 bits of the newest map frame in the record
+   * - 153:138
+     - ``h0``
+     - hinted words of map frame ``stamp``
+   * - 169:154
+     - ``g1``
+     - payload words granted in map frame ``stamp - 1``
+   * - 185:170
+     - ``h1``
+     - hinted words of map frame ``stamp - 1``
+   * - 201:186
+     - ``g2``
+     - payload words granted in map frame ``stamp - 2``
+   * - 217:202
+     - ``h2``
+     - hinted words of map frame ``stamp - 2``
+
+The fields ``g0`` to ``h2`` and ``stamp`` are the allocation's record of its
+last three map frames. The sums and the record are described under Queue
+estimate.
 
 .. list-table:: ONU entry (32 bits)
    :header-rows: 1
@@ -731,7 +758,8 @@ LEAD`` and, once per run, the ONU entry ``o``.
 A suppressed or inactive allocation gets no grant and takes no part in any sum.
 Its report slot and hint slot are emptied as for every allocation (see State
 and report updates). Pass 2 writes its state entry as zero if the state entry was
-uncorrectable, and leaves it unchanged otherwise.
+uncorrectable. Otherwise it writes the entry with the record moved on to map
+frame ``M`` with no grant and no hinted words, and every other field unchanged.
 
 For an active allocation, pass 1 computes (all values unsigned, ``sat0(x)`` is
 ``max(x, 0)``):
@@ -739,16 +767,20 @@ For an active allocation, pass 1 computes (all values unsigned, ``sat0(x)`` is
 .. code-block:: text
 
    fresh  = r.valid and r.stamp == (F - 1) mod 256 and not gap
+   hw     = (s.coop and hinted) ? h.words : 0
    occ    = fresh ? r.occupancy : t.occ
-   gsince = fresh ? t.last      : t.gsince
-   age    = fresh ? 0           : min(t.age + 1, 15)
-   demand = (age > AGE_LIMIT) ? 0 : sat0(occ - gsince)
-   demand = (s.coop and hinted) ? max(h.words, demand) : demand
+   gs     = fresh ? rec_g        : t.gsince
+   hs     = fresh ? rec_h        : t.hsince
+   age    = fresh ? 0            : min(t.age + 1, 15)
+   demand = (age > AGE_LIMIT) ? hw : min(sat0(occ + hs + hw - gs), 4194303)
    fc     = min(t.fc + s.fixed,   3 * s.fixed)
    ac     = min(t.ac + s.assured, 3 * s.assured)
    due    = s.poll != 0 and t.since + 1 >= s.poll
    want   = fc + min(ac, sat0(demand - fc))
    want   = (want > 0) ? max(want, MIN_GRANT) : (due ? MIN_GRANT : 0)
+
+``rec_g`` and ``rec_h`` are the grants and hinted words that the record holds
+for the maps built after the report's frame (see Queue estimate).
 
 ``gap`` guards the 8-bit stamp against a report left in a slot from 256 frames
 before. Each port counts, for each slot parity, the frame starts since the tick
@@ -765,14 +797,106 @@ least 254, or when the port has run no such pass since the core reset and
 a row therefore finds no fresh report in its next pass of each parity, whatever
 the reason.
 
-``hinted`` is defined under Cooperative scheduling. It takes the larger of the
-hint and the report-derived demand, not their sum, because the hinted words
-appear in later reports.
+``hinted`` is defined under Cooperative scheduling.
 
 ``MIN_GRANT`` is the port's minimum grant, never less than 16. The budget of a
 port is ``B = max(U - W, 0)``, with ``W`` as in Frame layout, so a window that
 covers the frame's usable part leaves no budget. A window kind of 3 counts as no
 window.
+
+Queue estimate
+~~~~~~~~~~~~~~
+
+The demand estimates the allocation's queue at its burst in map frame ``M``.
+The newest good report, of frame ``Fr``, gives the queue after that frame's
+burst. The maps ``Fr + 1`` to ``M - 1`` were built after that burst's report
+left the ONU, or before it arrived, and their grants drain the queue that the
+report shows. The hinted words of maps ``Fr + 1`` to ``M`` arrive after that
+burst. The estimate is therefore
+
+.. code-block:: text
+
+   occupancy(Fr) + hinted words of maps Fr + 1 to M - grants of maps Fr + 1 to M - 1
+
+and ``demand`` above is this estimate. A fresh report has ``Fr = F - 1``, and
+the ``LEAD + 1`` maps ``F`` to ``M - 1`` are in the record. Without a fresh
+report, ``gsince`` and ``hsince`` carry the sums from the newest good report,
+however old it is, so a report older than the record needs no record.
+
+The record holds map frames ``stamp``, ``stamp - 1`` and ``stamp - 2``, each
+with its grant ``G`` and its hinted words ``hw``. A map frame that no pass
+built for the allocation (a skipped pass, a disabled port, an overrun tick, a
+frame skipped by a raised ``LEAD``) holds 0 and 0. Pass 1 computes, with
+entry ``i`` holding map frame ``t.stamp - i``:
+
+.. code-block:: text
+
+   d      = (M - t.stamp) mod 256
+   keep_i = not gap and d >= 1 and d + i <= LEAD + 1       (i = 0, 1, 2)
+   rec_g  = sum of t.g_i with keep_i
+   rec_h  = sum of t.h_i with keep_i
+
+``keep_i`` selects the entries whose map frame lies in ``F`` to ``M - 1``.
+Pass 2 writes the record of every allocation whose state entry is correctable
+(see State and report updates):
+
+.. code-block:: text
+
+   move_j  = not gap and d >= 1 and j >= d                  (j = 1, 2)
+   g_j     = move_j ? t.g_(j - d) : 0;   h_j = move_j ? t.h_(j - d) : 0
+   g0      = G;                          h0  = hw
+   stamp   = M mod 256
+
+with ``G`` and ``hw`` both 0 for an allocation that is suppressed or
+inactive. ``gap`` clears the record because a port that runs no pass for 252
+or more frame starts can leave a stamp that has wrapped. Every pass that
+visits a port writes the record of every allocation of the port, so no other
+way leaves a stamp 256 or more frames old.
+
+The following cases follow from the rules above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Demand and state
+   * - fresh report, steady ``LEAD``
+     - the occupancy, plus the hinted words of maps ``F`` to ``M``, less the
+       grants of maps ``F`` to ``M - 1``. Each word of the report is granted
+       once at every ``LEAD``.
+   * - no fresh report, newest good report not aged
+     - ``t.occ + t.hsince + hw - t.gsince``, the sums running since that
+       report, however many frames ago
+   * - aged report (``age > AGE_LIMIT``)
+     - ``hw``. The sums keep running until the next fresh report.
+   * - skipped pass, disabled port, overrun tick
+     - the map frames that no pass built hold no grant and no hinted words,
+       and ``d`` is 2 or more at the next pass
+   * - ``LEAD`` raised at tick ``F``
+     - ``d`` is up to 3, and ``keep_i`` still takes every map built after the
+       report. The frames that the raised lead skips hold 0.
+   * - ``LEAD`` lowered at tick ``F``
+     - the ports whose frames are already mapped are skipped (see Ranging and
+       discovery windows), and their records are left as they are until a
+       pass builds a later frame
+   * - ``gap`` set (report gap count at 254)
+     - no report is fresh and the record is cleared, so ``gs`` and ``hs`` come
+       from ``gsince`` and ``hsince``
+   * - ``hgap`` set (hint gap count at 254)
+     - ``hw`` is 0 for the pass, and the record is kept
+   * - SLA commit that sets or clears ``coop``
+     - takes effect at its tick. Hinted words already in the record and in
+       ``hsince`` still count, and no new ones are added while ``coop`` is
+       clear.
+   * - suppressed or inactive allocation
+     - no grant, and the record moves on to frame ``M`` with 0 and 0
+   * - poll grant
+     - counted in ``G`` like any other grant
+   * - map withheld
+     - ``G`` is 0, and ``hw`` is recorded as usual
+   * - state entry uncorrectable
+     - the allocation is suppressed and pass 2 writes the whole entry as zero,
+       record and ``stamp`` included
 
 Pass 1: guaranteed grants
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -863,9 +987,14 @@ Pass 2 writes, for every active allocation:
    used_a = min(ac, Pg' - used_f)
    t.fc = fc - used_f;   t.ac = ac - used_a
    t.occ = occ;          t.age = age
-   t.gsince = min(gsince + G, 4194303)
-   t.last = G
+   t.gsince = min(gs + G, 4194303)
+   t.hsince = min(hs + hw, 4194303)
    t.since = (G > 0) ? 0 : min(t.since + 1, 255)
+
+and the record as given under Queue estimate. For a suppressed or inactive
+allocation whose state entry is correctable it writes the record alone, with
+``G`` and ``hw`` 0, and every other field as read. The state entry of every
+allocation of a visited port is therefore written once per pass.
 
 The pass also empties (writes as all zero) the report slot of parity
 ``(F - 1) mod 2`` and the hint slot of parity ``M mod 2`` of every allocation
@@ -926,8 +1055,9 @@ Cooperative scheduling
 A hint source beside the OLT, such as the scheduler of a mobile distributed
 unit, knows a slot or more ahead how many upstream words a radio unit will
 send. It turns that into hints. A hint names one allocation and one map frame
-and gives the number of words that will be waiting in the ONU's queue for that
-frame. Pass 1 grants a cooperative allocation from its hint in exactly that
+``M`` and gives the number of words that arrive in the allocation's queue
+after the ONU's burst in frame ``M - 1`` and in time for its burst in frame
+``M``. Release 1.2 took the words waiting in the queue instead. Pass 1 grants a cooperative allocation from its hint in exactly that
 frame, so the grant does not wait up to 2 frames for the ONU's report.
 
 Hints work at frame granularity. A hint names the frame whose map it shapes,
@@ -949,8 +1079,8 @@ Hint format
      - Meaning
    * - 15:0
      - ``words``
-     - words that will be waiting, in words of the ONU's own rate as for
-       occupancy
+     - words that arrive for map frame ``M``, after the burst of frame ``M -
+       1``, in words of the ONU's own rate as for occupancy
    * - 31:16
      - ``frame``
      - the map frame ``M`` that the hint is for (the frame in which the ONU
@@ -1099,12 +1229,15 @@ parity ``M mod 2``:
 
    hinted = h.valid and h.stamp == M mod 256 and not hgap
 
-For an active allocation with ``s.coop`` set and ``hinted``, the demand of the
-pass is the larger of ``h.words`` and the report-derived demand. Credits, the
-minimum grant, polling, capacity, the slot limits, excess sharing and the
-state update are unchanged, so a hint above the fixed plus assured credit
-competes for excess like any other demand. Without a hinted slot, the
-allocation is scheduled from its reports alone.
+For an active allocation with ``s.coop`` set and ``hinted``, the hint's words
+are hinted arrivals ``hw``: they add to the queue estimate of this pass and,
+through the record and ``hsince``, to that of every later pass until a report
+shows them (see Queue estimate). A hinted allocation that pass 1 defers or
+shortens therefore keeps its hinted words in its demand. Credits, the minimum
+grant, polling, capacity, the slot limits, excess sharing and the state update
+are otherwise unchanged, so a hint above the fixed plus assured credit
+competes for excess like any other demand. Without a hinted slot, ``hw`` is 0
+and the allocation is scheduled from its reports and earlier hints.
 
 ``hgap`` guards the 8-bit stamp against a hint left in a slot from 256 frames
 before, as ``gap`` does for reports. Each port counts, for each hint slot
@@ -2323,7 +2456,10 @@ Table windows
 Entry ``e`` of a port-indexed table is at ``base + 16 * (1024 * p + local)``
 (SLA, report, state, hint) or ``base + 8 * (256 * p + local)`` (ONU). Word 0 of an
 entry holds data bits 63 to 0 and word 1 (at +8) holds the bits above, zero
-filled. Entries beyond the build's size answer DECERR. Table window writes must
+filled. The DBA state entry has two windows: at 0x60000 word 0 holds bits 63
+to 0 and word 1 bits 127 to 64, and at 0xE0000 word 0 holds bits 191 to 128
+and word 1 bits 217 to 192, zero filled. Each read is a read of the whole
+entry, so the four words of one entry can come from different passes. Entries beyond the build's size answer DECERR. Table window writes must
 have every ``wstrb`` bit set; others answer SLVERR and do nothing.
 
 .. list-table::
@@ -2342,7 +2478,10 @@ have every ``wstrb`` bit set; others answer SLVERR and do nothing.
      - report table: word 0 slot 0, word 1 slot 1
      - RO (writes answer SLVERR)
    * - 0x60000
-     - DBA state
+     - DBA state, bits 127:0
+     - RO (writes answer SLVERR)
+   * - 0xE0000
+     - DBA state, bits 217:128
      - RO (writes answer SLVERR)
    * - 0x80000
      - ONU table, data in bits 31:0
