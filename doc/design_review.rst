@@ -942,3 +942,126 @@ run that covers it.
      - The two slot parities share the table's reads, as in the report
        table, so a walk takes twice as long as a walk of the state table.
      - ``table_hint`` unit test (scrubber walk)
+
+Review of the grant accounting specification
+--------------------------------------------
+
+One reviewer who had no part in the change read the requirements, the plan's
+section on grant accounting by map frame with its review rows, and the
+specification's DBA, cooperative scheduling and table window sections, and
+worked single allocations through the rules frame by frame at leads 0, 1 and
+2. Each row gives the failing case, its severity, the fix to make in the
+specification and the test or run that must cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A1
+     - Cooperative, fixed 500, assured 500, 1,000 words hinted and arriving
+       every frame, pass 1 defers nothing. The hint for map 20 is missing,
+       so map 20 grants the fixed 500 on unhinted words. Pass 20 (lead 0)
+       subtracts that grant from map 21's hint (0 + 1,000 - 500), and map
+       21 grants 500 of its 1,000 hinted words, where release 1.2 granted
+       1,000. Leads 1 and 2 give the same, and so does a fixed grant or a
+       poll that found the queue empty in the frame before a hint (a poll
+       of 16 leaves 984). A grant in map ``X`` can never drain words that
+       arrive after burst ``X``, but the estimate subtracts every grant, so
+       the own-frame target of cooperative scheduling fails at its own 10%
+       of missing hints.
+     - high
+     - The demand of a cooperative allocation is at least this pass's
+       hinted words, ``max(hw, estimate)``. With this floor, random
+       sequences of lost reports and hints, lead changes, deferrals,
+       overruns and withheld maps grant no word twice (checked by script
+       against the rules, not a project test).
+     - ``sla_coop_frame`` with fixed rates above some hints, polls and 10%
+       missing hints; ``dba`` unit cases for a missing hint after a fixed
+       grant and for a poll on an empty queue before a hint
+   * - A2
+     - Lead 0, assured 4,000, polled every frame. The distributed unit's
+       1,000 words reach the ONU early in frame 9, and the rotation places
+       the allocation's burst late in frame 9. A source that counts by
+       frame hints 1,000 for map 10, and report 9 also shows 984 of them.
+       Map 10 grants 984, then pass 10 adds hint 10 to report 9 and map 11
+       grants 1,000 to an empty queue (map 12 at lead 1, 13 at lead 2). The
+       hint is defined against the burst of frame ``M - 1``, whose place
+       the pass chooses, and the specification does not say how a source
+       learns it, nor where words that arrive during that burst belong.
+     - medium
+     - Define the boundary as the instant the ONU builds its report in
+       frame ``M - 1`` (with no grant in ``M - 1``, either hint is
+       correct), and state how a source learns it: the allocation's start
+       in map ``M - 1``, which leaves in the frame before the hint's
+       deadline at every lead. Say that a source counting by frame can
+       over-grant up to one hint per report.
+     - ``coop_hints`` with the source counting from the report instant and
+       words arriving just before and just after the burst: model-exact
+       and granted once
+   * - A3
+     - ``AGE_LIMIT`` 15 (no ageing), cooperative, fixed 20,000, assured
+       10,000, 5,000 words hinted and arriving every frame. The last good
+       report shows 485,000 and every later report fails CRC. The fixed
+       grants drain the backlog and then the hints, but ``gsince`` grows by
+       20,000 a pass and ``hsince`` by 5,000, so ``gsince`` saturates at
+       pass 205 while ``hsince`` runs on. From pass 750 the estimate rises
+       again, to 490,000 once ``hsince`` saturates at pass 844, and over
+       frames 800 to 863 the allocation is granted 1,920,000 words for
+       320,000 sent, for as long as reports fail. Release 1.2 granted the
+       fixed 20,000 a frame.
+     - medium
+     - When ``gs`` or ``hs`` is at 4,194,303 the estimate is unknown, and
+       the demand is ``hw`` as for an aged report until the next fresh
+       report.
+     - ``dba`` unit test with ``AGE_LIMIT`` 15 and 900 passes of failed
+       reports for a cooperative allocation: no assured grant beyond its
+       hints once either sum saturates
+   * - A4
+     - Lead 2, assured 1,000, polled every frame, 4,000 words arrive for
+       map 10. Maps 14 and 15 grant 3,000 and 936. Pass 13 finds a
+       double-bit error in the state entry and writes it as zero, record
+       and ``stamp`` included. Pass 14's fresh report 13 shows 3,936, which
+       maps 14 and 15 already drain, but the record is empty, so map 17
+       grants 1,000 more (the assured credit) to an empty queue. At lead
+       ``L`` up to the grants of ``L`` maps are granted again.
+     - low
+     - Write an uncorrectable state entry as zero except ``stamp`` = ``M``
+       and ``g0`` to ``g2`` at 65,535, so the fresh reports of the next
+       ``LEAD + 1`` passes subtract the unknown grants in full. Words are
+       then granted late, never twice.
+     - ``grant_once`` with a stored double-bit error (kind 4) in the state
+       entry during a volume, at leads 1 and 2
+   * - A5
+     - ``MAP_LEAD`` is written 2 before every even tick and 1 before every
+       odd tick from reset to tick 262, so each odd tick skips the port and
+       only even passes run. 4,000 words are reported in frame 261, and
+       pass 262 grants 3,000 in map 265. Pass 263 is the port's first pass
+       of its parity, so ``gap`` is set and clears the record that pass 262
+       wrote a frame before. Pass 264 (report 263 fresh) subtracts map
+       266's 968 but not map 265's 3,000, and maps 267 and 268 grant 2,032
+       words again. A port enabled at every other tick does the same.
+       ``gap`` says that one parity went unread, not that the stamp is old.
+     - low
+     - Clear the record only when both report gap counts of the port are at
+       254. The port has then run no pass for 254 frame starts, and
+       otherwise ``(M - stamp) mod 256`` is the true distance.
+     - ``map_lead`` with the lead toggled between 1 and 2 at every tick for
+       260 frames and then held at 2, a volume reported across the change:
+       model-exact and granted once
+
+The review also recomputed the widths and the pass. The 218 bits add up field
+by field. 16 bits hold any grant (at most 38,880 less the quiet interval and
+one burst's overhead) and any hint. With ``AGE_LIMIT`` 14 or less the 22-bit
+sums cannot saturate while a report is unaged, because they hold at most 18
+passes of 38,880 granted or 65,535 hinted words. The demand needs 24 bits
+before its clamp. The pass keeps one state read in pass 1 and one write in
+pass 2 per allocation, with no loop-carried term, so one allocation per cycle
+and ``PASS_CYCLES`` hold. Pass 2 now writes back fields that only pass 1 read
+(``hs``, the shifted record and every field of a suppressed or inactive
+allocation), so the scratch carries about 100 bits more per allocation than
+in release 1.2.
