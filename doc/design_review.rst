@@ -950,8 +950,8 @@ One reviewer who had no part in the change read the requirements, the plan's
 section on grant accounting by map frame with its review rows, and the
 specification's DBA, cooperative scheduling and table window sections, and
 worked single allocations through the rules frame by frame at leads 0, 1 and
-2. Each row gives the failing case, its severity, the fix to make in the
-specification and the test or run that must cover it.
+2. Each row gives the failing case, its severity, the fix made in the
+specification and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -975,11 +975,10 @@ specification and the test or run that must cover it.
        the own-frame target of cooperative scheduling fails at its own 10%
        of missing hints.
      - high
-     - The demand of a cooperative allocation is at least this pass's
-       hinted words, ``max(hw, estimate)``. With this floor, random
-       sequences of lost reports and hints, lead changes, deferrals,
-       overruns and withheld maps grant no word twice (checked by script
-       against the rules, not a project test).
+     - The demand is at least this pass's hinted words, ``max(hw, est)``.
+       With this floor, random sequences of lost reports and hints, lead
+       changes, deferrals, overruns and withheld maps grant no word twice
+       (checked by a script of the rules outside the project).
      - ``sla_coop_frame`` with fixed rates above some hints, polls and 10%
        missing hints; ``dba`` unit cases for a missing hint after a fixed
        grant and for a poll on an empty queue before a hint
@@ -994,12 +993,13 @@ specification and the test or run that must cover it.
        the pass chooses, and the specification does not say how a source
        learns it, nor where words that arrive during that burst belong.
      - medium
-     - Define the boundary as the instant the ONU builds its report in
-       frame ``M - 1`` (with no grant in ``M - 1``, either hint is
-       correct), and state how a source learns it: the allocation's start
-       in map ``M - 1``, which leaves in the frame before the hint's
-       deadline at every lead. Say that a source counting by frame can
-       over-grant up to one hint per report.
+     - The boundary is the instant the ONU forms its report in frame ``M -
+       1``, at the start of the allocation's grant (with no grant in ``M -
+       1``, either hint may name the word, but one only). The specification
+       says that map ``M - 1`` leaves before the last admission cycle of a
+       hint for ``M``, so a source can place the start from the map, and
+       that a word named for the wrong frame or also shown by the report is
+       granted late or twice.
      - ``coop_hints`` with the source counting from the report instant and
        words arriving just before and just after the burst: model-exact
        and granted once
@@ -1015,9 +1015,8 @@ specification and the test or run that must cover it.
        320,000 sent, for as long as reports fail. Release 1.2 granted the
        fixed 20,000 a frame.
      - medium
-     - When ``gs`` or ``hs`` is at 4,194,303 the estimate is unknown, and
-       the demand is ``hw`` as for an aged report until the next fresh
-       report.
+     - A sum at 4,194,303 makes the estimate unknown: the demand is ``hw``
+       as for an aged report until the next fresh report.
      - ``dba`` unit test with ``AGE_LIMIT`` 15 and 900 passes of failed
        reports for a cooperative allocation: no assured grant beyond its
        hints once either sum saturates
@@ -1030,10 +1029,10 @@ specification and the test or run that must cover it.
        grants 1,000 more (the assured credit) to an empty queue. At lead
        ``L`` up to the grants of ``L`` maps are granted again.
      - low
-     - Write an uncorrectable state entry as zero except ``stamp`` = ``M``
-       and ``g0`` to ``g2`` at 65,535, so the fresh reports of the next
-       ``LEAD + 1`` passes subtract the unknown grants in full. Words are
-       then granted late, never twice.
+     - An uncorrectable state entry is written as zero except ``stamp`` =
+       ``M`` and ``g0`` to ``g2`` at 65,535, so the fresh reports of the
+       next ``LEAD + 1`` passes subtract the unknown grants in full. Words
+       are then granted late, never twice.
      - ``grant_once`` with a stored double-bit error (kind 4) in the state
        entry during a volume, at leads 1 and 2
    * - A5
@@ -1047,9 +1046,9 @@ specification and the test or run that must cover it.
        words again. A port enabled at every other tick does the same.
        ``gap`` says that one parity went unread, not that the stamp is old.
      - low
-     - Clear the record only when both report gap counts of the port are at
-       254. The port has then run no pass for 254 frame starts, and
-       otherwise ``(M - stamp) mod 256`` is the true distance.
+     - The record is cleared only when both report gap counts of the port
+       are at 254 (``stale``). The port has then run no pass for 253 frame
+       starts, and otherwise ``(M - stamp) mod 256`` is the true distance.
      - ``map_lead`` with the lead toggled between 1 and 2 at every tick for
        260 frames and then held at 2, a volume reported across the change:
        model-exact and granted once

@@ -758,8 +758,9 @@ LEAD`` and, once per run, the ONU entry ``o``.
 A suppressed or inactive allocation gets no grant and takes no part in any sum.
 Its report slot and hint slot are emptied as for every allocation (see State
 and report updates). Pass 2 writes its state entry as zero if the state entry was
-uncorrectable. Otherwise it writes the entry with the record moved on to map
-frame ``M`` with no grant and no hinted words, and every other field unchanged.
+uncorrectable (see Queue estimate for the fields it sets). Otherwise it writes
+the entry with the record moved on to map frame ``M`` with no grant and no
+hinted words, and every other field unchanged.
 
 For an active allocation, pass 1 computes (all values unsigned, ``sat0(x)`` is
 ``max(x, 0)``):
@@ -772,7 +773,9 @@ For an active allocation, pass 1 computes (all values unsigned, ``sat0(x)`` is
    gs     = fresh ? rec_g        : t.gsince
    hs     = fresh ? rec_h        : t.hsince
    age    = fresh ? 0            : min(t.age + 1, 15)
-   demand = (age > AGE_LIMIT) ? hw : min(sat0(occ + hs + hw - gs), 4194303)
+   aged   = age > AGE_LIMIT or gs == 4194303 or hs == 4194303
+   est    = sat0(occ + hs + hw - gs)
+   demand = aged ? hw : min(max(hw, est), 4194303)
    fc     = min(t.fc + s.fixed,   3 * s.fixed)
    ac     = min(t.ac + s.assured, 3 * s.assured)
    due    = s.poll != 0 and t.since + 1 >= s.poll
@@ -818,10 +821,15 @@ burst. The estimate is therefore
 
    occupancy(Fr) + hinted words of maps Fr + 1 to M - grants of maps Fr + 1 to M - 1
 
-and ``demand`` above is this estimate. A fresh report has ``Fr = F - 1``, and
+and ``est`` above is this estimate. A fresh report has ``Fr = F - 1``, and
 the ``LEAD + 1`` maps ``F`` to ``M - 1`` are in the record. Without a fresh
 report, ``gsince`` and ``hsince`` carry the sums from the newest good report,
-however old it is, so a report older than the record needs no record.
+however old it is, so a report older than the record needs no record. The
+demand is never below ``hw``, because the words a hint names arrive after
+every burst that the subtracted grants belong to: a fixed grant or a poll
+that found the queue empty lowers the estimate but not the queue. A sum at
+its limit of 4,194,303 makes the estimate unknown, and the demand is then
+``hw`` as for an aged report, until the next fresh report.
 
 The record holds map frames ``stamp``, ``stamp - 1`` and ``stamp - 2``, each
 with its grant ``G`` and its hinted words ``hw``. A map frame that no pass
@@ -831,8 +839,9 @@ entry ``i`` holding map frame ``t.stamp - i``:
 
 .. code-block:: text
 
+   stale  = both report gap counts of the port at 254 at the tick
    d      = (M - t.stamp) mod 256
-   keep_i = not gap and d >= 1 and d + i <= LEAD + 1       (i = 0, 1, 2)
+   keep_i = not stale and d >= 1 and d + i <= LEAD + 1     (i = 0, 1, 2)
    rec_g  = sum of t.g_i with keep_i
    rec_h  = sum of t.h_i with keep_i
 
@@ -842,16 +851,19 @@ Pass 2 writes the record of every allocation whose state entry is correctable
 
 .. code-block:: text
 
-   move_j  = not gap and d >= 1 and j >= d                  (j = 1, 2)
+   move_j  = not stale and d >= 1 and j >= d                (j = 1, 2)
    g_j     = move_j ? t.g_(j - d) : 0;   h_j = move_j ? t.h_(j - d) : 0
    g0      = G;                          h0  = hw
    stamp   = M mod 256
 
 with ``G`` and ``hw`` both 0 for an allocation that is suppressed or
-inactive. ``gap`` clears the record because a port that runs no pass for 252
-or more frame starts can leave a stamp that has wrapped. Every pass that
-visits a port writes the record of every allocation of the port, so no other
-way leaves a stamp 256 or more frames old.
+inactive. ``stale`` clears the record because a port that runs no pass for
+253 or more frame starts can leave a stamp that has wrapped. Every pass that
+visits a port writes the record of every allocation of the port, so while
+either gap count is below 254 the port has run a pass within 253 frame
+starts, ``d`` is the true distance, and no stamp is 256 or more frames old.
+The report gap counts are those that ``gap`` uses (see Per-allocation
+inputs). ``gap`` alone, one parity unread, does not clear the record.
 
 The following cases follow from the rules above:
 
@@ -867,7 +879,7 @@ The following cases follow from the rules above:
    * - no fresh report, newest good report not aged
      - ``t.occ + t.hsince + hw - t.gsince``, the sums running since that
        report, however many frames ago
-   * - aged report (``age > AGE_LIMIT``)
+   * - aged report (``age > AGE_LIMIT``), or ``gs`` or ``hs`` at 4,194,303
      - ``hw``. The sums keep running until the next fresh report.
    * - skipped pass, disabled port, overrun tick
      - the map frames that no pass built hold no grant and no hinted words,
@@ -879,9 +891,11 @@ The following cases follow from the rules above:
      - the ports whose frames are already mapped are skipped (see Ranging and
        discovery windows), and their records are left as they are until a
        pass builds a later frame
-   * - ``gap`` set (report gap count at 254)
-     - no report is fresh and the record is cleared, so ``gs`` and ``hs`` come
-       from ``gsince`` and ``hsince``
+   * - ``gap`` set (the count of the parity read at 254)
+     - no report is fresh, so ``gs`` and ``hs`` come from ``gsince`` and
+       ``hsince``. The record is kept unless ``stale`` is set too.
+   * - ``stale`` set (both counts at 254)
+     - no report is fresh and the record is cleared
    * - ``hgap`` set (hint gap count at 254)
      - ``hw`` is 0 for the pass, and the record is kept
    * - SLA commit that sets or clears ``coop``
@@ -895,8 +909,12 @@ The following cases follow from the rules above:
    * - map withheld
      - ``G`` is 0, and ``hw`` is recorded as usual
    * - state entry uncorrectable
-     - the allocation is suppressed and pass 2 writes the whole entry as zero,
-       record and ``stamp`` included
+     - the allocation is suppressed and pass 2 writes the entry as zero,
+       except ``stamp = M mod 256`` and ``g0``, ``g1`` and ``g2`` at 65,535.
+       The next ``LEAD + 1`` fresh reports therefore subtract the unknown
+       grants of the maps before, and words are granted late, never twice.
+   * - hint missing after a fixed grant or a poll on an empty queue
+     - ``est`` can fall below ``hw``, and the demand is ``hw``
 
 Pass 1: guaranteed grants
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1056,8 +1074,16 @@ A hint source beside the OLT, such as the scheduler of a mobile distributed
 unit, knows a slot or more ahead how many upstream words a radio unit will
 send. It turns that into hints. A hint names one allocation and one map frame
 ``M`` and gives the number of words that arrive in the allocation's queue
-after the ONU's burst in frame ``M - 1`` and in time for its burst in frame
-``M``. Release 1.2 took the words waiting in the queue instead. Pass 1 grants a cooperative allocation from its hint in exactly that
+after the ONU forms the allocation's report in frame ``M - 1``, at the start
+of its grant in that map, and before it forms the report in frame ``M``.
+Where map ``M - 1`` holds no grant for the allocation, a word that arrives in
+frame ``M - 1`` can be named by either hint, but by one only. Map ``M - 1``
+leaves on the map stream before the last cycle in which a hint for ``M`` is
+admitted, at every ``LEAD``, so a source can place the start of the interval
+from the map. A word named for the wrong frame, or named by a hint and also
+shown by the report it precedes, is granted late or twice, because the
+estimate takes every hint as written. Release 1.2 took the words waiting in
+the queue instead. Pass 1 grants a cooperative allocation from its hint in exactly that
 frame, so the grant does not wait up to 2 frames for the ONU's report.
 
 Hints work at frame granularity. A hint names the frame whose map it shapes,
@@ -1079,8 +1105,8 @@ Hint format
      - Meaning
    * - 15:0
      - ``words``
-     - words that arrive for map frame ``M``, after the burst of frame ``M -
-       1``, in words of the ONU's own rate as for occupancy
+     - words that arrive for map frame ``M`` (see above), in words of the
+       ONU's own rate as for occupancy
    * - 31:16
      - ``frame``
      - the map frame ``M`` that the hint is for (the frame in which the ONU
@@ -1232,8 +1258,9 @@ parity ``M mod 2``:
 For an active allocation with ``s.coop`` set and ``hinted``, the hint's words
 are hinted arrivals ``hw``: they add to the queue estimate of this pass and,
 through the record and ``hsince``, to that of every later pass until a report
-shows them (see Queue estimate). A hinted allocation that pass 1 defers or
-shortens therefore keeps its hinted words in its demand. Credits, the minimum
+shows them, and the demand of the pass is at least ``hw`` (see Queue
+estimate). A hinted allocation that pass 1 defers or shortens therefore keeps
+its hinted words in its demand. Credits, the minimum
 grant, polling, capacity, the slot limits, excess sharing and the state update
 are otherwise unchanged, so a hint above the fixed plus assured credit
 competes for excess like any other demand. Without a hinted slot, ``hw`` is 0
