@@ -885,8 +885,8 @@ The following cases follow from the rules above:
      - the map frames that no pass built hold no grant and no hinted words,
        and ``d`` is 2 or more at the next pass
    * - ``LEAD`` raised at tick ``F``
-     - ``d`` is up to 3, and ``keep_i`` still takes every map built after the
-       report. The frames that the raised lead skips hold 0.
+     - ``d`` is 2 or more, and ``keep_i`` still takes every map built after
+       the report. The frames that the raised lead skips hold 0.
    * - ``LEAD`` lowered at tick ``F``
      - the ports whose frames are already mapped are skipped (see Ranging and
        discovery windows), and their records are left as they are until a
