@@ -32,6 +32,7 @@ module eld_regs_checker #(
     input logic [ 2:0] host_req_port,
     input logic [ 9:0] host_req_index,
     input logic        host_req_word,
+    input logic        host_req_high,
     input logic [63:0] host_req_wdata,
     input logic [ 7:0] host_req_wstrb,
     input logic        rec_req_valid,
@@ -151,6 +152,7 @@ module eld_regs_checker #(
         host_req_port,
         host_req_index,
         host_req_word,
+        host_req_high,
         host_req_wdata,
         host_req_wstrb
       }
@@ -160,6 +162,10 @@ module eld_regs_checker #(
   assert property (@(posedge clk) disable iff (rst) host_req_valid |->
       host_req_table <= `ELD_TBL_HINT &&
       (host_req_active -> host_req_table == {1'b0, `ELD_TBL_SLA}));
+  // The second state window reads the state table alone
+  a_host_high_state :
+  assert property (@(posedge clk) disable iff (rst) host_req_valid && host_req_high |->
+      host_req_table == {1'b0, `ELD_TBL_STATE} && !host_req_active && !host_req_write);
   a_host_write_windows :
   assert property (@(posedge clk) disable iff (rst) host_req_valid && host_req_write |->
       host_req_table == {1'b0, `ELD_TBL_SLA} || host_req_table == {1'b0, `ELD_TBL_ONU});

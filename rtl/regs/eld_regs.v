@@ -110,6 +110,7 @@ module eld_regs #(
     output reg  [                 `ELD_PORT_W-1:0] host_req_port,
     output reg  [                `ELD_ALLOC_W-1:0] host_req_index,
     output reg                                     host_req_word,
+    output reg                                     host_req_high,
     output wire [                            63:0] host_req_wdata,
     output wire [                             7:0] host_req_wstrb,
     input  wire                                    host_rsp_valid,
@@ -138,6 +139,7 @@ module eld_regs #(
   localparam [19:0] BASE_ONU = `ELD_REGION_ONU;
   localparam [19:0] BASE_SLA_ACTIVE = `ELD_REGION_SLA_ACTIVE;
   localparam [19:0] BASE_HINT = `ELD_REGION_HINT;
+  localparam [19:0] BASE_STATE_HIGH = `ELD_REGION_STATE_HIGH;
   localparam [2:0] WINDOW_REGISTERS = 3'd0;
   localparam [2:0] WINDOW_SLA_SHADOW = BASE_SLA_SHADOW[19:17];
   localparam [2:0] WINDOW_REPORT = BASE_REPORT[19:17];
@@ -145,6 +147,7 @@ module eld_regs #(
   localparam [2:0] WINDOW_ONU = BASE_ONU[19:17];
   localparam [2:0] WINDOW_SLA_ACTIVE = BASE_SLA_ACTIVE[19:17];
   localparam [2:0] WINDOW_HINT = BASE_HINT[19:17];
+  localparam [2:0] WINDOW_STATE_HIGH = BASE_STATE_HIGH[19:17];
 
   // Identification
   localparam integer ONU_LOG2_VALUE = $clog2(ONUS_PER_PORT);
@@ -324,7 +327,8 @@ module eld_regs #(
           end
         end
       end
-      WINDOW_SLA_SHADOW, WINDOW_REPORT, WINDOW_STATE, WINDOW_SLA_ACTIVE, WINDOW_HINT: begin
+      WINDOW_SLA_SHADOW, WINDOW_REPORT, WINDOW_STATE, WINDOW_SLA_ACTIVE, WINDOW_HINT,
+      WINDOW_STATE_HIGH: begin
         if (({1'b0, addr_reg[16:14]} < PORT_COUNT) && ({1'b0, addr_reg[13:4]} < ALLOC_COUNT)) begin
           target_next = TARGET_TABLE;
         end
@@ -335,7 +339,6 @@ module eld_regs #(
           target_next = TARGET_TABLE;
         end
       end
-      default: target_next = TARGET_DECERR;
     endcase
 
     // Refuse table writes to read-only windows or without every strobe
@@ -487,12 +490,14 @@ module eld_regs #(
       host_req_table  <= (addr_reg[19:17] == WINDOW_SLA_SHADOW) ? {1'b0, `ELD_TBL_SLA} :
                          (addr_reg[19:17] == WINDOW_REPORT) ? {1'b0, `ELD_TBL_REPORT} :
                          (addr_reg[19:17] == WINDOW_STATE) ? {1'b0, `ELD_TBL_STATE} :
+                         (addr_reg[19:17] == WINDOW_STATE_HIGH) ? {1'b0, `ELD_TBL_STATE} :
                          (addr_reg[19:17] == WINDOW_ONU) ? {1'b0, `ELD_TBL_ONU} :
                          (addr_reg[19:17] == WINDOW_HINT) ? `ELD_TBL_HINT : {1'b0, `ELD_TBL_SLA};
       host_req_active <= (addr_reg[19:17] == WINDOW_SLA_ACTIVE);
       host_req_port <= (addr_reg[19:17] == WINDOW_ONU) ? addr_reg[13:11] : addr_reg[16:14];
       host_req_index <= (addr_reg[19:17] == WINDOW_ONU) ? {2'b00, addr_reg[10:3]} : addr_reg[13:4];
       host_req_word <= (addr_reg[19:17] == WINDOW_ONU) ? 1'b0 : addr_reg[3];
+      host_req_high <= (addr_reg[19:17] == WINDOW_STATE_HIGH);
     end
   end
 

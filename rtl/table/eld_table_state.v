@@ -44,7 +44,8 @@ module eld_table_state #(
     input  wire [       `ELD_PORT_W-1:0] host_req_port,
     input  wire [      `ELD_ALLOC_W-1:0] host_req_index,
     input  wire                          host_req_word,
-    // Unused: the state window is read-only
+    input  wire                          host_req_high,
+    // Unused: the state windows are read-only
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [  `ELD_AXIL_DATA_W-1:0] host_req_wdata,
     input  wire [`ELD_AXIL_DATA_W/8-1:0] host_req_wstrb,
@@ -85,6 +86,10 @@ module eld_table_state #(
   localparam WIDE_W = PORT_W + LOCAL_W;
   localparam [3:0] RECORD = `ELD_REC_STATE;
 
+  // Host words of an entry, two in each window
+  localparam HOST_WORDS = 4;
+  localparam HOST_PAD_W = 64 * HOST_WORDS;
+
   // Host table select
   localparam [2:0] TABLE_STATE = 3'd3;
 
@@ -110,7 +115,7 @@ module eld_table_state #(
   wire              host_ctrl_valid;
   wire              host_ctrl_ready;
   wire              host_accept;
-  reg               host_word_reg;
+  reg  [       1:0] host_word_reg;
   wire              ctrl_host_rsp_valid;
   wire              ctrl_host_rsp_ue;
   wire [DATA_W-1:0] ctrl_rsp_data;
@@ -179,16 +184,19 @@ module eld_table_state #(
       .m_rsp_ue    (ctrl_host_rsp_ue)
   );
 
+  // Hold the window and word of the request
   always @(posedge clk) begin
     if (host_accept) begin
-      host_word_reg <= host_req_word;
+      host_word_reg <= {host_req_high, host_req_word};
     end
   end
 
-  // Answer the host
+  // Answer the host with one word of the whole entry
+  wire [HOST_PAD_W-1:0] host_entry;
+
+  assign host_entry = {{(HOST_PAD_W - DATA_W) {1'b0}}, ctrl_rsp_data};
   assign host_rsp_rdata = (!ctrl_host_rsp_valid || ctrl_host_rsp_ue) ? {`ELD_AXIL_DATA_W{1'b0}} :
-      host_word_reg ? {{(128 - DATA_W) {1'b0}}, ctrl_rsp_data[DATA_W-1:64]} :
-      ctrl_rsp_data[63:0];
+      host_entry[64*host_word_reg+:64];
 
   // The state table has no read-modify-write or copy client
   /* verilator lint_off PINCONNECTEMPTY */

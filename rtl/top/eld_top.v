@@ -158,6 +158,7 @@ module eld_top #(
   wire [`ELD_PORT_W-1:0] host_req_port;
   wire [`ELD_ALLOC_W-1:0] host_req_index;
   wire host_req_word;
+  wire host_req_high;
   wire [63:0] host_req_wdata;
   wire [7:0] host_req_wstrb;
   wire host_rsp_valid;
@@ -386,6 +387,7 @@ module eld_top #(
       .host_req_port     (host_req_port),
       .host_req_index    (host_req_index),
       .host_req_word     (host_req_word),
+      .host_req_high     (host_req_high),
       .host_req_wdata    (host_req_wdata),
       .host_req_wstrb    (host_req_wstrb),
       .host_rsp_valid    (host_rsp_valid),
@@ -749,6 +751,7 @@ module eld_top #(
       .host_req_port (host_req_port),
       .host_req_index(host_req_index),
       .host_req_word (host_req_word),
+      .host_req_high (host_req_high),
       .host_req_wdata(host_req_wdata),
       .host_req_wstrb(host_req_wstrb),
       .host_rsp_valid(state_host_rsp_valid),

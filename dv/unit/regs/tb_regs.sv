@@ -137,6 +137,7 @@ module tb_regs #(
   logic [     2:0] host_req_port;
   logic [     9:0] host_req_index;
   logic            host_req_word;
+  logic            host_req_high;
   logic [    63:0] host_req_wdata;
   logic [     7:0] host_req_wstrb;
   logic            host_rsp_valid;
@@ -251,6 +252,7 @@ module tb_regs #(
       .host_req_port     (host_req_port),
       .host_req_index    (host_req_index),
       .host_req_word     (host_req_word),
+      .host_req_high     (host_req_high),
       .host_req_wdata    (host_req_wdata),
       .host_req_wstrb    (host_req_wstrb),
       .host_rsp_valid    (host_rsp_valid),
@@ -348,7 +350,7 @@ module tb_regs #(
     if (a >= 'h1000 && a < 'h1000 + 13 * 'h40) return KIND_RECORD;
     if (a == 'h1E00) return KIND_ERRGSR;
     if (a == 'h1FC8) return KIND_ERRDEVID;
-    if ((a >= 'h20000 && a < 'h80000) || (a >= 'hA0000 && a < 'hE0000)) begin
+    if ((a >= 'h20000 && a < 'h80000) || (a >= 'hA0000 && a < 'h100000)) begin
       if (((a % 'h20000) / 16) / 1024 < NUM_PORTS && ((a % 'h20000) / 16) % 1024 < ALLOCS_PER_PORT)
         return KIND_TABLE;
       return KIND_DECERR;
@@ -609,7 +611,7 @@ module tb_regs #(
   // ------------------------------------------------------------------
   // Table responder
   // ------------------------------------------------------------------
-  logic [63:0] table_mem       [logic [18:0]];
+  logic [63:0] table_mem       [logic [19:0]];
   int          table_requests;
   logic        exp_table_valid;
   logic [ 2:0] exp_table;
@@ -617,18 +619,19 @@ module tb_regs #(
   logic [ 2:0] exp_port;
   logic [ 9:0] exp_index;
   logic        exp_word;
+  logic        exp_high;
 
-  function automatic logic [18:0] table_key(logic active, logic [2:0] tbl, logic [2:0] port,
-                                            logic [9:0] index, logic word);
-    return {active, tbl, port, index, word, 1'b0};
+  function automatic logic [19:0] table_key(logic high, logic active, logic [2:0] tbl,
+                                            logic [2:0] port, logic [9:0] index, logic word);
+    return {high, active, tbl, port, index, word, 1'b0};
   endfunction
 
-  function automatic logic [63:0] table_default(logic [18:0] key);
-    return {13'h2A5, key, 13'h1C3, key};
+  function automatic logic [63:0] table_default(logic [19:0] key);
+    return {12'h2A5, key, 12'h1C3, key};
   endfunction
 
   initial begin
-    logic [18:0] key;
+    logic [19:0] key;
     logic        write;
     logic [63:0] data;
     logic [ 7:0] strb;
@@ -643,21 +646,24 @@ module tb_regs #(
       @(posedge clk);
       if (!rst && host_req_valid && host_req_ready) begin
         table_requests++;
-        key = table_key(host_req_active, host_req_table, host_req_port, host_req_index,
-                        host_req_word);
+        key = table_key(host_req_high, host_req_active, host_req_table, host_req_port,
+                        host_req_index, host_req_word);
         write = host_req_write;
         data = host_req_wdata;
         strb = host_req_wstrb;
         if (!exp_table_valid) fail("unexpected table request");
-        else if ({host_req_active, host_req_table, host_req_port, host_req_index,
-                  host_req_word} !== {exp_active, exp_table, exp_port, exp_index, exp_word}) begin
+        else if ({host_req_high, host_req_active, host_req_table, host_req_port, host_req_index,
+                  host_req_word} !== {exp_high, exp_active, exp_table, exp_port, exp_index,
+                                      exp_word}) begin
           fail($sformatf(
-               "table request %b/%0d/%0d/%0d/%0d, expected %b/%0d/%0d/%0d/%0d",
+               "table request %b/%b/%0d/%0d/%0d/%0d, expected %b/%b/%0d/%0d/%0d/%0d",
+               host_req_high,
                host_req_active,
                host_req_table,
                host_req_port,
                host_req_index,
                host_req_word,
+               exp_high,
                exp_active,
                exp_table,
                exp_port,
@@ -1128,7 +1134,6 @@ module tb_regs #(
         20'h1FFF8,
         20'h84000,
         20'h9FFF8,
-        20'hE0000,
         20'hFFFF8
     };
     for (int p = NUM_PORTS; p < 8; p++) begin
@@ -1146,6 +1151,12 @@ module tb_regs #(
       bad.push_back(20'hC0008 + 20'(16 * (1024 * (NUM_PORTS - 1) + ALLOCS_PER_PORT)));
     end
     if (NUM_PORTS < 8) bad.push_back(20'hC0000 + 20'(16 * 1024 * NUM_PORTS));
+    // The second state window, as the first
+    if (NUM_PORTS < 8) bad.push_back(20'hE0000 + 20'(16 * 1024 * NUM_PORTS));
+    if (ALLOCS_PER_PORT < 1024) begin
+      bad.push_back(20'hE0008 + 20'(16 * ALLOCS_PER_PORT));
+      bad.push_back(20'hE0000 + 20'(16 * (1024 * (NUM_PORTS - 1) + ALLOCS_PER_PORT)));
+    end
     if (ONUS_PER_PORT < 256) bad.push_back(20'h80000 + 20'(8 * (256 + ONUS_PER_PORT)));
     table_requests  = 0;
     record_requests = 0;
@@ -1158,6 +1169,10 @@ module tb_regs #(
     write_check(20'hA0000, 64'd1, 8'hFF, SLVERR);
     write_check(20'h40018, 64'd1, 8'hFF, SLVERR);
     write_check(20'h60000, 64'd1, 8'hFF, SLVERR);
+    write_check(20'hE0000, 64'd1, 8'hFF, SLVERR);
+    write_check(20'hE0008 + 20'(16 * (1024 * (NUM_PORTS - 1) + ALLOCS_PER_PORT - 1)), 64'd1,
+                8'hFF, SLVERR);
+    write_check(20'hE0018, 64'd1, 8'h0F, SLVERR);
     write_check(20'hC0000, 64'd1, 8'hFF, SLVERR);
     write_check(20'hC0008 + 20'(16 * (1024 * (NUM_PORTS - 1) + ALLOCS_PER_PORT - 1)), 64'd1,
                 8'hFF, SLVERR);
@@ -1178,13 +1193,14 @@ module tb_regs #(
   task automatic table_access(logic [19:0] addr, logic write, logic [63:0] data);
     logic [63:0] got;
     logic [1:0] resp;
-    logic [18:0] key;
+    logic [19:0] key;
     int e;
     exp_active = (addr[19:17] == 5);
+    exp_high = (addr[19:17] == 7);
     case (addr[19:17])
       1, 5: exp_table = {1'b0, `ELD_TBL_SLA};
       2: exp_table = {1'b0, `ELD_TBL_REPORT};
-      3: exp_table = {1'b0, `ELD_TBL_STATE};
+      3, 7: exp_table = {1'b0, `ELD_TBL_STATE};
       6: exp_table = `ELD_TBL_HINT;
       default: exp_table = {1'b0, `ELD_TBL_ONU};
     endcase
@@ -1200,7 +1216,7 @@ module tb_regs #(
       exp_word = addr[3];
     end
     exp_table_valid = 1'b1;
-    key = table_key(exp_active, exp_table, exp_port, exp_index, exp_word);
+    key = table_key(exp_high, exp_active, exp_table, exp_port, exp_index, exp_word);
     if (write) begin
       axi_write(addr, data, 8'hFF, resp);
       if (resp !== ((exp_index == 3) ? SLVERR : OKAY))
@@ -1230,7 +1246,7 @@ module tb_regs #(
       int p;
       p = $urandom_range(NUM_PORTS - 1);
       case ($urandom_range(
-          5
+          6
       ))
         0:
         addr = 20'h20000 +
@@ -1246,6 +1262,9 @@ module tb_regs #(
             20'(16 * (1024 * p + $urandom_range(ALLOCS_PER_PORT - 1)) + 8 * $urandom_range(1));
         4:
         addr = 20'hC0000 +
+            20'(16 * (1024 * p + $urandom_range(ALLOCS_PER_PORT - 1)) + 8 * $urandom_range(1));
+        5:
+        addr = 20'hE0000 +
             20'(16 * (1024 * p + $urandom_range(ALLOCS_PER_PORT - 1)) + 8 * $urandom_range(1));
         default: addr = 20'h80000 + 20'(8 * (256 * p + $urandom_range(ONUS_PER_PORT - 1)));
       endcase
@@ -1269,6 +1288,12 @@ module tb_regs #(
     table_access(20'h80000 + 20'(8 * (256 * (NUM_PORTS - 1) + ONUS_PER_PORT - 1)), 1'b0, 64'd0);
     table_access(20'hC0000 + 20'(16 * (1024 * (NUM_PORTS - 1) + ALLOCS_PER_PORT - 1) + 8), 1'b0,
                  64'd0);
+    // Both state windows of one entry, all four words
+    for (int word = 0; word < 4; word++) begin
+      table_access(((word < 2) ? 20'h60000 : 20'hE0000) +
+                   20'(16 * (1024 * (NUM_PORTS - 1) + ALLOCS_PER_PORT - 1) + 8 * (word % 2)), 1'b0,
+                   64'd0);
+    end
     $display("  %0d table accesses", accesses - start);
   endtask
 
