@@ -171,10 +171,10 @@ module tb_common_secded;
 
   logic done_32;
   logic done_96;
-  logic done_108;
+  logic done_218;
   int   errors_32;
   int   errors_96;
-  int   errors_108;
+  int   errors_218;
 
   common_secded_lane #(
       .DATA_W(32)
@@ -191,15 +191,15 @@ module tb_common_secded;
   );
 
   common_secded_lane #(
-      .DATA_W(108)
-  ) u_lane_108 (
-      .done  (done_108),
-      .errors(errors_108)
+      .DATA_W(218)
+  ) u_lane_218 (
+      .done  (done_218),
+      .errors(errors_218)
   );
 
   initial begin
-    wait (done_32 === 1'b1 && done_96 === 1'b1 && done_108 === 1'b1);
-    if (errors_32 + errors_96 + errors_108 != 0) begin
+    wait (done_32 === 1'b1 && done_96 === 1'b1 && done_218 === 1'b1);
+    if (errors_32 + errors_96 + errors_218 != 0) begin
       $fatal(1, "TEST FAILED");
     end
     $display("TEST PASSED");

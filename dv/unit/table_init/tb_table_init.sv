@@ -12,6 +12,7 @@ module tb_table_init;
   localparam int REPORT = 1;
   localparam int STATE = 2;
   localparam int ONU = 3;
+  localparam int STATE_W = `ELD_STATE_DATA_W;
 
   logic                  clk;
   logic                  rst;
@@ -35,15 +36,17 @@ module tb_table_init;
   logic [           2:0] host_port;
   logic [           9:0] host_index;
   logic                  host_word;
+  logic                  host_high;
   logic [          95:0] sla_data;
   logic [          31:0] report_data;
-  logic [         107:0] state_data;
+  logic [   STATE_W-1:0] state_data;
   logic [          31:0] onu_data;
 
   int                    errors;
   int                    cycle;
   int                    done_cycle     [NUM_TABLES];
   int                    responses      [NUM_TABLES];
+  int                    host_answers;
 
   initial begin
     clk = 1'b0;
@@ -170,7 +173,7 @@ module tb_table_init;
       .dba_wr_ready  (),
       .dba_wr_port   (3'd0),
       .dba_wr_index  (10'd0),
-      .dba_wr_data   (108'h0),
+      .dba_wr_data   ('0),
       .host_req_valid(host_valid),
       .host_req_ready(host_ready[STATE]),
       .host_req_write(1'b0),
@@ -178,6 +181,7 @@ module tb_table_init;
       .host_req_port (host_port),
       .host_req_index(host_index),
       .host_req_word (host_word),
+      .host_req_high (host_high),
       .host_req_wdata(64'h0),
       .host_req_wstrb(8'h00),
       .host_rsp_valid(host_rsp_valid[STATE]),
@@ -278,6 +282,7 @@ module tb_table_init;
           $error("table %0d recorded an error after initialization", table_index);
           errors++;
         end
+        if (host_rsp_valid[table_index] && table_index == STATE) host_answers++;
         if (host_rsp_valid[table_index] &&
             (host_resp[table_index] !== `ELD_RESP_OKAY || host_rdata[table_index] !== '0)) begin
           $error("table %0d host read %h resp %b", table_index, host_rdata[table_index],
@@ -326,6 +331,7 @@ module tb_table_init;
     host_port = '0;
     host_index = '0;
     host_word = 1'b0;
+    host_high = 1'b0;
     for (int table_index = 0; table_index < NUM_TABLES; table_index++) begin
       done_cycle[table_index] = -1;
       responses[table_index]  = 0;
@@ -376,6 +382,27 @@ module tb_table_init;
       @(negedge clk);
       host_valid = 1'b0;
       repeat (5) @(negedge clk);
+    end
+
+    // Sample all four words of the state table through its two windows
+    $display("table_init: sample the state table");
+    host_answers = 0;
+    for (int sample = 0; sample < 256; sample++) begin
+      @(negedge clk);
+      host_valid = 1'b1;
+      host_table = 3'd3;
+      host_port  = 3'($urandom_range(NUM_PORTS - 1));
+      host_index = 10'($urandom_range(ALLOCS - 1));
+      host_word  = 1'(sample % 2);
+      host_high  = 1'((sample / 2) % 2);
+      @(negedge clk);
+      host_valid = 1'b0;
+      host_high  = 1'b0;
+      repeat (5) @(negedge clk);
+    end
+    if (host_answers != 256) begin
+      $error("%0d state host reads answered of 256", host_answers);
+      errors++;
     end
 
     if (errors == 0) begin

@@ -10,13 +10,16 @@ module tb_table_scrub_dba;
   localparam int ENTRIES = NUM_PORTS * ALLOCS;
   localparam int SLA_W = `ELD_SLA_DATA_W;
   localparam int STATE_W = `ELD_STATE_DATA_W;
-  localparam int CHECK_W = 8;
-  localparam int MAX_W = 128;
+  localparam int STATE_CODE_W = STATE_W + `ELD_STATE_CHECK_W;
+  localparam int MAX_W = 256;
   localparam int STATE_BASE = 2 * ENTRIES;
   localparam int UNITS = 3 * ENTRIES;
   localparam int HOT = 4;
   localparam logic [2:0] TABLE_SHADOW = 3'd0;
   localparam logic [2:0] TABLE_STATE = 3'd3;
+  localparam logic [1:0] OKAY = `ELD_RESP_OKAY;
+  localparam logic [1:0] SLVERR = `ELD_RESP_SLVERR;
+  localparam logic [1:0] DECERR = `ELD_RESP_DECERR;
 
   // Events may trail the change of the entry that caused them by this many cycles
   localparam int GRACE = 48;
@@ -88,6 +91,13 @@ module tb_table_scrub_dba;
   logic [        2:0] st_wr_port;
   logic [        9:0] st_wr_index;
   logic [STATE_W-1:0] st_wr_data;
+  logic               st_host_valid;
+  logic               st_host_write;
+  logic [        2:0] st_host_port;
+  logic [        9:0] st_host_index;
+  logic               st_host_word;
+  logic               st_host_high;
+  logic [       63:0] st_host_wdata;
   logic               st_host_rsp_valid;
   logic [       63:0] st_host_rsp_rdata;
   logic [        1:0] st_host_rsp_resp;
@@ -168,15 +178,16 @@ module tb_table_scrub_dba;
       .dba_wr_port   (st_wr_port),
       .dba_wr_index  (st_wr_index),
       .dba_wr_data   (st_wr_data),
-      .host_req_valid(1'b0),
+      .host_req_valid(st_host_valid),
       .host_req_ready(st_host_ready),
-      .host_req_write(1'b0),
+      .host_req_write(st_host_write),
       .host_req_table(TABLE_STATE),
-      .host_req_port (3'd0),
-      .host_req_index(10'd0),
-      .host_req_word (1'b0),
-      .host_req_wdata(64'h0),
-      .host_req_wstrb(8'h00),
+      .host_req_port (st_host_port),
+      .host_req_index(st_host_index),
+      .host_req_word (st_host_word),
+      .host_req_high (st_host_high),
+      .host_req_wdata(st_host_wdata),
+      .host_req_wstrb(8'hFF),
       .host_rsp_valid(st_host_rsp_valid),
       .host_rsp_rdata(st_host_rsp_rdata),
       .host_rsp_resp (st_host_rsp_resp),
@@ -210,7 +221,7 @@ module tb_table_scrub_dba;
   logic      [MAX_W-1:0] model_bad       [    UNITS];
   int                    read_at         [    UNITS];
   bit                    model_forced    [    UNITS];
-  int                    prior_state     [    UNITS];
+  int                    left_state_at   [    UNITS] [3];
   int                    changed_at      [    UNITS];
   bit                    ce_seen         [    UNITS];
   bit                    ue_seen         [    UNITS];
@@ -237,6 +248,9 @@ module tb_table_scrub_dba;
   int                    corrected       [        2];
   int                    doubles_reported[        2];
   int                    forced_reported;
+  int                    host_ue_due     [    UNITS];
+  int                    host_ce_due     [    UNITS];
+  int                    host_ue_reported;
   int                    races           [        2];
   bit                    manual_writes;
   logic      [MAX_W-1:0] host_unit_data;
@@ -244,6 +258,7 @@ module tb_table_scrub_dba;
   bit                    st_rd_fire;
   bit                    st_wr_fire;
   bit                    sla_host_fire;
+  bit                    st_host_fire;
 
   function automatic int table_of(int unit);
     return (unit < STATE_BASE) ? SLA : STATE;
@@ -278,13 +293,24 @@ module tb_table_scrub_dba;
     return addr;
   endfunction
 
+  // Check bits of a width: the smallest r with 2**r >= width + r + 1 Hamming bits, and the
+  // overall parity
+  function automatic int check_of(int width);
+    int r;
+    r = 1;
+    while ((1 << r) < width + r + 1) r++;
+    return r + 1;
+  endfunction
+
   // Reference SECDED: Hamming bit j at position 2**j, data bits at the other positions in
   // order, then the overall parity, stored as {parity, hamming, data}
   function automatic logic [MAX_W-1:0] encode(logic [MAX_W-1:0] data, int width);
     logic [MAX_W-1:0] code;
     int sum;
     int index;
+    int check_w;
     bit parity;
+    check_w = check_of(width);
     code  = '0;
     sum   = 0;
     index = 0;
@@ -295,10 +321,10 @@ module tb_table_scrub_dba;
         index++;
       end
     end
-    for (int j = 0; j < CHECK_W - 1; j++) code[width+j] = sum[j];
+    for (int j = 0; j < check_w - 1; j++) code[width+j] = sum[j];
     parity = 1'b0;
-    for (int i = 0; i < width + CHECK_W - 1; i++) parity ^= code[i];
-    code[width+CHECK_W-1] = parity;
+    for (int i = 0; i < width + check_w - 1; i++) parity ^= code[i];
+    code[width+check_w-1] = parity;
     return code;
   endfunction
 
@@ -306,7 +332,9 @@ module tb_table_scrub_dba;
   function automatic int classify(logic [MAX_W-1:0] code, int width);
     int sum;
     int index;
+    int check_w;
     bit parity;
+    check_w = check_of(width);
     sum = 0;
     index = 0;
     parity = 1'b0;
@@ -316,8 +344,8 @@ module tb_table_scrub_dba;
         index++;
       end
     end
-    for (int j = 0; j < CHECK_W - 1; j++) if (code[width+j]) sum ^= (1 << j);
-    for (int i = 0; i < width + CHECK_W; i++) parity ^= code[i];
+    for (int j = 0; j < check_w - 1; j++) if (code[width+j]) sum ^= (1 << j);
+    for (int i = 0; i < width + check_w; i++) parity ^= code[i];
     if (parity) return SINGLE;
     return (sum == 0) ? CLEAN : DOUBLE;
   endfunction
@@ -330,7 +358,9 @@ module tb_table_scrub_dba;
     addr = unit % ENTRIES;
     if (unit < STATE_BASE) return MAX_W'(sla_raw_read(unit / ENTRIES, addr));
     return MAX_W'({
-      u_state.u_ctrl.u_ram.g_macros.g_row[0].g_col[1].g_small.u_macro.mem[addr][51:0],
+      u_state.u_ctrl.u_ram.g_macros.g_row[0].g_col[3].g_small.u_macro.mem[addr][STATE_CODE_W-193:0],
+      u_state.u_ctrl.u_ram.g_macros.g_row[0].g_col[2].g_small.u_macro.mem[addr],
+      u_state.u_ctrl.u_ram.g_macros.g_row[0].g_col[1].g_small.u_macro.mem[addr],
       u_state.u_ctrl.u_ram.g_macros.g_row[0].g_col[0].g_small.u_macro.mem[addr]
     });
   endfunction
@@ -341,19 +371,28 @@ module tb_table_scrub_dba;
     if (unit < STATE_BASE) begin
       sla_raw_flip(unit / ENTRIES, addr, position);
     end else begin
-      if (position < 64) begin
-        u_state.u_ctrl.u_ram.g_macros.g_row[0].g_col[0].g_small.u_macro.mem[addr][position] =
-            !u_state.u_ctrl.u_ram.g_macros.g_row[0].g_col[0].g_small.u_macro.mem[addr][position];
-      end else begin
-        u_state.u_ctrl.u_ram.g_macros.g_row[0].g_col[1].g_small.u_macro.mem[addr][position-64] =
-            !u_state.u_ctrl.u_ram.g_macros.g_row[0].g_col[1].g_small.u_macro.mem[addr][position-64];
-      end
+      case (position / 64)
+        0:
+        u_state.u_ctrl.u_ram.g_macros.g_row[0].g_col[0].g_small.u_macro.mem[addr][position%64] =
+            !u_state.u_ctrl.u_ram.g_macros.g_row[0].g_col[0].g_small.u_macro.mem[addr][position%64];
+        1:
+        u_state.u_ctrl.u_ram.g_macros.g_row[0].g_col[1].g_small.u_macro.mem[addr][position%64] =
+            !u_state.u_ctrl.u_ram.g_macros.g_row[0].g_col[1].g_small.u_macro.mem[addr][position%64];
+        2:
+        u_state.u_ctrl.u_ram.g_macros.g_row[0].g_col[2].g_small.u_macro.mem[addr][position%64] =
+            !u_state.u_ctrl.u_ram.g_macros.g_row[0].g_col[2].g_small.u_macro.mem[addr][position%64];
+        default:
+        u_state.u_ctrl.u_ram.g_macros.g_row[0].g_col[3].g_small.u_macro.mem[addr][position%64] =
+            !u_state.u_ctrl.u_ram.g_macros.g_row[0].g_col[3].g_small.u_macro.mem[addr][position%64];
+      endcase
     end
   endtask
 
+  // Note when the unit left each state, so that an event of a read made before a change, or
+  // before several quick changes, is still allowed
   task automatic set_state(int unit, int state);
-    prior_state[unit] = model_state[unit];
-    changed_at[unit]  = cycle;
+    left_state_at[unit][model_state[unit]] = cycle;
+    changed_at[unit] = cycle;
     model_state[unit] = state;
   endtask
 
@@ -362,7 +401,7 @@ module tb_table_scrub_dba;
     int first;
     int second;
     int code_w;
-    code_w = width_of(unit) + CHECK_W;
+    code_w = width_of(unit) + check_of(width_of(unit));
     first  = $urandom_range(code_w - 1);
     raw_flip(unit, first);
     if (flips == 2) begin
@@ -389,7 +428,8 @@ module tb_table_scrub_dba;
 
   function automatic logic [MAX_W-1:0] random_data(int width);
     logic [MAX_W-1:0] value;
-    value = {$urandom(), $urandom(), $urandom(), $urandom()};
+    value = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+             $urandom()};
     for (int i = width; i < MAX_W; i++) value[i] = 1'b0;
     if (width == SLA_W) value[95:90] = '0;
     return value;
@@ -401,9 +441,7 @@ module tb_table_scrub_dba;
 
   // Whether an event of this kind may come from the unit now
   function automatic bit event_allowed(int unit, int kind);
-    bit recent;
-    recent = (cycle - changed_at[unit]) <= GRACE;
-    if (model_state[unit] == kind || (recent && prior_state[unit] == kind)) return 1'b1;
+    if (model_state[unit] == kind || cycle - left_state_at[unit][kind] <= GRACE) return 1'b1;
     if (table_of(
             unit
         ) == SLA && copy_stale[unit] && (copy_busy[port_of(
@@ -423,7 +461,8 @@ module tb_table_scrub_dba;
     int index;
     port  = int'(addr[12:10]);
     index = int'(addr[9:0]);
-    if (record !== 4'((table_id == SLA) ? `ELD_REC_SLA : `ELD_REC_STATE) || covered !== 1'b0 ||
+    if (record !== 4'((table_id == SLA) ? `ELD_REC_SLA : `ELD_REC_STATE) ||
+        covered !== (ierr == `ELD_IERR_HOST_READ) ||
         port >= NUM_PORTS || index >= ALLOCS || addr[63:17] !== '0 || addr[15:13] !== '0 ||
         (table_id == STATE && addr[16])) begin
       $error("table %0d event record %0d sev %0d ierr %h addr %h covered %b at cycle %0d",
@@ -435,6 +474,7 @@ module tb_table_scrub_dba;
     if (sev == `ELD_SEV_CE && ierr == `ELD_IERR_SINGLE_BIT && event_allowed(unit, SINGLE)) begin
       ce_seen[unit] = 1'b1;
       need_ce_since[unit] = -1;
+      if (host_ce_due[unit] > 0) host_ce_due[unit]--;
     end else if (sev == `ELD_SEV_UE && ierr == `ELD_IERR_DOUBLE_BIT && event_allowed(
             unit, DOUBLE
         )) begin
@@ -444,6 +484,10 @@ module tb_table_scrub_dba;
                  forced_due[unit]) begin
       forced_due[unit] = 1'b0;
       forced_reported++;
+    end else if (sev == `ELD_SEV_UE && ierr == `ELD_IERR_HOST_READ && table_id == STATE &&
+                 host_ue_due[unit] > 0) begin
+      host_ue_due[unit]--;
+      host_ue_reported++;
     end else begin
       $error("table %0d unexpected event sev %0d ierr %h addr %h at cycle %0d (unit %0d state %0d)",
              table_id, sev, ierr, addr, cycle, unit, model_state[unit]);
@@ -567,6 +611,7 @@ module tb_table_scrub_dba;
     sla_host_fire <= sla_host_valid && sla_host_ready;
     st_rd_fire <= st_rd_valid && st_rd_ready;
     st_wr_fire <= st_wr_valid && st_wr_ready;
+    st_host_fire <= st_host_valid && st_host_ready;
   end
 
   // A unit that a request in flight may still touch
@@ -851,6 +896,82 @@ module tb_table_scrub_dba;
     set_state(unit, double ? DOUBLE : SINGLE);
   endtask
 
+  // One host access to a state entry through either window. Word w of the entry is bits
+  // 64w+63:64w, zero filled above the entry: words 0 and 1 at 0x60000, 2 and 3 at 0xE0000.
+  task automatic state_host_access(int port, int index, int word, bit write);
+    int unit;
+    logic [1:0] resp;
+    logic [63:0] data;
+    string access;
+    access = write ? "write" : "read";
+    unit = (port < NUM_PORTS && index < ALLOCS) ? state_unit(port, index) : -1;
+    data = '0;
+    if (unit < 0) begin
+      resp = DECERR;
+    end else if (write || model_state[unit] == DOUBLE) begin
+      resp = SLVERR;
+      if (!write) host_ue_due[unit]++;
+    end else begin
+      resp = OKAY;
+      data = model_data[unit][64*word+:64];
+      if (model_state[unit] == SINGLE) host_ce_due[unit]++;
+    end
+    @(negedge clk);
+    st_host_valid = 1'b1;
+    st_host_write = write;
+    st_host_port  = 3'(port);
+    st_host_index = 10'(index);
+    st_host_word  = word[0];
+    st_host_high  = word[1];
+    st_host_wdata = {$urandom(), $urandom()};
+    do @(negedge clk); while (!st_host_fire);
+    st_host_valid = 1'b0;
+    while (!st_host_rsp_valid) @(negedge clk);
+    if (st_host_rsp_resp !== resp || st_host_rsp_rdata !== data) begin
+      $error("state host %s %0d/%0d word %0d: %h resp %0d, expected %h resp %0d", access, port,
+             index, word, st_host_rsp_rdata, st_host_rsp_resp, data, resp);
+      errors++;
+    end
+  endtask
+
+  // Host reads of every word of clean, single-error and double-error state entries, and the
+  // refused accesses
+  task automatic state_host_reads();
+    int reads;
+    host_ue_reported = 0;
+    reads = 0;
+    for (int round = 0; round < 3; round++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        for (int index = (round == 2) ? 1 : 0; index < ALLOCS; index += 3) begin
+          int unit;
+          unit = state_unit(port, index);
+          if (round != 0 && model_state[unit] == CLEAN) plant(unit, round);
+          for (int word = 0; word < 4; word++) state_host_access(port, index, word, 1'b0);
+          reads += 4;
+        end
+      end
+    end
+    for (int word = 0; word < 4; word++) begin
+      state_host_access($urandom_range(NUM_PORTS - 1), pick_index(), word, 1'b1);
+      state_host_access(NUM_PORTS, pick_index(), word, 1'b0);
+      state_host_access($urandom_range(NUM_PORTS - 1), ALLOCS + $urandom_range(1023 - ALLOCS),
+                        word, 1'b0);
+      state_host_access(7, 1023, word, 1'b0);
+    end
+    repeat (GRACE) @(negedge clk);
+    for (int unit = STATE_BASE; unit < UNITS; unit++) begin
+      if (host_ue_due[unit] != 0 || host_ce_due[unit] != 0) begin
+        $error("state unit %0d: %0d HOST_READ and %0d CE events missing after host reads", unit,
+               host_ue_due[unit], host_ce_due[unit]);
+        errors++;
+        host_ue_due[unit] = 0;
+        host_ce_due[unit] = 0;
+      end
+    end
+    $display("table_scrub_dba: %0d host reads of state words, %0d HOST_READ events", reads,
+             host_ue_reported);
+  endtask
+
   // Rewrite every entry: the SLA shadow banks through the host and commits, the state by the DBA
   task automatic rewrite_all();
     manual_writes = 1'b1;
@@ -909,18 +1030,27 @@ module tb_table_scrub_dba;
     sla_host_index = '0;
     sla_host_word = 1'b0;
     sla_host_wdata = '0;
+    st_host_valid = 1'b0;
+    st_host_write = 1'b0;
+    st_host_port = '0;
+    st_host_index = '0;
+    st_host_word = 1'b0;
+    st_host_high = 1'b0;
+    st_host_wdata = '0;
     set_load(0, 0, 0);
     for (int unit = 0; unit < UNITS; unit++) begin
       model_data[unit] = '0;
       model_code[unit] = encode('0, width_of(unit));
       read_at[unit] = -1000;
       model_state[unit] = CLEAN;
-      prior_state[unit] = CLEAN;
+      for (int state = CLEAN; state <= DOUBLE; state++) left_state_at[unit][state] = -1000;
       changed_at[unit] = -1000;
       model_forced[unit] = 1'b0;
       need_ce_since[unit] = -1;
       copy_stale[unit] = 1'b0;
       forced_due[unit] = 1'b0;
+      host_ue_due[unit] = 0;
+      host_ce_due[unit] = 0;
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
       model_active[port] = 1'b0;
@@ -1018,6 +1148,11 @@ module tb_table_scrub_dba;
       errors++;
     end
     check_ram("stored state errors");
+
+    // Host reads through both state windows on a quiet table
+    $display("table_scrub_dba: host reads of the state table");
+    state_host_reads();
+    check_ram("state host reads");
 
     $display(
         "table_scrub_dba: writes that met a reported single error: SLA %0d, state %0d; COPY_FORCED %0d",
