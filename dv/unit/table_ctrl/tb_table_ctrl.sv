@@ -186,6 +186,8 @@ module tb_table_ctrl;
   int                     rmw_stored_state;
   int                     store_takes             [    5];
   int                     store_forced_skips;
+  bit                     scrub_store_armed;
+  int                     scrub_store_takes;
 
   int                     cycle;
   logic                   wa_fire;
@@ -350,6 +352,10 @@ module tb_table_ctrl;
           rmw_pending_stored = 1'b1;
           rmw_stored_state = stored_state();
           store_taken_by(4);
+        end else if (scrub_store_armed && !rmw_pending) begin
+          // The directed scrubber case has no other writer, so this is the write-back
+          scrub_store_takes++;
+          store_valid <= 1'b0;
         end else begin
           $error("stored error taken at %0d by no expected write, cycle %0d", store_addr, cycle);
           errors++;
@@ -751,6 +757,171 @@ module tb_table_ctrl;
     ev_ready = 1'b1;
   endtask
 
+  // Write one entry through port A and wait until the write is done
+  task automatic write_entry(int addr, logic [DATA_W-1:0] data);
+    @(negedge clk);
+    wa_valid = 1'b1;
+    wa_addr  = ADDR_W'(addr);
+    wa_data  = data;
+    do @(negedge clk); while (!wa_fire);
+    wa_valid = 1'b0;
+    drive(4);
+  endtask
+
+  // Read one entry on the DBA port; the scoreboard checks the answer and its event
+  task automatic read_entry(int addr);
+    @(negedge clk);
+    rd_valid = 1'b1;
+    rd_addr  = ADDR_W'(addr);
+    rd_flip  = 2'b00;
+    do @(negedge clk); while (!rd_fire);
+    rd_valid = 1'b0;
+    drive(8);
+  endtask
+
+  // Scrub a quiet table for one whole walk at interval 5; with race set, write the entry
+  // through port A in the cycle after the scrubber reads it
+  task automatic scrub_pass(int addr, bit race, logic [DATA_W-1:0] race_data);
+    int count;
+    bit seen;
+    count = 0;
+    seen  = 1'b0;
+    for (int step = 0; step < 5 * DEPTH + 20; step++) begin
+      @(negedge clk);
+      if (race && !seen && u_dut.grant_scrub_rd && int'(u_dut.ram_addr) == addr) begin
+        seen = 1'b1;
+        scrub_tick = 1'b0;
+        @(negedge clk);
+        wa_valid = 1'b1;
+        wa_addr  = ADDR_W'(addr);
+        wa_data  = race_data;
+        @(negedge clk);
+        if (!wa_fire) begin
+          $error("race write at %0d not taken in the cycle after the scrub read", addr);
+          errors++;
+        end
+        wa_valid = 1'b0;
+        step += 2;
+      end
+      scrub_tick = (step < 5 * DEPTH) && (count == 0);
+      count = (count + 1) % 5;
+      ev_ready = 1'b1;
+    end
+    @(negedge clk);
+    scrub_tick = 1'b0;
+    drive(12);
+    if (race && !seen) begin
+      $error("the scrubber never read entry %0d", addr);
+      errors++;
+    end
+  endtask
+
+  // A stored error (kind 3 or 4) armed on an entry whose only write is the scrubber's
+  // write-back. The write-back stores the corrected data with data bit 0 (and bit 1 for a
+  // double) flipped under the check bits of the data as written, so the entry then holds a
+  // real single or double error. With race set, a port A write lands between the scrub read
+  // and its write-back, cancels the write-back and takes the injection instead.
+  task automatic scrub_store_case(int addr, bit double, bit race);
+    logic [DATA_W-1:0] data;
+    logic [DATA_W-1:0] race_data;
+    logic [CODE_W-1:0] clean;
+    logic [CODE_W-1:0] stored;
+    logic [CODE_W-1:0] expected;
+    logic [CODE_W-1:0] flips;
+    int spare;
+    int takes_before;
+    string kind;
+    kind = double ? "double" : "single";
+    if (race) kind = {kind, " error, write-back cancelled by a write,"};
+    else kind = {kind, " error"};
+    $display("table_ctrl: scrubber and a stored %s at %0d", kind, addr);
+    quiesce();
+    random_injection = 1'b0;
+    strict_events = 1'b1;
+    flips = double ? CODE_W'(3) : CODE_W'(1);
+
+    // Clean codewords of the data to be written: the entry's own and, for the race, that of
+    // the racing write through a spare entry
+    data = random_data();
+    race_data = random_data();
+    spare = (addr + DEPTH / 2) % DEPTH;
+    write_entry(addr, data);
+    stored = raw_read(addr);
+    clean  = stored;
+    if (race) begin
+      write_entry(spare, race_data);
+      clean = raw_read(spare);
+    end
+    if (stored[DATA_W-1:0] !== data || clean[DATA_W-1:0] !== (race ? race_data : data)) begin
+      $error("entry %0d does not hold its data in the low codeword bits", addr);
+      errors++;
+    end
+    expected = clean ^ flips;
+
+    // Plant a single error away from data bits 0 and 1, then arm the stored error
+    raw_flip(addr, 2 + $urandom_range(DATA_W - 3));
+    model_state[addr] = SINGLE;
+    @(negedge clk);
+    store_addr = ADDR_W'(addr);
+    store_flip = double ? 2'b11 : 2'b01;
+    store_valid = 1'b1;
+    scrub_store_armed = !race;
+    scrub_store_takes = 0;
+    takes_before = store_takes[0];
+
+    // One walk: the scrub read finds the single error and records a CE
+    expect_read_event(addr, SINGLE, `ELD_IERR_SINGLE_BIT, 1'b0);
+    scrub_pass(addr, race, race_data);
+    scrub_store_armed = 1'b0;
+    if (store_valid) begin
+      $error("stored error at %0d still armed after a walk", addr);
+      errors++;
+      @(negedge clk);
+      store_valid = 1'b0;
+    end
+    if (race ? (store_takes[0] != takes_before + 1 || scrub_store_takes != 0) :
+        (scrub_store_takes != 1)) begin
+      $error("stored error at %0d taken %0d times by the scrubber and %0d by port A", addr,
+             scrub_store_takes, store_takes[0] - takes_before);
+      errors++;
+    end
+    if (raw_read(addr) !== expected) begin
+      $error("entry %0d holds %h after the walk, expected %h", addr, raw_read(addr), expected);
+      errors++;
+    end
+    if (events_expected.size() != 0) begin
+      $error("%0d expected events never came in the first walk", events_expected.size());
+      errors++;
+      events_expected.delete();
+    end
+
+    $display("table_ctrl:   taken by the scrubber's write-back %0d, by port A %0d",
+             scrub_store_takes, store_takes[0] - takes_before);
+
+    // The entry now holds a real error: the DBA read gets the data as written and a CE, or
+    // a UE
+    model_data[addr]  = race ? race_data : data;
+    model_state[addr] = double ? DOUBLE : SINGLE;
+    read_entry(addr);
+
+    // The next walk repairs a single error and leaves a double one, reporting each
+    expect_read_event(addr, model_state[addr], `ELD_IERR_DOUBLE_BIT, 1'b0);
+    scrub_pass(addr, 1'b0, '0);
+    if (raw_read(addr) !== (double ? expected : clean)) begin
+      $error("entry %0d holds %h after the second walk, expected %h", addr, raw_read(addr),
+             double ? expected : clean);
+      errors++;
+    end
+    if (!double) model_state[addr] = CLEAN;
+    if (events_expected.size() != 0) begin
+      $error("%0d expected events never came in the second walk", events_expected.size());
+      errors++;
+      events_expected.delete();
+    end
+    read_entry(addr);
+    clean_all();
+  endtask
+
   initial begin
     store_valid = 1'b0;
     store_addr = '0;
@@ -758,6 +929,8 @@ module tb_table_ctrl;
     percent_store = 0;
     rmw_pending_stored = 1'b0;
     store_forced_skips = 0;
+    scrub_store_armed = 1'b0;
+    scrub_store_takes = 0;
     for (int client = 0; client < 5; client++) store_takes[client] = 0;
   end
 
@@ -989,6 +1162,12 @@ module tb_table_ctrl;
       errors++;
     end
     $display("table_ctrl: %0d read-modify-writes overtaken by a write", rmw_cancels);
+
+    // A scrubber write-back that takes a stored error, and one that a write cancels
+    scrub_store_case(37, 1'b0, 1'b0);
+    scrub_store_case(90, 1'b1, 1'b0);
+    scrub_store_case(12, 1'b0, 1'b1);
+    scrub_store_case(101, 1'b1, 1'b1);
 
     // Reset in mid-traffic and initialize again
     $display("table_ctrl: reset under traffic");
