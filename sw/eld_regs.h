@@ -404,6 +404,7 @@
 #define ELD_TBL_ONU 0x80000u
 #define ELD_TBL_SLA_ACTIVE 0xA0000u
 #define ELD_TBL_HINT 0xC0000u
+#define ELD_TBL_STATE_HIGH 0xE0000u
 #define ELD_TBL_ENTRY_STRIDE 16u
 #define ELD_TBL_ONU_STRIDE 8u
 #define ELD_TBL_WORD1 8u
@@ -445,7 +446,11 @@
 #define ELD_HSLOT_STAMP_MASK ELD_FIELD_MASK(8, 16)
 #define ELD_HSLOT_VALID (UINT64_C(1) << 31)
 
-/* DBA state entry, word 0 holds bits 63:0 and word 1 bits 107:64 */
+/* DBA state entry, four words. Words 0 and 1 are words 0 and 1 of the entry at
+   ELD_TBL_STATE and hold bits 127:0; words 2 and 3 are words 0 and 1 of the same
+   entry at ELD_TBL_STATE_HIGH and hold bits 217:128, zero filled. A field that
+   crosses a word boundary has a _LO part in the lower word and a _HI part in the
+   upper one. */
 #define ELD_STATE_FC_SHIFT 0u
 #define ELD_STATE_FC_MASK ELD_FIELD_MASK(18, 0)
 #define ELD_STATE_AC_SHIFT 18u
@@ -454,15 +459,35 @@
 #define ELD_STATE_OCC_MASK ELD_FIELD_MASK(22, 36)
 #define ELD_STATE_AGE_SHIFT 58u
 #define ELD_STATE_AGE_MASK ELD_FIELD_MASK(4, 58)
-/* gsince spans the two words: bits 1:0 in word 0 [63:62], bits 21:2 in word 1 [19:0] */
+/* gsince: bits 1:0 in word 0 [63:62], bits 21:2 in word 1 [19:0] */
 #define ELD_STATE_GSINCE_LO_SHIFT 62u
 #define ELD_STATE_GSINCE_LO_MASK ELD_FIELD_MASK(2, 62)
 #define ELD_STATE1_GSINCE_HI_SHIFT 0u
 #define ELD_STATE1_GSINCE_HI_MASK ELD_FIELD_MASK(20, 0)
-#define ELD_STATE1_LAST_SHIFT 20u
-#define ELD_STATE1_LAST_MASK ELD_FIELD_MASK(16, 20)
+#define ELD_STATE1_G0_SHIFT 20u
+#define ELD_STATE1_G0_MASK ELD_FIELD_MASK(16, 20)
 #define ELD_STATE1_SINCE_SHIFT 36u
 #define ELD_STATE1_SINCE_MASK ELD_FIELD_MASK(8, 36)
+/* hsince: bits 19:0 in word 1 [63:44], bits 21:20 in word 2 [1:0] */
+#define ELD_STATE1_HSINCE_LO_SHIFT 44u
+#define ELD_STATE1_HSINCE_LO_MASK ELD_FIELD_MASK(20, 44)
+#define ELD_STATE2_HSINCE_HI_SHIFT 0u
+#define ELD_STATE2_HSINCE_HI_MASK ELD_FIELD_MASK(2, 0)
+#define ELD_STATE2_STAMP_SHIFT 2u
+#define ELD_STATE2_STAMP_MASK ELD_FIELD_MASK(8, 2)
+#define ELD_STATE2_H0_SHIFT 10u
+#define ELD_STATE2_H0_MASK ELD_FIELD_MASK(16, 10)
+#define ELD_STATE2_G1_SHIFT 26u
+#define ELD_STATE2_G1_MASK ELD_FIELD_MASK(16, 26)
+#define ELD_STATE2_H1_SHIFT 42u
+#define ELD_STATE2_H1_MASK ELD_FIELD_MASK(16, 42)
+/* g2: bits 5:0 in word 2 [63:58], bits 15:6 in word 3 [9:0] */
+#define ELD_STATE2_G2_LO_SHIFT 58u
+#define ELD_STATE2_G2_LO_MASK ELD_FIELD_MASK(6, 58)
+#define ELD_STATE3_G2_HI_SHIFT 0u
+#define ELD_STATE3_G2_HI_MASK ELD_FIELD_MASK(10, 0)
+#define ELD_STATE3_H2_SHIFT 10u
+#define ELD_STATE3_H2_MASK ELD_FIELD_MASK(16, 10)
 
 /* ONU entry, data in bits 31:0 */
 #define ELD_ONU_EQD_SHIFT 0u
