@@ -172,9 +172,8 @@ module eld_table_ctrl #(
   wire [       CODE_W-1:0] write_code;
   wire [       CODE_W-1:0] zero_code;
   wire [       CODE_W-1:0] forced_code;
-  wire                     data_write;
   wire [       CODE_W-1:0] store_code;
-  reg                      store_hit;
+  wire                     store_hit;
   wire                     rmw_hit;
   wire                     rmw_cancel;
   wire                     rmw_cancel_done;
@@ -384,39 +383,20 @@ module eld_table_ctrl #(
   // Take an armed stored error with the first data write to its entry. The
   // check bits stay those of the data as written, so the entry holds a real
   // error. The walk after reset and the forced pattern carry no data.
-  assign data_write  = ram_we && !grant_init && !(grant_cw && cw_poison);
-  assign store_taken = store_valid && data_write && store_hit;
-
-  // Compare each address with the target ahead of the address select, in the
-  // same order, so the compare does not follow the grants into the write data
-  always @(*) begin
-    store_hit = (store_addr == {ADDR_W{1'b0}});
-    if (grant_init) begin
-      store_hit = (init_addr_reg == store_addr);
-    end else if (grant_wa) begin
-      store_hit = (wa_addr == store_addr);
-    end else if (grant_wb) begin
-      store_hit = (wb_addr == store_addr);
-    end else if (grant_rd) begin
-      store_hit = (rd_addr == store_addr);
-    end else if (grant_rmw_wb) begin
-      store_hit = (rmw_addr_reg == store_addr);
-    end else if (grant_rmw) begin
-      store_hit = (rmw_addr == store_addr);
-    end else if (grant_host) begin
-      store_hit = (host_addr == store_addr);
-    end else if (grant_cw) begin
-      store_hit = (cw_addr == store_addr);
-    end else if (grant_cr) begin
-      store_hit = (cr_addr == store_addr);
-    end else if (grant_scrub_wb || grant_scrub_rd) begin
-      store_hit = grant_scrub_wb ? (scrub_target_reg == store_addr) : (scrub_walk_reg == store_addr);
-    end
-  end
+  //
+  // Each data write's grant is paired with its own address compare rather
+  // than qualified by ram_we, which loads the write enable of every macro and
+  // would put that net ahead of the stored flips in the write data.
+  assign store_hit = (grant_wa && (wa_addr == store_addr)) ||
+      (grant_wb && (wb_addr == store_addr)) || (grant_rmw_wb && (rmw_addr_reg == store_addr)) ||
+      (grant_host_write && (host_addr == store_addr)) ||
+      (grant_cw && !cw_poison && (cw_addr == store_addr)) ||
+      (grant_scrub_wb && (scrub_target_reg == store_addr));
+  assign store_taken = store_valid && store_hit;
 
   assign store_code = write_code ^ {{(CODE_W - 2) {1'b0}}, store_taken ? store_flip : 2'b00};
 
-  assign ram_wdata  = grant_init ? zero_code : (grant_cw && cw_poison) ? forced_code : store_code;
+  assign ram_wdata = grant_init ? zero_code : (grant_cw && cw_poison) ? forced_code : store_code;
 
   eld_ram_1rw #(
       .DEPTH (DEPTH),
