@@ -297,6 +297,7 @@ HARNESS_SRCS := $(MODEL_SRCS) $(addprefix dv/harness/,eld_main.cpp eld_harness.c
 	eld_invariants.cpp)
 HARNESS_SRCS += dv/harness/eld_tests_hints.cpp
 HARNESS_SRCS += dv/harness/eld_tests_coop.cpp
+HARNESS_SRCS += dv/harness/eld_sla_window.cpp
 
 # Parts of a top-level entry test@set.seed
 top_name = $(word 1,$(subst @, ,$(basename $(1))))

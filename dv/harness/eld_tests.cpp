@@ -13,6 +13,7 @@
 #include "eld_crc16.h"
 #include "eld_harness.h"
 #include "eld_setup.h"
+#include "eld_sla_window.h"
 
 namespace eld {
 
@@ -325,31 +326,16 @@ static void test_sla_64(Harness& h) {
   for (int p = 0; p < h.params.ports; ++p) setup_port(h, p, setup);
   h.model.grants.clear();
   h.start_scheduler(ports_mask(h), 1);
-  uint32_t first = h.model.frame() + 8;
-  uint32_t last = first + 64;
-  h.run_until([&] { return h.model.frame() > last + 2; }, 80ll * kCoreCyclesPerFrame, "64 frames");
+  SlaWindow window(h, h.model.frame() + 8);
+  window.attach();
+  h.run_until([&] { return h.model.frame() > window.last + 2; }, 80ll * kCoreCyclesPerFrame, "64 frames");
 
-  // Sum the grants that the checked maps carried
-  std::map<std::pair<int, int>, uint64_t> granted;
-  for (const auto& g : h.model.grants) {
-    uint32_t map_frame = g.frame + 2;
-    if (map_frame < first || map_frame >= last) continue;
-    granted[{g.port, g.alloc}] += g.total;
-  }
-  double worst = 1e9;
-  int below = 0;
-  for (int p = 0; p < h.params.ports; ++p)
-    for (int a = 0; a < std::min(setup.allocs, h.params.allocs); ++a) {
-      const SlaEntry& s = h.onus.allocs[p][a].sla;
-      double need = 64.0 * (s.fixed + s.assured);
-      double ratio = need > 0 ? granted[{p, a}] / need : 1.0;
-      worst = std::min(worst, ratio);
-      if (ratio < 0.99) below++;
-    }
-  std::printf("RESULT sla_64 worst_ratio %.4f allocations_below_99pct %d reports_bad %llu silent %llu\n",
-              worst, below, static_cast<unsigned long long>(h.onus.reports_corrupted),
+  // Every allocation is offered more than fixed plus assured and has excess weight
+  window.judge("sla_64", std::vector<int>(h.params.ports, std::min(setup.allocs, h.params.allocs)));
+  std::printf("RESULT sla_64 reports_bad %llu silent %llu\n", static_cast<unsigned long long>(h.onus.reports_corrupted),
               static_cast<unsigned long long>(h.onus.bursts_silenced));
-  if (below) h.fail(std::to_string(below) + " allocations below 99% of fixed plus assured");
+  if (window.all.excess == 0 || window.all.strict + window.all.less)
+    h.fail("the configuration is not every allocation offered in full with excess weight");
   h.finish_traffic();
 }
 

@@ -12,6 +12,7 @@
 
 #include "eld_harness.h"
 #include "eld_setup.h"
+#include "eld_sla_window.h"
 
 namespace eld {
 
@@ -20,7 +21,6 @@ using TestFunction = void (*)(Harness&);
 namespace {
 
 constexpr int kLead = 1;
-constexpr int kSlaFrames = 64;
 constexpr uint64_t kPending = 1ull << 4;
 
 uint32_t every_port(const Harness& h) { return (1u << h.params.ports) - 1; }
@@ -276,17 +276,6 @@ PortSetup loaded_port(Harness& h, std::vector<int>& eligibility) {
   return setup;
 }
 
-// Print an allocation's passes of a window, as the model has them
-void print_passes(const Harness& h, int p, int a, uint32_t first, uint32_t last) {
-  const SlaEntry& s = h.onus.allocs[p][a].sla;
-  std::printf("port %d allocation %d: fixed %u assured %u weight %u poll %u coop %d\n", p, a, s.fixed, s.assured,
-              s.weight, s.poll, s.coop);
-  for (const GrantRecord& g : h.model.grants)
-    if (g.port == p && g.alloc == a && g.frame + 1 >= first && g.frame <= last)
-      std::printf("  pass %u: demand %u, hint %u%s, guaranteed %u, total %u%s\n", g.frame, g.demand, g.hint_words,
-                  g.hinted ? "" : " (none)", g.guaranteed, g.total, g.short_reason != kNotShort ? ", short" : "");
-}
-
 // Print a port's population
 void describe_port(Harness& h, int p, const PortSetup& setup) {
   double guaranteed = 0, offered = 0, worst = 0;
@@ -414,24 +403,19 @@ static void test_sla_coop_frame(Harness& h) {
 
 // H2: 150% offered load with every allocation of every port loaded and one in eight cooperative
 // and hinted with its fixed plus assured in every frame. Beyond 512 allocations a port defers in
-// every pass, and a deferred hinted allocation must catch up from its credit and reports. The
-// figures of sla_mixed are printed: the total of an allocation without excess weight against
-// fixed plus assured, and the guaranteed words of every other one against what its passes owed.
-// An allocation served every other pass takes two frames' credit at a time, so a window of 64
-// passes can hold one frame's credit more or less than it accrued, and pass 2 can grant as excess
-// what a later pass owes as guaranteed. The checks therefore count the credit carried across the
-// window's edges (fixed plus assured credit after the last pass less that after the pass before
-// the first) and the excess of an allocation with weight: the total of one without weight within
-// 1% of 64 times fixed plus assured, and the total of every other one at least 99% of what its
-// passes owed.
+// every pass, and a deferred hinted allocation must catch up from its credit and reports. Every
+// allocation is offered at least its fixed plus assured, so SlaWindow judges each on every word
+// it was granted, with the credit it carried across the window's edges.
 static void test_sla_coop(Harness& h) {
   bring_up(h);
   std::vector<std::vector<int>> eligibility(h.params.ports);
   std::vector<PortSetup> setups;
+  std::vector<int> counts;
   for (int p = 0; p < h.params.ports; ++p) {
     setups.push_back(loaded_port(h, eligibility[p]));
     setup_port(h, p, setups.back());
     describe_port(h, p, setups.back());
+    counts.push_back(static_cast<int>(setups.back().allocations.size()));
   }
   CoopDriver driver(h, h.seed * 31 + 11);
   driver.source.target_cooperative(h.params.ports);
@@ -442,110 +426,23 @@ static void test_sla_coop(Harness& h) {
   driver.attach();
   h.model.grants.clear();
   h.start_scheduler(every_port(h), kLead);
-  const uint32_t first = h.model.frame() + 24;
-  const uint32_t last = first + kSlaFrames;
-  std::vector<StateEntry> credit_before[kMaxPorts], credit_after[kMaxPorts];
-  driver.after_passes = [&] {
-    for (int p = 0; p < h.params.ports; ++p) {
-      if (h.model.frame() + 1 == first) credit_before[p] = h.model.state[p];
-      if (h.model.frame() + 1 == last) credit_after[p] = h.model.state[p];
-    }
-  };
-  while (h.model.frame() <= last + 1) {
-    h.wait_frames(std::min<int>(8, last + 2 - h.model.frame()));
+  SlaWindow window(h, h.model.frame() + 24);
+  driver.after_passes = [&window] { window.after_passes(); };
+  while (h.model.frame() <= window.last + 1) {
+    h.wait_frames(std::min<int>(8, window.last + 2 - h.model.frame()));
     h.note("hints " + driver.tally() + ", maps compared " + std::to_string(h.maps_compared));
   }
 
-  struct Sum {
-    int passes = 0;
-    uint64_t guaranteed = 0, total = 0, owed = 0;
-  };
-  std::map<std::pair<int, int>, Sum> sums;
-  uint64_t short_passes = 0, hinted_passes = 0;
-  for (const GrantRecord& g : h.model.grants) {
-    if (g.frame < first || g.frame >= last) continue;
-    const SlaEntry& s = h.onus.allocs[g.port][g.alloc].sla;
-    Sum& sum = sums[{g.port, g.alloc}];
-    const uint64_t owed = s.fixed + std::min<uint64_t>(s.assured, g.demand > s.fixed ? g.demand - s.fixed : 0);
-    sum.passes++;
-    sum.guaranteed += g.guaranteed;
-    sum.total += g.total;
-    sum.owed += owed;
-    short_passes += g.short_reason != kNotShort;
-    hinted_passes += g.hinted;
-  }
-
-  double low[2] = {1e9, 1e9}, high[2] = {0, 0}, worst[2] = {1e9, 1e9};
-  double carried_low[2] = {1e9, 1e9}, carried_high[2] = {0, 0}, carried_worst[2] = {1e9, 1e9};
-  int strict[2] = {}, eligible[2] = {}, outside = 0, below = 0, raw_outside = 0, raw_below = 0;
-  if (credit_before[0].empty() || credit_after[0].empty()) h.fail("the credit at the window's edges was not taken");
-  for (int p = 0; p < h.params.ports; ++p)
-    for (size_t a = 0; a < setups[p].allocations.size(); ++a) {
-      const SlaEntry& s = h.onus.allocs[p][a].sla;
-      const int coop = s.coop ? 1 : 0;
-      const Sum& sum = sums[{p, static_cast<int>(a)}];
-      const std::string name = "port " + std::to_string(p) + (coop ? " cooperative" : "") + " allocation " +
-                               std::to_string(a);
-      if (sum.passes != kSlaFrames) {
-        h.fail(name + " was in " + std::to_string(sum.passes) + " passes of the window, not 64");
-        continue;
-      }
-      const double full = double(kSlaFrames) * (s.fixed + s.assured);
-      const StateEntry none;
-      const StateEntry& before = a < credit_before[p].size() ? credit_before[p][a] : none;
-      const StateEntry& after = a < credit_after[p].size() ? credit_after[p][a] : none;
-      const double carried = double(after.fc) + after.ac - before.fc - before.ac;
-      char text[240];
-      if (s.weight == 0) {
-        strict[coop]++;
-        if (sum.total != sum.guaranteed) h.fail(name + " has no weight and was granted excess");
-        const double ratio = sum.total / full, counted = (sum.total + carried) / full;
-        low[coop] = std::min(low[coop], ratio);
-        high[coop] = std::max(high[coop], ratio);
-        carried_low[coop] = std::min(carried_low[coop], counted);
-        carried_high[coop] = std::max(carried_high[coop], counted);
-        raw_outside += ratio < 0.99 || ratio > 1.01;
-        if (counted < 0.99 || counted > 1.01) {
-          std::snprintf(text, sizeof(text),
-                        "%s without excess: %llu words granted, %.0f credit carried, fixed plus assured %.0f (%.4f)",
-                        name.c_str(), static_cast<unsigned long long>(sum.total), carried, full, counted);
-          if (++outside <= 12) h.fail(text);
-          if (outside == 1) print_passes(h, p, static_cast<int>(a), first, last);
-        }
-      } else {
-        eligible[coop]++;
-        const double ratio = sum.owed ? double(sum.guaranteed) / sum.owed : 1.0;
-        const double counted = sum.owed ? (sum.total + carried) / sum.owed : 1.0;
-        worst[coop] = std::min(worst[coop], ratio);
-        carried_worst[coop] = std::min(carried_worst[coop], counted);
-        raw_below += ratio < 0.99;
-        if (counted < 0.99) {
-          std::snprintf(text, sizeof(text), "%s: %llu words granted (%llu guaranteed), %.0f credit carried, %llu owed (%.4f)",
-                        name.c_str(), static_cast<unsigned long long>(sum.total),
-                        static_cast<unsigned long long>(sum.guaranteed), carried,
-                        static_cast<unsigned long long>(sum.owed), counted);
-          if (++below <= 12) h.fail(text);
-          if (below == 1) print_passes(h, p, static_cast<int>(a), first, last);
-        }
-      }
-    }
-  for (int coop = 0; coop < 2; ++coop) {
-    const char* kind = coop ? "cooperative" : "other";
-    std::printf("RESULT sla_coop %s no_excess with_credit_carried worst_low %.4f worst_high %.4f allocations %d "
-                "(target 0.99 to 1.01); as sla_mixed %.4f to %.4f\n",
-                kind, carried_low[coop], carried_high[coop], strict[coop], low[coop], high[coop]);
-    std::printf("RESULT sla_coop %s excess total_with_credit_carried_over_owed worst %.4f allocations %d "
-                "(target 0.99); guaranteed_over_owed as sla_mixed %.4f\n",
-                kind, carried_worst[coop], eligible[coop], worst[coop]);
-  }
-  std::printf("RESULT sla_coop outside_1pct %d below_99pct %d (as sla_mixed %d and %d) short_passes %llu "
-              "hinted_passes %llu hints %s\n",
-              outside, below, raw_outside, raw_below, static_cast<unsigned long long>(short_passes),
-              static_cast<unsigned long long>(hinted_passes), driver.tally().c_str());
-  if (strict[0] + strict[1] == 0 || eligible[0] + eligible[1] == 0 || strict[1] + eligible[1] == 0)
+  window.judge("sla_coop", counts);
+  std::printf("RESULT sla_coop hints %s\n", driver.tally().c_str());
+  const SlaFigures& f = window.all;
+  const SlaFigures& coop = window.cooperative;
+  if (f.strict == 0 || f.excess == 0 || coop.strict + coop.excess == 0)
     h.fail("the population lacks allocations with or without excess, or cooperative ones");
-  if (h.params.allocs > kMaxAllocsFrame && short_passes == 0) h.fail("pass 1 deferred nothing");
-  if (hinted_passes == 0) h.fail("no pass took a hint");
+  if (f.less) h.fail(std::to_string(f.less) + " allocations were offered less than fixed plus assured");
+  if (h.params.allocs > kMaxAllocsFrame && window.passes_deferred == 0) h.fail("pass 1 deferred nothing");
+  if (window.passes_hinted == 0) h.fail("no pass took a hint");
+  driver.after_passes = nullptr;
   driver.sending = false;
   h.wait_hints_idle(2 * kCoreCyclesPerFrame);
   h.check_hint_counters();

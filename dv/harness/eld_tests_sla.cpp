@@ -10,6 +10,7 @@
 
 #include "eld_harness.h"
 #include "eld_setup.h"
+#include "eld_sla_window.h"
 
 namespace eld {
 
@@ -17,7 +18,6 @@ using TestFunction = void (*)(Harness&);
 
 namespace {
 
-constexpr int kSlaFrames = 64;
 constexpr int kWarmUpFrames = 16;
 
 enum SlaKind { kFixedOnly = 0, kAssuredOnly, kFixedAssured };
@@ -137,12 +137,8 @@ PortSetup mixed_port(Harness& h, std::vector<MixedAlloc>& mix) {
 }  // namespace
 
 // Guaranteed bandwidth of a mixed population over 64 frames at 150% load with bad and missing
-// reports. Each pass owes an allocation its fixed words plus its demand beyond them, up to the
-// assured words, because assured words are granted up to demand. An allocation offered at least
-// fixed plus assured is therefore owed fixed plus assured in every pass. One that offers less is
-// owed what it asked for, from the demand that the pass computed. With a 25G share, that share
-// of each port's ONUs is 25G.
-static void sla_mixed(Harness& h, const char* name, double share_25g) {
+// reports, judged as SlaWindow gives. With a 25G share, that share of each port's ONUs is 25G.
+static void sla_mixed(Harness& h, const char* name, double share_25g, int lead) {
   h.power_on();
   h.wait_init_done();
   std::vector<std::vector<MixedAlloc>> mix(h.params.ports);
@@ -152,11 +148,13 @@ static void sla_mixed(Harness& h, const char* name, double share_25g) {
   // Eight mixed-rate ports at 20% backpressure lie outside the stream rule and fill their
   // buffers, where the outcome is free, so they run with the output always ready
   if (share_25g > 0 && h.params.ports > 4) h.up_ready_probability = 1.0;
+  std::vector<int> counts;
   for (int p = 0; p < h.params.ports; ++p) {
     setups.push_back(mixed_port(h, mix[p]));
     if (share_25g > 0) setups.back().onu_rates = spread_rates(setups.back().onus, share_25g);
     const PortSetup& setup = setups.back();
     setup_port(h, p, setup);
+    counts.push_back(static_cast<int>(setup.allocations.size()));
     double guaranteed = 0, offered = 0, largest = 0, least = 1e9;
     for (const AllocSetup& alloc : setup.allocations) {
       guaranteed += alloc.fixed + alloc.assured;
@@ -174,94 +172,28 @@ static void sla_mixed(Harness& h, const char* name, double share_25g) {
     h.note(text);
   }
   h.model.grants.clear();
-  h.start_scheduler((1u << h.params.ports) - 1, 1);
-  const uint32_t first = h.model.frame() + kWarmUpFrames;
-  const uint32_t last = first + kSlaFrames;
-  h.run_until([&] { return h.model.frame() > last + 2; }, (kWarmUpFrames + kSlaFrames + 8ll) * kCoreCyclesPerFrame,
-              "64 frames");
+  h.start_scheduler((1u << h.params.ports) - 1, lead);
+  SlaWindow window(h, h.model.frame() + kWarmUpFrames);
+  window.attach();
+  h.run_until([&] { return h.model.frame() > window.last + 2; },
+              (kWarmUpFrames + kSlaFrames + 8ll) * kCoreCyclesPerFrame, "64 frames");
 
-  // Sum each allocation's grants and what its passes owed, over the passes of the window
-  struct Sum {
-    int passes = 0;
-    uint64_t guaranteed = 0, total = 0, owed = 0;
-  };
-  std::map<std::pair<int, int>, Sum> sums;
-  uint64_t short_passes = 0;
-  for (const GrantRecord& g : h.model.grants) {
-    if (g.frame < first || g.frame >= last) continue;
-    const SlaEntry& s = h.onus.allocs[g.port][g.alloc].sla;
-    Sum& sum = sums[{g.port, g.alloc}];
-    uint64_t owed = s.fixed + std::min<uint64_t>(s.assured, g.demand > s.fixed ? g.demand - s.fixed : 0);
-    sum.passes++;
-    sum.guaranteed += g.guaranteed;
-    sum.total += g.total;
-    sum.owed += owed;
-    if (g.guaranteed < owed) short_passes++;
-  }
-
-  // No excess: total within 1% of fixed plus assured either way. Excess: guaranteed at least 99% owed.
-  double low = 1e9, high = 0, worst = 1e9;
-  int strict = 0, eligible = 0, limited = 0, outside = 0, below = 0;
-  for (int p = 0; p < h.params.ports; ++p)
-    for (size_t a = 0; a < setups[p].allocations.size(); ++a) {
-      const SlaEntry& s = h.onus.allocs[p][a].sla;
-      const Sum& sum = sums[{p, static_cast<int>(a)}];
-      std::string name = "port " + std::to_string(p) + " allocation " + std::to_string(a);
-      if (sum.passes != kSlaFrames) {
-        h.fail(name + " was in " + std::to_string(sum.passes) + " passes of the window, not 64");
-        continue;
-      }
-      const double full = double(kSlaFrames) * (s.fixed + s.assured);
-      if (s.weight == 0) {
-        strict++;
-        if (sum.total != sum.guaranteed) h.fail(name + " has no weight and was granted excess");
-        double ratio = sum.total / full;
-        low = std::min(low, ratio);
-        high = std::max(high, ratio);
-        if (ratio < 0.99 || ratio > 1.01) {
-          outside++;
-          char text[160];
-          std::snprintf(text, sizeof(text), "%s without excess: %llu words granted, fixed plus assured %.0f (%.4f)",
-                        name.c_str(), static_cast<unsigned long long>(sum.total), full, ratio);
-          h.fail(text);
-        }
-      } else {
-        eligible++;
-        if (sum.owed < full) limited++;
-        double ratio = sum.owed ? double(sum.guaranteed) / sum.owed : 1.0;
-        worst = std::min(worst, ratio);
-        if (ratio < 0.99) {
-          below++;
-          char text[160];
-          std::snprintf(text, sizeof(text), "%s: %llu guaranteed words, %llu owed (%.4f)", name.c_str(),
-                        static_cast<unsigned long long>(sum.guaranteed),
-                        static_cast<unsigned long long>(sum.owed), ratio);
-          h.fail(text);
-        }
-      }
-    }
-  std::printf("RESULT %s no_excess total_over_fixed_plus_assured worst_low %.4f worst_high %.4f "
-              "allocations %d outside_1pct %d (target 0.99 to 1.01)\n",
-              name, low, high, strict, outside);
-  std::printf("RESULT %s excess guaranteed_over_owed worst %.4f allocations %d demand_limited %d "
-              "below_99pct %d (target 0.99)\n",
-              name, worst, eligible, limited, below);
-  std::printf("RESULT %s passes_granting_less_than_owed %llu reports_bad %llu silent_bursts %llu "
-              "reports_sent %llu bursts_at_25g %llu\n",
-              name, static_cast<unsigned long long>(short_passes),
-              static_cast<unsigned long long>(h.onus.reports_corrupted),
+  window.judge(name, counts);
+  std::printf("RESULT %s lead %d reports_bad %llu silent_bursts %llu reports_sent %llu bursts_at_25g %llu\n", name,
+              lead, static_cast<unsigned long long>(h.onus.reports_corrupted),
               static_cast<unsigned long long>(h.onus.bursts_silenced),
               static_cast<unsigned long long>(h.onus.reports_sent),
               static_cast<unsigned long long>(h.onus.bursts_25g));
-  if (strict == 0 || eligible == 0) h.fail("the population lacks allocations with or without excess");
-  if (limited == 0) h.fail("no allocation was owed less than fixed plus assured");
+  const SlaFigures& f = window.all;
+  if (f.strict == 0 || f.excess == 0) h.fail("the population lacks allocations with or without excess offered in full");
+  if (f.less == 0) h.fail("no allocation was offered less than fixed plus assured");
   if (share_25g > 0 && h.onus.bursts_25g == 0) h.fail("no 25G ONU sent a burst");
   h.finish_traffic();
 }
 
-static void test_sla_mixed(Harness& h) { sla_mixed(h, "sla_mixed", 0.0); }
+static void test_sla_mixed(Harness& h) { sla_mixed(h, "sla_mixed", 0.0, 1); }
 // Beyond four ports, one ONU in eight at 25G keeps the stream within the rule
-static void test_sla_dual(Harness& h) { sla_mixed(h, "sla_dual", h.params.ports > 4 ? 0.125 : 0.5); }
+static void test_sla_dual(Harness& h) { sla_mixed(h, "sla_dual", h.params.ports > 4 ? 0.125 : 0.5, 1); }
 
 // Whole-beat fixed grants of one port at full load: fixed-only allocations in multiples of 8
 // words at 10G and 16 words at 25G, at least 64 words, filling the frame after the overhead

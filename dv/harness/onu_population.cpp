@@ -203,16 +203,26 @@ void OnuPopulation::arrivals(int port, uint32_t frame) {
     alloc.last_arrival_frame = frame + 1;
 
     // Fronthaul data of this frame and of any earlier one whose map never came
+    int64_t arrived = 0;
     for (auto it = alloc.fronthaul.begin(); it != alloc.fronthaul.end() && static_cast<int32_t>(it->first - frame) <= 0;) {
       alloc.queue = std::min(alloc.queue + it->second, queue_limit);
       fronthaul_words += it->second;
+      arrived += it->second;
       it = alloc.fronthaul.erase(it);
     }
-    if (!alloc.arrivals_on) continue;
-    alloc.carry += alloc.rate;
-    int64_t whole = static_cast<int64_t>(alloc.carry);
-    alloc.carry -= whole;
-    alloc.queue = std::min(alloc.queue + whole, queue_limit);
+    if (alloc.arrivals_on) {
+      alloc.carry += alloc.rate;
+      int64_t whole = static_cast<int64_t>(alloc.carry);
+      alloc.carry -= whole;
+      alloc.queue = std::min(alloc.queue + whole, queue_limit);
+      arrived += whole;
+    }
+
+    // Count the words offered in a frame of the offer window
+    if (frame - offer_first < offer_last - offer_first) {
+      alloc.least_offered = alloc.offered_frames ? std::min(alloc.least_offered, arrived) : arrived;
+      alloc.offered_frames++;
+    }
   }
 }
 

@@ -129,6 +129,9 @@ struct AllocState {
   bool arrivals_on = true;
   // Fronthaul words that reach the queue before the ONU transmits in a map frame, by that frame
   std::map<uint32_t, int64_t> fronthaul;
+  // Fewest words that arrived in one frame of the offer window, and the frames counted
+  int64_t least_offered = 0;
+  int offered_frames = 0;
 };
 
 // Pending burst fault, consumed by the next burst of that ONU in the given frame. Report
@@ -204,6 +207,9 @@ class OnuPopulation {
   double missing_rate = 0.0;
   double corrected_rate = 0.0;
   int64_t queue_limit = 1 << 22;
+  // Frames from offer_first up to offer_last whose arrivals every allocation counts
+  uint32_t offer_first = 0;
+  uint32_t offer_last = 0;
   std::mt19937& rng() { return rng_; }
 
   // Statistics
