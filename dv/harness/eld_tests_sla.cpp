@@ -192,6 +192,8 @@ static void sla_mixed(Harness& h, const char* name, double share_25g, int lead) 
 }
 
 static void test_sla_mixed(Harness& h) { sla_mixed(h, "sla_mixed", 0.0, 1); }
+static void test_sla_mixed_lead0(Harness& h) { sla_mixed(h, "sla_mixed_lead0", 0.0, 0); }
+static void test_sla_mixed_lead2(Harness& h) { sla_mixed(h, "sla_mixed_lead2", 0.0, 2); }
 // Beyond four ports, one ONU in eight at 25G keeps the stream within the rule
 static void test_sla_dual(Harness& h) { sla_mixed(h, "sla_dual", h.params.ports > 4 ? 0.125 : 0.5, 1); }
 
@@ -431,6 +433,8 @@ static void test_stream_two_25g(Harness& h) {
 
 void register_sla_tests(std::map<std::string, TestFunction>& tests) {
   tests["sla_mixed"] = test_sla_mixed;
+  tests["sla_mixed_lead0"] = test_sla_mixed_lead0;
+  tests["sla_mixed_lead2"] = test_sla_mixed_lead2;
   tests["sla_dual"] = test_sla_dual;
   tests["stream_25g"] = test_stream_25g;
   tests["stream_two_25g"] = test_stream_two_25g;
