@@ -12,7 +12,7 @@ namespace {
 
 constexpr int kFailuresShown = 12;
 
-// A worst figure, or n/a for a group without allocations
+// Format a worst figure, n/a for a group without allocations
 std::string figure(int count, double value) {
   if (count == 0) return "n/a";
   char text[32];
@@ -110,7 +110,7 @@ void SlaWindow::judge(const std::string& name, const std::vector<int>& counts) {
       if (s.coop) groups.push_back(&cooperative);
       char text[240];
 
-      // Offered less in some frame: guaranteed words against what each pass's demand owed
+      // Judge an allocation offered less by its guaranteed words against what each pass's demand owed
       const uint32_t guaranteed = s.fixed + s.assured;
       if (alloc.least_offered < guaranteed) {
         const double ratio = sum.owed ? double(sum.guaranteed) / sum.owed : 1.0;
@@ -130,8 +130,8 @@ void SlaWindow::judge(const std::string& name, const std::vector<int>& counts) {
         continue;
       }
 
-      // Offered in full: every word granted, with the credit carried out of the window less that
-      // carried into it, against 64 frames of fixed plus assured
+      // Judge an allocation offered in full by every word granted, with the credit carried out of
+      // the window less that carried into it, against 64 frames of fixed plus assured
       const StateEntry& before = credit_before_[p][a];
       const StateEntry& after = credit_after_[p][a];
       const double carried = double(after.fc) + after.ac - before.fc - before.ac;
