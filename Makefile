@@ -134,7 +134,6 @@ TOP_TESTS += port_disable@mid.1
 TOP_TESTS += table_errors@mid.1
 TOP_TESTS += ranging@mid.1
 TOP_TESTS += sla_mixed@mid.1
-TOP_TESTS += sla_mixed_lead0@mid.1
 TOP_TESTS += sla_mixed_lead2@mid.1
 TOP_TESTS += poisoned_unsent@mid.1
 TOP_TESTS += drift_full_load_lead1@mid.1
@@ -225,8 +224,8 @@ REGRESS_TESTS += hint_stale@max.1
 # sla_coop measures its target at max in some 450 s of processor time, so CI runs it at mid
 REGRESS_TESTS += sla_coop@max.1
 REGRESS_TESTS += sla_coop_frame@max.1
-# sla_mixed at map leads 0 and 2, beside the lead 1 of its CI run; some 490 s of processor
-# time each at max, so CI runs them at mid
+# sla_mixed at map leads 0 and 2, beside the lead 1 of its CI runs, some 340 s of processor
+# time each at max. CI runs lead 2 at mid.
 REGRESS_TESTS += sla_mixed_lead0@max.1
 REGRESS_TESTS += sla_mixed_lead2@max.1
 
