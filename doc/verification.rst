@@ -31,7 +31,8 @@ Testbench structure
        bursts at the mapped positions, reports with the real occupancy, logged
        burst faults, discovery and ranging responses at each ONU's round trip
        (into the next frame where they reach it), and ranging answers that are
-       missing, from another ONU, with a bad CRC or cut short
+       missing, from another ONU, with a bad CRC or cut short, and the words
+       that arrive in each allocation's queue in each frame of an SLA window
    * - Harness
      - ``dv/harness/eld_harness.*``
      - clocks, resets, AXI4-Lite master, map and payload receivers with random
@@ -44,6 +45,10 @@ Testbench structure
      - one description of a port's ONUs, allocations (a shared SLA class or
        one given per allocation, offered rates, owners) and port registers,
        written by one function that every test calls
+   * - SLA window
+     - ``dv/harness/eld_sla_window.*``
+     - the 64 passes of an SLA test, the credit at their edges and the
+       judgement of every allocation (see SLA accounting)
    * - Invariants
      - ``dv/harness/eld_invariants.*``
      - the layout, class and guaranteed-grant invariants on every run (see
@@ -488,16 +493,25 @@ Tests
        traffic checked again afterwards
      - reset requirement
    * - ``sla_64``
-     - 64 frames at 150% load with 5% corrupted and 5% missing reports, every
-       allocation of one shared SLA class granted at least 99% of fixed plus
-       assured, excess included
+     - 64 passes at 150% load with 5% corrupted and 5% missing reports, every
+       allocation of one shared SLA class offered in full and granted at least
+       99% of 64 times fixed plus assured, excess and carried credit included
+       (see SLA accounting)
      - SLA target, R4
    * - ``sla_mixed``
-     - a mixed population on every port, 150% offered load, 5% corrupted and
-       5% missing reports, 64 frames: every allocation without excess weight
-       granted fixed plus assured within 1% either way, every other one
+     - a mixed population on every port at map lead 1, 150% offered load, 5%
+       corrupted and 5% missing reports, 64 passes: every allocation offered
+       in full granted at least 99% of 64 times fixed plus assured (within 1%
+       either way without excess weight), every allocation offered less
        granted at least 99% of what its passes owed as guaranteed words (see
        SLA accounting)
+     - SLA target, R4
+   * - ``sla_mixed_lead0``, ``sla_mixed_lead2``
+     - ``sla_mixed`` at map lead 0 and 2. At leads 1 and 2 a word already
+       granted in an earlier map can be granted again (review row K1), which
+       raises what an allocation receives, so lead 0 measures the target
+       without those grants. Both run at ``max`` in ``make regress``, and
+       ``sla_mixed_lead2`` also at ``mid`` in ``make test``
      - SLA target, R4
    * - ``faults``
      - burst fault campaign (missing, early and late swept across the window,
@@ -955,26 +969,19 @@ Tests
        frame, which is all its data. No report is lost, because at ``max``
        an allocation that pass 1 defers every other frame reports only every
        other frame and two lost reports age its demand out. 64 passes after
-       24 frames of warm-up; beyond 512 allocations pass 1 must defer. The
-       figures of ``sla_mixed`` are printed for the cooperative and the other
-       allocations apart. An allocation served every other pass takes two
-       frames' credit at a time, so 64 passes can hold one frame's credit
-       more or less than they accrued, and pass 2 can grant as excess what a
-       later pass owes as guaranteed. The checks therefore add the fixed and
-       assured credit carried out of the window less that carried into it,
-       and hold the total of an allocation without excess weight within 1%
-       of 64 times fixed plus assured and the total of every other one to at
-       least 99% of what its passes owed. In the closed loop without RTL, a
-       copy of the model that took the hint alone as demand gave the
-       cooperative allocations with excess 50% of what their passes owed at
-       ``max``. At ``min`` and ``mid`` pass 1 defers nothing. ``sla_coop@max.1``
-       fails and is listed in ``KNOWN_FAILING``: one cooperative allocation,
-       assured 16 and offered exactly that, got 0.9844 of what its passes
-       owed. In three of its served passes the report-derived demand did not
-       count the words of the deferred frame before, because a fresh report
-       subtracts only the latest pass's grant (review row K1), so the demand
-       was the hint alone and its assured credit reached the cap of three
-       frames.
+       24 frames of warm-up; beyond 512 allocations pass 1 must defer. Every
+       allocation must be offered in full, and is judged as in SLA
+       accounting; the figures are printed for all allocations and for the
+       cooperative ones. In the closed loop without RTL, a copy of the model
+       that took the hint alone as demand gave the cooperative allocations
+       with excess 50% of what their passes owed at ``max``. At ``min`` and
+       ``mid`` pass 1 defers nothing. ``sla_coop@max.1`` fails and is listed
+       in ``KNOWN_FAILING``: one cooperative allocation, assured 16 and
+       offered exactly that, got 0.9844 of fixed plus assured. In three of
+       its served passes the report-derived demand did not count the words
+       of the deferred frame before, because a fresh report subtracts only
+       the latest pass's grant (review row K1), so the demand was the hint
+       alone and its assured credit reached the cap of three frames.
        Every map of the run matched the model
      - H2
    * - ``hint_errors``
@@ -1031,26 +1038,43 @@ assured, and the rest share what is left of 150% of the usable frame. The window
 that follow 16 frames of warm-up, in which every allocation has reported and
 the initial credit is spent.
 
-The guaranteed part of each grant is ``Pg`` from pass 1, which the reference
-model records for every pass with the demand it was computed from. Every map
-is compared with the model's, so these are the design's grants. Fixed words
-are granted whenever the allocation is served and assured words up to its
-demand, so each pass owes an allocation ``fixed + min(assured, sat0(demand -
-fixed))``, where ``demand`` is the specification's pass-1 demand. Credit
-carries a short pass into the next ones, so the target is the sum over the
-window of what each pass owed.
+The grants are those of the reference model's passes, which record for every
+allocation ``Pg`` (the guaranteed part), the total and the pass-1 demand that
+they were computed from. Every map is compared with the model's, so these are
+the design's grants. The ONU population counts the words that arrive in each
+allocation's queue in each of the window's 64 frames (its offered rate, and
+the fronthaul words of a hint source), so the offered load is the
+testbench's own and not what the design or the model saw of it. The
+judgement is made in ``dv/harness/eld_sla_window.*``, which ``sla_mixed``
+(at every lead), ``sla_dual``, ``sla_coop`` and ``sla_64`` share:
 
-* An allocation offered at least fixed plus assured is owed
-  ``64 * (fixed + assured)``.
-* An allocation whose demand is below its assured rate is owed its fixed
-  words plus the demand it reported beyond them, and is held to 99% of that,
-  not of fixed plus assured. Measuring it against its offered load instead
-  would count as shortfall the grants that a missing report moved past the
-  end of the window.
-* An allocation without excess weight can only get guaranteed words, so its
-  total grant is held within 1% of ``64 * (fixed + assured)`` either way.
-* Every other allocation must get at least 99% of what it was owed as
-  guaranteed words. Excess is not counted.
+* An allocation offered at least fixed plus assured in every frame of the
+  window is owed ``64 * (fixed + assured)``. It is judged on every word it
+  was granted in the window, guaranteed and excess, plus the fixed and
+  assured credit that it carries out of the window less the credit that it
+  carried in. It must receive at least 99% of what it is owed, and an
+  allocation without excess weight must stay within 1% of it either way.
+* An allocation offered less in some frame of the window is owed, in each
+  pass, ``fixed + min(assured, sat0(demand - fixed))``, where ``demand`` is
+  the pass-1 demand, and must be granted at least 99% of the sum over the
+  window as guaranteed words.
+
+The carried credit is counted because an allocation that pass 1 defers every
+other pass takes two frames' credit at a time, so 64 passes can hold one
+frame's credit more or less than they accrued, and pass 2 can grant as excess
+what a later pass owes as guaranteed. An allocation offered in full is not
+judged against its passes' demand, because after a bad or missing report the
+pass-1 demand is the old occupancy less everything granted since, often 0,
+and such a pass would owe the fixed words alone while the ONU still holds
+the words. An allocation offered less is not judged against its offered load,
+because that would count as shortfall the grants that a missing report moved
+past the end of the window.
+
+A run fails when an allocation was not in 64 passes of the window or its
+arrivals were not counted in 64 frames. It prints, for all allocations and
+again for the cooperative ones, the count judged each way and the worst of
+each (the lowest and highest for those without excess weight), and the
+offered-in-full figures without the carried credit beside them.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1086,9 +1110,10 @@ Results
 
 The figures below are from the runs of ``make test`` and ``make regress`` on seed 1 under
 Verilator, on the ``max`` set. Each is printed by the run on a line that
-starts with ``RESULT``. Both figures of ``sla_mixed`` printed as 1.0000,
-because the budget left after fixed plus assured covered every pass (its
-third ``RESULT`` line counts no pass that granted less than it owed).
+starts with ``RESULT``. Every figure of ``sla_mixed`` printed as 1.0000 at
+map leads 0, 1 and 2, because the budget left after fixed plus assured
+covered every pass (no pass granted less than it owed and none was deferred)
+and some allocations with excess weight got no excess.
 
 .. list-table::
    :header-rows: 1
@@ -1118,20 +1143,27 @@ third ``RESULT`` line counts no pass that granted less than it owed).
      - ``rogue@max.1``
      - 1.931 frames
      - 2 frames
-   * - total grant over 64 frames of every allocation without excess weight,
-       lowest and highest, as a share of fixed plus assured
+   * - total grant over 64 passes with the carried credit, allocations
+       offered in full without excess weight, lowest and highest, as a share
+       of fixed plus assured
      - ``sla_mixed@max.1``
-     - 100.00% and 100.00%, 264 allocations
+     - 100.00% and 100.00%, 264 allocations, the same at map leads 0 and 2
      - 99% to 101%
-   * - guaranteed words over 64 frames of every other allocation, worst, as a
-       share of what its passes owed
+   * - total grant over 64 passes with the carried credit, allocations
+       offered in full with excess weight, worst, as a share of fixed plus
+       assured
      - ``sla_mixed@max.1``
-     - 100.00%, 760 allocations, 237 owed less than fixed plus assured
+     - 100.00%, 504 allocations, the same at map leads 0 and 2
      - at least 99%
-   * - grants over 64 frames, excess included, worst allocation, as a share
-       of fixed plus assured (one shared SLA class)
+   * - guaranteed words over 64 passes, allocations offered less than fixed
+       plus assured, worst, as a share of what their passes owed
+     - ``sla_mixed@max.1``
+     - 100.00%, 256 allocations, the same at map leads 0 and 2
+     - at least 99%
+   * - grants over 64 passes with the carried credit, excess included, worst
+       allocation, as a share of fixed plus assured (one shared SLA class)
      - ``sla_64@max.1``
-     - 121.5%
+     - 122.5%
      - at least 99%
    * - frames from a burst to the first map with its drift correction,
        worst of 16,384
