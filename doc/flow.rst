@@ -98,8 +98,8 @@ A release must also pass ``make regress``, which runs every test of the
 project: those of ``make test`` and the runs of ``REGRESS_TESTS``, the
 ``max``-set runs that measure no target of the requirements,
 ``sla_64@max.1``, whose SLA target ``sla_mixed@max.1`` measures in CI, and
-``sla_mixed`` at map leads 0 and 2, which CI runs at ``mid``. No test is left
-out of both.
+``sla_mixed`` at map leads 0 and 2 (CI runs lead 2 at ``mid``). No test is
+left out of both.
 
 Lint
 ----
