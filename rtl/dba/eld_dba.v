@@ -145,9 +145,11 @@ module eld_dba #(
   localparam [UNREAD_W-1:0] GAP_FRAMES = 8'd254;
   localparam [UNREAD_W-1:0] GAP_FRAMES_BEFORE = 8'd253;
   localparam USED_W = $clog2(NUM_PORTS * ALLOCS_PER_PORT + 1);
+  // Scratch entry: the grant and map fields, and the whole state entry
+  // but for the grant, with the record moved on to the map frame
   localparam SCRATCH_W = 4 + INDEX_W + 3 * RATE_W + `ELD_WEIGHT_W + `ELD_ONU_W + 6 + 2 +
   `ELD_EQD_W
-  + 2 * `ELD_CREDIT_W + 2 * `ELD_OCC_W + `ELD_AGE_W + `ELD_SINCE_W;
+  + 2 * `ELD_CREDIT_W + 3 * `ELD_OCC_W + `ELD_AGE_W + `ELD_SINCE_W + 5 * RATE_W;
 
   localparam STATE_IDLE = 4'd0;
   localparam STATE_SELECT = 4'd1;
@@ -309,8 +311,14 @@ module eld_dba #(
   wire [       `ELD_CREDIT_W-1:0] p1_ac;
   wire [          `ELD_OCC_W-1:0] p1_occ;
   wire [          `ELD_AGE_W-1:0] p1_age;
-  wire [          `ELD_OCC_W-1:0] p1_gsince;
+  wire [          `ELD_OCC_W-1:0] p1_gs;
+  wire [          `ELD_OCC_W-1:0] p1_hsince;
   wire [        `ELD_SINCE_W-1:0] p1_since;
+  wire [              RATE_W-1:0] p1_hw;
+  wire [              RATE_W-1:0] p1_g1;
+  wire [              RATE_W-1:0] p1_h1;
+  wire [              RATE_W-1:0] p1_g2;
+  wire [              RATE_W-1:0] p1_h2;
   wire                            p1_reserved_we;
   wire [             INDEX_W-1:0] p1_reserved_addr;
   wire                            p1_reserved_data;
@@ -354,8 +362,14 @@ module eld_dba #(
   wire [       `ELD_CREDIT_W-1:0] p2_ac;
   wire [          `ELD_OCC_W-1:0] p2_occ;
   wire [          `ELD_AGE_W-1:0] p2_age;
-  wire [          `ELD_OCC_W-1:0] p2_gsince;
+  wire [          `ELD_OCC_W-1:0] p2_gs;
+  wire [          `ELD_OCC_W-1:0] p2_hsince;
   wire [        `ELD_SINCE_W-1:0] p2_since;
+  wire [              RATE_W-1:0] p2_hw;
+  wire [              RATE_W-1:0] p2_g1;
+  wire [              RATE_W-1:0] p2_h1;
+  wire [              RATE_W-1:0] p2_g2;
+  wire [              RATE_W-1:0] p2_h2;
   wire                            p2_reserved_re;
   wire [             INDEX_W-1:0] p2_reserved_addr;
   wire                            p2_reserved_data;
@@ -849,7 +863,8 @@ module eld_dba #(
       .start          (pass1_start),
       .prev_stamp     (frame_reg[`ELD_STAMP_W-1:0] - 1'b1),
       .gap            (gap_reg),
-      .hint_stamp     (map_frame_number_reg[`ELD_STAMP_W-1:0]),
+      .map_stamp      (map_frame_number_reg[`ELD_STAMP_W-1:0]),
+      .lead           (lead_reg),
       .hgap           (hgap_reg),
       .age_limit      (age_limit_reg),
       .min_grant      (min_grant_reg),
@@ -888,8 +903,14 @@ module eld_dba #(
       .sc_ac          (p1_ac),
       .sc_occ         (p1_occ),
       .sc_age         (p1_age),
-      .sc_gsince      (p1_gsince),
+      .sc_gs          (p1_gs),
+      .sc_hsince      (p1_hsince),
       .sc_since       (p1_since),
+      .sc_hw          (p1_hw),
+      .sc_g1          (p1_g1),
+      .sc_h1          (p1_h1),
+      .sc_g2          (p1_g2),
+      .sc_h2          (p1_h2),
       .reserved_we    (p1_reserved_we),
       .reserved_addr  (p1_reserved_addr),
       .reserved_data  (p1_reserved_data),
@@ -945,8 +966,14 @@ module eld_dba #(
     p1_ac,
     p1_occ,
     p1_age,
-    p1_gsince,
-    p1_since
+    p1_gs,
+    p1_hsince,
+    p1_since,
+    p1_hw,
+    p1_g1,
+    p1_h1,
+    p1_g2,
+    p1_h2
   };
 
   assign {
@@ -967,8 +994,14 @@ module eld_dba #(
     p2_ac,
     p2_occ,
     p2_age,
-    p2_gsince,
-    p2_since
+    p2_gs,
+    p2_hsince,
+    p2_since,
+    p2_hw,
+    p2_g1,
+    p2_h1,
+    p2_g2,
+    p2_h2
   } = scratch_rdata;
 
   eld_ram_1rw #(
@@ -1004,6 +1037,7 @@ module eld_dba #(
       .rst              (rst),
       .start            (pass2_start),
       .withheld         (withheld_reg),
+      .map_stamp        (map_frame_number_reg[`ELD_STAMP_W-1:0]),
       .rotation         (port_rotation_reg),
       .min_grant        (min_grant_reg),
       .guard            (guard_reg),
@@ -1033,8 +1067,14 @@ module eld_dba #(
       .sc_ac            (p2_ac),
       .sc_occ           (p2_occ),
       .sc_age           (p2_age),
-      .sc_gsince        (p2_gsince),
+      .sc_gs            (p2_gs),
+      .sc_hsince        (p2_hsince),
       .sc_since         (p2_since),
+      .sc_hw            (p2_hw),
+      .sc_g1            (p2_g1),
+      .sc_h1            (p2_h1),
+      .sc_g2            (p2_g2),
+      .sc_h2            (p2_h2),
       .reserved_re      (p2_reserved_re),
       .reserved_addr    (p2_reserved_addr),
       .reserved_data    (p2_reserved_data),

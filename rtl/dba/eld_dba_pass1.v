@@ -14,7 +14,8 @@ module eld_dba_pass1 #(
     input  wire                         start,
     input  wire [     `ELD_STAMP_W-1:0] prev_stamp,
     input  wire                         gap,
-    input  wire [     `ELD_STAMP_W-1:0] hint_stamp,
+    input  wire [     `ELD_STAMP_W-1:0] map_stamp,
+    input  wire [                  1:0] lead,
     input  wire                         hgap,
     input  wire [       `ELD_AGE_W-1:0] age_limit,
     input  wire [      `ELD_RATE_W-1:0] min_grant,
@@ -55,8 +56,14 @@ module eld_dba_pass1 #(
     output wire [    `ELD_CREDIT_W-1:0] sc_ac,
     output wire [       `ELD_OCC_W-1:0] sc_occ,
     output wire [       `ELD_AGE_W-1:0] sc_age,
-    output wire [       `ELD_OCC_W-1:0] sc_gsince,
+    output wire [       `ELD_OCC_W-1:0] sc_gs,
+    output wire [       `ELD_OCC_W-1:0] sc_hsince,
     output wire [     `ELD_SINCE_W-1:0] sc_since,
+    output wire [      `ELD_RATE_W-1:0] sc_hw,
+    output wire [      `ELD_RATE_W-1:0] sc_g1,
+    output wire [      `ELD_RATE_W-1:0] sc_h1,
+    output wire [      `ELD_RATE_W-1:0] sc_g2,
+    output wire [      `ELD_RATE_W-1:0] sc_h2,
     // Reserved flag per run
     output wire                         reserved_we,
     output wire [          INDEX_W-1:0] reserved_addr,
@@ -101,11 +108,25 @@ module eld_dba_pass1 #(
   localparam [COST_W-1:0] REPORT_AND_DELIM_10G = `ELD_REPORT_WORDS + 1;
   localparam [COST_W-1:0] REPORT_AND_DELIM_25G = `ELD_REPORT_WORDS_25G + 1;
   localparam HINT_SPARE_LSB = `ELD_HSLOT_STAMP_LSB + `ELD_STAMP_W;
+  localparam STAMP_W = `ELD_STAMP_W;
+  localparam REC_SUM_W = RATE_W + 2;
+  localparam TOTAL_W = OCC_W + 2;
+  localparam [OCC_W-1:0] SUM_MAX = {OCC_W{1'b1}};
+  localparam [STAMP_W-1:0] ONE_FRAME = 1;
+  localparam [STAMP_W-1:0] TWO_FRAMES = 2;
 
-  // Fields kept from the record to the scratch write
-  localparam KEEP_SINCE_LSB = 0;
-  localparam KEEP_GSINCE_LSB = KEEP_SINCE_LSB + SINCE_W;
-  localparam KEEP_AGE_LSB = KEEP_GSINCE_LSB + OCC_W;
+  // Fields kept from the record to the scratch write. The sums and the hinted
+  // words at the bottom join the kept fields at stage B, where they are formed.
+  localparam KEEP_HW_LSB = 0;
+  localparam KEEP_HSINCE_LSB = KEEP_HW_LSB + RATE_W;
+  localparam KEEP_GS_LSB = KEEP_HSINCE_LSB + OCC_W;
+  localparam KEEP_FRONT_LSB = KEEP_GS_LSB + OCC_W;
+  localparam KEEP_H2_LSB = KEEP_FRONT_LSB;
+  localparam KEEP_G2_LSB = KEEP_H2_LSB + RATE_W;
+  localparam KEEP_H1_LSB = KEEP_G2_LSB + RATE_W;
+  localparam KEEP_G1_LSB = KEEP_H1_LSB + RATE_W;
+  localparam KEEP_SINCE_LSB = KEEP_G1_LSB + RATE_W;
+  localparam KEEP_AGE_LSB = KEEP_SINCE_LSB + SINCE_W;
   localparam KEEP_OCC_LSB = KEEP_AGE_LSB + AGE_W;
   localparam KEEP_MAX_LSB = KEEP_OCC_LSB + OCC_W;
   localparam KEEP_NONASSURED_LSB = KEEP_MAX_LSB + RATE_W;
@@ -122,6 +143,7 @@ module eld_dba_pass1 #(
   localparam KEEP_RUN_START = KEEP_IN_RUN + 1;
   localparam KEEP_INDEX_LSB = KEEP_RUN_START + 1;
   localparam KEEP_W = KEEP_INDEX_LSB + INDEX_W;
+  localparam FRONT_W = KEEP_W - KEEP_FRONT_LSB;
 
   // Record fields
   wire [                                    RATE_W-1:0] s_fixed;
@@ -145,26 +167,45 @@ module eld_dba_pass1 #(
   wire [                                     OCC_W-1:0] t_occ;
   wire [                                     AGE_W-1:0] t_age;
   wire [                                     OCC_W-1:0] t_gsince;
-  wire [                                    RATE_W-1:0] t_last;
   wire [                                   SINCE_W-1:0] t_since;
+  wire [                                     OCC_W-1:0] t_hsince;
+  wire [                                   STAMP_W-1:0] t_stamp;
+  wire [                                    RATE_W-1:0] t_g0;
+  wire [                                    RATE_W-1:0] t_h0;
+  wire [                                    RATE_W-1:0] t_g1;
+  wire [                                    RATE_W-1:0] t_h1;
+  wire [                                    RATE_W-1:0] t_g2;
+  wire [                                    RATE_W-1:0] t_h2;
   wire [                                `ELD_EQD_W-1:0] o_eqd;
   wire [                                           5:0] o_pre;
   wire [                                           1:0] o_delim;
   wire                                                  o_active;
   wire                                                  o_rate;
 
-  // Stage A: freshness, credit sums, overhead
+  // Stage A: freshness, credit sums, overhead, the record's entries after the
+  // report and the record moved on to the map frame
   wire                                                  a_suppressed;
   wire                                                  a_active_in;
   wire                                                  a_fresh;
+  wire                                                  a_fresh_used;
   wire [                                     OCC_W-1:0] a_occ_in;
-  wire [                                     OCC_W-1:0] a_gsince_in;
   wire [                                     AGE_W-1:0] a_age_in;
-  wire [                                    KEEP_W-1:0] a_keep_in;
+  wire [                                   FRONT_W-1:0] a_keep_in;
   wire                                                  a_hinted;
   wire                                                  a_coop_active;
+  wire                                                  a_hint_used;
+  wire [                                   STAMP_W-1:0] a_d;
+  wire                                                  a_keep0;
+  wire                                                  a_keep1;
+  wire                                                  a_keep2;
+  wire                                                  a_move1;
+  wire                                                  a_move2;
+  wire [                                    RATE_W-1:0] a_g1_in;
+  wire [                                    RATE_W-1:0] a_h1_in;
+  wire [                                    RATE_W-1:0] a_g2_in;
+  wire [                                    RATE_W-1:0] a_h2_in;
   reg                                                   a_valid_reg;
-  reg  [                                    KEEP_W-1:0] a_keep_reg;
+  reg  [                                   FRONT_W-1:0] a_keep_reg;
   reg  [                                    CREDIT_W:0] a_sum_fc_reg;
   reg  [                                  CREDIT_W-1:0] a_cap_fc_reg;
   reg  [                                    CREDIT_W:0] a_sum_ac_reg;
@@ -173,13 +214,54 @@ module eld_dba_pass1 #(
   reg  [                                    COST_W-1:0] a_cost_reg;
   reg                                                   a_hint_used_reg;
   reg                                                   a_hint_ignored_reg;
-  reg  [                                    RATE_W-1:0] a_hint_words_reg;
+  reg  [                                    RATE_W-1:0] a_hw_reg;
+  reg                                                   a_fresh_reg;
+  reg  [                                     OCC_W-1:0] a_t_gsince_reg;
+  reg  [                                     OCC_W-1:0] a_t_hsince_reg;
+  reg  [                                    RATE_W-1:0] a_kept_g0_reg;
+  reg  [                                    RATE_W-1:0] a_kept_h0_reg;
+  reg  [                                    RATE_W-1:0] a_kept_g1_reg;
+  reg  [                                    RATE_W-1:0] a_kept_h1_reg;
+  reg  [                                    RATE_W-1:0] a_kept_g2_reg;
+  reg  [                                    RATE_W-1:0] a_kept_h2_reg;
 
-  // Stage B: credits and demand
+  // Stage A2: credits, the record's sums, occupancy plus hinted words
   wire [                                     OCC_W-1:0] a_occ;
-  wire [                                     AGE_W-1:0] a_age;
-  wire [                                     OCC_W-1:0] a_gsince;
-  wire [                                       OCC_W:0] a_occ_diff;
+  reg                                                   a2_valid_reg;
+  reg  [                                   FRONT_W-1:0] a2_keep_reg;
+  reg  [                                  CREDIT_W-1:0] a2_fc_reg;
+  reg  [                                  CREDIT_W-1:0] a2_ac_reg;
+  reg                                                   a2_due_reg;
+  reg  [                                    COST_W-1:0] a2_cost_reg;
+  reg  [                                    COST_W+6:0] a2_thr_new_reg;
+  reg  [                                    RATE_W-1:0] a2_hw_reg;
+  reg                                                   a2_fresh_reg;
+  reg  [                                     OCC_W-1:0] a2_t_gsince_reg;
+  reg  [                                     OCC_W-1:0] a2_t_hsince_reg;
+  reg  [                                 REC_SUM_W-1:0] a2_rec_g_reg;
+  reg  [                                 REC_SUM_W-1:0] a2_rec_h_reg;
+  reg  [                                       OCC_W:0] a2_occ_hw_reg;
+
+  // Stage A3: the sums from the record or the state copy
+  wire [                                     OCC_W-1:0] a2_gs;
+  wire [                                     OCC_W-1:0] a2_hs;
+  wire [                                       OCC_W:0] a2_hs_hw;
+  reg                                                   a3_valid_reg;
+  reg  [                                   FRONT_W-1:0] a3_keep_reg;
+  reg  [                                  CREDIT_W-1:0] a3_fc_reg;
+  reg  [                                  CREDIT_W-1:0] a3_ac_reg;
+  reg                                                   a3_due_reg;
+  reg  [                                    COST_W-1:0] a3_cost_reg;
+  reg  [                                    COST_W+6:0] a3_thr_new_reg;
+  reg  [                                    RATE_W-1:0] a3_hw_reg;
+  reg  [                                     OCC_W-1:0] a3_gs_reg;
+  reg  [                                     OCC_W-1:0] a3_hsince_reg;
+  reg  [                                   TOTAL_W-1:0] a3_total_reg;
+
+  // Stage B: demand
+  wire [                                     AGE_W-1:0] a3_age;
+  wire [                                     TOTAL_W:0] a3_estimate;
+  wire                                                  a3_above_max;
   reg                                                   b_valid_reg;
   reg  [                                    KEEP_W-1:0] b_keep_reg;
   reg  [                                  CREDIT_W-1:0] b_fc_reg;
@@ -188,22 +270,9 @@ module eld_dba_pass1 #(
   reg                                                   b_due_reg;
   reg  [                                    COST_W-1:0] b_cost_reg;
   reg  [                                    COST_W+6:0] b_thr_new_reg;
-  reg                                                   b_hint_used_reg;
-  reg  [                                    RATE_W-1:0] b_hint_words_reg;
-
-  // Stage B2: larger of the hint and the report demand
-  wire                                                  b_hint_above;
-  reg                                                   b2_valid_reg;
-  reg  [                                    KEEP_W-1:0] b2_keep_reg;
-  reg  [                                  CREDIT_W-1:0] b2_fc_reg;
-  reg  [                                  CREDIT_W-1:0] b2_ac_reg;
-  reg  [                                     OCC_W-1:0] b2_demand_reg;
-  reg                                                   b2_due_reg;
-  reg  [                                    COST_W-1:0] b2_cost_reg;
-  reg  [                                    COST_W+6:0] b2_thr_new_reg;
 
   // Stage C: demand above fixed credit
-  wire [                                       OCC_W:0] b2_dfc_diff;
+  wire [                                       OCC_W:0] b_dfc_diff;
   reg                                                   c_valid_reg;
   reg  [                                    KEEP_W-1:0] c_keep_reg;
   reg  [                                  CREDIT_W-1:0] c_fc_reg;
@@ -357,8 +426,14 @@ module eld_dba_pass1 #(
   wire [                                  WEIGHT_W-1:0] j_weight;
   wire [                                     OCC_W-1:0] j_occ;
   wire [                                     AGE_W-1:0] j_age;
-  wire [                                     OCC_W-1:0] j_gsince;
   wire [                                   SINCE_W-1:0] j_since;
+  wire [                                    RATE_W-1:0] j_g1;
+  wire [                                    RATE_W-1:0] j_h1;
+  wire [                                    RATE_W-1:0] j_g2;
+  wire [                                    RATE_W-1:0] j_h2;
+  wire [                                     OCC_W-1:0] j_gs;
+  wire [                                     OCC_W-1:0] j_hsince;
+  wire [                                    RATE_W-1:0] j_hw;
 
   // Unused entry bits
   /* verilator lint_off UNUSEDSIGNAL */
@@ -372,6 +447,19 @@ module eld_dba_pass1 #(
   assign slot_spare = rec_slot[`ELD_OCC_W];
   assign hint_spare = rec_hint[`ELD_HSLOT_VALID-1:HINT_SPARE_LSB];
   assign onu_spare = rec_onu[`ELD_ONU_DATA_W-1:`ELD_ONU_RATE+1];
+
+  // Whether entry i of the record holds a map frame from F to M - 1, with d
+  // the distance from its newest entry to M
+  function record_keep;
+    input gap_set;
+    input [STAMP_W-1:0] d;
+    input [1:0] i;
+    input [1:0] lead_frames;
+    begin
+      record_keep = !gap_set && (d != {STAMP_W{1'b0}})
+          && (({1'b0, d} + {{(STAMP_W - 1) {1'b0}}, i}) <= ({{(STAMP_W - 1) {1'b0}}, lead_frames} + 1'b1));
+    end
+  endfunction
 
   // Split the entries
   assign s_fixed = rec_sla[`ELD_SLA_FIXED_LSB+:RATE_W];
@@ -395,8 +483,15 @@ module eld_dba_pass1 #(
   assign t_occ = rec_state[`ELD_ST_OCC_LSB+:OCC_W];
   assign t_age = rec_state[`ELD_ST_AGE_LSB+:AGE_W];
   assign t_gsince = rec_state[`ELD_ST_GSINCE_LSB+:OCC_W];
-  assign t_last = rec_state[`ELD_ST_LASTGRANT_LSB+:RATE_W];
   assign t_since = rec_state[`ELD_ST_SINCE_LSB+:SINCE_W];
+  assign t_hsince = rec_state[`ELD_ST_HSINCE_LSB+:OCC_W];
+  assign t_stamp = rec_state[`ELD_ST_STAMP_LSB+:STAMP_W];
+  assign t_g0 = rec_state[`ELD_ST_GRANT0_LSB+:RATE_W];
+  assign t_h0 = rec_state[`ELD_ST_HINT0_LSB+:RATE_W];
+  assign t_g1 = rec_state[`ELD_ST_GRANT1_LSB+:RATE_W];
+  assign t_h1 = rec_state[`ELD_ST_HINT1_LSB+:RATE_W];
+  assign t_g2 = rec_state[`ELD_ST_GRANT2_LSB+:RATE_W];
+  assign t_h2 = rec_state[`ELD_ST_HINT2_LSB+:RATE_W];
   assign o_eqd = rec_onu[`ELD_ONU_EQD_LSB+:`ELD_EQD_W];
   assign o_pre = rec_onu[`ELD_ONU_PRE_LSB+:6];
   assign o_delim = rec_onu[`ELD_ONU_DELIM_LSB+:2];
@@ -408,14 +503,32 @@ module eld_dba_pass1 #(
   assign a_active_in = !a_suppressed && s_enable && o_active;
 
   // Take the hint of the map frame, used by an active cooperative allocation
-  assign a_hinted = h_valid && (h_stamp == hint_stamp) && !hgap;
+  // as its hinted words
+  assign a_hinted = h_valid && (h_stamp == map_stamp) && !hgap;
   assign a_coop_active = a_active_in && s_coop;
+  assign a_hint_used = a_hinted && a_coop_active;
 
-  // Pick the report or the state copy
+  // Pick the report or the state copy. An allocation that is not active keeps
+  // every field of its state entry as read, so it takes no report.
   assign a_fresh = r_valid && (r_stamp == prev_stamp) && !gap;
-  assign a_occ_in = a_fresh ? r_occ : t_occ;
-  assign a_gsince_in = a_fresh ? {{(OCC_W - RATE_W) {1'b0}}, t_last} : t_gsince;
-  assign a_age_in = a_fresh ? {AGE_W{1'b0}} : (t_age == AGE_MAX) ? AGE_MAX : t_age + 1'b1;
+  assign a_fresh_used = a_fresh && a_active_in;
+  assign a_occ_in = a_fresh_used ? r_occ : t_occ;
+  assign a_age_in = a_fresh_used ? {AGE_W{1'b0}} : (!a_active_in || (t_age == AGE_MAX)) ? t_age : t_age + 1'b1;
+
+  // Entry i of the record holds map frame t.stamp - i, and d is the distance
+  // from the newest entry to this pass's map frame M. Take the entries of the
+  // maps from F to M - 1, built after the report of F - 1, and move the
+  // record on to M: entry j of the new record is entry j - d of the old one.
+  assign a_d = map_stamp - t_stamp;
+  assign a_keep0 = record_keep(gap, a_d, 2'd0, lead);
+  assign a_keep1 = record_keep(gap, a_d, 2'd1, lead);
+  assign a_keep2 = record_keep(gap, a_d, 2'd2, lead);
+  assign a_move1 = !gap && (a_d == ONE_FRAME);
+  assign a_move2 = !gap && ((a_d == ONE_FRAME) || (a_d == TWO_FRAMES));
+  assign a_g1_in = a_move1 ? t_g0 : {RATE_W{1'b0}};
+  assign a_h1_in = a_move1 ? t_h0 : {RATE_W{1'b0}};
+  assign a_g2_in = !a_move2 ? {RATE_W{1'b0}} : a_move1 ? t_g1 : t_g0;
+  assign a_h2_in = !a_move2 ? {RATE_W{1'b0}} : a_move1 ? t_h1 : t_h0;
 
   assign a_keep_in = {
     rec_index,
@@ -434,8 +547,11 @@ module eld_dba_pass1 #(
     s_max,
     a_occ_in,
     a_age_in,
-    a_gsince_in,
-    t_since
+    t_since,
+    a_g1_in,
+    a_h1_in,
+    a_g2_in,
+    a_h2_in
   };
 
   always @(posedge clk) begin
@@ -446,92 +562,143 @@ module eld_dba_pass1 #(
     end
   end
 
+  // An allocation that is not active adds nothing to its credits and takes no
+  // cap, so the clamp of stage A2 keeps them as read
   always @(posedge clk) begin
     a_keep_reg <= a_keep_in;
-    a_sum_fc_reg <= {1'b0, t_fc} + {{(CREDIT_W - RATE_W + 1) {1'b0}}, s_fixed};
-    a_cap_fc_reg <= {{(CREDIT_W - RATE_W - 1) {1'b0}}, s_fixed, 1'b0} + {{(CREDIT_W - RATE_W) {1'b0}}, s_fixed};
-    a_sum_ac_reg <= {1'b0, t_ac} + {{(CREDIT_W - RATE_W + 1) {1'b0}}, s_assured};
-    a_cap_ac_reg <= {{(CREDIT_W - RATE_W - 1) {1'b0}}, s_assured, 1'b0} + {{(CREDIT_W - RATE_W) {1'b0}}, s_assured};
+    a_sum_fc_reg <= {1'b0, t_fc} + {{(CREDIT_W - RATE_W + 1) {1'b0}}, a_active_in ? s_fixed : {RATE_W{1'b0}}};
+    a_cap_fc_reg <= !a_active_in ? {CREDIT_W{1'b1}} :
+        {{(CREDIT_W - RATE_W - 1) {1'b0}}, s_fixed, 1'b0} + {{(CREDIT_W - RATE_W) {1'b0}}, s_fixed};
+    a_sum_ac_reg <= {1'b0, t_ac} + {{(CREDIT_W - RATE_W + 1) {1'b0}}, a_active_in ? s_assured : {RATE_W{1'b0}}};
+    a_cap_ac_reg <= !a_active_in ? {CREDIT_W{1'b1}} :
+        {{(CREDIT_W - RATE_W - 1) {1'b0}}, s_assured, 1'b0} + {{(CREDIT_W - RATE_W) {1'b0}}, s_assured};
     a_due_reg <= (s_poll != {`ELD_POLL_W{1'b0}}) && (({1'b0, t_since} + 1'b1) >= {1'b0, s_poll});
     a_cost_reg <= {2'b00, guard} + {4'b0000, o_pre} + {8'b0, o_delim} + (o_rate ? REPORT_AND_DELIM_25G : REPORT_AND_DELIM_10G);
-    a_hint_used_reg <= a_hinted && a_coop_active;
+    a_hint_used_reg <= a_hint_used;
     a_hint_ignored_reg <= a_hinted && !a_suppressed && !a_coop_active;
-    a_hint_words_reg <= h_words;
+    a_hw_reg <= a_hint_used ? h_words : {RATE_W{1'b0}};
+    a_fresh_reg <= a_fresh_used;
+    a_t_gsince_reg <= t_gsince;
+    a_t_hsince_reg <= t_hsince;
+    a_kept_g0_reg <= a_keep0 ? t_g0 : {RATE_W{1'b0}};
+    a_kept_h0_reg <= a_keep0 ? t_h0 : {RATE_W{1'b0}};
+    a_kept_g1_reg <= a_keep1 ? t_g1 : {RATE_W{1'b0}};
+    a_kept_h1_reg <= a_keep1 ? t_h1 : {RATE_W{1'b0}};
+    a_kept_g2_reg <= a_keep2 ? t_g2 : {RATE_W{1'b0}};
+    a_kept_h2_reg <= a_keep2 ? t_h2 : {RATE_W{1'b0}};
   end
 
   // Flag each hint for the counters
   assign hint_used = a_valid_reg && a_hint_used_reg;
   assign hint_ignored = a_valid_reg && a_hint_ignored_reg;
 
-  // Unpack the kept fields where a stage needs them
-  assign a_occ = a_keep_reg[KEEP_OCC_LSB+:OCC_W];
-  assign a_age = a_keep_reg[KEEP_AGE_LSB+:AGE_W];
-  assign a_gsince = a_keep_reg[KEEP_GSINCE_LSB+:OCC_W];
-  assign a_occ_diff = {1'b0, a_occ} - {1'b0, a_gsince};
+  // Clamp the credits, sum the record's entries and add the hinted words to
+  // the occupancy
+  assign a_occ = a_keep_reg[KEEP_OCC_LSB-KEEP_FRONT_LSB+:OCC_W];
 
-  // Clamp credits and form the demand
+  always @(posedge clk) begin
+    if (rst) begin
+      a2_valid_reg <= 1'b0;
+    end else begin
+      a2_valid_reg <= a_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    a2_keep_reg <= a_keep_reg;
+    a2_fc_reg <= (a_sum_fc_reg > {1'b0, a_cap_fc_reg}) ? a_cap_fc_reg : a_sum_fc_reg[CREDIT_W-1:0];
+    a2_ac_reg <= (a_sum_ac_reg > {1'b0, a_cap_ac_reg}) ? a_cap_ac_reg : a_sum_ac_reg[CREDIT_W-1:0];
+    a2_due_reg <= a_due_reg;
+    a2_cost_reg <= a_cost_reg;
+    a2_thr_new_reg <= {7'b0, a_cost_reg} + {1'b0, min_grant};
+    a2_hw_reg <= a_hw_reg;
+    a2_fresh_reg <= a_fresh_reg;
+    a2_t_gsince_reg <= a_t_gsince_reg;
+    a2_t_hsince_reg <= a_t_hsince_reg;
+    a2_rec_g_reg <= {2'b00, a_kept_g0_reg} + {2'b00, a_kept_g1_reg} + {2'b00, a_kept_g2_reg};
+    a2_rec_h_reg <= {2'b00, a_kept_h0_reg} + {2'b00, a_kept_h1_reg} + {2'b00, a_kept_h2_reg};
+    a2_occ_hw_reg <= {1'b0, a_occ} + {{(OCC_W - RATE_W + 1) {1'b0}}, a_hw_reg};
+  end
+
+  // Take the sums from the record after a fresh report and from the state
+  // copy otherwise, and add the hinted words to each
+  assign a2_gs = a2_fresh_reg ? {{(OCC_W - REC_SUM_W) {1'b0}}, a2_rec_g_reg} : a2_t_gsince_reg;
+  assign a2_hs = a2_fresh_reg ? {{(OCC_W - REC_SUM_W) {1'b0}}, a2_rec_h_reg} : a2_t_hsince_reg;
+  assign a2_hs_hw = {1'b0, a2_hs} + {{(OCC_W - RATE_W + 1) {1'b0}}, a2_hw_reg};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      a3_valid_reg <= 1'b0;
+    end else begin
+      a3_valid_reg <= a2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    a3_keep_reg <= a2_keep_reg;
+    a3_fc_reg <= a2_fc_reg;
+    a3_ac_reg <= a2_ac_reg;
+    a3_due_reg <= a2_due_reg;
+    a3_cost_reg <= a2_cost_reg;
+    a3_thr_new_reg <= a2_thr_new_reg;
+    a3_hw_reg <= a2_hw_reg;
+    a3_gs_reg <= a2_gs;
+    a3_hsince_reg <= a2_hs_hw[OCC_W] ? SUM_MAX : a2_hs_hw[OCC_W-1:0];
+    a3_total_reg <= {1'b0, a2_occ_hw_reg} + {2'b00, a2_hs};
+  end
+
+  // Subtract the granted words from the estimate, clamped to the demand's
+  // range, or take the hinted words alone for an aged report
+  assign a3_age = a3_keep_reg[KEEP_AGE_LSB-KEEP_FRONT_LSB+:AGE_W];
+  assign a3_estimate = {1'b0, a3_total_reg} - {{(TOTAL_W - OCC_W + 1) {1'b0}}, a3_gs_reg};
+  assign a3_above_max = (a3_estimate[TOTAL_W-1:OCC_W] != {(TOTAL_W - OCC_W) {1'b0}});
+
   always @(posedge clk) begin
     if (rst) begin
       b_valid_reg <= 1'b0;
     end else begin
-      b_valid_reg <= a_valid_reg;
+      b_valid_reg <= a3_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    b_keep_reg <= a_keep_reg;
-    b_fc_reg <= (a_sum_fc_reg > {1'b0, a_cap_fc_reg}) ? a_cap_fc_reg : a_sum_fc_reg[CREDIT_W-1:0];
-    b_ac_reg <= (a_sum_ac_reg > {1'b0, a_cap_ac_reg}) ? a_cap_ac_reg : a_sum_ac_reg[CREDIT_W-1:0];
-    b_demand_reg <= ((a_age > age_limit) || a_occ_diff[OCC_W]) ? {OCC_W{1'b0}} : a_occ_diff[OCC_W-1:0];
-    b_due_reg <= a_due_reg;
-    b_cost_reg <= a_cost_reg;
-    b_thr_new_reg <= {7'b0, a_cost_reg} + {1'b0, min_grant};
-    b_hint_used_reg <= a_hint_used_reg;
-    b_hint_words_reg <= a_hint_words_reg;
-  end
-
-  // Raise the demand to the hint. The compare has a stage of its own, as the
-  // demand stage already holds a subtract.
-  assign b_hint_above = b_hint_used_reg && ({{(OCC_W - RATE_W) {1'b0}}, b_hint_words_reg} > b_demand_reg);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      b2_valid_reg <= 1'b0;
+    b_keep_reg <= {a3_keep_reg, a3_gs_reg, a3_hsince_reg, a3_hw_reg};
+    b_fc_reg   <= a3_fc_reg;
+    b_ac_reg   <= a3_ac_reg;
+    if (a3_age > age_limit) begin
+      b_demand_reg <= {{(OCC_W - RATE_W) {1'b0}}, a3_hw_reg};
+    end else if (a3_estimate[TOTAL_W]) begin
+      b_demand_reg <= {OCC_W{1'b0}};
+    end else if (a3_above_max) begin
+      b_demand_reg <= SUM_MAX;
     end else begin
-      b2_valid_reg <= b_valid_reg;
+      b_demand_reg <= a3_estimate[OCC_W-1:0];
     end
-  end
-
-  always @(posedge clk) begin
-    b2_keep_reg <= b_keep_reg;
-    b2_fc_reg <= b_fc_reg;
-    b2_ac_reg <= b_ac_reg;
-    b2_demand_reg <= b_hint_above ? {{(OCC_W - RATE_W) {1'b0}}, b_hint_words_reg} : b_demand_reg;
-    b2_due_reg <= b_due_reg;
-    b2_cost_reg <= b_cost_reg;
-    b2_thr_new_reg <= b_thr_new_reg;
+    b_due_reg <= a3_due_reg;
+    b_cost_reg <= a3_cost_reg;
+    b_thr_new_reg <= a3_thr_new_reg;
   end
 
   // Subtract the fixed credit from the demand
-  assign b2_dfc_diff = {1'b0, b2_demand_reg} - {{(OCC_W - CREDIT_W + 1) {1'b0}}, b2_fc_reg};
+  assign b_dfc_diff = {1'b0, b_demand_reg} - {{(OCC_W - CREDIT_W + 1) {1'b0}}, b_fc_reg};
 
   always @(posedge clk) begin
     if (rst) begin
       c_valid_reg <= 1'b0;
     end else begin
-      c_valid_reg <= b2_valid_reg;
+      c_valid_reg <= b_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    c_keep_reg <= b2_keep_reg;
-    c_fc_reg <= b2_fc_reg;
-    c_ac_reg <= b2_ac_reg;
-    c_demand_reg <= b2_demand_reg;
-    c_dfc_reg <= b2_dfc_diff[OCC_W] ? {OCC_W{1'b0}} : b2_dfc_diff[OCC_W-1:0];
-    c_due_reg <= b2_due_reg;
-    c_cost_reg <= b2_cost_reg;
-    c_thr_new_reg <= b2_thr_new_reg;
+    c_keep_reg <= b_keep_reg;
+    c_fc_reg <= b_fc_reg;
+    c_ac_reg <= b_ac_reg;
+    c_demand_reg <= b_demand_reg;
+    c_dfc_reg <= b_dfc_diff[OCC_W] ? {OCC_W{1'b0}} : b_dfc_diff[OCC_W-1:0];
+    c_due_reg <= b_due_reg;
+    c_cost_reg <= b_cost_reg;
+    c_thr_new_reg <= b_thr_new_reg;
   end
 
   // Limit the assured part to its credit
@@ -784,8 +951,14 @@ module eld_dba_pass1 #(
     j_max,
     j_occ,
     j_age,
-    j_gsince,
-    j_since
+    j_since,
+    j_g1,
+    j_h1,
+    j_g2,
+    j_h2,
+    j_gs,
+    j_hsince,
+    j_hw
   } = j_keep_reg;
 
   // Sum weights and demands per class
@@ -837,8 +1010,14 @@ module eld_dba_pass1 #(
   assign sc_ac = j_ac_reg;
   assign sc_occ = j_occ;
   assign sc_age = j_age;
-  assign sc_gsince = j_gsince;
+  assign sc_gs = j_gs;
+  assign sc_hsince = j_hsince;
   assign sc_since = j_since;
+  assign sc_hw = j_hw;
+  assign sc_g1 = j_g1;
+  assign sc_h1 = j_h1;
+  assign sc_g2 = j_g2;
+  assign sc_h2 = j_h2;
 
   assign done = done_reg;
   assign budget_left = budget_reg;

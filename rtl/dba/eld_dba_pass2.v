@@ -10,6 +10,7 @@ module eld_dba_pass2 #(
     input  wire                         rst,
     input  wire                         start,
     input  wire                         withheld,
+    input  wire [     `ELD_STAMP_W-1:0] map_stamp,
     input  wire [          INDEX_W-1:0] rotation,
     input  wire [      `ELD_RATE_W-1:0] min_grant,
     input  wire [                  7:0] guard,
@@ -40,8 +41,14 @@ module eld_dba_pass2 #(
     input  wire [    `ELD_CREDIT_W-1:0] sc_ac,
     input  wire [       `ELD_OCC_W-1:0] sc_occ,
     input  wire [       `ELD_AGE_W-1:0] sc_age,
-    input  wire [       `ELD_OCC_W-1:0] sc_gsince,
+    input  wire [       `ELD_OCC_W-1:0] sc_gs,
+    input  wire [       `ELD_OCC_W-1:0] sc_hsince,
     input  wire [     `ELD_SINCE_W-1:0] sc_since,
+    input  wire [      `ELD_RATE_W-1:0] sc_hw,
+    input  wire [      `ELD_RATE_W-1:0] sc_g1,
+    input  wire [      `ELD_RATE_W-1:0] sc_h1,
+    input  wire [      `ELD_RATE_W-1:0] sc_g2,
+    input  wire [      `ELD_RATE_W-1:0] sc_h2,
     // Reserved flag per run, data one cycle after the request
     output wire                         reserved_re,
     output wire [          INDEX_W-1:0] reserved_addr,
@@ -102,6 +109,10 @@ module eld_dba_pass2 #(
   localparam [INFLIGHT_W:0] FIFO_LIMIT = FIFO_DEPTH;
   localparam GRANT_W = 1 + INDEX_W + `ELD_ONU_W + RATE_W + 6 + 2 + 1 + EQD_W;
   localparam STATE_ENTRY_W = INDEX_W + STATE_W;
+  localparam STAMP_W = `ELD_STAMP_W;
+  // State fields that pass 2 writes as pass 1 formed them: hsince, the hinted
+  // words of the map frame and the moved record entries 1 and 2
+  localparam CARRY_W = OCC_W + 5 * RATE_W;
 
   // Issue
   reg  [         COUNT_W-1:0] position_reg;
@@ -137,6 +148,7 @@ module eld_dba_pass2 #(
   reg  [           AGE_W-1:0] s_age_reg;
   reg  [           OCC_W-1:0] s_gsince_reg;
   reg  [         SINCE_W-1:0] s_since_reg;
+  reg  [         CARRY_W-1:0] s_carry_reg;
   wire [          RATE_W-1:0] s_pg_used;
   reg  [           POS_W-1:0] share_na_reg;
   reg  [           POS_W-1:0] share_be_reg;
@@ -173,6 +185,7 @@ module eld_dba_pass2 #(
   reg  [           AGE_W-1:0] t_age_reg;
   reg  [           OCC_W-1:0] t_gsince_reg;
   reg  [         SINCE_W-1:0] t_since_reg;
+  reg  [         CARRY_W-1:0] t_carry_reg;
 
   // Stage U: products
   reg                         u_valid_reg;
@@ -201,6 +214,7 @@ module eld_dba_pass2 #(
   reg  [           AGE_W-1:0] u_age_reg;
   reg  [           OCC_W-1:0] u_gsince_reg;
   reg  [         SINCE_W-1:0] u_since_reg;
+  reg  [         CARRY_W-1:0] u_carry_reg;
 
   // Stage V: class grants and assured credit used
   reg                         v_valid_reg;
@@ -227,6 +241,7 @@ module eld_dba_pass2 #(
   reg  [           AGE_W-1:0] v_age_reg;
   reg  [           OCC_W-1:0] v_gsince_reg;
   reg  [         SINCE_W-1:0] v_since_reg;
+  reg  [         CARRY_W-1:0] v_carry_reg;
 
   // Stage W: excess request and the new state parts
   reg                         w_valid_reg;
@@ -250,6 +265,7 @@ module eld_dba_pass2 #(
   reg  [           AGE_W-1:0] w_age_reg;
   reg  [             OCC_W:0] w_gsince_reg;
   reg  [         SINCE_W-1:0] w_since_reg;
+  reg  [         CARRY_W-1:0] w_carry_reg;
 
   // Stage X: request sizes with and without the run overhead
   wire                        w_new;
@@ -283,6 +299,7 @@ module eld_dba_pass2 #(
   reg  [           AGE_W-1:0] x_age_reg;
   reg  [             OCC_W:0] x_gsince_reg;
   reg  [         SINCE_W-1:0] x_since_reg;
+  reg  [         CARRY_W-1:0] x_carry_reg;
 
   // Stage Y: budget step
   reg  [           POS_W-1:0] budget_reg;
@@ -328,6 +345,7 @@ module eld_dba_pass2 #(
   reg  [           AGE_W-1:0] y_age_reg;
   reg  [             OCC_W:0] y_gsince_reg;
   reg  [         SINCE_W-1:0] y_since_reg;
+  reg  [         CARRY_W-1:0] y_carry_reg;
 
   // Stage Z: final grant and state entry
   reg                         z_valid_reg;
@@ -346,8 +364,16 @@ module eld_dba_pass2 #(
   reg  [           AGE_W-1:0] z_age_reg;
   reg  [           OCC_W+1:0] z_gsince_reg;
   reg  [         SINCE_W-1:0] z_since_reg;
+  reg  [         CARRY_W-1:0] z_carry_reg;
   wire [           OCC_W-1:0] z_gsince_sat;
   wire [         STATE_W-1:0] z_state;
+  wire [         STATE_W-1:0] z_entry;
+  wire [           OCC_W-1:0] z_hsince;
+  wire [          RATE_W-1:0] z_hw;
+  wire [          RATE_W-1:0] z_g1;
+  wire [          RATE_W-1:0] z_h1;
+  wire [          RATE_W-1:0] z_g2;
+  wire [          RATE_W-1:0] z_h2;
 
   // Outputs
   reg                         last_sent_reg;
@@ -426,8 +452,9 @@ module eld_dba_pass2 #(
     s_ac_reg <= sc_ac;
     s_occ_reg <= sc_occ;
     s_age_reg <= sc_age;
-    s_gsince_reg <= sc_gsince;
+    s_gsince_reg <= sc_gs;
     s_since_reg <= sc_since;
+    s_carry_reg <= {sc_hsince, sc_hw, sc_g1, sc_h1, sc_g2, sc_h2};
   end
 
   // Look up the run's reserved flag
@@ -509,6 +536,7 @@ module eld_dba_pass2 #(
     t_age_reg <= s_age_reg;
     t_gsince_reg <= s_gsince_reg;
     t_since_reg <= s_since_reg;
+    t_carry_reg <= s_carry_reg;
   end
 
   // Add the partial products
@@ -546,6 +574,7 @@ module eld_dba_pass2 #(
     u_age_reg <= t_age_reg;
     u_gsince_reg <= t_gsince_reg;
     u_since_reg <= t_since_reg;
+    u_carry_reg <= t_carry_reg;
   end
 
   // Grant each class its share, capped at its demand
@@ -589,6 +618,7 @@ module eld_dba_pass2 #(
     v_age_reg <= u_age_reg;
     v_gsince_reg <= u_gsince_reg;
     v_since_reg <= u_since_reg;
+    v_carry_reg <= u_carry_reg;
   end
 
   // Total excess request and credits left
@@ -620,7 +650,8 @@ module eld_dba_pass2 #(
     w_occ_reg <= v_occ_reg;
     w_age_reg <= v_age_reg;
     w_gsince_reg <= {1'b0, v_gsince_reg} + {{(OCC_W - RATE_W + 1) {1'b0}}, v_pg_reg};
-    w_since_reg <= (v_since_reg == SINCE_MAX) ? SINCE_MAX : v_since_reg + 1'b1;
+    w_since_reg <= (!v_active_reg || (v_since_reg == SINCE_MAX)) ? v_since_reg : v_since_reg + 1'b1;
+    w_carry_reg <= v_carry_reg;
   end
 
   // Size the request with the minimum grant for a new allocation, with and
@@ -675,6 +706,7 @@ module eld_dba_pass2 #(
     x_age_reg <= w_age_reg;
     x_gsince_reg <= w_gsince_reg;
     x_since_reg <= w_since_reg;
+    x_carry_reg <= w_carry_reg;
   end
 
   // Take the excess grant from the budget. As in pass 1, the candidates for
@@ -760,6 +792,7 @@ module eld_dba_pass2 #(
     y_age_reg <= x_age_reg;
     y_gsince_reg <= x_gsince_reg;
     y_since_reg <= x_since_reg;
+    y_carry_reg <= x_carry_reg;
   end
 
   // Add the guaranteed and excess parts
@@ -787,23 +820,32 @@ module eld_dba_pass2 #(
     z_age_reg <= y_age_reg;
     z_gsince_reg <= {1'b0, y_gsince_reg} + {{(OCC_W - POS_W + 2) {1'b0}}, y_excess_grant_reg};
     z_since_reg <= y_since_reg;
+    z_carry_reg <= y_carry_reg;
   end
 
-  // Assemble the state entry
+  // Assemble the state entry. An allocation that is not active has no grant
+  // and no hinted words, and pass 1 gave it every other field as read.
   assign z_gsince_sat = (z_gsince_reg > {2'b00, GSINCE_MAX}) ? GSINCE_MAX : z_gsince_reg[OCC_W-1:0];
-  assign z_state = z_zero_state_reg ? {STATE_W{1'b0}} : {
-    (z_grant_reg != {RATE_W{1'b0}}) ? {SINCE_W{1'b0}} : z_since_reg,
-    z_grant_reg,
-    z_gsince_sat,
-    z_age_reg,
-    z_occ_reg,
-    z_ac_reg,
-    z_fc_reg
-  };
+  assign {z_hsince, z_hw, z_g1, z_h1, z_g2, z_h2} = z_carry_reg;
+  assign z_entry[`ELD_ST_FIXED_LSB+:CREDIT_W] = z_fc_reg;
+  assign z_entry[`ELD_ST_ASSURED_LSB+:CREDIT_W] = z_ac_reg;
+  assign z_entry[`ELD_ST_OCC_LSB+:OCC_W] = z_occ_reg;
+  assign z_entry[`ELD_ST_AGE_LSB+:AGE_W] = z_age_reg;
+  assign z_entry[`ELD_ST_GSINCE_LSB+:OCC_W] = z_gsince_sat;
+  assign z_entry[`ELD_ST_GRANT0_LSB+:RATE_W] = z_grant_reg;
+  assign z_entry[`ELD_ST_SINCE_LSB+:SINCE_W] = (z_grant_reg != {RATE_W{1'b0}}) ? {SINCE_W{1'b0}} : z_since_reg;
+  assign z_entry[`ELD_ST_HSINCE_LSB+:OCC_W] = z_hsince;
+  assign z_entry[`ELD_ST_STAMP_LSB+:STAMP_W] = map_stamp;
+  assign z_entry[`ELD_ST_HINT0_LSB+:RATE_W] = z_hw;
+  assign z_entry[`ELD_ST_GRANT1_LSB+:RATE_W] = z_g1;
+  assign z_entry[`ELD_ST_HINT1_LSB+:RATE_W] = z_h1;
+  assign z_entry[`ELD_ST_GRANT2_LSB+:RATE_W] = z_g2;
+  assign z_entry[`ELD_ST_HINT2_LSB+:RATE_W] = z_h2;
+  assign z_state = z_zero_state_reg ? {STATE_W{1'b0}} : z_entry;
 
-  // Queue the outputs
+  // Queue the outputs. Every visited allocation writes its state entry.
   assign grant_push = z_valid_reg && z_active_reg && (z_grant_reg != {RATE_W{1'b0}});
-  assign state_push = z_valid_reg && (z_active_reg || z_zero_state_reg);
+  assign state_push = z_valid_reg;
   assign last_push = !last_sent_reg && (position_reg == ALLOC_COUNT) && (inflight_reg == {INFLIGHT_W{1'b0}})
       && grant_in_ready;
   assign grant_in = last_push ? {1'b1, {(GRANT_W - 1) {1'b0}}} : {
