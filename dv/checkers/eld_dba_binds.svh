@@ -107,6 +107,32 @@ bind eld_dba eld_dba_ahead_checker #(
     .stale_ahead (stale_ahead_reg)
 );
 
+bind eld_dba eld_dba_state_checker #(
+    .ALLOCS_PER_PORT(ALLOCS_PER_PORT),
+    .INDEX_W        (INDEX_W)
+) u_state_checker (
+    .clk            (clk),
+    .rst            (rst),
+    .pass1_start    (pass1_start),
+    .pass2_end      ((state_reg == STATE_PASS2) && p2_done),
+    .port_rotation  (port_rotation_reg),
+    .gap            (gap_reg),
+    .map_frame      (map_frame_number_reg),
+    .rec_valid      (rec_valid),
+    .rec_index      (rec_index),
+    .rec_state      (rec_state),
+    .rec_state_ue   (rec_state_ue),
+    .state_wr_valid (state_wr_valid),
+    .state_wr_ready (state_wr_ready),
+    .state_wr_index (state_wr_index),
+    .state_wr_data  (state_wr_data),
+    .map_grant_valid(map_grant_valid),
+    .map_grant_ready(map_grant_ready),
+    .map_grant_alloc(map_grant_alloc),
+    .map_grant_len  (map_grant_len),
+    .map_grant_last (map_grant_last)
+);
+
 bind eld_dba_pass1 eld_dba_pass1_checker #(
     .COST_W(COST_W)
 ) u_pass1_checker (

@@ -426,6 +426,165 @@ module eld_dba_checker #(
 
 endmodule
 
+// State writes of pass 2: every allocation that the port's pass 1 read is
+// written once, in rotation order, as zero when its read was uncorrectable and
+// otherwise with the record moved on to the pass's map frame
+module eld_dba_state_checker #(
+    parameter int ALLOCS_PER_PORT = 1024,
+    parameter int INDEX_W         = $clog2(ALLOCS_PER_PORT)
+) (
+    input logic                         clk,
+    input logic                         rst,
+    input logic                         pass1_start,
+    input logic                         pass2_end,
+    input logic [          INDEX_W-1:0] port_rotation,
+    input logic                         gap,
+    input logic [     `ELD_FRAME_W-1:0] map_frame,
+    // State entries as pass 1 takes them
+    input logic                         rec_valid,
+    input logic [          INDEX_W-1:0] rec_index,
+    input logic [`ELD_STATE_DATA_W-1:0] rec_state,
+    input logic                         rec_state_ue,
+    // State writes
+    input logic                         state_wr_valid,
+    input logic                         state_wr_ready,
+    input logic [     `ELD_ALLOC_W-1:0] state_wr_index,
+    input logic [`ELD_STATE_DATA_W-1:0] state_wr_data,
+    // Map grants
+    input logic                         map_grant_valid,
+    input logic                         map_grant_ready,
+    input logic [     `ELD_ALLOC_W-1:0] map_grant_alloc,
+    input logic [      `ELD_RATE_W-1:0] map_grant_len,
+    input logic                         map_grant_last
+);
+
+  localparam int RATE_W = `ELD_RATE_W;
+  localparam int OCC_W = `ELD_OCC_W;
+  localparam int STAMP_W = `ELD_STAMP_W;
+
+  logic [ `ELD_STATE_DATA_W-1:0] read_state  [ALLOCS_PER_PORT];
+  logic                          read_ue     [ALLOCS_PER_PORT];
+  logic                          read_seen   [ALLOCS_PER_PORT];
+  logic [            RATE_W-1:0] written_g0  [ALLOCS_PER_PORT];
+  logic                          written     [ALLOCS_PER_PORT];
+  logic [            RATE_W-1:0] granted     [ALLOCS_PER_PORT];
+  int                            writes;
+  logic                          write_fire;
+  logic                          grant_fire;
+  logic [           INDEX_W-1:0] write_index;
+  logic [ `ELD_STATE_DATA_W-1:0] prior;
+  logic                          prior_ue;
+  logic                          prior_seen;
+  logic [           STAMP_W-1:0] map_stamp;
+  logic [           STAMP_W-1:0] d;
+  logic [            RATE_W-1:0] moved_g     [1:2];
+  logic [            RATE_W-1:0] moved_h     [1:2];
+  logic [            RATE_W-1:0] old_g       [0:2];
+  logic [            RATE_W-1:0] old_h       [0:2];
+
+  assign map_stamp = map_frame[STAMP_W-1:0];
+  assign write_fire = state_wr_valid && state_wr_ready;
+  assign grant_fire = map_grant_valid && map_grant_ready && !map_grant_last;
+  assign write_index = INDEX_W'(state_wr_index);
+  assign prior = read_state[write_index];
+  assign prior_ue = read_ue[write_index];
+  assign prior_seen = read_seen[write_index];
+
+  // The record that the write should hold in entries 1 and 2
+  assign d = map_stamp - prior[`ELD_ST_STAMP_LSB+:STAMP_W];
+  assign old_g[0] = prior[`ELD_ST_GRANT0_LSB+:RATE_W];
+  assign old_g[1] = prior[`ELD_ST_GRANT1_LSB+:RATE_W];
+  assign old_g[2] = prior[`ELD_ST_GRANT2_LSB+:RATE_W];
+  assign old_h[0] = prior[`ELD_ST_HINT0_LSB+:RATE_W];
+  assign old_h[1] = prior[`ELD_ST_HINT1_LSB+:RATE_W];
+  assign old_h[2] = prior[`ELD_ST_HINT2_LSB+:RATE_W];
+
+  always_comb begin
+    for (int j = 1; j <= 2; j++) begin
+      if (!gap && (d >= 1) && (j >= int'(d))) begin
+        moved_g[j] = old_g[j-int'(d)];
+        moved_h[j] = old_h[j-int'(d)];
+      end else begin
+        moved_g[j] = '0;
+        moved_h[j] = '0;
+      end
+    end
+  end
+
+  // Note each read, each write and each grant of the port's pass
+  always_ff @(posedge clk) begin
+    if (rst || pass1_start) begin
+      writes <= 0;
+      for (int i = 0; i < ALLOCS_PER_PORT; i++) begin
+        read_seen[i] <= 1'b0;
+        written[i] <= 1'b0;
+        granted[i] <= '0;
+      end
+    end else begin
+      if (rec_valid) begin
+        read_state[rec_index] <= rec_state;
+        read_ue[rec_index] <= rec_state_ue;
+        read_seen[rec_index] <= 1'b1;
+      end
+      if (write_fire) begin
+        writes <= writes + 1;
+        written[write_index] <= 1'b1;
+        written_g0[write_index] <= state_wr_data[`ELD_ST_GRANT0_LSB+:RATE_W];
+      end
+      if (grant_fire) begin
+        granted[INDEX_W'(map_grant_alloc)] <= map_grant_len;
+      end
+    end
+  end
+
+  // One write per allocation, in rotation order, each of an entry read
+  a_state_write_order :
+  assert property (@(posedge clk) disable iff (rst)
+      write_fire |-> writes < ALLOCS_PER_PORT && write_index == port_rotation + INDEX_W'(writes));
+  a_state_write_read :
+  assert property (@(posedge clk) disable iff (rst) state_wr_valid |-> prior_seen);
+  a_state_writes_all :
+  assert property (@(posedge clk) disable iff (rst) pass2_end |-> writes == ALLOCS_PER_PORT);
+
+  // An uncorrectable entry is written as zero, any other with the record
+  // moved on to the map frame
+  a_state_write_zero :
+  assert property (@(posedge clk) disable iff (rst) state_wr_valid && prior_ue |-> state_wr_data == '0);
+  a_state_write_stamp :
+  assert property (@(posedge clk) disable iff (rst)
+      state_wr_valid && !prior_ue |-> state_wr_data[`ELD_ST_STAMP_LSB+:STAMP_W] == map_stamp);
+  a_state_record_moved :
+  assert property (@(posedge clk) disable iff (rst)
+      state_wr_valid && !prior_ue |->
+      state_wr_data[`ELD_ST_GRANT1_LSB+:RATE_W] == moved_g[1]
+      && state_wr_data[`ELD_ST_HINT1_LSB+:RATE_W] == moved_h[1]
+      && state_wr_data[`ELD_ST_GRANT2_LSB+:RATE_W] == moved_g[2]
+      && state_wr_data[`ELD_ST_HINT2_LSB+:RATE_W] == moved_h[2]);
+  c_state_record_moved_by_two :
+  cover property (@(posedge clk) disable iff (rst) state_wr_valid && !prior_ue && !gap && d == 2);
+
+  // The sums since the report take in the map frame's grant and hinted words
+  a_state_sums_cover_frame :
+  assert property (@(posedge clk) disable iff (rst)
+      state_wr_valid |->
+      state_wr_data[`ELD_ST_GSINCE_LSB+:OCC_W] >= OCC_W'(state_wr_data[`ELD_ST_GRANT0_LSB+:RATE_W])
+      && state_wr_data[`ELD_ST_HSINCE_LSB+:OCC_W] >= OCC_W'(state_wr_data[`ELD_ST_HINT0_LSB+:RATE_W]));
+
+  // The record holds the grant that the map carries for the allocation
+  always_ff @(posedge clk) begin
+    if (!rst && pass2_end) begin
+      for (int i = 0; i < ALLOCS_PER_PORT; i++) begin
+        if (written[i]) begin
+          a_state_grant_recorded :
+          assert (written_g0[i] == granted[i])
+          else $error("allocation %0d: state records grant %0d, map carries %0d", i, written_g0[i], granted[i]);
+        end
+      end
+    end
+  end
+
+endmodule
+
 module eld_dba_pass1_checker #(
     parameter int COST_W = 10
 ) (
