@@ -88,39 +88,39 @@ module eld_dba_checker #(
   localparam int MAX_ALLOCS = `ELD_MAX_ALLOCS_FRAME;
   localparam int MAX_BURSTS = `ELD_MAX_BURSTS_FRAME;
 
-  logic                  frame_fire;
-  logic                  grant_fire;
-  logic                  in_frame;
-  logic                  first_grant;
-  logic [   INDEX_W-1:0] grant_position;
-  logic [   INDEX_W-1:0] last_position;
-  logic [`ELD_ONU_W-1:0] last_onu;
-  logic                  last_rate;
-  logic                  grant_opens;
-  int                    grant_report;
-  int                    grants;
-  int                    bursts;
-  int                    cursor;
-  int                    grant_bursts;
-  int                    grant_cursor;
-  int                    window;
-  int                    pass_cycles;
-  logic                  running_before;
-  logic                  accepted;
-  longint                ticks;
-  longint                ticks_now;
-  longint                last_read      [NUM_PORTS] [2];
-  logic [ NUM_PORTS-1:0] gap_expected;
-  logic [`ELD_FRAME_W-1:0] pass_frame;
-  logic [`ELD_FRAME_W-1:0] tick_map_frame;
-  logic [`ELD_FRAME_W-1:0] pass_map_frame;
-  longint                last_hint_read [NUM_PORTS] [2];
-  logic [ NUM_PORTS-1:0] hgap_expected;
-  logic                  hint_enabled;
-  logic                  pending_clear_seen;
-  logic                  pending_clear_now;
-  int                    hint_reads;
-  logic                  in_pass1;
+  logic                      frame_fire;
+  logic                      grant_fire;
+  logic                      in_frame;
+  logic                      first_grant;
+  logic   [     INDEX_W-1:0] grant_position;
+  logic   [     INDEX_W-1:0] last_position;
+  logic   [  `ELD_ONU_W-1:0] last_onu;
+  logic                      last_rate;
+  logic                      grant_opens;
+  int                        grant_report;
+  int                        grants;
+  int                        bursts;
+  int                        cursor;
+  int                        grant_bursts;
+  int                        grant_cursor;
+  int                        window;
+  int                        pass_cycles;
+  logic                      running_before;
+  logic                      accepted;
+  longint                    ticks;
+  longint                    ticks_now;
+  longint                    last_read          [NUM_PORTS][2];
+  logic   [   NUM_PORTS-1:0] gap_expected;
+  logic   [`ELD_FRAME_W-1:0] pass_frame;
+  logic   [`ELD_FRAME_W-1:0] tick_map_frame;
+  logic   [`ELD_FRAME_W-1:0] pass_map_frame;
+  longint                    last_hint_read     [NUM_PORTS][2];
+  logic   [   NUM_PORTS-1:0] hgap_expected;
+  logic                      hint_enabled;
+  logic                      pending_clear_seen;
+  logic                      pending_clear_now;
+  int                        hint_reads;
+  logic                      in_pass1;
 
   assign frame_fire = map_frame_valid && map_frame_ready;
   assign grant_fire = map_grant_valid && map_grant_ready;
@@ -299,8 +299,11 @@ module eld_dba_checker #(
   a_pass_hint_slot :
   assert property (@(posedge clk) disable iff (rst) pass_running |-> pass_hint_slot == pass_map_frame[0]);
   a_pass_hint_slot_stable :
-  assert property (@(posedge clk) disable iff (rst)
-      pass_running && $past(pass_running) |-> $stable(pass_hint_slot));
+  assert property (@(posedge clk) disable iff (rst) pass_running && $past(
+      pass_running
+  ) |-> $stable(
+      pass_hint_slot
+  ));
 
   // Only a pass whose tick advances the hint frame reads hints
   a_pass_hint_active :
@@ -325,8 +328,7 @@ module eld_dba_checker #(
   a_hint_interlock :
   assert property (@(posedge clk) disable iff (rst) hint_rd_valid |-> pending_clear_now);
   c_hint_interlock_wait :
-  cover property (@(posedge clk) disable iff (rst)
-      pass1_start && !pending_clear_now);
+  cover property (@(posedge clk) disable iff (rst) pass1_start && !pending_clear_now);
 
   // One hint read per allocation in rotation order, inside the port's pass 1
   always_ff @(posedge clk) begin
@@ -355,12 +357,21 @@ module eld_dba_checker #(
 
   // The counts move when the pass ends
   a_hint_counts_at_end :
-  assert property (@(posedge clk) disable iff (rst)
-      !$stable(hint_used_last) || !$stable(hint_used_total) || !$stable(hint_ignored)
-      |-> $fell(pass_running));
+  assert property (@(posedge clk) disable iff (rst) !$stable(
+      hint_used_last
+  ) || !$stable(
+      hint_used_total
+  ) || !$stable(
+      hint_ignored
+  ) |-> $fell(
+      pass_running
+  ));
   a_hint_used_total_step :
-  assert property (@(posedge clk) disable iff (rst)
-      !$stable(hint_used_total) |-> hint_used_total == $past(hint_used_total) + hint_used_last);
+  assert property (@(posedge clk) disable iff (rst) !$stable(
+      hint_used_total
+  ) |-> hint_used_total == $past(
+      hint_used_total
+  ) + hint_used_last);
 
   // Table traffic only inside a pass
   a_reads_in_pass :
@@ -462,25 +473,25 @@ module eld_dba_state_checker #(
   localparam int OCC_W = `ELD_OCC_W;
   localparam int STAMP_W = `ELD_STAMP_W;
 
-  logic [ `ELD_STATE_DATA_W-1:0] read_state  [ALLOCS_PER_PORT];
-  logic                          read_ue     [ALLOCS_PER_PORT];
-  logic                          read_seen   [ALLOCS_PER_PORT];
-  logic [            RATE_W-1:0] written_g0  [ALLOCS_PER_PORT];
-  logic                          written     [ALLOCS_PER_PORT];
-  logic [            RATE_W-1:0] granted     [ALLOCS_PER_PORT];
-  int                            writes;
-  logic                          write_fire;
-  logic                          grant_fire;
-  logic [           INDEX_W-1:0] write_index;
-  logic [ `ELD_STATE_DATA_W-1:0] prior;
-  logic                          prior_ue;
-  logic                          prior_seen;
-  logic [           STAMP_W-1:0] map_stamp;
-  logic [           STAMP_W-1:0] d;
-  logic [            RATE_W-1:0] moved_g     [1:2];
-  logic [            RATE_W-1:0] moved_h     [1:2];
-  logic [            RATE_W-1:0] old_g       [0:2];
-  logic [            RATE_W-1:0] old_h       [0:2];
+  logic [`ELD_STATE_DATA_W-1:0] read_state  [ALLOCS_PER_PORT];
+  logic                         read_ue     [ALLOCS_PER_PORT];
+  logic                         read_seen   [ALLOCS_PER_PORT];
+  logic [           RATE_W-1:0] written_g0  [ALLOCS_PER_PORT];
+  logic                         written     [ALLOCS_PER_PORT];
+  logic [           RATE_W-1:0] granted     [ALLOCS_PER_PORT];
+  int                           writes;
+  logic                         write_fire;
+  logic                         grant_fire;
+  logic [          INDEX_W-1:0] write_index;
+  logic [`ELD_STATE_DATA_W-1:0] prior;
+  logic                         prior_ue;
+  logic                         prior_seen;
+  logic [          STAMP_W-1:0] map_stamp;
+  logic [          STAMP_W-1:0] d;
+  logic [           RATE_W-1:0] moved_g     [            1:2];
+  logic [           RATE_W-1:0] moved_h     [            1:2];
+  logic [           RATE_W-1:0] old_g       [            0:2];
+  logic [           RATE_W-1:0] old_h       [            0:2];
 
   assign map_stamp = map_frame[STAMP_W-1:0];
   assign write_fire = state_wr_valid && state_wr_ready;
@@ -517,8 +528,8 @@ module eld_dba_state_checker #(
       writes <= 0;
       for (int i = 0; i < ALLOCS_PER_PORT; i++) begin
         read_seen[i] <= 1'b0;
-        written[i] <= 1'b0;
-        granted[i] <= '0;
+        written[i]   <= 1'b0;
+        granted[i]   <= '0;
       end
     end else begin
       if (rec_valid) begin
@@ -577,7 +588,13 @@ module eld_dba_state_checker #(
         if (written[i]) begin
           a_state_grant_recorded :
           assert (written_g0[i] == granted[i])
-          else $error("allocation %0d: state records grant %0d, map carries %0d", i, written_g0[i], granted[i]);
+          else
+            $error(
+                "allocation %0d: state records grant %0d, map carries %0d",
+                i,
+                written_g0[i],
+                granted[i]
+            );
         end
       end
     end
