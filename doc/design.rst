@@ -686,10 +686,16 @@ unless the queue is still draining.
 Stage A of pass 1 forms ``hinted`` from the slot's valid bit, its stamp against
 ``M mod 256`` and ``hgap``, and marks each hinted slot of an allocation that is
 not suppressed as used (active and ``coop`` set) or ignored. An uncorrectable
-slot suppresses the allocation, and the hint table records the UE. Stage B2,
-right after the demand stage, raises the demand of a used hint to ``h.words``
-when the hint is the larger. It has a stage of its own, because stage B already
-holds the demand's subtract, so pass 1 is one stage longer than before.
+slot suppresses the allocation, and the hint table records the UE.
+
+Stage A2 takes the granted and hinted sums from the record after a fresh
+report and from the state entry otherwise. Stage A3 adds the hinted sum to the
+occupancy, once with the hinted words ``hw`` and once without, and marks the
+estimate unknown when the report is aged or either sum is at 4,194,303.
+Stage B subtracts the granted sum and floors the demand at ``hw``. The
+estimate is below ``hw`` when the occupancy plus the hinted sum is below the
+granted sum, so that compare runs beside the subtract, and the floor needs no
+stage of its own.
 
 ``eld_dba_hint`` holds the hint gap counts, the read interlock and the
 counters. The counts are built as the report gap counts, but indexed by

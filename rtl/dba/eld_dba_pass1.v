@@ -225,8 +225,11 @@ module eld_dba_pass1 #(
   reg  [                                    RATE_W-1:0] a_kept_g2_reg;
   reg  [                                    RATE_W-1:0] a_kept_h2_reg;
 
-  // Stage A2: credits, the record's sums, occupancy plus hinted words
+  // Stage A2: credits, the sums from the record or the state copy, occupancy
+  // plus hinted words
   wire [                                     OCC_W-1:0] a_occ;
+  wire [                                 REC_SUM_W-1:0] a_rec_g;
+  wire [                                 REC_SUM_W-1:0] a_rec_h;
   reg                                                   a2_valid_reg;
   reg  [                                   FRONT_W-1:0] a2_keep_reg;
   reg  [                                  CREDIT_W-1:0] a2_fc_reg;
@@ -235,16 +238,13 @@ module eld_dba_pass1 #(
   reg  [                                    COST_W-1:0] a2_cost_reg;
   reg  [                                    COST_W+6:0] a2_thr_new_reg;
   reg  [                                    RATE_W-1:0] a2_hw_reg;
-  reg                                                   a2_fresh_reg;
-  reg  [                                     OCC_W-1:0] a2_t_gsince_reg;
-  reg  [                                     OCC_W-1:0] a2_t_hsince_reg;
-  reg  [                                 REC_SUM_W-1:0] a2_rec_g_reg;
-  reg  [                                 REC_SUM_W-1:0] a2_rec_h_reg;
+  reg  [                                     OCC_W-1:0] a2_gs_reg;
+  reg  [                                     OCC_W-1:0] a2_hs_reg;
   reg  [                                       OCC_W:0] a2_occ_hw_reg;
 
-  // Stage A3: the sums from the record or the state copy
-  wire [                                     OCC_W-1:0] a2_gs;
-  wire [                                     OCC_W-1:0] a2_hs;
+  // Stage A3: the estimate's terms, and whether the estimate is known
+  wire [                                     OCC_W-1:0] a2_occ;
+  wire [                                     AGE_W-1:0] a2_age;
   wire [                                       OCC_W:0] a2_hs_hw;
   reg                                                   a3_valid_reg;
   reg  [                                   FRONT_W-1:0] a3_keep_reg;
@@ -257,10 +257,12 @@ module eld_dba_pass1 #(
   reg  [                                     OCC_W-1:0] a3_gs_reg;
   reg  [                                     OCC_W-1:0] a3_hsince_reg;
   reg  [                                   TOTAL_W-1:0] a3_total_reg;
+  reg  [                                       OCC_W:0] a3_base_reg;
+  reg                                                   a3_aged_reg;
 
   // Stage B: demand
-  wire [                                     AGE_W-1:0] a3_age;
-  wire [                                     TOTAL_W:0] a3_estimate;
+  wire [                                   TOTAL_W-1:0] a3_estimate;
+  wire                                                  a3_below_hint;
   wire                                                  a3_above_max;
   reg                                                   b_valid_reg;
   reg  [                                    KEEP_W-1:0] b_keep_reg;
@@ -592,9 +594,12 @@ module eld_dba_pass1 #(
   assign hint_used = a_valid_reg && a_hint_used_reg;
   assign hint_ignored = a_valid_reg && a_hint_ignored_reg;
 
-  // Clamp the credits, sum the record's entries and add the hinted words to
-  // the occupancy
+  // Clamp the credits, take the sums from the record after a fresh report
+  // and from the state copy otherwise, and add the hinted words to the
+  // occupancy
   assign a_occ = a_keep_reg[KEEP_OCC_LSB-KEEP_FRONT_LSB+:OCC_W];
+  assign a_rec_g = {2'b00, a_kept_g0_reg} + {2'b00, a_kept_g1_reg} + {2'b00, a_kept_g2_reg};
+  assign a_rec_h = {2'b00, a_kept_h0_reg} + {2'b00, a_kept_h1_reg} + {2'b00, a_kept_h2_reg};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -612,19 +617,17 @@ module eld_dba_pass1 #(
     a2_cost_reg <= a_cost_reg;
     a2_thr_new_reg <= {7'b0, a_cost_reg} + {1'b0, min_grant};
     a2_hw_reg <= a_hw_reg;
-    a2_fresh_reg <= a_fresh_reg;
-    a2_t_gsince_reg <= a_t_gsince_reg;
-    a2_t_hsince_reg <= a_t_hsince_reg;
-    a2_rec_g_reg <= {2'b00, a_kept_g0_reg} + {2'b00, a_kept_g1_reg} + {2'b00, a_kept_g2_reg};
-    a2_rec_h_reg <= {2'b00, a_kept_h0_reg} + {2'b00, a_kept_h1_reg} + {2'b00, a_kept_h2_reg};
+    a2_gs_reg <= a_fresh_reg ? {{(OCC_W - REC_SUM_W) {1'b0}}, a_rec_g} : a_t_gsince_reg;
+    a2_hs_reg <= a_fresh_reg ? {{(OCC_W - REC_SUM_W) {1'b0}}, a_rec_h} : a_t_hsince_reg;
     a2_occ_hw_reg <= {1'b0, a_occ} + {{(OCC_W - RATE_W + 1) {1'b0}}, a_hw_reg};
   end
 
-  // Take the sums from the record after a fresh report and from the state
-  // copy otherwise, and add the hinted words to each
-  assign a2_gs = a2_fresh_reg ? {{(OCC_W - REC_SUM_W) {1'b0}}, a2_rec_g_reg} : a2_t_gsince_reg;
-  assign a2_hs = a2_fresh_reg ? {{(OCC_W - REC_SUM_W) {1'b0}}, a2_rec_h_reg} : a2_t_hsince_reg;
-  assign a2_hs_hw = {1'b0, a2_hs} + {{(OCC_W - RATE_W + 1) {1'b0}}, a2_hw_reg};
+  // Add the hinted sum to the occupancy with and without the hinted words,
+  // and to the hinted words for the state entry. A saturated sum makes the
+  // estimate unknown, as an aged report does.
+  assign a2_occ   = a2_keep_reg[KEEP_OCC_LSB-KEEP_FRONT_LSB+:OCC_W];
+  assign a2_age   = a2_keep_reg[KEEP_AGE_LSB-KEEP_FRONT_LSB+:AGE_W];
+  assign a2_hs_hw = {1'b0, a2_hs_reg} + {{(OCC_W - RATE_W + 1) {1'b0}}, a2_hw_reg};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -642,16 +645,20 @@ module eld_dba_pass1 #(
     a3_cost_reg <= a2_cost_reg;
     a3_thr_new_reg <= a2_thr_new_reg;
     a3_hw_reg <= a2_hw_reg;
-    a3_gs_reg <= a2_gs;
+    a3_gs_reg <= a2_gs_reg;
     a3_hsince_reg <= a2_hs_hw[OCC_W] ? SUM_MAX : a2_hs_hw[OCC_W-1:0];
-    a3_total_reg <= {1'b0, a2_occ_hw_reg} + {2'b00, a2_hs};
+    a3_total_reg <= {1'b0, a2_occ_hw_reg} + {2'b00, a2_hs_reg};
+    a3_base_reg <= {1'b0, a2_occ} + {1'b0, a2_hs_reg};
+    a3_aged_reg <= (a2_age > age_limit) || (a2_gs_reg == SUM_MAX) || (a2_hs_reg == SUM_MAX);
   end
 
-  // Subtract the granted words from the estimate, clamped to the demand's
-  // range, or take the hinted words alone for an aged report
-  assign a3_age = a3_keep_reg[KEEP_AGE_LSB-KEEP_FRONT_LSB+:AGE_W];
-  assign a3_estimate = {1'b0, a3_total_reg} - {{(TOTAL_W - OCC_W + 1) {1'b0}}, a3_gs_reg};
-  assign a3_above_max = (a3_estimate[TOTAL_W-1:OCC_W] != {(TOTAL_W - OCC_W) {1'b0}});
+  // Subtract the granted words, floor the estimate at the hinted words and
+  // clamp it. The estimate is below the hinted words when the occupancy plus
+  // the hinted sum is below the granted sum, so that compare runs beside the
+  // subtract instead of in a stage of its own.
+  assign a3_estimate   = a3_total_reg - {{(TOTAL_W - OCC_W) {1'b0}}, a3_gs_reg};
+  assign a3_below_hint = (a3_base_reg < {1'b0, a3_gs_reg});
+  assign a3_above_max  = (a3_estimate[TOTAL_W-1:OCC_W] != {(TOTAL_W - OCC_W) {1'b0}});
 
   always @(posedge clk) begin
     if (rst) begin
@@ -665,10 +672,8 @@ module eld_dba_pass1 #(
     b_keep_reg <= {a3_keep_reg, a3_gs_reg, a3_hsince_reg, a3_hw_reg};
     b_fc_reg   <= a3_fc_reg;
     b_ac_reg   <= a3_ac_reg;
-    if (a3_age > age_limit) begin
+    if (a3_aged_reg || a3_below_hint) begin
       b_demand_reg <= {{(OCC_W - RATE_W) {1'b0}}, a3_hw_reg};
-    end else if (a3_estimate[TOTAL_W]) begin
-      b_demand_reg <= {OCC_W{1'b0}};
     end else if (a3_above_max) begin
       b_demand_reg <= SUM_MAX;
     end else begin
