@@ -438,8 +438,8 @@ module eld_dba_checker #(
 endmodule
 
 // State writes of pass 2: every allocation that the port's pass 1 read is
-// written once, in rotation order, as zero when its read was uncorrectable and
-// otherwise with the record moved on to the pass's map frame
+// written once, in rotation order, with unknown grants when its read was
+// uncorrectable and otherwise with the record moved on to the pass's map frame
 module eld_dba_state_checker #(
     parameter int ALLOCS_PER_PORT = 1024,
     parameter int INDEX_W         = $clog2(ALLOCS_PER_PORT)
@@ -472,13 +472,14 @@ module eld_dba_state_checker #(
   localparam int RATE_W = `ELD_RATE_W;
   localparam int OCC_W = `ELD_OCC_W;
   localparam int STAMP_W = `ELD_STAMP_W;
+  localparam logic [RATE_W-1:0] GRANT_UNKNOWN = '1;
 
-  logic [`ELD_STATE_DATA_W-1:0] read_state  [ALLOCS_PER_PORT];
-  logic                         read_ue     [ALLOCS_PER_PORT];
-  logic                         read_seen   [ALLOCS_PER_PORT];
-  logic [           RATE_W-1:0] written_g0  [ALLOCS_PER_PORT];
-  logic                         written     [ALLOCS_PER_PORT];
-  logic [           RATE_W-1:0] granted     [ALLOCS_PER_PORT];
+  logic [`ELD_STATE_DATA_W-1:0] read_state    [ALLOCS_PER_PORT];
+  logic                         read_ue       [ALLOCS_PER_PORT];
+  logic                         read_seen     [ALLOCS_PER_PORT];
+  logic [           RATE_W-1:0] written_g0    [ALLOCS_PER_PORT];
+  logic                         written       [ALLOCS_PER_PORT];
+  logic [           RATE_W-1:0] granted       [ALLOCS_PER_PORT];
   int                           writes;
   logic                         write_fire;
   logic                         grant_fire;
@@ -488,10 +489,11 @@ module eld_dba_state_checker #(
   logic                         prior_seen;
   logic [          STAMP_W-1:0] map_stamp;
   logic [          STAMP_W-1:0] d;
-  logic [           RATE_W-1:0] moved_g     [            1:2];
-  logic [           RATE_W-1:0] moved_h     [            1:2];
-  logic [           RATE_W-1:0] old_g       [            0:2];
-  logic [           RATE_W-1:0] old_h       [            0:2];
+  logic [           RATE_W-1:0] moved_g       [            1:2];
+  logic [           RATE_W-1:0] moved_h       [            1:2];
+  logic [           RATE_W-1:0] old_g         [            0:2];
+  logic [           RATE_W-1:0] old_h         [            0:2];
+  logic [`ELD_STATE_DATA_W-1:0] unknown_entry;
 
   assign map_stamp = map_frame[STAMP_W-1:0];
   assign write_fire = state_wr_valid && state_wr_ready;
@@ -520,6 +522,16 @@ module eld_dba_state_checker #(
         moved_h[j] = '0;
       end
     end
+  end
+
+  // The entry written for an uncorrectable read: zero but for the stamp and
+  // grants of unknown size in the record
+  always_comb begin
+    unknown_entry = '0;
+    unknown_entry[`ELD_ST_STAMP_LSB+:STAMP_W] = map_stamp;
+    unknown_entry[`ELD_ST_GRANT0_LSB+:RATE_W] = GRANT_UNKNOWN;
+    unknown_entry[`ELD_ST_GRANT1_LSB+:RATE_W] = GRANT_UNKNOWN;
+    unknown_entry[`ELD_ST_GRANT2_LSB+:RATE_W] = GRANT_UNKNOWN;
   end
 
   // Note each read, each write and each grant of the port's pass
@@ -557,13 +569,13 @@ module eld_dba_state_checker #(
   a_state_writes_all :
   assert property (@(posedge clk) disable iff (rst) pass2_end |-> writes == ALLOCS_PER_PORT);
 
-  // An uncorrectable entry is written as zero, any other with the record
-  // moved on to the map frame
-  a_state_write_zero :
-  assert property (@(posedge clk) disable iff (rst) state_wr_valid && prior_ue |-> state_wr_data == '0);
+  // An uncorrectable entry is written with unknown grants, any other with the
+  // record moved on to the map frame, and both with its stamp
+  a_state_write_unknown :
+  assert property (@(posedge clk) disable iff (rst) state_wr_valid && prior_ue |-> state_wr_data == unknown_entry);
   a_state_write_stamp :
   assert property (@(posedge clk) disable iff (rst)
-      state_wr_valid && !prior_ue |-> state_wr_data[`ELD_ST_STAMP_LSB+:STAMP_W] == map_stamp);
+      state_wr_valid |-> state_wr_data[`ELD_ST_STAMP_LSB+:STAMP_W] == map_stamp);
   a_state_record_moved :
   assert property (@(posedge clk) disable iff (rst)
       state_wr_valid && !prior_ue |->
@@ -577,15 +589,16 @@ module eld_dba_state_checker #(
   // The sums since the report take in the map frame's grant and hinted words
   a_state_sums_cover_frame :
   assert property (@(posedge clk) disable iff (rst)
-      state_wr_valid |->
+      state_wr_valid && !prior_ue |->
       state_wr_data[`ELD_ST_GSINCE_LSB+:OCC_W] >= OCC_W'(state_wr_data[`ELD_ST_GRANT0_LSB+:RATE_W])
       && state_wr_data[`ELD_ST_HSINCE_LSB+:OCC_W] >= OCC_W'(state_wr_data[`ELD_ST_HINT0_LSB+:RATE_W]));
 
-  // The record holds the grant that the map carries for the allocation
+  // The record holds the grant that the map carries for the allocation, and
+  // an uncorrectable read leaves the allocation without a grant
   always_ff @(posedge clk) begin
     if (!rst && pass2_end) begin
       for (int i = 0; i < ALLOCS_PER_PORT; i++) begin
-        if (written[i]) begin
+        if (written[i] && !read_ue[i]) begin
           a_state_grant_recorded :
           assert (written_g0[i] == granted[i])
           else
@@ -595,6 +608,11 @@ module eld_dba_state_checker #(
                 written_g0[i],
                 granted[i]
             );
+        end
+        if (written[i] && read_ue[i]) begin
+          a_state_ue_no_grant :
+          assert (granted[i] == '0)
+          else $error("allocation %0d: uncorrectable state entry, map carries %0d", i, granted[i]);
         end
       end
     end

@@ -295,7 +295,7 @@ module eld_dba #(
   wire                            p1_scratch_we;
   wire [             INDEX_W-1:0] p1_scratch_addr;
   wire                            p1_active;
-  wire                            p1_zero_state;
+  wire                            p1_state_ue;
   wire                            p1_run_start;
   wire [             INDEX_W-1:0] p1_run;
   wire [              RATE_W-1:0] p1_pg;
@@ -346,7 +346,7 @@ module eld_dba #(
   wire [           SCRATCH_W-1:0] scratch_wdata;
   wire [           SCRATCH_W-1:0] scratch_rdata;
   wire                            p2_active;
-  wire                            p2_zero_state;
+  wire                            p2_state_ue;
   wire                            p2_run_start;
   wire [             INDEX_W-1:0] p2_run;
   wire [              RATE_W-1:0] p2_pg;
@@ -887,7 +887,7 @@ module eld_dba #(
       .scratch_we     (p1_scratch_we),
       .scratch_addr   (p1_scratch_addr),
       .sc_active      (p1_active),
-      .sc_zero_state  (p1_zero_state),
+      .sc_state_ue    (p1_state_ue),
       .sc_run_start   (p1_run_start),
       .sc_run         (p1_run),
       .sc_pg          (p1_pg),
@@ -950,7 +950,7 @@ module eld_dba #(
   // Scratch between the passes
   assign scratch_wdata = {
     p1_active,
-    p1_zero_state,
+    p1_state_ue,
     p1_run_start,
     p1_run,
     p1_pg,
@@ -978,7 +978,7 @@ module eld_dba #(
 
   assign {
     p2_active,
-    p2_zero_state,
+    p2_state_ue,
     p2_run_start,
     p2_run,
     p2_pg,
@@ -1051,7 +1051,7 @@ module eld_dba #(
       .scratch_re       (p2_scratch_re),
       .scratch_addr     (p2_scratch_addr),
       .sc_active        (p2_active),
-      .sc_zero_state    (p2_zero_state),
+      .sc_state_ue      (p2_state_ue),
       .sc_run_start     (p2_run_start),
       .sc_run           (p2_run),
       .sc_pg            (p2_pg),

@@ -40,7 +40,7 @@ module eld_dba_pass1 #(
     output wire                         scratch_we,
     output wire [          INDEX_W-1:0] scratch_addr,
     output wire                         sc_active,
-    output wire                         sc_zero_state,
+    output wire                         sc_state_ue,
     output wire                         sc_run_start,
     output wire [          INDEX_W-1:0] sc_run,
     output wire [      `ELD_RATE_W-1:0] sc_pg,
@@ -137,8 +137,8 @@ module eld_dba_pass1 #(
   localparam KEEP_PRE_LSB = KEEP_RATE + 1;
   localparam KEEP_ONU_LSB = KEEP_PRE_LSB + 6;
   localparam KEEP_BE = KEEP_ONU_LSB + `ELD_ONU_W;
-  localparam KEEP_ZERO_STATE = KEEP_BE + 1;
-  localparam KEEP_ACTIVE = KEEP_ZERO_STATE + 1;
+  localparam KEEP_STATE_UE = KEEP_BE + 1;
+  localparam KEEP_ACTIVE = KEEP_STATE_UE + 1;
   localparam KEEP_IN_RUN = KEEP_ACTIVE + 1;
   localparam KEEP_RUN_START = KEEP_IN_RUN + 1;
   localparam KEEP_INDEX_LSB = KEEP_RUN_START + 1;
@@ -419,7 +419,7 @@ module eld_dba_pass1 #(
   wire                                                  j_be;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                                                  j_active;
-  wire                                                  j_zero_state;
+  wire                                                  j_state_ue;
   wire [                                `ELD_ONU_W-1:0] j_onu;
   wire [                                           5:0] j_pre;
   wire [                                           1:0] j_delim;
@@ -944,7 +944,7 @@ module eld_dba_pass1 #(
     j_run_start,
     j_in_run,
     j_active,
-    j_zero_state,
+    j_state_ue,
     j_be,
     j_onu,
     j_pre,
@@ -999,7 +999,7 @@ module eld_dba_pass1 #(
   assign scratch_we = j_valid_reg;
   assign scratch_addr = j_index;
   assign sc_active = j_active;
-  assign sc_zero_state = j_zero_state;
+  assign sc_state_ue = j_state_ue;
   assign sc_run_start = j_run_start;
   assign sc_run = j_run_reg;
   assign sc_pg = j_grant_reg;

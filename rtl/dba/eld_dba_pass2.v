@@ -25,7 +25,7 @@ module eld_dba_pass2 #(
     output wire                         scratch_re,
     output wire [          INDEX_W-1:0] scratch_addr,
     input  wire                         sc_active,
-    input  wire                         sc_zero_state,
+    input  wire                         sc_state_ue,
     input  wire                         sc_run_start,
     input  wire [          INDEX_W-1:0] sc_run,
     input  wire [      `ELD_RATE_W-1:0] sc_pg,
@@ -99,6 +99,7 @@ module eld_dba_pass2 #(
   localparam [8:0] MAX_BURSTS = `ELD_MAX_BURSTS_FRAME;
   localparam [SINCE_W-1:0] SINCE_MAX = {SINCE_W{1'b1}};
   localparam [OCC_W-1:0] GSINCE_MAX = {OCC_W{1'b1}};
+  localparam [RATE_W-1:0] GRANT_UNKNOWN = {RATE_W{1'b1}};
   localparam [COST_W-1:0] REPORT_AND_DELIM_10G = `ELD_REPORT_WORDS + 1;
   localparam [COST_W-1:0] REPORT_AND_DELIM_25G = `ELD_REPORT_WORDS_25G + 1;
   localparam [SIZE_W-1:0] REPORT_SIZE_10G = `ELD_REPORT_WORDS;
@@ -129,7 +130,7 @@ module eld_dba_pass2 #(
   reg                         s_valid_reg;
   reg  [         INDEX_W-1:0] s_index_reg;
   reg                         s_active_reg;
-  reg                         s_zero_state_reg;
+  reg                         s_state_ue_reg;
   reg                         s_run_start_reg;
   reg  [         INDEX_W-1:0] s_run_reg;
   reg  [          RATE_W-1:0] s_pg_reg;
@@ -163,7 +164,7 @@ module eld_dba_pass2 #(
   reg                         t_valid_reg;
   reg  [         INDEX_W-1:0] t_index_reg;
   reg                         t_active_reg;
-  reg                         t_zero_state_reg;
+  reg                         t_state_ue_reg;
   reg                         t_run_start_reg;
   reg  [          RATE_W-1:0] t_pg_reg;
   reg  [          RATE_W-1:0] t_na_reg;
@@ -191,7 +192,7 @@ module eld_dba_pass2 #(
   reg                         u_valid_reg;
   reg  [         INDEX_W-1:0] u_index_reg;
   reg                         u_active_reg;
-  reg                         u_zero_state_reg;
+  reg                         u_state_ue_reg;
   reg                         u_run_start_reg;
   reg                         u_reserved_reg;
   reg  [          RATE_W-1:0] u_pg_reg;
@@ -220,7 +221,7 @@ module eld_dba_pass2 #(
   reg                         v_valid_reg;
   reg  [         INDEX_W-1:0] v_index_reg;
   reg                         v_active_reg;
-  reg                         v_zero_state_reg;
+  reg                         v_state_ue_reg;
   reg                         v_run_start_reg;
   reg                         v_reserved_reg;
   reg  [          RATE_W-1:0] v_pg_reg;
@@ -247,7 +248,7 @@ module eld_dba_pass2 #(
   reg                         w_valid_reg;
   reg  [         INDEX_W-1:0] w_index_reg;
   reg                         w_active_reg;
-  reg                         w_zero_state_reg;
+  reg                         w_state_ue_reg;
   reg                         w_run_start_reg;
   reg                         w_reserved_reg;
   reg  [          RATE_W-1:0] w_pg_reg;
@@ -275,7 +276,7 @@ module eld_dba_pass2 #(
   reg                         x_valid_reg;
   reg  [         INDEX_W-1:0] x_index_reg;
   reg                         x_active_reg;
-  reg                         x_zero_state_reg;
+  reg                         x_state_ue_reg;
   reg                         x_run_start_reg;
   reg                         x_reserved_reg;
   reg                         x_new_reg;
@@ -331,7 +332,7 @@ module eld_dba_pass2 #(
   reg                         y_valid_reg;
   reg  [         INDEX_W-1:0] y_index_reg;
   reg                         y_active_reg;
-  reg                         y_zero_state_reg;
+  reg                         y_state_ue_reg;
   reg  [          RATE_W-1:0] y_pg_reg;
   reg  [           POS_W-1:0] y_excess_grant_reg;
   reg  [      `ELD_ONU_W-1:0] y_onu_reg;
@@ -351,7 +352,7 @@ module eld_dba_pass2 #(
   reg                         z_valid_reg;
   reg  [         INDEX_W-1:0] z_index_reg;
   reg                         z_active_reg;
-  reg                         z_zero_state_reg;
+  reg                         z_state_ue_reg;
   reg  [          RATE_W-1:0] z_grant_reg;
   reg  [      `ELD_ONU_W-1:0] z_onu_reg;
   reg  [                 5:0] z_pre_reg;
@@ -368,6 +369,7 @@ module eld_dba_pass2 #(
   wire [           OCC_W-1:0] z_gsince_sat;
   wire [         STATE_W-1:0] z_state;
   wire [         STATE_W-1:0] z_entry;
+  wire [         STATE_W-1:0] z_unknown;
   wire [           OCC_W-1:0] z_hsince;
   wire [          RATE_W-1:0] z_hw;
   wire [          RATE_W-1:0] z_g1;
@@ -435,7 +437,7 @@ module eld_dba_pass2 #(
   always @(posedge clk) begin
     s_index_reg <= r_index_reg;
     s_active_reg <= sc_active;
-    s_zero_state_reg <= sc_zero_state;
+    s_state_ue_reg <= sc_state_ue;
     s_run_start_reg <= sc_run_start;
     s_run_reg <= sc_run;
     s_pg_reg <= sc_pg;
@@ -514,7 +516,7 @@ module eld_dba_pass2 #(
   always @(posedge clk) begin
     t_index_reg <= s_index_reg;
     t_active_reg <= s_active_reg;
-    t_zero_state_reg <= s_zero_state_reg;
+    t_state_ue_reg <= s_state_ue_reg;
     t_run_start_reg <= s_run_start_reg;
     t_pg_reg <= s_pg_used;
     t_na_reg <= s_na_reg;
@@ -551,7 +553,7 @@ module eld_dba_pass2 #(
   always @(posedge clk) begin
     u_index_reg <= t_index_reg;
     u_active_reg <= t_active_reg;
-    u_zero_state_reg <= t_zero_state_reg;
+    u_state_ue_reg <= t_state_ue_reg;
     u_run_start_reg <= t_run_start_reg;
     u_reserved_reg <= reserved_data;
     u_pg_reg <= t_pg_reg;
@@ -589,7 +591,7 @@ module eld_dba_pass2 #(
   always @(posedge clk) begin
     v_index_reg <= u_index_reg;
     v_active_reg <= u_active_reg;
-    v_zero_state_reg <= u_zero_state_reg;
+    v_state_ue_reg <= u_state_ue_reg;
     v_run_start_reg <= u_run_start_reg;
     v_reserved_reg <= u_reserved_reg;
     v_pg_reg <= u_pg_reg;
@@ -633,7 +635,7 @@ module eld_dba_pass2 #(
   always @(posedge clk) begin
     w_index_reg <= v_index_reg;
     w_active_reg <= v_active_reg;
-    w_zero_state_reg <= v_zero_state_reg;
+    w_state_ue_reg <= v_state_ue_reg;
     w_run_start_reg <= v_run_start_reg;
     w_reserved_reg <= v_reserved_reg;
     w_pg_reg <= v_pg_reg;
@@ -672,7 +674,7 @@ module eld_dba_pass2 #(
   always @(posedge clk) begin
     x_index_reg <= w_index_reg;
     x_active_reg <= w_active_reg;
-    x_zero_state_reg <= w_zero_state_reg;
+    x_state_ue_reg <= w_state_ue_reg;
     x_run_start_reg <= w_run_start_reg;
     x_reserved_reg <= w_reserved_reg;
     x_new_reg <= w_new;
@@ -778,7 +780,7 @@ module eld_dba_pass2 #(
   always @(posedge clk) begin
     y_index_reg <= x_index_reg;
     y_active_reg <= x_active_reg;
-    y_zero_state_reg <= x_zero_state_reg;
+    y_state_ue_reg <= x_state_ue_reg;
     y_pg_reg <= x_pg_reg;
     y_excess_grant_reg <= excess_grant;
     y_onu_reg <= x_onu_reg;
@@ -807,7 +809,7 @@ module eld_dba_pass2 #(
   always @(posedge clk) begin
     z_index_reg <= y_index_reg;
     z_active_reg <= y_active_reg;
-    z_zero_state_reg <= y_zero_state_reg;
+    z_state_ue_reg <= y_state_ue_reg;
     z_grant_reg <= y_pg_reg + y_excess_grant_reg;
     z_onu_reg <= y_onu_reg;
     z_pre_reg <= y_pre_reg;
@@ -841,7 +843,26 @@ module eld_dba_pass2 #(
   assign z_entry[`ELD_ST_HINT1_LSB+:RATE_W] = z_h1;
   assign z_entry[`ELD_ST_GRANT2_LSB+:RATE_W] = z_g2;
   assign z_entry[`ELD_ST_HINT2_LSB+:RATE_W] = z_h2;
-  assign z_state = z_zero_state_reg ? {STATE_W{1'b0}} : z_entry;
+
+  // Write an uncorrectable entry as zero but for the stamp and a record of
+  // full grants. The fresh reports of the next LEAD + 1 passes then subtract
+  // every grant that the lost record may have held, so no word is granted
+  // twice.
+  assign z_unknown[`ELD_ST_FIXED_LSB+:CREDIT_W] = {CREDIT_W{1'b0}};
+  assign z_unknown[`ELD_ST_ASSURED_LSB+:CREDIT_W] = {CREDIT_W{1'b0}};
+  assign z_unknown[`ELD_ST_OCC_LSB+:OCC_W] = {OCC_W{1'b0}};
+  assign z_unknown[`ELD_ST_AGE_LSB+:AGE_W] = {AGE_W{1'b0}};
+  assign z_unknown[`ELD_ST_GSINCE_LSB+:OCC_W] = {OCC_W{1'b0}};
+  assign z_unknown[`ELD_ST_GRANT0_LSB+:RATE_W] = GRANT_UNKNOWN;
+  assign z_unknown[`ELD_ST_SINCE_LSB+:SINCE_W] = {SINCE_W{1'b0}};
+  assign z_unknown[`ELD_ST_HSINCE_LSB+:OCC_W] = {OCC_W{1'b0}};
+  assign z_unknown[`ELD_ST_STAMP_LSB+:STAMP_W] = map_stamp;
+  assign z_unknown[`ELD_ST_HINT0_LSB+:RATE_W] = {RATE_W{1'b0}};
+  assign z_unknown[`ELD_ST_GRANT1_LSB+:RATE_W] = GRANT_UNKNOWN;
+  assign z_unknown[`ELD_ST_HINT1_LSB+:RATE_W] = {RATE_W{1'b0}};
+  assign z_unknown[`ELD_ST_GRANT2_LSB+:RATE_W] = GRANT_UNKNOWN;
+  assign z_unknown[`ELD_ST_HINT2_LSB+:RATE_W] = {RATE_W{1'b0}};
+  assign z_state = z_state_ue_reg ? z_unknown : z_entry;
 
   // Queue the outputs. Every visited allocation writes its state entry.
   assign grant_push = z_valid_reg && z_active_reg && (z_grant_reg != {RATE_W{1'b0}});
