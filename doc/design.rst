@@ -625,6 +625,15 @@ nothing special, because every pass empties every slot it reads. The bound
 checker counts the frame starts itself and asserts ``gap_reg`` at every report
 read.
 
+At the same tick ``record_stale_all_reg`` takes for each port whether both of
+its counts, with the tick counted, have reached 254, and the port's flag is
+copied into ``record_stale_reg`` beside ``gap_reg``. Pass 1 clears the state
+record only under ``record_stale_reg``. A port whose passes keep to one
+parity still writes every record at each of its passes, so ``gap_reg`` alone
+leaves the distance to the record's stamp exact. The checker asserts
+``record_stale_reg`` at every report read, and the record moved under it at
+every state write.
+
 Counting per parity rather than per port also covers a port whose passes keep
 to one parity, for example one disabled at every other tick, which never reads
 the other parity's slots. When pass ``S`` last read a parity, its slots hold

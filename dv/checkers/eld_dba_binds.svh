@@ -72,6 +72,7 @@ bind eld_dba eld_dba_checker #(
     .port_rotation          (port_rotation_reg),
     .budget                 (budget_reg),
     .gap                    (gap_reg),
+    .stale                  (record_stale_reg),
     .hgap                   (hgap_reg),
     .pass1_start            (pass1_start),
     .pass1_end              (share_start)
@@ -117,6 +118,7 @@ bind eld_dba eld_dba_state_checker #(
     .pass2_end      ((state_reg == STATE_PASS2) && p2_done),
     .port_rotation  (port_rotation_reg),
     .gap            (gap_reg),
+    .stale          (record_stale_reg),
     .map_frame      (map_frame_number_reg),
     .rec_valid      (rec_valid),
     .rec_index      (rec_index),

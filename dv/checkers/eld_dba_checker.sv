@@ -80,6 +80,7 @@ module eld_dba_checker #(
     input logic [          INDEX_W-1:0] port_rotation,
     input logic [       `ELD_POS_W-1:0] budget,
     input logic                         gap,
+    input logic                         stale,
     input logic                         hgap,
     input logic                         pass1_start,
     input logic                         pass1_end
@@ -111,6 +112,7 @@ module eld_dba_checker #(
   longint                    ticks_now;
   longint                    last_read          [NUM_PORTS][2];
   logic   [   NUM_PORTS-1:0] gap_expected;
+  logic   [   NUM_PORTS-1:0] stale_expected;
   logic   [`ELD_FRAME_W-1:0] pass_frame;
   logic   [`ELD_FRAME_W-1:0] tick_map_frame;
   logic   [`ELD_FRAME_W-1:0] pass_map_frame;
@@ -252,6 +254,7 @@ module eld_dba_checker #(
       running_before <= 1'b0;
       ticks <= 0;
       gap_expected <= '0;
+      stale_expected <= '0;
       hgap_expected <= '0;
       hint_enabled <= 1'b0;
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -270,6 +273,7 @@ module eld_dba_checker #(
         for (int p = 0; p < NUM_PORTS; p++) begin
           if (port_active[p] && !port_stale[p]) begin
             gap_expected[p] <= (ticks_now - last_read[p][!frame_number[0]]) >= 254;
+            stale_expected[p] <= (ticks_now - last_read[p][0]) >= 254 && (ticks_now - last_read[p][1]) >= 254;
             last_read[p][!frame_number[0]] <= ticks_now;
             hgap_expected[p] <= (ticks_now - last_hint_read[p][tick_map_frame[0]]) >= 254;
             if (hint_pass_enable) last_hint_read[p][tick_map_frame[0]] <= ticks_now;
@@ -286,6 +290,13 @@ module eld_dba_checker #(
   assert property (@(posedge clk) disable iff (rst) rpt_rd_valid |-> gap == gap_expected[rpt_rd_port]);
   c_rpt_gap :
   cover property (@(posedge clk) disable iff (rst) rpt_rd_valid && gap_expected[rpt_rd_port]);
+
+  // Flag the record as stale only when both parities went unread that long
+  a_rpt_stale :
+  assert property (@(posedge clk) disable iff (rst) rpt_rd_valid |-> stale == stale_expected[rpt_rd_port]);
+  c_rpt_gap_not_stale :
+  cover property (@(posedge clk) disable iff (rst)
+      rpt_rd_valid && gap_expected[rpt_rd_port] && !stale_expected[rpt_rd_port]);
 
   // Read the hint parity of the map frame, with the hint gap of this port's count
   a_hint_read_parity :
@@ -450,6 +461,7 @@ module eld_dba_state_checker #(
     input logic                         pass2_end,
     input logic [          INDEX_W-1:0] port_rotation,
     input logic                         gap,
+    input logic                         stale,
     input logic [     `ELD_FRAME_W-1:0] map_frame,
     // State entries as pass 1 takes them
     input logic                         rec_valid,
@@ -514,7 +526,7 @@ module eld_dba_state_checker #(
 
   always_comb begin
     for (int j = 1; j <= 2; j++) begin
-      if (!gap && (d >= 1) && (j >= int'(d))) begin
+      if (!stale && (d >= 1) && (j >= int'(d))) begin
         moved_g[j] = old_g[j-int'(d)];
         moved_h[j] = old_h[j-int'(d)];
       end else begin
@@ -584,7 +596,12 @@ module eld_dba_state_checker #(
       && state_wr_data[`ELD_ST_GRANT2_LSB+:RATE_W] == moved_g[2]
       && state_wr_data[`ELD_ST_HINT2_LSB+:RATE_W] == moved_h[2]);
   c_state_record_moved_by_two :
-  cover property (@(posedge clk) disable iff (rst) state_wr_valid && !prior_ue && !gap && d == 2);
+  cover property (@(posedge clk) disable iff (rst) state_wr_valid && !prior_ue && !stale && d == 2);
+  c_state_record_kept_in_gap :
+  cover property (@(posedge clk) disable iff (rst)
+      state_wr_valid && !prior_ue && gap && !stale && d == 1 && old_g[0] != '0);
+  c_state_record_stale :
+  cover property (@(posedge clk) disable iff (rst) state_wr_valid && !prior_ue && stale);
 
   // The sums since the report take in the map frame's grant and hinted words
   a_state_sums_cover_frame :

@@ -246,11 +246,15 @@ module eld_dba #(
   wire [           NUM_PORTS-1:0] sweep;
   wire [           NUM_PORTS-1:0] gap_found;
   reg  [           NUM_PORTS-1:0] gap_all_reg;
+  wire [           NUM_PORTS-1:0] record_stale_found;
+  reg  [           NUM_PORTS-1:0] record_stale_all_reg;
   // Only bit 0 of the shifted flags is read
   /* verilator lint_off UNUSEDSIGNAL */
   wire [           NUM_PORTS-1:0] gap_shifted;
+  wire [           NUM_PORTS-1:0] record_stale_shifted;
   /* verilator lint_on UNUSEDSIGNAL */
   reg                             gap_reg;
+  reg                             record_stale_reg;
 
   // Hint reads of the pass
   reg                             hint_enable_reg;
@@ -461,8 +465,10 @@ module eld_dba #(
 
   // Count the frames since each port's last pass of each slot parity. A pass
   // that finds its parity unread for 254 frames may see a stamp from 256 frames
-  // before, so it takes no report as fresh. The count restarts at the tick,
-  // for every port that the pass will visit.
+  // before, so it takes no report as fresh. With both parities unread for 254
+  // frames the port has run no pass in that time, and a stamp in its state
+  // records may have wrapped. The count restarts at the tick, for every port
+  // that the pass will visit.
   assign sweep = port_active & ~stale_ahead_reg;
 
   genvar unread_port;
@@ -470,16 +476,19 @@ module eld_dba #(
     for (unread_port = 0; unread_port < NUM_PORTS; unread_port = unread_port + 1) begin : g_unread
       wire [UNREAD_W-1:0] count_even = unread_reg[(2*unread_port)*UNREAD_W+:UNREAD_W];
       wire [UNREAD_W-1:0] count_odd = unread_reg[(2*unread_port+1)*UNREAD_W+:UNREAD_W];
-      wire [UNREAD_W-1:0] count_read;
+      wire full_even;
+      wire full_odd;
       wire read_odd;
       wire swept_even;
       wire swept_odd;
 
-      // Pass F reads parity (F - 1) mod 2
+      // Compare each count with the tick counted, and take the parity that
+      // pass F reads, (F - 1) mod 2
+      assign full_even = (count_even == GAP_FRAMES) || (frame_tick && (count_even == GAP_FRAMES_BEFORE));
+      assign full_odd = (count_odd == GAP_FRAMES) || (frame_tick && (count_odd == GAP_FRAMES_BEFORE));
       assign read_odd = !frame_number[0];
-      assign count_read = read_odd ? count_odd : count_even;
-      assign gap_found[unread_port] = (count_read == GAP_FRAMES)
-          || (frame_tick && (count_read == GAP_FRAMES_BEFORE));
+      assign gap_found[unread_port] = read_odd ? full_odd : full_even;
+      assign record_stale_found[unread_port] = full_even && full_odd;
       assign swept_even = pass_accept && sweep[unread_port] && !read_odd;
       assign swept_odd = pass_accept && sweep[unread_port] && read_odd;
 
@@ -506,12 +515,15 @@ module eld_dba #(
   always @(posedge clk) begin
     if (rst) begin
       gap_all_reg <= {NUM_PORTS{1'b0}};
+      record_stale_all_reg <= {NUM_PORTS{1'b0}};
     end else if (pass_accept) begin
       gap_all_reg <= gap_found;
+      record_stale_all_reg <= record_stale_found;
     end
   end
 
   assign gap_shifted = gap_all_reg >> port;
+  assign record_stale_shifted = record_stale_all_reg >> port;
 
   // Pass F reads the hint slots of its map frame's parity, (F + 1 + LEAD) mod 2,
   // when its tick advances the hint frame. The pass of a tick that leaves the
@@ -590,6 +602,7 @@ module eld_dba #(
       min_grant_reg <= (select_min_grant < MIN_GRANT_FLOOR) ? MIN_GRANT_FLOOR : select_min_grant;
       age_limit_reg <= age_limit_all_reg[port*`ELD_AGE_W+:`ELD_AGE_W];
       gap_reg <= gap_shifted[0];
+      record_stale_reg <= record_stale_shifted[0];
       hgap_reg <= hgap_shifted[0];
       port_rotation_reg <= rotation_reg[port*INDEX_W+:INDEX_W];
 
@@ -863,6 +876,7 @@ module eld_dba #(
       .start          (pass1_start),
       .prev_stamp     (frame_reg[`ELD_STAMP_W-1:0] - 1'b1),
       .gap            (gap_reg),
+      .stale          (record_stale_reg),
       .map_stamp      (map_frame_number_reg[`ELD_STAMP_W-1:0]),
       .lead           (lead_reg),
       .hgap           (hgap_reg),

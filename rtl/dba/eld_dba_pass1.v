@@ -14,6 +14,7 @@ module eld_dba_pass1 #(
     input  wire                         start,
     input  wire [     `ELD_STAMP_W-1:0] prev_stamp,
     input  wire                         gap,
+    input  wire                         stale,
     input  wire [     `ELD_STAMP_W-1:0] map_stamp,
     input  wire [                  1:0] lead,
     input  wire                         hgap,
@@ -453,12 +454,12 @@ module eld_dba_pass1 #(
   // Whether entry i of the record holds a map frame from F to M - 1, with d
   // the distance from its newest entry to M
   function record_keep;
-    input gap_set;
+    input stale_set;
     input [STAMP_W-1:0] d;
     input [1:0] i;
     input [1:0] lead_frames;
     begin
-      record_keep = !gap_set && (d != {STAMP_W{1'b0}})
+      record_keep = !stale_set && (d != {STAMP_W{1'b0}})
           && (({1'b0, d} + {{(STAMP_W - 1) {1'b0}}, i}) <= ({{(STAMP_W - 1) {1'b0}}, lead_frames} + 1'b1));
     end
   endfunction
@@ -521,12 +522,15 @@ module eld_dba_pass1 #(
   // from the newest entry to this pass's map frame M. Take the entries of the
   // maps from F to M - 1, built after the report of F - 1, and move the
   // record on to M: entry j of the new record is entry j - d of the old one.
+  // Only a port with both report parities unread for 254 frames clears the
+  // record, because its stamp may then have wrapped. One parity unread, as
+  // for a port that passes only at every other tick, leaves d exact.
   assign a_d = map_stamp - t_stamp;
-  assign a_keep0 = record_keep(gap, a_d, 2'd0, lead);
-  assign a_keep1 = record_keep(gap, a_d, 2'd1, lead);
-  assign a_keep2 = record_keep(gap, a_d, 2'd2, lead);
-  assign a_move1 = !gap && (a_d == ONE_FRAME);
-  assign a_move2 = !gap && ((a_d == ONE_FRAME) || (a_d == TWO_FRAMES));
+  assign a_keep0 = record_keep(stale, a_d, 2'd0, lead);
+  assign a_keep1 = record_keep(stale, a_d, 2'd1, lead);
+  assign a_keep2 = record_keep(stale, a_d, 2'd2, lead);
+  assign a_move1 = !stale && (a_d == ONE_FRAME);
+  assign a_move2 = !stale && ((a_d == ONE_FRAME) || (a_d == TWO_FRAMES));
   assign a_g1_in = a_move1 ? t_g0 : {RATE_W{1'b0}};
   assign a_h1_in = a_move1 ? t_h0 : {RATE_W{1'b0}};
   assign a_g2_in = !a_move2 ? {RATE_W{1'b0}} : a_move1 ? t_g1 : t_g0;
