@@ -314,6 +314,9 @@ module eld_dba_pass1 #(
   wire                                                  e_below_min;
   wire                                                  e_pick_min;
   wire                                                  e_rate;
+  wire [                                      WANT_W:0] e_report_want;
+  wire [                                      WANT_W:0] e_min_open;
+  wire [                                      WANT_W:0] e_want_open;
   reg                                                   f_valid_reg;
   reg  [                                    KEEP_W-1:0] f_keep_reg;
   reg  [                                  CREDIT_W-1:0] f_fc_reg;
@@ -750,12 +753,16 @@ module eld_dba_pass1 #(
     e_thr_new_reg <= d_thr_new_reg;
   end
 
-  // Apply the minimum grant and the poll
+  // Apply the minimum grant and the poll. Both sizes with the report words
+  // are added beside the compare, so its select comes last.
   assign e_active = e_keep_reg[KEEP_ACTIVE];
   assign e_want_zero = (e_want_reg == {WANT_W{1'b0}});
   assign e_below_min = (e_want_reg < {{(WANT_W - RATE_W) {1'b0}}, min_grant});
   assign e_pick_min = e_want_zero ? e_due_reg : e_below_min;
   assign e_rate = e_keep_reg[KEEP_RATE];
+  assign e_report_want = e_rate ? REPORT_WANT_25G : REPORT_WANT_10G;
+  assign e_min_open = {{(WANT_W - RATE_W + 1) {1'b0}}, min_grant} + e_report_want;
+  assign e_want_open = {1'b0, e_want_reg} + e_report_want;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -777,8 +784,7 @@ module eld_dba_pass1 #(
     end else begin
       f_want_reg <= e_want_reg;
     end
-    f_want_open_reg <= (e_pick_min ? {{(WANT_W - RATE_W + 1) {1'b0}}, min_grant} : {1'b0, e_want_reg})
-        + (e_rate ? REPORT_WANT_25G : REPORT_WANT_10G);
+    f_want_open_reg <= e_pick_min ? e_min_open : e_want_open;
     f_want_new_reg <= e_pick_min ? {{(WANT_W - COST_W - 6) {1'b0}}, e_thr_new_reg} : {1'b0, e_want_reg} + {{(WANT_W - COST_W + 1) {1'b0}}, e_cost_reg};
     f_cost_reg <= e_cost_reg;
     f_thr_new_reg <= e_thr_new_reg;
