@@ -625,6 +625,15 @@ nothing special, because every pass empties every slot it reads. The bound
 checker counts the frame starts itself and asserts ``gap_reg`` at every report
 read.
 
+At the same tick ``record_stale_all_reg`` takes for each port whether both of
+its counts, with the tick counted, have reached 254, and the port's flag is
+copied into ``record_stale_reg`` beside ``gap_reg``. Pass 1 clears the state
+record only under ``record_stale_reg``. A port whose passes keep to one
+parity still writes every record at each of its passes, so ``gap_reg`` alone
+leaves the distance to the record's stamp exact. The checker asserts
+``record_stale_reg`` at every report read, and the record moved under it at
+every state write.
+
 Counting per parity rather than per port also covers a port whose passes keep
 to one parity, for example one disabled at every other tick, which never reads
 the other parity's slots. When pass ``S`` last read a parity, its slots hold
@@ -686,10 +695,16 @@ unless the queue is still draining.
 Stage A of pass 1 forms ``hinted`` from the slot's valid bit, its stamp against
 ``M mod 256`` and ``hgap``, and marks each hinted slot of an allocation that is
 not suppressed as used (active and ``coop`` set) or ignored. An uncorrectable
-slot suppresses the allocation, and the hint table records the UE. Stage B2,
-right after the demand stage, raises the demand of a used hint to ``h.words``
-when the hint is the larger. It has a stage of its own, because stage B already
-holds the demand's subtract, so pass 1 is one stage longer than before.
+slot suppresses the allocation, and the hint table records the UE.
+
+Stage A2 takes the granted and hinted sums from the record after a fresh
+report and from the state entry otherwise. Stage A3 adds the hinted sum to the
+occupancy, once with the hinted words ``hw`` and once without, and marks the
+estimate unknown when the report is aged or either sum is at 4,194,303.
+Stage B subtracts the granted sum and floors the demand at ``hw``. The
+estimate is below ``hw`` when the occupancy plus the hinted sum is below the
+granted sum, so that compare runs beside the subtract, and the floor needs no
+stage of its own.
 
 ``eld_dba_hint`` holds the hint gap counts, the read interlock and the
 counters. The counts are built as the report gap counts, but indexed by

@@ -80,6 +80,7 @@ module eld_dba_checker #(
     input logic [          INDEX_W-1:0] port_rotation,
     input logic [       `ELD_POS_W-1:0] budget,
     input logic                         gap,
+    input logic                         stale,
     input logic                         hgap,
     input logic                         pass1_start,
     input logic                         pass1_end
@@ -88,39 +89,40 @@ module eld_dba_checker #(
   localparam int MAX_ALLOCS = `ELD_MAX_ALLOCS_FRAME;
   localparam int MAX_BURSTS = `ELD_MAX_BURSTS_FRAME;
 
-  logic                  frame_fire;
-  logic                  grant_fire;
-  logic                  in_frame;
-  logic                  first_grant;
-  logic [   INDEX_W-1:0] grant_position;
-  logic [   INDEX_W-1:0] last_position;
-  logic [`ELD_ONU_W-1:0] last_onu;
-  logic                  last_rate;
-  logic                  grant_opens;
-  int                    grant_report;
-  int                    grants;
-  int                    bursts;
-  int                    cursor;
-  int                    grant_bursts;
-  int                    grant_cursor;
-  int                    window;
-  int                    pass_cycles;
-  logic                  running_before;
-  logic                  accepted;
-  longint                ticks;
-  longint                ticks_now;
-  longint                last_read      [NUM_PORTS] [2];
-  logic [ NUM_PORTS-1:0] gap_expected;
-  logic [`ELD_FRAME_W-1:0] pass_frame;
-  logic [`ELD_FRAME_W-1:0] tick_map_frame;
-  logic [`ELD_FRAME_W-1:0] pass_map_frame;
-  longint                last_hint_read [NUM_PORTS] [2];
-  logic [ NUM_PORTS-1:0] hgap_expected;
-  logic                  hint_enabled;
-  logic                  pending_clear_seen;
-  logic                  pending_clear_now;
-  int                    hint_reads;
-  logic                  in_pass1;
+  logic                      frame_fire;
+  logic                      grant_fire;
+  logic                      in_frame;
+  logic                      first_grant;
+  logic   [     INDEX_W-1:0] grant_position;
+  logic   [     INDEX_W-1:0] last_position;
+  logic   [  `ELD_ONU_W-1:0] last_onu;
+  logic                      last_rate;
+  logic                      grant_opens;
+  int                        grant_report;
+  int                        grants;
+  int                        bursts;
+  int                        cursor;
+  int                        grant_bursts;
+  int                        grant_cursor;
+  int                        window;
+  int                        pass_cycles;
+  logic                      running_before;
+  logic                      accepted;
+  longint                    ticks;
+  longint                    ticks_now;
+  longint                    last_read          [NUM_PORTS][2];
+  logic   [   NUM_PORTS-1:0] gap_expected;
+  logic   [   NUM_PORTS-1:0] stale_expected;
+  logic   [`ELD_FRAME_W-1:0] pass_frame;
+  logic   [`ELD_FRAME_W-1:0] tick_map_frame;
+  logic   [`ELD_FRAME_W-1:0] pass_map_frame;
+  longint                    last_hint_read     [NUM_PORTS][2];
+  logic   [   NUM_PORTS-1:0] hgap_expected;
+  logic                      hint_enabled;
+  logic                      pending_clear_seen;
+  logic                      pending_clear_now;
+  int                        hint_reads;
+  logic                      in_pass1;
 
   assign frame_fire = map_frame_valid && map_frame_ready;
   assign grant_fire = map_grant_valid && map_grant_ready;
@@ -252,6 +254,7 @@ module eld_dba_checker #(
       running_before <= 1'b0;
       ticks <= 0;
       gap_expected <= '0;
+      stale_expected <= '0;
       hgap_expected <= '0;
       hint_enabled <= 1'b0;
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -270,6 +273,7 @@ module eld_dba_checker #(
         for (int p = 0; p < NUM_PORTS; p++) begin
           if (port_active[p] && !port_stale[p]) begin
             gap_expected[p] <= (ticks_now - last_read[p][!frame_number[0]]) >= 254;
+            stale_expected[p] <= (ticks_now - last_read[p][0]) >= 254 && (ticks_now - last_read[p][1]) >= 254;
             last_read[p][!frame_number[0]] <= ticks_now;
             hgap_expected[p] <= (ticks_now - last_hint_read[p][tick_map_frame[0]]) >= 254;
             if (hint_pass_enable) last_hint_read[p][tick_map_frame[0]] <= ticks_now;
@@ -287,6 +291,13 @@ module eld_dba_checker #(
   c_rpt_gap :
   cover property (@(posedge clk) disable iff (rst) rpt_rd_valid && gap_expected[rpt_rd_port]);
 
+  // Flag the record as stale only when both parities went unread that long
+  a_rpt_stale :
+  assert property (@(posedge clk) disable iff (rst) rpt_rd_valid |-> stale == stale_expected[rpt_rd_port]);
+  c_rpt_gap_not_stale :
+  cover property (@(posedge clk) disable iff (rst)
+      rpt_rd_valid && gap_expected[rpt_rd_port] && !stale_expected[rpt_rd_port]);
+
   // Read the hint parity of the map frame, with the hint gap of this port's count
   a_hint_read_parity :
   assert property (@(posedge clk) disable iff (rst) hint_rd_valid |-> hint_rd_slot == pass_map_frame[0]);
@@ -299,8 +310,11 @@ module eld_dba_checker #(
   a_pass_hint_slot :
   assert property (@(posedge clk) disable iff (rst) pass_running |-> pass_hint_slot == pass_map_frame[0]);
   a_pass_hint_slot_stable :
-  assert property (@(posedge clk) disable iff (rst)
-      pass_running && $past(pass_running) |-> $stable(pass_hint_slot));
+  assert property (@(posedge clk) disable iff (rst) pass_running && $past(
+      pass_running
+  ) |-> $stable(
+      pass_hint_slot
+  ));
 
   // Only a pass whose tick advances the hint frame reads hints
   a_pass_hint_active :
@@ -325,8 +339,7 @@ module eld_dba_checker #(
   a_hint_interlock :
   assert property (@(posedge clk) disable iff (rst) hint_rd_valid |-> pending_clear_now);
   c_hint_interlock_wait :
-  cover property (@(posedge clk) disable iff (rst)
-      pass1_start && !pending_clear_now);
+  cover property (@(posedge clk) disable iff (rst) pass1_start && !pending_clear_now);
 
   // One hint read per allocation in rotation order, inside the port's pass 1
   always_ff @(posedge clk) begin
@@ -355,12 +368,21 @@ module eld_dba_checker #(
 
   // The counts move when the pass ends
   a_hint_counts_at_end :
-  assert property (@(posedge clk) disable iff (rst)
-      !$stable(hint_used_last) || !$stable(hint_used_total) || !$stable(hint_ignored)
-      |-> $fell(pass_running));
+  assert property (@(posedge clk) disable iff (rst) !$stable(
+      hint_used_last
+  ) || !$stable(
+      hint_used_total
+  ) || !$stable(
+      hint_ignored
+  ) |-> $fell(
+      pass_running
+  ));
   a_hint_used_total_step :
-  assert property (@(posedge clk) disable iff (rst)
-      !$stable(hint_used_total) |-> hint_used_total == $past(hint_used_total) + hint_used_last);
+  assert property (@(posedge clk) disable iff (rst) !$stable(
+      hint_used_total
+  ) |-> hint_used_total == $past(
+      hint_used_total
+  ) + hint_used_last);
 
   // Table traffic only inside a pass
   a_reads_in_pass :
@@ -423,6 +445,195 @@ module eld_dba_checker #(
   // A pass never starts over a running one
   c_overrun :
   cover property (@(posedge clk) disable iff (rst) pass_start && pass_running);
+
+endmodule
+
+// State writes of pass 2: every allocation that the port's pass 1 read is
+// written once, in rotation order, with unknown grants when its read was
+// uncorrectable and otherwise with the record moved on to the pass's map frame
+module eld_dba_state_checker #(
+    parameter int ALLOCS_PER_PORT = 1024,
+    parameter int INDEX_W         = $clog2(ALLOCS_PER_PORT)
+) (
+    input logic                         clk,
+    input logic                         rst,
+    input logic                         pass1_start,
+    input logic                         pass2_end,
+    input logic [          INDEX_W-1:0] port_rotation,
+    input logic                         gap,
+    input logic                         stale,
+    input logic [     `ELD_FRAME_W-1:0] map_frame,
+    // State entries as pass 1 takes them
+    input logic                         rec_valid,
+    input logic [          INDEX_W-1:0] rec_index,
+    input logic [`ELD_STATE_DATA_W-1:0] rec_state,
+    input logic                         rec_state_ue,
+    // State writes
+    input logic                         state_wr_valid,
+    input logic                         state_wr_ready,
+    input logic [     `ELD_ALLOC_W-1:0] state_wr_index,
+    input logic [`ELD_STATE_DATA_W-1:0] state_wr_data,
+    // Map grants
+    input logic                         map_grant_valid,
+    input logic                         map_grant_ready,
+    input logic [     `ELD_ALLOC_W-1:0] map_grant_alloc,
+    input logic [      `ELD_RATE_W-1:0] map_grant_len,
+    input logic                         map_grant_last
+);
+
+  localparam int RATE_W = `ELD_RATE_W;
+  localparam int OCC_W = `ELD_OCC_W;
+  localparam int STAMP_W = `ELD_STAMP_W;
+  localparam logic [RATE_W-1:0] GRANT_UNKNOWN = '1;
+
+  logic [`ELD_STATE_DATA_W-1:0] read_state    [ALLOCS_PER_PORT];
+  logic                         read_ue       [ALLOCS_PER_PORT];
+  logic                         read_seen     [ALLOCS_PER_PORT];
+  logic [           RATE_W-1:0] written_g0    [ALLOCS_PER_PORT];
+  logic                         written       [ALLOCS_PER_PORT];
+  logic [           RATE_W-1:0] granted       [ALLOCS_PER_PORT];
+  int                           writes;
+  logic                         write_fire;
+  logic                         grant_fire;
+  logic [          INDEX_W-1:0] write_index;
+  logic [`ELD_STATE_DATA_W-1:0] prior;
+  logic                         prior_ue;
+  logic                         prior_seen;
+  logic [          STAMP_W-1:0] map_stamp;
+  logic [          STAMP_W-1:0] d;
+  logic [           RATE_W-1:0] moved_g       [            1:2];
+  logic [           RATE_W-1:0] moved_h       [            1:2];
+  logic [           RATE_W-1:0] old_g         [            0:2];
+  logic [           RATE_W-1:0] old_h         [            0:2];
+  logic [`ELD_STATE_DATA_W-1:0] unknown_entry;
+
+  assign map_stamp = map_frame[STAMP_W-1:0];
+  assign write_fire = state_wr_valid && state_wr_ready;
+  assign grant_fire = map_grant_valid && map_grant_ready && !map_grant_last;
+  assign write_index = INDEX_W'(state_wr_index);
+  assign prior = read_state[write_index];
+  assign prior_ue = read_ue[write_index];
+  assign prior_seen = read_seen[write_index];
+
+  // The record that the write should hold in entries 1 and 2
+  assign d = map_stamp - prior[`ELD_ST_STAMP_LSB+:STAMP_W];
+  assign old_g[0] = prior[`ELD_ST_GRANT0_LSB+:RATE_W];
+  assign old_g[1] = prior[`ELD_ST_GRANT1_LSB+:RATE_W];
+  assign old_g[2] = prior[`ELD_ST_GRANT2_LSB+:RATE_W];
+  assign old_h[0] = prior[`ELD_ST_HINT0_LSB+:RATE_W];
+  assign old_h[1] = prior[`ELD_ST_HINT1_LSB+:RATE_W];
+  assign old_h[2] = prior[`ELD_ST_HINT2_LSB+:RATE_W];
+
+  always_comb begin
+    for (int j = 1; j <= 2; j++) begin
+      if (!stale && (d >= 1) && (j >= int'(d))) begin
+        moved_g[j] = old_g[j-int'(d)];
+        moved_h[j] = old_h[j-int'(d)];
+      end else begin
+        moved_g[j] = '0;
+        moved_h[j] = '0;
+      end
+    end
+  end
+
+  // The entry written for an uncorrectable read: zero but for the stamp and
+  // grants of unknown size in the record
+  always_comb begin
+    unknown_entry = '0;
+    unknown_entry[`ELD_ST_STAMP_LSB+:STAMP_W] = map_stamp;
+    unknown_entry[`ELD_ST_GRANT0_LSB+:RATE_W] = GRANT_UNKNOWN;
+    unknown_entry[`ELD_ST_GRANT1_LSB+:RATE_W] = GRANT_UNKNOWN;
+    unknown_entry[`ELD_ST_GRANT2_LSB+:RATE_W] = GRANT_UNKNOWN;
+  end
+
+  // Note each read, each write and each grant of the port's pass
+  always_ff @(posedge clk) begin
+    if (rst || pass1_start) begin
+      writes <= 0;
+      for (int i = 0; i < ALLOCS_PER_PORT; i++) begin
+        read_seen[i] <= 1'b0;
+        written[i]   <= 1'b0;
+        granted[i]   <= '0;
+      end
+    end else begin
+      if (rec_valid) begin
+        read_state[rec_index] <= rec_state;
+        read_ue[rec_index] <= rec_state_ue;
+        read_seen[rec_index] <= 1'b1;
+      end
+      if (write_fire) begin
+        writes <= writes + 1;
+        written[write_index] <= 1'b1;
+        written_g0[write_index] <= state_wr_data[`ELD_ST_GRANT0_LSB+:RATE_W];
+      end
+      if (grant_fire) begin
+        granted[INDEX_W'(map_grant_alloc)] <= map_grant_len;
+      end
+    end
+  end
+
+  // One write per allocation, in rotation order, each of an entry read
+  a_state_write_order :
+  assert property (@(posedge clk) disable iff (rst)
+      write_fire |-> writes < ALLOCS_PER_PORT && write_index == port_rotation + INDEX_W'(writes));
+  a_state_write_read :
+  assert property (@(posedge clk) disable iff (rst) state_wr_valid |-> prior_seen);
+  a_state_writes_all :
+  assert property (@(posedge clk) disable iff (rst) pass2_end |-> writes == ALLOCS_PER_PORT);
+
+  // An uncorrectable entry is written with unknown grants, any other with the
+  // record moved on to the map frame, and both with its stamp
+  a_state_write_unknown :
+  assert property (@(posedge clk) disable iff (rst) state_wr_valid && prior_ue |-> state_wr_data == unknown_entry);
+  a_state_write_stamp :
+  assert property (@(posedge clk) disable iff (rst)
+      state_wr_valid |-> state_wr_data[`ELD_ST_STAMP_LSB+:STAMP_W] == map_stamp);
+  a_state_record_moved :
+  assert property (@(posedge clk) disable iff (rst)
+      state_wr_valid && !prior_ue |->
+      state_wr_data[`ELD_ST_GRANT1_LSB+:RATE_W] == moved_g[1]
+      && state_wr_data[`ELD_ST_HINT1_LSB+:RATE_W] == moved_h[1]
+      && state_wr_data[`ELD_ST_GRANT2_LSB+:RATE_W] == moved_g[2]
+      && state_wr_data[`ELD_ST_HINT2_LSB+:RATE_W] == moved_h[2]);
+  c_state_record_moved_by_two :
+  cover property (@(posedge clk) disable iff (rst) state_wr_valid && !prior_ue && !stale && d == 2);
+  c_state_record_kept_in_gap :
+  cover property (@(posedge clk) disable iff (rst)
+      state_wr_valid && !prior_ue && gap && !stale && d == 1 && old_g[0] != '0);
+  c_state_record_stale :
+  cover property (@(posedge clk) disable iff (rst) state_wr_valid && !prior_ue && stale);
+
+  // The sums since the report take in the map frame's grant and hinted words
+  a_state_sums_cover_frame :
+  assert property (@(posedge clk) disable iff (rst)
+      state_wr_valid && !prior_ue |->
+      state_wr_data[`ELD_ST_GSINCE_LSB+:OCC_W] >= OCC_W'(state_wr_data[`ELD_ST_GRANT0_LSB+:RATE_W])
+      && state_wr_data[`ELD_ST_HSINCE_LSB+:OCC_W] >= OCC_W'(state_wr_data[`ELD_ST_HINT0_LSB+:RATE_W]));
+
+  // The record holds the grant that the map carries for the allocation, and
+  // an uncorrectable read leaves the allocation without a grant
+  always_ff @(posedge clk) begin
+    if (!rst && pass2_end) begin
+      for (int i = 0; i < ALLOCS_PER_PORT; i++) begin
+        if (written[i] && !read_ue[i]) begin
+          a_state_grant_recorded :
+          assert (written_g0[i] == granted[i])
+          else
+            $error(
+                "allocation %0d: state records grant %0d, map carries %0d",
+                i,
+                written_g0[i],
+                granted[i]
+            );
+        end
+        if (written[i] && read_ue[i]) begin
+          a_state_ue_no_grant :
+          assert (granted[i] == '0)
+          else $error("allocation %0d: uncorrectable state entry, map carries %0d", i, granted[i]);
+        end
+      end
+    end
+  end
 
 endmodule
 

@@ -145,9 +145,11 @@ module eld_dba #(
   localparam [UNREAD_W-1:0] GAP_FRAMES = 8'd254;
   localparam [UNREAD_W-1:0] GAP_FRAMES_BEFORE = 8'd253;
   localparam USED_W = $clog2(NUM_PORTS * ALLOCS_PER_PORT + 1);
+  // Scratch entry: the grant and map fields, and the whole state entry
+  // but for the grant, with the record moved on to the map frame
   localparam SCRATCH_W = 4 + INDEX_W + 3 * RATE_W + `ELD_WEIGHT_W + `ELD_ONU_W + 6 + 2 +
   `ELD_EQD_W
-  + 2 * `ELD_CREDIT_W + 2 * `ELD_OCC_W + `ELD_AGE_W + `ELD_SINCE_W;
+  + 2 * `ELD_CREDIT_W + 3 * `ELD_OCC_W + `ELD_AGE_W + `ELD_SINCE_W + 5 * RATE_W;
 
   localparam STATE_IDLE = 4'd0;
   localparam STATE_SELECT = 4'd1;
@@ -244,11 +246,15 @@ module eld_dba #(
   wire [           NUM_PORTS-1:0] sweep;
   wire [           NUM_PORTS-1:0] gap_found;
   reg  [           NUM_PORTS-1:0] gap_all_reg;
+  wire [           NUM_PORTS-1:0] record_stale_found;
+  reg  [           NUM_PORTS-1:0] record_stale_all_reg;
   // Only bit 0 of the shifted flags is read
   /* verilator lint_off UNUSEDSIGNAL */
   wire [           NUM_PORTS-1:0] gap_shifted;
+  wire [           NUM_PORTS-1:0] record_stale_shifted;
   /* verilator lint_on UNUSEDSIGNAL */
   reg                             gap_reg;
+  reg                             record_stale_reg;
 
   // Hint reads of the pass
   reg                             hint_enable_reg;
@@ -293,7 +299,7 @@ module eld_dba #(
   wire                            p1_scratch_we;
   wire [             INDEX_W-1:0] p1_scratch_addr;
   wire                            p1_active;
-  wire                            p1_zero_state;
+  wire                            p1_state_ue;
   wire                            p1_run_start;
   wire [             INDEX_W-1:0] p1_run;
   wire [              RATE_W-1:0] p1_pg;
@@ -309,8 +315,14 @@ module eld_dba #(
   wire [       `ELD_CREDIT_W-1:0] p1_ac;
   wire [          `ELD_OCC_W-1:0] p1_occ;
   wire [          `ELD_AGE_W-1:0] p1_age;
-  wire [          `ELD_OCC_W-1:0] p1_gsince;
+  wire [          `ELD_OCC_W-1:0] p1_gs;
+  wire [          `ELD_OCC_W-1:0] p1_hsince;
   wire [        `ELD_SINCE_W-1:0] p1_since;
+  wire [              RATE_W-1:0] p1_hw;
+  wire [              RATE_W-1:0] p1_g1;
+  wire [              RATE_W-1:0] p1_h1;
+  wire [              RATE_W-1:0] p1_g2;
+  wire [              RATE_W-1:0] p1_h2;
   wire                            p1_reserved_we;
   wire [             INDEX_W-1:0] p1_reserved_addr;
   wire                            p1_reserved_data;
@@ -338,7 +350,7 @@ module eld_dba #(
   wire [           SCRATCH_W-1:0] scratch_wdata;
   wire [           SCRATCH_W-1:0] scratch_rdata;
   wire                            p2_active;
-  wire                            p2_zero_state;
+  wire                            p2_state_ue;
   wire                            p2_run_start;
   wire [             INDEX_W-1:0] p2_run;
   wire [              RATE_W-1:0] p2_pg;
@@ -354,8 +366,14 @@ module eld_dba #(
   wire [       `ELD_CREDIT_W-1:0] p2_ac;
   wire [          `ELD_OCC_W-1:0] p2_occ;
   wire [          `ELD_AGE_W-1:0] p2_age;
-  wire [          `ELD_OCC_W-1:0] p2_gsince;
+  wire [          `ELD_OCC_W-1:0] p2_gs;
+  wire [          `ELD_OCC_W-1:0] p2_hsince;
   wire [        `ELD_SINCE_W-1:0] p2_since;
+  wire [              RATE_W-1:0] p2_hw;
+  wire [              RATE_W-1:0] p2_g1;
+  wire [              RATE_W-1:0] p2_h1;
+  wire [              RATE_W-1:0] p2_g2;
+  wire [              RATE_W-1:0] p2_h2;
   wire                            p2_reserved_re;
   wire [             INDEX_W-1:0] p2_reserved_addr;
   wire                            p2_reserved_data;
@@ -447,8 +465,10 @@ module eld_dba #(
 
   // Count the frames since each port's last pass of each slot parity. A pass
   // that finds its parity unread for 254 frames may see a stamp from 256 frames
-  // before, so it takes no report as fresh. The count restarts at the tick,
-  // for every port that the pass will visit.
+  // before, so it takes no report as fresh. With both parities unread for 254
+  // frames the port has run no pass in that time, and a stamp in its state
+  // records may have wrapped. The count restarts at the tick, for every port
+  // that the pass will visit.
   assign sweep = port_active & ~stale_ahead_reg;
 
   genvar unread_port;
@@ -456,16 +476,19 @@ module eld_dba #(
     for (unread_port = 0; unread_port < NUM_PORTS; unread_port = unread_port + 1) begin : g_unread
       wire [UNREAD_W-1:0] count_even = unread_reg[(2*unread_port)*UNREAD_W+:UNREAD_W];
       wire [UNREAD_W-1:0] count_odd = unread_reg[(2*unread_port+1)*UNREAD_W+:UNREAD_W];
-      wire [UNREAD_W-1:0] count_read;
+      wire full_even;
+      wire full_odd;
       wire read_odd;
       wire swept_even;
       wire swept_odd;
 
-      // Pass F reads parity (F - 1) mod 2
+      // Compare each count with the tick counted, and take the parity that
+      // pass F reads, (F - 1) mod 2
+      assign full_even = (count_even == GAP_FRAMES) || (frame_tick && (count_even == GAP_FRAMES_BEFORE));
+      assign full_odd = (count_odd == GAP_FRAMES) || (frame_tick && (count_odd == GAP_FRAMES_BEFORE));
       assign read_odd = !frame_number[0];
-      assign count_read = read_odd ? count_odd : count_even;
-      assign gap_found[unread_port] = (count_read == GAP_FRAMES)
-          || (frame_tick && (count_read == GAP_FRAMES_BEFORE));
+      assign gap_found[unread_port] = read_odd ? full_odd : full_even;
+      assign record_stale_found[unread_port] = full_even && full_odd;
       assign swept_even = pass_accept && sweep[unread_port] && !read_odd;
       assign swept_odd = pass_accept && sweep[unread_port] && read_odd;
 
@@ -492,12 +515,15 @@ module eld_dba #(
   always @(posedge clk) begin
     if (rst) begin
       gap_all_reg <= {NUM_PORTS{1'b0}};
+      record_stale_all_reg <= {NUM_PORTS{1'b0}};
     end else if (pass_accept) begin
       gap_all_reg <= gap_found;
+      record_stale_all_reg <= record_stale_found;
     end
   end
 
   assign gap_shifted = gap_all_reg >> port;
+  assign record_stale_shifted = record_stale_all_reg >> port;
 
   // Pass F reads the hint slots of its map frame's parity, (F + 1 + LEAD) mod 2,
   // when its tick advances the hint frame. The pass of a tick that leaves the
@@ -576,6 +602,7 @@ module eld_dba #(
       min_grant_reg <= (select_min_grant < MIN_GRANT_FLOOR) ? MIN_GRANT_FLOOR : select_min_grant;
       age_limit_reg <= age_limit_all_reg[port*`ELD_AGE_W+:`ELD_AGE_W];
       gap_reg <= gap_shifted[0];
+      record_stale_reg <= record_stale_shifted[0];
       hgap_reg <= hgap_shifted[0];
       port_rotation_reg <= rotation_reg[port*INDEX_W+:INDEX_W];
 
@@ -849,7 +876,9 @@ module eld_dba #(
       .start          (pass1_start),
       .prev_stamp     (frame_reg[`ELD_STAMP_W-1:0] - 1'b1),
       .gap            (gap_reg),
-      .hint_stamp     (map_frame_number_reg[`ELD_STAMP_W-1:0]),
+      .stale          (record_stale_reg),
+      .map_stamp      (map_frame_number_reg[`ELD_STAMP_W-1:0]),
+      .lead           (lead_reg),
       .hgap           (hgap_reg),
       .age_limit      (age_limit_reg),
       .min_grant      (min_grant_reg),
@@ -872,7 +901,7 @@ module eld_dba #(
       .scratch_we     (p1_scratch_we),
       .scratch_addr   (p1_scratch_addr),
       .sc_active      (p1_active),
-      .sc_zero_state  (p1_zero_state),
+      .sc_state_ue    (p1_state_ue),
       .sc_run_start   (p1_run_start),
       .sc_run         (p1_run),
       .sc_pg          (p1_pg),
@@ -888,8 +917,14 @@ module eld_dba #(
       .sc_ac          (p1_ac),
       .sc_occ         (p1_occ),
       .sc_age         (p1_age),
-      .sc_gsince      (p1_gsince),
+      .sc_gs          (p1_gs),
+      .sc_hsince      (p1_hsince),
       .sc_since       (p1_since),
+      .sc_hw          (p1_hw),
+      .sc_g1          (p1_g1),
+      .sc_h1          (p1_h1),
+      .sc_g2          (p1_g2),
+      .sc_h2          (p1_h2),
       .reserved_we    (p1_reserved_we),
       .reserved_addr  (p1_reserved_addr),
       .reserved_data  (p1_reserved_data),
@@ -929,7 +964,7 @@ module eld_dba #(
   // Scratch between the passes
   assign scratch_wdata = {
     p1_active,
-    p1_zero_state,
+    p1_state_ue,
     p1_run_start,
     p1_run,
     p1_pg,
@@ -945,13 +980,19 @@ module eld_dba #(
     p1_ac,
     p1_occ,
     p1_age,
-    p1_gsince,
-    p1_since
+    p1_gs,
+    p1_hsince,
+    p1_since,
+    p1_hw,
+    p1_g1,
+    p1_h1,
+    p1_g2,
+    p1_h2
   };
 
   assign {
     p2_active,
-    p2_zero_state,
+    p2_state_ue,
     p2_run_start,
     p2_run,
     p2_pg,
@@ -967,8 +1008,14 @@ module eld_dba #(
     p2_ac,
     p2_occ,
     p2_age,
-    p2_gsince,
-    p2_since
+    p2_gs,
+    p2_hsince,
+    p2_since,
+    p2_hw,
+    p2_g1,
+    p2_h1,
+    p2_g2,
+    p2_h2
   } = scratch_rdata;
 
   eld_ram_1rw #(
@@ -1004,6 +1051,7 @@ module eld_dba #(
       .rst              (rst),
       .start            (pass2_start),
       .withheld         (withheld_reg),
+      .map_stamp        (map_frame_number_reg[`ELD_STAMP_W-1:0]),
       .rotation         (port_rotation_reg),
       .min_grant        (min_grant_reg),
       .guard            (guard_reg),
@@ -1017,7 +1065,7 @@ module eld_dba #(
       .scratch_re       (p2_scratch_re),
       .scratch_addr     (p2_scratch_addr),
       .sc_active        (p2_active),
-      .sc_zero_state    (p2_zero_state),
+      .sc_state_ue      (p2_state_ue),
       .sc_run_start     (p2_run_start),
       .sc_run           (p2_run),
       .sc_pg            (p2_pg),
@@ -1033,8 +1081,14 @@ module eld_dba #(
       .sc_ac            (p2_ac),
       .sc_occ           (p2_occ),
       .sc_age           (p2_age),
-      .sc_gsince        (p2_gsince),
+      .sc_gs            (p2_gs),
+      .sc_hsince        (p2_hsince),
       .sc_since         (p2_since),
+      .sc_hw            (p2_hw),
+      .sc_g1            (p2_g1),
+      .sc_h1            (p2_h1),
+      .sc_g2            (p2_g2),
+      .sc_h2            (p2_h2),
       .reserved_re      (p2_reserved_re),
       .reserved_addr    (p2_reserved_addr),
       .reserved_data    (p2_reserved_data),

@@ -14,7 +14,9 @@ module eld_dba_pass1 #(
     input  wire                         start,
     input  wire [     `ELD_STAMP_W-1:0] prev_stamp,
     input  wire                         gap,
-    input  wire [     `ELD_STAMP_W-1:0] hint_stamp,
+    input  wire                         stale,
+    input  wire [     `ELD_STAMP_W-1:0] map_stamp,
+    input  wire [                  1:0] lead,
     input  wire                         hgap,
     input  wire [       `ELD_AGE_W-1:0] age_limit,
     input  wire [      `ELD_RATE_W-1:0] min_grant,
@@ -39,7 +41,7 @@ module eld_dba_pass1 #(
     output wire                         scratch_we,
     output wire [          INDEX_W-1:0] scratch_addr,
     output wire                         sc_active,
-    output wire                         sc_zero_state,
+    output wire                         sc_state_ue,
     output wire                         sc_run_start,
     output wire [          INDEX_W-1:0] sc_run,
     output wire [      `ELD_RATE_W-1:0] sc_pg,
@@ -55,8 +57,14 @@ module eld_dba_pass1 #(
     output wire [    `ELD_CREDIT_W-1:0] sc_ac,
     output wire [       `ELD_OCC_W-1:0] sc_occ,
     output wire [       `ELD_AGE_W-1:0] sc_age,
-    output wire [       `ELD_OCC_W-1:0] sc_gsince,
+    output wire [       `ELD_OCC_W-1:0] sc_gs,
+    output wire [       `ELD_OCC_W-1:0] sc_hsince,
     output wire [     `ELD_SINCE_W-1:0] sc_since,
+    output wire [      `ELD_RATE_W-1:0] sc_hw,
+    output wire [      `ELD_RATE_W-1:0] sc_g1,
+    output wire [      `ELD_RATE_W-1:0] sc_h1,
+    output wire [      `ELD_RATE_W-1:0] sc_g2,
+    output wire [      `ELD_RATE_W-1:0] sc_h2,
     // Reserved flag per run
     output wire                         reserved_we,
     output wire [          INDEX_W-1:0] reserved_addr,
@@ -101,11 +109,25 @@ module eld_dba_pass1 #(
   localparam [COST_W-1:0] REPORT_AND_DELIM_10G = `ELD_REPORT_WORDS + 1;
   localparam [COST_W-1:0] REPORT_AND_DELIM_25G = `ELD_REPORT_WORDS_25G + 1;
   localparam HINT_SPARE_LSB = `ELD_HSLOT_STAMP_LSB + `ELD_STAMP_W;
+  localparam STAMP_W = `ELD_STAMP_W;
+  localparam REC_SUM_W = RATE_W + 2;
+  localparam TOTAL_W = OCC_W + 2;
+  localparam [OCC_W-1:0] SUM_MAX = {OCC_W{1'b1}};
+  localparam [STAMP_W-1:0] ONE_FRAME = 1;
+  localparam [STAMP_W-1:0] TWO_FRAMES = 2;
 
-  // Fields kept from the record to the scratch write
-  localparam KEEP_SINCE_LSB = 0;
-  localparam KEEP_GSINCE_LSB = KEEP_SINCE_LSB + SINCE_W;
-  localparam KEEP_AGE_LSB = KEEP_GSINCE_LSB + OCC_W;
+  // Fields kept from the record to the scratch write. The sums and the hinted
+  // words at the bottom join the kept fields at stage B, where they are formed.
+  localparam KEEP_HW_LSB = 0;
+  localparam KEEP_HSINCE_LSB = KEEP_HW_LSB + RATE_W;
+  localparam KEEP_GS_LSB = KEEP_HSINCE_LSB + OCC_W;
+  localparam KEEP_FRONT_LSB = KEEP_GS_LSB + OCC_W;
+  localparam KEEP_H2_LSB = KEEP_FRONT_LSB;
+  localparam KEEP_G2_LSB = KEEP_H2_LSB + RATE_W;
+  localparam KEEP_H1_LSB = KEEP_G2_LSB + RATE_W;
+  localparam KEEP_G1_LSB = KEEP_H1_LSB + RATE_W;
+  localparam KEEP_SINCE_LSB = KEEP_G1_LSB + RATE_W;
+  localparam KEEP_AGE_LSB = KEEP_SINCE_LSB + SINCE_W;
   localparam KEEP_OCC_LSB = KEEP_AGE_LSB + AGE_W;
   localparam KEEP_MAX_LSB = KEEP_OCC_LSB + OCC_W;
   localparam KEEP_NONASSURED_LSB = KEEP_MAX_LSB + RATE_W;
@@ -116,12 +138,13 @@ module eld_dba_pass1 #(
   localparam KEEP_PRE_LSB = KEEP_RATE + 1;
   localparam KEEP_ONU_LSB = KEEP_PRE_LSB + 6;
   localparam KEEP_BE = KEEP_ONU_LSB + `ELD_ONU_W;
-  localparam KEEP_ZERO_STATE = KEEP_BE + 1;
-  localparam KEEP_ACTIVE = KEEP_ZERO_STATE + 1;
+  localparam KEEP_STATE_UE = KEEP_BE + 1;
+  localparam KEEP_ACTIVE = KEEP_STATE_UE + 1;
   localparam KEEP_IN_RUN = KEEP_ACTIVE + 1;
   localparam KEEP_RUN_START = KEEP_IN_RUN + 1;
   localparam KEEP_INDEX_LSB = KEEP_RUN_START + 1;
   localparam KEEP_W = KEEP_INDEX_LSB + INDEX_W;
+  localparam FRONT_W = KEEP_W - KEEP_FRONT_LSB;
 
   // Record fields
   wire [                                    RATE_W-1:0] s_fixed;
@@ -145,26 +168,45 @@ module eld_dba_pass1 #(
   wire [                                     OCC_W-1:0] t_occ;
   wire [                                     AGE_W-1:0] t_age;
   wire [                                     OCC_W-1:0] t_gsince;
-  wire [                                    RATE_W-1:0] t_last;
   wire [                                   SINCE_W-1:0] t_since;
+  wire [                                     OCC_W-1:0] t_hsince;
+  wire [                                   STAMP_W-1:0] t_stamp;
+  wire [                                    RATE_W-1:0] t_g0;
+  wire [                                    RATE_W-1:0] t_h0;
+  wire [                                    RATE_W-1:0] t_g1;
+  wire [                                    RATE_W-1:0] t_h1;
+  wire [                                    RATE_W-1:0] t_g2;
+  wire [                                    RATE_W-1:0] t_h2;
   wire [                                `ELD_EQD_W-1:0] o_eqd;
   wire [                                           5:0] o_pre;
   wire [                                           1:0] o_delim;
   wire                                                  o_active;
   wire                                                  o_rate;
 
-  // Stage A: freshness, credit sums, overhead
+  // Stage A: freshness, credit sums, overhead, the record's entries after the
+  // report and the record moved on to the map frame
   wire                                                  a_suppressed;
   wire                                                  a_active_in;
   wire                                                  a_fresh;
+  wire                                                  a_fresh_used;
   wire [                                     OCC_W-1:0] a_occ_in;
-  wire [                                     OCC_W-1:0] a_gsince_in;
   wire [                                     AGE_W-1:0] a_age_in;
-  wire [                                    KEEP_W-1:0] a_keep_in;
+  wire [                                   FRONT_W-1:0] a_keep_in;
   wire                                                  a_hinted;
   wire                                                  a_coop_active;
+  wire                                                  a_hint_used;
+  wire [                                   STAMP_W-1:0] a_d;
+  wire                                                  a_keep0;
+  wire                                                  a_keep1;
+  wire                                                  a_keep2;
+  wire                                                  a_move1;
+  wire                                                  a_move2;
+  wire [                                    RATE_W-1:0] a_g1_in;
+  wire [                                    RATE_W-1:0] a_h1_in;
+  wire [                                    RATE_W-1:0] a_g2_in;
+  wire [                                    RATE_W-1:0] a_h2_in;
   reg                                                   a_valid_reg;
-  reg  [                                    KEEP_W-1:0] a_keep_reg;
+  reg  [                                   FRONT_W-1:0] a_keep_reg;
   reg  [                                    CREDIT_W:0] a_sum_fc_reg;
   reg  [                                  CREDIT_W-1:0] a_cap_fc_reg;
   reg  [                                    CREDIT_W:0] a_sum_ac_reg;
@@ -173,13 +215,56 @@ module eld_dba_pass1 #(
   reg  [                                    COST_W-1:0] a_cost_reg;
   reg                                                   a_hint_used_reg;
   reg                                                   a_hint_ignored_reg;
-  reg  [                                    RATE_W-1:0] a_hint_words_reg;
+  reg  [                                    RATE_W-1:0] a_hw_reg;
+  reg                                                   a_fresh_reg;
+  reg  [                                     OCC_W-1:0] a_t_gsince_reg;
+  reg  [                                     OCC_W-1:0] a_t_hsince_reg;
+  reg  [                                    RATE_W-1:0] a_kept_g0_reg;
+  reg  [                                    RATE_W-1:0] a_kept_h0_reg;
+  reg  [                                    RATE_W-1:0] a_kept_g1_reg;
+  reg  [                                    RATE_W-1:0] a_kept_h1_reg;
+  reg  [                                    RATE_W-1:0] a_kept_g2_reg;
+  reg  [                                    RATE_W-1:0] a_kept_h2_reg;
 
-  // Stage B: credits and demand
+  // Stage A2: credits, the sums from the record or the state copy, occupancy
+  // plus hinted words
   wire [                                     OCC_W-1:0] a_occ;
-  wire [                                     AGE_W-1:0] a_age;
-  wire [                                     OCC_W-1:0] a_gsince;
-  wire [                                       OCC_W:0] a_occ_diff;
+  wire [                                 REC_SUM_W-1:0] a_rec_g;
+  wire [                                 REC_SUM_W-1:0] a_rec_h;
+  reg                                                   a2_valid_reg;
+  reg  [                                   FRONT_W-1:0] a2_keep_reg;
+  reg  [                                  CREDIT_W-1:0] a2_fc_reg;
+  reg  [                                  CREDIT_W-1:0] a2_ac_reg;
+  reg                                                   a2_due_reg;
+  reg  [                                    COST_W-1:0] a2_cost_reg;
+  reg  [                                    COST_W+6:0] a2_thr_new_reg;
+  reg  [                                    RATE_W-1:0] a2_hw_reg;
+  reg  [                                     OCC_W-1:0] a2_gs_reg;
+  reg  [                                     OCC_W-1:0] a2_hs_reg;
+  reg  [                                       OCC_W:0] a2_occ_hw_reg;
+
+  // Stage A3: the estimate's terms, and whether the estimate is known
+  wire [                                     OCC_W-1:0] a2_occ;
+  wire [                                     AGE_W-1:0] a2_age;
+  wire [                                       OCC_W:0] a2_hs_hw;
+  reg                                                   a3_valid_reg;
+  reg  [                                   FRONT_W-1:0] a3_keep_reg;
+  reg  [                                  CREDIT_W-1:0] a3_fc_reg;
+  reg  [                                  CREDIT_W-1:0] a3_ac_reg;
+  reg                                                   a3_due_reg;
+  reg  [                                    COST_W-1:0] a3_cost_reg;
+  reg  [                                    COST_W+6:0] a3_thr_new_reg;
+  reg  [                                    RATE_W-1:0] a3_hw_reg;
+  reg  [                                     OCC_W-1:0] a3_gs_reg;
+  reg  [                                     OCC_W-1:0] a3_hsince_reg;
+  reg  [                                   TOTAL_W-1:0] a3_total_reg;
+  reg  [                                       OCC_W:0] a3_base_reg;
+  reg                                                   a3_aged_reg;
+
+  // Stage B: demand
+  wire [                                   TOTAL_W-1:0] a3_estimate;
+  wire                                                  a3_below_hint;
+  wire                                                  a3_above_max;
   reg                                                   b_valid_reg;
   reg  [                                    KEEP_W-1:0] b_keep_reg;
   reg  [                                  CREDIT_W-1:0] b_fc_reg;
@@ -188,22 +273,9 @@ module eld_dba_pass1 #(
   reg                                                   b_due_reg;
   reg  [                                    COST_W-1:0] b_cost_reg;
   reg  [                                    COST_W+6:0] b_thr_new_reg;
-  reg                                                   b_hint_used_reg;
-  reg  [                                    RATE_W-1:0] b_hint_words_reg;
-
-  // Stage B2: larger of the hint and the report demand
-  wire                                                  b_hint_above;
-  reg                                                   b2_valid_reg;
-  reg  [                                    KEEP_W-1:0] b2_keep_reg;
-  reg  [                                  CREDIT_W-1:0] b2_fc_reg;
-  reg  [                                  CREDIT_W-1:0] b2_ac_reg;
-  reg  [                                     OCC_W-1:0] b2_demand_reg;
-  reg                                                   b2_due_reg;
-  reg  [                                    COST_W-1:0] b2_cost_reg;
-  reg  [                                    COST_W+6:0] b2_thr_new_reg;
 
   // Stage C: demand above fixed credit
-  wire [                                       OCC_W:0] b2_dfc_diff;
+  wire [                                       OCC_W:0] b_dfc_diff;
   reg                                                   c_valid_reg;
   reg  [                                    KEEP_W-1:0] c_keep_reg;
   reg  [                                  CREDIT_W-1:0] c_fc_reg;
@@ -242,6 +314,9 @@ module eld_dba_pass1 #(
   wire                                                  e_below_min;
   wire                                                  e_pick_min;
   wire                                                  e_rate;
+  wire [                                      WANT_W:0] e_report_want;
+  wire [                                      WANT_W:0] e_min_open;
+  wire [                                      WANT_W:0] e_want_open;
   reg                                                   f_valid_reg;
   reg  [                                    KEEP_W-1:0] f_keep_reg;
   reg  [                                  CREDIT_W-1:0] f_fc_reg;
@@ -348,7 +423,7 @@ module eld_dba_pass1 #(
   wire                                                  j_be;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                                                  j_active;
-  wire                                                  j_zero_state;
+  wire                                                  j_state_ue;
   wire [                                `ELD_ONU_W-1:0] j_onu;
   wire [                                           5:0] j_pre;
   wire [                                           1:0] j_delim;
@@ -357,8 +432,14 @@ module eld_dba_pass1 #(
   wire [                                  WEIGHT_W-1:0] j_weight;
   wire [                                     OCC_W-1:0] j_occ;
   wire [                                     AGE_W-1:0] j_age;
-  wire [                                     OCC_W-1:0] j_gsince;
   wire [                                   SINCE_W-1:0] j_since;
+  wire [                                    RATE_W-1:0] j_g1;
+  wire [                                    RATE_W-1:0] j_h1;
+  wire [                                    RATE_W-1:0] j_g2;
+  wire [                                    RATE_W-1:0] j_h2;
+  wire [                                     OCC_W-1:0] j_gs;
+  wire [                                     OCC_W-1:0] j_hsince;
+  wire [                                    RATE_W-1:0] j_hw;
 
   // Unused entry bits
   /* verilator lint_off UNUSEDSIGNAL */
@@ -372,6 +453,19 @@ module eld_dba_pass1 #(
   assign slot_spare = rec_slot[`ELD_OCC_W];
   assign hint_spare = rec_hint[`ELD_HSLOT_VALID-1:HINT_SPARE_LSB];
   assign onu_spare = rec_onu[`ELD_ONU_DATA_W-1:`ELD_ONU_RATE+1];
+
+  // Whether entry i of the record holds a map frame from F to M - 1, with d
+  // the distance from its newest entry to M
+  function record_keep;
+    input stale_set;
+    input [STAMP_W-1:0] d;
+    input [1:0] i;
+    input [1:0] lead_frames;
+    begin
+      record_keep = !stale_set && (d != {STAMP_W{1'b0}})
+          && (({1'b0, d} + {{(STAMP_W - 1) {1'b0}}, i}) <= ({{(STAMP_W - 1) {1'b0}}, lead_frames} + 1'b1));
+    end
+  endfunction
 
   // Split the entries
   assign s_fixed = rec_sla[`ELD_SLA_FIXED_LSB+:RATE_W];
@@ -395,8 +489,15 @@ module eld_dba_pass1 #(
   assign t_occ = rec_state[`ELD_ST_OCC_LSB+:OCC_W];
   assign t_age = rec_state[`ELD_ST_AGE_LSB+:AGE_W];
   assign t_gsince = rec_state[`ELD_ST_GSINCE_LSB+:OCC_W];
-  assign t_last = rec_state[`ELD_ST_LASTGRANT_LSB+:RATE_W];
   assign t_since = rec_state[`ELD_ST_SINCE_LSB+:SINCE_W];
+  assign t_hsince = rec_state[`ELD_ST_HSINCE_LSB+:OCC_W];
+  assign t_stamp = rec_state[`ELD_ST_STAMP_LSB+:STAMP_W];
+  assign t_g0 = rec_state[`ELD_ST_GRANT0_LSB+:RATE_W];
+  assign t_h0 = rec_state[`ELD_ST_HINT0_LSB+:RATE_W];
+  assign t_g1 = rec_state[`ELD_ST_GRANT1_LSB+:RATE_W];
+  assign t_h1 = rec_state[`ELD_ST_HINT1_LSB+:RATE_W];
+  assign t_g2 = rec_state[`ELD_ST_GRANT2_LSB+:RATE_W];
+  assign t_h2 = rec_state[`ELD_ST_HINT2_LSB+:RATE_W];
   assign o_eqd = rec_onu[`ELD_ONU_EQD_LSB+:`ELD_EQD_W];
   assign o_pre = rec_onu[`ELD_ONU_PRE_LSB+:6];
   assign o_delim = rec_onu[`ELD_ONU_DELIM_LSB+:2];
@@ -408,14 +509,35 @@ module eld_dba_pass1 #(
   assign a_active_in = !a_suppressed && s_enable && o_active;
 
   // Take the hint of the map frame, used by an active cooperative allocation
-  assign a_hinted = h_valid && (h_stamp == hint_stamp) && !hgap;
+  // as its hinted words
+  assign a_hinted = h_valid && (h_stamp == map_stamp) && !hgap;
   assign a_coop_active = a_active_in && s_coop;
+  assign a_hint_used = a_hinted && a_coop_active;
 
-  // Pick the report or the state copy
+  // Pick the report or the state copy. An allocation that is not active keeps
+  // every field of its state entry as read, so it takes no report.
   assign a_fresh = r_valid && (r_stamp == prev_stamp) && !gap;
-  assign a_occ_in = a_fresh ? r_occ : t_occ;
-  assign a_gsince_in = a_fresh ? {{(OCC_W - RATE_W) {1'b0}}, t_last} : t_gsince;
-  assign a_age_in = a_fresh ? {AGE_W{1'b0}} : (t_age == AGE_MAX) ? AGE_MAX : t_age + 1'b1;
+  assign a_fresh_used = a_fresh && a_active_in;
+  assign a_occ_in = a_fresh_used ? r_occ : t_occ;
+  assign a_age_in = a_fresh_used ? {AGE_W{1'b0}} : (!a_active_in || (t_age == AGE_MAX)) ? t_age : t_age + 1'b1;
+
+  // Entry i of the record holds map frame t.stamp - i, and d is the distance
+  // from the newest entry to this pass's map frame M. Take the entries of the
+  // maps from F to M - 1, built after the report of F - 1, and move the
+  // record on to M: entry j of the new record is entry j - d of the old one.
+  // Only a port with both report parities unread for 254 frames clears the
+  // record, because its stamp may then have wrapped. One parity unread, as
+  // for a port that passes only at every other tick, leaves d exact.
+  assign a_d = map_stamp - t_stamp;
+  assign a_keep0 = record_keep(stale, a_d, 2'd0, lead);
+  assign a_keep1 = record_keep(stale, a_d, 2'd1, lead);
+  assign a_keep2 = record_keep(stale, a_d, 2'd2, lead);
+  assign a_move1 = !stale && (a_d == ONE_FRAME);
+  assign a_move2 = !stale && ((a_d == ONE_FRAME) || (a_d == TWO_FRAMES));
+  assign a_g1_in = a_move1 ? t_g0 : {RATE_W{1'b0}};
+  assign a_h1_in = a_move1 ? t_h0 : {RATE_W{1'b0}};
+  assign a_g2_in = !a_move2 ? {RATE_W{1'b0}} : a_move1 ? t_g1 : t_g0;
+  assign a_h2_in = !a_move2 ? {RATE_W{1'b0}} : a_move1 ? t_h1 : t_h0;
 
   assign a_keep_in = {
     rec_index,
@@ -434,8 +556,11 @@ module eld_dba_pass1 #(
     s_max,
     a_occ_in,
     a_age_in,
-    a_gsince_in,
-    t_since
+    t_since,
+    a_g1_in,
+    a_h1_in,
+    a_g2_in,
+    a_h2_in
   };
 
   always @(posedge clk) begin
@@ -446,92 +571,146 @@ module eld_dba_pass1 #(
     end
   end
 
+  // An allocation that is not active adds nothing to its credits and takes no
+  // cap, so the clamp of stage A2 keeps them as read
   always @(posedge clk) begin
     a_keep_reg <= a_keep_in;
-    a_sum_fc_reg <= {1'b0, t_fc} + {{(CREDIT_W - RATE_W + 1) {1'b0}}, s_fixed};
-    a_cap_fc_reg <= {{(CREDIT_W - RATE_W - 1) {1'b0}}, s_fixed, 1'b0} + {{(CREDIT_W - RATE_W) {1'b0}}, s_fixed};
-    a_sum_ac_reg <= {1'b0, t_ac} + {{(CREDIT_W - RATE_W + 1) {1'b0}}, s_assured};
-    a_cap_ac_reg <= {{(CREDIT_W - RATE_W - 1) {1'b0}}, s_assured, 1'b0} + {{(CREDIT_W - RATE_W) {1'b0}}, s_assured};
+    a_sum_fc_reg <= {1'b0, t_fc} + {{(CREDIT_W - RATE_W + 1) {1'b0}}, a_active_in ? s_fixed : {RATE_W{1'b0}}};
+    a_cap_fc_reg <= !a_active_in ? {CREDIT_W{1'b1}} :
+        {{(CREDIT_W - RATE_W - 1) {1'b0}}, s_fixed, 1'b0} + {{(CREDIT_W - RATE_W) {1'b0}}, s_fixed};
+    a_sum_ac_reg <= {1'b0, t_ac} + {{(CREDIT_W - RATE_W + 1) {1'b0}}, a_active_in ? s_assured : {RATE_W{1'b0}}};
+    a_cap_ac_reg <= !a_active_in ? {CREDIT_W{1'b1}} :
+        {{(CREDIT_W - RATE_W - 1) {1'b0}}, s_assured, 1'b0} + {{(CREDIT_W - RATE_W) {1'b0}}, s_assured};
     a_due_reg <= (s_poll != {`ELD_POLL_W{1'b0}}) && (({1'b0, t_since} + 1'b1) >= {1'b0, s_poll});
     a_cost_reg <= {2'b00, guard} + {4'b0000, o_pre} + {8'b0, o_delim} + (o_rate ? REPORT_AND_DELIM_25G : REPORT_AND_DELIM_10G);
-    a_hint_used_reg <= a_hinted && a_coop_active;
+    a_hint_used_reg <= a_hint_used;
     a_hint_ignored_reg <= a_hinted && !a_suppressed && !a_coop_active;
-    a_hint_words_reg <= h_words;
+    a_hw_reg <= a_hint_used ? h_words : {RATE_W{1'b0}};
+    a_fresh_reg <= a_fresh_used;
+    a_t_gsince_reg <= t_gsince;
+    a_t_hsince_reg <= t_hsince;
+    a_kept_g0_reg <= a_keep0 ? t_g0 : {RATE_W{1'b0}};
+    a_kept_h0_reg <= a_keep0 ? t_h0 : {RATE_W{1'b0}};
+    a_kept_g1_reg <= a_keep1 ? t_g1 : {RATE_W{1'b0}};
+    a_kept_h1_reg <= a_keep1 ? t_h1 : {RATE_W{1'b0}};
+    a_kept_g2_reg <= a_keep2 ? t_g2 : {RATE_W{1'b0}};
+    a_kept_h2_reg <= a_keep2 ? t_h2 : {RATE_W{1'b0}};
   end
 
   // Flag each hint for the counters
   assign hint_used = a_valid_reg && a_hint_used_reg;
   assign hint_ignored = a_valid_reg && a_hint_ignored_reg;
 
-  // Unpack the kept fields where a stage needs them
-  assign a_occ = a_keep_reg[KEEP_OCC_LSB+:OCC_W];
-  assign a_age = a_keep_reg[KEEP_AGE_LSB+:AGE_W];
-  assign a_gsince = a_keep_reg[KEEP_GSINCE_LSB+:OCC_W];
-  assign a_occ_diff = {1'b0, a_occ} - {1'b0, a_gsince};
+  // Clamp the credits, take the sums from the record after a fresh report
+  // and from the state copy otherwise, and add the hinted words to the
+  // occupancy
+  assign a_occ = a_keep_reg[KEEP_OCC_LSB-KEEP_FRONT_LSB+:OCC_W];
+  assign a_rec_g = {2'b00, a_kept_g0_reg} + {2'b00, a_kept_g1_reg} + {2'b00, a_kept_g2_reg};
+  assign a_rec_h = {2'b00, a_kept_h0_reg} + {2'b00, a_kept_h1_reg} + {2'b00, a_kept_h2_reg};
 
-  // Clamp credits and form the demand
+  always @(posedge clk) begin
+    if (rst) begin
+      a2_valid_reg <= 1'b0;
+    end else begin
+      a2_valid_reg <= a_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    a2_keep_reg <= a_keep_reg;
+    a2_fc_reg <= (a_sum_fc_reg > {1'b0, a_cap_fc_reg}) ? a_cap_fc_reg : a_sum_fc_reg[CREDIT_W-1:0];
+    a2_ac_reg <= (a_sum_ac_reg > {1'b0, a_cap_ac_reg}) ? a_cap_ac_reg : a_sum_ac_reg[CREDIT_W-1:0];
+    a2_due_reg <= a_due_reg;
+    a2_cost_reg <= a_cost_reg;
+    a2_thr_new_reg <= {7'b0, a_cost_reg} + {1'b0, min_grant};
+    a2_hw_reg <= a_hw_reg;
+    a2_gs_reg <= a_fresh_reg ? {{(OCC_W - REC_SUM_W) {1'b0}}, a_rec_g} : a_t_gsince_reg;
+    a2_hs_reg <= a_fresh_reg ? {{(OCC_W - REC_SUM_W) {1'b0}}, a_rec_h} : a_t_hsince_reg;
+    a2_occ_hw_reg <= {1'b0, a_occ} + {{(OCC_W - RATE_W + 1) {1'b0}}, a_hw_reg};
+  end
+
+  // Add the hinted sum to the occupancy with and without the hinted words,
+  // and to the hinted words for the state entry. A saturated sum makes the
+  // estimate unknown, as an aged report does.
+  assign a2_occ   = a2_keep_reg[KEEP_OCC_LSB-KEEP_FRONT_LSB+:OCC_W];
+  assign a2_age   = a2_keep_reg[KEEP_AGE_LSB-KEEP_FRONT_LSB+:AGE_W];
+  assign a2_hs_hw = {1'b0, a2_hs_reg} + {{(OCC_W - RATE_W + 1) {1'b0}}, a2_hw_reg};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      a3_valid_reg <= 1'b0;
+    end else begin
+      a3_valid_reg <= a2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    a3_keep_reg <= a2_keep_reg;
+    a3_fc_reg <= a2_fc_reg;
+    a3_ac_reg <= a2_ac_reg;
+    a3_due_reg <= a2_due_reg;
+    a3_cost_reg <= a2_cost_reg;
+    a3_thr_new_reg <= a2_thr_new_reg;
+    a3_hw_reg <= a2_hw_reg;
+    a3_gs_reg <= a2_gs_reg;
+    a3_hsince_reg <= a2_hs_hw[OCC_W] ? SUM_MAX : a2_hs_hw[OCC_W-1:0];
+    a3_total_reg <= {1'b0, a2_occ_hw_reg} + {2'b00, a2_hs_reg};
+    a3_base_reg <= {1'b0, a2_occ} + {1'b0, a2_hs_reg};
+    a3_aged_reg <= (a2_age > age_limit) || (a2_gs_reg == SUM_MAX) || (a2_hs_reg == SUM_MAX);
+  end
+
+  // Subtract the granted words, floor the estimate at the hinted words and
+  // clamp it. The estimate is below the hinted words when the occupancy plus
+  // the hinted sum is below the granted sum, so that compare runs beside the
+  // subtract instead of in a stage of its own.
+  assign a3_estimate   = a3_total_reg - {{(TOTAL_W - OCC_W) {1'b0}}, a3_gs_reg};
+  assign a3_below_hint = (a3_base_reg < {1'b0, a3_gs_reg});
+  assign a3_above_max  = (a3_estimate[TOTAL_W-1:OCC_W] != {(TOTAL_W - OCC_W) {1'b0}});
+
   always @(posedge clk) begin
     if (rst) begin
       b_valid_reg <= 1'b0;
     end else begin
-      b_valid_reg <= a_valid_reg;
+      b_valid_reg <= a3_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    b_keep_reg <= a_keep_reg;
-    b_fc_reg <= (a_sum_fc_reg > {1'b0, a_cap_fc_reg}) ? a_cap_fc_reg : a_sum_fc_reg[CREDIT_W-1:0];
-    b_ac_reg <= (a_sum_ac_reg > {1'b0, a_cap_ac_reg}) ? a_cap_ac_reg : a_sum_ac_reg[CREDIT_W-1:0];
-    b_demand_reg <= ((a_age > age_limit) || a_occ_diff[OCC_W]) ? {OCC_W{1'b0}} : a_occ_diff[OCC_W-1:0];
-    b_due_reg <= a_due_reg;
-    b_cost_reg <= a_cost_reg;
-    b_thr_new_reg <= {7'b0, a_cost_reg} + {1'b0, min_grant};
-    b_hint_used_reg <= a_hint_used_reg;
-    b_hint_words_reg <= a_hint_words_reg;
-  end
-
-  // Raise the demand to the hint. The compare has a stage of its own, as the
-  // demand stage already holds a subtract.
-  assign b_hint_above = b_hint_used_reg && ({{(OCC_W - RATE_W) {1'b0}}, b_hint_words_reg} > b_demand_reg);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      b2_valid_reg <= 1'b0;
+    b_keep_reg <= {a3_keep_reg, a3_gs_reg, a3_hsince_reg, a3_hw_reg};
+    b_fc_reg   <= a3_fc_reg;
+    b_ac_reg   <= a3_ac_reg;
+    if (a3_aged_reg || a3_below_hint) begin
+      b_demand_reg <= {{(OCC_W - RATE_W) {1'b0}}, a3_hw_reg};
+    end else if (a3_above_max) begin
+      b_demand_reg <= SUM_MAX;
     end else begin
-      b2_valid_reg <= b_valid_reg;
+      b_demand_reg <= a3_estimate[OCC_W-1:0];
     end
-  end
-
-  always @(posedge clk) begin
-    b2_keep_reg <= b_keep_reg;
-    b2_fc_reg <= b_fc_reg;
-    b2_ac_reg <= b_ac_reg;
-    b2_demand_reg <= b_hint_above ? {{(OCC_W - RATE_W) {1'b0}}, b_hint_words_reg} : b_demand_reg;
-    b2_due_reg <= b_due_reg;
-    b2_cost_reg <= b_cost_reg;
-    b2_thr_new_reg <= b_thr_new_reg;
+    b_due_reg <= a3_due_reg;
+    b_cost_reg <= a3_cost_reg;
+    b_thr_new_reg <= a3_thr_new_reg;
   end
 
   // Subtract the fixed credit from the demand
-  assign b2_dfc_diff = {1'b0, b2_demand_reg} - {{(OCC_W - CREDIT_W + 1) {1'b0}}, b2_fc_reg};
+  assign b_dfc_diff = {1'b0, b_demand_reg} - {{(OCC_W - CREDIT_W + 1) {1'b0}}, b_fc_reg};
 
   always @(posedge clk) begin
     if (rst) begin
       c_valid_reg <= 1'b0;
     end else begin
-      c_valid_reg <= b2_valid_reg;
+      c_valid_reg <= b_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    c_keep_reg <= b2_keep_reg;
-    c_fc_reg <= b2_fc_reg;
-    c_ac_reg <= b2_ac_reg;
-    c_demand_reg <= b2_demand_reg;
-    c_dfc_reg <= b2_dfc_diff[OCC_W] ? {OCC_W{1'b0}} : b2_dfc_diff[OCC_W-1:0];
-    c_due_reg <= b2_due_reg;
-    c_cost_reg <= b2_cost_reg;
-    c_thr_new_reg <= b2_thr_new_reg;
+    c_keep_reg <= b_keep_reg;
+    c_fc_reg <= b_fc_reg;
+    c_ac_reg <= b_ac_reg;
+    c_demand_reg <= b_demand_reg;
+    c_dfc_reg <= b_dfc_diff[OCC_W] ? {OCC_W{1'b0}} : b_dfc_diff[OCC_W-1:0];
+    c_due_reg <= b_due_reg;
+    c_cost_reg <= b_cost_reg;
+    c_thr_new_reg <= b_thr_new_reg;
   end
 
   // Limit the assured part to its credit
@@ -574,12 +753,16 @@ module eld_dba_pass1 #(
     e_thr_new_reg <= d_thr_new_reg;
   end
 
-  // Apply the minimum grant and the poll
+  // Apply the minimum grant and the poll. Both sizes with the report words
+  // are added beside the compare, so its select comes last.
   assign e_active = e_keep_reg[KEEP_ACTIVE];
   assign e_want_zero = (e_want_reg == {WANT_W{1'b0}});
   assign e_below_min = (e_want_reg < {{(WANT_W - RATE_W) {1'b0}}, min_grant});
   assign e_pick_min = e_want_zero ? e_due_reg : e_below_min;
   assign e_rate = e_keep_reg[KEEP_RATE];
+  assign e_report_want = e_rate ? REPORT_WANT_25G : REPORT_WANT_10G;
+  assign e_min_open = {{(WANT_W - RATE_W + 1) {1'b0}}, min_grant} + e_report_want;
+  assign e_want_open = {1'b0, e_want_reg} + e_report_want;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -601,8 +784,7 @@ module eld_dba_pass1 #(
     end else begin
       f_want_reg <= e_want_reg;
     end
-    f_want_open_reg <= (e_pick_min ? {{(WANT_W - RATE_W + 1) {1'b0}}, min_grant} : {1'b0, e_want_reg})
-        + (e_rate ? REPORT_WANT_25G : REPORT_WANT_10G);
+    f_want_open_reg <= e_pick_min ? e_min_open : e_want_open;
     f_want_new_reg <= e_pick_min ? {{(WANT_W - COST_W - 6) {1'b0}}, e_thr_new_reg} : {1'b0, e_want_reg} + {{(WANT_W - COST_W + 1) {1'b0}}, e_cost_reg};
     f_cost_reg <= e_cost_reg;
     f_thr_new_reg <= e_thr_new_reg;
@@ -772,7 +954,7 @@ module eld_dba_pass1 #(
     j_run_start,
     j_in_run,
     j_active,
-    j_zero_state,
+    j_state_ue,
     j_be,
     j_onu,
     j_pre,
@@ -784,8 +966,14 @@ module eld_dba_pass1 #(
     j_max,
     j_occ,
     j_age,
-    j_gsince,
-    j_since
+    j_since,
+    j_g1,
+    j_h1,
+    j_g2,
+    j_h2,
+    j_gs,
+    j_hsince,
+    j_hw
   } = j_keep_reg;
 
   // Sum weights and demands per class
@@ -821,7 +1009,7 @@ module eld_dba_pass1 #(
   assign scratch_we = j_valid_reg;
   assign scratch_addr = j_index;
   assign sc_active = j_active;
-  assign sc_zero_state = j_zero_state;
+  assign sc_state_ue = j_state_ue;
   assign sc_run_start = j_run_start;
   assign sc_run = j_run_reg;
   assign sc_pg = j_grant_reg;
@@ -837,8 +1025,14 @@ module eld_dba_pass1 #(
   assign sc_ac = j_ac_reg;
   assign sc_occ = j_occ;
   assign sc_age = j_age;
-  assign sc_gsince = j_gsince;
+  assign sc_gs = j_gs;
+  assign sc_hsince = j_hsince;
   assign sc_since = j_since;
+  assign sc_hw = j_hw;
+  assign sc_g1 = j_g1;
+  assign sc_h1 = j_h1;
+  assign sc_g2 = j_g2;
+  assign sc_h2 = j_h2;
 
   assign done = done_reg;
   assign budget_left = budget_reg;
