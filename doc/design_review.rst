@@ -16,7 +16,9 @@ review of the entry queue ahead of the supervisor parser. D1 to D5 come from
 the review of the plan for dual-rate 10G/25G burst profiles, and E1 onwards
 from the review of their specification. H1 to H5 come from the review of the
 plan for cooperative scheduling from fronthaul hints, and K1 onwards from the
-review of its specification. Each row gives the
+review of its specification. T2 comes from the review of the plan for grant
+accounting by map frame, and A1 onwards, at the end, from the review of its
+specification. Each row gives the
 failing case, its severity, the fix or the reason for none, and the test or
 run that covers it.
 
@@ -823,8 +825,10 @@ run that covers it.
        deferral and receives about 32,000 of its 64,000 assured words over
        64 frames.
      - high
-     - The demand is the larger of the hint and the report-derived demand,
-       never their sum, because hinted words reappear in later reports.
+     - A hint counts as arrivals for its map frame in the queue estimate,
+       which keeps the hinted words of a deferred pass in the demand of the
+       passes after it until a report shows them (grant accounting by map
+       frame, T2).
      - ``sla_coop@max`` (150% load, every allocation loaded, one in eight
        cooperative and hinted)
    * - H3
@@ -868,15 +872,13 @@ run that covers it.
        report subtracts only the latest pass's grant while ``LEAD + 1`` maps
        are built after the report's frame.
      - high
-     - None in this release. The fix keeps each allocation's grants by map
-       frame in its state entry and subtracts the grants of the maps built
-       after the report's frame, which widens the state entry and changes
-       the accounting of both passes since release 1.0. The extra grants are
-       excess the ONU fills with idle words; no map breaks a rule and every
-       guaranteed allocation is still served. Listed in the README's known
-       issues.
-     - none (the exact map comparison at leads 1 and 2 in ``map_lead`` and
-       ``coop_hints`` follows the rule as specified)
+     - Grant accounting by map frame: the state entry keeps the grants and
+       hinted words of the allocation's last three map frames and the sums
+       since its newest good report, and a fresh report subtracts the
+       grants of every map built after its frame (see T2 and A1 to A5).
+     - ``grant_once`` at leads 0, 1 and 2, with and without hints, which
+       failed at leads 1 and 2 on the RTL before the fix; the exact map
+       comparison of every test at leads 1 and 2
    * - K2
      - After a lowered lead, a tick leaves ``hint_frame`` unchanged, so its
        cycle is not visible at the ports. A port re-enabled at that tick is
@@ -942,6 +944,34 @@ run that covers it.
      - The two slot parities share the table's reads, as in the report
        table, so a walk takes twice as long as a walk of the state table.
      - ``table_hint`` unit test (scrubber walk)
+
+Review of the grant accounting plan
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - T2
+     - Lead 2, assured 1,000, a volume of 4,000 reported in frame 10, maps
+       14 to 17 grant 1,000 each, and report 14 fails its CRC. Pass 15
+       builds map 18 from report 10. The grants of maps 11 to 17 total
+       4,000, but a record of three map frames holds only maps 15 to 17,
+       so 1,000 more are granted. A report one frame older than fresh
+       needs a fourth record, which at 10% bad reports is common.
+     - high
+     - The state entry keeps running sums of granted and hinted words since
+       the newest good report, and a fresh report sets them from the
+       three-frame record, whose later maps are at most ``LEAD + 1``. The
+       record is cleared only when a wrapped stamp is possible (A5).
+     - ``grant_once`` with one, two and three lost reports in a row after
+       the volume at leads 0, 1 and 2; ``report_gap_record`` (gaps of 256
+       to 258 frames); the model tests of the record
 
 Review of the grant accounting specification
 --------------------------------------------
