@@ -124,16 +124,16 @@ void trace_slots(Harness& h, const std::string& label) {
       std::printf("TRACE slots %s: frame %u word %d port %d allocation %d\n", label.c_str(), h.model.frame(),
                   h.line_position, p, a);
       std::printf("TRACE   design slot0 v%d s%u o%u slot1 v%d s%u o%u state fc %llu ac %llu occ %llu age %llu "
-                  "gsince %llu last %llu since %llu\n",
+                  "gsince %llu g0 %llu since %llu\n",
                   r0.valid, r0.stamp, r0.occupancy, r1.valid, r1.stamp, r1.occupancy,
                   static_cast<unsigned long long>(bits(word0, 17, 0)), static_cast<unsigned long long>(bits(word0, 35, 18)),
                   static_cast<unsigned long long>(bits(word0, 57, 36)), static_cast<unsigned long long>(bits(word0, 61, 58)),
                   static_cast<unsigned long long>(bits(word0, 63, 62) | (bits(word1, 19, 0) << 2)),
                   static_cast<unsigned long long>(bits(word1, 35, 20)), static_cast<unsigned long long>(bits(word1, 43, 36)));
-      std::printf("TRACE   model  slot0 v%d s%u o%u slot1 v%d s%u o%u state fc %u ac %u occ %u age %u gsince %u last %u "
+      std::printf("TRACE   model  slot0 v%d s%u o%u slot1 v%d s%u o%u state fc %u ac %u occ %u age %u gsince %u g0 %u "
                   "since %u\n",
                   slot[0].valid, slot[0].stamp, slot[0].occupancy, slot[1].valid, slot[1].stamp, slot[1].occupancy, t.fc,
-                  t.ac, t.occ, t.age, t.gsince, t.last, t.since);
+                  t.ac, t.occ, t.age, t.gsince, t.g[0], t.since);
     }
   }
 }

@@ -612,7 +612,7 @@ int Model::write(uint32_t addr, uint64_t data, uint8_t strb, int64_t now_core) {
   if (a < kTblSlaShadow) return kRespDecerr;
 
   // Table windows
-  bool alloc_table = (a >= kTblSlaShadow && a < kTblOnu) || (a >= kTblSlaActive && a < 0xC0000);
+  bool alloc_table = (a >= kTblSlaShadow && a < kTblOnu) || (a >= kTblSlaActive && a < kTblHint) || a >= kTblStateHigh;
   if (alloc_table) {
     uint32_t base = a & 0xE0000;
     uint32_t entry = (a - base) >> 4;
@@ -923,7 +923,7 @@ ReadResult Model::read(uint32_t addr, int64_t now_core) {
     return result;
   }
 
-  bool alloc_table = (a >= kTblSlaShadow && a < kTblOnu) || (a >= kTblSlaActive && a < 0xC0000);
+  bool alloc_table = (a >= kTblSlaShadow && a < kTblOnu) || (a >= kTblSlaActive && a < kTblHint) || a >= kTblStateHigh;
   if (alloc_table) {
     uint32_t base = a & 0xE0000;
     uint32_t entry = (a - base) >> 4;
@@ -950,8 +950,8 @@ ReadResult Model::read(uint32_t addr, int64_t now_core) {
       table = 1;
       bank_or_slot = word;
     } else {
-      const StateEntry& entry_value = state[p][local];
-      result.data = word ? entry_value.word1() : entry_value.word0();
+      // The second state window holds the entry's bits above 127
+      result.data = state[p][local].word(word + (base == kTblStateHigh ? 2 : 0));
     }
     const int64_t now_line = now_core * 81 / 125;
     int level = stored_error(table, bank_or_slot, entry);
@@ -1159,7 +1159,7 @@ struct PassItem {
   bool slot_bad = false;
   bool hinted = false;
   uint32_t hint_words = 0;
-  int64_t occ = 0, gsince = 0, age = 0, demand = 0, fc = 0, ac = 0, want = 0;
+  int64_t occ = 0, gsince = 0, hsince = 0, age = 0, demand = 0, fc = 0, ac = 0, want = 0;
   int64_t pg = 0, na_dem = 0, be_dem = 0, xg = 0;
   bool is_short = false;
   int short_reason = kNotShort;
@@ -1481,15 +1481,26 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     const SlaEntry& s = item.s;
     const StateEntry& t = item.t;
     bool fresh = slot.valid && slot.stamp == stamp_prev && !gap;
-    item.occ = fresh ? slot.occupancy : t.occ;
-    item.gsince = fresh ? t.last : t.gsince;
-    item.age = fresh ? 0 : std::min<int64_t>(t.age + 1, 15);
-    item.demand = item.age > r.age_limit ? 0 : sat0(item.occ - item.gsince);
     if (s.coop && hinted) {
-      item.demand = std::max<int64_t>(hint.words, item.demand);
       item.hinted = true;
       item.hint_words = hint.words;
     }
+    const int64_t hw = item.hint_words;
+
+    // Grants and hinted words of the recorded map frames from F to M - 1
+    const uint32_t distance = (map_frame - t.stamp) & 0xFF;
+    int64_t record_g = 0, record_h = 0;
+    for (int i = 0; i < kRecordFrames; ++i)
+      if (!gap && distance >= 1 && distance + i <= static_cast<uint32_t>(tick_lead_) + 1) {
+        record_g += t.g[i];
+        record_h += t.h[i];
+      }
+    item.occ = fresh ? slot.occupancy : t.occ;
+    item.gsince = fresh ? record_g : t.gsince;
+    item.hsince = fresh ? record_h : t.hsince;
+    item.age = fresh ? 0 : std::min<int64_t>(t.age + 1, 15);
+    item.demand = item.age > r.age_limit ? hw
+                                         : std::min<int64_t>(sat0(item.occ + item.hsince + hw - item.gsince), kGsinceMax);
     item.fc = std::min<int64_t>(static_cast<int64_t>(t.fc) + s.fixed, 3ll * s.fixed);
     item.ac = std::min<int64_t>(static_cast<int64_t>(t.ac) + s.assured, 3ll * s.assured);
     bool due = s.poll != 0 && static_cast<int64_t>(t.since) + 1 >= s.poll;
@@ -1520,25 +1531,39 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
       hints[p][a][hint_parity] = HintSlot();
       store_entry(kTableHint, hint_parity, index, time, time + kPassWords, "pass hint clear");
     }
-    if (!item.active) {
-      if (item.state_bad) {
-        state[p][a] = StateEntry();
-        store_entry(2, 0, index, time, time + kPassWords, "pass state write");
-      }
+    store_entry(2, 0, index, time, time + kPassWords, "pass state write");
+    StateEntry& t = state[p][a];
+    if (item.state_bad) {
+      t = StateEntry();
       continue;
     }
-    store_entry(2, 0, index, time, time + kPassWords, "pass state write");
-    int64_t total = item.pg + item.xg;
+
+    // Move the record on to the map frame, with no grant and no hinted words unless active
+    const int64_t total = item.active ? item.pg + item.xg : 0;
+    const uint32_t hinted_words = item.active ? item.hint_words : 0;
+    const StateEntry& read = item.t;
+    const uint32_t distance = (map_frame - read.stamp) & 0xFF;
+    StateEntry moved = read;
+    for (int j = 1; j < kRecordFrames; ++j) {
+      const bool move = !gap && distance >= 1 && static_cast<uint32_t>(j) >= distance;
+      moved.g[j] = move ? read.g[j - distance] : 0;
+      moved.h[j] = move ? read.h[j - distance] : 0;
+    }
+    moved.g[0] = static_cast<uint32_t>(total);
+    moved.h[0] = hinted_words;
+    moved.stamp = map_frame & 0xFF;
+    t = moved;
+    if (!item.active) continue;
+
     int64_t used_fixed = std::min(item.fc, item.pg);
     int64_t used_assured = std::min(item.ac, item.pg - used_fixed);
-    StateEntry& t = state[p][a];
     uint32_t since_before = t.since;
     t.fc = static_cast<uint32_t>(item.fc - used_fixed);
     t.ac = static_cast<uint32_t>(item.ac - used_assured);
     t.occ = static_cast<uint32_t>(item.occ);
     t.age = static_cast<uint32_t>(item.age);
     t.gsince = static_cast<uint32_t>(std::min<int64_t>(item.gsince + total, kGsinceMax));
-    t.last = static_cast<uint32_t>(total);
+    t.hsince = static_cast<uint32_t>(std::min<int64_t>(item.hsince + hinted_words, kGsinceMax));
     t.since = total > 0 ? 0 : std::min<uint32_t>(since_before + 1, 255);
     grants.push_back({frame, p, a, static_cast<uint32_t>(item.pg), static_cast<uint32_t>(total),
                       item.short_reason, static_cast<uint32_t>(item.overhead),

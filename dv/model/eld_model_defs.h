@@ -20,6 +20,8 @@ constexpr int kMapWorstEntries = 772;
 constexpr int kMapFifoDepth = 1024;
 constexpr int kNumRecords = 13;
 constexpr uint32_t kGsinceMax = 4194303;
+// Map frames in the DBA state entry's record
+constexpr int kRecordFrames = 3;
 constexpr uint32_t kEqdMax = 262143;
 constexpr int kCodewordWords = 62;
 constexpr int kPayloadBufferBeats = 128;
@@ -206,6 +208,7 @@ constexpr uint32_t kTblState = 0x60000;
 constexpr uint32_t kTblOnu = 0x80000;
 constexpr uint32_t kTblSlaActive = 0xA0000;
 constexpr uint32_t kTblHint = 0xC0000;
+constexpr uint32_t kTblStateHigh = 0xE0000;
 
 // Release in ID [31:24]
 constexpr uint32_t kIdVersion = 0x12;

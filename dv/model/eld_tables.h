@@ -84,19 +84,42 @@ struct StateEntry {
   uint32_t occ = 0;
   uint32_t age = 0;
   uint32_t gsince = 0;
-  uint32_t last = 0;
   uint32_t since = 0;
+  uint32_t hsince = 0;
+  // Record of the last three map frames: entry i holds map frame stamp - i
+  uint32_t stamp = 0;
+  uint32_t g[kRecordFrames] = {0, 0, 0};
+  uint32_t h[kRecordFrames] = {0, 0, 0};
 
-  uint64_t word0() const {
-    return field(fc, 0, 18) | field(ac, 18, 18) | field(occ, 36, 22) | field(age, 58, 4) |
-           field(gsince, 62, 2);
+  // Data bits 64 * n + 63 to 64 * n, as the state windows show them
+  uint64_t word(int n) const {
+    uint64_t packed[4] = {0, 0, 0, 0};
+    auto put = [&](uint64_t value, int lsb, int width) {
+      for (int b = 0; b < width; ++b)
+        if ((value >> b) & 1) packed[(lsb + b) / 64] |= 1ull << ((lsb + b) % 64);
+    };
+    put(fc, 0, 18);
+    put(ac, 18, 18);
+    put(occ, 36, 22);
+    put(age, 58, 4);
+    put(gsince, 62, 22);
+    put(g[0], 84, 16);
+    put(since, 100, 8);
+    put(hsince, 108, 22);
+    put(stamp, 130, 8);
+    put(h[0], 138, 16);
+    put(g[1], 154, 16);
+    put(h[1], 170, 16);
+    put(g[2], 186, 16);
+    put(h[2], 202, 16);
+    return packed[n & 3];
   }
-  uint64_t word1() const {
-    return field(gsince >> 2, 0, 20) | field(last, 20, 16) | field(since, 36, 8);
-  }
+  uint64_t word0() const { return word(0); }
+  uint64_t word1() const { return word(1); }
   bool operator==(const StateEntry& other) const {
-    return fc == other.fc && ac == other.ac && occ == other.occ && age == other.age &&
-           gsince == other.gsince && last == other.last && since == other.since;
+    for (int n = 0; n < 4; ++n)
+      if (word(n) != other.word(n)) return false;
+    return true;
   }
 };
 

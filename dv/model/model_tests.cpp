@@ -2005,8 +2005,11 @@ static void test_hint_pass() {
   const MapFrame& map = m.timeline[0][map_frame];
   std::map<int, int> len;
   for (const MapAlloc& alloc : map.allocs) len[alloc.alloc] = alloc.len;
-  EXPECT_EQ(len[0], 700, "hint above report demand");
-  EXPECT_EQ(len[1], 900, "report demand above the hint");
+  // Pass 0 granted every active allocation its fixed 20 words in map 2. Allocation 0 has no
+  // report: 0 + 700 hinted - 20 granted. Allocation 1's report of frame 0 is fresh, and map 2
+  // lies after it: 920 + 300 hinted - 20 granted.
+  EXPECT_EQ(len[0], 680, "hinted words less the grants since the report");
+  EXPECT_EQ(len[1], 1200, "hinted words added to a fresh report");
   EXPECT_EQ(len[2], 20, "hint of a plain allocation ignored");
   EXPECT_EQ(len[3], 20, "hint with another stamp not taken");
   EXPECT_EQ(len.count(4), 0, "disabled allocation not granted");
@@ -2027,7 +2030,8 @@ static void test_hint_pass() {
   int len5 = 0;
   for (const MapAlloc& alloc : m.timeline[0][4].allocs)
     if (alloc.alloc == 5) len5 = alloc.len;
-  EXPECT_EQ(len5, 400, "hint for frame 4");
+  // Fixed grants of 20 in maps 2 and 3 since no report: 400 - 40
+  EXPECT_EQ(len5, 360, "hint for frame 4");
   EXPECT_EQ(m.read(kRegHintUse, 20 * kCoreCyclesPerFrame).data, 1ull | (3ull << 32), "HINT_USE after pass 2");
 }
 
@@ -2097,7 +2101,7 @@ static void test_hint_errors() {
   EXPECT_EQ(m.write(kTblHint + 16 * 2, 0, 0x0F, 0), kRespSlverr, "partial window write");
   EXPECT_EQ(m.read(kTblHint + 16 * 64, 0).resp, kRespDecerr, "entry beyond the build");
   EXPECT_EQ(m.read(kTblHint + 16 * 1024, 0).resp, kRespDecerr, "port beyond the build");
-  EXPECT_EQ(m.read(0xE0000, 0).resp, kRespDecerr, "past the hint window");
+  EXPECT_EQ(m.read(kTblStateHigh + 16 * 64, 0).resp, kRespDecerr, "state window past the build");
   EXPECT_EQ(m.write(kRegHints, 5, 0xFF, 0), kRespOkay, "write to HINTS ignored");
   EXPECT_EQ(m.read(kRegErrDevId, 0).data, 13, "ERRDEVID");
   EXPECT_EQ(bits(m.read(kRegId, 0).data, 31, 24), 0x12, "ID version");
@@ -2175,7 +2179,8 @@ static void test_hint_lowered_lead() {
   m.frame_start(5 * kFrameWords, 5 * kCoreCyclesPerFrame);
   m.run_passes(5 * kFrameWords);
   EXPECT_EQ(m.hint_frame(), 7, "H advances again");
-  EXPECT_EQ(m.timeline[0][6].allocs[0].len, 3000, "hint used by the pass that builds frame 6");
+  // Maps 4 and 5 granted the fixed 20 words each since no report: 3000 - 40
+  EXPECT_EQ(m.timeline[0][6].allocs[0].len, 2960, "hint used by the pass that builds frame 6");
   EXPECT_EQ(m.hints[0][1][0].valid, 0, "stale hint emptied by that pass");
 }
 
