@@ -2184,6 +2184,694 @@ static void test_hint_lowered_lead() {
   EXPECT_EQ(m.hints[0][1][0].valid, 0, "stale hint emptied by that pass");
 }
 
+// One port whose passes run frame by frame, with reports, hints and a small ONU queue for the
+// grant accounting cases. Allocation a's ONU is ONU a, with an overhead of 26 words (guard 16,
+// preamble 8, two delimiter words) and 2 report words.
+struct RecordBench {
+  BuildParams params{1, 32, 64};
+  Model m{params};
+  int lead = 0;
+  uint32_t frame = 0;
+  // ONU queues and their arrivals before the burst of a frame
+  std::map<int, int64_t> queue;
+  std::map<std::pair<int, uint32_t>, int64_t> arrivals;
+
+  RecordBench(int map_lead, uint32_t capacity, uint32_t age_limit = 15) : lead(map_lead) {
+    m.set_init_done(true);
+    for (int o = 0; o < 4; ++o) write_onu(m, 0, o, 8, 1, 100);
+    m.write(kPortBase + kPregCapacity, capacity, 0xFF, 0);
+    m.write(kPortBase + kPregBurst, 16 | (16u << 8) | (age_limit << 24), 0xFF, 0);
+    m.write(kPortBase + kPregCtrl, 1, 0xFF, 0);
+    m.write(kRegCtrl, 1 | (map_lead << 1), 0xFF, 0);
+  }
+  int64_t now() const { return frame == 0 ? 0 : int64_t(frame) * kCoreCyclesPerFrame - 1000; }
+  void sla(int a, uint32_t fixed, uint32_t assured, bool coop, uint32_t poll = 0, bool enable = true) {
+    SlaEntry s;
+    s.fixed = fixed;
+    s.assured = assured;
+    s.onu = a;
+    s.poll = poll;
+    s.coop = coop;
+    s.enable = enable;
+    write_sla(m, 0, a, s);
+    m.write(kRegCommit, 1, 0xFF, now());
+  }
+  void set_lead(int value) {
+    lead = value;
+    m.write(kRegCtrl, (m.ctrl & 1) | (value << 1), 0xFF, now());
+  }
+  void onu_active(int o, bool active) {
+    OnuEntry e = m.onu[0][o];
+    e.active = active;
+    m.write(kTblOnu + 8 * o, e.pack(), 0xFF, now());
+  }
+  uint32_t map_frame() const { return frame + 1 + lead; }
+  // Report of frame F - 1 for the next pass, and a hint for its map frame
+  void report(int a, uint32_t occupancy) { m.slots[0][a][(frame - 1) & 1] = ReportSlot{occupancy, (frame - 1) & 0xFF, true}; }
+  void report_queue(int a) { report(a, static_cast<uint32_t>(queue[a])); }
+  void hint(int a, uint32_t words) { m.hints[0][a][map_frame() & 1] = HintSlot{words, map_frame() & 0xFF, true}; }
+
+  // The tick and pass of the next frame, then the ONUs' bursts of that frame
+  void run() {
+    m.frame_start(int64_t(frame) * kFrameWords, int64_t(frame) * kCoreCyclesPerFrame);
+    m.run_passes(int64_t(frame) * kFrameWords);
+    for (auto& entry : queue) {
+      entry.second += arrivals[{entry.first, frame}];
+      entry.second -= std::min<int64_t>(entry.second, granted(entry.first, frame));
+    }
+    frame++;
+  }
+  // A tick that comes while the pass of the tick before may still run, taken as an overrun
+  void overrun() {
+    m.frame_start(int64_t(frame - 1) * kFrameWords + 1000, int64_t(frame - 1) * kCoreCyclesPerFrame + 1600);
+    m.resolve_tick(true);
+    m.run_passes(int64_t(frame - 1) * kFrameWords + 1000);
+    frame++;
+  }
+  int granted(int a, uint32_t map) const {
+    auto found = m.timeline[0].find(map);
+    if (found == m.timeline[0].end()) return 0;
+    for (const MapAlloc& alloc : found->second.allocs)
+      if (alloc.alloc == a) return alloc.len;
+    return 0;
+  }
+  // Demand of the allocation in a pass, or -1 when it was not active
+  int64_t demand(int a, uint32_t pass) const {
+    for (const GrantRecord& g : m.grants)
+      if (g.alloc == a && g.frame == pass) return g.demand;
+    return -1;
+  }
+  const StateEntry& state(int a) const { return m.state[0][a]; }
+};
+
+// The record's stamp, grants and hinted words against the expected ones
+static void expect_record(const StateEntry& t, uint32_t stamp, std::vector<uint32_t> g, std::vector<uint32_t> h,
+                          const std::string& what) {
+  EXPECT_EQ(t.stamp, stamp & 0xFF, (what + ": stamp").c_str());
+  for (int i = 0; i < kRecordFrames; ++i) {
+    EXPECT_EQ(t.g[i], g[i], (what + ": grant of entry " + std::to_string(i)).c_str());
+    EXPECT_EQ(t.h[i], h[i], (what + ": hinted words of entry " + std::to_string(i)).c_str());
+  }
+}
+
+static void expect_settled(const RecordBench& b, const std::string& what) {
+  EXPECT_EQ(b.m.undecided.size(), 0, (what + ": nothing left undecided").c_str());
+}
+
+// A volume of 600 words reported once in frame 2, whose next four reports are lost, so that the
+// newest good report is older than the record. Assured credit of 100 a frame (300 at most)
+// spreads the grant over maps 4 + LEAD to 7 + LEAD as 300, 100, 100 and 100, and no word is
+// granted twice when the reports come back, at every lead.
+static void test_record_volume_once() {
+  std::printf("grant accounting: a volume granted once, its reports lost for four frames\n");
+  for (int lead = 0; lead <= 2; ++lead) {
+    const std::string what = "lead " + std::to_string(lead);
+    RecordBench b(lead, kFrameWords);
+    b.sla(0, 0, 100, false);
+    b.queue[0] = 0;
+    b.arrivals[{0, 2}] = 600;
+    for (uint32_t f = 0; f < 16; ++f) {
+      if (f >= 1 && !(f >= 4 && f <= 7)) b.report_queue(0);
+      b.run();
+      if (f == 6) {
+        // State copy of passes 4 to 6: the report of frame 2 and the sums since it
+        EXPECT_EQ(b.state(0).occ, 600, (what + ": occupancy of the newest good report").c_str());
+        EXPECT_EQ(b.state(0).gsince, 600, (what + ": words granted since that report").c_str());
+        EXPECT_EQ(b.state(0).age, 3, (what + ": age after three passes without a report").c_str());
+        expect_record(b.state(0), 7 + lead, {100, 100, 100}, {0, 0, 0}, what + " after pass 6");
+      }
+      if (f == 8) {
+        // The report of frame 7 shows the words of maps after frame 7, which the record holds
+        EXPECT_EQ(b.state(0).occ, 100u * lead, (what + ": report of frame 7").c_str());
+        EXPECT_EQ(b.state(0).gsince, 100u * lead, (what + ": sum of the record's maps 8 to 8 + LEAD").c_str());
+      }
+    }
+    const int64_t demands[8] = {0, 0, 0, 600, 300, 200, 100, 0};
+    for (uint32_t pass = 0; pass < 8; ++pass)
+      EXPECT_EQ(b.demand(0, pass), demands[pass], (what + ": demand of pass " + std::to_string(pass)).c_str());
+    int total = 0;
+    for (uint32_t map = 1; map <= 16 + lead; ++map) {
+      const int expected = map == 4u + lead ? 300 : map >= 5u + lead && map <= 7u + lead ? 100 : 0;
+      EXPECT_EQ(b.granted(0, map), expected, (what + ": grant in map " + std::to_string(map)).c_str());
+      total += b.granted(0, map);
+    }
+    EXPECT_EQ(total, 600, (what + ": every word granted once").c_str());
+    expect_settled(b, what);
+  }
+}
+
+// A cooperative allocation hinted 300 words that arrive before its burst in frame 6, granted at
+// most 100 words a frame (capacity 128 less 28 of overhead). The hinted words stay in the demand
+// through the record until the reports show them, at every lead.
+static void test_record_hint_shortened() {
+  std::printf("grant accounting: hinted words kept by a shortened allocation\n");
+  for (int lead = 0; lead <= 2; ++lead) {
+    const std::string what = "lead " + std::to_string(lead);
+    RecordBench b(lead, 128);
+    b.sla(0, 0, 1000, true);
+    b.queue[0] = 0;
+    b.arrivals[{0, 6}] = 300;
+    const uint32_t hinted_pass = 5 - lead;
+    for (uint32_t f = 0; f < 14; ++f) {
+      if (f >= 1) b.report_queue(0);
+      if (f == hinted_pass) b.hint(0, 300);
+      b.run();
+      if (f == hinted_pass) {
+        expect_record(b.state(0), 6, {100, 0, 0}, {300, 0, 0}, what + " after the hinted pass");
+        EXPECT_EQ(b.state(0).hsince, 300, (what + ": hinted words since the report").c_str());
+      }
+    }
+    EXPECT_EQ(b.demand(0, hinted_pass), 300, (what + ": demand of the hinted pass").c_str());
+    EXPECT_EQ(b.demand(0, hinted_pass + 1), 200, (what + ": demand after one grant of 100").c_str());
+    EXPECT_EQ(b.demand(0, hinted_pass + 2), 100, (what + ": demand after two grants of 100").c_str());
+    for (uint32_t map = 1; map <= 14 + lead; ++map)
+      EXPECT_EQ(b.granted(0, map), map >= 6 && map <= 8 ? 100 : 0, (what + ": grant in map " + std::to_string(map)).c_str());
+    EXPECT_EQ(b.queue[0], 0, (what + ": queue emptied").c_str());
+    expect_settled(b, what);
+  }
+}
+
+// The first passes at lead 2: pass 8 takes a report of 300, pass 9 one of 500 less map 11's 300.
+// The record then holds map 12 (200) and map 11 (300), with gsince 500.
+static void record_warm_up(RecordBench& b, const std::string& what) {
+  b.sla(0, 0, 1000, false);
+  for (uint32_t f = 0; f < 10; ++f) {
+    if (f == 8) b.report(0, 300);
+    if (f == 9) b.report(0, 500);
+    b.run();
+  }
+  EXPECT_EQ(b.granted(0, 11), 300, (what + ": grant in map 11").c_str());
+  EXPECT_EQ(b.granted(0, 12), 200, (what + ": grant in map 12").c_str());
+  expect_record(b.state(0), 12, {200, 300, 0}, {0, 0, 0}, what + " after pass 9");
+  EXPECT_EQ(b.state(0).gsince, 500, (what + ": gsince after pass 9").c_str());
+}
+
+// A port that runs no pass for 251 to 258 frames at lead 2. From 252 on the first pass finds its
+// parity unread for 254 frame starts: gap is set, no report is fresh and the record is cleared,
+// also where the stamp has wrapped to 1, 2 or 3 frames before the map frame. The sums of the
+// report of frame 8 give a demand of 0, and the report of frame F + 1 is taken whole by pass
+// F + 2.
+static void test_record_gap() {
+  std::printf("grant accounting: the record after a port ran no pass for 251 to 258 frames\n");
+  for (uint32_t idle : {251u, 252u, 256u, 257u, 258u}) {
+    const std::string what = std::to_string(idle) + " frames without a pass";
+    RecordBench b(2, kFrameWords);
+    record_warm_up(b, what);
+    b.m.write(kPortBase + kPregCtrl, 0, 0xFF, b.now());
+    for (uint32_t i = 0; i < idle; ++i) b.run();
+    b.m.write(kPortBase + kPregCtrl, 1, 0xFF, b.now());
+    const uint32_t first = b.frame;
+    EXPECT_EQ((b.map_frame() - 12) & 0xFF, (idle + 1) & 0xFF, (what + ": distance of the stamp").c_str());
+    b.report(0, 700);
+    b.run();
+    const bool gap = idle >= 252;
+    EXPECT_EQ(b.m.pass_gap(0), gap, (what + ": gap of the first pass").c_str());
+    if (gap) {
+      EXPECT_EQ(b.state(0).age, 1, (what + ": no report fresh").c_str());
+      EXPECT_EQ(b.demand(0, first), 0, (what + ": demand from the sums of the report of frame 8").c_str());
+      expect_record(b.state(0), first + 3, {0, 0, 0}, {0, 0, 0}, what + ": record cleared");
+    } else {
+      EXPECT_EQ(b.demand(0, first), 700, (what + ": fresh report, nothing in the record").c_str());
+      expect_record(b.state(0), first + 3, {700, 0, 0}, {0, 0, 0}, what + ": record moved on by 252");
+    }
+    // The second pass reads the parity that pass 8 read last, 254 frame starts before, so gap
+    // is set and clears the record, map F + 3 included
+    b.run();
+    EXPECT_EQ(b.m.pass_gap(0), true, (what + ": gap of the second pass").c_str());
+    EXPECT_EQ(b.demand(0, first + 1), 0, (what + ": demand of the second pass").c_str());
+    expect_record(b.state(0), first + 4, {0, 0, 0}, {0, 0, 0}, what + ": record cleared by the second pass");
+    // The third pass finds no grant in the record. After 251 frames the 700 words of map F + 3
+    // lie after the report's frame, yet the second pass's gap removed them from the record, so
+    // the specification takes the report whole.
+    b.report(0, gap ? 700 : 1000);
+    b.run();
+    EXPECT_EQ(b.m.pass_gap(0), false, (what + ": no gap in the third pass").c_str());
+    EXPECT_EQ(b.demand(0, first + 2), gap ? 700 : 1000, (what + ": demand of the third pass").c_str());
+    EXPECT_EQ(b.granted(0, first + 5), gap ? 700 : 1000, (what + ": grant of the third pass").c_str());
+    expect_settled(b, what);
+  }
+}
+
+// The same warm-up, then the allocation inactive (its ONU inactive) for 256 to 300 frames while
+// the port runs every pass, so no gap is set. Every pass moves the record on with no grant, so
+// the report after it is taken whole: a stamp left at map 12 would have wrapped to 1 or 2
+// frames before the map frame at 256 and 257 frames.
+static void test_record_inactive() {
+  std::printf("grant accounting: an allocation inactive for 256 to 300 frames\n");
+  for (uint32_t idle : {256u, 257u, 258u, 300u}) {
+    const std::string what = "inactive for " + std::to_string(idle) + " frames";
+    RecordBench b(2, kFrameWords);
+    record_warm_up(b, what);
+    b.onu_active(0, false);
+    b.run();
+    StateEntry moved = b.state(0);
+    EXPECT_EQ(moved.occ, 500, (what + ": occupancy as read").c_str());
+    EXPECT_EQ(moved.gsince, 500, (what + ": gsince as read").c_str());
+    EXPECT_EQ(moved.age, 0, (what + ": age as read").c_str());
+    EXPECT_EQ(moved.since, 0, (what + ": since as read").c_str());
+    expect_record(moved, 13, {0, 200, 300}, {0, 0, 0}, what + ": record moved on by one frame");
+    for (uint32_t i = 1; i < idle; ++i) b.run();
+    expect_record(b.state(0), b.frame + 2, {0, 0, 0}, {0, 0, 0}, what + ": record at the last inactive pass");
+    b.onu_active(0, true);
+    const uint32_t first = b.frame;
+    b.report(0, 700);
+    b.run();
+    EXPECT_EQ(b.m.pass_gap(0), false, (what + ": no gap").c_str());
+    EXPECT_EQ(b.demand(0, first), 700, (what + ": fresh report taken whole").c_str());
+    EXPECT_EQ(b.granted(0, first + 3), 700, (what + ": grant of the first active pass").c_str());
+    expect_settled(b, what);
+  }
+}
+
+// Passes that build no map: a port disabled for one frame and then two at lead 1, DBA_ENABLE
+// clear for one tick at lead 2, and an overrun tick at lead 0. Each fresh report takes the
+// grants of the maps after its frame that a pass built, and the frames that no pass built hold 0.
+static void test_record_missing_passes() {
+  std::printf("grant accounting: skipped passes, a disabled port and an overrun tick\n");
+  {
+    const std::string what = "port disabled at lead 1";
+    RecordBench b(1, kFrameWords);
+    b.sla(0, 0, 1000, false);
+    b.run();
+    b.report(0, 100);
+    b.run();
+    b.report(0, 300);
+    b.run();
+    expect_record(b.state(0), 4, {200, 100, 0}, {0, 0, 0}, what + " after pass 2");
+    b.m.write(kPortBase + kPregCtrl, 0, 0xFF, b.now());
+    b.run();
+    b.m.write(kPortBase + kPregCtrl, 1, 0xFF, b.now());
+    // Pass 4 builds map 6: d = 2, so map 4 (200) is kept and map 5 was never built
+    b.report(0, 250);
+    b.run();
+    EXPECT_EQ(b.demand(0, 4), 50, (what + ": demand after one skipped pass").c_str());
+    expect_record(b.state(0), 6, {50, 0, 200}, {0, 0, 0}, what + ": record after d = 2");
+    b.report(0, 260);
+    b.run();
+    EXPECT_EQ(b.demand(0, 5), 210, (what + ": demand at d = 1 after the skip").c_str());
+    expect_record(b.state(0), 7, {210, 50, 0}, {0, 0, 0}, what + " after pass 5");
+    // Two skipped passes: pass 8 builds map 10 at d = 3 and keeps nothing
+    b.m.write(kPortBase + kPregCtrl, 0, 0xFF, b.now());
+    b.run();
+    b.run();
+    b.m.write(kPortBase + kPregCtrl, 1, 0xFF, b.now());
+    b.report(0, 500);
+    b.run();
+    EXPECT_EQ(b.demand(0, 8), 500, (what + ": demand after two skipped passes").c_str());
+    expect_record(b.state(0), 10, {500, 0, 0}, {0, 0, 0}, what + ": record after d = 3");
+    expect_settled(b, what);
+  }
+  {
+    const std::string what = "DBA_ENABLE clear at lead 2";
+    RecordBench b(2, kFrameWords);
+    b.sla(0, 0, 1000, false);
+    const uint32_t occupancy[4] = {0, 100, 300, 600};
+    for (uint32_t f = 0; f < 4; ++f) {
+      if (f > 0) b.report(0, occupancy[f]);
+      b.run();
+    }
+    expect_record(b.state(0), 6, {300, 200, 100}, {0, 0, 0}, what + " after pass 3");
+    b.m.write(kRegCtrl, 2 << 1, 0xFF, b.now());
+    b.run();
+    b.m.write(kRegCtrl, 1 | (2 << 1), 0xFF, b.now());
+    // Pass 5 builds map 8 at d = 2: maps 6 (300) and 5 (200) lie after frame 4, map 4 does not
+    b.report(0, 700);
+    b.run();
+    EXPECT_EQ(b.demand(0, 5), 200, (what + ": demand after the tick without a pass").c_str());
+    expect_record(b.state(0), 8, {200, 0, 300}, {0, 0, 0}, what + ": record after d = 2");
+    b.report(0, 800);
+    b.run();
+    EXPECT_EQ(b.demand(0, 6), 300, (what + ": demand at d = 1").c_str());
+    expect_record(b.state(0), 9, {300, 200, 0}, {0, 0, 0}, what + " after pass 6");
+    expect_settled(b, what);
+  }
+  {
+    const std::string what = "overrun tick at lead 0";
+    RecordBench b(0, kFrameWords);
+    b.sla(0, 0, 1000, false);
+    b.run();
+    b.report(0, 100);
+    b.run();
+    b.report(0, 150);
+    b.run();
+    expect_record(b.state(0), 3, {50, 100, 0}, {0, 0, 0}, what + " after pass 2");
+    b.overrun();
+    EXPECT_EQ(b.m.overruns, 1, (what + ": overrun counted").c_str());
+    // Pass 4 builds map 5 at d = 2: map 4 was never built, so nothing is kept
+    b.report(0, 400);
+    b.run();
+    EXPECT_EQ(b.demand(0, 4), 400, (what + ": demand after the overrun").c_str());
+    expect_record(b.state(0), 5, {400, 0, 50}, {0, 0, 0}, what + ": record after d = 2");
+    b.report(0, 450);
+    b.run();
+    EXPECT_EQ(b.demand(0, 5), 50, (what + ": demand at d = 1").c_str());
+    expect_record(b.state(0), 6, {50, 400, 0}, {0, 0, 0}, what + " after pass 5");
+    expect_settled(b, what);
+  }
+}
+
+// MAP_LEAD raised from 0 to 1 and to 2 at tick 3, and lowered from 2 to 1 and to 0. A raised
+// lead skips map frames, which hold 0; a lowered one skips the port until its frames pass the
+// last one mapped, and the record stays as it was until then.
+static void test_record_lead_change() {
+  std::printf("grant accounting: MAP_LEAD raised and lowered\n");
+  for (int raised = 1; raised <= 2; ++raised) {
+    const std::string what = "lead raised from 0 to " + std::to_string(raised);
+    RecordBench b(0, kFrameWords);
+    b.sla(0, 0, 1000, false);
+    b.run();
+    b.report(0, 100);
+    b.run();
+    b.report(0, 250);
+    b.run();
+    expect_record(b.state(0), 3, {150, 100, 0}, {0, 0, 0}, what + " after pass 2");
+    b.set_lead(raised);
+    // Pass 3 builds map 4 + raised at d = 1 + raised: map 3 (150) lies after frame 2
+    b.report(0, 400);
+    b.run();
+    EXPECT_EQ(b.demand(0, 3), 250, (what + ": demand of the first pass").c_str());
+    if (raised == 1)
+      expect_record(b.state(0), 5, {250, 0, 150}, {0, 0, 0}, what + ": record after d = 2");
+    else
+      expect_record(b.state(0), 6, {250, 0, 0}, {0, 0, 0}, what + ": record after d = 3");
+    b.report(0, 500);
+    b.run();
+    EXPECT_EQ(b.demand(0, 4), 250, (what + ": demand of the second pass").c_str());
+    expect_record(b.state(0), 5 + raised, {250, 250, 0}, {0, 0, 0}, what + " after pass 4");
+    expect_settled(b, what);
+  }
+  for (int lowered = 0; lowered <= 1; ++lowered) {
+    const std::string what = "lead lowered from 2 to " + std::to_string(lowered);
+    RecordBench b(2, kFrameWords);
+    b.sla(0, 0, 1000, false);
+    b.run();
+    b.report(0, 100);
+    b.run();
+    b.report(0, 300);
+    b.run();
+    expect_record(b.state(0), 5, {200, 100, 0}, {0, 0, 0}, what + " after pass 2");
+    b.set_lead(lowered);
+    // Passes that would build map 5 or an earlier one skip the port and leave its state
+    const uint32_t resume = 5 - lowered;
+    while (b.frame < resume) {
+      b.report(0, 999);
+      b.run();
+      EXPECT_EQ(b.demand(0, b.frame - 1), -1, (what + ": port skipped by pass " + std::to_string(b.frame - 1)).c_str());
+      expect_record(b.state(0), 5, {200, 100, 0}, {0, 0, 0}, what + ": record left by the skipped pass");
+    }
+    // The first pass builds map 6 at d = 1 and keeps map 5, and at lead 1 map 4 as well
+    b.report(0, 450);
+    b.run();
+    EXPECT_EQ(b.demand(0, resume), lowered ? 150 : 250, (what + ": demand of the first pass").c_str());
+    expect_record(b.state(0), 6, {lowered ? 150u : 250u, 200, 100}, {0, 0, 0}, what + ": record after d = 1");
+    expect_settled(b, what);
+  }
+}
+
+// An aged report (AGE_LIMIT 1) gives the hinted words alone, and the sums keep running until the
+// next fresh report. Capacity 128 grants at most 100 words a frame.
+static void test_record_aged() {
+  std::printf("grant accounting: an aged report\n");
+  RecordBench b(0, 128, 1);
+  b.sla(0, 0, 1000, true);
+  b.run();
+  b.report(0, 500);
+  b.run();
+  b.run();
+  b.hint(0, 200);
+  b.run();
+  EXPECT_EQ(b.demand(0, 2), 400, "report of age 1: 500 less the 100 granted");
+  EXPECT_EQ(b.demand(0, 3), 200, "aged report: the hinted words alone");
+  EXPECT_EQ(b.granted(0, 4), 100, "grant of the hinted pass");
+  b.run();
+  EXPECT_EQ(b.demand(0, 4), 0, "aged report without a hint");
+  EXPECT_EQ(b.state(0).age, 3, "age");
+  EXPECT_EQ(b.state(0).gsince, 300, "gsince keeps running");
+  EXPECT_EQ(b.state(0).hsince, 200, "hsince keeps running");
+  expect_record(b.state(0), 5, {0, 100, 100}, {0, 200, 0}, "record after the aged passes");
+  b.report(0, 350);
+  b.run();
+  EXPECT_EQ(b.demand(0, 5), 350, "fresh report after the aged ones");
+  EXPECT_EQ(b.state(0).gsince, 100, "gsince from the record");
+  EXPECT_EQ(b.state(0).hsince, 0, "hsince from the record");
+  EXPECT_EQ(b.state(0).age, 0, "age of the fresh report");
+  expect_settled(b, "aged report");
+}
+
+// An SLA commit that clears coop and one that sets it again, at lead 0 with capacity 128: the
+// hinted words already recorded still count, and the hint of a pass without coop adds none
+static void test_record_coop_commit() {
+  std::printf("grant accounting: SLA commits that clear and set coop\n");
+  RecordBench b(0, 128);
+  b.sla(0, 0, 1000, true);
+  b.queue[0] = 0;
+  b.arrivals[{0, 2}] = 300;
+  b.arrivals[{0, 3}] = 50;
+  b.arrivals[{0, 6}] = 80;
+  b.run();
+  b.report_queue(0);
+  b.hint(0, 300);
+  b.run();
+  expect_record(b.state(0), 2, {100, 0, 0}, {300, 0, 0}, "after the hinted pass");
+  b.sla(0, 0, 1000, false);
+  b.report_queue(0);
+  b.hint(0, 50);
+  b.run();
+  EXPECT_EQ(b.demand(0, 2), 200, "hinted words of map 2 counted after coop is cleared");
+  EXPECT_EQ(b.m.hint_count.ignored, 1, "hint of the pass without coop ignored");
+  expect_record(b.state(0), 3, {100, 100, 0}, {0, 300, 0}, "no hinted words added without coop");
+  EXPECT_EQ(b.state(0).hsince, 300, "hsince from the record");
+  b.report_queue(0);
+  b.run();
+  b.report_queue(0);
+  b.run();
+  b.sla(0, 0, 1000, true);
+  b.report_queue(0);
+  b.hint(0, 80);
+  b.run();
+  b.report_queue(0);
+  b.run();
+  b.report_queue(0);
+  b.run();
+  const int64_t demands[8] = {0, 300, 200, 100, 50, 80, 0, 0};
+  const int grants[8] = {0, 100, 100, 100, 50, 80, 0, 0};
+  for (uint32_t pass = 0; pass < 8; ++pass) {
+    EXPECT_EQ(b.demand(0, pass), demands[pass], ("demand of pass " + std::to_string(pass)).c_str());
+    EXPECT_EQ(b.granted(0, pass + 1), grants[pass], ("grant in map " + std::to_string(pass + 1)).c_str());
+  }
+  EXPECT_EQ(b.m.hint_count.used_total, 2, "hints used");
+  EXPECT_EQ(b.queue[0], 0, "queue emptied");
+  expect_settled(b, "coop commits");
+}
+
+// A suppressed allocation (an uncorrectable report read) and an inactive one (SLA enable clear)
+// get no grant, and their records move on to the map frame with no grant and no hinted words,
+// every other field as read
+static void test_record_suppressed() {
+  std::printf("grant accounting: suppressed and inactive allocations\n");
+  RecordBench b(1, kFrameWords);
+  b.sla(0, 0, 1000, true);
+  b.sla(1, 50, 0, false, 0, false);
+  b.run();
+  b.report(0, 100);
+  b.run();
+  const StateEntry before = b.state(0);
+  expect_record(before, 3, {100, 0, 0}, {0, 0, 0}, "before the uncorrectable read");
+  b.m.table_injection[1].kind = 2;
+  b.report(0, 999);
+  b.hint(0, 70);
+  b.run();
+  EXPECT_EQ(count_code(b.m, kCodeDoubleBit), 1, "UE of the report read");
+  EXPECT_EQ(b.demand(0, 2), -1, "allocation suppressed");
+  EXPECT_EQ(b.granted(0, 4), 0, "no grant");
+  const StateEntry& t = b.state(0);
+  expect_record(t, 4, {0, 100, 0}, {0, 0, 0}, "suppressed: record moved on");
+  EXPECT_EQ(t.fc, before.fc, "suppressed: fixed credit as read");
+  EXPECT_EQ(t.ac, before.ac, "suppressed: assured credit as read");
+  EXPECT_EQ(t.occ, before.occ, "suppressed: occupancy as read");
+  EXPECT_EQ(t.age, before.age, "suppressed: age as read");
+  EXPECT_EQ(t.gsince, before.gsince, "suppressed: gsince as read");
+  EXPECT_EQ(t.hsince, before.hsince, "suppressed: hsince as read");
+  EXPECT_EQ(t.since, before.since, "suppressed: since as read");
+  EXPECT_EQ(b.m.hint_count.used_total + b.m.hint_count.ignored, 0, "hint of a suppressed allocation neither used nor ignored");
+  b.report(0, 250);
+  b.run();
+  EXPECT_EQ(b.demand(0, 3), 150, "report of frame 2 less map 3, map 4 holding 0");
+  expect_record(b.state(0), 5, {150, 0, 100}, {0, 0, 0}, "after the suppressed pass");
+  expect_record(b.state(1), 5, {0, 0, 0}, {0, 0, 0}, "inactive allocation's record");
+  EXPECT_EQ(b.state(1).fc, 0, "inactive allocation gains no credit");
+  expect_settled(b, "suppressed allocation");
+}
+
+// Poll grants count in G, so a later report subtracts them
+static void test_record_poll() {
+  std::printf("grant accounting: poll grants\n");
+  RecordBench b(0, kFrameWords);
+  b.sla(0, 0, 1000, false, 2);
+  for (int f = 0; f < 4; ++f) b.run();
+  for (uint32_t map = 1; map <= 4; ++map)
+    EXPECT_EQ(b.granted(0, map), map % 2 == 0 ? 16 : 0, ("poll grant in map " + std::to_string(map)).c_str());
+  EXPECT_EQ(b.state(0).gsince, 32, "poll grants in gsince");
+  expect_record(b.state(0), 4, {16, 0, 16}, {0, 0, 0}, "poll grants in the record");
+  b.report(0, 40);
+  b.run();
+  EXPECT_EQ(b.demand(0, 4), 24, "report of frame 3 less map 4's poll grant");
+  EXPECT_EQ(b.state(0).gsince, 40, "gsince: map 4's 16 and map 5's 24");
+  expect_settled(b, "poll grants");
+}
+
+// A withheld map grants nothing and records the hinted words as usual, which the next pass grants
+static void test_record_withheld() {
+  std::printf("grant accounting: a withheld map\n");
+  RecordBench b(1, kFrameWords);
+  b.sla(0, 0, 1000, true);
+  b.run();
+  b.m.map_withheld_forced[0] = true;
+  b.hint(0, 200);
+  b.run();
+  b.m.map_withheld_forced[0] = false;
+  EXPECT_EQ(b.demand(0, 1), 200, "demand of the withheld pass");
+  EXPECT_EQ(b.m.port[0].maps_withheld, 1, "map withheld");
+  expect_record(b.state(0), 3, {0, 0, 0}, {200, 0, 0}, "withheld map: G 0, hinted words recorded");
+  EXPECT_EQ(b.state(0).hsince, 200, "hsince of the withheld map");
+  EXPECT_EQ(b.state(0).ac, 2000, "withheld map uses no credit");
+  b.run();
+  EXPECT_EQ(b.demand(0, 2), 200, "hinted words of the withheld map");
+  EXPECT_EQ(b.granted(0, 4), 200, "granted in the next map");
+  expect_record(b.state(0), 4, {200, 0, 0}, {0, 200, 0}, "after the withheld map");
+  b.run();
+  EXPECT_EQ(b.demand(0, 3), 0, "hinted words granted once");
+  expect_settled(b, "withheld map");
+}
+
+// An uncorrectable state read suppresses the allocation and pass 2 writes the whole entry as
+// zero, stamp included. The next pass keeps nothing of the record (d = 5).
+static void test_record_state_ue() {
+  std::printf("grant accounting: an uncorrectable state entry\n");
+  RecordBench b(1, kFrameWords);
+  b.sla(0, 0, 1000, false);
+  b.run();
+  b.report(0, 100);
+  b.run();
+  expect_record(b.state(0), 3, {100, 0, 0}, {0, 0, 0}, "before the uncorrectable read");
+  b.m.table_injection[2].kind = 2;
+  b.report(0, 300);
+  b.run();
+  EXPECT_EQ(b.demand(0, 2), -1, "allocation suppressed");
+  EXPECT_EQ(b.state(0) == StateEntry(), true, "entry written as zero");
+  EXPECT_EQ(b.state(0).stamp, 0, "stamp written as zero");
+  b.report(0, 250);
+  b.run();
+  EXPECT_EQ(b.demand(0, 3), 250, "report taken whole after the zero entry");
+  expect_record(b.state(0), 5, {250, 0, 0}, {0, 0, 0}, "record after the zero entry");
+  expect_settled(b, "uncorrectable state");
+}
+
+// The hint gap at its limit: lead 2, the port disabled after pass 9, then lead 0 and the port
+// enabled at tick T. Ticks T and T + 1 leave hint_frame where it was, so their passes use no
+// hints, and pass T + 2 reads the hint parity that pass 9 read last. At T = 261 its count is 254
+// and hgap is set: the hint gives no words, and the record moves on as usual. At T = 259 the
+// count is 252 and the hint is taken. Poll 1 grants 16 words in every pass without demand.
+static void test_record_hint_gap() {
+  std::printf("grant accounting: the hint gap at its limit\n");
+  for (uint32_t resume : {259u, 261u}) {
+    const bool hgap = resume == 261;
+    const std::string what = "port enabled at tick " + std::to_string(resume);
+    RecordBench b(2, kFrameWords);
+    b.sla(0, 0, 1000, true, 1);
+    for (int f = 0; f < 10; ++f) b.run();
+    EXPECT_EQ(b.state(0).gsince, 160, (what + ": ten poll grants").c_str());
+    b.m.write(kPortBase + kPregCtrl, 0, 0xFF, b.now());
+    while (b.frame < resume) b.run();
+    b.set_lead(0);
+    b.m.write(kPortBase + kPregCtrl, 1, 0xFF, b.now());
+    b.report(0, 200);
+    b.run();
+    EXPECT_EQ(b.demand(0, resume), 200, (what + ": pass T takes its report").c_str());
+    expect_record(b.state(0), resume + 1, {200, 0, 0}, {0, 0, 0}, what + " after pass T");
+    b.run();
+    // At T = 261 pass T + 1 also reads the report parity that pass 8 read last, 254 frames before
+    EXPECT_EQ(b.m.pass_gap(0), hgap, (what + ": report gap of pass T + 1").c_str());
+    EXPECT_EQ(b.granted(0, resume + 2), 16, (what + ": poll grant of pass T + 1").c_str());
+    b.report(0, 116);
+    b.hint(0, 300);
+    b.run();
+    EXPECT_EQ(b.m.pass_gap(0), false, (what + ": no report gap in pass T + 2").c_str());
+    EXPECT_EQ(b.m.hint_count.used_last, hgap ? 0 : 1, (what + ": hint used").c_str());
+    EXPECT_EQ(b.demand(0, resume + 2), hgap ? 100 : 400, (what + ": demand of pass T + 2").c_str());
+    if (hgap)
+      expect_record(b.state(0), resume + 3, {100, 16, 0}, {0, 0, 0}, what + ": record kept, no hinted words");
+    else
+      expect_record(b.state(0), resume + 3, {400, 16, 200}, {300, 0, 0}, what + ": record with the hint");
+    EXPECT_EQ(b.state(0).hsince, hgap ? 0 : 300, (what + ": hsince").c_str());
+    expect_settled(b, what);
+  }
+}
+
+// The state entry's windows: bits 127:0 at 0x60000 and bits 217:128 at 0xE0000, zero filled,
+// read-only, DECERR beyond the build and SLVERR with zero data on a double-bit error
+static void test_record_windows() {
+  std::printf("grant accounting: the state table's two windows\n");
+  RecordBench b(0, kFrameWords);
+  StateEntry& t = b.m.state[0][3];
+  t.fc = 1;
+  t.ac = 2;
+  t.occ = 3;
+  t.age = 4;
+  t.gsince = 0x3FFFFF;
+  t.g[0] = 0xABCD;
+  t.since = 0x12;
+  t.hsince = 0x2AAAAA;
+  t.stamp = 0x5A;
+  t.h[0] = 0x1111;
+  t.g[1] = 0x2222;
+  t.h[1] = 0x3333;
+  t.g[2] = 0x4444;
+  t.h[2] = 0x5555;
+  EXPECT_EQ(b.m.read(kTblState + 16 * 3, 0).data, 0xD000003000080001ull, "bits 63:0");
+  EXPECT_EQ(b.m.read(kTblState + 16 * 3 + 8, 0).data, 0xAAAAA12ABCDFFFFFull, "bits 127:64");
+  EXPECT_EQ(b.m.read(kTblStateHigh + 16 * 3, 0).data, 0x10CCCC888844456Aull, "bits 191:128");
+  EXPECT_EQ(b.m.read(kTblStateHigh + 16 * 3 + 8, 0).data, 0x1555511ull, "bits 217:192, zero filled");
+  EXPECT_EQ(b.m.write(kTblStateHigh + 16 * 3, 0, 0xFF, 0), kRespSlverr, "second window write");
+  EXPECT_EQ(b.m.write(kTblStateHigh + 16 * 3 + 8, 0, 0x0F, 0), kRespSlverr, "partial second window write");
+  EXPECT_EQ(b.m.read(kTblStateHigh + 16 * 64, 0).resp, kRespDecerr, "second window past the build");
+  EXPECT_EQ(b.m.write(kTblStateHigh + 16 * 1024, 0, 0xFF, 0), kRespDecerr, "second window past the ports");
+  EXPECT_EQ(b.m.read(kTblStateHigh + 16 * (1024 * 7 + 1023) + 8, 0).resp, kRespDecerr, "last address of the map");
+
+  // A stored double-bit error answers both windows with SLVERR and records HOST_READ each time
+  const uint32_t misc1 = kRecordBase + kRecordStride * kRecState + kRregMisc1;
+  const uint32_t pfgctl = kRecordBase + kRecordStride * kRecState + kRregPfgctl;
+  b.run();
+  b.m.write(misc1, 5, 0xFF, b.now());
+  b.m.write(pfgctl, 1 | (4 << 1), 0xFF, b.now());
+  EXPECT_EQ(b.m.read(pfgctl, b.now() + 10).data & 0x10, 0x10, "PENDING on the state record");
+  b.run();
+  EXPECT_EQ(b.m.stored_error(2, 0, 5), kStoredDouble, "state write of an inactive allocation took the injection");
+  const ReadResult low = b.m.read(kTblState + 16 * 5, 100000);
+  const ReadResult high = b.m.read(kTblStateHigh + 16 * 5 + 8, 100000);
+  EXPECT_EQ(low.resp, kRespSlverr, "first window of a bad entry");
+  EXPECT_EQ(high.resp, kRespSlverr, "second window of a bad entry");
+  EXPECT_EQ(high.data, 0, "no data from a bad entry");
+  EXPECT_EQ(count_code(b.m, kCodeHostRead), 2, "HOST_READ for each window read");
+  expect_settled(b, "state windows");
+}
+
+// The queue estimate saturates at 4,194,303: a report at the occupancy limit plus a hint
+static void test_record_demand_limit() {
+  std::printf("grant accounting: the demand at its limit\n");
+  RecordBench b(0, kFrameWords);
+  b.sla(0, 0, 1000, true);
+  b.run();
+  b.report(0, 4194303);
+  b.hint(0, 1000);
+  b.run();
+  EXPECT_EQ(b.demand(0, 1), 4194303, "demand saturated");
+  EXPECT_EQ(b.granted(0, 2), 2000, "grant of two frames' assured credit");
+  EXPECT_EQ(b.state(0).gsince, 2000, "gsince");
+  EXPECT_EQ(b.state(0).hsince, 1000, "hsince");
+  expect_settled(b, "demand limit");
+}
+
 int main() {
   test_crc();
   test_dba_plain();
@@ -2216,6 +2904,21 @@ int main() {
   test_hint_errors();
   test_hint_gap();
   test_hint_lowered_lead();
+  test_record_volume_once();
+  test_record_hint_shortened();
+  test_record_gap();
+  test_record_inactive();
+  test_record_missing_passes();
+  test_record_lead_change();
+  test_record_aged();
+  test_record_coop_commit();
+  test_record_suppressed();
+  test_record_poll();
+  test_record_withheld();
+  test_record_state_ue();
+  test_record_hint_gap();
+  test_record_windows();
+  test_record_demand_limit();
   std::printf("model unit tests: %d checks, %d failed\n", checks, failures);
   std::printf("%d passed, %d failed\n", checks - failures, failures);
   if (failures == 0) std::printf("TEST PASSED\n");
