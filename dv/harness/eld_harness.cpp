@@ -1100,6 +1100,8 @@ void Harness::check_tables(int samples) {
     uint32_t index = p * kAllocStride + local;
     queue_read(kTblState + 16 * index);
     queue_read(kTblState + 16 * index + 8);
+    queue_read(kTblStateHigh + 16 * index);
+    queue_read(kTblStateHigh + 16 * index + 8);
     queue_read(kTblReport + 16 * index);
     queue_read(kTblReport + 16 * index + 8);
     queue_read(kTblSlaActive + 16 * index);

@@ -369,6 +369,8 @@ void compare_state(Harness& h) {
     for (int a = 0; a < gap_allocs(h); ++a) {
       h.queue_read(kTblState + 16 * (kAllocStride * p + a));
       h.queue_read(kTblState + 16 * (kAllocStride * p + a) + 8);
+      h.queue_read(kTblStateHigh + 16 * (kAllocStride * p + a));
+      h.queue_read(kTblStateHigh + 16 * (kAllocStride * p + a) + 8);
     }
   h.drain_axi();
 }

@@ -73,6 +73,7 @@ static void test_axil_rules(Harness& h) {
     h.read(kTblOnu + 8 * (kOnuStride * h.params.ports));
   }
   if (h.params.allocs < 1024) h.read(kTblState + 16 * h.params.allocs);
+  if (h.params.allocs < 1024) h.read(kTblStateHigh + 16 * h.params.allocs + 8);
   if (h.params.onus < 256) h.read(kTblOnu + 8 * h.params.onus);
 
   // Writes: read-only registers, read-only tables, partial strobes
@@ -80,6 +81,7 @@ static void test_axil_rules(Harness& h) {
   h.write(kRegFrame, 0x1234);
   h.read(kRegId);
   h.write(kTblState, 1);
+  h.write(kTblStateHigh + 8, 1);
   h.write(kTblReport, 1);
   h.write(kTblSlaActive, 1);
   h.write(kTblSlaShadow, 1, 0x0F);

@@ -135,7 +135,10 @@ void scrub_for(Harness& h, int frames, int walks) {
 
 uint32_t report_slot_addr(int p, int a, int slot) { return kTblReport + 16 * (kAllocStride * p + a) + 8 * slot; }
 
-uint32_t state_word_addr(int p, int a, int word) { return kTblState + 16 * (kAllocStride * p + a) + 8 * word; }
+// Words 0 and 1 of a state entry are in the first window, words 2 and 3 in the second
+uint32_t state_word_addr(int p, int a, int word) {
+  return (word < 2 ? kTblState : kTblStateHigh) + 16 * (kAllocStride * p + a) + 8 * (word % 2);
+}
 
 // Run to a line position of a given frame
 void wait_at(Harness& h, uint32_t frame, int position) {
@@ -641,7 +644,7 @@ static void test_table_stored_dba(Harness& h) {
     cases++;
   }
 
-  // Kind 4 taken by a pass's state write-back: host reads of both words answer SLVERR, the
+  // Kind 4 taken by a pass's state write-back: host reads of all four words answer SLVERR, the
   // scrubber records DOUBLE_BIT while port 0 is left out of one tick, and the next pass records
   // DOUBLE_BIT, suppresses the allocation and writes the entry as zero
   {
@@ -651,8 +654,8 @@ static void test_table_stored_dba(Harness& h) {
     arm_stored(h, kTableState, 4, a, 0, what + " before pass " + std::to_string(f + 1) + " writes it");
     wait_at(h, f + 1, kAfterPass);
     check_pending(h, kTableState, false, what + " after pass " + std::to_string(f + 1));
-    read_bad(h, state_word_addr(0, a, 0), "host read of word 0 of " + what);
-    read_bad(h, state_word_addr(0, a, 1), "host read of word 1 of " + what);
+    for (int word = 0; word < 4; ++word)
+      read_bad(h, state_word_addr(0, a, word), "host read of word " + std::to_string(word) + " of " + what);
     h.check_records();
     expect_flags(h, kRecState, kStAv | kStV | kStUe | kStMv | kStOf, kCodeHostRead, "host reads of " + what);
     clear_table_records(h);
@@ -676,8 +679,7 @@ static void test_table_stored_dba(Harness& h) {
     expect_flags(h, kRecState, kStAv | kStV | kStUe | kStMv, kCodeDoubleBit, "pass read of " + what);
     clear_table_records(h);
     if (!(h.model.state[0][a] == StateEntry())) h.fail(what + ": the model's pass did not write it as zero");
-    h.read(state_word_addr(0, a, 0));
-    h.read(state_word_addr(0, a, 1));
+    for (int word = 0; word < 4; ++word) h.read(state_word_addr(0, a, word));
     h.check_records();
     expect_flags(h, kRecState, 0, -1, "host reads of " + what + " after the pass wrote it");
     suppressions.push_back({a, f + 3, f + 4, what});
