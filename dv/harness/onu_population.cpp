@@ -208,7 +208,7 @@ void OnuPopulation::arrivals(int port, uint32_t frame) {
       fronthaul_words += it->second;
       it = alloc.fronthaul.erase(it);
     }
-    if (!alloc.arrivals_on) continue;
+    if (!alloc.arrivals_on || (alloc.rate_hinted && static_cast<int32_t>(frame - alloc.rate_hinted_from) >= 0)) continue;
     alloc.carry += alloc.rate;
     int64_t whole = static_cast<int64_t>(alloc.carry);
     alloc.carry -= whole;
@@ -558,11 +558,21 @@ std::vector<uint64_t> HintSource::frame_beats(uint32_t frame) {
       if (volume) return volume(p, a, frame);
       return static_cast<uint32_t>(rng_() % (alloc.sla.fixed + alloc.sla.assured + 1));
     };
+    // Take over the target's arrivals at its own rate, so that the hint names every word that
+    // reaches the queue after the burst of the frame before
+    if (!alloc.rate_hinted) {
+      alloc.rate_hinted = true;
+      alloc.rate_hinted_from = frame;
+    }
+    alloc.carry += alloc.rate;
+    const int64_t own = static_cast<int64_t>(alloc.carry);
+    alloc.carry -= own;
+    auto arriving = [&](uint32_t drawn) { return std::min<uint32_t>(drawn + static_cast<uint32_t>(own), 0xFFFF); };
     PlannedHint hint;
     hint.port = p;
     hint.local = a;
     hint.frame = frame;
-    hint.words = std::min<uint32_t>(draw(), 0xFFFF);
+    hint.words = arriving(draw());
     const double pick = unit(rng_);
     hint.fate = pick < mix.late ? kFateLate : pick < mix.late + mix.missing ? kFateMissing : kFateOnTime;
     if (hint.fate == kFateLate) {
@@ -575,13 +585,13 @@ std::vector<uint64_t> HintSource::frame_beats(uint32_t frame) {
 
       // A second hint for the same frame replaces the first, so the data follows the second
       if (unit(rng_) < mix.duplicate) {
-        hint.words = std::min<uint32_t>(draw(), 0xFFFF);
+        hint.words = arriving(draw());
         hint.duplicated = true;
         beats.push_back(beat(p, a, frame, hint.words));
         duplicates++;
       }
     }
-    if (feed_queues) alloc.fronthaul[frame] += hint.words;
+    alloc.fronthaul[frame] += feed_queues ? hint.words : own;
     words_drawn += hint.words;
     hints.push_back(hint);
   }

@@ -127,6 +127,9 @@ struct AllocState {
   int64_t queue = 0;
   uint32_t last_arrival_frame = 0;
   bool arrivals_on = true;
+  // Set once a hint source gives the arrivals at the allocation's rate, from a map frame on
+  bool rate_hinted = false;
+  uint32_t rate_hinted_from = 0;
   // Fronthaul words that reach the queue before the ONU transmits in a map frame, by that frame
   std::map<uint32_t, int64_t> fronthaul;
 };
@@ -250,9 +253,11 @@ struct PlannedHint {
   bool duplicated = false;
 };
 
-// Hint source of the cooperative allocations: for each map frame it draws the fronthaul words of
-// every target, puts them in the ONU's queue ahead of that frame, and gives the hint beats to send
-// once hint_frame shows the frame
+// Hint source of the cooperative allocations. A hint names the words that arrive in the target's
+// queue for a map frame, after the ONU's burst in the frame before. For each map frame the source
+// draws the fronthaul words of every target, adds the target's arrivals at its own rate, which it
+// takes over from the population, puts them in the ONU's queue ahead of that frame, and gives the
+// hint beats to send once hint_frame shows the frame.
 class HintSource {
  public:
   HintSource(OnuPopulation& onus, const BuildParams& params, uint32_t seed) : onus_(onus), params_(params), rng_(seed) {}
@@ -269,9 +274,10 @@ class HintSource {
 
   std::vector<std::pair<int, int>> targets;
   HintMix mix;
-  // Words of a target for a frame, drawn from 0 to fixed plus assured unless set
+  // Fronthaul words of a target for a frame, drawn from 0 to fixed plus assured unless set
   std::function<uint32_t(int port, int local, uint32_t frame)> volume;
-  // Whether the hinted words reach the ONU's queue
+  // Whether the hinted words reach the ONU's queue; without it only the arrivals at the target's
+  // own rate do
   bool feed_queues = true;
 
   // Hints by map frame, as planned
