@@ -16,6 +16,7 @@ module tb_dba #(
   localparam int FRAME_WORDS = 38880;
   localparam int GSINCE_MAX = 4194303;
   localparam int PASS_CYCLE_LIMIT = 48000;
+  localparam int STATE_W = 218;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -60,13 +61,13 @@ module tb_dba #(
   logic [             2:0] state_rd_port;
   logic [             9:0] state_rd_index;
   logic                    state_rsp_valid;
-  logic [           107:0] state_rsp_data;
+  logic [   STATE_W-1:0] state_rsp_data;
   logic                    state_rsp_ue;
   logic                    state_wr_valid;
   logic                    state_wr_ready;
   logic [             2:0] state_wr_port;
   logic [             9:0] state_wr_index;
-  logic [           107:0] state_wr_data;
+  logic [   STATE_W-1:0] state_wr_data;
   logic                    onu_rd_valid;
   logic                    onu_rd_ready;
   logic [             2:0] onu_rd_port;
@@ -258,7 +259,7 @@ module tb_dba #(
   bit           sla_bad           [       TOTAL];
   logic [ 31:0] rpt_mem           [           2] [TOTAL];
   bit           rpt_bad           [           2] [TOTAL];
-  logic [107:0] st_mem            [       TOTAL];
+  logic [STATE_W-1:0] st_mem      [       TOTAL];
   bit           st_bad            [       TOTAL];
   logic [ 31:0] hint_mem          [           2] [TOTAL];
   bit           hint_bad          [           2] [TOTAL];
@@ -307,7 +308,7 @@ module tb_dba #(
   logic [ 31:0] rpt_pipe_data     [           3];
   logic [  2:0] rpt_pipe_ue;
   logic [  2:0] st_pipe_valid;
-  logic [107:0] st_pipe_data      [           3];
+  logic [STATE_W-1:0] st_pipe_data [           3];
   logic [  2:0] st_pipe_ue;
   logic [  2:0] hint_pipe_valid;
   logic [ 31:0] hint_pipe_data    [           3];
@@ -316,8 +317,8 @@ module tb_dba #(
   logic [ 31:0] onu_pipe_data     [           3];
   logic [  2:0] onu_pipe_ue;
 
-  function automatic logic [127:0] garbage();
-    return {$urandom(), $urandom(), $urandom(), $urandom()};
+  function automatic logic [255:0] garbage();
+    return {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
   endfunction
 
   function automatic bit ready_draw(int stall_percent);
@@ -528,7 +529,7 @@ module tb_dba #(
   bit             exp_wcont    [NUM_PORTS];
   bit             exp_wrate    [NUM_PORTS];
   int             cov_rest, cov_skip, cov_short_window;
-  logic   [107:0] exp_st       [    TOTAL];
+  logic   [STATE_W-1:0] exp_st [    TOTAL];
   bit             exp_st_bad   [    TOTAL];
   bit             exp_st_write [    TOTAL];
   logic   [ 31:0] exp_rpt      [        2] [TOTAL];
@@ -579,9 +580,17 @@ module tb_dba #(
       cov_na_exact,
       cov_be_exact;
   int cov_run_25g, cov_grant_25g, cov_window_25g, cov_rate_split, cov_rate_merge, cov_partial_25g;
-  int cov_hint_used, cov_hint_above, cov_hint_below, cov_hint_above_credit, cov_coop_unhinted;
+  int cov_hint_used, cov_hint_added, cov_hint_alone, cov_hint_aged, cov_hint_above_credit, cov_coop_unhinted;
   int cov_hint_stale, cov_hint_ignored, cov_coop_clear_hinted, cov_supp_hint, cov_hgap;
   int cov_hgap_refused, cov_hint_late, cov_hint_wait, cov_gap_split, cov_hint_off, cov_gap_hint_off;
+  // Record of the last three map frames: the distance of its stamp, the entries a fresh report
+  // keeps and drops, and the moves of inactive, suppressed and gap passes
+  int cov_rec_d1, cov_rec_d2, cov_rec_d3, cov_rec_far, cov_rec_keep0, cov_rec_keep1, cov_rec_keep2;
+  int cov_rec_drop, cov_rec_hinted, cov_rec_gap_clear, cov_rec_inactive, cov_rec_suppressed;
+  int cov_rec_raised, cov_rec_after_skip, cov_hsince_max, cov_demand_max, cov_hint_off_ue;
+  // Lead of each port's last pass, and whether a lowered lead skipped the port since
+  int model_last_lead[NUM_PORTS];
+  bit model_skipped[NUM_PORTS];
 
   function automatic longint min2(longint a, longint b);
     return (a < b) ? a : b;
@@ -593,6 +602,55 @@ module tb_dba #(
 
   function automatic longint sat0(longint a);
     return (a > 0) ? a : 0;
+  endfunction
+
+  // Grant and hinted words of record entry i, which holds map frame stamp - i
+  function automatic longint rec_grant(logic [STATE_W-1:0] t, int i);
+    case (i)
+      0: return longint'(t[99:84]);
+      1: return longint'(t[169:154]);
+      default: return longint'(t[201:186]);
+    endcase
+  endfunction
+
+  function automatic longint rec_hint(logic [STATE_W-1:0] t, int i);
+    case (i)
+      0: return longint'(t[153:138]);
+      1: return longint'(t[185:170]);
+      default: return longint'(t[217:202]);
+    endcase
+  endfunction
+
+  function automatic bit rec_empty(logic [STATE_W-1:0] t);
+    for (int i = 0; i < 3; i++) if (rec_grant(t, i) != 0 || rec_hint(t, i) != 0) return 0;
+    return 1;
+  endfunction
+
+  // Move the record on to the map frame and write its grant and hinted words
+  function automatic logic [STATE_W-1:0] move_record(logic [STATE_W-1:0] t, int unsigned map_frame, bit gap,
+                                                     longint grant, longint hinted);
+    logic [STATE_W-1:0] moved;
+    int d;
+    longint g[3];
+    longint h[3];
+    d = int'(8'(map_frame - int'(t[137:130])));
+    g[0] = grant;
+    h[0] = hinted;
+    for (int j = 1; j < 3; j++) begin
+      bit move;
+      move = !gap && d >= 1 && j >= d;
+      g[j] = move ? rec_grant(t, j - d) : 0;
+      h[j] = move ? rec_hint(t, j - d) : 0;
+    end
+    moved = t;
+    moved[99:84] = 16'(g[0]);
+    moved[137:130] = 8'(map_frame);
+    moved[153:138] = 16'(h[0]);
+    moved[169:154] = 16'(g[1]);
+    moved[185:170] = 16'(h[1]);
+    moved[201:186] = 16'(g[2]);
+    moved[217:202] = 16'(h[2]);
+    return moved;
   endfunction
 
   task automatic model_port(int p, int unsigned frame, bit withheld);
@@ -631,7 +689,10 @@ module tb_dba #(
     int          run_of      [N];
     int          run_first_of[N];
     bit          short_of    [N];
-    longint occ_v[N], gsince_v[N], age_v[N], fc_v[N], ac_v[N], pg_v[N], na_v[N], be_v[N];
+    longint occ_v[N], gsince_v[N], hsince_v[N], hw_v[N], age_v[N], fc_v[N], ac_v[N], pg_v[N], na_v[N], be_v[N];
+    // State entry as read
+    logic [STATE_W-1:0] t_v[N];
+    int unsigned map_frame;
     int since_v[N], weight_v[N], onu_v[N], pre_v[N], delim_v[N], eqd_v[N], ovh_v[N];
     // Rate and report words of each allocation's run
     bit          rate_v      [N];
@@ -645,8 +706,9 @@ module tb_dba #(
     window = exp_wlen[p];
     budget = (usable_end > window) ? usable_end - window : 0;
     slot = (frame - 1) % 2;
-    hslot = (frame + 1 + cfg_lead) % 2;
-    hstamp = 8'(frame + 1 + cfg_lead);
+    map_frame = frame + 1 + cfg_lead;
+    hslot = map_frame % 2;
+    hstamp = 8'(map_frame);
     if (window > 0) cov_window++;
     if (budget == 0) cov_budget_zero++;
     exp_frame[p].usable_end = usable_end;
@@ -676,10 +738,11 @@ module tb_dba #(
       bit suppressed;
       logic [95:0] s;
       logic [31:0] r;
-      logic [107:0] t;
+      logic [STATE_W-1:0] t;
       logic [31:0] h;
       longint fixed, assured, nonassured, maxrate, weight, poll;
-      longint demand, want, fc, ac, occ, gsince, age, rem, extra;
+      longint demand, want, fc, ac, occ, gsince, hsince, hw, rec_g, rec_h, age, rem, extra, estimate;
+      int d;
       bit fresh, due, hinted, h_bad;
 
       a = (rot + k) % N;
@@ -687,6 +750,7 @@ module tb_dba #(
       s = sla_mem[p*N+a];
       r = rpt_mem[slot][p*N+a];
       t = st_mem[p*N+a];
+      t_v[k] = t;
       h = exp_hint_enable ? hint_view[hslot][p*N+a] : '0;
       h_bad = exp_hint_enable && hint_bad_view[hslot][p*N+a];
       run_start[k] = 0;
@@ -741,6 +805,20 @@ module tb_dba #(
       if (!suppressed && !s[89]) cov_inactive_sla++;
       if (!suppressed && s[89] && !onu_entry[26]) cov_inactive_onu++;
       zero_state[k] = st_bad[p*N+a];
+
+      // Distance of the record's stamp, for the record that pass 2 writes
+      d = int'(8'(map_frame - int'(t[137:130])));
+      if (!st_bad[p*N+a] && !rec_empty(t)) begin
+        if (d == 1) cov_rec_d1++;
+        else if (d == 2) cov_rec_d2++;
+        else if (d == 3) cov_rec_d3++;
+        else cov_rec_far++;
+        if (exp_gap[p] && d >= 1 && d <= 2) cov_rec_gap_clear++;
+        if (!suppressed && !active[k]) cov_rec_inactive++;
+        if (suppressed) cov_rec_suppressed++;
+        if (cfg_lead > model_last_lead[p] && d > 1) cov_rec_raised++;
+        if (model_skipped[p]) cov_rec_after_skip++;
+      end
       short_of[k] = 0;
       pg_v[k] = 0;
       na_v[k] = 0;
@@ -755,18 +833,40 @@ module tb_dba #(
       poll = s[87:80];
       fresh = r[31] && (r[30:23] == 8'(frame - 1)) && !exp_gap[p];
       if (exp_gap[p] && r[31] && (r[30:23] == 8'(frame - 1))) cov_gap_refused++;
+      hw = (s[90] && hinted) ? longint'(h[15:0]) : 0;
+
+      // Grants and hinted words of the recorded maps from F to M - 1
+      rec_g = 0;
+      rec_h = 0;
+      for (int i = 0; i < 3; i++) begin
+        if (!exp_gap[p] && d >= 1 && d + i <= cfg_lead + 1) begin
+          rec_g += rec_grant(t, i);
+          rec_h += rec_hint(t, i);
+          if (fresh && rec_grant(t, i) != 0) begin
+            if (i == 0) cov_rec_keep0++;
+            else if (i == 1) cov_rec_keep1++;
+            else cov_rec_keep2++;
+          end
+        end else if (fresh && rec_grant(t, i) != 0) begin
+          cov_rec_drop++;
+        end
+      end
+      if (fresh && rec_h != 0) cov_rec_hinted++;
       occ = fresh ? longint'(r[21:0]) : longint'(t[57:36]);
-      gsince = fresh ? longint'(t[99:84]) : longint'(t[83:62]);
+      gsince = fresh ? rec_g : longint'(t[83:62]);
+      hsince = fresh ? rec_h : longint'(t[129:108]);
       age = fresh ? 0 : min2(longint'(t[61:58]) + 1, 15);
       if (!fresh && t[61:58] == 15) cov_age_max++;
-      demand = (age > cfg_age[p]) ? 0 : sat0(occ - gsince);
+      estimate = occ + hsince + hw - gsince;
+      if (estimate > GSINCE_MAX) cov_demand_max++;
+      demand = (age > cfg_age[p]) ? hw : min2(sat0(estimate), GSINCE_MAX);
       fc = min2(longint'(t[17:0]) + fixed, 3 * fixed);
       ac = min2(longint'(t[35:18]) + assured, 3 * assured);
       if (s[90] && hinted) begin
-        if (longint'(h[15:0]) > demand) cov_hint_above++;
-        else cov_hint_below++;
-        if (longint'(h[15:0]) > fc + ac) cov_hint_above_credit++;
-        demand = max2(longint'(h[15:0]), demand);
+        if (age > cfg_age[p]) cov_hint_aged++;
+        else if (occ + hsince - gsince > 0) cov_hint_added++;
+        else cov_hint_alone++;
+        if (hw > fc + ac) cov_hint_above_credit++;
       end else if (s[90]) begin
         cov_coop_unhinted++;
       end
@@ -787,6 +887,8 @@ module tb_dba #(
 
       occ_v[k] = occ;
       gsince_v[k] = gsince;
+      hsince_v[k] = hsince;
+      hw_v[k] = hw;
       age_v[k] = age;
       fc_v[k] = fc;
       ac_v[k] = ac;
@@ -879,7 +981,7 @@ module tb_dba #(
       int idx;
       longint x, xg, xna, xbe, extra, least, pgu, used_f, used_a, total;
       bit is_new, charged;
-      logic [107:0] t_new;
+      logic [STATE_W-1:0] t_new;
 
       a   = alloc_of[k];
       idx = p * N + a;
@@ -891,12 +993,12 @@ module tb_dba #(
         exp_hint[hslot][idx] = '0;
         exp_hint_bad[hslot][idx] = 0;
       end
+      // An uncorrectable entry is written as zero; any other gets its record moved on, with no
+      // grant and no hinted words unless the allocation is active
+      exp_st_bad[idx] = 0;
+      exp_st_write[idx] = 1;
       if (!active[k]) begin
-        if (zero_state[k]) begin
-          exp_st[idx] = '0;
-          exp_st_bad[idx] = 0;
-          exp_st_write[idx] = 1;
-        end
+        exp_st[idx] = zero_state[k] ? '0 : move_record(t_v[k], map_frame, exp_gap[p], 0, 0);
         continue;
       end
       if (short_of[k] && first_short < 0) first_short = run_first_of[k];
@@ -945,18 +1047,17 @@ module tb_dba #(
       // State update
       used_f = min2(fc_v[k], pgu);
       used_a = min2(ac_v[k], pgu - used_f);
-      t_new = '0;
+      t_new = move_record(t_v[k], map_frame, exp_gap[p], total, hw_v[k]);
       t_new[17:0] = 18'(fc_v[k] - used_f);
       t_new[35:18] = 18'(ac_v[k] - used_a);
       t_new[57:36] = 22'(occ_v[k]);
       t_new[61:58] = 4'(age_v[k]);
       t_new[83:62] = 22'(min2(gsince_v[k] + total, GSINCE_MAX));
       if (gsince_v[k] + total > GSINCE_MAX) cov_gsince_max++;
-      t_new[99:84] = 16'(total);
       t_new[107:100] = 8'((total > 0) ? 0 : min2(since_v[k] + 1, 255));
+      t_new[129:108] = 22'(min2(hsince_v[k] + hw_v[k], GSINCE_MAX));
+      if (hsince_v[k] + hw_v[k] > GSINCE_MAX) cov_hsince_max++;
       exp_st[idx] = t_new;
-      exp_st_bad[idx] = 0;
-      exp_st_write[idx] = 1;
       granted_words[idx] = int'(total);
       if (total > 0) begin
         grant_t grant;
@@ -1053,7 +1154,10 @@ module tb_dba #(
       target = frame + 1 + cfg_lead;
       stale = m_seen[p] && (int'(target - m_last[p]) <= 0);
       exp_run[p] = cfg_active[p] && !stale;
-      if (cfg_active[p] && stale) cov_skip++;
+      if (cfg_active[p] && stale) begin
+        cov_skip++;
+        model_skipped[p] = 1;
+      end
       if (!exp_run[p]) continue;
 
       // Take the gap of the parity this pass reads, and restart its count
@@ -1093,6 +1197,8 @@ module tb_dba #(
         exp_wrate[p] = 0;
       end
       model_port(p, frame, withhold_plan[p]);
+      model_last_lead[p] = cfg_lead;
+      model_skipped[p] = 0;
 
       m_rest[p] = !exp_wcont[p] && (exp_wkind[p] != 0) && (exp_wlen[p] > FRAME_WORDS) && !withhold_plan[p];
       m_rest_kind[p] = exp_wkind[p];
@@ -1227,6 +1333,8 @@ module tb_dba #(
   int          ue_percent;
   int          withhold_percent;
   int          barrier_max;
+  // Every hint slot of the map frame's parity uncorrectable at the tick
+  bit          hint_bad_all;
   bit          scramble;
   int          pass_cycles_seen;
   int          directed_mode;
@@ -1828,6 +1936,9 @@ module tb_dba #(
       end
       "extremes": begin
         report_percent = 0;
+        coop_percent = 50;
+        hint_percent = 60;
+        hint_stale_percent = 0;
         for (int p = 0; p < NUM_PORTS; p++) cfg_age[p] = (p % 2 == 0) ? 14 : 15;
       end
       "inactive": fill_onus(4, 12, 25, 40);
@@ -1944,6 +2055,7 @@ module tb_dba #(
     end
     for (int p = 0; p < NUM_PORTS; p++) withhold_plan[p] = ($urandom_range(99) < withhold_percent);
     if (directed_mode != 0) directed_entries(f);
+    if (hint_bad_all) for (int i = 0; i < TOTAL; i++) hint_bad[hslot][i] = 1;
   endtask
 
   // Write the hint slot of the map frame's parity, some of it only after the tick,
@@ -2059,7 +2171,7 @@ module tb_dba #(
         st_mem[i] = '0;
         rpt_mem[slot][i] = {1'b1, 8'(f - 1), 1'b0, 22'(occ)};
       end else begin
-        logic [107:0] t;
+        logic [STATE_W-1:0] t;
         t[17:0] = ($urandom_range(1) != 0) ? 18'h3FFFF : 18'($urandom());
         t[35:18] = ($urandom_range(1) != 0) ? 18'h3FFFF : 18'($urandom());
         t[57:36] = ($urandom_range(1) != 0) ? 22'h3FFFFF : 22'($urandom());
@@ -2067,6 +2179,10 @@ module tb_dba #(
         t[83:62] = 22'(GSINCE_MAX - $urandom_range(3000));
         t[99:84] = 16'($urandom());
         t[107:100] = 8'($urandom_range(255, 253));
+        // Sums near their limit and a record of any stamp, full words included
+        t[129:108] = 22'(GSINCE_MAX - $urandom_range(3000));
+        t[137:130] = ($urandom_range(1) != 0) ? 8'(f + 1 + cfg_lead - $urandom_range(3, 1)) : 8'($urandom());
+        for (int b = 138; b < STATE_W; b += 16) t[b+:16] = ($urandom_range(3) == 0) ? 16'hFFFF : 16'($urandom());
         st_mem[i] = t;
         if ($urandom_range(1) != 0) rpt_mem[slot][i] = {1'b1, 8'(f - 1), 1'b0, 22'h3FFFFF};
         else rpt_mem[slot][i] = {1'b1, 8'(f), 1'b0, 22'($urandom())};
@@ -2295,6 +2411,8 @@ module tb_dba #(
       model_rot[p] = 0;
       m_seen[p] = 0;
       m_rest[p] = 0;
+      model_last_lead[p] = 0;
+      model_skipped[p] = 0;
     end
     model_reset_unread();
     model_used_total = 0;
@@ -2539,6 +2657,60 @@ module tb_dba #(
     for (int i = 0; i < 2; i++) run_frame(0);
   endtask
 
+  // A lowered lead leaves hint_frame where it was for two ticks, whose passes use no hint slot.
+  // Port 0, disabled in the last frames at lead 2, is not skipped by them. Every hint slot of the
+  // map frame's parity is uncorrectable from the first of them on. The two passes without hints
+  // read none of those slots, so they suppress nothing and leave the slots as they are; the pass
+  // after them uses hints, reads the slots and suppresses every allocation it visits.
+  task automatic hint_off_ue_test();
+    $display("[%0t] case uncorrectable hint slots in passes without hints", $time);
+    setup_case("fixed");
+    cfg_lead = 2;
+    for (int i = 0; i < 3; i++) run_frame(0);
+    cfg_active[0] = 0;
+    for (int i = 0; i < 2; i++) run_frame(0);
+    cfg_active[0] = 1;
+    cfg_lead = 0;
+    hint_bad_all = 1;
+    for (int k = 0; k < 3; k++) begin
+      int unsigned f;
+      int reads;
+      int granted;
+      f = frame;
+      run_frame(0);
+      reads = 0;
+      granted = 0;
+      for (int a = 0; a < N; a++) begin
+        reads += hint_reads[a];
+        granted += granted_words[a];
+      end
+      if (k < 2) begin
+        if (exp_hint_enable || !exp_run[0] || granted == 0) begin
+          $error("frame %0d: case setup: hints %0d, port 0 run %0d, model grants %0d", f, exp_hint_enable,
+                 exp_run[0], granted);
+          errors++;
+        end
+        if (reads != 0) begin
+          $error("frame %0d: a pass without hints read %0d hint slots of port 0", f, reads);
+          errors++;
+        end
+        for (int a = 0; a < N; a++) begin
+          if (!hint_bad[expected_hint_slot][a]) begin
+            $error("frame %0d: hint slot %0d of allocation %0d no longer uncorrectable", f, expected_hint_slot, a);
+            errors++;
+          end
+          cov_hint_off_ue++;
+        end
+      end else if (!exp_hint_enable || granted != 0) begin
+        $error("frame %0d: case setup: hints %0d, model grants %0d with every hint slot uncorrectable", f,
+               exp_hint_enable, granted);
+        errors++;
+      end
+    end
+    hint_bad_all = 0;
+    for (int i = 0; i < 2; i++) run_frame(0);
+  endtask
+
   // Full-size case: 256 fixed and 768 best-effort allocations per port
   task automatic setup_slot_limits();
     default_config();
@@ -2620,6 +2792,8 @@ module tb_dba #(
     for (int p = 0; p < NUM_PORTS; p++) begin
       barrier[p]   = 32'hFFFF_FFFF;
       model_rot[p] = 0;
+      model_last_lead[p] = 0;
+      model_skipped[p] = 0;
     end
     for (int i = 0; i < TOTAL; i++) begin
       st_mem[i] = '0;
@@ -2640,6 +2814,7 @@ module tb_dba #(
     late_hold = 0;
     other_pending = 0;
     late_released = 1;
+    hint_bad_all = 0;
     model_used_total = 0;
     model_ignored = 0;
     default_config();
@@ -2695,6 +2870,8 @@ module tb_dba #(
       cfg_wlen[0] = 0;
       cfg_lead = 0;
       for (int i = 0; i < 4; i++) run_frame(0);
+
+      hint_off_ue_test();
 
       directed_mode = 1;
       setup_case("boundary");
@@ -2777,8 +2954,9 @@ module tb_dba #(
       errors += require_case("runs of one ONU meeting at different rates", cov_rate_split);
       errors += require_case("runs of one ONU meeting at equal rates", cov_rate_merge);
       errors += require_case("hint used", cov_hint_used);
-      errors += require_case("hint above the report demand", cov_hint_above);
-      errors += require_case("hint at or below the report demand", cov_hint_below);
+      errors += require_case("hint added to a report-derived estimate", cov_hint_added);
+      errors += require_case("hint without report-derived words", cov_hint_alone);
+      errors += require_case("hint of an aged report", cov_hint_aged);
       errors += require_case("hint above fixed plus assured credit", cov_hint_above_credit);
       errors += require_case("cooperative allocation without a hinted slot", cov_coop_unhinted);
       errors += require_case("stale hint stamp", cov_hint_stale);
@@ -2792,6 +2970,23 @@ module tb_dba #(
       errors += require_case("hint gap apart from the report gap", cov_gap_split);
       errors += require_case("pass without hints after a lowered lead", cov_hint_off);
       errors += require_case("pass without hints after a gap", cov_gap_hint_off);
+      errors += require_case("uncorrectable hint slot in a pass without hints", cov_hint_off_ue);
+      errors += require_case("record one frame behind", cov_rec_d1);
+      errors += require_case("record two frames behind", cov_rec_d2);
+      errors += require_case("record three frames behind", cov_rec_d3);
+      errors += require_case("record four or more frames behind", cov_rec_far);
+      errors += require_case("fresh report keeping record entry 0", cov_rec_keep0);
+      errors += require_case("fresh report keeping record entry 1", cov_rec_keep1);
+      errors += require_case("fresh report keeping record entry 2", cov_rec_keep2);
+      errors += require_case("fresh report dropping a record entry", cov_rec_drop);
+      errors += require_case("fresh report with hinted words in the record", cov_rec_hinted);
+      errors += require_case("record cleared by a gap", cov_rec_gap_clear);
+      errors += require_case("record of an inactive allocation moved on", cov_rec_inactive);
+      errors += require_case("record of a suppressed allocation moved on", cov_rec_suppressed);
+      errors += require_case("record after a raised lead", cov_rec_raised);
+      errors += require_case("record after a lowered lead skipped the port", cov_rec_after_skip);
+      errors += require_case("hsince at its limit", cov_hsince_max);
+      errors += require_case("queue estimate at its limit", cov_demand_max);
       if (events_seen != cov_overrun) begin
         $error("%0d overrun events for %0d overruns", events_seen, cov_overrun);
         errors++;
@@ -2823,9 +3018,13 @@ module tb_dba #(
     end
 
     $display("frames %0d, grants compared %0d", frame, grants_seen);
-    $display("hint events: used %0d (above %0d, below %0d, above credit %0d), ignored %0d, stale %0d, UE %0d, hint gaps %0d, held reads %0d",
-             cov_hint_used, cov_hint_above, cov_hint_below, cov_hint_above_credit, cov_hint_ignored,
+    $display("hint events: used %0d (added %0d, alone %0d, aged %0d, above credit %0d), ignored %0d, stale %0d, UE %0d, hint gaps %0d, held reads %0d",
+             cov_hint_used, cov_hint_added, cov_hint_alone, cov_hint_aged, cov_hint_above_credit, cov_hint_ignored,
              cov_hint_stale, cov_supp_hint, cov_hgap, cov_hint_wait);
+    $display("record events: behind 1/2/3/more %0d/%0d/%0d/%0d, kept 0/1/2 %0d/%0d/%0d, dropped %0d, hinted %0d, gap %0d, inactive %0d, suppressed %0d, raised %0d, after skip %0d",
+             cov_rec_d1, cov_rec_d2, cov_rec_d3, cov_rec_far, cov_rec_keep0, cov_rec_keep1, cov_rec_keep2,
+             cov_rec_drop, cov_rec_hinted, cov_rec_gap_clear, cov_rec_inactive, cov_rec_suppressed,
+             cov_rec_raised, cov_rec_after_skip);
     $display("dual-rate events: 25G runs %0d, 25G grants %0d, 25G windows %0d, rate splits %0d, merges %0d",
              cov_run_25g, cov_grant_25g, cov_window_25g, cov_rate_split, cov_rate_merge);
     $display(
