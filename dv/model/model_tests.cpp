@@ -2278,46 +2278,49 @@ static void expect_settled(const RecordBench& b, const std::string& what) {
   EXPECT_EQ(b.m.undecided.size(), 0, (what + ": nothing left undecided").c_str());
 }
 
-// A volume of 600 words reported once in frame 2, whose next four reports are lost, so that the
-// newest good report is older than the record. Assured credit of 100 a frame (300 at most)
+// A volume of 600 words reported once in frame 2, whose next 3, 4 or 6 reports are lost, so that
+// the newest good report is older than the record. Assured credit of 100 a frame (300 at most)
 // spreads the grant over maps 4 + LEAD to 7 + LEAD as 300, 100, 100 and 100, and no word is
-// granted twice when the reports come back, at every lead.
+// granted twice when the reports come back, at every lead: the first fresh report shows exactly
+// the words of the recorded maps after its frame.
 static void test_record_volume_once() {
-  std::printf("grant accounting: a volume granted once, its reports lost for four frames\n");
-  for (int lead = 0; lead <= 2; ++lead) {
-    const std::string what = "lead " + std::to_string(lead);
-    RecordBench b(lead, kFrameWords);
-    b.sla(0, 0, 100, false);
-    b.queue[0] = 0;
-    b.arrivals[{0, 2}] = 600;
-    for (uint32_t f = 0; f < 16; ++f) {
-      if (f >= 1 && !(f >= 4 && f <= 7)) b.report_queue(0);
-      b.run();
-      if (f == 6) {
-        // State copy of passes 4 to 6: the report of frame 2 and the sums since it
-        EXPECT_EQ(b.state(0).occ, 600, (what + ": occupancy of the newest good report").c_str());
-        EXPECT_EQ(b.state(0).gsince, 600, (what + ": words granted since that report").c_str());
-        EXPECT_EQ(b.state(0).age, 3, (what + ": age after three passes without a report").c_str());
-        expect_record(b.state(0), 7 + lead, {100, 100, 100}, {0, 0, 0}, what + " after pass 6");
+  std::printf("grant accounting: a volume granted once, its reports lost for 3 to 6 frames\n");
+  for (int lead = 0; lead <= 2; ++lead)
+    for (uint32_t lost : {3u, 4u, 6u}) {
+      const std::string what = "lead " + std::to_string(lead) + ", " + std::to_string(lost) + " reports lost";
+      RecordBench b(lead, kFrameWords);
+      b.sla(0, 0, 100, false);
+      b.queue[0] = 0;
+      b.arrivals[{0, 2}] = 600;
+      const uint32_t resume = 4 + lost;
+      for (uint32_t f = 0; f < 16; ++f) {
+        if (f >= 1 && !(f >= 4 && f < resume)) b.report_queue(0);
+        b.run();
+        if (f == 6) {
+          // State copy of passes 4 to 6: the report of frame 2 and the sums since it
+          EXPECT_EQ(b.state(0).occ, 600, (what + ": occupancy of the newest good report").c_str());
+          EXPECT_EQ(b.state(0).gsince, 600, (what + ": words granted since that report").c_str());
+          EXPECT_EQ(b.state(0).age, 3, (what + ": age after three passes without a report").c_str());
+          expect_record(b.state(0), 7 + lead, {100, 100, 100}, {0, 0, 0}, what + " after pass 6");
+        }
+        if (f == resume) {
+          EXPECT_EQ(b.state(0).age, 0, (what + ": report fresh again").c_str());
+          EXPECT_EQ(b.state(0).gsince, b.state(0).occ, (what + ": the record's maps hold the words reported").c_str());
+        }
       }
-      if (f == 8) {
-        // The report of frame 7 shows the words of maps after frame 7, which the record holds
-        EXPECT_EQ(b.state(0).occ, 100u * lead, (what + ": report of frame 7").c_str());
-        EXPECT_EQ(b.state(0).gsince, 100u * lead, (what + ": sum of the record's maps 8 to 8 + LEAD").c_str());
+      EXPECT_EQ(b.state(0).occ, 0, (what + ": queue reported empty").c_str());
+      const int64_t demands[7] = {0, 0, 0, 600, 300, 200, 100};
+      for (uint32_t pass = 0; pass < 16; ++pass)
+        EXPECT_EQ(b.demand(0, pass), pass < 7 ? demands[pass] : 0, (what + ": demand of pass " + std::to_string(pass)).c_str());
+      int total = 0;
+      for (uint32_t map = 1; map <= 16 + lead; ++map) {
+        const int expected = map == 4u + lead ? 300 : map >= 5u + lead && map <= 7u + lead ? 100 : 0;
+        EXPECT_EQ(b.granted(0, map), expected, (what + ": grant in map " + std::to_string(map)).c_str());
+        total += b.granted(0, map);
       }
+      EXPECT_EQ(total, 600, (what + ": every word granted once").c_str());
+      expect_settled(b, what);
     }
-    const int64_t demands[8] = {0, 0, 0, 600, 300, 200, 100, 0};
-    for (uint32_t pass = 0; pass < 8; ++pass)
-      EXPECT_EQ(b.demand(0, pass), demands[pass], (what + ": demand of pass " + std::to_string(pass)).c_str());
-    int total = 0;
-    for (uint32_t map = 1; map <= 16 + lead; ++map) {
-      const int expected = map == 4u + lead ? 300 : map >= 5u + lead && map <= 7u + lead ? 100 : 0;
-      EXPECT_EQ(b.granted(0, map), expected, (what + ": grant in map " + std::to_string(map)).c_str());
-      total += b.granted(0, map);
-    }
-    EXPECT_EQ(total, 600, (what + ": every word granted once").c_str());
-    expect_settled(b, what);
-  }
 }
 
 // A cooperative allocation hinted 300 words that arrive before its burst in frame 6, granted at
