@@ -63,10 +63,15 @@ clean at both corners.
   word can straddle two), poison per 32-bit lane, per-port order and no
   silent loss in operation. The stream budget and the configuration rule
   under which no buffer overflows are given below.
+- Grant accounting by map frame: each allocation's state entry keeps the
+  grants and hinted words of its last three map frames and the sums since
+  its newest good report, so a fresh report subtracts the grants of every
+  map built after its frame and no word is granted twice at any map lead.
 - Cooperative scheduling from fronthaul timing hints: a hint source sends, on
-  `s_axis_hint`, the words that one allocation's ONU will hold in one map
-  frame, and pass 1 grants a cooperative allocation (SLA bit `coop`) the
-  larger of its hint and its report-derived demand in exactly that frame.
+  `s_axis_hint`, the words that arrive in one allocation's queue for one map
+  frame, and pass 1 adds them to the allocation's queue estimate (SLA bit
+  `coop`), so they are granted in exactly that frame and, if pass 1 defers
+  the allocation, in the passes after it.
   `hint_frame` shows the earliest frame a hint can still reach, so a source
   can time its hints from the port alone. Hints are admitted one per core
   cycle, late and out-of-range hints are discarded and counted, and a hint
