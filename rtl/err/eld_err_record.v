@@ -133,7 +133,20 @@ module eld_err_record #(
   reg     [       16:0] target_next;
 
   wire    [       63:0] byte_mask;
-  wire    [       63:0] merged_write;
+  wire    [       63:0] ctlr_image;
+  wire    [       63:0] misc0_image;
+  wire    [       63:0] misc1_image;
+  wire    [       63:0] pfgctl_image;
+  wire    [       63:0] pfgcdn_image;
+  // Only the bits of each register are looked at
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [       63:0] ctlr_write;
+  wire    [       63:0] addr_write;
+  wire    [       63:0] misc0_write;
+  wire    [       63:0] misc1_write;
+  wire    [       63:0] pfgctl_write;
+  wire    [       63:0] pfgcdn_write;
+  /* verilator lint_on UNUSEDSIGNAL */
   // Only the clearable STATUS bits are looked at
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [       63:0] status_write;
@@ -162,7 +175,21 @@ module eld_err_record #(
     end
   endgenerate
 
-  assign merged_write = (wdata & byte_mask) | (rdata & ~byte_mask);
+  // Register images, as read back
+  assign ctlr_image = {54'd0, ctlr_reg};
+  assign misc0_image = {16'd0, ofo_reg, 7'd0, ce_count_reg, 32'd0};
+  assign misc1_image = PORT_RECORD ? {{(64 - CLASS_W) {1'b0}}, class_reg} : {47'd0, target_reg};
+  assign pfgctl_image = {59'd0, pending_reg, kind_reg, armed_reg};
+  assign pfgcdn_image = {32'd0, countdown_value_reg};
+
+  // Merge the strobed bytes into each register's own image. Taking the image
+  // rather than rdata keeps the read mux, and its index fan-out, off the write path.
+  assign ctlr_write = (wdata & byte_mask) | (ctlr_image & ~byte_mask);
+  assign addr_write = (wdata & byte_mask) | (addr_reg & ~byte_mask);
+  assign misc0_write = (wdata & byte_mask) | (misc0_image & ~byte_mask);
+  assign misc1_write = (wdata & byte_mask) | (misc1_image & ~byte_mask);
+  assign pfgctl_write = (wdata & byte_mask) | (pfgctl_image & ~byte_mask);
+  assign pfgcdn_write = (wdata & byte_mask) | (pfgcdn_image & ~byte_mask);
 
   // Unstrobed bytes of a STATUS write act as zeros
   assign status_write = wdata & byte_mask;
@@ -216,7 +243,7 @@ module eld_err_record #(
 
     // Apply the register write first
     if (write_ctlr) begin
-      ctlr_next = merged_write[9:0] & CTLR_MASK;
+      ctlr_next = ctlr_write[9:0] & CTLR_MASK;
     end
     if (write_status && !status_ignored) begin
       if (status_write[`ELD_ST_AV]) av_next = 1'b0;
@@ -236,20 +263,20 @@ module eld_err_record #(
       end
     end
     if (write_addr) begin
-      addr_next = merged_write;
+      addr_next = addr_write;
     end
     if (write_misc0) begin
-      ce_count_next = merged_write[MISC0_COUNT_LSB+:8];
-      ofo_next      = merged_write[MISC0_OFO];
+      ce_count_next = misc0_write[MISC0_COUNT_LSB+:8];
+      ofo_next      = misc0_write[MISC0_OFO];
     end
     if (write_misc1) begin
-      class_next = merged_write[CLASS_W-1:0];
+      class_next = misc1_write[CLASS_W-1:0];
     end
     if (write_target) begin
-      target_next = merged_write[16:0];
+      target_next = misc1_write[16:0];
     end
     if (write_pfgcdn) begin
-      countdown_value_next = merged_write[31:0];
+      countdown_value_next = pfgcdn_write[31:0];
     end
 
     // Run the injection countdown; a write that arms reloads it
@@ -271,7 +298,7 @@ module eld_err_record #(
     end
     if (write_pfgctl) begin
       pending_next = 1'b0;
-      kind_next = merged_write[3:1];
+      kind_next = pfgctl_write[3:1];
       if (wstrb[0]) begin
         armed_next = wdata[0];
         if (wdata[0]) begin
@@ -448,13 +475,13 @@ module eld_err_record #(
   always @* begin
     case (reg_index)
       INDEX_FR: rdata = FR_VALUE;
-      INDEX_CTLR: rdata = {54'd0, ctlr_reg};
+      INDEX_CTLR: rdata = ctlr_image;
       INDEX_STATUS: rdata = {32'd0, status_image};
       INDEX_ADDR: rdata = addr_reg;
-      INDEX_MISC0: rdata = {16'd0, ofo_reg, 7'd0, ce_count_reg, 32'd0};
-      INDEX_MISC1: rdata = PORT_RECORD ? {{(64 - CLASS_W) {1'b0}}, class_reg} : {47'd0, target_reg};
-      INDEX_PFGCTL: rdata = {59'd0, pending_reg, kind_reg, armed_reg};
-      INDEX_PFGCDN: rdata = {32'd0, countdown_value_reg};
+      INDEX_MISC0: rdata = misc0_image;
+      INDEX_MISC1: rdata = misc1_image;
+      INDEX_PFGCTL: rdata = pfgctl_image;
+      INDEX_PFGCDN: rdata = pfgcdn_image;
       default: rdata = 64'd0;
     endcase
   end
