@@ -320,6 +320,7 @@ module eld_table_clear_checker #(
     input logic               head_pop,
     input logic               head_slot,
     input logic               clear_wb_valid,
+    input logic [        1:0] clear_wb_valid_reg,
     input logic               clear_wb_fire,
     input logic [        1:0] clear_pending,
     input logic               write_fire,
@@ -395,6 +396,12 @@ module eld_table_clear_checker #(
   a_clear_pop_decided :
   assert property (@(posedge clk) disable iff (rst) head_pop |->
       clear_live_reg[clear_head_reg] && clear_read_reg[clear_head_reg]);
+
+  // The registered clear request is that of the head entry, to its own slot
+  a_clear_wb_registered :
+  assert property (@(posedge clk) disable iff (rst)
+      clear_wb_valid == (clear_live_reg[clear_head_reg] && clear_read_reg[clear_head_reg]) &&
+      clear_wb_valid_reg != 2'b11 && (!clear_wb_valid || clear_wb_valid_reg[head_slot]));
 
   // A clear write holds until taken
   a_clear_wb_hold :
@@ -575,6 +582,7 @@ bind eld_table_slots eld_table_clear_checker #(
     .head_pop        (head_pop),
     .head_slot       (head_slot),
     .clear_wb_valid  (clear_wb_valid),
+    .clear_wb_valid_reg(clear_wb_valid_reg),
     .clear_wb_fire   (clear_wb_fire),
     .clear_pending   (clear_pending),
     .write_fire      (wr_valid && wr_ready),

@@ -123,10 +123,12 @@ module eld_table_slots #(
   reg  [CLEAR_COUNT_W-1:0] clear_count_reg;
   wire                     clear_room;
   wire                     read_fire;
-  wire                     head_live;
-  wire                     head_slot;
-  wire                     head_read;
+  reg  [  CLEAR_DEPTH-1:0] clear_live_next;
+  reg  [  CLEAR_DEPTH-1:0] clear_read_next;
+  wire [  CLEAR_PTR_W-1:0] clear_head_next;
+  reg  [              1:0] clear_wb_valid_reg;
   wire                     clear_wb_valid;
+  wire                     head_slot;
   wire                     clear_wb_fire;
   wire                     head_pop;
 
@@ -185,20 +187,29 @@ module eld_table_slots #(
   // open entry, or the clear would empty a slot that the pass never read.
   generate
     for (entry = 0; entry < CLEAR_DEPTH; entry = entry + 1) begin : g_clear
+      always @* begin
+        clear_live_next[entry] = clear_live_reg[entry];
+        clear_read_next[entry] = clear_read_reg[entry];
+        if (read_fire && (clear_tail_reg == entry)) begin
+          clear_live_next[entry] = 1'b1;
+          clear_read_next[entry] = 1'b0;
+        end else begin
+          if (head_pop && (clear_head_reg == entry)) begin
+            clear_live_next[entry] = 1'b0;
+          end
+          if (dba_rsp_valid && (clear_answer_reg == entry)) begin
+            clear_read_next[entry] = 1'b1;
+          end
+        end
+      end
+
       always @(posedge clk) begin
         if (rst) begin
           clear_live_reg[entry] <= 1'b0;
           clear_read_reg[entry] <= 1'b0;
-        end else if (read_fire && (clear_tail_reg == entry)) begin
-          clear_live_reg[entry] <= 1'b1;
-          clear_read_reg[entry] <= 1'b0;
         end else begin
-          if (head_pop && (clear_head_reg == entry)) begin
-            clear_live_reg[entry] <= 1'b0;
-          end
-          if (dba_rsp_valid && (clear_answer_reg == entry)) begin
-            clear_read_reg[entry] <= 1'b1;
-          end
+          clear_live_reg[entry] <= clear_live_next[entry];
+          clear_read_reg[entry] <= clear_read_next[entry];
         end
       end
     end
@@ -236,12 +247,24 @@ module eld_table_slots #(
     end
   end
 
-  // Empty the head's slot once its read has returned, then retire it
-  assign head_live = clear_live_reg[clear_head_reg];
-  assign head_slot = clear_slot_reg[clear_head_reg];
-  assign head_read = clear_read_reg[clear_head_reg];
+  // Empty the head's slot once its read has returned, then retire it. The
+  // request is registered from the next head's state, because the clear's
+  // valid ranks every lower client of the slot's RAM in the same cycle.
+  assign clear_head_next = head_pop ? clear_head_reg + CLEAR_STEP : clear_head_reg;
 
-  assign clear_wb_valid = head_live && head_read;
+  always @(posedge clk) begin
+    if (rst) begin
+      clear_wb_valid_reg <= 2'b00;
+    end else begin
+      clear_wb_valid_reg[0] <= clear_live_next[clear_head_next] &&
+          clear_read_next[clear_head_next] && !clear_slot_reg[clear_head_next];
+      clear_wb_valid_reg[1] <= clear_live_next[clear_head_next] &&
+          clear_read_next[clear_head_next] && clear_slot_reg[clear_head_next];
+    end
+  end
+
+  assign clear_wb_valid = |clear_wb_valid_reg;
+  assign head_slot = clear_slot_reg[clear_head_reg];
   assign clear_wb_fire = clear_wb_valid && (head_slot ? slot_wb_ready[1] : slot_wb_ready[0]);
   assign head_pop = clear_wb_fire;
 
@@ -332,7 +355,7 @@ module eld_table_slots #(
   generate
     for (slot = 0; slot < 2; slot = slot + 1) begin : g_slot
       assign slot_wa_valid[slot]   = wr_valid && (wr_slot == slot);
-      assign slot_wb_valid[slot]   = clear_wb_valid && (head_slot == slot);
+      assign slot_wb_valid[slot]   = clear_wb_valid_reg[slot];
       assign slot_rd_valid[slot]   = dba_rd_valid && clear_room && (dba_rd_slot == slot);
       assign slot_host_valid[slot] = host_ctrl_valid && (host_req_word == slot);
 
