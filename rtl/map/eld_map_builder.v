@@ -131,6 +131,7 @@ module eld_map_builder #(
   reg                     trim_new_reg;
   reg  [  `ELD_POS_W+1:0] trim_alloc_start_reg;
   reg  [  `ELD_POS_W-1:0] trim_burst_start_reg;
+  reg  [  `ELD_POS_W+3:0] trim_limit_reg;
 
   // Error event
   reg                     event_valid_reg;
@@ -205,10 +206,16 @@ module eld_map_builder #(
   // Hold the captured grant over the trim cycle
   assign grant_free = plan_go && (plan_skip || plan_fits || plan_limit);
 
-  // Trim arithmetic
-  wire [`ELD_POS_W+1:0] trim_payload_end = trim_alloc_start_reg + (grant_rate_reg ? REPORT_25G : REPORT_10G);
-  wire trim_room_ok = trim_payload_end <= {2'b00, usable_end_reg};
-  wire [`ELD_POS_W+1:0] trim_len = {2'b00, usable_end_reg} - trim_payload_end;
+  // Trim arithmetic. The end of the usable part less the report is taken
+  // with the start, so one subtraction remains ahead of the length compare.
+  wire [`ELD_POS_W+3:0] trim_limit_in = {4'b0000, usable_end_reg} -
+                                        {2'b00, grant_rate_reg ? REPORT_25G : REPORT_10G};
+  // Bit POS_W+2 only widens the sign
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`ELD_POS_W+3:0] trim_room = trim_limit_reg - {2'b00, trim_alloc_start_reg};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire trim_room_ok = !trim_room[`ELD_POS_W+3];
+  wire [`ELD_POS_W+1:0] trim_len = trim_room[`ELD_POS_W+1:0];
   wire trim_keep = trim_room_ok && (trim_len >= `ELD_MIN_GRANT_FLOOR);
 
   // Build descriptors
@@ -452,6 +459,7 @@ module eld_map_builder #(
       trim_new_reg         <= 1'b0;
       trim_alloc_start_reg <= {`ELD_POS_W + 2{1'b0}};
       trim_burst_start_reg <= {`ELD_POS_W{1'b0}};
+      trim_limit_reg       <= {`ELD_POS_W + 4{1'b0}};
     end else if (frame_accept) begin
       cursor_reg        <= {1'b0, win_present ? win_part : {`ELD_POS_W{1'b0}}};
       prev_valid_reg    <= 1'b0;
@@ -482,6 +490,7 @@ module eld_map_builder #(
         trim_new_reg         <= plan_new;
         trim_alloc_start_reg <= plan_alloc_start;
         trim_burst_start_reg <= plan_burst_start;
+        trim_limit_reg       <= trim_limit_in;
       end
 
       // Place a trimmed grant, or drop it when too little room is left
