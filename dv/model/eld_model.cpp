@@ -160,6 +160,7 @@ void Model::core_reset() {
     map_withheld_forced[p] = false;
     unread_[p][0] = unread_[p][1] = 0;
     tick_gap_[p] = false;
+    tick_stale_[p] = false;
     hint_unread_[p][0] = hint_unread_[p][1] = 0;
     tick_hint_gap_[p] = false;
     tick_window_[p] = WindowPart();
@@ -408,7 +409,7 @@ void Model::start_tick(int64_t now_line) {
   tick_line_time_ = now_line;
   pass_started_ = false;
   tick_enabled_ports_ = 0;
-  for (int p = 0; p < kMaxPorts; ++p) tick_gap_[p] = false;
+  for (int p = 0; p < kMaxPorts; ++p) tick_gap_[p] = tick_stale_[p] = false;
 
   // A remainder is carried only by the next pass, so a tick without one drops it
   if (!(dba_enable() && init_done_)) {
@@ -450,7 +451,7 @@ void Model::start_tick(int64_t now_line) {
   // Take the enables and window requests. A port is skipped when its map frame is not past the
   // last one mapped, and a port that carries a remainder keeps its request.
   tick_enabled_ports_ = 0;
-  for (int p = 0; p < kMaxPorts; ++p) tick_gap_[p] = false;
+  for (int p = 0; p < kMaxPorts; ++p) tick_gap_[p] = tick_stale_[p] = false;
   const uint32_t map_frame = frame_ + 1 + static_cast<uint32_t>(lead());
   for (int p = 0; p < params.ports; ++p) {
     tick_window_[p] = WindowPart();
@@ -474,6 +475,7 @@ void Model::start_tick(int64_t now_line) {
       // Take the count of the parity that the pass reads, then restart it
       const int parity = (frame_ - 1) & 1;
       tick_gap_[p] = unread_[p][parity] >= kUnreadLimit;
+      tick_stale_[p] = tick_gap_[p] && unread_[p][parity ^ 1] >= kUnreadLimit;
       unread_[p][parity] = 0;
 
       // The same for the hint slots of the map frame's parity, when the pass uses them
@@ -1399,6 +1401,7 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
   const int rotation = r.rotation % count;
   const bool bank = r.active_bank;
   const bool gap = tick_gap_[p];
+  const bool stale = tick_stale_[p];
   const uint32_t map_frame = frame + 1 + static_cast<uint32_t>(tick_lead_);
   const int hint_parity = map_frame & 1;
   const bool hint_gap = tick_hint_gap_[p];
@@ -1491,7 +1494,7 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     const uint32_t distance = (map_frame - t.stamp) & 0xFF;
     int64_t record_g = 0, record_h = 0;
     for (int i = 0; i < kRecordFrames; ++i)
-      if (!gap && distance >= 1 && distance + i <= static_cast<uint32_t>(tick_lead_) + 1) {
+      if (!stale && distance >= 1 && distance + i <= static_cast<uint32_t>(tick_lead_) + 1) {
         record_g += t.g[i];
         record_h += t.h[i];
       }
@@ -1499,8 +1502,10 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     item.gsince = fresh ? record_g : t.gsince;
     item.hsince = fresh ? record_h : t.hsince;
     item.age = fresh ? 0 : std::min<int64_t>(t.age + 1, 15);
-    item.demand = item.age > r.age_limit ? hw
-                                         : std::min<int64_t>(sat0(item.occ + item.hsince + hw - item.gsince), kGsinceMax);
+    // Take the hinted words alone once the report is aged or a sum has saturated
+    const bool aged = item.age > r.age_limit || item.gsince == kGsinceMax || item.hsince == kGsinceMax;
+    const int64_t estimate = sat0(item.occ + item.hsince + hw - item.gsince);
+    item.demand = aged ? hw : std::min<int64_t>(std::max(hw, estimate), kGsinceMax);
     item.fc = std::min<int64_t>(static_cast<int64_t>(t.fc) + s.fixed, 3ll * s.fixed);
     item.ac = std::min<int64_t>(static_cast<int64_t>(t.ac) + s.assured, 3ll * s.assured);
     bool due = s.poll != 0 && static_cast<int64_t>(t.since) + 1 >= s.poll;
@@ -1533,8 +1538,12 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     }
     store_entry(2, 0, index, time, time + kPassWords, "pass state write");
     StateEntry& t = state[p][a];
+    // Write a bad entry as zero, its record as unknown grants of the three map frames, so the
+    // next fresh reports grant late rather than twice
     if (item.state_bad) {
       t = StateEntry();
+      t.stamp = map_frame & 0xFF;
+      for (int i = 0; i < kRecordFrames; ++i) t.g[i] = kRecordUnknown;
       continue;
     }
 
@@ -1545,7 +1554,7 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     const uint32_t distance = (map_frame - read.stamp) & 0xFF;
     StateEntry moved = read;
     for (int j = 1; j < kRecordFrames; ++j) {
-      const bool move = !gap && distance >= 1 && static_cast<uint32_t>(j) >= distance;
+      const bool move = !stale && distance >= 1 && static_cast<uint32_t>(j) >= distance;
       moved.g[j] = move ? read.g[j - distance] : 0;
       moved.h[j] = move ? read.h[j - distance] : 0;
     }

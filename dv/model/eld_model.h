@@ -350,6 +350,7 @@ class Model {
   uint32_t unread_frames(int p, int parity) const { return unread_[p][parity]; }
   // Whether the port's pass of the latest tick found its parity unread for too long
   bool pass_gap(int p) const { return tick_gap_[p]; }
+  bool pass_stale(int p) const { return tick_stale_[p]; }
 
   // Host port
   int write(uint32_t addr, uint64_t data, uint8_t strb, int64_t now_core);
@@ -591,6 +592,7 @@ class Model {
   std::vector<uint32_t> reset_started_;
   uint32_t unread_[kMaxPorts][2] = {};
   bool tick_gap_[kMaxPorts] = {};
+  bool tick_stale_[kMaxPorts] = {};
   bool frame_valid_ = false;
   uint32_t frame_ = 0xFFFFFFFF;
   int64_t tick_line_time_ = 0;

@@ -22,6 +22,8 @@ constexpr int kNumRecords = 13;
 constexpr uint32_t kGsinceMax = 4194303;
 // Map frames in the DBA state entry's record
 constexpr int kRecordFrames = 3;
+// Grant written into the record of a state entry read as uncorrectable
+constexpr uint32_t kRecordUnknown = 65535;
 constexpr uint32_t kEqdMax = 262143;
 constexpr int kCodewordWords = 62;
 constexpr int kPayloadBufferBeats = 128;
