@@ -1970,8 +1970,8 @@ static void test_hint_port() {
   EXPECT_EQ(b.m.hint_cycle(b.cycle + 1, true, true, 0, 6, true).empty(), false, "a handshake in reset");
 }
 
-// Pass 1 takes the larger of hint and report demand for an active cooperative allocation,
-// counts hints used and ignored, and empties every hint slot of the parity it reads
+// Pass 1 adds the hinted words to the estimate of an active cooperative allocation, never
+// below the hint, counts hints used and ignored, and empties every hint slot of the parity it reads
 static void test_hint_pass() {
   std::printf("hints: demand, use, ignored hints and the pass's clear\n");
   BuildParams params{1, 32, 64};
@@ -2006,9 +2006,9 @@ static void test_hint_pass() {
   std::map<int, int> len;
   for (const MapAlloc& alloc : map.allocs) len[alloc.alloc] = alloc.len;
   // Pass 0 granted every active allocation its fixed 20 words in map 2. Allocation 0 has no
-  // report: 0 + 700 hinted - 20 granted. Allocation 1's report of frame 0 is fresh, and map 2
-  // lies after it: 920 + 300 hinted - 20 granted.
-  EXPECT_EQ(len[0], 680, "hinted words less the grants since the report");
+  // report: 0 + 700 hinted - 20 granted is below the hint, so the demand is the hint's 700.
+  // Allocation 1's report of frame 0 is fresh, and map 2 lies after it: 920 + 300 - 20.
+  EXPECT_EQ(len[0], 700, "hinted words, not less the fixed grant since the report");
   EXPECT_EQ(len[1], 1200, "hinted words added to a fresh report");
   EXPECT_EQ(len[2], 20, "hint of a plain allocation ignored");
   EXPECT_EQ(len[3], 20, "hint with another stamp not taken");
@@ -2030,8 +2030,8 @@ static void test_hint_pass() {
   int len5 = 0;
   for (const MapAlloc& alloc : m.timeline[0][4].allocs)
     if (alloc.alloc == 5) len5 = alloc.len;
-  // Fixed grants of 20 in maps 2 and 3 since no report: 400 - 40
-  EXPECT_EQ(len5, 360, "hint for frame 4");
+  // Fixed grants of 20 in maps 2 and 3 since no report: 400 - 40 is below the hint
+  EXPECT_EQ(len5, 400, "hint for frame 4");
   EXPECT_EQ(m.read(kRegHintUse, 20 * kCoreCyclesPerFrame).data, 1ull | (3ull << 32), "HINT_USE after pass 2");
 }
 
@@ -2179,8 +2179,8 @@ static void test_hint_lowered_lead() {
   m.frame_start(5 * kFrameWords, 5 * kCoreCyclesPerFrame);
   m.run_passes(5 * kFrameWords);
   EXPECT_EQ(m.hint_frame(), 7, "H advances again");
-  // Maps 4 and 5 granted the fixed 20 words each since no report: 3000 - 40
-  EXPECT_EQ(m.timeline[0][6].allocs[0].len, 2960, "hint used by the pass that builds frame 6");
+  // Maps 4 and 5 granted the fixed 20 words each since no report: 3000 - 40 is below the hint
+  EXPECT_EQ(m.timeline[0][6].allocs[0].len, 3000, "hint used by the pass that builds frame 6");
   EXPECT_EQ(m.hints[0][1][0].valid, 0, "stale hint emptied by that pass");
 }
 
@@ -2370,10 +2370,10 @@ static void record_warm_up(RecordBench& b, const std::string& what) {
 }
 
 // A port that runs no pass for 251 to 258 frames at lead 2. From 252 on the first pass finds its
-// parity unread for 254 frame starts: gap is set, no report is fresh and the record is cleared,
-// also where the stamp has wrapped to 1, 2 or 3 frames before the map frame. The sums of the
-// report of frame 8 give a demand of 0, and the report of frame F + 1 is taken whole by pass
-// F + 2.
+// parity unread for 254 frame starts, so gap is set and no report is fresh. From 253 on the other
+// parity's count is at 254 as well, so stale is set and the record is cleared, also where the stamp
+// has wrapped to 1, 2 or 3 frames before the map frame. The sums of the report of frame 8 give a
+// demand of 0. The second pass has gap alone, which keeps the record.
 static void test_record_gap() {
   std::printf("grant accounting: the record after a port ran no pass for 251 to 258 frames\n");
   for (uint32_t idle : {251u, 252u, 256u, 257u, 258u}) {
@@ -2388,7 +2388,9 @@ static void test_record_gap() {
     b.report(0, 700);
     b.run();
     const bool gap = idle >= 252;
+    const bool stale = idle >= 253;
     EXPECT_EQ(b.m.pass_gap(0), gap, (what + ": gap of the first pass").c_str());
+    EXPECT_EQ(b.m.pass_stale(0), stale, (what + ": stale in the first pass").c_str());
     if (gap) {
       EXPECT_EQ(b.state(0).age, 1, (what + ": no report fresh").c_str());
       EXPECT_EQ(b.demand(0, first), 0, (what + ": demand from the sums of the report of frame 8").c_str());
@@ -2397,20 +2399,23 @@ static void test_record_gap() {
       EXPECT_EQ(b.demand(0, first), 700, (what + ": fresh report, nothing in the record").c_str());
       expect_record(b.state(0), first + 3, {700, 0, 0}, {0, 0, 0}, what + ": record moved on by 252");
     }
-    // The second pass reads the parity that pass 8 read last, 254 frame starts before, so gap
-    // is set and clears the record, map F + 3 included
+
+    // The second pass reads the parity that pass 8 read last, 254 frame starts before, so gap is
+    // set. The first pass restarted the other count, so stale is clear and the record moves on.
     b.run();
     EXPECT_EQ(b.m.pass_gap(0), true, (what + ": gap of the second pass").c_str());
+    EXPECT_EQ(b.m.pass_stale(0), false, (what + ": no stale in the second pass").c_str());
     EXPECT_EQ(b.demand(0, first + 1), 0, (what + ": demand of the second pass").c_str());
-    expect_record(b.state(0), first + 4, {0, 0, 0}, {0, 0, 0}, what + ": record cleared by the second pass");
-    // The third pass finds no grant in the record. After 251 frames the 700 words of map F + 3
-    // lie after the report's frame, yet the second pass's gap removed them from the record, so
-    // the specification takes the report whole.
+    expect_record(b.state(0), first + 4, {0, gap ? 0u : 700u, 0}, {0, 0, 0}, what + ": record kept by the second pass");
+
+    // After 251 frames the report of frame F + 1 shows the 700 words that map F + 3 drains and
+    // 300 more, and the record still holds map F + 3, so only the 300 are granted
     b.report(0, gap ? 700 : 1000);
     b.run();
     EXPECT_EQ(b.m.pass_gap(0), false, (what + ": no gap in the third pass").c_str());
-    EXPECT_EQ(b.demand(0, first + 2), gap ? 700 : 1000, (what + ": demand of the third pass").c_str());
-    EXPECT_EQ(b.granted(0, first + 5), gap ? 700 : 1000, (what + ": grant of the third pass").c_str());
+    EXPECT_EQ(b.demand(0, first + 2), gap ? 700 : 300, (what + ": demand of the third pass").c_str());
+    EXPECT_EQ(b.granted(0, first + 5), gap ? 700 : 300, (what + ": grant of the third pass").c_str());
+    if (!gap) expect_record(b.state(0), first + 5, {300, 0, 700}, {0, 0, 0}, what + ": record after the third pass");
     expect_settled(b, what);
   }
 }
@@ -2747,8 +2752,9 @@ static void test_record_withheld() {
   expect_settled(b, "withheld map");
 }
 
-// An uncorrectable state read suppresses the allocation and pass 2 writes the whole entry as
-// zero, stamp included. The next pass keeps nothing of the record (d = 5).
+// An uncorrectable state read suppresses the allocation, and pass 2 writes the entry as zero except
+// the stamp of its map frame and 65,535 in g0 to g2. At lead 1 the next two fresh reports keep
+// entries 0 and 1, so they subtract the unknown grants in full, and the third is taken whole.
 static void test_record_state_ue() {
   std::printf("grant accounting: an uncorrectable state entry\n");
   RecordBench b(1, kFrameWords);
@@ -2761,13 +2767,57 @@ static void test_record_state_ue() {
   b.report(0, 300);
   b.run();
   EXPECT_EQ(b.demand(0, 2), -1, "allocation suppressed");
-  EXPECT_EQ(b.state(0) == StateEntry(), true, "entry written as zero");
-  EXPECT_EQ(b.state(0).stamp, 0, "stamp written as zero");
+  StateEntry written;
+  written.stamp = 4;
+  written.g[0] = written.g[1] = written.g[2] = 65535;
+  EXPECT_EQ(b.state(0) == written, true, "entry written as zero but for the stamp and g0 to g2");
+  expect_record(b.state(0), 4, {65535, 65535, 65535}, {0, 0, 0}, "record of unknown grants");
   b.report(0, 250);
   b.run();
-  EXPECT_EQ(b.demand(0, 3), 250, "report taken whole after the zero entry");
-  expect_record(b.state(0), 5, {250, 0, 0}, {0, 0, 0}, "record after the zero entry");
+  EXPECT_EQ(b.demand(0, 3), 0, "first report after the bad entry: 250 less 2 x 65,535");
+  EXPECT_EQ(b.state(0).gsince, 131070, "gsince from the unknown grants");
+  expect_record(b.state(0), 5, {0, 65535, 65535}, {0, 0, 0}, "record after the first report");
+  b.report(0, 250);
+  b.run();
+  EXPECT_EQ(b.demand(0, 4), 0, "second report: 250 less 0 and 65,535");
+  b.report(0, 250);
+  b.run();
+  EXPECT_EQ(b.demand(0, 5), 250, "third report taken whole");
+  expect_record(b.state(0), 7, {250, 0, 0}, {0, 0, 0}, "record after the third report");
   expect_settled(b, "uncorrectable state");
+}
+
+// Lead 2, assured 1,000 a frame, 4,000 words arriving in frame 10 and 500 more in frame 14. Maps
+// 14 and 15 grant 3,000 and 1,000. Pass 13 finds the state entry uncorrectable and builds map 16
+// with no grant. The reports of frames 13 to 15 show words that maps 14 and 15 drain, and the
+// unknown grants hold them at 0, so nothing is granted twice. The 500 words are granted late, in
+// map 20, once the unknown grants leave the record.
+static void test_record_state_ue_volume() {
+  std::printf("grant accounting: an uncorrectable state entry during a volume, granted once\n");
+  RecordBench b(2, kFrameWords);
+  b.sla(0, 0, 1000, false);
+  b.queue[0] = 0;
+  b.arrivals[{0, 10}] = 4000;
+  b.arrivals[{0, 14}] = 500;
+  for (uint32_t f = 0; f < 24; ++f) {
+    if (f >= 1) b.report_queue(0);
+    if (f == 13) b.m.table_injection[2].kind = 2;
+    b.run();
+    if (f == 13) expect_record(b.state(0), 16, {65535, 65535, 65535}, {0, 0, 0}, "after the bad read");
+  }
+  EXPECT_EQ(count_code(b.m, kCodeDoubleBit), 1, "UE of the state read");
+  const int64_t demands[24] = {0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 4000, 1000, -1, 0, 0, 0, 500, 0, 0, 0, 0, 0, 0};
+  for (uint32_t pass = 0; pass < 24; ++pass)
+    EXPECT_EQ(b.demand(0, pass), demands[pass], ("demand of pass " + std::to_string(pass)).c_str());
+  int total = 0;
+  for (uint32_t map = 1; map <= 26; ++map) {
+    const int expected = map == 14 ? 3000 : map == 15 ? 1000 : map == 20 ? 500 : 0;
+    EXPECT_EQ(b.granted(0, map), expected, ("grant in map " + std::to_string(map)).c_str());
+    total += b.granted(0, map);
+  }
+  EXPECT_EQ(total, 4500, "every word granted once");
+  EXPECT_EQ(b.queue[0], 0, "queue emptied");
+  expect_settled(b, "uncorrectable state during a volume");
 }
 
 // The hint gap at its limit: lead 2, the port disabled after pass 9, then lead 0 and the port
@@ -2793,8 +2843,10 @@ static void test_record_hint_gap() {
     EXPECT_EQ(b.demand(0, resume), 200, (what + ": pass T takes its report").c_str());
     expect_record(b.state(0), resume + 1, {200, 0, 0}, {0, 0, 0}, what + " after pass T");
     b.run();
-    // At T = 261 pass T + 1 also reads the report parity that pass 8 read last, 254 frames before
+    // At T = 261 pass T + 1 also reads the report parity that pass 8 read last, 254 frames
+    // before. Pass T restarted the other count, so the record is kept.
     EXPECT_EQ(b.m.pass_gap(0), hgap, (what + ": report gap of pass T + 1").c_str());
+    EXPECT_EQ(b.m.pass_stale(0), false, (what + ": no stale in pass T + 1").c_str());
     EXPECT_EQ(b.granted(0, resume + 2), 16, (what + ": poll grant of pass T + 1").c_str());
     b.report(0, 116);
     b.hint(0, 300);
@@ -2803,7 +2855,7 @@ static void test_record_hint_gap() {
     EXPECT_EQ(b.m.hint_count.used_last, hgap ? 0 : 1, (what + ": hint used").c_str());
     EXPECT_EQ(b.demand(0, resume + 2), hgap ? 100 : 400, (what + ": demand of pass T + 2").c_str());
     if (hgap)
-      expect_record(b.state(0), resume + 3, {100, 16, 0}, {0, 0, 0}, what + ": record kept, no hinted words");
+      expect_record(b.state(0), resume + 3, {100, 16, 200}, {0, 0, 0}, what + ": record kept, no hinted words");
     else
       expect_record(b.state(0), resume + 3, {400, 16, 200}, {300, 0, 0}, what + ": record with the hint");
     EXPECT_EQ(b.state(0).hsince, hgap ? 0 : 300, (what + ": hsince").c_str());
@@ -2875,6 +2927,118 @@ static void test_record_demand_limit() {
   expect_settled(b, "demand limit");
 }
 
+// A hint after a grant that drained nothing: the fixed 100 words or a poll's 16 granted to an
+// empty queue in every map. The 300 words hinted for map 4 + LEAD arrive before its burst, and the
+// record's LEAD + 1 grants lower the estimate below them, so the demand is the hint's 300 and the
+// words are granted in their own frame, at every lead.
+static void test_record_hint_floor() {
+  std::printf("grant accounting: the demand floored at the hint after fixed and poll grants\n");
+  for (bool poll : {false, true})
+    for (int lead = 0; lead <= 2; ++lead) {
+      const std::string what = std::string(poll ? "poll" : "fixed") + " grants, lead " + std::to_string(lead);
+      const int each = poll ? 16 : 100;
+      RecordBench b(lead, kFrameWords);
+      b.sla(0, poll ? 0 : 100, 1000, true, poll ? 1 : 0);
+      b.queue[0] = 0;
+      b.arrivals[{0, 4u + lead}] = 300;
+      for (uint32_t f = 0; f < 12; ++f) {
+        if (f >= 1) b.report_queue(0);
+        if (f == 3) b.hint(0, 300);
+        b.run();
+      }
+      for (uint32_t pass = 0; pass < 12; ++pass)
+        EXPECT_EQ(b.demand(0, pass), pass == 3 ? 300 : 0, (what + ": demand of pass " + std::to_string(pass)).c_str());
+      for (uint32_t map = 1; map <= 12u + lead; ++map) {
+        const int expected = map <= static_cast<uint32_t>(lead) ? 0 : map == 4u + lead ? 300 : each;
+        EXPECT_EQ(b.granted(0, map), expected, (what + ": grant in map " + std::to_string(map)).c_str());
+      }
+      EXPECT_EQ(b.queue[0], 0, (what + ": hinted words granted in their own frame").c_str());
+      expect_settled(b, what);
+    }
+}
+
+// AGE_LIMIT 15, so no report ages. Allocation 0 has gsince one below its limit and hsince
+// running on, allocation 1 hsince at its limit. Either sum at 4,194,303 gives the hinted words
+// alone until the next fresh report.
+static void test_record_saturated_sums() {
+  std::printf("grant accounting: gsince and hsince at their limit\n");
+  RecordBench b(0, kFrameWords, 15);
+  b.sla(0, 0, 1000, true);
+  b.sla(1, 0, 1000, true);
+  b.run();
+  StateEntry& t0 = b.m.state[0][0];
+  t0.occ = 100000;
+  t0.age = 5;
+  t0.gsince = 4194302;
+  t0.hsince = 4100000;
+  StateEntry& t1 = b.m.state[0][1];
+  t1.age = 5;
+  t1.gsince = 1000;
+  t1.hsince = 4194303;
+  b.hint(0, 500);
+  b.hint(1, 500);
+  b.run();
+  EXPECT_EQ(b.demand(0, 1), 6198, "gsince below its limit: 100,000 + 4,100,000 + 500 - 4,194,302");
+  EXPECT_EQ(b.granted(0, 2), 2000, "two frames of assured credit");
+  EXPECT_EQ(b.state(0).gsince, 4194303, "gsince saturated by the grant");
+  EXPECT_EQ(b.demand(1, 1), 500, "hsince at its limit: the hint alone");
+  EXPECT_EQ(b.granted(1, 2), 500, "grant of the hint");
+  b.hint(0, 500);
+  b.hint(1, 500);
+  b.run();
+  EXPECT_EQ(b.demand(0, 2), 500, "gsince at its limit: the hint alone");
+  EXPECT_EQ(b.demand(1, 2), 500, "hsince still at its limit");
+  EXPECT_EQ(b.state(0).age, 7, "age below the limit");
+  b.report(0, 300);
+  b.report(1, 200);
+  b.run();
+  EXPECT_EQ(b.demand(0, 3), 300, "fresh report: 300 + 500 hinted - 500 granted in map 3");
+  EXPECT_EQ(b.demand(1, 3), 200, "fresh report: 200 + 500 hinted - 500 granted in map 3");
+  EXPECT_EQ(b.state(0).gsince, 800, "gsince restarted: map 3 and map 4");
+  EXPECT_EQ(b.state(1).hsince, 500, "hsince restarted");
+  expect_settled(b, "saturated sums");
+}
+
+// MAP_LEAD 2 before every even tick and 1 before every odd one up to tick 262, so every odd tick
+// skips the port and no pass reads report parity 0. Pass 263, at lead 2, finds gap set on that
+// parity alone. It takes no report but keeps the record of pass 262, so the report of frame 263
+// subtracts both maps and the 4,000 words are granted once.
+static void test_record_gap_one_parity() {
+  std::printf("grant accounting: gap on one report parity keeps the record\n");
+  RecordBench b(2, kFrameWords);
+  b.sla(0, 0, 1000, false);
+  b.queue[0] = 0;
+  b.arrivals[{0, 261}] = 4000;
+  for (uint32_t f = 0; f < 270; ++f) {
+    b.set_lead(f <= 262 && f % 2 == 1 ? 1 : 2);
+    if (f >= 1) b.report_queue(0);
+    b.run();
+    if (f == 262) {
+      EXPECT_EQ(b.m.pass_gap(0), false, "pass 262 reads the parity of every pass");
+      expect_record(b.state(0), 265, {3000, 0, 0}, {0, 0, 0}, "after pass 262");
+    }
+    if (f == 263) {
+      EXPECT_EQ(b.m.pass_gap(0), true, "gap on the parity no pass read");
+      EXPECT_EQ(b.m.pass_stale(0), false, "the other parity read a frame before");
+      EXPECT_EQ(b.state(0).age, 1, "report of frame 262 not fresh");
+      expect_record(b.state(0), 266, {1000, 3000, 0}, {0, 0, 0}, "record kept by pass 263");
+    }
+  }
+  for (uint32_t pass = 0; pass < 270; ++pass) {
+    const int64_t expected = pass == 262 ? 4000 : pass == 263 ? 1000 : pass < 262 && pass % 2 == 1 ? -1 : 0;
+    EXPECT_EQ(b.demand(0, pass), expected, ("demand of pass " + std::to_string(pass)).c_str());
+  }
+  int total = 0;
+  for (uint32_t map = 1; map <= 272; ++map) {
+    const int expected = map == 265 ? 3000 : map == 266 ? 1000 : 0;
+    EXPECT_EQ(b.granted(0, map), expected, ("grant in map " + std::to_string(map)).c_str());
+    total += b.granted(0, map);
+  }
+  EXPECT_EQ(total, 4000, "every word granted once");
+  EXPECT_EQ(b.queue[0], 0, "queue emptied");
+  expect_settled(b, "gap on one parity");
+}
+
 int main() {
   test_crc();
   test_dba_plain();
@@ -2919,9 +3083,13 @@ int main() {
   test_record_poll();
   test_record_withheld();
   test_record_state_ue();
+  test_record_state_ue_volume();
   test_record_hint_gap();
   test_record_windows();
   test_record_demand_limit();
+  test_record_hint_floor();
+  test_record_saturated_sums();
+  test_record_gap_one_parity();
   std::printf("model unit tests: %d checks, %d failed\n", checks, failures);
   std::printf("%d passed, %d failed\n", checks - failures, failures);
   if (failures == 0) std::printf("TEST PASSED\n");
