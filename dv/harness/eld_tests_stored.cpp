@@ -678,7 +678,11 @@ static void test_table_stored_dba(Harness& h) {
     h.check_records();
     expect_flags(h, kRecState, kStAv | kStV | kStUe | kStMv, kCodeDoubleBit, "pass read of " + what);
     clear_table_records(h);
-    if (!(h.model.state[0][a] == StateEntry())) h.fail(what + ": the model's pass did not write it as zero");
+    // Zero but for the stamp of the pass's map frame and unknown grants in the record
+    StateEntry written;
+    written.stamp = (f + 3 + 1 + h.model.lead()) & 0xFF;
+    for (int i = 0; i < kRecordFrames; ++i) written.g[i] = kRecordUnknown;
+    if (!(h.model.state[0][a] == written)) h.fail(what + ": the model's pass did not write it as zero with unknown grants");
     for (int word = 0; word < 4; ++word) h.read(state_word_addr(0, a, word));
     h.check_records();
     expect_flags(h, kRecState, 0, -1, "host reads of " + what + " after the pass wrote it");
