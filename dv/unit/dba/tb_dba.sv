@@ -15,6 +15,7 @@ module tb_dba #(
   localparam int INDEX_W = $clog2(ALLOCS_PER_PORT);
   localparam int FRAME_WORDS = 38880;
   localparam int GSINCE_MAX = 4194303;
+  localparam int GRANT_UNKNOWN = 65535;
   localparam int PASS_CYCLE_LIMIT = 48000;
   localparam int STATE_W = 218;
 
@@ -535,9 +536,11 @@ module tb_dba #(
   logic   [ 31:0] exp_rpt      [        2] [TOTAL];
   bit             exp_rpt_bad  [        2] [TOTAL];
   int             model_rot    [NUM_PORTS];
-  // Frame starts since each port's last pass of each slot parity, and the gap it gives
+  // Frame starts since each port's last pass of each slot parity, the gap of the parity read
+  // and whether both counts are full
   int             model_unread [NUM_PORTS] [2];
   bit             exp_gap      [NUM_PORTS];
+  bit             exp_stale    [NUM_PORTS];
   int             granted_words[    TOTAL];
   // Hint slots as the pass reads them, with the hints still waiting for their write
   logic   [ 31:0] hint_view    [        2] [TOTAL];
@@ -588,6 +591,9 @@ module tb_dba #(
   int cov_rec_d1, cov_rec_d2, cov_rec_d3, cov_rec_far, cov_rec_keep0, cov_rec_keep1, cov_rec_keep2;
   int cov_rec_drop, cov_rec_hinted, cov_rec_gap_clear, cov_rec_inactive, cov_rec_suppressed;
   int cov_rec_raised, cov_rec_after_skip, cov_hsince_max, cov_demand_max, cov_hint_off_ue;
+  // Gap on one parity that keeps the record, demands floored at the hint, sums at their limit
+  // taken as aged, and fresh reports that subtract the unknown grants of a bad state entry
+  int cov_rec_gap_kept, cov_hint_floor, cov_sum_aged, cov_rec_unknown;
   // Lead of each port's last pass, and whether a lowered lead skipped the port since
   int model_last_lead[NUM_PORTS];
   bit model_skipped[NUM_PORTS];
@@ -627,7 +633,7 @@ module tb_dba #(
   endfunction
 
   // Move the record on to the map frame and write its grant and hinted words
-  function automatic logic [STATE_W-1:0] move_record(logic [STATE_W-1:0] t, int unsigned map_frame, bit gap,
+  function automatic logic [STATE_W-1:0] move_record(logic [STATE_W-1:0] t, int unsigned map_frame, bit stale,
                                                      longint grant, longint hinted);
     logic [STATE_W-1:0] moved;
     int d;
@@ -638,7 +644,7 @@ module tb_dba #(
     h[0] = hinted;
     for (int j = 1; j < 3; j++) begin
       bit move;
-      move = !gap && d >= 1 && j >= d;
+      move = !stale && d >= 1 && j >= d;
       g[j] = move ? rec_grant(t, j - d) : 0;
       h[j] = move ? rec_hint(t, j - d) : 0;
     end
@@ -743,7 +749,7 @@ module tb_dba #(
       longint fixed, assured, nonassured, maxrate, weight, poll;
       longint demand, want, fc, ac, occ, gsince, hsince, hw, rec_g, rec_h, age, rem, extra, estimate;
       int d;
-      bit fresh, due, hinted, h_bad;
+      bit fresh, due, hinted, h_bad, aged;
 
       a = (rot + k) % N;
       alloc_of[k] = a;
@@ -813,7 +819,8 @@ module tb_dba #(
         else if (d == 2) cov_rec_d2++;
         else if (d == 3) cov_rec_d3++;
         else cov_rec_far++;
-        if (exp_gap[p] && d >= 1 && d <= 2) cov_rec_gap_clear++;
+        if (exp_stale[p] && d >= 1 && d <= 2) cov_rec_gap_clear++;
+        if (exp_gap[p] && !exp_stale[p] && d >= 1 && d <= 2) cov_rec_gap_kept++;
         if (!suppressed && !active[k]) cov_rec_inactive++;
         if (suppressed) cov_rec_suppressed++;
         if (cfg_lead > model_last_lead[p] && d > 1) cov_rec_raised++;
@@ -839,9 +846,10 @@ module tb_dba #(
       rec_g = 0;
       rec_h = 0;
       for (int i = 0; i < 3; i++) begin
-        if (!exp_gap[p] && d >= 1 && d + i <= cfg_lead + 1) begin
+        if (!exp_stale[p] && d >= 1 && d + i <= cfg_lead + 1) begin
           rec_g += rec_grant(t, i);
           rec_h += rec_hint(t, i);
+          if (fresh && rec_grant(t, i) == GRANT_UNKNOWN) cov_rec_unknown++;
           if (fresh && rec_grant(t, i) != 0) begin
             if (i == 0) cov_rec_keep0++;
             else if (i == 1) cov_rec_keep1++;
@@ -857,9 +865,13 @@ module tb_dba #(
       hsince = fresh ? rec_h : longint'(t[129:108]);
       age = fresh ? 0 : min2(longint'(t[61:58]) + 1, 15);
       if (!fresh && t[61:58] == 15) cov_age_max++;
-      estimate = occ + hsince + hw - gsince;
+      // Take the hinted words alone once the report is aged or a sum is at its limit
+      aged = age > cfg_age[p] || gsince == GSINCE_MAX || hsince == GSINCE_MAX;
+      if (aged && !(age > cfg_age[p])) cov_sum_aged++;
+      estimate = sat0(occ + hsince + hw - gsince);
       if (estimate > GSINCE_MAX) cov_demand_max++;
-      demand = (age > cfg_age[p]) ? hw : min2(sat0(estimate), GSINCE_MAX);
+      if (!aged && hw > 0 && estimate < hw) cov_hint_floor++;
+      demand = aged ? hw : min2(max2(hw, estimate), GSINCE_MAX);
       fc = min2(longint'(t[17:0]) + fixed, 3 * fixed);
       ac = min2(longint'(t[35:18]) + assured, 3 * assured);
       if (s[90] && hinted) begin
@@ -993,12 +1005,21 @@ module tb_dba #(
         exp_hint[hslot][idx] = '0;
         exp_hint_bad[hslot][idx] = 0;
       end
-      // An uncorrectable entry is written as zero; any other gets its record moved on, with no
-      // grant and no hinted words unless the allocation is active
+      // An uncorrectable entry is written as zero but for the stamp and unknown grants in the
+      // record. Any other gets its record moved on, with no grant and no hinted words unless
+      // the allocation is active.
       exp_st_bad[idx] = 0;
       exp_st_write[idx] = 1;
       if (!active[k]) begin
-        exp_st[idx] = zero_state[k] ? '0 : move_record(t_v[k], map_frame, exp_gap[p], 0, 0);
+        if (zero_state[k]) begin
+          exp_st[idx] = '0;
+          exp_st[idx][137:130] = 8'(map_frame);
+          exp_st[idx][99:84] = 16'(GRANT_UNKNOWN);
+          exp_st[idx][169:154] = 16'(GRANT_UNKNOWN);
+          exp_st[idx][201:186] = 16'(GRANT_UNKNOWN);
+        end else begin
+          exp_st[idx] = move_record(t_v[k], map_frame, exp_stale[p], 0, 0);
+        end
         continue;
       end
       if (short_of[k] && first_short < 0) first_short = run_first_of[k];
@@ -1047,7 +1068,7 @@ module tb_dba #(
       // State update
       used_f = min2(fc_v[k], pgu);
       used_a = min2(ac_v[k], pgu - used_f);
-      t_new = move_record(t_v[k], map_frame, exp_gap[p], total, hw_v[k]);
+      t_new = move_record(t_v[k], map_frame, exp_stale[p], total, hw_v[k]);
       t_new[17:0] = 18'(fc_v[k] - used_f);
       t_new[35:18] = 18'(ac_v[k] - used_a);
       t_new[57:36] = 22'(occ_v[k]);
@@ -1112,6 +1133,7 @@ module tb_dba #(
       model_unread[p][0] = 0;
       model_unread[p][1] = 0;
       exp_gap[p] = 0;
+      exp_stale[p] = 0;
       model_hunread[p][0] = 0;
       model_hunread[p][1] = 0;
       exp_hgap[p] = 0;
@@ -1160,8 +1182,10 @@ module tb_dba #(
       end
       if (!exp_run[p]) continue;
 
-      // Take the gap of the parity this pass reads, and restart its count
+      // Take the gap of the parity this pass reads and whether the other count is full too,
+      // then restart the count read
       exp_gap[p] = (model_unread[p][(frame-1)%2] == 254);
+      exp_stale[p] = exp_gap[p] && (model_unread[p][frame%2] == 254);
       model_unread[p][(frame-1)%2] = 0;
       if (exp_gap[p]) cov_gap++;
 
@@ -2980,7 +3004,11 @@ module tb_dba #(
       errors += require_case("fresh report keeping record entry 2", cov_rec_keep2);
       errors += require_case("fresh report dropping a record entry", cov_rec_drop);
       errors += require_case("fresh report with hinted words in the record", cov_rec_hinted);
-      errors += require_case("record cleared by a gap", cov_rec_gap_clear);
+      errors += require_case("record cleared with both gap counts full", cov_rec_gap_clear);
+      errors += require_case("record kept with one gap count full", cov_rec_gap_kept);
+      errors += require_case("demand floored at the hint", cov_hint_floor);
+      errors += require_case("sum at its limit taken as aged", cov_sum_aged);
+      errors += require_case("fresh report subtracting unknown grants", cov_rec_unknown);
       errors += require_case("record of an inactive allocation moved on", cov_rec_inactive);
       errors += require_case("record of a suppressed allocation moved on", cov_rec_suppressed);
       errors += require_case("record after a raised lead", cov_rec_raised);
@@ -3021,10 +3049,11 @@ module tb_dba #(
     $display("hint events: used %0d (added %0d, alone %0d, aged %0d, above credit %0d), ignored %0d, stale %0d, UE %0d, hint gaps %0d, held reads %0d",
              cov_hint_used, cov_hint_added, cov_hint_alone, cov_hint_aged, cov_hint_above_credit, cov_hint_ignored,
              cov_hint_stale, cov_supp_hint, cov_hgap, cov_hint_wait);
-    $display("record events: behind 1/2/3/more %0d/%0d/%0d/%0d, kept 0/1/2 %0d/%0d/%0d, dropped %0d, hinted %0d, gap %0d, inactive %0d, suppressed %0d, raised %0d, after skip %0d",
+    $display("record events: behind 1/2/3/more %0d/%0d/%0d/%0d, kept 0/1/2 %0d/%0d/%0d, dropped %0d, hinted %0d, stale %0d, gap kept %0d, inactive %0d, suppressed %0d, raised %0d, after skip %0d, unknown %0d",
              cov_rec_d1, cov_rec_d2, cov_rec_d3, cov_rec_far, cov_rec_keep0, cov_rec_keep1, cov_rec_keep2,
-             cov_rec_drop, cov_rec_hinted, cov_rec_gap_clear, cov_rec_inactive, cov_rec_suppressed,
-             cov_rec_raised, cov_rec_after_skip);
+             cov_rec_drop, cov_rec_hinted, cov_rec_gap_clear, cov_rec_gap_kept, cov_rec_inactive, cov_rec_suppressed,
+             cov_rec_raised, cov_rec_after_skip, cov_rec_unknown);
+    $display("estimate events: floored at the hint %0d, sum at its limit %0d", cov_hint_floor, cov_sum_aged);
     $display("dual-rate events: 25G runs %0d, 25G grants %0d, 25G windows %0d, rate splits %0d, merges %0d",
              cov_run_25g, cov_grant_25g, cov_window_25g, cov_rate_split, cov_rate_merge);
     $display(
