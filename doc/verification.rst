@@ -204,11 +204,15 @@ changed, kept outside the repository:
 
    * - Change
      - How the run ended
-   * - demand taken as the sum of the hint and the report-derived demand
-       instead of the larger (``dv/model/eld_model.cpp``)
-     - ``coop_hints@min.1``: failed (exit 1) from the first map with hinted
-       allocations (frame 6), 41 errors: maps differ from the model, and the
-       guaranteed invariant fails on grants below the model's ``Pg``
+   * - demand taken as the queue estimate alone, without its floor at the
+       hinted words (``dv/model/eld_model.cpp``)
+     - ``model_tests``: failed (exit 1), 24 checks, in the demands after fixed
+       and poll grants on an empty queue and in two hint pass cases
+   * - demand taken as the larger of the hint and the report-derived demand,
+       the rule of release 1.2 (``dv/model/eld_model.cpp``)
+     - ``model_tests``: failed (exit 1), 37 checks, among them the hinted
+       words kept by a shortened allocation, the commits that set and clear
+       ``coop`` and the sums at their limit
    * - each hint decided against the ``hint_frame`` of its handshake cycle
        instead of the next cycle (``dv/model/eld_hints.cpp``)
      - ``hint_boundary@min.1``: failed (exit 1) at every round, the hint taken
@@ -449,8 +453,8 @@ Tests
        outcome with its address; for hints, ``hint_frame`` at steady, raised
        and lowered leads and across its wrap, every row of the admission
        table, a cycle-by-cycle port with waits for ticks and passes, breaches
-       of the rules and the check against ``PASS_CYCLES``, the larger of hint
-       and report demand, used and ignored counts, the pass's clear, a stored
+       of the rules and the check against ``PASS_CYCLES``, the hint added to
+       the queue estimate and the demand never below it, used and ignored counts, the pass's clear, a stored
        double-bit error and a read flip on a hint slot, the hint window, the
        hint gap count for 249 to 258 ticks without a pass, and the passes of a
        lowered lead, which leave the hint table alone
