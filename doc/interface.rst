@@ -850,7 +850,8 @@ entry ``i`` holding map frame ``t.stamp - i``:
 
 .. code-block:: text
 
-   stale  = both report gap counts of the port at 254 at the tick
+   stale  = both report gap counts of the port at 254, taken at the tick
+            as gap takes its count
    d      = (M - t.stamp) mod 256
    keep_i = not stale and d >= 1 and d + i <= LEAD + 1     (i = 0, 1, 2)
    rec_g  = sum of t.g_i with keep_i
@@ -1091,8 +1092,9 @@ Where map ``M - 1`` holds no grant for the allocation, a word that arrives in
 frame ``M - 1`` can be named by either hint, but by one only. Map ``M - 1``
 leaves on the map stream before the last cycle in which a hint for ``M`` is
 admitted, at every ``LEAD``, so a source can place the start of the interval
-from the map. A word named for the wrong frame, or named by a hint and also
-shown by the report it precedes, is granted late or twice, because the
+from the map. The ONU sends in a grant only words that it held when it
+formed the grant's report. A word named for the wrong frame, or named by a
+hint and also shown by the report it precedes, is granted late or twice, because the
 estimate takes every hint as written. Release 1.2 took the words waiting in
 the queue instead. Pass 1 grants a cooperative allocation from its hint in exactly that
 frame, so the grant does not wait up to 2 frames for the ONU's report.
