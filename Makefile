@@ -124,6 +124,9 @@ TOP_TESTS += hint_boundary@min.1
 TOP_TESTS += hint_lead_change@min.1
 TOP_TESTS += hint_stale@min.1
 TOP_TESTS += hint_rate@min.1
+TOP_TESTS += grant_once@min.1
+TOP_TESTS += grant_once_lead1@min.1
+TOP_TESTS += grant_once_lead2@min.1
 TOP_TESTS += one_port@mid.1
 TOP_TESTS += all_ports@mid.1
 TOP_TESTS += latency@mid.1
@@ -157,6 +160,9 @@ TOP_TESTS += hint_boundary@mid.1
 TOP_TESTS += hint_lead_change@mid.1
 TOP_TESTS += hint_stale@mid.1
 TOP_TESTS += hint_rate@mid.1
+TOP_TESTS += grant_once@mid.1
+TOP_TESTS += grant_once_lead1@mid.1
+TOP_TESTS += grant_once_lead2@mid.1
 TOP_TESTS += all_ports@mid.2
 TOP_TESTS += faults@mid.2
 TOP_TESTS += sla_64@mid.2
@@ -240,6 +246,11 @@ KNOWN_FAILING :=
 # every other pass can lose one frame's assured credit at its cap, because a fresh report
 # subtracts only the latest pass's grant (review row K1), as the model gives
 KNOWN_FAILING += top-sla_coop@max.1-vl
+# grant_once at leads 1 and 2: the release 1.2 DBA grants the words of a fresh report again
+# (review row K1), because it subtracts only the latest pass's grant where LEAD + 1 maps were built
+# after the report's frame; listed until grant accounting by map frame is in the RTL
+KNOWN_FAILING += top-grant_once_lead1@%
+KNOWN_FAILING += top-grant_once_lead2@%
 
 # Modules that elaboration keeps as black boxes besides the SRAM macros
 ELAB_BLACKBOXES :=
@@ -297,6 +308,7 @@ HARNESS_SRCS := $(MODEL_SRCS) $(addprefix dv/harness/,eld_main.cpp eld_harness.c
 	eld_invariants.cpp)
 HARNESS_SRCS += dv/harness/eld_tests_hints.cpp
 HARNESS_SRCS += dv/harness/eld_tests_coop.cpp
+HARNESS_SRCS += dv/harness/eld_tests_grant.cpp
 
 # Parts of a top-level entry test@set.seed
 top_name = $(word 1,$(subst @, ,$(basename $(1))))
