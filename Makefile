@@ -251,6 +251,9 @@ KNOWN_FAILING += top-sla_coop@max.1-vl
 # after the report's frame; listed until grant accounting by map frame is in the RTL
 KNOWN_FAILING += top-grant_once_lead1@%
 KNOWN_FAILING += top-grant_once_lead2@%
+# table_stored_dba reads the state entry through its second window (0xE0000), which the release
+# 1.2 RTL answers with DECERR; listed until the wider state entry is in the RTL
+KNOWN_FAILING += top-table_stored_dba@%
 
 # Modules that elaboration keeps as black boxes besides the SRAM macros
 ELAB_BLACKBOXES :=

@@ -102,6 +102,11 @@ void read_bad(Harness& h, uint32_t addr, const std::string& what) {
            ", expected SLVERR and zero data");
 }
 
+// Words 0 to 3 of a state entry, through both windows
+void read_state(Harness& h, int p, int a) {
+  for (int n = 0; n < 4; ++n) h.read(state_addr(p, a, n));
+}
+
 // Status of one record, compared with the flags a step expects besides the model comparison
 void expect_flags(Harness& h, int n, uint64_t flags, int code, const std::string& step) {
   const uint64_t mask = kStAv | kStV | kStUe | kStOf | kStMv | kStCeMask | kStDe | kStCi;
@@ -564,8 +569,7 @@ static void test_table_stored_dba(Harness& h) {
              "), so the state entry does not show the corrected occupancy");
     h.note("state entry of allocation " + std::to_string(a) + " read with occupancy " + std::to_string(t.occ) +
            " as reported");
-    h.read(state_word_addr(0, a, 0));
-    h.read(state_word_addr(0, a, 1));
+    read_state(h, 0, a);
     h.read(report_slot_addr(0, a, slot));
     h.check_records();
     expect_flags(h, kRecReport, 0, -1, "reads after the pass emptied " + what);
@@ -667,7 +671,8 @@ static void test_table_stored_dba(Harness& h) {
     h.check_records();
     expect_flags(h, kRecState, kStAv | kStV | kStUe | kStMv | kStOf, kCodeDoubleBit, "scrubber over " + what);
     clear_table_records(h);
-    read_bad(h, state_word_addr(0, a, 0), "host read of " + what + " after the scrubber");
+    read_bad(h, state_word_addr(0, a, 0), "host read of word 0 of " + what + " after the scrubber");
+    read_bad(h, state_addr(0, a, 2), "host read of word 2 of " + what + " after the scrubber");
     h.check_records();
     clear_table_records(h);
 
@@ -684,8 +689,9 @@ static void test_table_stored_dba(Harness& h) {
     cases++;
   }
 
-  // Kind 3 taken by a pass's state write-back: a host read returns the corrected entry, and the
-  // next pass records SINGLE_BIT and grants from the corrected credit, which the map shows
+  // Kind 3 taken by a pass's state write-back: host reads through both windows return the
+  // corrected entry, and the next pass records SINGLE_BIT and grants from the corrected credit,
+  // which the map shows
   {
     const uint32_t f = h.model.frame();
     const int a = state_alloc;
@@ -695,16 +701,16 @@ static void test_table_stored_dba(Harness& h) {
     check_pending(h, kTableState, false, what + " after pass " + std::to_string(f + 1));
     h.note(what + " holds fixed credit " + std::to_string(h.model.state[0][a].fc) + " as written");
     h.read(state_word_addr(0, a, 0));
+    h.read(state_addr(0, a, 2));
     h.check_records();
-    expect_flags(h, kRecState, kStAv | kStV | kStMv | kStCe, kCodeSingleBit, "host read of " + what);
+    expect_flags(h, kRecState, kStAv | kStV | kStMv | kStCe | kStOf, kCodeSingleBit, "host reads of " + what);
     clear_table_records(h);
 
     wait_at(h, f + 2, kAfterPass);
     h.check_records();
     expect_flags(h, kRecState, kStAv | kStV | kStMv | kStCe, kCodeSingleBit, "pass read of " + what);
     clear_table_records(h);
-    h.read(state_word_addr(0, a, 0));
-    h.read(state_word_addr(0, a, 1));
+    read_state(h, 0, a);
     h.check_records();
     expect_flags(h, kRecState, 0, -1, "host reads of " + what + " after the pass wrote it");
     cases++;
@@ -730,8 +736,7 @@ static void test_table_stored_dba(Harness& h) {
     h.check_records();
     expect_flags(h, kRecState, kStAv | kStV | kStMv | kStCe, kCodeSingleBit, "scrubber correction of " + what);
     clear_table_records(h);
-    h.read(state_word_addr(0, a, 0));
-    h.read(state_word_addr(0, a, 1));
+    read_state(h, 0, a);
     h.check_records();
     expect_flags(h, kRecState, 0, -1, "host reads of " + what + " after the scrubber");
 
