@@ -127,6 +127,7 @@ TOP_TESTS += hint_rate@min.1
 TOP_TESTS += grant_once@min.1
 TOP_TESTS += grant_once_lead1@min.1
 TOP_TESTS += grant_once_lead2@min.1
+TOP_TESTS += report_gap_record@min.1
 TOP_TESTS += one_port@mid.1
 TOP_TESTS += all_ports@mid.1
 TOP_TESTS += latency@mid.1
@@ -163,6 +164,7 @@ TOP_TESTS += hint_rate@mid.1
 TOP_TESTS += grant_once@mid.1
 TOP_TESTS += grant_once_lead1@mid.1
 TOP_TESTS += grant_once_lead2@mid.1
+TOP_TESTS += report_gap_record@mid.1
 TOP_TESTS += all_ports@mid.2
 TOP_TESTS += faults@mid.2
 TOP_TESTS += sla_64@mid.2
@@ -254,6 +256,10 @@ KNOWN_FAILING += top-grant_once_lead2@%
 # table_stored_dba reads the state entry through its second window (0xE0000), which the release
 # 1.2 RTL answers with DECERR; listed until the wider state entry is in the RTL
 KNOWN_FAILING += top-table_stored_dba@%
+# report_gap_record: the release 1.2 DBA keeps no hinted words that a pass could not grant, so the
+# words left queued across the gap wait for a report; listed until grant accounting by map frame
+# is in the RTL
+KNOWN_FAILING += top-report_gap_record@%
 
 # Modules that elaboration keeps as black boxes besides the SRAM macros
 ELAB_BLACKBOXES :=

@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "eld_harness.h"
+#include "eld_ledger.h"
 #include "eld_setup.h"
 
 namespace eld {
@@ -379,16 +380,19 @@ struct GapTotals {
   int gap_passes = 0;
   int refused = 0;
   int overruns = 0;
+  // Tick of the latest round's first frame without a pass
+  uint32_t stop = 0;
 };
 
 // One gap: passes stop at tick T with the reports of the frames before it left in the slots,
 // frames without passes follow until tick T + ticks takes the enable again, and the passes after
-// it are compared with the model. Returns the stale reports that a pass with the gap set refused
-// to take as fresh or to keep.
-int gap_round(Harness& h, bool by_port, uint32_t ticks, GapTotals& totals) {
+// it are compared with the model for frames_after frames. Returns the stale reports that a pass
+// with the gap set refused to take as fresh or to keep.
+int gap_round(Harness& h, bool by_port, uint32_t ticks, GapTotals& totals, uint32_t frames_after = 3) {
   const int lead = h.model.lead();
   h.wait_line_position(kGapWritePosition);
   const uint32_t stop = h.model.frame() + 1;
+  totals.stop = stop;
   int fresh = 0;
   for (int p = 0; p < h.params.ports; ++p)
     for (int a = 0; a < gap_allocs(h); ++a) fresh += h.model.state[p][a].age == 0;
@@ -438,8 +442,9 @@ int gap_round(Harness& h, bool by_port, uint32_t ticks, GapTotals& totals) {
     }
   };
 
-  // Passes restart through the one that the stamp alone would fool last, three frames on
-  for (uint32_t f = restart; f <= restart + 3; ++f) {
+  // Passes restart through the one that the stamp alone would fool last, three frames on, or as
+  // many as the caller asks
+  for (uint32_t f = restart; f <= restart + frames_after; ++f) {
     h.run_until([&] { return h.model.frame() == f; }, 2 * kCoreCyclesPerFrame, "the next frame");
     compare_state(h);
   }
@@ -498,10 +503,164 @@ static void test_report_gap(Harness& h) {
               static_cast<unsigned long long>(h.maps_compared), static_cast<unsigned long long>(h.packets_compared));
 }
 
+namespace {
+
+// Cooperative allocations of the record gap test: one kind whose assured credit always covers
+// its queue, and one whose credit binds, so that words stay queued across the gap
+constexpr uint32_t kWideAssured = 800;
+constexpr uint32_t kWideWords = 400;
+constexpr uint32_t kNarrowAssured = 160;
+constexpr uint32_t kNarrowWords = 80;
+constexpr uint32_t kNarrowBeforeGap = 600;
+
+bool wide_kind(int a) { return a % 4 == 1; }
+
+// Hints for every cooperative allocation of every port, one per map frame that a pass builds. The
+// words reach the ONU's queue after its burst of the frame before, so the design knows every word
+// queued from the hints and reports alone.
+struct GapHints {
+  Harness& h;
+  uint32_t last_sent = 0;
+  bool started = false;
+  // Map frames hinted: up to last_before, and from first_after on
+  uint32_t last_before = 0xFFFFFFFF;
+  uint32_t first_after = 0;
+
+  explicit GapHints(Harness& harness) : h(harness) {}
+
+  void send() {
+    const uint32_t now = h.model.frame();
+    const uint32_t frame = now + static_cast<int16_t>(h.hint_frame() - static_cast<uint16_t>(now));
+    if (started && static_cast<int32_t>(frame - last_sent) <= 0) return;
+    started = true;
+    last_sent = frame;
+    const bool before = static_cast<int32_t>(frame - last_before) <= 0;
+    if (!before && static_cast<int32_t>(frame - first_after) < 0) return;
+    for (int p = 0; p < h.params.ports; ++p)
+      for (int a = 1; a < gap_allocs(h); a += 2) {
+        uint32_t words = h.rng() % ((wide_kind(a) ? kWideWords : kNarrowWords) + 1);
+        if (!wide_kind(a) && before && static_cast<int32_t>(last_before - frame) < 3) words = kNarrowBeforeGap;
+        h.queue_hint(p, a, frame, words);
+        h.onus.allocs[p][a].fronthaul[frame] += words;
+      }
+  }
+};
+
+}  // namespace
+
+// Passes stopped for 256, 257 and 258 ticks at map lead 2, so that the stamp of the state entry's
+// record has wrapped to 1, 2 and 3 frames before the first pass after the gap. Half of the
+// allocations are cooperative and hinted in every map frame that a pass builds with its hints, so
+// their records hold grants and hinted words when the passes stop, and the hints of the last three
+// maps before the gap leave words queued across it for half of them. The passes after the gap must use no
+// stale record: besides the maps and the state entries of both windows against the model, every
+// grant of a cooperative allocation must equal its queue at the burst (the minimum grant for an
+// empty queue), where its credit covers the queue, and otherwise lie between its assured words
+// and its queue.
+static void test_report_gap_record(Harness& h) {
+  h.power_on();
+  h.wait_init_done();
+  PortSetup setup;
+  setup.onus = std::min(8, h.params.onus);
+  setup.allocs_per_onu = std::max(1, gap_allocs(h) / setup.onus);
+  setup.allocations.resize(gap_allocs(h));
+  for (int a = 0; a < gap_allocs(h); ++a) {
+    AllocSetup& alloc = setup.allocations[a];
+    alloc.poll = 1;
+    if (a % 2 == 0) {
+      alloc.fixed = 40;
+      alloc.assured = 60;
+      alloc.nonassured = 200;
+      alloc.max = 400;
+      alloc.weight = 1 + a % 4;
+      alloc.be = true;
+      alloc.rate = 0.4 * kFrameBudget / gap_allocs(h);
+    } else {
+      alloc.assured = wide_kind(a) ? kWideAssured : kNarrowAssured;
+      alloc.coop = true;
+    }
+  }
+  for (int p = 0; p < h.params.ports; ++p) {
+    setup.offset = 200 + 16 * p;
+    setup_port(h, p, setup);
+  }
+
+  // Every grant of a cooperative allocation against its queue
+  GrantLedger ledger(h);
+  for (int p = 0; p < h.params.ports; ++p)
+    for (int a = 1; a < gap_allocs(h); a += 2) ledger.watch(p, a);
+  uint32_t checked_from = 0, first_fresh = 0;
+  int grants = 0, bad = 0, queued_after = 0, fresh_queued = 0;
+  ledger.on_grant = [&](const GrantLedger::Grant& g) {
+    const int min_grant = static_cast<int>(h.model.port[g.port].effective_min_grant());
+    const int64_t assured = wide_kind(g.alloc) ? kWideAssured : kNarrowAssured;
+    const int64_t most = std::max<int64_t>(min_grant, g.queue);
+    const int64_t least = std::max<int64_t>(min_grant, std::min(g.queue, assured));
+    grants++;
+    if (checked_from && static_cast<int32_t>(g.frame - checked_from) >= 0 && g.queue > 0) queued_after++;
+    if (first_fresh && g.frame == first_fresh && g.queue > 0) fresh_queued++;
+    if (g.len <= most && g.len >= least) return;
+    if (++bad <= 16)
+      h.fail("port " + std::to_string(g.port) + " allocation " + std::to_string(g.alloc) + " map frame " +
+             std::to_string(g.frame) + ": granted " + std::to_string(g.len) + " words with " +
+             std::to_string(g.queue) + " queued, allowed " + std::to_string(least) + " to " + std::to_string(most));
+  };
+  ledger.attach();
+  h.start_scheduler((1u << h.params.ports) - 1, kGapLead);
+
+  // Hint from the first frame that hint_frame shows at the running lead
+  h.wait_frames(1);
+  GapHints hints(h);
+  h.on_frame_hook = [&] { hints.send(); };
+  h.wait_frames(kGapLead + 4);
+  h.check_records();
+
+  // Plan each gap four ticks ahead, before the hints of the last three maps built before it go
+  // out, so that those hints are the larger ones and no hint goes out for a map frame that no pass
+  // builds
+  GapTotals totals;
+  const std::pair<bool, uint32_t> rounds[] = {{true, 256u}, {false, 257u}, {true, 258u}};
+  const uint32_t frames_after = 2 * kGapLead + 4;
+  for (const auto& round : rounds) {
+    h.run_until([&] { return h.line_known && h.line_position == 1000; }, 2 * kCoreCyclesPerFrame, "a frame start");
+    const uint32_t stop = h.model.frame() + 4;
+    const uint32_t restart = stop + round.second;
+    hints.last_before = stop + kGapLead;
+    // The first two passes after the gap find their hint slots unread for 254 frames and use no
+    // hint (hgap), so hints resume with the map of the third
+    hints.first_after = restart + 3 + kGapLead;
+    checked_from = hints.first_after;
+    first_fresh = restart + 3 + 2 * kGapLead;
+    const int queued_before = queued_after, fresh_before = fresh_queued;
+    h.run_until([&] { return h.line_known && h.model.frame() + 1 == stop && h.line_position == 1000; },
+                5 * kCoreCyclesPerFrame, "the frame before the gap");
+    gap_round(h, round.first, round.second, totals, frames_after);
+    if (totals.stop != stop) h.fail("the gap started at tick " + std::to_string(totals.stop) + ", not " + std::to_string(stop));
+    h.note("after the gap of " + std::to_string(round.second) + " ticks: " + std::to_string(queued_after - queued_before) +
+           " grants of cooperative allocations with words queued, " + std::to_string(fresh_queued - fresh_before) +
+           " of them in map frame " + std::to_string(first_fresh) + ", the first built from a fresh report");
+    if (fresh_queued == fresh_before)
+      h.fail("no cooperative allocation had words queued at the first map built from a fresh report after the gap");
+    hints.last_before = 0xFFFFFFFF;
+  }
+  h.on_frame_hook = nullptr;
+  h.wait_hints_idle(2 * kCoreCyclesPerFrame);
+  h.check_hint_counters();
+  h.finish_traffic();
+  ledger.detach();
+  h.check_tables(0);
+  std::printf("RESULT report_gap_record rounds %d short frames %d gap passes %d stale reports refused %d overruns %d "
+              "cooperative grants %d checked, %d after the gaps with words queued, %d outside their queue and credit, "
+              "maps %llu\n",
+              totals.rounds, totals.short_frames, totals.gap_passes, totals.refused, totals.overruns, grants,
+              queued_after, bad, static_cast<unsigned long long>(h.maps_compared));
+}
+
 void register_report_tests(std::map<std::string, TestFunction>& tests) {
   tests["occ_limits"] = test_occ_limits;
   tests["report_faults"] = test_report_faults;
   tests["report_gap"] = test_report_gap;
+  tests["report_gap_record"] = test_report_gap_record;
 }
 
 }  // namespace eld
