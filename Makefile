@@ -185,6 +185,11 @@ TOP_TESTS += all_ports@max.1
 TOP_TESTS += pass_cycles@max.1
 TOP_TESTS += hint_rate@max.1
 TOP_TESTS += coop_hints@max.1
+# grant_once measures the target of grant accounting by map frame on eight ports, in under 125 s
+# of processor time at each lead
+TOP_TESTS += grant_once@max.1
+TOP_TESTS += grant_once_lead1@max.1
+TOP_TESTS += grant_once_lead2@max.1
 # Runs of make regress only, outside CI: the max-set runs that measure no target
 # of the requirements, and sla_64, whose SLA target sla_mixed measures at the same
 # set under mixed classes and corrupted reports. make regress runs these and every
@@ -231,6 +236,8 @@ REGRESS_TESTS += hint_stale@max.1
 # sla_coop measures its target at max in some 450 s of processor time, so CI runs it at mid
 REGRESS_TESTS += sla_coop@max.1
 REGRESS_TESTS += sla_coop_frame@max.1
+# report_gap_record takes some 330 s of processor time at max, for 759 short frames
+REGRESS_TESTS += report_gap_record@max.1
 
 TOP_TESTS_SIM += axil_rules@min.1
 # Harness runs under the simulator of make regress only, outside CI, because the
