@@ -48,11 +48,16 @@ Testbench structure
      - ``dv/harness/eld_invariants.*``
      - the layout, class and guaranteed-grant invariants on every run (see
        Invariants)
+   * - Grant ledger
+     - ``dv/harness/eld_ledger.h``
+     - each grant of the allocations that a test watches, as the ONU fills
+       it: the queue at the burst, the words sent as data, polls, missing
+       bursts and grants with idle words beyond a poll
    * - Tests
      - ``dv/harness/eld_tests.cpp``, ``eld_tests_review.cpp``,
        ``eld_tests_reports.cpp``, ``eld_tests_ranging.cpp``,
        ``eld_tests_drift.cpp``, ``eld_tests_sla.cpp``, ``eld_tests_behaviours.cpp``,
-       ``eld_tests_hints.cpp``
+       ``eld_tests_hints.cpp``, ``eld_tests_grant.cpp``
      - named scenarios with fixed seeds
 
 The core clock (480 MHz) and the line clock (311.04 MHz) are generated from one
@@ -375,7 +380,9 @@ regress`` (``REGRESS_TESTS_SIM``), outside CI, because they took 432 s and
 ``TOP_TESTS`` holds every run of the ``min`` and ``mid`` sets and the ``max``
 runs that measure a target of the requirements (the results table below).
 ``coop_hints@max.1`` is in ``TOP_TESTS`` too, so that CI sees hints on
-eight ports. The other ``max`` runs are entries of ``REGRESS_TESTS``, which
+eight ports, and so are the three ``grant_once`` runs at ``max``, which took
+88 s to 124 s of processor time each on the release 1.2 RTL.
+``report_gap_record@max.1`` took 330 s and runs in ``make regress``. The other ``max`` runs are entries of ``REGRESS_TESTS``, which
 ``make regress`` runs together with every test of ``make test``, outside CI. One run by
 hand looks like this:
 
@@ -692,11 +699,32 @@ Tests
        stay in the slots, and the frames of the gap are made a few dozen words
        long by line resets of 16 line cycles, each after ``FRAME`` shows the
        previous tick. The state entries of the allocations are compared with
-       the model at word 33,000 of the first four frames after the gap, and the
-       maps, records, counters and tables as everywhere. The model's pass with
-       ``gap`` set must have met a report whose stamp alone would make it
-       fresh or kept in at least one round of each case
+       the model through both windows at word 33,000 of the first four frames
+       after the gap, and the maps, records, counters and tables as
+       everywhere. The model's pass with ``gap`` set must have met a report
+       whose stamp alone would make it fresh or kept in at least one round of
+       each case
      - report slots, review row L4
+   * - ``report_gap_record``
+     - the population of ``report_gap`` with every other allocation
+       cooperative (fixed 0, no excess weight, assured 800 or 160 words) and
+       hinted in every map frame whose pass uses hints, at map lead 2. Passes
+       stop for 256 ticks (port enables), 257 (``DBA_ENABLE``) and 258 (port
+       enables), so that the record's stamp has wrapped to 1, 2 and 3 frames
+       before the first pass after the gap. The records hold grants and
+       hinted words when the passes stop, and the hints of the last three
+       maps before the gap (600 words against assured 160) leave words queued
+       across it. Hints resume with the map of the third pass after the gap,
+       because the first two find their hint slots unread for 254 frames
+       (``hgap``). The state entries are compared with the model through both
+       windows at word 33,000 of the eight frames after each gap, and every
+       grant of a cooperative allocation must equal its queue at the burst
+       (16 words for an empty queue) where its assured words cover the queue,
+       and otherwise lie between its assured words and its queue. A stale
+       record would add hinted words or subtract grants and break this. The
+       test fails unless the first map built from a fresh report after each
+       gap grants some allocation with words queued
+     - review row T2, state record
    * - ``map_withheld``
      - port 0's map stream held off until its FIFO cannot take a frame: maps
        withheld and recorded as the model gives, maps again after release
@@ -794,12 +822,16 @@ Tests
        scrubber over two frames (``DOUBLE_BIT`` with the slot left bad, or one
        CE and its write-back) and by the pass two frames later (``DOUBLE_BIT``
        and the slot emptied, or nothing). State table: errors taken by the
-       pass's write-back of a granted allocation, met by host reads of both
-       words (``HOST_READ`` twice), by the scrubber while port 0 is left out
+       pass's write-back of a granted allocation, met by host reads of all
+       four words through both windows (``HOST_READ`` four times, or two CEs
+       for reads of words 0 and 2), by the scrubber while port 0 is left out
        of one tick (``DOUBLE_BIT`` with the entry left bad, or one CE and
        later reads clean) and by the next pass (``DOUBLE_BIT``, the
        allocation suppressed for one map and the entry written as zero, or a
-       CE with the grant from the corrected credit). ONU table (review row
+       CE with the grant from the corrected credit). Every other read of a
+       state entry takes its 218 bits through both windows. The injections
+       flip data bits 0 and 1, which the specification fixes, so no stored
+       error can be placed in the record above bit 127. ONU table (review row
        N2): a single-bit error taken by a ranging write's write-back, which a
        host read then records; a second ranging write over it (a CE, and the
        new delay clean); a double-bit error taken by a host write, over
@@ -1010,6 +1042,30 @@ Tests
        the overrun of each tick read from ``DBA_STATS``: the hint waits for
        the pass after one overrun tick and is late after two
      - K6, K7, resets and modes
+   * - ``grant_once``, ``grant_once_lead1``, ``grant_once_lead2``
+     - map lead 0, 1 and 2, 32 allocations a port on every port, one to an
+       ONU, each granted from its assured words alone (fixed 0, assured 160 to
+       256, no excess weight, a poll every frame, minimum grant 16), so that
+       every pass grants it and every burst carries a report. Each allocation
+       takes one volume of 64 to 1,168 words, a multiple of 16, in one of
+       ``LEAD + 3`` consecutive frames and at a random port offset. Half of the
+       allocations are plain. The other half are cooperative, and the volume
+       is hinted for its map frame a frame ahead, in the last cycle before
+       ``hint_frame`` passes the frame, or late. The last-cycle hint is the
+       last admitted of a stream of 48 hints run across the tick, whose words
+       fall by 16, so that an earlier hint taken in its place would grant words
+       that never arrive. One, two or three reports in a row from the first
+       burst after the volume are lost to a bad CRC or a missing burst. The
+       grant ledger takes every grant as the ONU fills it: each allocation must
+       send its whole volume as data and fill no grant with idle words but a
+       poll (16 words with nothing queued), so that it is granted exactly its
+       volume, 16 words for each poll and the grants of its missing bursts.
+       Granted, offered, polls and missing-burst words are printed per class.
+       Pass 1 must leave no allocation short, the maps are compared with the
+       model, and the test fails unless every hint timing, every loss and the
+       tick of each stream was reached. Run on the release 1.2 RTL, lead 0
+       passed and leads 1 and 2 failed (see Known issues)
+     - review rows K1 and T2, grant accounting by map frame
 
 SLA accounting
 ~~~~~~~~~~~~~~
@@ -1074,7 +1130,13 @@ and passed by a raised lead (a waiting hint made late by a raised
 has been found that loses a lane error (see Known issues). Partial grants,
 deferrals and rotation moves are covered by the exact map comparison in
 ``sla_64`` and ``all_ports``, and are not counted
-separately. ``make coverage`` runs the top-level tests of ``COV_TOP_TESTS``
+separately. So are the cases of the state entry's record, a fresh report
+with ``LEAD + 1`` maps in the record, the running sums across lost reports
+and the record cleared by ``gap``, which ``grant_once`` and
+``report_gap_record`` check besides the map and state comparison. Their
+stimulus reaches the counted points ``RPT_CRC``, the class missing and the
+hints admitted, replaced and late. ``make coverage`` runs the top-level
+tests of ``COV_TOP_TESTS``
 (every ``@min`` entry), and ``dv/coverage/cover_points.py`` fails it when an
 expected point, taken from the encodings of the specification, has no count.
 Line and branch coverage is counted over the unit tests alone, and the
@@ -1146,7 +1208,112 @@ third ``RESULT`` line counts no pass that granted less than it owed).
 Known issues
 ~~~~~~~~~~~~
 
-No top-level test is listed in ``KNOWN_FAILING``. ``line_reset_short@mid.1`` and
+``KNOWN_FAILING`` lists ``sla_coop@max.1`` (see its entry in Tests) and,
+at every set, the tests of grant accounting by map frame that the release
+1.2 RTL fails: ``grant_once_lead1``, ``grant_once_lead2``,
+``report_gap_record`` and ``table_stored_dba``. Each stays listed until the
+RTL with the wider state entry passes it.
+
+``grant_once`` was run on the release 1.2 RTL and model, which agree on
+every map. It passed at lead 0 and failed at leads 1 and 2 at every set,
+because a fresh report subtracts only the latest pass's grant while
+``LEAD + 1`` maps were built after the report's frame (review row K1). The
+excess below is the words granted beyond the volume, the polls and the
+grants of missing bursts, all of them filled with idle words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Volume offered
+     - Granted
+     - Polls (16 words)
+     - Missing bursts
+     - Excess
+     - Allocations with idle words beyond a poll
+   * - ``grant_once@min.1``
+     - 17,136
+     - 25,584
+     - 360
+     - 2,688
+     - 0
+     - 0 of 32
+   * - ``grant_once_lead1@min.1``
+     - 17,824
+     - 34,880
+     - 394
+     - 2,688
+     - 8,064
+     - 30 of 32
+   * - ``grant_once_lead2@min.1``
+     - 18,400
+     - 39,648
+     - 478
+     - 3,248
+     - 10,352
+     - 30 of 32
+   * - ``grant_once@mid.1``
+     - 68,784
+     - 100,320
+     - 1,432
+     - 8,624
+     - 0
+     - 0 of 128
+   * - ``grant_once_lead1@mid.1``
+     - 69,472
+     - 138,336
+     - 1,717
+     - 8,624
+     - 32,768
+     - 117 of 128
+   * - ``grant_once_lead2@mid.1``
+     - 70,048
+     - 155,232
+     - 2,062
+     - 9,184
+     - 43,008
+     - 117 of 128
+   * - ``grant_once@max.1``
+     - 137,200
+     - 200,624
+     - 2,856
+     - 17,728
+     - 0
+     - 0 of 256
+   * - ``grant_once_lead1@max.1``
+     - 137,888
+     - 276,880
+     - 3,433
+     - 17,728
+     - 66,336
+     - 231 of 256
+   * - ``grant_once_lead2@max.1``
+     - 138,464
+     - 310,032
+     - 4,130
+     - 18,288
+     - 87,200
+     - 231 of 256
+
+At lead 1 the first allocation, a plain one with a volume of 64 words and no
+lost report, was granted 32 words in map frame 12 with 16 queued. Most of
+the allocations without excess were cooperative, with the hint admitted a
+frame ahead and a volume within their credit, so the volume was granted whole
+in its own map frame and no report showed it (both such allocations at
+``min``, all 11 at ``mid`` and 21 of 25 at ``max``). The offered volumes
+differ between leads because the frames of the stream hints differ.
+
+``report_gap_record`` failed on the release 1.2 RTL with 104 of 736 grants
+outside their queue and credit at ``min``, 421 of 2,944 at ``mid`` and 909
+of 6,272 at ``max``, from the first map after each gap. There the
+allocations with assured 160 were polled with 16 words while
+1,000 hinted words were queued, because release 1.2 keeps no hinted words
+that a pass could not grant. ``table_stored_dba`` failed on its reads of
+the second state window, which release 1.2 answers with DECERR, and on the
+CE count of the two host reads of a single-bit entry, one of which returned
+DECERR.
+
+``line_reset_short@mid.1`` and
 ``line_reset_walk@mid.1`` failed while a report of frame ``F + 1`` could
 replace one of frame ``F - 1`` before pass ``F`` read it. After a reset of 16
 line cycles at 16, 64, 250 and 499 words, the maps of the pass whose boundary
@@ -1212,6 +1379,26 @@ allocation (3448) where that of the burst after it (3450) was due. With the
 parser's report drops removed, it failed on an ``RPT_DROPPED`` not seen.
 
 The weaknesses below are known and not yet covered.
+
+* ``grant_once`` counts a grant of 16 words to an empty queue as a poll, so
+  a design that overestimated the queue by exactly the minimum grant would
+  pass its own check, and only the map comparison with the model catches
+  that. The population takes arrivals at frame granularity, so the volumes
+  sweep the frame in which they arrive and, through the port offsets, the
+  place of the burst in the line frame, not the word at which they arrive.
+  Pass 1 defers nothing in the test, because a partial grant would leave
+  queues that are not multiples of 16 and polls that are not decided, so a
+  deferred hinted allocation (review row H2) is left to ``sla_coop``.
+* ``report_gap_record`` can show a stale record only in a design that
+  neither clears the record after a gap nor shifts it at every pass.
+  A design that shifts it has moved every entry from before the gap out of
+  the record by the first fresh report after it. The state entries read
+  through both windows after each pass show a record that was not cleared,
+  against the model's. No hints are sent for the maps of the two passes
+  with ``hgap`` set after a gap, so the test does not show that a hint
+  that ``hgap`` drops stays out of the record and ``hsince``.
+* No test places a stored error in the state entry's record (bits 217 to
+  128), because the injections flip data bits 0 and 1.
 
 * The model supervises a frame at the next frame's hook, so a record read in
   mid-frame under traffic can show errors that the model has not yet logged.
