@@ -124,6 +124,10 @@ TOP_TESTS += hint_boundary@min.1
 TOP_TESTS += hint_lead_change@min.1
 TOP_TESTS += hint_stale@min.1
 TOP_TESTS += hint_rate@min.1
+TOP_TESTS += grant_once@min.1
+TOP_TESTS += grant_once_lead1@min.1
+TOP_TESTS += grant_once_lead2@min.1
+TOP_TESTS += report_gap_record@min.1
 TOP_TESTS += one_port@mid.1
 TOP_TESTS += all_ports@mid.1
 TOP_TESTS += latency@mid.1
@@ -158,6 +162,10 @@ TOP_TESTS += hint_boundary@mid.1
 TOP_TESTS += hint_lead_change@mid.1
 TOP_TESTS += hint_stale@mid.1
 TOP_TESTS += hint_rate@mid.1
+TOP_TESTS += grant_once@mid.1
+TOP_TESTS += grant_once_lead1@mid.1
+TOP_TESTS += grant_once_lead2@mid.1
+TOP_TESTS += report_gap_record@mid.1
 TOP_TESTS += all_ports@mid.2
 TOP_TESTS += faults@mid.2
 TOP_TESTS += sla_64@mid.2
@@ -178,6 +186,11 @@ TOP_TESTS += all_ports@max.1
 TOP_TESTS += pass_cycles@max.1
 TOP_TESTS += hint_rate@max.1
 TOP_TESTS += coop_hints@max.1
+# grant_once measures the target of grant accounting by map frame on eight ports, in under 125 s
+# of processor time at each lead
+TOP_TESTS += grant_once@max.1
+TOP_TESTS += grant_once_lead1@max.1
+TOP_TESTS += grant_once_lead2@max.1
 # Runs of make regress only, outside CI: the max-set runs that measure no target
 # of the requirements, and sla_64, whose SLA target sla_mixed measures at the same
 # set under mixed classes and corrupted reports. make regress runs these and every
@@ -228,6 +241,8 @@ REGRESS_TESTS += sla_coop_frame@max.1
 # time each at max. CI runs lead 2 at mid.
 REGRESS_TESTS += sla_mixed_lead0@max.1
 REGRESS_TESTS += sla_mixed_lead2@max.1
+# report_gap_record takes some 330 s of processor time at max, for 759 short frames
+REGRESS_TESTS += report_gap_record@max.1
 
 TOP_TESTS_SIM += axil_rules@min.1
 # Harness runs under the simulator of make regress only, outside CI, because the
@@ -241,10 +256,6 @@ MODEL_TESTS := model_tests model_loop
 # Tests that are known to fail, one a line with its reason in a comment above,
 # as a test id (unit-common_fifo.3-vl) or a pattern (unit-common_fifo.3-%)
 KNOWN_FAILING :=
-# sla_coop at max: a cooperative allocation offered exactly its fixed plus assured and deferred
-# every other pass can lose one frame's assured credit at its cap, because a fresh report
-# subtracts only the latest pass's grant (review row K1), as the model gives
-KNOWN_FAILING += top-sla_coop@max.1-vl
 
 # Modules that elaboration keeps as black boxes besides the SRAM macros
 ELAB_BLACKBOXES :=
@@ -303,6 +314,7 @@ HARNESS_SRCS := $(MODEL_SRCS) $(addprefix dv/harness/,eld_main.cpp eld_harness.c
 HARNESS_SRCS += dv/harness/eld_tests_hints.cpp
 HARNESS_SRCS += dv/harness/eld_tests_coop.cpp
 HARNESS_SRCS += dv/harness/eld_sla_window.cpp
+HARNESS_SRCS += dv/harness/eld_tests_grant.cpp
 
 # Parts of a top-level entry test@set.seed
 top_name = $(word 1,$(subst @, ,$(basename $(1))))
