@@ -1628,16 +1628,18 @@ The weaknesses below are known and not yet covered.
 Open questions
 --------------
 
-A lane checks a frame when its port is enabled at the frame's boundary, and
-the pass takes the port's enable at the tick. The model takes the register as
-it stands at the boundary. ``report_gap`` writes the enables in the middle of
-a frame with every boundary 200 words or more after the frame start, so both
-readings agree there, and no test writes an enable between a tick and a
-boundary. A boundary within the tick's slack can come before the lane takes
-the tick's enable, and the model does not flag that case as open.
+The specification gives the enable that a lane uses at a boundary: the one
+that the latest tick took before the lane reached it, which at offset 0 is
+that of the tick before. The model takes the register as it stands at the
+boundary instead. The two agree unless an enable is written between a tick
+and a boundary, or changes at a tick with the port's boundary at offset 0.
+``report_gap`` writes the enables in the middle of a frame with every
+boundary 200 words or more after the frame start, so both readings agree
+there, and no test writes an enable between a tick and a boundary.
 ``map_lead`` and ``port_disable`` change an enable at a tick with port 0's
 boundary at the frame start, and what they check has not been traced to
-show which enable the lane took there. The readings that were open before, among them the report of frame
+show which enable the lane took there, so the model's reading is a known
+weakness there. The readings that were open before, among them the report of frame
 ``F + 1`` that could replace one of frame ``F - 1`` before pass ``F`` read
 it, are settled in the specification, and the model follows them, including
 an injected uncorrectable read of a slot, which empties a report of frame
