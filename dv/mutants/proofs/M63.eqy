@@ -21,13 +21,15 @@ gold-match *
 [match eld_fifo_skip]
 gold-match *
 
-# Match only the ports, the registers and the FIFO pins. Each partition then takes in a
+# Match only the ports, the registers and the FIFO pins, but not the trim limit, so
+# that the partitions that read it take it in with the state that loads it. Each partition then takes in a
 # register's whole next-state logic, and far fewer partitions are sent to sby.
 [match eld_map]
 nodefault
 gold-match /[^.]*/
 gold-match g_port*
 gold-match *_reg
+gold-nomatch *trim_limit_reg
 
 # Prove every wide net as one
 [collect eld_map]
