@@ -24,15 +24,17 @@ hints in the very frame that a hint names.
 ## Status
 
 Version 1.2, which adds cooperative scheduling from mobile-fronthaul timing
-hints to release 1.1 (dual-rate 10G/25G burst profiles). Every feature below is
-built, and every target of the requirements, of the dual-rate profiles and of
-cooperative scheduling has its figure in the results table with the make
-target that measured it. One target is missed at the max set and is listed in
-the known issues (`sla_coop`). The review findings of the cooperative
-scheduling plan and specification are in
-[doc/design_review.rst](doc/design_review.rst) (rows H1 to H5 and K1 to K8),
-and what remains open is listed in the known issues. The min-set layout is
-clean at both corners.
+hints to release 1.1 (dual-rate 10G/25G burst profiles), with grant
+accounting by map frame: the DBA keeps each allocation's grants and hinted
+words by map frame, so no word is granted twice at any map lead and a
+deferred cooperative allocation keeps its hinted words. Every feature below
+is built, and every target of the requirements, of the dual-rate profiles,
+of cooperative scheduling and of grant accounting has its figure in the
+results table with the make target that measured it. The review findings
+are in [doc/design_review.rst](doc/design_review.rst) (cooperative
+scheduling H1 to H5 and K1 to K8, grant accounting T2 and A1 to A5), and
+what remains open is listed in the known issues. The min-set layout is clean
+at both corners.
 
 ## Features
 
@@ -155,9 +157,11 @@ are listed in [tools/README.rst](tools/README.rst).
 Each figure below was printed by the make target in its row. The test figures
 are from the largest parameter set (8 ports, 256 ONUs and 1,024 allocations per
 port) on seed 1, and the synthesis figures from the full build. The targets
-are those of the requirements. The SLA figures take the guaranteed part of
-each grant from the reference model's pass 1, whose maps the design matches
-word for word. [doc/verification.rst](doc/verification.rst) gives the
+are those of the requirements. The SLA figures judge an allocation that the ONU
+population offered at least its fixed plus assured in every frame on every
+word it was granted, with the credit it carries across the window's edges,
+and one offered less on the guaranteed part of each grant against what the
+reference model's pass 1 owed, whose maps the design matches word for word. [doc/verification.rst](doc/verification.rst) gives the
 accounting.
 
 | Measure | Target | Result | Make target |
@@ -178,14 +182,14 @@ accounting.
 | One hint, then 300 frames without a hint for that allocation; a stored double-bit error in a hint slot | no grant from it at frame + 256; one UE, slot good at the next pass of its parity | no grant 256 frames later; one UE, the allocation suppressed in that frame and granted two frames later | `make test-top-hint_stale@max.1-vl` (`make regress`) |
 | Hints for all 8,192 allocations of one frame, back to back once their parity is free, scrubber at its reset interval | admitted within 10,000 core cycles | 8,207 cycles | `make test-top-hint_rate@max.1-vl` |
 | Hinted words within fixed plus assured credit, one allocation in eight cooperative, 10% of reports and 10% of hints bad, late or missing, pass 1 deferring nothing, 150% offered load | every one granted in its own frame | 1,000,345 of 1,000,345 words | `make test-top-sla_coop_frame@max.1-vl` (`make regress`) |
-| Fixed plus assured bandwidth over 64 frames, 150% load with every allocation loaded (pass 1 defers), one allocation in eight cooperative and hinted | within 1% of its SLA | missed by one allocation: 8,191 of 8,192 within, the worst at 98.44% (see the known issues) | `make test-top-sla_coop@max.1-vl` (`make regress`, listed in `KNOWN_FAILING`) |
-| Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | met on `clk` by +83.4 ps (worst path from the host request port into an SLA RAM's write data), met on `line_clk` by +1,249.5 ps | `make synth` |
-| Cell area, full build | none given | 344,876 µm², 428,904 cells | `make synth` |
-| Layout of `eld_top`, min set (1 port, 32 ONUs, 64 allocations; 175,224 cells, 47 SRAM macros), ASAP7 | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC | met: all 194,942 nets routed, 0 router DRC violations; with extracted parasitics, worst setup +163.0 ps (`clk`, WC) and worst hold +15.9 ps (`clk`, BC), no negative slack on either clock at either corner | `make pnr` |
-| Clock-domain crossings of the min-set layout | every crossing bounded and met, no unconstrained endpoint | met: 20 endpoints into `line_clk`, worst +1,969.7 ps of a 3,215 ps bound (WC), 101 into `clk`, worst +1,740.9 ps of 2,083 ps (WC); 0 unbounded crossing paths, 0 unconstrained endpoints | `make pnr` |
-| Routed netlist of the min set equal to its RTL | proved | proved equivalent (exit 0) on the final netlist (`6_final.v`), 47 SRAM macros compared at their pins | `make pnr-eq` |
+| Fixed plus assured bandwidth over 64 frames, 150% load with every allocation loaded (pass 1 defers), one allocation in eight cooperative and hinted | within 1% of its SLA | met: all 8,192 offered in full, the 2,064 without excess weight at 100.00% lowest and highest, the 6,128 with excess weight at least 100.00%, cooperative ones among them (344 and 680) | `make test-top-sla_coop@max.1-vl` (`make regress`) |
+| Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | met on `clk` by +6.0 ps (worst path the DBA pass-2 budget loop, `budget_reg` to itself), met on `line_clk` by +1,429.2 ps | `make synth` |
+| Cell area, full build | none given | 391,246.8 µm², 449,771 cells | `make synth` |
+| Layout of `eld_top`, min set (1 port, 32 ONUs, 64 allocations; 194,694 cells, 51 SRAM macros), ASAP7 | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC | met: all 219,187 nets routed, 0 router DRC violations; with extracted parasitics, worst setup +140.5 ps (`clk`, WC) and worst hold +14.2 ps (`clk`, BC), no negative slack on either clock at either corner | `make pnr` |
+| Clock-domain crossings of the min-set layout | every crossing bounded and met, no unconstrained endpoint | met: 20 endpoints into `line_clk`, worst +1,969.1 ps of a 3,215 ps bound (WC), 101 into `clk`, worst +1,743.5 ps of 2,083 ps (WC); 0 unbounded crossing paths, 0 unconstrained endpoints | `make pnr` |
+| Routed netlist of the min set equal to its RTL | proved | proved equivalent (exit 0) on the final netlist (`6_final.v`), 51 SRAM macros compared at their pins | `make pnr-eq` |
 | Synthesized netlist of the min set, `one_port` test under the harness | pass | pass (8 maps, 512 packets and 19,473 beats compared) | `make gates-test` |
-| Netlist of the min set from unknown state through reset | every control output known | known from 16 core cycles after release, checked for 64 cycles | `make gates-reset` |
+| Netlist of the min set from unknown state through reset | every control output known | known from 16 core cycles after release, checked for 64 cycles, `s_axis_hint_tready` and `hint_frame` among them | `make gates-reset` |
 | Line and branch coverage of the RTL, over the unit tests | at least 90% each | 98.3% of 2,397 line points, 98.0% of 2,010 branch points; all 45 cover points of the test plan hit in the `min`-set runs, every outcome of a hint among them (admitted, late, out of range, waited, replaced, ignored, suppressed, passed by a raised lead) | `make coverage` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 45 killed, 5 proved equivalent, 1 waived of the 51 rows in force (8 rows removed with their lines); 10 of them drawn on the lines changed for cooperative scheduling and the entry queue | `make mutants` |
 | Formal proofs (map layout, error record, asynchronous FIFO, hint admission), unbounded | pass | 4 of 4 proved, 4 of 4 cover tasks reached | `make formal` |
