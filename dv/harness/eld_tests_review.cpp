@@ -60,19 +60,38 @@ static void test_axil_rules(Harness& h) {
   for (int p = 0; p < h.params.ports; ++p)
     for (uint32_t offset = 0; offset <= kPregPayload; offset += 8) h.read(port_block(p) + offset);
 
-  // Unmapped and out-of-build addresses
-  h.read(0x070);
-  h.read(0x0900);
-  h.read(record_reg(12, 0));
-  h.read(0x2000);
-  h.read(0x84000);
-  h.read(0xC0000);
+  // Gaps in the register map
+  const uint32_t unmapped[] = {
+      kRegHintUse + 8,
+      kPortBase - 8,
+      kPortBase + kPortStride * kMaxPorts,
+      kRecordBase - 8,
+      record_reg(kNumRecords, 0),
+      kRegErrGsr - 8,
+      kRegErrGsr + 8,
+      kRegErrDevId - 8,
+      kRegErrDevId + 8,
+      0x2000,
+      kTblSlaShadow - 8,
+      kTblOnu + 8 * kOnuStride * kMaxPorts,
+      kTblSlaActive - 8,
+  };
+  for (uint32_t addr : unmapped) h.read(addr);
+
+  // Port blocks and entries beyond the build
   if (h.params.ports < 8) {
     h.read(port_block(h.params.ports));
+    h.read(port_block(kMaxPorts - 1) + kPregOccMax25);
     h.read(kTblSlaShadow + 16 * (kAllocStride * h.params.ports));
+    h.read(kTblSlaActive + 16 * (kAllocStride * h.params.ports));
+    h.read(kTblHint + 16 * (kAllocStride * h.params.ports));
     h.read(kTblOnu + 8 * (kOnuStride * h.params.ports));
   }
-  if (h.params.allocs < 1024) h.read(kTblState + 16 * h.params.allocs);
+  if (h.params.allocs < 1024) {
+    h.read(kTblReport + 16 * h.params.allocs);
+    h.read(kTblState + 16 * h.params.allocs);
+    h.read(kTblHint + 16 * h.params.allocs + 8);
+  }
   if (h.params.onus < 256) h.read(kTblOnu + 8 * h.params.onus);
 
   // Writes: read-only registers, read-only tables, partial strobes
@@ -84,7 +103,9 @@ static void test_axil_rules(Harness& h) {
   h.write(kTblSlaActive, 1);
   h.write(kTblSlaShadow, 1, 0x0F);
   h.write(kTblOnu, 1, 0x01);
-  h.write(0x070, 5);
+  h.write(kRegHintUse + 8, 5);
+  h.write(record_reg(kNumRecords, 0), 5);
+  h.write(kTblOnu + 8 * kOnuStride * kMaxPorts, 5);
 
   // RW registers hold their fields; address bits 2:0 are ignored
   h.write(kRegQuiet + 4, 200);
@@ -154,7 +175,7 @@ static void test_axil_rules(Harness& h) {
 
   // A read and a write waiting in the same cycle: the write goes first
   h.note("write and read presented together");
-  if (h.axi_prime_writes) h.write(0x070, 321);
+  if (h.axi_prime_writes) h.write(kRegHintUse + 8, 321);
   h.drain_axi();
   h.manual_axi = true;
   Veld_top* t = h.top();
