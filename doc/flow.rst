@@ -340,32 +340,59 @@ FILE`` is instead proved equal to the original by eqy with the file in
 ``dv/mutants/proofs``. At most two rows may be waived, each with its reason.
 The table must be committed before a run.
 
-A proof is only worth its pass if it can fail. The M11 proof was run as
-``run.py`` runs it, against a copy of the RTL with one more line changed in
-the partition that the proof keeps whole, and eqy found the designs not
-equivalent. Each change also fails the ``up_pack`` unit test under Verilator,
-so it does change the behaviour. The unchanged mutant still proves in about
-40 s.
+A proof is only worth its pass if it can fail. The M11 and M46 proofs were
+run as ``run.py`` runs them, against a copy of the RTL with one more line
+changed in the partition that the proof keeps whole, and eqy found the designs
+not equivalent each time. Each planted change also fails the row's unit test
+under Verilator on its own (``up_pack`` for M11, ``map`` for M46), so it does
+change the behaviour. The unchanged mutants still prove, M11 in about 45 s and
+M46 in about 40 s. The M11 proof's cut nets name the packer that packs
+halfwords (``fill_next``, ``beat_halves_next``, ``span_cover`` and the lane
+masks), and eqy warns of a cut net that no longer exists, so check its log
+after a change to the packer.
 
-.. list-table:: Planted changes against the M11 proof
+.. list-table:: Planted changes against the M11 and M46 proofs
    :header-rows: 1
 
-   * - File and line
+   * - Row
+     - File and line
      - Old text
      - New text
      - How the proof ended
-   * - ``rtl/up/eld_up_buffer.v``, 102
+   * - M11
+     - ``rtl/up/eld_up_buffer.v``, 102
      - ``dropping_next = !s_beat_last;``
      - ``dropping_next = 1'b0;``
      - FAIL (exit 2), with and without the mutant. The buffer's
        ``write_beat`` and ``write_close`` partitions failed, each with a
        counterexample at step 4
-   * - ``rtl/up/eld_up_pack.v``, 255
+   * - M11
+     - ``rtl/up/eld_up_pack.v``, 255
      - ``if (word_beat) begin``
      - ``if (word_ends) begin``
      - FAIL (exit 2), with the mutant. The buffer's ``drop_whole``,
        ``write_beat`` and ``write_close`` partitions failed, with
        counterexamples at steps 3 and 4
+   * - M46
+     - ``rtl/map/eld_map_builder.v``, 457
+     - ``prev_valid_reg    <= 1'b0;``
+     - ``prev_valid_reg    <= 1'b1;``
+     - FAIL (exit 2), with and without the mutant. The builder's
+       ``alloc_desc_reg`` partition failed, with a counterexample at step 2
+       with the mutant and step 3 without
+   * - M46
+     - ``rtl/map/eld_map_builder.v``, 166
+     - ``wire plan_new = !prev_valid_reg || (grant_onu_reg != prev_onu_reg) || (grant_rate_reg != prev_rate_reg);``
+     - ``wire plan_new = !prev_valid_reg || (grant_onu_reg != prev_onu_reg);``
+     - FAIL (exit 2), with and without the mutant. The builder's
+       ``alloc_desc_reg`` partition failed, with a counterexample at step 1
+
+A third change on line 166, which drops ``!prev_valid_reg ||``, also failed
+the M46 proof (``alloc_desc_reg`` at step 1, with and without the mutant), but
+the ``map`` unit test passed on it under Verilator, so that test does not
+catch it. Such a change would lay the first grant after a reset or a frame
+start into a burst that was never opened whenever its ONU and rate equal those
+of the previous grant.
 
 Synthesis
 ---------

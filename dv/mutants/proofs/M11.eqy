@@ -61,15 +61,13 @@ gold-nomatch *u_pack.word_beat
 # logic, and far fewer partitions are sent to sby.
 gold-match /[^.]*/
 gold-match *_reg
-gold-match g_port*.u_pack.count_next
-gold-match g_port*.u_pack.slot
-gold-match g_port*.u_pack.fill
-gold-match g_port*.u_pack.beat_close
+gold-match g_port*.u_pack.fill_next
+gold-match g_port*.u_pack.beat_close_next
 gold-match g_port*.u_pack.beat_user_next
-gold-match g_port*.u_pack.beat_words_next
-gold-match g_port*.u_pack.g_lane*.lane_next
-gold-match g_port*.u_pack.g_lane*.lane_opens
-gold-match g_port*.u_pack.g_lane*.lane_stored
+gold-match g_port*.u_pack.beat_halves_next
+gold-match g_port*.u_pack.span_cover
+gold-match g_port*.u_pack.low_lanes
+gold-match g_port*.u_pack.high_lanes
 gold-match g_port*.u_pack.packet_ends
 gold-match g_port*.u_pack.packet_poison
 gold-match g_port*.u_pack.poison_seen_next
