@@ -60,6 +60,10 @@ time base with half periods of 81 and 125 units, which is their exact ratio, so
 a frame is exactly 60,000 core cycles. The line clock starts at an odd phase so
 that the two rising edges never coincide.
 
+A test draws each random value in a statement of its own, because the order in
+which function arguments are evaluated is unspecified, so that a run's stimulus
+does not depend on the compiler.
+
 How comparisons are made
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -75,7 +75,12 @@ struct HintTally {
 // which waits for the next tick and its pass
 static void queue_frame_hints(Harness& h, int allocs, uint16_t frame, int count) {
   std::uniform_int_distribution<int> port_of(0, h.params.ports - 1), local_of(0, allocs - 1), words_of(0, 900);
-  auto pick = [&](uint32_t target, uint32_t words) { h.queue_hint(port_of(h.rng), local_of(h.rng), target, words); };
+  // Draw each value in a statement of its own, in the order that earlier builds drew them,
+  // because the order in which function arguments are evaluated is unspecified
+  auto pick = [&](uint32_t target, uint32_t words) {
+    const int local = local_of(h.rng);
+    h.queue_hint(port_of(h.rng), local, target, words);
+  };
   pick(frame - 1, words_of(h.rng));
   if (h.rng() % 2) pick(frame - 3, words_of(h.rng));
   pick(frame + 16, words_of(h.rng));
@@ -297,7 +302,12 @@ static void test_hint_lead_change(Harness& h) {
       wait_line(h, 1500);
       const uint16_t frame = h.hint_frame();
       for (int d = 0; d <= (lowers_next && f > 0 ? 1 : 3); ++d)
-        for (int i = 0; i < 3; ++i) h.queue_hint(port_of(h.rng), local_of(h.rng), frame + d, words_of(h.rng));
+        for (int i = 0; i < 3; ++i) {
+          // Draw in a fixed order, as in queue_frame_hints
+          const uint32_t words = words_of(h.rng);
+          const int local = local_of(h.rng);
+          h.queue_hint(port_of(h.rng), local, frame + d, words);
+        }
       wait_line(h, 20000);
       // Take the last port out ahead of a lowered lead
       if (f == 0 && lowers_next) h.write(port_block(last_port) + kPregCtrl, 0);

@@ -194,7 +194,9 @@ void ranging_windows(Harness& h, bool rate) {
       OnuState& onu = h.onus.onus[p][o];
       onu.round_trip = round_trip_of(fibre_km[i]);
       onu.eqd = kEqdTarget - static_cast<uint32_t>(onu.round_trip);
-      onu.serial = (static_cast<uint64_t>(h.rng()) << 32) | h.rng();
+      // Draw the high word first, in a statement of its own
+      onu.serial = static_cast<uint64_t>(h.rng()) << 32;
+      onu.serial |= h.rng();
       onu.discovering = true;
       onu.answers_ranging = true;
       plan.fresh.push_back(o);
@@ -203,7 +205,8 @@ void ranging_windows(Harness& h, bool rate) {
     plan.late_end = regular + 5;
     plan.cut_short = regular + 6;
     for (int o : {plan.early_end, plan.late_end, plan.cut_short}) {
-      h.onus.onus[p][o].serial = (static_cast<uint64_t>(h.rng()) << 32) | h.rng();
+      h.onus.onus[p][o].serial = static_cast<uint64_t>(h.rng()) << 32;
+      h.onus.onus[p][o].serial |= h.rng();
       h.onus.onus[p][o].round_trip = 0;
     }
   }

@@ -32,7 +32,9 @@ static int window_loop() {
     onu.active = o < 4;
     onu.discovering = o >= 4;
     onu.answers_ranging = o >= 4;
-    onu.serial = (static_cast<uint64_t>(rng()) << 32) | rng();
+    // Draw the high word first, in a statement of its own
+    onu.serial = static_cast<uint64_t>(rng()) << 32;
+    onu.serial |= rng();
     OnuEntry entry;
     entry.pre = onu.pre;
     entry.delim = onu.delim;

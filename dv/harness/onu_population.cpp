@@ -538,11 +538,20 @@ void HintSource::target_cooperative(int ports) {
 uint64_t HintSource::stray_beat(uint32_t frame) {
   const uint32_t words = rng_() % 0x10000;
   const int choice = rng_() % 3;
-  if (choice == 1 && params_.ports < kMaxPorts)
-    return beat(params_.ports + rng_() % (kMaxPorts - params_.ports), rng_() % kAllocStride, frame, words);
-  if (choice == 2 && params_.allocs < kAllocStride)
-    return beat(rng_() % params_.ports, params_.allocs + rng_() % (kAllocStride - params_.allocs), frame, words);
-  return beat(rng_() % params_.ports, rng_() % params_.allocs, frame + kHintAhead + 8 + rng_() % 1000, words);
+
+  // Draw each value in a statement of its own, in the order that earlier builds drew them,
+  // because the order in which function arguments are evaluated is unspecified
+  if (choice == 1 && params_.ports < kMaxPorts) {
+    const int local = rng_() % kAllocStride;
+    return beat(params_.ports + rng_() % (kMaxPorts - params_.ports), local, frame, words);
+  }
+  if (choice == 2 && params_.allocs < kAllocStride) {
+    const int local = params_.allocs + rng_() % (kAllocStride - params_.allocs);
+    return beat(rng_() % params_.ports, local, frame, words);
+  }
+  const uint32_t ahead = kHintAhead + 8 + rng_() % 1000;
+  const int local = rng_() % params_.allocs;
+  return beat(rng_() % params_.ports, local, frame + ahead, words);
 }
 
 std::vector<uint64_t> HintSource::frame_beats(uint32_t frame) {
