@@ -60,6 +60,13 @@ time base with half periods of 81 and 125 units, which is their exact ratio, so
 a frame is exactly 60,000 core cycles. The line clock starts at an odd phase so
 that the two rising edges never coincide.
 
+At a rising edge the harness evaluates the model, takes the outputs, drives
+the next inputs and lowers the clock in one more evaluation. A falling edge is
+then evaluated only where an input has moved since, as when a test asserts a
+reset. This saves a third of the evaluations and leaves every result as it
+was, because the design and its checkers use rising edges only and every
+output of ``eld_top`` comes from a register.
+
 A test draws each random value in a statement of its own, because the order in
 which function arguments are evaluated is unspecified, so that a run's stimulus
 does not depend on the compiler.

@@ -56,6 +56,22 @@ static void drive_hint_pins(Top* t, bool valid, uint64_t data) {
   }
 }
 
+// Every input but the clocks
+template <typename Top>
+static void read_inputs(const Top* t, std::vector<uint64_t>& values) {
+  values.assign({t->rst, t->line_rst, t->s_axil_awvalid, t->s_axil_awaddr, t->s_axil_awprot, t->s_axil_wvalid,
+                 t->s_axil_wdata, t->s_axil_wstrb, t->s_axil_bready, t->s_axil_arvalid, t->s_axil_araddr,
+                 t->s_axil_arprot, t->s_axil_rready, t->m_axis_map_tready, t->m_axis_up_tready, t->phy_rate,
+                 t->phy_valid, t->phy_burst_start, t->phy_delim_found, t->phy_signal_detect, t->phy_fec_valid,
+                 t->phy_fec_corrected, t->phy_fec_uncorrectable});
+  constexpr std::size_t kPhyWords = std::remove_reference_t<decltype(t->phy_data)>::Words;
+  for (std::size_t i = 0; i < kPhyWords; ++i) values.push_back(t->phy_data[i]);
+  if constexpr (HasHintPort<Top>::value) {
+    values.push_back(t->s_axis_hint_tvalid);
+    values.push_back(t->s_axis_hint_tdata);
+  }
+}
+
 // Half periods in units of 1/162 of a core period: 480 MHz and 311.04 MHz are 81:125
 constexpr int64_t kCoreHalf = 81;
 constexpr int64_t kLineHalf = 125;
@@ -98,7 +114,7 @@ Harness::Harness(const BuildParams& build, uint32_t seed_value, const std::strin
   top_->line_rst = 1;
   top_->m_axis_up_tready = 0;
   drive_hint_pins(top_.get(), false, 0);
-  top_->eval();
+  evaluate();
 }
 
 Harness::~Harness() { top_->final(); }
@@ -130,18 +146,16 @@ void Harness::step() {
     next_core_edge_ += kCoreHalf;
     if (clk_) {
       core_rise();
-    } else {
-      top_->clk = 0;
-      top_->eval();
+    } else if (inputs_moved()) {
+      evaluate();
     }
   } else {
     line_clk_ = !line_clk_;
     next_line_edge_ += kLineHalf;
     if (line_clk_) {
       line_rise();
-    } else {
-      top_->line_clk = 0;
-      top_->eval();
+    } else if (inputs_moved()) {
+      evaluate();
     }
   }
 
@@ -152,6 +166,17 @@ void Harness::step() {
     context_->errorCount(0);
     fail("a bound assertion failed, see the %Error line above");
   }
+}
+
+// Evaluate the model and keep the inputs that it has taken
+void Harness::evaluate() {
+  top_->eval();
+  read_inputs(top_.get(), settled_inputs_);
+}
+
+bool Harness::inputs_moved() {
+  read_inputs(top_.get(), input_values_);
+  return input_values_ != settled_inputs_;
 }
 
 void Harness::run_core_cycles(int64_t cycles) {
@@ -368,7 +393,12 @@ void Harness::core_rise() {
   }
   t->m_axis_up_tready = !up_ready_forced_low && unit(rng) < up_ready_probability;
   hint_port(true);
-  t->eval();
+
+  // Lower the clock with the new inputs. The falling edge then needs an evaluation only where
+  // an input moved after this one, because nothing in the design or its checkers uses the
+  // falling edge or the clock's level, and no output follows an input combinationally.
+  t->clk = 0;
+  evaluate();
 
   // PASS_CYCLES of the frame's pass, for the end of its hint reads
   if (pass_cycles_op_ && pass_cycles_op_->done) {
@@ -657,7 +687,10 @@ void Harness::line_rise() {
   }
   invariants.line_word();
   drive_phy();
-  t->eval();
+
+  // Lower the clock with the new inputs, as at the core edge
+  t->line_clk = 0;
+  evaluate();
 }
 
 void Harness::drive_phy() {
@@ -915,7 +948,7 @@ void Harness::core_reset_release() {
   core_in_reset = false;
   core_release_cycle_ = core_cycle;
   axi_engine(false, false, false, false, false);
-  top_->eval();
+  evaluate();
   note("core reset released");
   if (reset_beats_dropped_ || reset_descriptors_dropped_)
     note("dropped " + std::to_string(reset_beats_dropped_) + " payload beats and " +

@@ -212,6 +212,8 @@ class Harness {
   void drive_phy();
   bool in_safe_window() const;
   void hint_port(bool after_edge);
+  void evaluate();
+  bool inputs_moved();
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Veld_top> top_;
@@ -219,6 +221,8 @@ class Harness {
   int64_t next_line_edge_ = 37;
   bool clk_ = false;
   bool line_clk_ = false;
+  std::vector<uint64_t> settled_inputs_;
+  std::vector<uint64_t> input_values_;
   std::deque<std::shared_ptr<AxiOp>> axi_queue_;
   std::shared_ptr<AxiOp> axi_current_;
   bool aw_pending_ = false;
