@@ -146,14 +146,12 @@ TOP_TESTS += table_errors_busy@mid.1
 TOP_TESTS += map_lead_held_lead0@mid.1
 TOP_TESTS += map_lead_held_lead1@mid.1
 TOP_TESTS += event_storm@mid.1
-TOP_TESTS += line_reset_short@mid.1
 TOP_TESTS += line_reset_short_lead0@mid.1
 TOP_TESTS += line_reset_walk@mid.1
 TOP_TESTS += scrub_traffic@mid.1
 TOP_TESTS += table_stored@mid.1
 TOP_TESTS += table_stored_dba@mid.1
 TOP_TESTS += payload_storm@mid.1
-TOP_TESTS += report_gap@mid.1
 TOP_TESTS += dual_rate@mid.1
 TOP_TESTS += rate_mismatch@mid.1
 TOP_TESTS += faults_dual@mid.1
@@ -165,10 +163,8 @@ TOP_TESTS += hint_rate@mid.1
 TOP_TESTS += grant_once@mid.1
 TOP_TESTS += grant_once_lead1@mid.1
 TOP_TESTS += grant_once_lead2@mid.1
-TOP_TESTS += report_gap_record@mid.1
 TOP_TESTS += all_ports@mid.2
 TOP_TESTS += faults@mid.2
-TOP_TESTS += sla_64@mid.2
 TOP_TESTS += stamped_reports@mid.2
 TOP_TESTS += report_faults@mid.2
 TOP_TESTS += sla_coop_frame@min.1
@@ -177,7 +173,6 @@ TOP_TESTS += hint_resets@min.1
 TOP_TESTS += sla_coop_frame@mid.1
 TOP_TESTS += hint_errors@mid.1
 TOP_TESTS += hint_resets@mid.1
-TOP_TESTS += sla_coop@mid.1
 TOP_TESTS += sla_mixed@max.1
 TOP_TESTS += faults@max.1
 TOP_TESTS += rogue@max.1
@@ -186,11 +181,20 @@ TOP_TESTS += all_ports@max.1
 TOP_TESTS += pass_cycles@max.1
 TOP_TESTS += hint_rate@max.1
 TOP_TESTS += coop_hints@max.1
-# grant_once measures the target of grant accounting by map frame on eight ports, in under 125 s
-# of processor time at each lead
-TOP_TESTS += grant_once@max.1
-TOP_TESTS += grant_once_lead1@max.1
+# grant_once measures the target of grant accounting by map frame on eight ports at lead 2, where
+# the most maps follow a report; leads 0 and 1 run there in make regress
 TOP_TESTS += grant_once_lead2@max.1
+TOP_TESTS += sla_coop@min.1
+# Runs moved out of CI to keep it within its time, each beside a run of the same test at a
+# smaller set that stays in CI: line_reset_short, report_gap and report_gap_record at min,
+# sla_64 at min, sla_coop at min (and at max below), grant_once at min and mid at every lead
+REGRESS_TESTS += line_reset_short@mid.1
+REGRESS_TESTS += report_gap@mid.1
+REGRESS_TESTS += report_gap_record@mid.1
+REGRESS_TESTS += sla_64@mid.2
+REGRESS_TESTS += sla_coop@mid.1
+REGRESS_TESTS += grant_once@max.1
+REGRESS_TESTS += grant_once_lead1@max.1
 # Runs of make regress only, outside CI: the max-set runs that measure no target
 # of the requirements, and sla_64, whose SLA target sla_mixed measures at the same
 # set under mixed classes and corrupted reports. make regress runs these and every
@@ -234,7 +238,7 @@ REGRESS_TESTS += occ_limits@mid.1
 REGRESS_TESTS += hint_boundary@max.1
 REGRESS_TESTS += hint_lead_change@max.1
 REGRESS_TESTS += hint_stale@max.1
-# sla_coop measures its target at max in some 450 s of processor time, so CI runs it at mid
+# sla_coop measures its target at max in some 450 s of processor time, so CI runs it at min
 REGRESS_TESTS += sla_coop@max.1
 REGRESS_TESTS += sla_coop_frame@max.1
 # sla_mixed at map leads 0 and 2, beside the lead 1 of its CI runs, some 340 s of processor
