@@ -1545,8 +1545,10 @@ The weaknesses below are known and not yet covered.
   answers SLVERR until it is rewritten and no pass reads the entry of an
   ONU without allocations. The test checks the record, ``RANGING`` and the
   bad entry instead. A scrubber write-back that takes an injection is not
-  run, because the model does not know how many of the span's later walks
-  meet the error that the write-back stores.
+  run at the top level, because the model does not know how many of the
+  span's later walks meet the error that the write-back stores. The
+  ``table_ctrl`` unit test runs it, with and without a write that cancels
+  the write-back.
 * No payload error was lost in ``payload_storm``: a port's allocations end at
   least 18 words apart, and the record kept up with one ``POISONED`` and one
   ``ALLOC_DROPPED`` error each time beside a run of corrected codewords. This

@@ -204,46 +204,36 @@ and gate-level figures were taken on the RTL as it stands.
 This list is kept current with the test lists in the Makefile. Tests listed in
 `KNOWN_FAILING` run in every CI pass and are reported, but do not fail it.
 
-One run is listed in `KNOWN_FAILING`, and it runs in `make regress`, not in
-CI:
-
-- **`sla_coop@max.1`: the fixed plus assured target of a cooperative
-  allocation under deferral (review row H2).** At 150% offered load with every
-  allocation of every port loaded, so that pass 1 defers about half of them
-  in every pass, and one allocation in eight cooperative and hinted with its
-  fixed plus assured in every frame, 8,191 of the 8,192 allocations are within
-  1% of what their passes owed over 64 frames, and one is not: a cooperative
-  allocation with assured 16 words (port 0, allocation 472) got 98.44%
-  (1,008 of 1,024 words, counting the credit carried across the window's
-  edges). Deferred in every other pass, it is served with 32 words of
-  assured credit but a demand of 16, because the hint names only the frame's
-  new words and the report-derived demand does not yet show the deferred
-  frame's words, so its credit reaches the cap of three times assured and 16
-  words are lost. At the `mid` set, where pass 1 defers nothing,
-  `sla_coop@mid.1` passes in CI. The rule of the plan and of the
-  specification, the larger of the hint and the report-derived demand, was
-  kept, and the miss is listed here rather than the target changed. The
-  test adds to each allocation's grants the credit it carries out of the
-  window and takes off the credit it carried in, and judges allocations with
-  excess weight on their total grant. By the plain accounting of
-  `sla_mixed`, in which an allocation served every other pass can take one
-  frame's credit too many or too few at the window's edges, 12 allocations
-  without excess weight lie outside 1% (98.44% to 101.56%) and 23 with
-  excess weight fall below 99% of what their passes owed as guaranteed
-  words (worst 92.19%).
+No run is listed in `KNOWN_FAILING`.
 
 These weaknesses are known:
 
-- **A fresh report subtracts only the latest pass's grant (review row K1).**
-  At `MAP_LEAD` 1 or 2, `LEAD + 1` maps are built after the frame of the
-  report that a pass reads, but the report-derived demand subtracts only the
-  grant of the latest pass, so words already granted in an earlier map can
-  be granted again, once at lead 1 and twice at lead 2. This has been so
-  since release 1.0, with or without hints. No map breaks a rule and every
-  guaranteed allocation is still served, but the extra grants are air time
-  that the ONU fills with idle words. The fix keeps each allocation's grants
-  by map frame in its state entry, which widens the entry and changes both
-  passes, and is not in this release.
+- **Thin timing margin.** `make synth` meets the core clock by +6.0 ps, on
+  the DBA pass-2 budget loop, which was not changed for grant accounting.
+  The synthesizer's figure moves by tens of picoseconds with small unrelated
+  changes and with its thread count (`JOBS`): the RTL of release 1.2 gave
+  -26 ps and -70 ps on this machine at 8 and 4 threads, against the +83.4 ps
+  recorded for it. The min-set layout meets both corners with +140.5 ps. A
+  registered excess-grant choice in pass 2 gave that loop over +120 ps but
+  moved the failure to the core reset's fan-out into the state table's RAM
+  enables (-63 ps), and was not kept.
+- **Grant accounting by map frame.** A hint must name the words that arrive
+  after the ONU formed the allocation's report in frame `M - 1`. A source
+  that counts by frame boundary instead names words that the report also
+  shows, and they are granted twice, as the specification states. After an
+  uncorrectable state entry the record holds 65,535 for the grant of the
+  failing pass's own map too, although that map carries no grant, so the
+  allocation's words wait one map longer than they need. `grant_once` counts
+  any 16-word grant to an empty queue as a poll, so an over-grant of exactly
+  16 words shows only in the map comparison. Its arrivals are swept by frame,
+  not by word within the frame, and it defers nothing, so a deferred hinted
+  allocation is left to `sla_coop`. `report_gap_record` cannot tell a design
+  that clears the record after a gap from one that shifts it out every pass,
+  except through the state comparison.
+- **Lead margin checks.** `map_lead` and the `map_lead_held` runs hold every map to
+  `125 * LEAD + 67` us ahead of its first burst, as before, where the
+  specification now promises that figure only when no lower port's boundary
+  comes later, so they check more than the specification promises.
 - **Hint checks.** The end of a pass's hint reads is seen at the ports only
   through `PASS_CYCLES`, so the top-level tests would not notice a hint of
   the pass's parity admitted up to 4 cycles early or held up to 4 cycles
@@ -254,7 +244,7 @@ These weaknesses are known:
   shortened by line resets. The hint gap count after a core reset is tested
   in the `dba` unit test only, as the report gap count after a core reset is
   not run at the top level. The DBA's gate on a hint UE in a pass without
-  hints has no test that fails without it.
+  hints is tested in the `dba` unit test only.
 
 - **Layout at the min set only, and its macro move.** Only the min set (1
   port, 32 ONUs, 64 allocations) of `eld_top` is laid out, because the full
@@ -271,7 +261,7 @@ These weaknesses are known:
   column or within 2 nm of it. With the same 10 um at 25% and the macros
   moved, `make pnr` leaves no violation. The move follows the platform's track
   grids and the macros' pin geometry, so it must be checked again with a new
-  macro or track grid. The worst hold slack, at BC, is +10.1 ps.
+  macro or track grid.
 - **Crossings are timed path by path.** `syn/eld_top.sdc` bounds every
   synchronizer's first register, the offset handshake's data and the input
   FIFO storage by one period of the capturing clock, and the FIFO read
@@ -292,7 +282,12 @@ These weaknesses are known:
   routed one, and only the `one_port` test runs on it.
 - **Area.** The timeline FIFO of every port holds 3,088 entries of 52 bits and
   a header mark in 25 register-file macros of 64 bits, so 11 bits of every
-  macro word are unused, and the drift queue takes 16 more macros.
+  macro word are unused, and the drift queue takes 16 more macros. The DBA
+  state entry of 218 data bits and 9 check bits takes 24 macros of 2048x39 at
+  the full build, against 12 for the 108-bit entry of release 1.2 (16 of
+  256x64 at the mid set, 4 at the min set), and the DBA's scratch, which now
+  carries the state entry to pass 2, takes 20 macros of 256x64 at the full
+  build, against 16.
 - **Stored table errors.** Fault-injection kinds 3 and 4 on a table record
   store a single-bit or double-bit error at the next write to the entry
   named in the record's `MISC1`, and `PFGCTL` bit 4 shows the wait.
@@ -311,7 +306,8 @@ These weaknesses are known:
   counts the window. Host reads and the scrubber meet a report slot only
   where a pass's clear made it bad, because the model takes a frame's
   reports together with the pass that empties them. A scrubber write-back
-  that takes an injection is not run. The delay that a dropped ranging
+  that takes an injection is run in the `table_ctrl` unit test, not at the
+  top level. The delay that a dropped ranging
   write leaves cannot be seen from the ports, since the entry answers SLVERR
   until it is rewritten. From the ports a cancelled write-back cannot be
   told from one made before the write that cancelled it, so `table_stored`
