@@ -363,7 +363,11 @@ read fails.
 Host port, one request at a time: ``host_req_valid``, ``host_req_ready``,
 ``host_req_write``, ``host_req_addr`` (the window offset as decoded by the
 register block), ``host_req_wdata``, ``host_req_wstrb``; ``host_rsp_valid``,
-``host_rsp_rdata``, ``host_rsp_resp`` (AXI encoding).
+``host_rsp_rdata``, ``host_rsp_resp`` (AXI encoding). The register block
+decodes the DBA state table's two windows, 0x60000 and 0xE0000, to one table
+select and sends ``host_req_high`` beside the word bit for the second. The
+state table holds both with the request and answers one of the entry's four
+words from the whole-entry read.
 
 Arbitration is by fixed priority: for the report and hint tables, slot writes
 (ingest or admitted hints), then the slot clears, DBA reads, host, scrubber;
