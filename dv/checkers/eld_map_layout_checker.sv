@@ -33,6 +33,7 @@ module eld_map_layout_checker (
     input logic                   trim_new_reg,
     input logic [ `ELD_POS_W+1:0] trim_alloc_start_reg,
     input logic [ `ELD_POS_W-1:0] trim_burst_start_reg,
+    input logic [ `ELD_POS_W+3:0] trim_limit_reg,
     input logic [ `ELD_POS_W-1:0] win_len_reg,
     input logic [ `ELD_POS_W-1:0] usable_end_reg,
     input logic [ `ELD_POS_W-1:0] quiet_start_reg,
@@ -164,6 +165,7 @@ module eld_map_layout_checker (
                                  SUM_W'(alloc_desc_reg[`ELD_ALC_LEN_MSB:`ELD_ALC_LEN_LSB]);
   wire grant_held = grant_full_reg || (state_reg == S_TRIM);
   wire [17:0] grant_report = grant_rate_reg ? 18'(`ELD_REPORT_WORDS_25G) : 18'(`ELD_REPORT_WORDS);
+  wire [`ELD_POS_W+3:0] trim_limit = (`ELD_POS_W + 4)'(usable_end_reg) - (`ELD_POS_W + 4)'(grant_report);
 
 `ifdef FORMAL
 
@@ -250,6 +252,7 @@ module eld_map_layout_checker (
         assert (trim_new_reg == plan_new);
         assert (trim_alloc_start_reg == plan_alloc_start);
         assert (trim_burst_start_reg == plan_burst_start);
+        assert (trim_limit_reg == trim_limit);
       end
     end
   end
@@ -380,7 +383,9 @@ module eld_map_layout_checker (
   assert property (@(posedge clk) disable iff (rst)
       grant_held |-> grant_cost_new_reg == 18'(grant_overhead_reg) + grant_cost_old_reg);
 
-  // The trim cycle keeps the plan of the grant it trims
+  // The trim cycle keeps the plan of the grant it trims, and the usable end less its report
+  a_trim_limit :
+  assert property (@(posedge clk) disable iff (rst) state_reg == S_TRIM |-> trim_limit_reg == trim_limit);
   a_trim_no_pending :
   assert property (@(posedge clk) disable iff (rst) state_reg == S_TRIM |-> !alloc_pending_reg);
   a_trim_alloc_room :
@@ -451,6 +456,7 @@ bind eld_map_builder eld_map_layout_checker u_layout_checker (
     .trim_new_reg         (trim_new_reg),
     .trim_alloc_start_reg (trim_alloc_start_reg),
     .trim_burst_start_reg (trim_burst_start_reg),
+    .trim_limit_reg       (trim_limit_reg),
     .win_len_reg          (win_len_reg),
     .usable_end_reg       (usable_end_reg),
     .quiet_start_reg      (quiet_start_reg),
