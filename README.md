@@ -451,7 +451,11 @@ These weaknesses are known:
   word is reached only in the `map` unit test, because the model's own pass
   never needs it. A window response at the other rate is always taken as a
   bad CRC (`RNG_CRC` for ranging), and the discovery FIFO carries no rate.
-- **Mutants.** One mutant is waived (see `dv/mutants/table.csv`).
+- **Mutants.** Two mutants are waived (see `dv/mutants/table.csv`). M63
+  changes the reset value of the map builder's trim limit, which the cycle
+  that enters the trim state loads and only that state reads; the
+  partitioned equivalence proof compares it as a register of its own and
+  fails on the reset value alone, so it was not proved.
 - **CI time.** The aim is 30 minutes on 8 cores and 100 minutes on 2
   (`.ci/run` on a clean clone). On the RTL of release 1.2, two clean clones
   ran at the same time on one 8-core machine, one held to 6 cores
