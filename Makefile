@@ -258,17 +258,28 @@ export CCACHE_DIR := $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR := $(CURDIR)
 VL_MAKE = $(MAKE) --no-print-directory -C $(1) -f $(2).mk $(if $(CCACHE),OBJCACHE=ccache)
 UNIT_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 VM_PARALLEL_BUILDS=0
-# These run for minutes, so their evaluation code is optimized
+# These run for minutes, so their evaluation code is optimized, and optimized
+# again across files when it is linked, so that the runtime's assertion control
+# checks are inlined into every assertion. gcc-ar writes the archive of the
+# Verilated objects, because plain ar indexes their link-time code only where the
+# compiler's plugin is installed.
 UNIT_OPTIMIZED := up_input sup_lane_cut
-unit_opt = $(if $(filter $(1),$(UNIT_OPTIMIZED)),$(HARNESS_OPT),$(UNIT_OPT))
-# The harness runs for minutes, so its evaluation code, model and tests are
-# optimized, but not the code that only builds the model at time 0. That code
-# and the Verilator runtime are optimized again across files when they are
-# linked, so that the runtime's assertion control checks are inlined into every
-# assertion. gcc-ar writes the archive of the Verilated objects, because plain ar
-# indexes their link-time code only where the compiler's plugin is installed.
-HARNESS_OPT := OPT_FAST="-O2 -flto" OPT_SLOW=-O0 OPT_GLOBAL="-O2 -flto" \
+UNIT_OPTIMIZED_OPT := OPT_FAST="-O2 -flto" OPT_SLOW=-O0 OPT_GLOBAL="-O2 -flto" \
 	USER_LDFLAGS="-O2 -flto=$(JOBS)" AR=gcc-ar
+unit_opt = $(if $(filter $(1),$(UNIT_OPTIMIZED)),$(UNIT_OPTIMIZED_OPT),$(UNIT_OPT))
+# The harness runs for minutes, so its evaluation code, model and tests are
+# optimized, but not the code that only builds the model at time 0. It is
+# compiled by clang, whose code runs the harness faster than gcc's and takes less
+# time to compile, with ThinLTO, which inlines the runtime's assertion control
+# checks. The unit testbenches stay with gcc, because clang does not build the
+# Verilator runtime's timing support that they use.
+HARNESS_CXX ?= clang++
+HARNESS_COMPILE := CXX=$(HARNESS_CXX) OPT_FAST="-O2 -flto=thin" OPT_SLOW=-O0 OPT_GLOBAL="-O2 -flto=thin"
+HARNESS_OPT := $(HARNESS_COMPILE) LINK=$(HARNESS_CXX) AR=llvm-ar \
+	USER_LDFLAGS="-O2 -flto=thin -fuse-ld=lld -Wl,--thinlto-jobs=$(JOBS)"
+# The simulator's harness spends its time in the simulator, not in this code, so
+# its code is compiled without optimization
+SIM_HARNESS_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 # Synthesis libraries: ASAP7 slow corner, macros last
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
@@ -331,7 +342,7 @@ help:
 	@echo "Single tests: test-unit-<entry>-sim, test-unit-<entry>-vl, test-top-<entry>-sim, test-top-<entry>-vl"
 
 # Every step in one make, so that each test runs once for the test and coverage
-# reports alike, with the harness builds and the longest runs started first
+# reports alike, with the harness builds started first
 HARNESS_USED = $(sort $(foreach t,$(TOP_TESTS),$(BUILD)/harness/$(call top_set,$(t))-vl/eld_harness) \
 	$(foreach t,$(TOP_TESTS_SIM),$(BUILD)/harness/$(call top_set,$(t))-sim/eld_harness))
 CI_GOALS = $(HARNESS_USED) \
@@ -343,7 +354,7 @@ ci:
 	@mkdir -p $(COV)
 	@touch $(COV)/started
 	@start=$$(date +%s); status=0; \
-	$(MAKE) --no-print-directory -k $(CI_GOALS) CI_MAX_FIRST=1 || status=1; \
+	$(MAKE) --no-print-directory -k $(CI_GOALS) CI_ORDER=1 || status=1; \
 	$(MAKE) --no-print-directory test-report || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	cat $$(find $(BUILD) -name build.cpu) 2> /dev/null | awk '{ total += $$1 + $$2 } \
@@ -356,12 +367,14 @@ clean:
 	rm -rf $(BUILD)
 
 check-tools:
-	@for tool in $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(YOSYS) $(SBY) eqy g++ python3 $(TEAM_TOOLS); do \
+	@for tool in $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(YOSYS) $(SBY) eqy g++ $(HARNESS_CXX) ld.lld llvm-ar \
+	  python3 $(TEAM_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; \
 	done
 	$(TOOL_VERSIONS)
 	@printf '  %-10s %s\n' verilator "$$($(VERILATOR) --version)" slang "$$($(SLANG) --version)" \
-	  verible "$$($(VERIBLE_FORMAT) --version | head -n 2 | tr '\t\n' '  ')"
+	  verible "$$($(VERIBLE_FORMAT) --version | head -n 2 | tr '\t\n' '  ')" \
+	  $(HARNESS_CXX) "$$($(HARNESS_CXX) --version | head -n 1)"
 
 # Run a command into a log and show the log's tail if it fails
 # $(call logged,log,label,command)
@@ -550,10 +563,11 @@ $(UNIT_VL): test-unit-%-vl: $$(BUILD)/unit/$$(call test_name,$$*)/vl/sim
 $(TOP_SIM): test-top-%-sim: $$(BUILD)/harness/$$(call top_set,$$*)-sim/eld_harness
 	$(call run_test,top-$*-sim,$< +test=$(call top_name,$*) +seed=$(call test_seed,$*) $(call VL_RUN_ARGS,$(call test_seed,$*)))
 
-# In make ci the other top-level runs wait for the max harness, so that the max
-# runs, the longest, queue first for the job slots
-ifdef CI_MAX_FIRST
-$(filter-out test-top-%@max.1-vl,$(TOP_VL)) $(TOP_SIM): | $(BUILD)/harness/max-vl/eld_harness
+# In make ci the mid and max harnesses wait for the min harness, whose build puts
+# the harness's own objects and the Verilator runtime into the compiler cache, so
+# that the three builds do not each compile them at the same time
+ifdef CI_ORDER
+$(BUILD)/harness/mid-vl/eld_harness $(BUILD)/harness/max-vl/eld_harness: | $(BUILD)/harness/min-vl/eld_harness
 endif
 
 $(TOP_VL): test-top-%-vl: $$(BUILD)/harness/$$(call top_set,$$*)-vl/eld_harness
@@ -606,6 +620,12 @@ harness_flags = --cc --exe $(VL_FLAGS) --top-module $(TOP) \
 	-DELD_NUM_PORTS=$(word 1,$(HARNESS_PARAMS_$(1))) -DELD_ONUS_PER_PORT=$(word 2,$(HARNESS_PARAMS_$(1))) \
 	-DELD_ALLOCS_PER_PORT=$(word 3,$(HARNESS_PARAMS_$(1)))"
 
+# Remove the objects of a build folder that were compiled under other options,
+# which make would otherwise link, and note the options
+# $(call fresh_objects,folder,options)
+fresh_objects = options='$(2)'; [ "$$(cat $(1)options 2> /dev/null)" = "$$options" ] \
+	|| rm -f $(1)*.o $(1)*.a $(1)*.gch; echo "$$options" > $(1)options
+
 HARNESS_VL := $(foreach s,$(HARNESS_SETS),$(BUILD)/harness/$(s)-vl/eld_harness)
 HARNESS_SIM := $(foreach s,$(HARNESS_SETS),$(BUILD)/harness/$(s)-sim/eld_harness)
 
@@ -613,6 +633,7 @@ $(HARNESS_VL): $(BUILD)/harness/%-vl/eld_harness: $(SOURCES)
 	@mkdir -p $(dir $@)
 	@echo "  build the $* harness with Verilator"
 	@rm -f $@
+	@$(call fresh_objects,$(dir $@),$(HARNESS_COMPILE))
 	+@$(call timed,$(dir $@)build.cpu) sh -c '$(VERILATOR) $(call harness_flags,$*) \
 	  --Mdir $(dir $@) $(HARNESS_SRCS) && $(call VL_MAKE,$(dir $@),V$(TOP)) $(HARNESS_OPT)' \
 	  > $(dir $@)build.log 2>&1 || echo "  harness build failed, see $(dir $@)build.log"
@@ -621,8 +642,9 @@ $(HARNESS_SIM): $(BUILD)/harness/%-sim/eld_harness: $(SOURCES)
 	@mkdir -p $(dir $@)
 	@echo "  build the $* harness with the simulator"
 	@rm -f $@
+	@$(call fresh_objects,$(dir $@),$(SIM_HARNESS_OPT))
 	+@$(call timed,$(dir $@)build.cpu) sh -c '$(SIM_VERILATE) $(call harness_flags,$*) \
-	  --Mdir $(dir $@) $(HARNESS_SRCS) && $(call VL_MAKE,$(dir $@),V$(TOP)) $(HARNESS_OPT)' \
+	  --Mdir $(dir $@) $(HARNESS_SRCS) && $(call VL_MAKE,$(dir $@),V$(TOP)) $(SIM_HARNESS_OPT)' \
 	  > $(dir $@)build.log 2>&1 || echo "  harness build failed, see $(dir $@)build.log"
 
 # Coverage

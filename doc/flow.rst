@@ -80,17 +80,26 @@ many jobs as the machine has cores.
 
 ``make ci`` runs every step in one make, so that each test runs once and serves
 both the test summary and the coverage figures. It starts the harness builds
-first, and the other top-level runs wait for the ``max`` harness, so that the
-``max``-set runs, the longest, take the first free job slots, longest first.
+first. The ``mid`` and ``max`` harnesses wait for the ``min`` harness, whose
+build puts the harness's own objects and the Verilator runtime into the
+compiler cache, so that the three builds do not each compile them at the same
+time. Each set's runs start once its harness is built.
 Every Verilator build compiles its C++ in the job slots of that make, through
 ccache with its cache in ``build/ccache`` where ccache is installed, so that
 the Verilator runtime is compiled once for all builds. The unit testbenches are
 compiled without optimization and as one file each, because most run for
 seconds and their build time went to starting the compiler per file, except
-those of ``UNIT_OPTIMIZED``, which run for minutes. The harness builds and the
-optimized unit testbenches are compiled with link-time optimization, so that
-the runtime's assertion-control check, called twice for every assertion in
-every evaluation, is inlined into the model. The harness's tests include the
+those of ``UNIT_OPTIMIZED``, which run for minutes. The harness builds are
+compiled by clang (``HARNESS_CXX``) with ThinLTO and linked by lld, and the
+optimized unit testbenches by gcc with link-time optimization, so that the
+runtime's assertion-control check, called twice for every assertion in every
+evaluation, is inlined into the model. Clang's code runs the harness faster
+than gcc's and compiles in less time, but clang does not build the Verilator
+runtime's timing support, which the unit testbenches use. The simulator's
+harness is compiled without optimization, because its runs spend their time in
+the simulator. Each harness folder keeps the compile options of its objects in
+``options``, and a build under other options removes the old objects first,
+which make would otherwise link. The harness's tests include the
 Verilated top's header only where they use its ports, so that they compile
 alike for every parameter set and the cache serves every harness build.
 
