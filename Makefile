@@ -132,7 +132,6 @@ TOP_TESTS += resets@mid.1
 TOP_TESTS += stamped_reports@mid.1
 TOP_TESTS += port_disable@mid.1
 TOP_TESTS += table_errors@mid.1
-TOP_TESTS += ranging@mid.1
 TOP_TESTS += sla_mixed@mid.1
 TOP_TESTS += poisoned_unsent@mid.1
 TOP_TESTS += drift_full_load_lead1@mid.1
@@ -141,38 +140,25 @@ TOP_TESTS += table_errors_busy@mid.1
 TOP_TESTS += map_lead_held_lead0@mid.1
 TOP_TESTS += map_lead_held_lead1@mid.1
 TOP_TESTS += event_storm@mid.1
-TOP_TESTS += line_reset_short@mid.1
-TOP_TESTS += line_reset_short_lead0@mid.1
-TOP_TESTS += line_reset_walk@mid.1
 TOP_TESTS += scrub_traffic@mid.1
 TOP_TESTS += table_stored@mid.1
 TOP_TESTS += table_stored_dba@mid.1
 TOP_TESTS += payload_storm@mid.1
-TOP_TESTS += report_gap@mid.1
 TOP_TESTS += dual_rate@mid.1
 TOP_TESTS += rate_mismatch@mid.1
 TOP_TESTS += faults_dual@mid.1
 TOP_TESTS += coop_hints@mid.1
 TOP_TESTS += hint_boundary@mid.1
-TOP_TESTS += hint_lead_change@mid.1
 TOP_TESTS += hint_stale@mid.1
 TOP_TESTS += hint_rate@mid.1
 TOP_TESTS += all_ports@mid.2
 TOP_TESTS += faults@mid.2
-TOP_TESTS += sla_64@mid.2
 TOP_TESTS += stamped_reports@mid.2
-TOP_TESTS += report_faults@mid.2
 TOP_TESTS += sla_coop_frame@min.1
+TOP_TESTS += sla_coop@min.1
 TOP_TESTS += hint_errors@min.1
 TOP_TESTS += hint_resets@min.1
-TOP_TESTS += sla_coop_frame@mid.1
 TOP_TESTS += hint_errors@mid.1
-TOP_TESTS += hint_resets@mid.1
-TOP_TESTS += sla_coop@mid.1
-TOP_TESTS += sla_mixed@max.1
-TOP_TESTS += faults@max.1
-TOP_TESTS += rogue@max.1
-TOP_TESTS += latency@max.1
 TOP_TESTS += all_ports@max.1
 TOP_TESTS += pass_cycles@max.1
 TOP_TESTS += hint_rate@max.1
@@ -220,9 +206,44 @@ REGRESS_TESTS += occ_limits@mid.1
 REGRESS_TESTS += hint_boundary@max.1
 REGRESS_TESTS += hint_lead_change@max.1
 REGRESS_TESTS += hint_stale@max.1
-# sla_coop measures its target at max in some 450 s of processor time, so CI runs it at mid
+# sla_coop measures its target at max in some 450 s of processor time
 REGRESS_TESTS += sla_coop@max.1
 REGRESS_TESTS += sla_coop_frame@max.1
+# Runs moved out of CI to keep make ci within 20 minutes on 8 cores and 70 on 2.
+# Each is of a test that CI still runs at a smaller set (named with it), and these
+# took the most processor time of such runs (given with each). The max runs
+# measure targets of the requirements, which make regress then measures before a
+# release.
+# sla_mixed: the SLA target, 300 s (mid and min in CI)
+REGRESS_TESTS += sla_mixed@max.1
+# faults: the fault classification target, 190 s (mid.2 and min in CI)
+REGRESS_TESTS += faults@max.1
+# rogue: the rogue detection target, 170 s (min in CI)
+REGRESS_TESTS += rogue@max.1
+# latency: the report-to-grant target, 120 s (mid and min in CI)
+REGRESS_TESTS += latency@max.1
+# line_reset_short, 210 s (min in CI)
+REGRESS_TESTS += line_reset_short@mid.1
+# report_gap, 180 s (min in CI)
+REGRESS_TESTS += report_gap@mid.1
+# sla_coop, 150 s (min in CI, which passes in 60 s)
+REGRESS_TESTS += sla_coop@mid.1
+# sla_64, 140 s (min in CI)
+REGRESS_TESTS += sla_64@mid.2
+# line_reset_short_lead0, 140 s (min in CI)
+REGRESS_TESTS += line_reset_short_lead0@mid.1
+# line_reset_walk, 130 s (min in CI)
+REGRESS_TESTS += line_reset_walk@mid.1
+# report_faults, 110 s (min in CI)
+REGRESS_TESTS += report_faults@mid.2
+# hint_lead_change, 90 s (min in CI)
+REGRESS_TESTS += hint_lead_change@mid.1
+# ranging, 80 s (min in CI)
+REGRESS_TESTS += ranging@mid.1
+# hint_resets, 70 s (min in CI)
+REGRESS_TESTS += hint_resets@mid.1
+# sla_coop_frame, 70 s (min in CI)
+REGRESS_TESTS += sla_coop_frame@mid.1
 
 TOP_TESTS_SIM += axil_rules@min.1
 # Harness runs under the simulator of make regress only, outside CI, because the

@@ -104,10 +104,13 @@ Verilated top's header only where they use its ports, so that they compile
 alike for every parameter set and the cache serves every harness build.
 
 A release must also pass ``make regress``, which runs every test of the
-project: those of ``make test`` and the runs of ``REGRESS_TESTS``, the
-``max``-set runs that measure no target of the requirements and
-``sla_64@max.1``, whose SLA target ``sla_mixed@max.1`` measures in CI. No test
-is left out of both.
+project: those of ``make test`` and the runs of ``REGRESS_TESTS``. These are
+the ``max``-set runs other than those of ``all_ports``, ``pass_cycles``,
+``hint_rate`` and ``coop_hints``, every run of ``sla_dual``, a few ``mid``
+runs of the dual-rate tests, and the runs moved out of CI to keep its time
+(``sla_mixed``, ``faults``, ``rogue`` and ``latency`` at ``max`` and eleven of
+the longest ``mid`` runs), each of a test that CI still runs at a smaller
+set. The Makefile gives the reason for each. No run is left out of both.
 
 Lint
 ----

@@ -383,12 +383,17 @@ with the model's own programs ``model_tests`` and ``model_loop``.
 ``one_port@min.1`` and ``resets@min.1`` run under the simulator in ``make
 regress`` (``REGRESS_TESTS_SIM``), outside CI, because they took 432 s and
 613 s of processor time there against 26 s and 38 s under Verilator.
-``TOP_TESTS`` holds every run of the ``min`` and ``mid`` sets and the ``max``
-runs that measure a target of the requirements (the results table below).
-``coop_hints@max.1`` is in ``TOP_TESTS`` too, so that CI sees hints on
-eight ports. The other ``max`` runs are entries of ``REGRESS_TESTS``, which
-``make regress`` runs together with every test of ``make test``, outside CI. One run by
-hand looks like this:
+``TOP_TESTS`` holds a ``min`` run of every test but ``sla_dual``, most
+tests at ``mid``, and the ``max`` runs of ``all_ports``, ``pass_cycles``,
+``hint_rate`` and ``coop_hints``, which measure targets of the requirements
+(the results table below) and let CI see eight ports. The other runs are
+entries of ``REGRESS_TESTS``, which ``make regress`` runs together with every
+test of ``make test``, outside CI. Among them are the ``max`` runs of
+``sla_mixed``, ``faults``, ``rogue`` and ``latency``, whose targets are
+therefore measured before a release rather than in CI, and the ``mid`` runs
+that took the most processor time of the tests that CI runs at a smaller
+set. The Makefile gives the reason for each run that was moved out of CI to
+keep its time. One run by hand looks like this:
 
 .. code-block:: sh
 
