@@ -345,7 +345,7 @@ help:
 	@echo "               Verible's default format on the RTL"
 	@echo "  elab         synthesis tool's elaboration check of the full build"
 	@echo "  test         unit and top-level tests under both simulators"
-	@echo "  regress      every test of make test and the max-set runs outside CI"
+	@echo "  regress      every test of make test and the runs outside CI (REGRESS_TESTS)"
 	@echo "  ci           lint, test, elab, coverage, formal and mutants"
 	@echo "  coverage     line and branch coverage of the RTL over the unit and top-level tests"
 	@echo "  formal       SymbiYosys proofs and covers in dv/formal"
