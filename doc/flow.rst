@@ -402,9 +402,11 @@ after a change to the packer.
 A third change on line 166, which drops ``!prev_valid_reg ||``, also failed
 the M46 proof (``alloc_desc_reg`` at step 1, with and without the mutant), but
 the ``map`` unit test passed on it under Verilator, so that test does not
-catch it. Such a change would lay the first grant after a reset or a frame
-start into a burst that was never opened whenever its ONU and rate equal those
-of the previous grant.
+catch it. Such a change lays the first grant after a reset or a frame start
+into a burst that was never opened whenever its ONU and rate equal those of the
+previous grant. The top-level runs do catch it: ``one_port``, ``all_ports``,
+``resets`` and ``sla_mixed`` at ``min`` each failed on the layout checker's
+``a_alloc_in_burst``.
 
 Synthesis
 ---------
