@@ -136,7 +136,6 @@ TOP_TESTS += resets@mid.1
 TOP_TESTS += stamped_reports@mid.1
 TOP_TESTS += port_disable@mid.1
 TOP_TESTS += table_errors@mid.1
-TOP_TESTS += ranging@mid.1
 TOP_TESTS += sla_mixed@mid.1
 TOP_TESTS += sla_mixed_lead2@mid.1
 TOP_TESTS += poisoned_unsent@mid.1
@@ -146,8 +145,6 @@ TOP_TESTS += table_errors_busy@mid.1
 TOP_TESTS += map_lead_held_lead0@mid.1
 TOP_TESTS += map_lead_held_lead1@mid.1
 TOP_TESTS += event_storm@mid.1
-TOP_TESTS += line_reset_short_lead0@mid.1
-TOP_TESTS += line_reset_walk@mid.1
 TOP_TESTS += scrub_traffic@mid.1
 TOP_TESTS += table_stored@mid.1
 TOP_TESTS += table_stored_dba@mid.1
@@ -157,7 +154,6 @@ TOP_TESTS += rate_mismatch@mid.1
 TOP_TESTS += faults_dual@mid.1
 TOP_TESTS += coop_hints@mid.1
 TOP_TESTS += hint_boundary@mid.1
-TOP_TESTS += hint_lead_change@mid.1
 TOP_TESTS += hint_stale@mid.1
 TOP_TESTS += hint_rate@mid.1
 TOP_TESTS += grant_once@mid.1
@@ -166,17 +162,11 @@ TOP_TESTS += grant_once_lead2@mid.1
 TOP_TESTS += all_ports@mid.2
 TOP_TESTS += faults@mid.2
 TOP_TESTS += stamped_reports@mid.2
-TOP_TESTS += report_faults@mid.2
 TOP_TESTS += sla_coop_frame@min.1
+TOP_TESTS += sla_coop@min.1
 TOP_TESTS += hint_errors@min.1
 TOP_TESTS += hint_resets@min.1
-TOP_TESTS += sla_coop_frame@mid.1
 TOP_TESTS += hint_errors@mid.1
-TOP_TESTS += hint_resets@mid.1
-TOP_TESTS += sla_mixed@max.1
-TOP_TESTS += faults@max.1
-TOP_TESTS += rogue@max.1
-TOP_TESTS += latency@max.1
 TOP_TESTS += all_ports@max.1
 TOP_TESTS += pass_cycles@max.1
 TOP_TESTS += hint_rate@max.1
@@ -184,15 +174,9 @@ TOP_TESTS += coop_hints@max.1
 # grant_once measures the target of grant accounting by map frame on eight ports at lead 2, where
 # the most maps follow a report; leads 0 and 1 run there in make regress
 TOP_TESTS += grant_once_lead2@max.1
-TOP_TESTS += sla_coop@min.1
-# Runs moved out of CI to keep it within its time, each beside a run of the same test at a
-# smaller set that stays in CI: line_reset_short, report_gap and report_gap_record at min,
-# sla_64 at min, sla_coop at min (and at max below), grant_once at min and mid at every lead
-REGRESS_TESTS += line_reset_short@mid.1
-REGRESS_TESTS += report_gap@mid.1
+# grant_once at max at leads 0 and 1 (lead 2 at max, and every lead at min and mid, in CI), and
+# report_gap_record at mid (min in CI)
 REGRESS_TESTS += report_gap_record@mid.1
-REGRESS_TESTS += sla_64@mid.2
-REGRESS_TESTS += sla_coop@mid.1
 REGRESS_TESTS += grant_once@max.1
 REGRESS_TESTS += grant_once_lead1@max.1
 # Runs of make regress only, outside CI: the max-set runs that measure no target
@@ -238,9 +222,44 @@ REGRESS_TESTS += occ_limits@mid.1
 REGRESS_TESTS += hint_boundary@max.1
 REGRESS_TESTS += hint_lead_change@max.1
 REGRESS_TESTS += hint_stale@max.1
-# sla_coop measures its target at max in some 450 s of processor time, so CI runs it at min
+# sla_coop measures its target at max in some 450 s of processor time
 REGRESS_TESTS += sla_coop@max.1
 REGRESS_TESTS += sla_coop_frame@max.1
+# Runs moved out of CI to keep make ci within 20 minutes on 8 cores and 70 on 2.
+# Each is of a test that CI still runs at a smaller set (named with it), and these
+# took the most processor time of such runs (given with each). The max runs
+# measure targets of the requirements, which make regress then measures before a
+# release.
+# sla_mixed: the SLA target, 300 s (mid and min in CI)
+REGRESS_TESTS += sla_mixed@max.1
+# faults: the fault classification target, 190 s (mid.2 and min in CI)
+REGRESS_TESTS += faults@max.1
+# rogue: the rogue detection target, 170 s (min in CI)
+REGRESS_TESTS += rogue@max.1
+# latency: the report-to-grant target, 120 s (mid and min in CI)
+REGRESS_TESTS += latency@max.1
+# line_reset_short, 210 s (min in CI)
+REGRESS_TESTS += line_reset_short@mid.1
+# report_gap, 180 s (min in CI)
+REGRESS_TESTS += report_gap@mid.1
+# sla_coop, 150 s (min in CI, which passes in 60 s)
+REGRESS_TESTS += sla_coop@mid.1
+# sla_64, 140 s (min in CI)
+REGRESS_TESTS += sla_64@mid.2
+# line_reset_short_lead0, 140 s (min in CI)
+REGRESS_TESTS += line_reset_short_lead0@mid.1
+# line_reset_walk, 130 s (min in CI)
+REGRESS_TESTS += line_reset_walk@mid.1
+# report_faults, 110 s (min in CI)
+REGRESS_TESTS += report_faults@mid.2
+# hint_lead_change, 90 s (min in CI)
+REGRESS_TESTS += hint_lead_change@mid.1
+# ranging, 80 s (min in CI)
+REGRESS_TESTS += ranging@mid.1
+# hint_resets, 70 s (min in CI)
+REGRESS_TESTS += hint_resets@mid.1
+# sla_coop_frame, 70 s (min in CI)
+REGRESS_TESTS += sla_coop_frame@mid.1
 # sla_mixed at map leads 0 and 2, beside the lead 1 of its CI runs, some 340 s of processor
 # time each at max. CI runs lead 2 at mid.
 REGRESS_TESTS += sla_mixed_lead0@max.1
@@ -278,17 +297,28 @@ export CCACHE_DIR := $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR := $(CURDIR)
 VL_MAKE = $(MAKE) --no-print-directory -C $(1) -f $(2).mk $(if $(CCACHE),OBJCACHE=ccache)
 UNIT_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 VM_PARALLEL_BUILDS=0
-# These run for minutes, so their evaluation code is optimized
+# These run for minutes, so their evaluation code is optimized, and optimized
+# again across files when it is linked, so that the runtime's assertion control
+# checks are inlined into every assertion. gcc-ar writes the archive of the
+# Verilated objects, because plain ar indexes their link-time code only where the
+# compiler's plugin is installed.
 UNIT_OPTIMIZED := up_input sup_lane_cut
-unit_opt = $(if $(filter $(1),$(UNIT_OPTIMIZED)),$(HARNESS_OPT),$(UNIT_OPT))
-# The harness runs for minutes, so its evaluation code, model and tests are
-# optimized, but not the code that only builds the model at time 0. That code
-# and the Verilator runtime are optimized again across files when they are
-# linked, so that the runtime's assertion control checks are inlined into every
-# assertion. gcc-ar writes the archive of the Verilated objects, because plain ar
-# indexes their link-time code only where the compiler's plugin is installed.
-HARNESS_OPT := OPT_FAST="-O2 -flto" OPT_SLOW=-O0 OPT_GLOBAL="-O2 -flto" \
+UNIT_OPTIMIZED_OPT := OPT_FAST="-O2 -flto" OPT_SLOW=-O0 OPT_GLOBAL="-O2 -flto" \
 	USER_LDFLAGS="-O2 -flto=$(JOBS)" AR=gcc-ar
+unit_opt = $(if $(filter $(1),$(UNIT_OPTIMIZED)),$(UNIT_OPTIMIZED_OPT),$(UNIT_OPT))
+# The harness runs for minutes, so its evaluation code, model and tests are
+# optimized, but not the code that only builds the model at time 0. It is
+# compiled by clang, whose code runs the harness faster than gcc's and takes less
+# time to compile, with ThinLTO, which inlines the runtime's assertion control
+# checks. The unit testbenches stay with gcc, because clang does not build the
+# Verilator runtime's timing support that they use.
+HARNESS_CXX ?= clang++
+HARNESS_COMPILE := CXX=$(HARNESS_CXX) OPT_FAST="-O2 -flto=thin" OPT_SLOW=-O0 OPT_GLOBAL="-O2 -flto=thin"
+HARNESS_OPT := $(HARNESS_COMPILE) LINK=$(HARNESS_CXX) AR=llvm-ar \
+	USER_LDFLAGS="-O2 -flto=thin -fuse-ld=lld -Wl,--thinlto-jobs=$(JOBS)"
+# The simulator's harness spends its time in the simulator, not in this code, so
+# its code is compiled without optimization
+SIM_HARNESS_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 # Synthesis libraries: ASAP7 slow corner, macros last
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
@@ -335,7 +365,7 @@ help:
 	@echo "               Verible's default format on the RTL"
 	@echo "  elab         synthesis tool's elaboration check of the full build"
 	@echo "  test         unit and top-level tests under both simulators"
-	@echo "  regress      every test of make test and the max-set runs outside CI"
+	@echo "  regress      every test of make test and the runs outside CI (REGRESS_TESTS)"
 	@echo "  ci           lint, test, elab, coverage, formal and mutants"
 	@echo "  coverage     line and branch coverage of the RTL over the unit and top-level tests"
 	@echo "  formal       SymbiYosys proofs and covers in dv/formal"
@@ -353,7 +383,7 @@ help:
 	@echo "Single tests: test-unit-<entry>-sim, test-unit-<entry>-vl, test-top-<entry>-sim, test-top-<entry>-vl"
 
 # Every step in one make, so that each test runs once for the test and coverage
-# reports alike, with the harness builds and the longest runs started first
+# reports alike, with the harness builds started first
 HARNESS_USED = $(sort $(foreach t,$(TOP_TESTS),$(BUILD)/harness/$(call top_set,$(t))-vl/eld_harness) \
 	$(foreach t,$(TOP_TESTS_SIM),$(BUILD)/harness/$(call top_set,$(t))-sim/eld_harness))
 CI_GOALS = $(HARNESS_USED) \
@@ -365,7 +395,7 @@ ci:
 	@mkdir -p $(COV)
 	@touch $(COV)/started
 	@start=$$(date +%s); status=0; \
-	$(MAKE) --no-print-directory -k $(CI_GOALS) CI_MAX_FIRST=1 || status=1; \
+	$(MAKE) --no-print-directory -k $(CI_GOALS) CI_ORDER=1 || status=1; \
 	$(MAKE) --no-print-directory test-report || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	cat $$(find $(BUILD) -name build.cpu) 2> /dev/null | awk '{ total += $$1 + $$2 } \
@@ -378,12 +408,14 @@ clean:
 	rm -rf $(BUILD)
 
 check-tools:
-	@for tool in $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(YOSYS) $(SBY) eqy g++ python3 $(TEAM_TOOLS); do \
+	@for tool in $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(YOSYS) $(SBY) eqy g++ $(HARNESS_CXX) ld.lld llvm-ar \
+	  python3 $(TEAM_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; \
 	done
 	$(TOOL_VERSIONS)
 	@printf '  %-10s %s\n' verilator "$$($(VERILATOR) --version)" slang "$$($(SLANG) --version)" \
-	  verible "$$($(VERIBLE_FORMAT) --version | head -n 2 | tr '\t\n' '  ')"
+	  verible "$$($(VERIBLE_FORMAT) --version | head -n 2 | tr '\t\n' '  ')" \
+	  $(HARNESS_CXX) "$$($(HARNESS_CXX) --version | head -n 1)"
 
 # Run a command into a log and show the log's tail if it fails
 # $(call logged,log,label,command)
@@ -579,10 +611,11 @@ $(UNIT_VL): test-unit-%-vl: $$(BUILD)/unit/$$(call test_name,$$*)/vl/sim
 $(TOP_SIM): test-top-%-sim: $$(BUILD)/harness/$$(call top_set,$$*)-sim/eld_harness
 	$(call run_test,top-$*-sim,$< +test=$(call top_name,$*) +seed=$(call test_seed,$*) $(call VL_RUN_ARGS,$(call test_seed,$*)))
 
-# In make ci the other top-level runs wait for the max harness, so that the max
-# runs, the longest, queue first for the job slots
-ifdef CI_MAX_FIRST
-$(filter-out test-top-%@max.1-vl,$(TOP_VL)) $(TOP_SIM): | $(BUILD)/harness/max-vl/eld_harness
+# In make ci the mid and max harnesses wait for the min harness, whose build puts
+# the harness's own objects and the Verilator runtime into the compiler cache, so
+# that the three builds do not each compile them at the same time
+ifdef CI_ORDER
+$(BUILD)/harness/mid-vl/eld_harness $(BUILD)/harness/max-vl/eld_harness: | $(BUILD)/harness/min-vl/eld_harness
 endif
 
 $(TOP_VL): test-top-%-vl: $$(BUILD)/harness/$$(call top_set,$$*)-vl/eld_harness
@@ -635,6 +668,12 @@ harness_flags = --cc --exe $(VL_FLAGS) --top-module $(TOP) \
 	-DELD_NUM_PORTS=$(word 1,$(HARNESS_PARAMS_$(1))) -DELD_ONUS_PER_PORT=$(word 2,$(HARNESS_PARAMS_$(1))) \
 	-DELD_ALLOCS_PER_PORT=$(word 3,$(HARNESS_PARAMS_$(1)))"
 
+# Remove the objects of a build folder that were compiled under other options,
+# which make would otherwise link, and note the options
+# $(call fresh_objects,folder,options)
+fresh_objects = options='$(2)'; [ "$$(cat $(1)options 2> /dev/null)" = "$$options" ] \
+	|| rm -f $(1)*.o $(1)*.a $(1)*.gch; echo "$$options" > $(1)options
+
 HARNESS_VL := $(foreach s,$(HARNESS_SETS),$(BUILD)/harness/$(s)-vl/eld_harness)
 HARNESS_SIM := $(foreach s,$(HARNESS_SETS),$(BUILD)/harness/$(s)-sim/eld_harness)
 
@@ -642,6 +681,7 @@ $(HARNESS_VL): $(BUILD)/harness/%-vl/eld_harness: $(SOURCES)
 	@mkdir -p $(dir $@)
 	@echo "  build the $* harness with Verilator"
 	@rm -f $@
+	@$(call fresh_objects,$(dir $@),$(HARNESS_COMPILE))
 	+@$(call timed,$(dir $@)build.cpu) sh -c '$(VERILATOR) $(call harness_flags,$*) \
 	  --Mdir $(dir $@) $(HARNESS_SRCS) && $(call VL_MAKE,$(dir $@),V$(TOP)) $(HARNESS_OPT)' \
 	  > $(dir $@)build.log 2>&1 || echo "  harness build failed, see $(dir $@)build.log"
@@ -650,8 +690,9 @@ $(HARNESS_SIM): $(BUILD)/harness/%-sim/eld_harness: $(SOURCES)
 	@mkdir -p $(dir $@)
 	@echo "  build the $* harness with the simulator"
 	@rm -f $@
+	@$(call fresh_objects,$(dir $@),$(SIM_HARNESS_OPT))
 	+@$(call timed,$(dir $@)build.cpu) sh -c '$(SIM_VERILATE) $(call harness_flags,$*) \
-	  --Mdir $(dir $@) $(HARNESS_SRCS) && $(call VL_MAKE,$(dir $@),V$(TOP)) $(HARNESS_OPT)' \
+	  --Mdir $(dir $@) $(HARNESS_SRCS) && $(call VL_MAKE,$(dir $@),V$(TOP)) $(SIM_HARNESS_OPT)' \
 	  > $(dir $@)build.log 2>&1 || echo "  harness build failed, see $(dir $@)build.log"
 
 # Coverage

@@ -81,26 +81,39 @@ many jobs as the machine has cores.
 
 ``make ci`` runs every step in one make, so that each test runs once and serves
 both the test summary and the coverage figures. It starts the harness builds
-first, and the other top-level runs wait for the ``max`` harness, so that the
-``max``-set runs, the longest, take the first free job slots, longest first.
+first. The ``mid`` and ``max`` harnesses wait for the ``min`` harness, whose
+build puts the harness's own objects and the Verilator runtime into the
+compiler cache, so that the three builds do not each compile them at the same
+time. Each set's runs start once its harness is built.
 Every Verilator build compiles its C++ in the job slots of that make, through
 ccache with its cache in ``build/ccache`` where ccache is installed, so that
 the Verilator runtime is compiled once for all builds. The unit testbenches are
 compiled without optimization and as one file each, because most run for
 seconds and their build time went to starting the compiler per file, except
-those of ``UNIT_OPTIMIZED``, which run for minutes. The harness builds and the
-optimized unit testbenches are compiled with link-time optimization, so that
-the runtime's assertion-control check, called twice for every assertion in
-every evaluation, is inlined into the model. The harness's tests include the
+those of ``UNIT_OPTIMIZED``, which run for minutes. The harness builds are
+compiled by clang (``HARNESS_CXX``) with ThinLTO and linked by lld, and the
+optimized unit testbenches by gcc with link-time optimization, so that the
+runtime's assertion-control check, called twice for every assertion in every
+evaluation, is inlined into the model. Clang's code runs the harness faster
+than gcc's and compiles in less time, but clang does not build the Verilator
+runtime's timing support, which the unit testbenches use. The simulator's
+harness is compiled without optimization, because its runs spend their time in
+the simulator. Each harness folder keeps the compile options of its objects in
+``options``, and a build under other options removes the old objects first,
+which make would otherwise link. The harness's tests include the
 Verilated top's header only where they use its ports, so that they compile
 alike for every parameter set and the cache serves every harness build.
 
 A release must also pass ``make regress``, which runs every test of the
-project: those of ``make test`` and the runs of ``REGRESS_TESTS``, the
-``max``-set runs that measure no target of the requirements,
-``sla_64@max.1``, whose SLA target ``sla_mixed@max.1`` measures in CI, and
-``sla_mixed`` at map leads 0 and 2 (CI runs lead 2 at ``mid``). No test is
-left out of both.
+project: those of ``make test`` and the runs of ``REGRESS_TESTS``. These are
+the ``max``-set runs other than those of ``all_ports``, ``pass_cycles``,
+``hint_rate``, ``coop_hints`` and ``grant_once_lead2``, every run of
+``sla_dual``, a few ``mid`` runs of the dual-rate tests, ``sla_mixed`` at map
+leads 0 and 2 at ``max`` (CI runs lead 2 at ``mid``), and the runs moved out
+of CI to keep its time (``sla_mixed``, ``faults``, ``rogue`` and ``latency`` at
+``max`` and twelve of the longest ``mid`` runs), each of a test that CI still
+runs at a smaller set. The Makefile gives the reason for each. No run is left
+out of both.
 
 Lint
 ----
@@ -395,9 +408,11 @@ after a change to the packer.
 A third change on line 166, which drops ``!prev_valid_reg ||``, also failed
 the M46 proof (``alloc_desc_reg`` at step 1, with and without the mutant), but
 the ``map`` unit test passed on it under Verilator, so that test does not
-catch it. Such a change would lay the first grant after a reset or a frame
-start into a burst that was never opened whenever its ONU and rate equal those
-of the previous grant.
+catch it. Such a change lays the first grant after a reset or a frame start
+into a burst that was never opened whenever its ONU and rate equal those of the
+previous grant. The top-level runs do catch it: ``one_port``, ``all_ports``,
+``resets`` and ``sla_mixed`` at ``min`` each failed on the layout checker's
+``a_alloc_in_burst``.
 
 Synthesis
 ---------
