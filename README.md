@@ -167,12 +167,12 @@ accounting.
 | Measure | Target | Result | Make target |
 |---|---|---|---|
 | DBA pass over 8,192 allocations, every allocation cooperative and hinted | at most 48,000 cycles | 25,999 cycles | `make test-top-pass_cycles@max.1-vl` |
-| New report reflected in grants | within 2 frames | 1.397 frames | `make test-top-latency@max.1-vl` |
-| Fixed plus assured bandwidth of every allocation over 64 frames, mixed SLA classes, 150% offered load, 10% of reports corrupted or missing | within 1% of its SLA | Allocations offered at least fixed plus assured in every frame, judged on their total grant with the credit carried across the window's edges: the 264 without excess weight at 100.00% of fixed plus assured, lowest and highest, and the 504 with excess weight at least 100.00%; the 256 offered less at least 100.00% of what their passes owed as guaranteed words (map lead 1) | `make test-top-sla_mixed@max.1-vl` |
+| New report reflected in grants | within 2 frames | 1.397 frames | `make test-top-latency@max.1-vl` (`make regress`) |
+| Fixed plus assured bandwidth of every allocation over 64 frames, mixed SLA classes, 150% offered load, 10% of reports corrupted or missing | within 1% of its SLA | Allocations offered at least fixed plus assured in every frame, judged on their total grant with the credit carried across the window's edges: the 264 without excess weight at 100.00% of fixed plus assured, lowest and highest, and the 504 with excess weight at least 100.00%; the 256 offered less at least 100.00% of what their passes owed as guaranteed words (map lead 1) | `make test-top-sla_mixed@max.1-vl` (`make regress`) |
 | No word granted twice: one volume per allocation, 1 to 3 lost reports after it, half the allocations hinted ahead, at the last cycle or late, map lead 2 | every allocation granted exactly its volume plus its polls and the grants of its missing bursts | 256 allocations, 138,464 words offered, 0 granted beyond the volume, polls and missing bursts, 0 left queued | `make test-top-grant_once_lead2@max.1-vl` |
 | All ports at line rate, 20% random output backpressure | nothing lost, order kept per port | 0 beats lost or reordered, 12,288 packets compared | `make test-top-all_ports@max.1-vl` |
-| Injected burst faults in the right record class | at least 99.9% | 1,055 of 1,055 | `make test-top-faults@max.1-vl` |
-| Rogue transmitter flagged (CRI), worst of 10 | within 2 frames | 1.931 frames | `make test-top-rogue@max.1-vl` |
+| Injected burst faults in the right record class | at least 99.9% | 1,055 of 1,055 | `make test-top-faults@max.1-vl` (`make regress`) |
+| Rogue transmitter flagged (CRI), worst of 10 | within 2 frames | 1.931 frames | `make test-top-rogue@max.1-vl` (`make regress`) |
 | Dual rate: ONUs of both rates on every port, maps, classes, records, reports and payload exact against the model | exact | exact: 2,688 bursts at 10G and 384 at 25G, 12,288 packets and 153,391 beats compared | `make test-top-dual_rate@max.1-vl` (`make regress`) |
 | One 25G port beside seven 10G ports at full load, whole-beat grants from 64 words, 20% random backpressure | nothing lost, order kept per port | 0 lost or reordered, 3,072 packets and 269,952 beats compared, 1.184 beats offered per word time | `make test-top-stream_25g@max.1-vl` (`make regress`) |
 | Two 25G ports loaded at the frame start beside six 10G ports | overflow recorded, every allocation complete, closed with poison or dropped whole, order kept | 2,320 complete, 238 closed with `BUF_OVERFLOW`, 2 dropped with `ALLOC_DROPPED`, 0 out of order, every record as the model's | `make test-top-stream_two_25g@max.1-vl` (`make regress`) |
@@ -376,7 +376,7 @@ These weaknesses are known:
 - **A stale report after a long gap (review row L4).** Each port counts
   the frame starts since its last pass of each slot parity, up to 254, and a
   pass that finds 254 takes no report as fresh and keeps none, whatever
-  stopped the passes. `report_gap` (`min` and `mid`) stops the passes for
+  stopped the passes. `report_gap` (`min` in CI, `mid` in `make regress`) stops the passes for
   253, 254, 255 and 256 ticks, by the port enables and by `DBA_ENABLE`, with
   frames shortened by line resets. On the design before the count it failed
   at 253 ticks. Gaps of full-length frames, a gap that counts an overrun
@@ -399,9 +399,8 @@ These weaknesses are known:
   499 words, lead 2), `line_reset_short_lead0` (the same at lead 0) and
   `line_reset_walk` (one burst of every allocation a port, cut inside its
   first, third and fourth-last allocation at offsets 0, 1 and 16 and leads
-  0, 1 and 2) pass on `min` and `mid`. At the `max` set they run in
-  `make regress`, outside CI, and passed there on the RTL as it stands, with
-  every other run of `REGRESS_TESTS`.
+  0, 1 and 2) pass on `min` in CI, and on `mid` and `max` in `make
+  regress`, outside CI.
 - **Line words lost at a line reset.** The samples of the last 4 line
   cycles before a line reset may be emptied with the input FIFOs, the same
   ones at every port, so every lane and the frame tick take the same
