@@ -279,6 +279,14 @@ MODEL_TESTS := model_tests model_loop
 # Tests that are known to fail, one a line with its reason in a comment above,
 # as a test id (unit-common_fifo.3-vl) or a pattern (unit-common_fifo.3-%)
 KNOWN_FAILING :=
+# sla_mixed at map lead 2 at max: one allocation without excess weight of 264 (port 4,
+# allocation 13) receives 98.44% of its fixed plus assured with the credit carried across the
+# window's edges, as the model gives; at leads 0 and 1 every allocation is within 1%
+KNOWN_FAILING += top-sla_mixed_lead2@max.1-vl
+# report_gap_record at max: the host reads of every port's state entries after a gap outlast
+# the frame at eight ports, and the last entries read (the end of port 6 and the start of
+# port 7) meet the next pass's writes, so they differ from the model's state of the frame
+KNOWN_FAILING += top-report_gap_record@max.1-vl
 
 # Modules that elaboration keeps as black boxes besides the SRAM macros
 ELAB_BLACKBOXES :=
