@@ -126,7 +126,7 @@ The ports, formats, arithmetic and registers are specified in
 make ci          # lint, test, elab, coverage, formal and mutants, each test run once
 make lint
 make test
-make regress     # every test of make test and the max-set runs outside CI (before a release)
+make regress     # every test of make test and the runs outside CI (before a release)
 make elab
 make coverage
 make formal
