@@ -113,4 +113,25 @@ void queue_onu_rate(Harness& h, int p, int o, bool rate) {
   h.queue_write(onu_addr(p, o), entry.pack());
 }
 
+uint16_t wait_hint_tick(Harness& h) {
+  const uint16_t before = h.hint_frame();
+  h.run_until([&] { return h.hint_frame() != before; }, 2 * kCoreCyclesPerFrame, "hint_frame to advance");
+  return h.hint_frame();
+}
+
+HintStreamEdge hint_stream_edge(const Harness& h, size_t from) {
+  HintStreamEdge edge;
+  for (size_t i = from; i < h.model.hint_log.size(); ++i) {
+    const HintRecord& r = h.model.hint_log[i];
+    if (r.outcome == kHintAdmitted) {
+      edge.admitted++;
+      edge.last_admitted = std::max(edge.last_admitted, r.decided);
+    } else if (r.outcome == kHintLate) {
+      edge.late++;
+      edge.first_late = edge.first_late < 0 ? r.decided : std::min(edge.first_late, r.decided);
+    }
+  }
+  return edge;
+}
+
 }  // namespace eld

@@ -94,6 +94,17 @@ inline uint64_t hint_beat(int p, int local, uint32_t frame, uint32_t words) {
 // Queue a host write of an ONU's profile rate over the model's view of its entry
 void queue_onu_rate(Harness& h, int p, int o, bool rate);
 
+// Wait for the next tick that advances hint_frame, and return the new value
+uint16_t wait_hint_tick(Harness& h);
+
+// The admitted and late hints of a stream, from an entry of the model's hint log on, with the
+// decision cycles of the last admitted and the first late one (-1 for none)
+struct HintStreamEdge {
+  int admitted = 0, late = 0;
+  int64_t last_admitted = -1, first_late = -1;
+};
+HintStreamEdge hint_stream_edge(const Harness& h, size_t from);
+
 // Payload words left per frame after the quiet window
 constexpr int kFrameBudget = kFrameWords - 96;
 

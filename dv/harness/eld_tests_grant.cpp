@@ -58,12 +58,6 @@ void wait_at(Harness& h, uint32_t frame, int position) {
               3 * kCoreCyclesPerFrame, "a line position of a frame");
 }
 
-uint16_t wait_hint_tick(Harness& h) {
-  const uint16_t before = h.hint_frame();
-  h.run_until([&] { return h.hint_frame() != before; }, 2 * kCoreCyclesPerFrame, "hint_frame to advance");
-  return h.hint_frame();
-}
-
 // Frame number of a 16-bit frame near the model's frame
 uint32_t full_frame(const Harness& h, uint16_t frame) {
   const uint32_t now = h.model.frame();
@@ -88,18 +82,9 @@ bool run_stream(Harness& h, Volume& v, int latency) {
   h.wait_hints_idle(kCoreCyclesPerFrame);
 
   // Find the last admitted and the first late hint of the stream
-  int64_t last_admitted = -1, first_late = -1;
-  int admitted = 0, late = 0;
-  for (size_t i = from; i < h.model.hint_log.size(); ++i) {
-    const HintRecord& r = h.model.hint_log[i];
-    if (r.outcome == kHintAdmitted) {
-      admitted++;
-      last_admitted = std::max(last_admitted, r.decided);
-    } else if (r.outcome == kHintLate) {
-      late++;
-      first_late = first_late < 0 ? r.decided : std::min(first_late, r.decided);
-    }
-  }
+  const HintStreamEdge edge = hint_stream_edge(h, from);
+  const int64_t last_admitted = edge.last_admitted, first_late = edge.first_late;
+  const int admitted = edge.admitted, late = edge.late;
   const bool met = admitted > 0 && late > 0 && last_admitted + 1 == first_late && first_late == change + 1;
   h.note("stream for port " + std::to_string(v.port) + " allocation " + std::to_string(v.alloc) + " map frame " +
          std::to_string(v.frame) + ": " + std::to_string(admitted) + " admitted up to cycle " +

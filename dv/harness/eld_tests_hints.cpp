@@ -40,13 +40,6 @@ static PortSetup hint_ports(const Harness& h, int allocs, int coop_every) {
   return setup;
 }
 
-// Wait for the next tick that advances hint_frame, and return the new value
-static uint16_t wait_hint_tick(Harness& h) {
-  const uint16_t before = h.hint_frame();
-  h.run_until([&] { return h.hint_frame() != before; }, 2 * kCoreCyclesPerFrame, "hint_frame to advance");
-  return h.hint_frame();
-}
-
 static void wait_line(Harness& h, int position) {
   h.run_until([&] { return h.line_known && h.line_position == position; }, 2 * kCoreCyclesPerFrame,
               "a line position");
@@ -199,18 +192,9 @@ static void test_hint_boundary(Harness& h) {
       h.wait_hints_idle(kCoreCyclesPerFrame);
 
       // Find the last admitted and the first late hint of the stream
-      int64_t last_admitted = -1, first_late = -1;
-      int admitted = 0, late = 0;
-      for (size_t i = from; i < h.model.hint_log.size(); ++i) {
-        const HintRecord& r = h.model.hint_log[i];
-        if (r.outcome == kHintAdmitted) {
-          admitted++;
-          last_admitted = std::max(last_admitted, r.decided);
-        } else if (r.outcome == kHintLate) {
-          late++;
-          first_late = first_late < 0 ? r.decided : std::min(first_late, r.decided);
-        }
-      }
+      const HintStreamEdge edge = hint_stream_edge(h, from);
+      const int64_t last_admitted = edge.last_admitted, first_late = edge.first_late;
+      const int admitted = edge.admitted, late = edge.late;
       h.note("lead " + std::to_string(lead) + " frame " + std::to_string(frame) + " (parity " +
              std::to_string(frame & 1) + "): " + std::to_string(admitted) + " admitted up to cycle " +
              std::to_string(last_admitted) + ", " + std::to_string(late) + " late from cycle " +
