@@ -703,8 +703,8 @@ slot suppresses the allocation, and the hint table records the UE.
 
 Stage A2 takes the granted and hinted sums from the record after a fresh
 report and from the state entry otherwise. Stage A3 adds the hinted sum to the
-occupancy, once with the hinted words ``hw`` and once without, and marks the
-estimate unknown when the report is aged or either sum is at 4,194,303.
+occupancy, once with the hinted words ``hw`` and once without, marks the
+estimate unknown when either sum is at 4,194,303 and marks the report aged.
 Stage B subtracts the granted sum and floors the demand at ``hw``. The
 estimate is below ``hw`` when the occupancy plus the hinted sum is below the
 granted sum, so that compare runs beside the subtract, and the floor needs no

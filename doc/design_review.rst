@@ -1046,7 +1046,7 @@ specification and the test or run that covers it.
        fixed 20,000 a frame.
      - medium
      - A sum at 4,194,303 makes the estimate unknown: the demand is ``hw``
-       as for an aged report until the next fresh report.
+       until the next fresh report.
      - ``dba`` unit test with ``AGE_LIMIT`` 15 and 900 passes of failed
        reports for a cooperative allocation: no assured grant beyond its
        hints once either sum saturates

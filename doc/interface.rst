@@ -784,9 +784,11 @@ For an active allocation, pass 1 computes (all values unsigned, ``sat0(x)`` is
    gs     = fresh ? rec_g        : t.gsince
    hs     = fresh ? rec_h        : t.hsince
    age    = fresh ? 0            : min(t.age + 1, 15)
-   aged   = age > AGE_LIMIT or gs == 4194303 or hs == 4194303
+   aged   = age > AGE_LIMIT
+   known  = gs < 4194303 and hs < 4194303
    est    = sat0(occ + hs + hw - gs)
-   demand = aged ? hw : min(max(hw, est), 4194303)
+   demand = known ? min(max(hw, est), 4194303) : hw
+   xdem   = (aged or not known) ? hw : demand
    fc     = min(t.fc + s.fixed,   3 * s.fixed)
    ac     = min(t.ac + s.assured, 3 * s.assured)
    due    = s.poll != 0 and t.since + 1 >= s.poll
@@ -840,7 +842,17 @@ demand is never below ``hw``, because the words a hint names arrive after
 every burst that the subtracted grants belong to: a fixed grant or a poll
 that found the queue empty lowers the estimate but not the queue. A sum at
 its limit of 4,194,303 makes the estimate unknown, and the demand is then
-``hw`` as for an aged report, until the next fresh report.
+``hw`` until the next fresh report.
+
+The age of the newest good report limits only the excess. Pass 1 grants
+fixed and assured credit against ``demand`` whatever the report's age, and an
+aged report (``age > AGE_LIMIT``) leaves ``xdem``, the demand that the excess
+shares, at ``hw``. Every grant lowers the estimate, so an allocation whose
+reports are lost is granted its guaranteed words until the estimate runs out,
+never a word twice, and lost reports cost it none of its fixed and assured
+words while its newest good report shows words not yet granted. An
+allocation whose estimate has run out is granted its fixed credit and its
+polls, which carry its next report.
 
 The record holds map frames ``stamp``, ``stamp - 1`` and ``stamp - 2``, each
 with its grant ``G`` and its hinted words ``hw``. A map frame that no pass
@@ -888,11 +900,14 @@ The following cases follow from the rules above:
      - the occupancy, plus the hinted words of maps ``F`` to ``M``, less the
        grants of maps ``F`` to ``M - 1``. Each word of the report is granted
        once at every ``LEAD``.
-   * - no fresh report, newest good report not aged
-     - ``t.occ + t.hsince + hw - t.gsince``, the sums running since that
-       report, however many frames ago
-   * - aged report (``age > AGE_LIMIT``), or ``gs`` or ``hs`` at 4,194,303
-     - ``hw``. The sums keep running until the next fresh report.
+   * - no fresh report
+     - ``t.occ + t.hsince + hw - t.gsince``, the sums running since the
+       newest good report, however many frames ago
+   * - aged report (``age > AGE_LIMIT``)
+     - ``demand`` as without ageing, and ``xdem`` is ``hw``
+   * - ``gs`` or ``hs`` at 4,194,303
+     - ``demand`` and ``xdem`` are ``hw``. The sums keep running until the
+       next fresh report.
    * - skipped pass, disabled port, overrun tick
      - the map frames that no pass built hold no grant and no hinted words,
        and ``d`` is 2 or more at the next pass
@@ -953,7 +968,7 @@ short:
 
 .. code-block:: text
 
-   rem    = sat0(demand - Pg)
+   rem    = sat0(xdem - Pg)
    na_dem = (s.weight > 0) ? min(rem, s.nonassured) : 0
    be_dem = (s.weight > 0 and s.be) ? min(sat0(rem - na_dem), s.max) : 0
 
