@@ -682,7 +682,8 @@ Tables
      - occupancy of the newest good report
    * - 61:58
      - ``age``
-     - frames since the last good report, saturating at 15
+     - passes in which the allocation was active without a fresh report,
+       since the newest good report, saturating at 15
    * - 83:62
      - ``gsince``
      - payload words granted in the maps built since that report, saturating
@@ -850,9 +851,13 @@ aged report (``age > AGE_LIMIT``) leaves ``xdem``, the demand that the excess
 shares, at ``hw``. Every grant lowers the estimate, so an allocation whose
 reports are lost is granted its guaranteed words until the estimate runs out,
 never a word twice, and lost reports cost it none of its fixed and assured
-words while its newest good report shows words not yet granted. An
-allocation whose estimate has run out is granted its fixed credit and its
-polls, which carry its next report.
+words while its newest good report shows words not yet granted and both sums
+are below their limit. An allocation whose estimate has run out is granted
+its fixed credit, assured credit for the hinted words ``hw`` beyond the fixed
+credit, and its polls, which carry its next report. An allocation with
+neither a fixed rate nor a poll interval is then granted nothing and sends no
+report until a hint or an SLA commit gives it a grant, so an allocation with
+assured words and no fixed words needs a poll interval.
 
 The record holds map frames ``stamp``, ``stamp - 1`` and ``stamp - 2``, each
 with its grant ``G`` and its hinted words ``hw``. A map frame that no pass
