@@ -17,8 +17,9 @@ the review of the plan for dual-rate 10G/25G burst profiles, and E1 onwards
 from the review of their specification. H1 to H5 come from the review of the
 plan for cooperative scheduling from fronthaul hints, and K1 onwards from the
 review of its specification. T2 comes from the review of the plan for grant
-accounting by map frame, and A1 onwards, at the end, from the review of its
-specification. Each row gives the
+accounting by map frame, A1 onwards from the review of its specification, and
+G1 onwards, at the end, from the review of the report age rule. Each row
+gives the
 failing case, its severity, the fix or the reason for none, and the test or
 run that covers it.
 
@@ -1094,3 +1095,156 @@ and ``PASS_CYCLES`` hold. Pass 2 now writes back fields that only pass 1 read
 (``hs``, the shifted record and every field of a suppressed or inactive
 allocation), so the scratch carries about 100 bits more per allocation than
 in release 1.2.
+
+Review of the report age rule
+-----------------------------
+
+One reviewer who had no part in the change read the requirements, the plan's
+DBA and grant accounting sections, the plan's review, rows T2 and A1 to A5,
+and the specification's DBA sections, hint use in pass 1 and the ``BURST``
+register with the report age rule in place. The reviewer worked one
+allocation (fixed 0, assured 95, no excess weight, poll interval 4) frame by
+frame through the rules at leads 0, 1 and 2, and checked the sequences with a
+script of the rules kept outside the project. For an allocation offered more
+than fixed plus assured, which keeps a backlog, nothing was found wrong. The
+filed case at lead 2 now grants 285 in map 10 and 95 in every map after it,
+with the estimate at 2,972 in pass 12 and 2,782 in pass 14, where the old
+rule granted nothing in maps 15 to 17. The same shape at leads 0 and 1, which
+the old rule also served in full, grants 95 in every map after the first
+grant. Runs of 5 to 10 lost reports in steady service grant 95 in every pass
+at each lead, where the old rule stopped from the fifth pass without a fresh
+report (10 lost reports cost it 6.0% to 10.4% of a 64-frame window). A pass-1
+deferral or a suppressed entry before the losses, a poll, a report older than
+the record, a sum at its limit, ``AGE_LIMIT`` 0 (no excess without a fresh
+report) and 15 (never aged) give the grants that the rules give without
+ageing. No case grants a word twice, because the guaranteed grant is still
+bounded by the estimate or by ``hw``, and every grant is added to
+``gsince``. An aged allocation takes excess only for hinted words beyond its
+guaranteed grant, and its guaranteed grant never exceeds its own credit, so
+it takes no other allocation's guaranteed words. A silent ONU whose last good
+report left an estimate of 4,000 words is now granted 95 in 42 passes and 16
+in one before its polls, each burst missing, where the old rule polled it
+after five passes. This lowers the excess left for the others. An
+uncorrectable state entry costs a backlogged allocation with fewer than
+65,535 words queued the same under both rules, because the 65,535 entries
+hold the estimate at 0 until a poll report arrives (A4). The sums can now
+saturate under an aged report at any ``AGE_LIMIT``, and ``known`` then gives
+A3's case at ``AGE_LIMIT`` 4 the grants it gives at 15. An allocation with
+excess weight whose excess drains its queue each frame pauses as in G1, but
+its excess after the next fresh report carries its total above fixed plus
+assured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - G1
+     - The allocation is offered exactly 95 words a frame (at each frame
+       start) and keeps no backlog, so each fresh report leaves an estimate
+       of one or two frames of words and the grant takes it all. Lead 2:
+       the reports of frames 60 to 62 are lost, passes 61 to 63 find the
+       estimate at 0 and grant nothing, and pass 64 (report 63) finds 380
+       words but credit at its cap of 285. 95 words are lost, and the
+       window gets 98.44% of fixed plus assured. Four lost reports leave
+       maps 64 to 66 empty and map 67 with the poll alone, so no report is
+       fresh before pass 68, and the window gets 92.45%. Lead 0: an
+       allocation that keeps no backlog is granted 190 every other frame,
+       because the pass after each fresh
+       report finds the estimate spent. One lost report (frame 60) then
+       leaves passes 60 to 64 with no fresh report and only the poll of 16.
+       Pass 65 finds 554 words and grants 285, so passes 60 to 65 owe 570
+       and grant 301, and the window gets 97.14%. Lead 1 loses 364 words
+       to three lost reports. The old rule gives the same grants, because
+       the estimate is 0 before the age passes ``AGE_LIMIT``. At 10% lost
+       reports a 64-frame window holds a run of three with a probability of
+       about 0.05, and at lead 0 one of the 32 reports is lost with about
+       0.97. The requirement's
+       150% is the port's load, an allocation offered exactly its rate is
+       offered in full by the SLA accounting, and the fault report expects
+       every such allocation within 1% at every lead.
+     - high
+     - Not made, a rule change for the integrator. The estimate cannot see
+       the words that a lost report would have shown, and once a map is
+       empty no report returns before a poll, while the credit cap holds
+       three frames. One rule that keeps the script's window within 1% at
+       leads 0, 1 and 2 for runs of 1 to 4 lost reports (a run of 8 at lead
+       0 still loses 190 words): a pass whose report of frame
+       ``F - 1`` is not fresh although map ``F - 1`` held a grant takes at
+       least ``s.fixed + s.assured`` as the demand of ``want`` (``xdem``
+       unchanged). It then grants a queue that really emptied up to one
+       frame of fixed plus assured per lost report (up to 2,000 words beyond
+       a volume of 4,000 with assured 1,000 at leads 1 and 2), and a silent
+       ONU for as long as its bursts are missing, unless ``AGE_LIMIT`` ends
+       it, so
+       ``grant_once`` must admit those grants as it admits polls. At lead 2
+       map ``F - 1`` lies outside the record and needs one more bit of
+       state. A larger credit cap alone does not cover lead 0, where the
+       allocation waits for its poll.
+     - none. ``lost_reports`` offers more than fixed plus assured. A variant
+       at leads 0, 1 and 2 that offers exactly fixed plus assured and loses
+       one to four reports in a row would cover it, and by the rules as
+       worked here fails under both rules
+   * - G2
+     - The state entry's ``age`` was described as frames since the last
+       good report, but the rule adds one only in a pass in which the
+       allocation is active. Port disabled in frames 100 to 399, newest good
+       report of frame 98, fresh in pass 99: pass 400 finds ``age`` 1 for a
+       report 302 frames old, so with ``AGE_LIMIT`` 4 its excess is still
+       shared from that report. A suppressed or inactive allocation, an
+       overrun tick and a skipped pass do the same. A model built from the
+       table ages the report and grants no excess.
+     - low
+     - Wording, made: ``age`` counts the passes in which the allocation was
+       active without a fresh report since the newest good report. The
+       estimate is then a lower bound of the queue, because no grant drained
+       it, so no word is granted twice. If the age is meant to count frames,
+       the rule must change instead.
+     - ``dba`` unit test: a port disabled for more passes than
+       ``AGE_LIMIT`` and enabled again, excess shared in its first pass
+   * - G3
+     - The new paragraph said that lost reports cost nothing while the
+       report shows words not yet granted. Cooperative, fixed 0, assured
+       30,000, last good report 4,000,000, 5,000 words hinted a frame, every
+       later report failed: ``gsince`` reaches 4,194,303 in pass 140 with
+       about 505,700 words not yet granted, and from then the demand is
+       ``hw``, so 25,000 assured words a pass are lost. It also said that an
+       allocation whose estimate has run out is granted its fixed credit and
+       its polls, which leaves out the assured credit that a hint still
+       gives.
+     - low
+     - Wording, made: the promise holds while both sums are below their
+       limit, and an allocation whose estimate has run out is granted its
+       fixed credit, assured credit for ``hw`` beyond the fixed credit, and
+       its polls.
+     - ``dba`` unit test of A3's case at ``AGE_LIMIT`` 4
+   * - G4
+     - Fixed 0, assured 95, poll interval 0 (allowed, "0 for none"), offered
+       95 a frame at lead 0. The reports of frames 10 and 11 are lost,
+       passes 11 and 12 find the estimate at 0, maps 12 and 13 are empty,
+       and no later frame carries a grant or a report. The allocation is
+       never granted again while 95 words arrive every frame. A queue that
+       empties does the same without a lost report (R1). The paragraph said
+       that polls carry the next report.
+     - low
+     - Wording, made: an allocation with neither a fixed rate nor a poll
+       interval is then granted nothing until a hint or an SLA commit gives
+       it a grant, so an allocation with assured words and no fixed words
+       needs a poll interval. A rule that polls such an allocation whatever
+       its poll field is the alternative, for the integrator.
+     - none. The SLA populations draw poll intervals of 1 to 4 for
+       assured-only allocations
+   * - G5
+     - The test plan's ``sla_coop`` row keeps every report good because "two
+       lost reports age its demand out" for an allocation that pass 1
+       defers every other frame. With the age rule the guaranteed demand
+       stays at the estimate, so the reason no longer holds.
+     - low
+     - Not made, outside this review's files: the row should say that the
+       age removes only the excess, or ``sla_coop`` can lose reports as
+       ``sla_mixed`` does.
+     - ``sla_coop``
