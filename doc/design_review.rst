@@ -1168,27 +1168,19 @@ assured.
        offered in full by the SLA accounting, and the fault report expects
        every such allocation within 1% at every lead.
      - high
-     - Not made, a rule change for the integrator. The estimate cannot see
-       the words that a lost report would have shown, and once a map is
-       empty no report returns before a poll, while the credit cap holds
-       three frames. One rule that keeps the script's window within 1% at
-       leads 0, 1 and 2 for runs of 1 to 4 lost reports (a run of 8 at lead
-       0 still loses 190 words): a pass whose report of frame
-       ``F - 1`` is not fresh although map ``F - 1`` held a grant takes at
-       least ``s.fixed + s.assured`` as the demand of ``want`` (``xdem``
-       unchanged). It then grants a queue that really emptied up to one
-       frame of fixed plus assured per lost report (up to 2,000 words beyond
-       a volume of 4,000 with assured 1,000 at leads 1 and 2), and a silent
-       ONU for as long as its bursts are missing, unless ``AGE_LIMIT`` ends
-       it, so
-       ``grant_once`` must admit those grants as it admits polls. At lead 2
-       map ``F - 1`` lies outside the record and needs one more bit of
-       state. A larger credit cap alone does not cover lead 0, where the
-       allocation waits for its poll.
-     - none. ``lost_reports`` offers more than fixed plus assured. A variant
-       at leads 0, 1 and 2 that offers exactly fixed plus assured and loses
-       one to four reports in a row would cover it, and by the rules as
-       worked here fails under both rules
+     - Made after this review as a rule of its own (see the paragraph below
+       the table). The report of frame ``F - 1`` is lost when map ``F - 1``
+       held a grant for the allocation (``owed``, from the record and the
+       new state bit ``gr3``, which holds map ``stamp - 3`` for lead 2) and
+       pass ``F`` finds no fresh report. A lost report, while the report is
+       not aged, grants at least one frame of assured credit beyond the
+       fixed credit (``need`` at least ``s.assured``), so the allocation
+       keeps its grants and its reports. ``grant_once`` admits these grants
+       as it admits polls where its queue has emptied.
+     - ``lost_reports``, ``lost_reports_lead1`` and ``lost_reports_lead2``
+       with allocations offered exactly fixed plus assured that lose one to
+       four reports in a row; the ``dba`` unit test and the model tests of
+       the lost-report grant
    * - G2
      - The state entry's ``age`` was described as frames since the last
        good report, but the rule adds one only in a pass in which the
@@ -1199,11 +1191,11 @@ assured.
        overrun tick and a skipped pass do the same. A model built from the
        table ages the report and grants no excess.
      - low
-     - Wording, made: ``age`` counts the passes in which the allocation was
-       active without a fresh report since the newest good report. The
-       estimate is then a lower bound of the queue, because no grant drained
-       it, so no word is granted twice. If the age is meant to count frames,
-       the rule must change instead.
+     - Rule, made after this review with G1: ``age`` counts the lost
+       reports since the newest good report, and a pass whose map ``F - 1``
+       held no grant keeps it. A report left by a disabled port is therefore
+       not aged. The estimate is then a lower bound of the queue, because no
+       grant drained it, so no word is granted twice.
      - ``dba`` unit test: a port disabled for more passes than
        ``AGE_LIMIT`` and enabled again, excess shared in its first pass
    * - G3
@@ -1234,8 +1226,10 @@ assured.
      - Wording, made: an allocation with neither a fixed rate nor a poll
        interval is then granted nothing until a hint or an SLA commit gives
        it a grant, so an allocation with assured words and no fixed words
-       needs a poll interval. A rule that polls such an allocation whatever
-       its poll field is the alternative, for the integrator.
+       needs a poll interval. The lost-report grant of G1 then serves the
+       case as filed, because maps 10 and 11 held grants: passes 11 and 12
+       grant 95 each and keep the reports coming. A queue that empties
+       without a lost report still needs a poll (R1).
      - none. The SLA populations draw poll intervals of 1 to 4 for
        assured-only allocations
    * - G5

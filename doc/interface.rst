@@ -665,7 +665,7 @@ Tables
    * - 31
      - valid
 
-.. list-table:: DBA state entry (218 bits)
+.. list-table:: DBA state entry (219 bits)
    :header-rows: 1
 
    * - Bits
@@ -682,8 +682,8 @@ Tables
      - occupancy of the newest good report
    * - 61:58
      - ``age``
-     - passes in which the allocation was active without a fresh report,
-       since the newest good report, saturating at 15
+     - lost reports since the newest good report (see Queue estimate),
+       saturating at 15
    * - 83:62
      - ``gsince``
      - payload words granted in the maps built since that report, saturating
@@ -716,9 +716,12 @@ Tables
    * - 217:202
      - ``h2``
      - hinted words of map frame ``stamp - 2``
+   * - 218
+     - ``gr3``
+     - 1 when map frame ``stamp - 3`` held a grant for the allocation
 
-The fields ``g0`` to ``h2`` and ``stamp`` are the allocation's record of its
-last three map frames. The sums and the record are described under Queue
+The fields ``g0`` to ``gr3`` and ``stamp`` are the allocation's record of its
+last map frames. The sums and the record are described under Queue
 estimate.
 
 .. list-table:: ONU entry (32 bits)
@@ -784,7 +787,8 @@ For an active allocation, pass 1 computes (all values unsigned, ``sat0(x)`` is
    occ    = fresh ? r.occupancy : t.occ
    gs     = fresh ? rec_g        : t.gsince
    hs     = fresh ? rec_h        : t.hsince
-   age    = fresh ? 0            : min(t.age + 1, 15)
+   lost   = owed and not fresh
+   age    = fresh ? 0 : (lost ? min(t.age + 1, 15) : t.age)
    aged   = age > AGE_LIMIT
    known  = gs < 4194303 and hs < 4194303
    est    = sat0(occ + hs + hw - gs)
@@ -793,11 +797,15 @@ For an active allocation, pass 1 computes (all values unsigned, ``sat0(x)`` is
    fc     = min(t.fc + s.fixed,   3 * s.fixed)
    ac     = min(t.ac + s.assured, 3 * s.assured)
    due    = s.poll != 0 and t.since + 1 >= s.poll
-   want   = fc + min(ac, sat0(demand - fc))
+   need   = sat0(demand - fc)
+   need   = (lost and known and not aged) ? max(need, s.assured) : need
+   want   = fc + min(ac, need)
    want   = (want > 0) ? max(want, MIN_GRANT) : (due ? MIN_GRANT : 0)
 
 ``rec_g`` and ``rec_h`` are the grants and hinted words that the record holds
-for the maps built after the report's frame (see Queue estimate).
+for the maps built after the report's frame, and ``owed`` is set when map
+frame ``F - 1`` held a grant for the allocation, so that its burst owed a
+report (see Queue estimate).
 
 ``gap`` guards the 8-bit stamp against a report left in a slot from 256 frames
 before. Each port counts, for each slot parity, the frame starts since the tick
@@ -845,22 +853,39 @@ that found the queue empty lowers the estimate but not the queue. A sum at
 its limit of 4,194,303 makes the estimate unknown, and the demand is then
 ``hw`` until the next fresh report.
 
-The age of the newest good report limits only the excess. Pass 1 grants
+A report is lost when the burst of map frame ``F - 1`` held a grant for
+the allocation, and so owed its report, and pass ``F`` finds no fresh report
+(a bad CRC, a missing or cut burst, a dropped or discarded report). ``age``
+counts the lost reports since the newest good report, so a frame whose map
+held no grant for the allocation, in which it could send no report, does not
+age it. A lost report, while the report is not aged, grants at least one
+frame of assured credit beyond the fixed credit (``need`` at least
+``s.assured``), because the words that arrived since the newest good report
+are not in the estimate. An allocation that is offered its fixed plus
+assured is therefore granted them through lost reports, with no backlog, and
+keeps sending reports. The grant counts in ``gsince`` like any other, so no
+word is granted twice, and a queue that emptied is granted at most one
+frame of assured words per lost report.
+
+The age limits only the excess and the lost-report grant. Pass 1 grants
 fixed and assured credit against ``demand`` whatever the report's age, and an
-aged report (``age > AGE_LIMIT``) leaves ``xdem``, the demand that the excess
-shares, at ``hw``. Every grant lowers the estimate, so an allocation whose
-reports are lost is granted its guaranteed words until the estimate runs out,
-never a word twice, and lost reports cost it none of its fixed and assured
-words while its newest good report shows words not yet granted and both sums
-are below their limit. An allocation whose estimate has run out is granted
-its fixed credit, assured credit for the hinted words ``hw`` beyond the fixed
-credit, and its polls, which carry its next report. An allocation with
-neither a fixed rate nor a poll interval is then granted nothing and sends no
-report until a hint or an SLA commit gives it a grant, so an allocation with
-assured words and no fixed words needs a poll interval.
+aged report (``age > AGE_LIMIT``, more than ``AGE_LIMIT`` lost reports in a
+row) leaves ``xdem``, the demand that the excess shares, at ``hw``. Every
+grant lowers the estimate, so an aged allocation is granted its guaranteed
+words until the estimate runs out, never a word twice, and lost reports cost
+it none of its fixed and assured words while its newest good report shows
+words not yet granted and both sums are below their limit. An aged
+allocation whose estimate has run out (an ONU that has gone silent, for
+example) is granted its fixed credit, assured credit for the hinted words
+``hw`` beyond the fixed credit, and its polls, which carry its next report.
+An allocation with neither a fixed rate nor a poll interval is then granted
+nothing and sends no report until a hint or an SLA commit gives it a grant,
+so an allocation with assured words and no fixed words needs a poll
+interval.
 
 The record holds map frames ``stamp``, ``stamp - 1`` and ``stamp - 2``, each
-with its grant ``G`` and its hinted words ``hw``. A map frame that no pass
+with its grant ``G`` and its hinted words ``hw``, and ``gr3``, whether map
+frame ``stamp - 3`` held a grant. A map frame that no pass
 built for the allocation (a skipped pass, a disabled port, an overrun tick, a
 frame skipped by a raised ``LEAD``) holds 0 and 0. Pass 1 computes, with
 entry ``i`` holding map frame ``t.stamp - i``:
@@ -873,8 +898,15 @@ entry ``i`` holding map frame ``t.stamp - i``:
    keep_i = not stale and d >= 1 and d + i <= LEAD + 1     (i = 0, 1, 2)
    rec_g  = sum of t.g_i with keep_i
    rec_h  = sum of t.h_i with keep_i
+   o      = LEAD + 2 - d
+   owed   = not stale and d >= 1 and o >= 0 and
+            (o <= 2 ? t.g_o > 0 : t.gr3)
 
-``keep_i`` selects the entries whose map frame lies in ``F`` to ``M - 1``.
+``keep_i`` selects the entries whose map frame lies in ``F`` to ``M - 1``,
+and entry ``o`` (``gr3`` for ``o = 3``) is map frame ``F - 1``, whose burst
+owed the report that pass ``F`` reads. With ``d`` above ``LEAD + 2`` no pass
+built map frame ``F - 1`` for the allocation.
+
 Pass 2 writes the record of every allocation whose state entry is correctable
 (see State and report updates):
 
@@ -883,6 +915,7 @@ Pass 2 writes the record of every allocation whose state entry is correctable
    move_j  = not stale and d >= 1 and j >= d                (j = 1, 2)
    g_j     = move_j ? t.g_(j - d) : 0;   h_j = move_j ? t.h_(j - d) : 0
    g0      = G;                          h0  = hw
+   gr3     = not stale and 1 <= d <= 3 and t.g_(3 - d) > 0
    stamp   = M mod 256
 
 with ``G`` and ``hw`` both 0 for an allocation that is suppressed or
@@ -908,8 +941,13 @@ The following cases follow from the rules above:
    * - no fresh report
      - ``t.occ + t.hsince + hw - t.gsince``, the sums running since the
        newest good report, however many frames ago
+   * - lost report, not aged
+     - ``age`` rises by 1, and ``need`` is at least ``s.assured``
+   * - no fresh report and none owed (map ``F - 1`` held no grant)
+     - ``age`` is kept, and there is no lost-report grant
    * - aged report (``age > AGE_LIMIT``)
-     - ``demand`` as without ageing, and ``xdem`` is ``hw``
+     - ``demand`` as without ageing, no lost-report grant, and ``xdem`` is
+       ``hw``
    * - ``gs`` or ``hs`` at 4,194,303
      - ``demand`` and ``xdem`` are ``hw``. The sums keep running until the
        next fresh report.
@@ -2531,7 +2569,7 @@ Entry ``e`` of a port-indexed table is at ``base + 16 * (1024 * p + local)``
 entry holds data bits 63 to 0 and word 1 (at +8) holds the bits above, zero
 filled. The DBA state entry has two windows: at 0x60000 word 0 holds bits 63
 to 0 and word 1 bits 127 to 64, and at 0xE0000 word 0 holds bits 191 to 128
-and word 1 bits 217 to 192, zero filled. Each read is a read of the whole
+and word 1 bits 218 to 192, zero filled. Each read is a read of the whole
 entry, so the four words of one entry can come from different passes. Entries beyond the build's size answer DECERR. Table window writes must
 have every ``wstrb`` bit set; others answer SLVERR and do nothing.
 
@@ -2554,7 +2592,7 @@ have every ``wstrb`` bit set; others answer SLVERR and do nothing.
      - DBA state, bits 127:0
      - RO (writes answer SLVERR)
    * - 0xE0000
-     - DBA state, bits 217:128
+     - DBA state, bits 218:128
      - RO (writes answer SLVERR)
    * - 0x80000
      - ONU table, data in bits 31:0
