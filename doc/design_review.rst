@@ -18,7 +18,8 @@ from the review of their specification. H1 to H5 come from the review of the
 plan for cooperative scheduling from fronthaul hints, and K1 onwards from the
 review of its specification. T2 comes from the review of the plan for grant
 accounting by map frame, A1 onwards from the review of its specification, and
-G1 onwards, at the end, from the review of the report age rule. Each row
+G1 onwards from the review of the report age rule, and J1 onwards, at the
+end, from the review of the lost-report rule. Each row
 gives the
 failing case, its severity, the fix or the reason for none, and the test or
 run that covers it.
@@ -1242,3 +1243,201 @@ assured.
        age removes only the excess, or ``sla_coop`` can lose reports as
        ``sla_mixed`` does.
      - ``sla_coop``
+
+Review of the lost-report rule
+------------------------------
+
+One reviewer who had no part in the lost-report rule or the report age rule
+read the requirements, the plan's DBA and grant accounting sections, rows T2,
+A1 to A5 and G1 to G5, and the specification's DBA sections, hint use in
+pass 1, the table windows and the ``BURST`` register with both rules in place.
+The reviewer worked allocations frame by frame through the rules at leads 0,
+1 and 2 and checked the sequences with a script of the rules kept outside the
+project. Unless a row says otherwise, an allocation has fixed 0, assured 95,
+no excess weight and poll interval 4, and its words arrive at each frame
+start. The figures are the SLA window's judgement (grants plus carried
+credit) of the worst 64-frame window that holds the event. In 3,000 random
+sequences of skipped passes, a disabled port, leads raised and lowered,
+pass-1 deferrals, suppressed and inactive passes, withheld maps and lost
+reports, ``owed`` and ``gr3`` matched the grants of the maps built in every
+pass, and no estimate exceeded the queue at its burst, so no word was granted
+twice (a changed ``o``, ``gr3`` write or ``keep_i`` was caught each time).
+``stale`` clears ``gr3`` with the record, and an allocation whose port
+skipped the last ``LEAD + 2`` passes owes no report, which is right because
+no pass built map ``F - 1``. The filed case at lead 2 grants 95 in
+every map from 11 to 18, 380 in maps 15 to 18. An allocation offered 5.5
+times its rate keeps thousands of words in its estimate and is granted 95 in
+every pass through runs of 5 to 10 lost reports at every lead. An allocation
+whose grants come every frame keeps 100% through runs of one to four lost
+reports at every lead, with fixed 0 and assured 95 and with fixed 100 and
+assured 200. In the shape of ``grant_once`` (fixed 0, assured 160 to 256,
+poll interval 1, volumes of 64 to 1,168 words in each of ``LEAD + 3``
+frames, one to three reports lost to a bad CRC or a missing burst) every
+volume word is sent once, and every idle word lies in a poll or in a
+lost-report grant of at most the assured words, up to 768 in one case. An
+idle allocation polled every frame, granted 16 words a frame without losses,
+is granted 23.9 a frame with assured 95 and 115 with assured 1,000 when 10%
+of its poll reports are lost (6 and 28 when polled every 4 frames, against
+4), at every lead. A silent ONU whose last good report left 4,000 words is
+granted as under the age rule at ``AGE_LIMIT`` 4 and 0, because its estimate
+outlasts the age. The lost-report grant is a guaranteed grant from the
+allocation's own credit, at most ``fc + s.assured``, reserved in pass 1
+under the budget, slot and burst checks, so it breaks no limit and takes no
+other allocation's guaranteed words beyond what any catch-up from credit
+takes. A cooperative allocation keeps ``hw`` in its demand, and its credit
+after accrual is at least one frame, so a lost-report grant leaves the next
+frame's hinted words within fixed plus assured granted in their own frame.
+The 219 data bits add up field by field, with 9 check bits they take 228 of
+the 234 bits of six 39-bit columns, and word 1 of the second host window
+holds bits 218 to 192. The requirement's target holds at every lead for an
+allocation that keeps words in its estimate, and at lead 2 for runs of up to
+``AGE_LIMIT`` lost reports except in rare chains of lost reports four
+frames apart (J1). It does not hold at leads 0 and 1 for an allocation offered
+exactly its fixed plus assured whose grants fall every other or every third
+frame (J1), past ``AGE_LIMIT`` lost reports in a row (J2), or where pass 1
+defers a lost-report grant (J4).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - J1
+     - An allocation offered exactly its fixed plus assured settles, by
+       where its first poll falls, into grants of 190 every other frame at
+       lead 0 or 285 every third frame at lead 1, because the grant after
+       each fresh report spends the estimate and the maps between hold no
+       grant and carry no report. Before each grant its credit holds two or
+       three frames. A lost report is granted one frame, and the maps after
+       that grant are empty again. Lead 1, words from frame 28: the report
+       of map 101 fails its CRC, pass 102 grants 95 in map 104, maps 105 and
+       106 are empty, and pass 105 finds 475 words with the credit at its
+       cap of 285. One lost report gives 96.88%, two 93.75%, three 90.62%
+       and four 87.50%, and 92 to 665 words stay queued for good. Lead 0,
+       words from frame 30: two lost reports give 98.17%, three 96.61% and
+       four 95.05%. With 5% bad CRC and 5% missing bursts from the
+       allocation's start and 16 frames of warm-up, the first window fails
+       in 500 of 2,000 seeds at lead 0 (lowest 95.31%) and 610 at lead 1
+       (lowest 90.62%). The sentence of Queue estimate that an allocation
+       offered its fixed plus assured is granted them through lost reports
+       does not hold for these patterns.
+     - high
+     - Not made, a rule change for the integrator: a lost report is granted
+       at least what the map that owed it granted,
+       ``need = max(need, s.assured, (o <= 2) ? t.g_o : 0)``, with no new
+       state (``gr3`` is one bit, so at ``o = 3`` the floor stays
+       ``s.assured``). In the script runs of one to four lost reports then
+       give 100% at every lead and start phase tried, with fixed 0 and
+       assured 95 and with fixed 100 and assured 200, and no
+       first window of the 2,000 seeds fails at leads 0 and 1. A queue that
+       emptied is then granted up to the owed map's grant per lost report
+       (``grant_once``: up to 176 idle words with assured 160, 1,024 in one
+       case of three lost reports), and an idle polled allocation as now.
+       ``need`` at least ``s.assured * (t.since + 1)`` gives the same
+       results but grants an idle allocation polled every 4 frames up to
+       three frames of assured words per lost poll report (74.5 words a
+       frame at lead 2 with assured 1,000, against 27.2). Under every rule
+       tried 2 of the 2,000 seeds still fail at lead 2 (96.88%), where the
+       reports of lost-report grants four frames apart are lost in turn and
+       each grant of 285 covers four frames of credit.
+     - ``lost_reports`` and ``lost_reports_lead1`` with an allocation
+       offered exactly fixed plus assured whose grants fall every other
+       frame (lead 0) and every third frame (lead 1), losing one to four
+       reports; the ``dba`` unit test and the model tests of the floor
+   * - J2
+     - The lost-report grant ends at the lost report that ages the report,
+       and an allocation offered exactly its fixed plus assured then waits
+       for its poll with its credit at the cap. At ``AGE_LIMIT`` 4 a run of
+       five lost reports gives 89.06% at lead 0 (words from frame 30) and
+       81.51% at lead 1 (from frame 28), 95.31% and 94.01% with J1's floor.
+       At lead 2 the estimate carries runs of up to six, and seven give
+       98.44% and eight 92.45%. At 10% lost reports a run of five starts at
+       a given report with a probability of about 0.00001, or 0.0005 in a
+       64-frame window. ``AGE_LIMIT`` 0 gives no lost-report grant, so one
+       lost report gives 95.31% at lead 0 and 94.01% at lead 1. The
+       specification did not say how far the grant reaches.
+     - low
+     - Wording, made: the grant covers at most ``AGE_LIMIT`` lost reports
+       in a row, an allocation whose estimate has run out then waits for
+       its poll and loses the assured credit beyond its cap, and
+       ``AGE_LIMIT`` 0 gives no lost-report grant. A rule that covers
+       longer runs must still end the grant for a silent ONU (J3).
+     - ``lost_reports`` with a run of five at ``AGE_LIMIT`` 4 and one lost
+       report at ``AGE_LIMIT`` 0, whose shortfall the test plan states
+   * - J3
+     - With ``AGE_LIMIT`` 15 no report is aged, because ``age`` saturates at
+       15, and every lost-report grant owes the next report, so an ONU that has
+       gone silent (every burst missing) keeps the grant. With its last good
+       report at 4,000 words it is granted 95 words in every frame for as long
+       as it is silent (28,500 words in 300 passes, against 4,739 at
+       ``AGE_LIMIT`` 4), a missing burst is recorded in every frame, and the
+       allocation is never polled. The specification said that a silent ONU is
+       granted its fixed credit and its polls.
+     - low
+     - Wording, made: with ``AGE_LIMIT`` 15 the lost-report grant never
+       ends, and a silent ONU is granted its fixed plus assured words in
+       every frame. A rule that ends the grant at ``age`` 15 whatever
+       ``AGE_LIMIT`` is would be the alternative, for the integrator.
+     - ``dba`` unit test: a silent ONU at ``AGE_LIMIT`` 15 and 4
+   * - J4
+     - A lost-report grant that pass 1 defers is not carried to the next
+       pass, because the deferred map holds no grant and the next report is
+       therefore not owed. Lead 0, words from frame 30: the report of map
+       100 fails its CRC, pass 101 defers the allocation, nothing follows
+       until the poll in map 104, and pass 105 finds 554 words with the
+       credit at its cap. The window gets 95.31%, against 99.74% for the
+       same deferral without the lost report. Lead 1, words from frame 28:
+       94.01% against 98.44%. The 98.44% of the deferral alone comes from
+       the credit that grants every third frame hold, which leaves a
+       deferral no room under the cap, although the plan says a deferral
+       never loses guaranteed words.
+     - medium
+     - Not made, a rule change for the integrator: pass 2 sets a state bit
+       (bit 219) when a pass with a lost-report grant leaves the allocation
+       short, and the next pass takes the lost-report ``need`` again
+       without raising ``age``. The entry then holds 220 data bits, 229 with
+       check bits, still inside six 39-bit columns. In the script this
+       gives the figures of the deferral alone (99.74% at lead 0 and 98.44%
+       at lead 1), and the cost of the deferral alone stays open.
+     - ``dba`` unit test: the pass after a lost report that a full port
+       defers; ``lost_reports`` with a deferral in its port
+   * - J5
+     - An uncorrectable state entry is written with ``g0`` to ``g2`` at
+       65,535 so that fresh reports subtract unknown grants (A4), and
+       ``owed`` reads them as grants. Idle allocation, assured 1,000, poll
+       interval 0, no report lost: after pass ``P`` finds the entry bad,
+       passes ``P + 1`` and ``P + 2`` at lead 0, ``P + 1`` to ``P + 3`` at
+       lead 1 and ``P + 2`` to ``P + 4`` at lead 2 count lost reports and
+       grant 1,000 words each to an empty queue, 2,000 or 3,000 idle words.
+       One of these maps is the one that the suppressed pass built, which
+       is known to hold no grant. With poll interval 4 one to three such
+       grants follow.
+     - low
+     - Not made, a rule change for the integrator: ``owed`` and the ``gr3``
+       write count a record grant of 65,535 as no grant. A grant is at most
+       38,880 words, so only the written marks are affected, and the
+       estimate still subtracts them.
+     - ``dba`` unit test of a stored double-bit error in the state entry
+       of an idle allocation at each lead; ``grant_once`` with kind 4
+       admitting no idle words but its polls and lost-report grants
+   * - J6
+     - An allocation offered exactly fixed plus assured whose credit
+       reached its cap before its first grant parks credit that it never
+       spends, because its estimate never exceeds its rate (fixed 100,
+       assured 200, 300 words from frame 30: 400 assured words at every
+       lead). A run of five
+       lost reports grants 100 in the aged pass and 500 in the next, and a
+       single pass-1 deferral grants 0 and then 600. Every 64-frame window
+       holds 19,200 granted words and the queue does not grow, but the
+       carried credit falls from 400 to 200, so the SLA window judges
+       98.96%.
+     - low
+     - Not made, outside this review's files: the SLA accounting counts
+       parked credit as owed. Printing, beside the judgement, the growth of
+       the queue over the window from the ONU population's counts would
+       tell such a case from a real shortfall in the tests of these rows.
+     - the SLA window of ``lost_reports`` with fixed 100 and assured 200

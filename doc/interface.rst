@@ -883,6 +883,15 @@ nothing and sends no report until a hint or an SLA commit gives it a grant,
 so an allocation with assured words and no fixed words needs a poll
 interval.
 
+The lost-report grant ends when the report is aged, so it covers at most
+``AGE_LIMIT`` lost reports in a row. From the next lost report, an allocation
+whose estimate has run out (one offered exactly its fixed plus assured, for
+example) waits for its poll, and the assured credit that accrues beyond its
+cap of three frames is lost. With ``AGE_LIMIT`` 0 there is no lost-report
+grant. With ``AGE_LIMIT`` 15 no report is aged, because ``age`` saturates at
+15, so the lost-report grant never ends, and an ONU that has gone silent is
+granted its fixed plus assured words in every frame instead of its polls.
+
 The record holds map frames ``stamp``, ``stamp - 1`` and ``stamp - 2``, each
 with its grant ``G`` and its hinted words ``hw``, and ``gr3``, whether map
 frame ``stamp - 3`` held a grant. A map frame that no pass
