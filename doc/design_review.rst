@@ -1169,8 +1169,8 @@ assured.
        offered in full by the SLA accounting, and the fault report expects
        every such allocation within 1% at every lead.
      - high
-     - Made after this review as a rule of its own (see the paragraph below
-       the table). The report of frame ``F - 1`` is lost when map ``F - 1``
+     - Made after this review as a rule of its own (see Queue estimate in
+       the specification). The report of frame ``F - 1`` is lost when map ``F - 1``
        held a grant for the allocation (``owed``, from the record and the
        new state bit ``gr3``, which holds map ``stamp - 3`` for lead 2) and
        pass ``F`` finds no fresh report. A lost report, while the report is
@@ -1326,9 +1326,10 @@ defers a lost-report grant (J4).
        offered its fixed plus assured is granted them through lost reports
        does not hold for these patterns.
      - high
-     - Not made, a rule change for the integrator: a lost report is granted
+     - Made after this review: a lost report is granted
        at least what the map that owed it granted,
-       ``need = max(need, s.assured, (o <= 2) ? t.g_o : 0)``, with no new
+       ``need = max(need, s.assured, gowed)`` with ``gowed`` the record's
+       grant of map ``F - 1``, with no new
        state (``gr3`` is one bit, so at ``o = 3`` the floor stays
        ``s.assured``). In the script runs of one to four lost reports then
        give 100% at every lead and start phase tried, with fixed 0 and
@@ -1396,7 +1397,8 @@ defers a lost-report grant (J4).
        deferral no room under the cap, although the plan says a deferral
        never loses guaranteed words.
      - medium
-     - Not made, a rule change for the integrator: pass 2 sets a state bit
+     - Not made, listed in the known issues. The fix would be a rule
+       change: pass 2 sets a state bit
        (bit 219) when a pass with a lost-report grant leaves the allocation
        short, and the next pass takes the lost-report ``need`` again
        without raising ``age``. The entry then holds 220 data bits, 229 with
@@ -1417,8 +1419,8 @@ defers a lost-report grant (J4).
        is known to hold no grant. With poll interval 4 one to three such
        grants follow.
      - low
-     - Not made, a rule change for the integrator: ``owed`` and the ``gr3``
-       write count a record grant of 65,535 as no grant. A grant is at most
+     - Made after this review: ``owed`` and the ``gr3``
+       write count a record grant of 65,535 as no grant (``held_i``). A grant is at most
        38,880 words, so only the written marks are affected, and the
        estimate still subtracts them.
      - ``dba`` unit test of a stored double-bit error in the state entry

@@ -798,14 +798,14 @@ For an active allocation, pass 1 computes (all values unsigned, ``sat0(x)`` is
    ac     = min(t.ac + s.assured, 3 * s.assured)
    due    = s.poll != 0 and t.since + 1 >= s.poll
    need   = sat0(demand - fc)
-   need   = (lost and known and not aged) ? max(need, s.assured) : need
+   need   = (lost and known and not aged) ? max(need, s.assured, gowed) : need
    want   = fc + min(ac, need)
    want   = (want > 0) ? max(want, MIN_GRANT) : (due ? MIN_GRANT : 0)
 
 ``rec_g`` and ``rec_h`` are the grants and hinted words that the record holds
-for the maps built after the report's frame, and ``owed`` is set when map
-frame ``F - 1`` held a grant for the allocation, so that its burst owed a
-report (see Queue estimate).
+for the maps built after the report's frame. ``owed`` is set when map frame
+``F - 1`` held a grant for the allocation, so that its burst owed a report,
+and ``gowed`` is that grant where the record holds it (see Queue estimate).
 
 ``gap`` guards the 8-bit stamp against a report left in a slot from 256 frames
 before. Each port counts, for each slot parity, the frame starts since the tick
@@ -859,13 +859,15 @@ the allocation, and so owed its report, and pass ``F`` finds no fresh report
 counts the lost reports since the newest good report, so a frame whose map
 held no grant for the allocation, in which it could send no report, does not
 age it. A lost report, while the report is not aged, grants at least one
-frame of assured credit beyond the fixed credit (``need`` at least
-``s.assured``), because the words that arrived since the newest good report
-are not in the estimate. An allocation that is offered its fixed plus
-assured is therefore granted them through lost reports, with no backlog, and
-keeps sending reports. The grant counts in ``gsince`` like any other, so no
-word is granted twice, and a queue that emptied is granted at most one
-frame of assured words per lost report.
+frame of assured credit beyond the fixed credit and at least the grant of
+the map that owed the report, within the assured credit (``need`` at least
+``s.assured`` and ``gowed``), because the words that arrived since the
+newest good report are not in the estimate. An allocation that is offered
+its fixed plus assured, with no backlog, is therefore granted them through
+lost reports whether its grants come every frame or every second or third
+frame, and keeps sending reports. The grant counts in ``gsince`` like any
+other, so no word is granted twice, and a queue that emptied is granted at
+most the assured credit per lost report.
 
 The age limits only the excess and the lost-report grant. Pass 1 grants
 fixed and assured credit against ``demand`` whatever the report's age, and an
@@ -908,13 +910,18 @@ entry ``i`` holding map frame ``t.stamp - i``:
    rec_g  = sum of t.g_i with keep_i
    rec_h  = sum of t.h_i with keep_i
    o      = LEAD + 2 - d
+   held_i = 0 < t.g_i < 65535                             (i = 0, 1, 2)
    owed   = not stale and d >= 1 and o >= 0 and
-            (o <= 2 ? t.g_o > 0 : t.gr3)
+            (o <= 2 ? held_o : t.gr3)
+   gowed  = (owed and o <= 2) ? t.g_o : 0
 
 ``keep_i`` selects the entries whose map frame lies in ``F`` to ``M - 1``,
 and entry ``o`` (``gr3`` for ``o = 3``) is map frame ``F - 1``, whose burst
 owed the report that pass ``F`` reads. With ``d`` above ``LEAD + 2`` no pass
-built map frame ``F - 1`` for the allocation.
+built map frame ``F - 1`` for the allocation. A grant of 65,535 is the mark
+that an uncorrectable state entry leaves (see the case table) and is taken
+as no grant, since a grant is at most 38,880 words. At ``o = 3`` the record
+holds only whether map ``F - 1`` held a grant, so ``gowed`` is 0.
 
 Pass 2 writes the record of every allocation whose state entry is correctable
 (see State and report updates):
@@ -924,7 +931,7 @@ Pass 2 writes the record of every allocation whose state entry is correctable
    move_j  = not stale and d >= 1 and j >= d                (j = 1, 2)
    g_j     = move_j ? t.g_(j - d) : 0;   h_j = move_j ? t.h_(j - d) : 0
    g0      = G;                          h0  = hw
-   gr3     = not stale and 1 <= d <= 3 and t.g_(3 - d) > 0
+   gr3     = not stale and 1 <= d <= 3 and held_(3 - d)
    stamp   = M mod 256
 
 with ``G`` and ``hw`` both 0 for an allocation that is suppressed or
