@@ -1049,9 +1049,10 @@ specification and the test or run that covers it.
      - medium
      - A sum at 4,194,303 makes the estimate unknown: the demand is ``hw``
        until the next fresh report.
-     - ``dba`` unit test with ``AGE_LIMIT`` 15 and 900 passes of failed
-       reports for a cooperative allocation: no assured grant beyond its
-       hints once either sum saturates
+     - ``dba`` unit test: the ``extremes`` case (state entries with both
+       sums within 3,000 of their limit, ``AGE_LIMIT`` 14 and 15) and the
+       ``aged`` case (a hinted sum put at its limit); the model test of a
+       sum at its limit at ``AGE_LIMIT`` 15
    * - A4
      - Lead 2, assured 1,000, polled every frame, 4,000 words arrive for
        map 10. Maps 14 and 15 grant 3,000 and 936. Pass 13 finds a
