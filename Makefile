@@ -128,6 +128,9 @@ TOP_TESTS += grant_once@min.1
 TOP_TESTS += grant_once_lead1@min.1
 TOP_TESTS += grant_once_lead2@min.1
 TOP_TESTS += report_gap_record@min.1
+TOP_TESTS += lost_reports@min.1
+TOP_TESTS += lost_reports_lead1@min.1
+TOP_TESTS += lost_reports_lead2@min.1
 TOP_TESTS += one_port@mid.1
 TOP_TESTS += all_ports@mid.1
 TOP_TESTS += latency@mid.1
@@ -266,6 +269,14 @@ REGRESS_TESTS += sla_mixed_lead0@max.1
 REGRESS_TESTS += sla_mixed_lead2@max.1
 # report_gap_record takes some 330 s of processor time at max, for 759 short frames
 REGRESS_TESTS += report_gap_record@max.1
+# lost_reports at every lead at mid and max, beside the min runs of CI, because each runs the
+# 64-frame window of sla_mixed on every port
+REGRESS_TESTS += lost_reports@mid.1
+REGRESS_TESTS += lost_reports_lead1@mid.1
+REGRESS_TESTS += lost_reports_lead2@mid.1
+REGRESS_TESTS += lost_reports@max.1
+REGRESS_TESTS += lost_reports_lead1@max.1
+REGRESS_TESTS += lost_reports_lead2@max.1
 
 TOP_TESTS_SIM += axil_rules@min.1
 # Harness runs under the simulator of make regress only, outside CI, because the

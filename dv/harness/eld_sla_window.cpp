@@ -114,6 +114,7 @@ void SlaWindow::judge(const std::string& name, const std::vector<int>& counts) {
       const uint32_t guaranteed = s.fixed + s.assured;
       if (alloc.least_offered < guaranteed) {
         const double ratio = sum.owed ? double(sum.guaranteed) / sum.owed : 1.0;
+        figures[{p, a}] = ratio;
         for (SlaFigures* group : groups) {
           group->less++;
           group->less_worst = std::min(group->less_worst, ratio);
@@ -138,6 +139,7 @@ void SlaWindow::judge(const std::string& name, const std::vector<int>& counts) {
       const double full = double(kSlaFrames) * guaranteed;
       const double ratio = full > 0 ? (sum.total + carried) / full : 1.0;
       const double plain = full > 0 ? sum.total / full : 1.0;
+      figures[{p, a}] = ratio;
       if (s.weight == 0) {
         for (SlaFigures* group : groups) {
           group->strict++;

@@ -2,6 +2,7 @@
 #pragma once
 
 #include <cstdint>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -55,6 +56,8 @@ class SlaWindow {
   const uint32_t last;
   SlaFigures all;
   SlaFigures cooperative;
+  // Figure that judge held each allocation to, by port and allocation
+  std::map<std::pair<int, int>, double> figures;
   uint64_t passes_below_owed = 0;
   uint64_t passes_deferred = 0;
   uint64_t passes_hinted = 0;

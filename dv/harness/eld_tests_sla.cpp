@@ -4,6 +4,7 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <cstring>
 #include <map>
 #include <string>
 #include <vector>
@@ -431,11 +432,299 @@ static void test_stream_two_25g(Harness& h) {
   if (total.complete == 0) h.fail("no allocation was delivered complete");
 }
 
+namespace {
+
+// Load of a target allocation as a multiple of fixed plus assured, and the frames of that load
+// that reach an event target's queue at once when its load starts
+constexpr double kTargetLoad = 5.5;
+constexpr int kBacklogFrames = 10;
+
+// Pass of the event targets' poll after the first pass: polls of intervals 2, 4 and 8 that
+// start together all fall on it
+constexpr uint32_t kEventPoll = 7;
+
+// A target allocation on an ONU of its own. An event target is offered nothing, so that only its
+// polls and fixed words are granted, until its load starts with a backlog in the frame of the
+// poll's burst. Its next four bursts then lose their reports as its pattern gives. A run target
+// is loaded from the start and loses the reports of the frames from run_from (counted from the
+// window's first pass) on, one for each letter of its pattern. C is a bad CRC and M a missing
+// burst.
+struct LossTarget {
+  const char* what;
+  uint32_t fixed, assured, nonassured, max, weight, poll;
+  bool be, rate;
+  bool event;
+  uint32_t run_from;
+  const char* pattern;
+};
+
+const LossTarget kLossTargets[] = {
+    {"assured, poll 4", 0, 95, 0, 0, 0, 4, false, false, true, 0, "CCMM"},
+    {"assured at 25G", 0, 180, 0, 0, 0, 4, false, true, true, 0, "CCMM"},
+    {"assured, poll 2", 0, 400, 0, 0, 0, 2, false, false, true, 0, "CCMM"},
+    {"assured, poll 8", 0, 160, 0, 0, 0, 8, false, false, true, 0, "CCMM"},
+    {"fixed plus assured", 60, 140, 0, 0, 0, 0, false, false, true, 0, "CCMM"},
+    {"fixed plus assured, poll 4", 200, 50, 0, 0, 0, 4, false, false, true, 0, "CCMM"},
+    {"assured with excess", 0, 300, 400, 300, 32, 4, true, false, true, 0, "CCMM"},
+    {"fixed plus assured with excess", 40, 200, 300, 0, 8, 0, false, false, true, 0, "CCMM"},
+    {"assured, run of 5", 0, 95, 0, 0, 0, 4, false, false, false, 8, "CMCMC"},
+    {"assured, run of 6", 0, 95, 0, 0, 0, 4, false, false, false, 20, "MCCMMC"},
+    {"assured, run of 8", 0, 95, 0, 0, 0, 4, false, false, false, 32, "CMMCCMMC"},
+    {"fixed plus assured, run of 5", 50, 150, 0, 0, 0, 0, false, false, false, 12, "MCMCM"},
+    {"fixed plus assured, run of 6", 50, 150, 0, 0, 0, 0, false, false, false, 24, "CCMMCM"},
+    {"fixed plus assured, run of 8", 50, 150, 0, 0, 0, 0, false, false, false, 36, "MCCMCMMC"},
+    {"assured with excess, run of 8", 0, 200, 300, 0, 16, 4, false, false, false, 28, "CMCMCMCM"},
+};
+constexpr int kLossTargetCount = sizeof(kLossTargets) / sizeof(kLossTargets[0]);
+
+uint32_t guaranteed_words(const LossTarget& t) { return t.fixed + t.assured; }
+
+// Losses placed and the oldest report that the model's passes of the window held
+struct LossProgress {
+  int placed = 0;
+  uint32_t oldest = 0;
+};
+
+// One port: the targets first, then other allocations of every kind, one to three to an ONU.
+// Fixed plus assured adds up to 55% of the budget after the overhead, which leaves room for the
+// credit taken after lost reports, and each other allocation is offered 1.5 to 5.5 times its
+// fixed plus assured.
+PortSetup lost_reports_port(Harness& h) {
+  std::mt19937& rng = h.rng;
+  auto uniform = [&](double low, double high) { return low + (high - low) * (rng() % 1000001) / 1e6; };
+  auto log_uniform = [&](double low, double high) { return low * std::pow(high / low, uniform(0, 1)); };
+
+  PortSetup setup;
+  const int count = std::min(h.params.allocs, 64);
+  setup.capacity = 20000;
+  setup.guard = 16;
+  setup.min_grant = 16;
+  setup.offset = rng() % 4096;
+  setup.allocations.resize(count);
+  setup.onu_rates.assign(h.params.onus, 0);
+
+  // Targets: event targets start empty, run targets at their load
+  double target_sum = 0;
+  for (int t = 0; t < kLossTargetCount; ++t) {
+    const LossTarget& target = kLossTargets[t];
+    AllocSetup& alloc = setup.allocations[t];
+    alloc.fixed = target.fixed;
+    alloc.assured = target.assured;
+    alloc.nonassured = target.nonassured;
+    alloc.max = target.max;
+    alloc.weight = target.weight;
+    alloc.poll = target.poll;
+    alloc.be = target.be;
+    alloc.onu = t;
+    alloc.rate = target.event ? 0.0 : kTargetLoad * guaranteed_words(target);
+    setup.onu_rates[t] = target.rate;
+    target_sum += guaranteed_words(target);
+  }
+
+  // Owners of the others
+  int onu = kLossTargetCount, left = 1 + rng() % 3;
+  for (int a = kLossTargetCount; a < count; ++a) {
+    if (left == 0) {
+      onu = std::min(onu + 1, h.params.onus - 1);
+      left = 1 + rng() % 3;
+    }
+    setup.allocations[a].onu = onu;
+    left--;
+  }
+  setup.onus = onu + 1;
+
+  // Sizes of the others, scaled to what the targets leave of 55% of the budget
+  const double budget = *setup.capacity - 2.0 * count - setup.onus * (setup.guard + 12.0 + 4.0);
+  std::vector<double> size(count, 0.0);
+  double other_sum = 0;
+  for (int a = kLossTargetCount; a < count; ++a) {
+    size[a] = log_uniform(setup.min_grant, 400);
+    other_sum += size[a];
+  }
+  const double scale = other_sum > 0 ? std::max(0.55 * budget - target_sum, 0.0) / other_sum : 0.0;
+
+  // Classes and loads of the others
+  for (int a = kLossTargetCount; a < count; ++a) {
+    AllocSetup& alloc = setup.allocations[a];
+    const uint32_t words = static_cast<uint32_t>(std::max<double>(size[a] * scale, setup.min_grant));
+    const int kind = a % 3;
+    if (kind == kFixedOnly) {
+      alloc.fixed = words;
+    } else if (kind == kAssuredOnly) {
+      alloc.assured = words;
+    } else {
+      alloc.fixed = static_cast<uint32_t>(words * uniform(0.2, 0.8));
+      alloc.assured = words - alloc.fixed;
+    }
+    alloc.weight = (a / 3) % 2 ? static_cast<uint32_t>(log_uniform(1, 255.99)) : 0;
+    alloc.nonassured = static_cast<uint32_t>(uniform(50, 1500));
+    alloc.max = static_cast<uint32_t>(uniform(50, 2000));
+    alloc.be = rng() % 2;
+    alloc.poll = kind == kAssuredOnly ? 1 + rng() % 4 : rng() % 9;
+    alloc.rate = (alloc.fixed + alloc.assured) * uniform(1.5, kTargetLoad);
+  }
+  return setup;
+}
+
+}  // namespace
+
+// Target allocations that lose reports after their grants resume from a poll, and others that
+// lose runs of reports in steady service, each judged as SlaWindow gives over the 64 passes that
+// follow the pass in which the event targets resume. The other allocations lose reports at
+// random, 5% to a bad CRC and 5% to a missing burst.
+static void lost_reports(Harness& h, const char* name, int lead) {
+  h.power_on();
+  h.wait_init_done();
+  h.onus.bad_report_rate = 0.05;
+  h.onus.missing_rate = 0.05;
+  const int ports = h.params.ports;
+  std::vector<int> counts(ports, kLossTargetCount);
+  for (int p = 0; p < ports; ++p) {
+    PortSetup setup = lost_reports_port(h);
+    setup_port(h, p, setup);
+    double guaranteed = 0, offered = 0;
+    for (const AllocSetup& alloc : setup.allocations) guaranteed += alloc.fixed + alloc.assured;
+    for (const AllocSetup& alloc : setup.allocations) offered += alloc.rate;
+    for (const LossTarget& target : kLossTargets)
+      if (target.event) offered += kTargetLoad * guaranteed_words(target);
+    char text[200];
+    std::snprintf(text, sizeof(text),
+                  "port %d: %zu allocations on %d ONUs, %d targets, fixed plus assured %.0f words (%.1f%% of %u), "
+                  "offered %.1f%%, offset %d",
+                  p, setup.allocations.size(), setup.onus, kLossTargetCount, guaranteed,
+                  100.0 * guaranteed / *setup.capacity, *setup.capacity, 100.0 * offered / *setup.capacity,
+                  setup.offset);
+    h.note(text);
+    if (offered < 1.5 * *setup.capacity) h.fail("port " + std::to_string(p) + " is offered less than 150% load");
+  }
+
+  // Find the first pass, then the event targets' poll, resume and window
+  h.model.grants.clear();
+  h.start_scheduler((1u << ports) - 1, lead);
+  h.run_until([&] { return !h.model.grants.empty(); }, 3 * kCoreCyclesPerFrame, "the first pass");
+  const uint32_t start = h.model.grants.front().frame;
+  const uint32_t poll = start + kEventPoll;
+  const uint32_t resume = poll + 2 + lead;
+  SlaWindow window(h, resume + 1);
+  h.note("first pass " + std::to_string(start) + ", event targets polled at pass " + std::to_string(poll) +
+         " and resumed at pass " + std::to_string(resume) + ", window from pass " + std::to_string(window.first));
+
+  // Place the losses on the targets' bursts, and keep the random losses off their other bursts
+  // with a fault of no effect (0 words early)
+  std::vector<std::vector<LossProgress>> progress(ports, std::vector<LossProgress>(kLossTargetCount));
+  h.before_plan = [&](int p, const MapFrame& map) {
+    if (map.frame + 1 == resume)
+      for (int t = 0; t < kLossTargetCount; ++t) {
+        const LossTarget& target = kLossTargets[t];
+        if (!target.event) continue;
+        AllocState& alloc = h.onus.allocs[p][t];
+        alloc.rate = kTargetLoad * guaranteed_words(target);
+        alloc.queue += static_cast<int64_t>(kBacklogFrames * alloc.rate);
+      }
+    for (const MapBurst& burst : map.bursts) {
+      if (burst.onu >= kLossTargetCount) continue;
+      const LossTarget& target = kLossTargets[burst.onu];
+      LossProgress& done = progress[p][burst.onu];
+      const int length = static_cast<int>(std::strlen(target.pattern));
+      char loss = 0;
+      if (target.event && map.frame >= resume && done.placed < length) {
+        loss = target.pattern[done.placed++];
+      } else if (!target.event && map.frame - (window.first + target.run_from) < static_cast<uint32_t>(length)) {
+        loss = target.pattern[map.frame - (window.first + target.run_from)];
+        done.placed++;
+      }
+      FaultRequest request;
+      request.kind = loss == 'C' ? kFaultBadCrc : loss == 'M' ? kFaultSilent : kFaultEarly;
+      h.onus.faults[{p, map.frame}][burst.onu] = request;
+    }
+  };
+
+  // Take the credit at the window's edges and the age of each target's newest good report
+  h.on_frame_hook = [&] {
+    window.after_passes();
+    const uint32_t index = h.model.frame() - window.first;
+    if (index >= static_cast<uint32_t>(kSlaFrames)) return;
+    if (index % 16 == 0) h.note("pass " + std::to_string(index + 1) + " of the window");
+    for (int p = 0; p < ports; ++p)
+      for (int t = 0; t < kLossTargetCount; ++t)
+        progress[p][t].oldest = std::max(progress[p][t].oldest, h.model.state[p][t].age);
+  };
+  h.run_until([&] { return h.model.frame() > window.last + 2; },
+              (kEventPoll + 4 + lead + kSlaFrames + 8ll) * kCoreCyclesPerFrame, "64 frames");
+  h.on_frame_hook = nullptr;
+  h.before_plan = nullptr;
+
+  // Check that each target reached its case: an event target granted its whole credit at the
+  // resume and all four losses placed, a run target at least the losses that age its report (a
+  // frame has a burst to lose only while the allocation is granted), and the newest good report
+  // of each as old as its losses make it
+  std::map<std::pair<int, int>, uint32_t> at_resume;
+  for (const GrantRecord& g : h.model.grants)
+    if (g.frame == resume && g.alloc < kLossTargetCount) at_resume[{g.port, g.alloc}] = g.guaranteed;
+  for (int p = 0; p < ports; ++p)
+    for (int t = 0; t < kLossTargetCount; ++t) {
+      const LossTarget& target = kLossTargets[t];
+      const LossProgress& done = progress[p][t];
+      const std::string label = "port " + std::to_string(p) + " allocation " + std::to_string(t);
+      const int length = static_cast<int>(std::strlen(target.pattern));
+      const uint32_t credit = target.fixed + 3 * target.assured;
+      if (target.event && at_resume[{p, t}] != credit)
+        h.fail(label + " was granted " + std::to_string(at_resume[{p, t}]) + " guaranteed words at pass " +
+               std::to_string(resume) + ", not its credit of " + std::to_string(credit) +
+               "; its grants did not resume after the poll");
+      const uint32_t aged = h.model.port[p].age_limit + 1;
+      if (done.placed < (target.event ? length : std::min(length, static_cast<int>(aged))))
+        h.fail(label + " lost " + std::to_string(done.placed) + " of the " + std::to_string(length) +
+               " reports of its pattern");
+      const uint32_t oldest = target.event && target.fixed == 0 ? aged : length;
+      if (done.oldest < oldest)
+        h.fail(label + " held a report at most " + std::to_string(done.oldest) + " frames old, not " +
+               std::to_string(oldest));
+    }
+
+  // Judge the targets, then print each one's figure beside its SLA
+  window.judge(name, counts);
+  for (int p = 0; p < ports; ++p)
+    for (int t = 0; t < kLossTargetCount; ++t) {
+      const LossTarget& target = kLossTargets[t];
+      auto found = window.figures.find({p, t});
+      char figure[16] = "n/a";
+      bool miss = true;
+      if (found != window.figures.end()) {
+        std::snprintf(figure, sizeof(figure), "%.4f", found->second);
+        miss = found->second < 0.99 || (target.weight == 0 && found->second > 1.01);
+      }
+      std::printf("RESULT %s lead %d port %d allocation %d (%s): fixed %u assured %u weight %u poll %u %s, "
+                  "%s %s, %d lost, oldest report %u frames: %s (target %s)%s\n",
+                  name, lead, p, t, target.what, target.fixed, target.assured, target.weight, target.poll,
+                  target.rate ? "25G" : "10G", target.event ? "after the poll" : "in steady service", target.pattern,
+                  progress[p][t].placed, progress[p][t].oldest, figure,
+                  target.weight ? "0.99" : "0.99 to 1.01", miss ? " MISS" : "");
+    }
+  std::printf("RESULT %s lead %d reports_bad %llu silent_bursts %llu reports_sent %llu bursts_at_25g %llu\n", name,
+              lead, static_cast<unsigned long long>(h.onus.reports_corrupted),
+              static_cast<unsigned long long>(h.onus.bursts_silenced),
+              static_cast<unsigned long long>(h.onus.reports_sent),
+              static_cast<unsigned long long>(h.onus.bursts_25g));
+  const SlaFigures& f = window.all;
+  if (f.strict == 0 || f.excess == 0) h.fail("the targets lack allocations with or without excess weight");
+  if (f.less != 0) h.fail("a target was offered less than fixed plus assured in some frame");
+  if (h.onus.bursts_25g == 0) h.fail("no 25G ONU sent a burst");
+  h.finish_traffic();
+}
+
+static void test_lost_reports(Harness& h) { lost_reports(h, "lost_reports", 0); }
+static void test_lost_reports_lead1(Harness& h) { lost_reports(h, "lost_reports_lead1", 1); }
+static void test_lost_reports_lead2(Harness& h) { lost_reports(h, "lost_reports_lead2", 2); }
+
 void register_sla_tests(std::map<std::string, TestFunction>& tests) {
   tests["sla_mixed"] = test_sla_mixed;
   tests["sla_mixed_lead0"] = test_sla_mixed_lead0;
   tests["sla_mixed_lead2"] = test_sla_mixed_lead2;
   tests["sla_dual"] = test_sla_dual;
+  tests["lost_reports"] = test_lost_reports;
+  tests["lost_reports_lead1"] = test_lost_reports_lead1;
+  tests["lost_reports_lead2"] = test_lost_reports_lead2;
   tests["stream_25g"] = test_stream_25g;
   tests["stream_two_25g"] = test_stream_two_25g;
 }
