@@ -269,8 +269,8 @@ REGRESS_TESTS += sla_mixed_lead0@max.1
 REGRESS_TESTS += sla_mixed_lead2@max.1
 # report_gap_record takes some 330 s of processor time at max, for 759 short frames
 REGRESS_TESTS += report_gap_record@max.1
-# lost_reports at every lead at mid and max, beside the min runs of CI, because each runs the
-# 64-frame window of sla_mixed on every port
+# lost_reports at every lead at mid and max (min in CI), some 150 s and 330 s of processor time
+# each for the 64-frame window of sla_mixed on every port
 REGRESS_TESTS += lost_reports@mid.1
 REGRESS_TESTS += lost_reports_lead1@mid.1
 REGRESS_TESTS += lost_reports_lead2@mid.1

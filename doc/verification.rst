@@ -551,6 +551,44 @@ Tests
        without those grants. Both run at ``max`` in ``make regress``, and
        ``sla_mixed_lead2`` also at ``mid`` in ``make test``
      - SLA target, R4
+   * - ``lost_reports``, ``lost_reports_lead1``, ``lost_reports_lead2``
+     - map lead 0, 1 and 2, 64 allocations a port on every port, capacity
+       20,000 and ``BURST`` at its reset value (guard 16, ``MIN_GRANT`` 16,
+       ``AGE_LIMIT`` 4). The first 15 allocations are targets, each on an ONU
+       of its own and offered 5.5 times its fixed plus assured in every frame
+       of the window. Their bursts lose no report at random. Eight targets
+       wait for an event: four assured only (95 at poll 4 at 10G, 180 at poll
+       4 at 25G, 400 at poll 2 and 160 at poll 8), two fixed plus assured
+       mixes, and two with excess weight (assured 300, and fixed 40 plus
+       assured 200). Each is
+       offered nothing until the poll 7 passes after the first pass, and its
+       load starts with a backlog of 10 frames in the frame of that poll's
+       burst, so that its grants resume when the poll's report is read. Its
+       next two reports then fail their CRC and the two after are missing.
+       The other seven targets are loaded from the start and lose runs of 5,
+       6 and 8 reports in a row in steady service, to bad CRCs and missing
+       bursts mixed (assured 95 at poll 4, fixed 50 plus assured 150, and a
+       run of 8 with excess weight). The other allocations are of every
+       kind, offered 1.5 to 5.5 times fixed plus assured, with 55% of the
+       budget guaranteed in all, and lose 5% of their reports to a bad CRC
+       and 5% to a missing burst. Each target is judged as SLA accounting
+       gives over the 64 passes after the one in which the event targets
+       resume, and its figure is printed beside its SLA. The run also fails
+       unless each event target was granted its whole credit at that pass
+       and lost all four reports, each run target lost at least the 5
+       reports that age its report, and the newest good report of each
+       target reached the age that its losses give (5 frames for an event
+       target without fixed words). CI runs the ``min`` set, and ``make
+       regress`` the ``mid`` and ``max`` sets. Run on the RTL and model in
+       which an aged report also set the guaranteed demand to ``hw``, every
+       run failed, with the same figures on every port of every set. At
+       lead 2 the event targets without fixed words at poll 4 and 8
+       (assured 95, assured 180 at 25G and assured 160) received 98.44%. The
+       run of 8 left assured 95 at poll 4 with 95.58%, 94.01% and 92.45% at
+       leads 0, 1 and 2, and fixed 50 plus assured 150 with 97.66% at every
+       lead. The run of 6 left assured 95 with 95.58% at lead 0. Every other
+       target met the SLA target
+     - SLA target, R4
    * - ``faults``
      - burst fault campaign (missing, early and late swept across the window,
        truncated, laser on through the guard, second delimiter); class counts
