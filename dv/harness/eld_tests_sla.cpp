@@ -443,46 +443,91 @@ constexpr int kBacklogFrames = 10;
 // start together all fall on it
 constexpr uint32_t kEventPoll = 7;
 
+// Frames between the run starts of an exact target, so that each run ends and a good report
+// follows it before the next starts
+constexpr uint32_t kExactSpacing = 13;
+
 // A target allocation on an ONU of its own. An event target is offered nothing, so that only its
 // polls and fixed words are granted, until its load starts with a backlog in the frame of the
 // poll's burst. Its next four bursts then lose their reports as its pattern gives. A run target
 // is loaded from the start and loses the reports of the frames from run_from (counted from the
-// window's first pass) on, one for each letter of its pattern. C is a bad CRC and M a missing
-// burst.
+// window's first pass) on, one for each letter of its pattern. An exact target is offered nothing
+// until the frame of the poll's burst, and from then exactly its fixed plus assured in every
+// frame, so it enters service with no backlog and keeps none. It loses the runs of its pattern
+// (split at each /) in its next bursts from run_from, kExactSpacing frames apart. C is a bad CRC
+// and M a missing burst.
+enum LossKind { kLossEvent = 0, kLossRun, kLossExact };
+
 struct LossTarget {
   const char* what;
   uint32_t fixed, assured, nonassured, max, weight, poll;
   bool be, rate;
-  bool event;
+  int kind;
   uint32_t run_from;
   const char* pattern;
 };
 
 const LossTarget kLossTargets[] = {
-    {"assured, poll 4", 0, 95, 0, 0, 0, 4, false, false, true, 0, "CCMM"},
-    {"assured at 25G", 0, 180, 0, 0, 0, 4, false, true, true, 0, "CCMM"},
-    {"assured, poll 2", 0, 400, 0, 0, 0, 2, false, false, true, 0, "CCMM"},
-    {"assured, poll 8", 0, 160, 0, 0, 0, 8, false, false, true, 0, "CCMM"},
-    {"fixed plus assured", 60, 140, 0, 0, 0, 0, false, false, true, 0, "CCMM"},
-    {"fixed plus assured, poll 4", 200, 50, 0, 0, 0, 4, false, false, true, 0, "CCMM"},
-    {"assured with excess", 0, 300, 400, 300, 32, 4, true, false, true, 0, "CCMM"},
-    {"fixed plus assured with excess", 40, 200, 300, 0, 8, 0, false, false, true, 0, "CCMM"},
-    {"assured, run of 5", 0, 95, 0, 0, 0, 4, false, false, false, 8, "CMCMC"},
-    {"assured, run of 6", 0, 95, 0, 0, 0, 4, false, false, false, 20, "MCCMMC"},
-    {"assured, run of 8", 0, 95, 0, 0, 0, 4, false, false, false, 32, "CMMCCMMC"},
-    {"fixed plus assured, run of 5", 50, 150, 0, 0, 0, 0, false, false, false, 12, "MCMCM"},
-    {"fixed plus assured, run of 6", 50, 150, 0, 0, 0, 0, false, false, false, 24, "CCMMCM"},
-    {"fixed plus assured, run of 8", 50, 150, 0, 0, 0, 0, false, false, false, 36, "MCCMCMMC"},
-    {"assured with excess, run of 8", 0, 200, 300, 0, 16, 4, false, false, false, 28, "CMCMCMCM"},
+    {"assured, poll 4", 0, 95, 0, 0, 0, 4, false, false, kLossEvent, 0, "CCMM"},
+    {"assured at 25G", 0, 180, 0, 0, 0, 4, false, true, kLossEvent, 0, "CCMM"},
+    {"assured, poll 2", 0, 400, 0, 0, 0, 2, false, false, kLossEvent, 0, "CCMM"},
+    {"assured, poll 8", 0, 160, 0, 0, 0, 8, false, false, kLossEvent, 0, "CCMM"},
+    {"fixed plus assured", 60, 140, 0, 0, 0, 0, false, false, kLossEvent, 0, "CCMM"},
+    {"fixed plus assured, poll 4", 200, 50, 0, 0, 0, 4, false, false, kLossEvent, 0, "CCMM"},
+    {"assured with excess", 0, 300, 400, 300, 32, 4, true, false, kLossEvent, 0, "CCMM"},
+    {"fixed plus assured with excess", 40, 200, 300, 0, 8, 0, false, false, kLossEvent, 0, "CCMM"},
+    {"assured, run of 5", 0, 95, 0, 0, 0, 4, false, false, kLossRun, 8, "CMCMC"},
+    {"assured, run of 6", 0, 95, 0, 0, 0, 4, false, false, kLossRun, 20, "MCCMMC"},
+    {"assured, run of 8", 0, 95, 0, 0, 0, 4, false, false, kLossRun, 32, "CMMCCMMC"},
+    {"fixed plus assured, run of 5", 50, 150, 0, 0, 0, 0, false, false, kLossRun, 12, "MCMCM"},
+    {"fixed plus assured, run of 6", 50, 150, 0, 0, 0, 0, false, false, kLossRun, 24, "CCMMCM"},
+    {"fixed plus assured, run of 8", 50, 150, 0, 0, 0, 0, false, false, kLossRun, 36, "MCCMCMMC"},
+    {"assured with excess, run of 8", 0, 200, 300, 0, 16, 4, false, false, kLossRun, 28, "CMCMCMCM"},
+    {"exact assured, poll 4", 0, 95, 0, 0, 0, 4, false, false, kLossExact, 8, "MCCM/C/CMM/MC"},
+    {"exact fixed plus assured, poll 4", 100, 200, 0, 0, 0, 4, false, false, kLossExact, 9, "MC/MCCM/C/CMM"},
+    {"exact assured, poll 1", 0, 160, 0, 0, 0, 1, false, false, kLossExact, 10, "CMM/MCCM/M/CM"},
+    {"exact fixed plus assured", 60, 140, 0, 0, 0, 0, false, false, kLossExact, 11, "C/MC/CMM/MCCM"},
 };
 constexpr int kLossTargetCount = sizeof(kLossTargets) / sizeof(kLossTargets[0]);
 
+// Runs of a target's pattern
+std::vector<std::string> loss_runs(const LossTarget& t) {
+  std::vector<std::string> runs(1);
+  for (const char* c = t.pattern; *c; ++c)
+    if (*c == '/') {
+      runs.emplace_back();
+    } else {
+      runs.back() += *c;
+    }
+  return runs;
+}
+
+// Reports that a target's pattern loses, and the most in a row
+int loss_count(const LossTarget& t) {
+  int count = 0;
+  for (const std::string& run : loss_runs(t)) count += static_cast<int>(run.size());
+  return count;
+}
+
+int longest_run(const LossTarget& t) {
+  size_t longest = 0;
+  for (const std::string& run : loss_runs(t)) longest = std::max(longest, run.size());
+  return static_cast<int>(longest);
+}
+
 uint32_t guaranteed_words(const LossTarget& t) { return t.fixed + t.assured; }
 
-// Losses placed and the oldest report that the model's passes of the window held
+// Losses placed and the highest report age that the model's passes of the window held. An exact
+// target also keeps the run that it is losing, the letters of that run placed, and whether a good
+// report went out since its last run.
 struct LossProgress {
   int placed = 0;
   uint32_t oldest = 0;
+  int run = 0;
+  int in_run = 0;
+  bool good_since = true;
+  uint32_t first_loss = 0;
+  int64_t queue_before = 0;
 };
 
 // One port: the targets first, then other allocations of every kind, one to three to an ONU.
@@ -503,7 +548,7 @@ PortSetup lost_reports_port(Harness& h) {
   setup.allocations.resize(count);
   setup.onu_rates.assign(h.params.onus, 0);
 
-  // Targets: event targets start empty, run targets at their load
+  // Targets: event and exact targets start empty, run targets at their load
   double target_sum = 0;
   for (int t = 0; t < kLossTargetCount; ++t) {
     const LossTarget& target = kLossTargets[t];
@@ -516,7 +561,7 @@ PortSetup lost_reports_port(Harness& h) {
     alloc.poll = target.poll;
     alloc.be = target.be;
     alloc.onu = t;
-    alloc.rate = target.event ? 0.0 : kTargetLoad * guaranteed_words(target);
+    alloc.rate = target.kind == kLossRun ? kTargetLoad * guaranteed_words(target) : 0.0;
     setup.onu_rates[t] = target.rate;
     target_sum += guaranteed_words(target);
   }
@@ -568,10 +613,11 @@ PortSetup lost_reports_port(Harness& h) {
 
 }  // namespace
 
-// Target allocations that lose reports after their grants resume from a poll, and others that
-// lose runs of reports in steady service, each judged as SlaWindow gives over the 64 passes that
-// follow the pass in which the event targets resume. The other allocations lose reports at
-// random, 5% to a bad CRC and 5% to a missing burst.
+// Target allocations that lose reports after their grants resume from a poll, others that lose
+// runs of reports in steady service, and others offered exactly fixed plus assured that lose runs
+// of one to four reports, each judged as SlaWindow gives over the 64 passes that follow the pass
+// in which the event targets resume. The other allocations lose reports at random, 5% to a bad
+// CRC and 5% to a missing burst.
 static void lost_reports(Harness& h, const char* name, int lead) {
   h.power_on();
   h.wait_init_done();
@@ -585,8 +631,10 @@ static void lost_reports(Harness& h, const char* name, int lead) {
     double guaranteed = 0, offered = 0;
     for (const AllocSetup& alloc : setup.allocations) guaranteed += alloc.fixed + alloc.assured;
     for (const AllocSetup& alloc : setup.allocations) offered += alloc.rate;
-    for (const LossTarget& target : kLossTargets)
-      if (target.event) offered += kTargetLoad * guaranteed_words(target);
+    for (const LossTarget& target : kLossTargets) {
+      if (target.kind == kLossEvent) offered += kTargetLoad * guaranteed_words(target);
+      if (target.kind == kLossExact) offered += guaranteed_words(target);
+    }
     char text[200];
     std::snprintf(text, sizeof(text),
                   "port %d: %zu allocations on %d ONUs, %d targets, fixed plus assured %.0f words (%.1f%% of %u), "
@@ -616,10 +664,13 @@ static void lost_reports(Harness& h, const char* name, int lead) {
     if (map.frame + 1 == resume)
       for (int t = 0; t < kLossTargetCount; ++t) {
         const LossTarget& target = kLossTargets[t];
-        if (!target.event) continue;
         AllocState& alloc = h.onus.allocs[p][t];
-        alloc.rate = kTargetLoad * guaranteed_words(target);
-        alloc.queue += static_cast<int64_t>(kBacklogFrames * alloc.rate);
+        if (target.kind == kLossEvent) {
+          alloc.rate = kTargetLoad * guaranteed_words(target);
+          alloc.queue += static_cast<int64_t>(kBacklogFrames * alloc.rate);
+        } else if (target.kind == kLossExact) {
+          alloc.rate = guaranteed_words(target);
+        }
       }
     for (const MapBurst& burst : map.bursts) {
       if (burst.onu >= kLossTargetCount) continue;
@@ -627,15 +678,45 @@ static void lost_reports(Harness& h, const char* name, int lead) {
       LossProgress& done = progress[p][burst.onu];
       const int length = static_cast<int>(std::strlen(target.pattern));
       char loss = 0;
-      if (target.event && map.frame >= resume && done.placed < length) {
+      if (target.kind == kLossEvent && map.frame >= resume && done.placed < length) {
         loss = target.pattern[done.placed++];
-      } else if (!target.event && map.frame - (window.first + target.run_from) < static_cast<uint32_t>(length)) {
+      } else if (target.kind == kLossRun &&
+                 map.frame - (window.first + target.run_from) < static_cast<uint32_t>(length)) {
         loss = target.pattern[map.frame - (window.first + target.run_from)];
         done.placed++;
+      } else if (target.kind == kLossExact) {
+        // Start a run only after a good report has followed the last one
+        const std::vector<std::string> runs = loss_runs(target);
+        const uint32_t from = window.first + target.run_from + done.run * kExactSpacing;
+        if (done.run < static_cast<int>(runs.size()) &&
+            (done.in_run > 0 || (done.good_since && static_cast<int32_t>(map.frame - from) >= 0))) {
+          const std::string& run = runs[done.run];
+          if (done.placed == 0) done.first_loss = map.frame;
+          loss = run[done.in_run++];
+          done.placed++;
+          if (done.in_run == static_cast<int>(run.size())) {
+            done.run++;
+            done.in_run = 0;
+            done.good_since = false;
+          }
+        } else {
+          done.good_since = true;
+        }
       }
       FaultRequest request;
       request.kind = loss == 'C' ? kFaultBadCrc : loss == 'M' ? kFaultSilent : kFaultEarly;
       h.onus.faults[{p, map.frame}][burst.onu] = request;
+    }
+  };
+
+  // Take the largest queue that an exact target leaves after a burst in the window before its
+  // first loss, for the log
+  h.on_map = [&](int p, const MapFrame& map, const std::vector<int64_t>&) {
+    if (static_cast<int32_t>(map.frame - window.first) < 0) return;
+    for (const MapBurst& burst : map.bursts) {
+      if (burst.onu >= kLossTargetCount || kLossTargets[burst.onu].kind != kLossExact) continue;
+      LossProgress& done = progress[p][burst.onu];
+      if (done.placed == 0) done.queue_before = std::max(done.queue_before, h.onus.allocs[p][burst.onu].queue);
     }
   };
 
@@ -653,32 +734,46 @@ static void lost_reports(Harness& h, const char* name, int lead) {
               (kEventPoll + 4 + lead + kSlaFrames + 8ll) * kCoreCyclesPerFrame, "64 frames");
   h.on_frame_hook = nullptr;
   h.before_plan = nullptr;
+  h.on_map = nullptr;
 
   // Check that each target reached its case: an event target granted its whole credit at the
   // resume and all four losses placed, a run target at least the losses that age its report (a
-  // frame has a burst to lose only while the allocation is granted), and the newest good report
-  // of each as old as its losses make it
+  // frame has a burst to lose only while the allocation is granted), an exact target every run
+  // placed inside the window, and the newest good report of each as old as its losses make it.
+  // Every loss falls on a burst of a granted map frame, so each is a lost report and the age
+  // reaches the most reports lost in a row.
+  // An exact target has no backlog when a pass before its first loss granted its whole demand
   std::map<std::pair<int, int>, uint32_t> at_resume;
-  for (const GrantRecord& g : h.model.grants)
-    if (g.frame == resume && g.alloc < kLossTargetCount) at_resume[{g.port, g.alloc}] = g.guaranteed;
+  std::map<std::pair<int, int>, int> spent;
+  for (const GrantRecord& g : h.model.grants) {
+    if (g.alloc >= kLossTargetCount) continue;
+    if (g.frame == resume) at_resume[{g.port, g.alloc}] = g.guaranteed;
+    const LossProgress& done = progress[g.port][g.alloc];
+    if (kLossTargets[g.alloc].kind == kLossExact && g.frame >= window.first && done.placed > 0 &&
+        g.frame <= done.first_loss && g.demand <= g.guaranteed)
+      spent[{g.port, g.alloc}]++;
+  }
   for (int p = 0; p < ports; ++p)
     for (int t = 0; t < kLossTargetCount; ++t) {
       const LossTarget& target = kLossTargets[t];
       const LossProgress& done = progress[p][t];
       const std::string label = "port " + std::to_string(p) + " allocation " + std::to_string(t);
-      const int length = static_cast<int>(std::strlen(target.pattern));
+      const int length = loss_count(target);
       const uint32_t credit = target.fixed + 3 * target.assured;
-      if (target.event && at_resume[{p, t}] != credit)
+      if (target.kind == kLossEvent && at_resume[{p, t}] != credit)
         h.fail(label + " was granted " + std::to_string(at_resume[{p, t}]) + " guaranteed words at pass " +
                std::to_string(resume) + ", not its credit of " + std::to_string(credit) +
                "; its grants did not resume after the poll");
+      if (target.kind == kLossExact && spent[{p, t}] == 0)
+        h.fail(label + " was granted less than its demand in every pass before its first loss, so it kept a "
+                       "backlog");
       const uint32_t aged = h.model.port[p].age_limit + 1;
-      if (done.placed < (target.event ? length : std::min(length, static_cast<int>(aged))))
+      if (done.placed < (target.kind == kLossRun ? std::min(length, static_cast<int>(aged)) : length))
         h.fail(label + " lost " + std::to_string(done.placed) + " of the " + std::to_string(length) +
                " reports of its pattern");
-      const uint32_t oldest = target.event && target.fixed == 0 ? aged : length;
+      const uint32_t oldest = std::min(longest_run(target), 15);
       if (done.oldest < oldest)
-        h.fail(label + " held a report at most " + std::to_string(done.oldest) + " frames old, not " +
+        h.fail(label + " held a report of age at most " + std::to_string(done.oldest) + ", not " +
                std::to_string(oldest));
     }
 
@@ -694,11 +789,18 @@ static void lost_reports(Harness& h, const char* name, int lead) {
         std::snprintf(figure, sizeof(figure), "%.4f", found->second);
         miss = found->second < 0.99 || (target.weight == 0 && found->second > 1.01);
       }
+      char before[64] = "";
+      if (target.kind == kLossExact)
+        std::snprintf(before, sizeof(before), ", queue before its losses up to %lld",
+                      static_cast<long long>(progress[p][t].queue_before));
       std::printf("RESULT %s lead %d port %d allocation %d (%s): fixed %u assured %u weight %u poll %u %s, "
-                  "%s %s, %d lost, oldest report %u frames: %s (target %s)%s\n",
+                  "%s %s, %d lost%s, report age up to %u: %s (target %s)%s\n",
                   name, lead, p, t, target.what, target.fixed, target.assured, target.weight, target.poll,
-                  target.rate ? "25G" : "10G", target.event ? "after the poll" : "in steady service", target.pattern,
-                  progress[p][t].placed, progress[p][t].oldest, figure,
+                  target.rate ? "25G" : "10G",
+                  target.kind == kLossEvent   ? "after the poll"
+                  : target.kind == kLossExact ? "offered exactly, in steady service"
+                                              : "in steady service",
+                  target.pattern, progress[p][t].placed, before, progress[p][t].oldest, figure,
                   target.weight ? "0.99" : "0.99 to 1.01", miss ? " MISS" : "");
     }
   std::printf("RESULT %s lead %d reports_bad %llu silent_bursts %llu reports_sent %llu bursts_at_25g %llu\n", name,
