@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <map>
+#include <set>
 #include <string>
 #include <tuple>
 #include <vector>
@@ -93,11 +94,22 @@ bool run_stream(Harness& h, Volume& v, int latency) {
   return met;
 }
 
+// Grants of one allocation with idle words, as the test admits them: polls, lost-report grants
+// and the words of those beyond a poll, and grants with idle words admitted by neither
+struct IdleAccount {
+  int grants = 0;
+  int polls = 0;
+  int lost_grants = 0;
+  uint64_t lost_words = 0;
+  int over = 0;
+  std::string first_over;
+};
+
 // Totals of one class of allocations
 struct ClassTotal {
   int allocations = 0;
-  uint64_t offered = 0, granted = 0, silent = 0;
-  int polls = 0, over = 0, undrained = 0;
+  uint64_t offered = 0, granted = 0, silent = 0, lost_words = 0;
+  int polls = 0, lost_grants = 0, over = 0, undrained = 0;
 };
 
 }  // namespace
@@ -108,9 +120,13 @@ struct ClassTotal {
 // and its burst carries a report. Half of the allocations are cooperative, and the hint of their
 // volume comes a frame ahead, in the last cycle before hint_frame passes its frame, or late. One,
 // two or three reports after the volume are lost to a bad CRC or a missing burst. Every
-// allocation must be granted exactly its volume plus its polls and the grants of its missing
-// bursts: the ONU sends the whole volume as data, and fills no grant with idle words but a poll
-// (the minimum grant with nothing queued). The ONU's view alone decides this, and the maps are
+// allocation must be granted exactly its volume plus its polls, the grants of its missing bursts
+// and its lost-report grants: the ONU sends the whole volume as data, and fills no grant with
+// idle words but a poll (the minimum grant with nothing queued) and a lost-report grant. Every
+// map holds a grant for the allocation, so each lost report of frame F - 1 is owed, and the map
+// F + 1 + LEAD that pass F builds may then grant up to the assured rate with fewer words queued.
+// The words of such a grant beyond the queue, less the minimum grant where the queue is empty and
+// a poll would carry it, are counted apart. The ONU's view alone decides this, and the maps are
 // compared with the model as everywhere.
 static void run_grant_once(Harness& h, int lead) {
   h.power_on();
@@ -174,9 +190,11 @@ static void run_grant_once(Harness& h, int lead) {
   }
   h.note("hint_frame changes " + std::to_string(latency) + " core cycles after the line's frame start");
 
-  // Place the volumes and lost reports from a frame whose map no pass has built yet
+  // Place the volumes and lost reports from a frame whose map no pass has built yet, and note
+  // the map that the pass reading each lost report builds
   const uint32_t first = h.model.frame() + lead + 4;
   uint32_t last_event = first;
+  std::set<std::tuple<int, int, uint32_t>> lost_report_maps;
   for (Volume& v : volumes) {
     v.frame += first;
     AllocState& alloc = h.onus.allocs[v.port][v.alloc];
@@ -185,6 +203,7 @@ static void run_grant_once(Harness& h, int lead) {
       FaultRequest request;
       request.kind = v.loss == kLossCrc ? kFaultBadCrc : kFaultSilent;
       h.onus.faults[{v.port, v.frame + k}][alloc.onu] = request;
+      lost_report_maps.insert({v.port, v.alloc, v.frame + k + 2 + static_cast<uint32_t>(lead)});
     }
     last_event = std::max(last_event, v.frame + std::max(v.lost, 1));
   }
@@ -222,6 +241,29 @@ static void run_grant_once(Harness& h, int lead) {
         h.onus.allocs[p][v.alloc].fronthaul[v.frame] += v.words;
       }
       v.resolved = true;
+    }
+  };
+
+  // Sort the grants with idle words: a poll, a lost-report grant of at most the assured rate in
+  // a map built after a lost report, or a grant beyond its queue
+  std::map<std::pair<int, int>, IdleAccount> idle;
+  ledger.on_grant = [&](const GrantLedger::Grant& g) {
+    IdleAccount& account = idle[{g.port, g.alloc}];
+    account.grants++;
+    if (g.silent || g.sent >= g.len) return;
+    const int min_grant = static_cast<int>(h.model.port[g.port].effective_min_grant());
+    const int64_t assured = h.onus.allocs[g.port][g.alloc].sla.assured;
+    if (g.sent == 0 && g.len == min_grant) {
+      account.polls++;
+    } else if (lost_report_maps.count({g.port, g.alloc, g.frame}) && g.len <= assured) {
+      account.lost_grants++;
+      account.polls += g.sent == 0;
+      account.lost_words += g.len - g.sent - (g.sent == 0 ? min_grant : 0);
+    } else {
+      account.over++;
+      if (account.first_over.empty())
+        account.first_over = "map frame " + std::to_string(g.frame) + " granted " + std::to_string(g.len) +
+                             " words with " + std::to_string(g.queue) + " queued";
     }
   };
   ledger.attach();
@@ -274,36 +316,45 @@ static void run_grant_once(Harness& h, int lead) {
     if (ledger.watched(g.port, g.alloc) && g.short_reason != kNotShort) short_passes++;
   if (short_passes) h.fail("pass 1 left " + std::to_string(short_passes) + " grants short, so the counts are not decided");
 
-  // Each allocation: the whole volume sent as data, no idle words but in polls
+  // Each allocation: the whole volume sent as data, no idle words but in polls and lost-report
+  // grants
   std::map<std::tuple<int, int, int>, ClassTotal> classes;
   ClassTotal all;
   int failed_allocs = 0;
   for (const Volume& v : volumes) {
     const GrantLedger::Account& account = ledger.accounts[{v.port, v.alloc}];
+    const IdleAccount& extra = idle[{v.port, v.alloc}];
+    if (extra.grants != account.grants)
+      h.fail("the test sorted " + std::to_string(extra.grants) + " of the " + std::to_string(account.grants) +
+             " grants of port " + std::to_string(v.port) + " allocation " + std::to_string(v.alloc));
     const int min_grant = static_cast<int>(h.model.port[v.port].effective_min_grant());
     const int64_t queue = h.onus.allocs[v.port][v.alloc].queue;
     const bool undrained = account.data != v.words || queue != 0;
-    const uint64_t expected = v.words + static_cast<uint64_t>(min_grant) * account.polls + account.silent;
+    const uint64_t expected =
+        v.words + static_cast<uint64_t>(min_grant) * extra.polls + account.silent + extra.lost_words;
     for (ClassTotal* total : {&classes[{v.timing, v.lost, v.loss}], &all}) {
       total->allocations++;
       total->offered += v.words;
       total->granted += account.granted;
       total->silent += account.silent;
-      total->polls += account.polls;
-      total->over += account.over > 0;
+      total->polls += extra.polls;
+      total->lost_grants += extra.lost_grants;
+      total->lost_words += extra.lost_words;
+      total->over += extra.over > 0;
       total->undrained += undrained;
     }
-    if (account.over == 0 && !undrained && account.granted == expected) continue;
-    char text[300];
+    if (extra.over == 0 && !undrained && account.granted == expected) continue;
+    char text[360];
     std::snprintf(text, sizeof(text),
                   "port %d allocation %d (%s, %d lost, %s): volume %u in frame %u, granted %llu in %d grants, "
-                  "%llu sent as data, %d polls, %llu in missing bursts, %lld still queued, %d grants with idle words "
-                  "beyond a poll%s%s",
+                  "%llu sent as data, %d polls, %llu in missing bursts, %d lost-report grants with %llu words "
+                  "beyond a poll, %lld still queued, %d grants with idle words beyond a poll%s%s",
                   v.port, v.alloc, timing_name(v.timing), v.lost, loss_name(v.loss), v.words, v.frame,
                   static_cast<unsigned long long>(account.granted), account.grants,
-                  static_cast<unsigned long long>(account.data), account.polls,
-                  static_cast<unsigned long long>(account.silent), static_cast<long long>(queue), account.over,
-                  account.over ? ", first: " : "", account.first_over.c_str());
+                  static_cast<unsigned long long>(account.data), extra.polls,
+                  static_cast<unsigned long long>(account.silent), extra.lost_grants,
+                  static_cast<unsigned long long>(extra.lost_words), static_cast<long long>(queue), extra.over,
+                  extra.over ? ", first: " : "", extra.first_over.c_str());
     if (++failed_allocs <= 16) h.fail(text);
   }
 
@@ -311,17 +362,21 @@ static void run_grant_once(Harness& h, int lead) {
   for (const auto& entry : classes) {
     const ClassTotal& c = entry.second;
     std::printf("RESULT grant_once lead %d %s, %d lost (%s): allocations %d offered %llu granted %llu polls %d "
-                "missing_bursts %llu over_granted %d undrained %d\n",
+                "missing_bursts %llu lost_report_grants %d (%llu words) over_granted %d undrained %d\n",
                 lead, timing_name(std::get<0>(entry.first)), std::get<1>(entry.first), loss_name(std::get<2>(entry.first)),
                 c.allocations, static_cast<unsigned long long>(c.offered), static_cast<unsigned long long>(c.granted),
-                c.polls, static_cast<unsigned long long>(c.silent), c.over, c.undrained);
+                c.polls, static_cast<unsigned long long>(c.silent), c.lost_grants,
+                static_cast<unsigned long long>(c.lost_words), c.over, c.undrained);
   }
   std::printf("RESULT grant_once lead %d all: allocations %d offered %llu granted %llu polls %d (x16 %llu) "
-              "missing_bursts %llu excess %lld over_granted %d undrained %d streams %d of %d met, maps %llu\n",
+              "missing_bursts %llu lost_report_grants %d (%llu words) excess %lld over_granted %d undrained %d "
+              "streams %d of %d met, maps %llu\n",
               lead, all.allocations, static_cast<unsigned long long>(all.offered),
               static_cast<unsigned long long>(all.granted), all.polls, 16ull * all.polls,
-              static_cast<unsigned long long>(all.silent),
-              static_cast<long long>(all.granted) - static_cast<long long>(all.offered + 16ull * all.polls + all.silent),
+              static_cast<unsigned long long>(all.silent), all.lost_grants,
+              static_cast<unsigned long long>(all.lost_words),
+              static_cast<long long>(all.granted) -
+                  static_cast<long long>(all.offered + 16ull * all.polls + all.silent + all.lost_words),
               all.over, all.undrained, streams_met, streams, static_cast<unsigned long long>(h.maps_compared));
 
   // Every case of the sweep was reached
