@@ -568,18 +568,30 @@ Tests
        The other seven targets are loaded from the start and lose runs of 5,
        6 and 8 reports in a row in steady service, to bad CRCs and missing
        bursts mixed (assured 95 at poll 4, fixed 50 plus assured 150, and a
-       run of 8 with excess weight). The other allocations are of every
-       kind, offered 1.5 to 5.5 times fixed plus assured, with 55% of the
+       run of 8 with excess weight). Four exact targets (assured 95 at poll
+       4, fixed 100 plus assured 200 at poll 4, assured 160 at poll 1, and
+       fixed 60 plus assured 140 without a poll) are offered nothing until
+       the frame of the event targets' poll burst and exactly their fixed
+       plus assured in every frame from then on, so they enter service with
+       no backlog and keep none. Each loses runs of one, two, three and four
+       reports in a row in its next bursts, bad CRCs and missing bursts
+       mixed, the runs starting 13 frames apart from pass 8 to 11 of the
+       window, and a good report follows each run before the next starts.
+       The other allocations are of every kind, offered 1.5 to 5.5 times fixed plus assured, with 55% of the
        budget guaranteed in all, and lose 5% of their reports to a bad CRC
        and 5% to a missing burst. Each target is judged as SLA accounting
        gives over the 64 passes after the one in which the event targets
        resume, and its figure is printed beside its SLA. The run also fails
        unless each event target was granted its whole credit at that pass
        and lost all four reports, each run target lost at least the 5
-       reports that age its report, and the newest good report of each
-       target reached the age that its losses give (5 frames for an event
-       target without fixed words). CI runs the ``min`` set, and ``make
-       regress`` the ``mid`` and ``max`` sets. Run on the RTL and model in
+       reports that age its report, each exact target lost every report of
+       its runs and had a pass before its first loss that granted its whole
+       demand, and the age of each target's newest good report reached the
+       most reports that it lost in a row. Every loss falls on a burst of a
+       granted map frame, so each is a lost report. The largest queue that
+       an exact target left after a burst before its first loss is printed.
+       CI runs the ``min`` set, and ``make regress`` the ``mid`` and ``max``
+       sets. Run on the RTL and model in
        which an aged report also set the guaranteed demand to ``hw``, every
        run failed, with the same figures on every port of every set. At
        lead 2 the event targets without fixed words at poll 4 and 8
@@ -587,7 +599,14 @@ Tests
        run of 8 left assured 95 at poll 4 with 95.58%, 94.01% and 92.45% at
        leads 0, 1 and 2, and fixed 50 plus assured 150 with 97.66% at every
        lead. The run of 6 left assured 95 with 95.58% at lead 0. Every other
-       target met the SLA target
+       target met the SLA target. The exact targets were run on that RTL at
+       ``min`` and ``mid``, where the other targets gave the figures above
+       again, and all four missed at every lead with the same figures on every
+       port. Assured 95 at poll 4 received 74.23%, 72.66% and 81.51% at leads
+       0, 1 and 2, with its report aged (ages up to 15, 15 and 12), fixed 100
+       plus assured 200 received 95.83%, 95.31% and 94.79%, assured 160 at
+       poll 1 95.47%, 95.31% and 95.16%, and fixed 60 plus assured 140 96.88%,
+       96.41% and 95.94%
      - SLA target, R4
    * - ``faults``
      - burst fault campaign (missing, early and late swept across the window,
@@ -1076,9 +1095,10 @@ Tests
        the budget left after the report words of 512 allocations and every
        burst's overhead (minimum grant 16 beyond 512 allocations). One in
        eight is cooperative and hinted with its fixed plus assured in every
-       frame, which is all its data. No report is lost, because at ``max``
-       an allocation that pass 1 defers every other frame reports only every
-       other frame and two lost reports age its demand out. 64 passes after
+       frame, which is all its data. No report is lost, so the figures show
+       the demand that hints and reports give to an allocation that pass 1
+       defers, apart from the losses that ``sla_mixed`` and ``lost_reports``
+       cover. 64 passes after
        24 frames of warm-up; beyond 512 allocations pass 1 must defer. Every
        allocation must be offered in full, and is judged as in SLA
        accounting; the figures are printed for all allocations and for the
@@ -1140,12 +1160,20 @@ Tests
        last admitted of a stream of 48 hints run across the tick, whose words
        fall by 16, so that an earlier hint taken in its place would grant words
        that never arrive. One, two or three reports in a row from the first
-       burst after the volume are lost to a bad CRC or a missing burst. The
-       grant ledger takes every grant as the ONU fills it: each allocation must
-       send its whole volume as data and fill no grant with idle words but a
-       poll (16 words with nothing queued), so that it is granted exactly its
-       volume, 16 words for each poll and the grants of its missing bursts.
-       Granted, offered, polls and missing-burst words are printed per class.
+       burst after the volume are lost to a bad CRC or a missing burst. Every
+       map holds a grant for the allocation, so each of these is a lost report,
+       and the map that the pass reading it builds (map ``F + 1 + LEAD`` for
+       the lost report of frame ``F - 1``) can carry a lost-report grant of up
+       to the assured rate to a queue that holds less. The grant ledger takes
+       every grant as the ONU fills it: each allocation must send its whole
+       volume as data and fill no grant with idle words but a poll (16 words
+       with nothing queued) and a lost-report grant (a grant of at most the
+       assured rate in such a map). It must be granted exactly its volume, 16
+       words for each poll, the grants of its missing bursts and the idle words
+       of its lost-report grants beyond the 16 that a poll would carry to an
+       empty queue. A word granted twice, or idle words in any other grant,
+       fail the run. Granted, offered, polls, missing-burst words and
+       lost-report grants with their words are printed per class.
        Pass 1 must leave no allocation short, the maps are compared with the
        model, and the test fails unless every hint timing, every loss and the
        tick of each stream was reached. Run on the release 1.2 RTL, lead 0
@@ -1493,9 +1521,12 @@ The weaknesses below are known and not yet covered.
 * ``grant_once`` counts a grant of 16 words to an empty queue as a poll, so
   a design that overestimated the queue by exactly the minimum grant would
   pass its own check, and only the map comparison with the model catches
-  that. The population takes arrivals at frame granularity, so the volumes
-  sweep the frame in which they arrive and, through the port offsets, the
-  place of the burst in the line frame, not the word at which they arrive.
+  that. In the same way, in a map built after a lost report a grant of up to
+  the assured rate passes the test's own check whatever the queue, so an
+  overestimate there is caught only by the map comparison. The population takes
+  arrivals at frame granularity, so the volumes sweep the frame in which they
+  arrive and, through the port offsets, the place of the burst in the line
+  frame, not the word at which they arrive.
   Pass 1 defers nothing in the test, because a partial grant would leave
   queues that are not multiples of 16 and polls that are not decided, so a
   deferred hinted allocation (review row H2) is left to ``sla_coop``.
