@@ -1172,8 +1172,8 @@ assured.
      - high
      - Made after this review as a rule of its own (see Queue estimate in
        the specification). The report of frame ``F - 1`` is lost when map ``F - 1``
-       held a grant for the allocation (``owed``, from the record, which
-       now keeps the grant of map ``stamp - 3`` in ``g3`` for lead 2) and
+       held a grant for the allocation (``owed``, from the record and the
+       new state bit ``gr3``, which holds map ``stamp - 3`` for lead 2) and
        pass ``F`` finds no fresh report. A lost report, while the report is
        not aged, grants at least one frame of assured credit beyond the
        fixed credit (``need`` at least ``s.assured``), so the allocation
@@ -1330,9 +1330,9 @@ defers a lost-report grant (J4).
      - Made after this review: a lost report is granted
        at least what the map that owed it granted,
        ``need = max(need, s.assured, gowed)`` with ``gowed`` the record's
-       grant of map ``F - 1``. The specification reviewed here held map
-       ``stamp - 3`` in one bit (``gr3``), so at ``o = 3`` the floor stayed
-       ``s.assured``; J7 widened it to the grant ``g3``. In the script runs of one to four lost reports then
+       grant of map ``F - 1``, with no new
+       state (``gr3`` is one bit, so at ``o = 3`` the floor stays
+       ``s.assured``). In the script runs of one to four lost reports then
        give 100% at every lead and start phase tried, with fixed 0 and
        assured 95 and with fixed 100 and assured 200, and no
        first window of the 2,000 seeds fails at leads 0 and 1. A queue that
@@ -1420,9 +1420,8 @@ defers a lost-report grant (J4).
        is known to hold no grant. With poll interval 4 one to three such
        grants follow.
      - low
-     - Made after this review: ``owed`` counts a record grant of 65,535
-       as no grant (``held_i``), also when the mark has moved into
-       ``g3``. A grant is at most
+     - Made after this review: ``owed`` and the ``gr3``
+       write count a record grant of 65,535 as no grant (``held_i``). A grant is at most
        38,880 words, so only the written marks are affected, and the
        estimate still subtracts them.
      - ``dba`` unit test of a stored double-bit error in the state entry
@@ -1446,18 +1445,21 @@ defers a lost-report grant (J4).
        tell such a case from a real shortfall in the tests of these rows.
      - the SLA window of ``lost_reports`` with fixed 100 and assured 200
    * - J7
-     - Found after this review by the model's verifier in a scratch run of
-       the model, with ``gr3`` as reviewed. Lead 2, offered exactly 95 words
-       a frame, resumed by a poll: the report of its first grant (map 10,
-       174 words) is lost. At ``o = 3`` the record held only the bit, so the
-       lost-report grant is 95, maps 15 to 17 are empty with the credit at
-       its cap, and 285 words stay queued for good: 93.75% over maps 11 to
-       74, against 98.44% without the loss.
-     - high
-     - Made: ``gr3`` is replaced by ``g3``, the grant of map ``stamp - 3``
-       (16 bits), so ``gowed`` is the owed map's grant at every lead. The
-       state entry holds 234 data bits and 9 check bits, which take seven
-       39-bit columns at the full build (28 macros of 2048x39 against 24)
-       and still four of 256x64 at the min set.
-     - ``lost_reports_lead2`` with allocations offered exactly fixed plus
-       assured; the model tests of the lost-report grant at lead 2
+     - Found after this review by the model's verifier in scratch runs of
+       the model. Lead 2, offered exactly 95 words a frame from frame 5,
+       resumed by the poll of map 6: map 10 holds 174, and maps 11 to 13
+       are empty because passes 8 to 10 owe no report, so its grants come
+       every fourth frame until a backlog builds, and the credit cap of
+       three frames loses 95 words even without a lost report (98.44% over
+       maps 11 to 74). If the report of map 10 is lost, ``o`` is 3, the
+       record holds only ``gr3``, and the lost-report grant is 95: 93.75%.
+       With the whole grant of map ``stamp - 3`` kept in the record (16
+       more state bits), map 14 is granted 174 and the window still gets
+       95.05%, because maps 11 to 13 stay empty with the credit at its cap.
+     - medium
+     - Not made, listed in the known issues. The loss comes from the gap of
+       ``LEAD + 2`` frames between a grant and the first grant that its
+       report can shape, which at lead 2 is longer than the credit cap, and
+       widening ``gr3`` alone does not remove it.
+     - ``lost_reports_lead2`` (its exact-rate targets resume from a poll);
+       the model tests of the lost-report grant at lead 2

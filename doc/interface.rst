@@ -665,7 +665,7 @@ Tables
    * - 31
      - valid
 
-.. list-table:: DBA state entry (234 bits)
+.. list-table:: DBA state entry (219 bits)
    :header-rows: 1
 
    * - Bits
@@ -716,11 +716,11 @@ Tables
    * - 217:202
      - ``h2``
      - hinted words of map frame ``stamp - 2``
-   * - 233:218
-     - ``g3``
-     - payload words granted in map frame ``stamp - 3``
+   * - 218
+     - ``gr3``
+     - 1 when map frame ``stamp - 3`` held a grant for the allocation
 
-The fields ``g0`` to ``g3`` and ``stamp`` are the allocation's record of its
+The fields ``g0`` to ``gr3`` and ``stamp`` are the allocation's record of its
 last map frames. The sums and the record are described under Queue
 estimate.
 
@@ -895,8 +895,8 @@ grant. With ``AGE_LIMIT`` 15 no report is aged, because ``age`` saturates at
 granted its fixed plus assured words in every frame instead of its polls.
 
 The record holds map frames ``stamp``, ``stamp - 1`` and ``stamp - 2``, each
-with its grant ``G`` and its hinted words ``hw``, and the grant of map frame
-``stamp - 3``. A map frame that no pass
+with its grant ``G`` and its hinted words ``hw``, and ``gr3``, whether map
+frame ``stamp - 3`` held a grant. A map frame that no pass
 built for the allocation (a skipped pass, a disabled port, an overrun tick, a
 frame skipped by a raised ``LEAD``) holds 0 and 0. Pass 1 computes, with
 entry ``i`` holding map frame ``t.stamp - i``:
@@ -910,26 +910,28 @@ entry ``i`` holding map frame ``t.stamp - i``:
    rec_g  = sum of t.g_i with keep_i
    rec_h  = sum of t.h_i with keep_i
    o      = LEAD + 2 - d
-   held_i = 0 < t.g_i < 65535                             (i = 0 to 3)
-   owed   = not stale and d >= 1 and o >= 0 and held_o
-   gowed  = owed ? t.g_o : 0
+   held_i = 0 < t.g_i < 65535                             (i = 0, 1, 2)
+   owed   = not stale and d >= 1 and o >= 0 and
+            (o <= 2 ? held_o : t.gr3)
+   gowed  = (owed and o <= 2) ? t.g_o : 0
 
 ``keep_i`` selects the entries whose map frame lies in ``F`` to ``M - 1``,
-and entry ``o`` is map frame ``F - 1``, whose burst owed the report that
-pass ``F`` reads (entry 3 only at ``LEAD`` 2). With ``d`` above ``LEAD + 2``
-no pass built map frame ``F - 1`` for the allocation. A grant of 65,535 is
-the mark that an uncorrectable state entry leaves (see the case table) and
-is taken as no grant, since a grant is at most 38,880 words.
+and entry ``o`` (``gr3`` for ``o = 3``) is map frame ``F - 1``, whose burst
+owed the report that pass ``F`` reads. With ``d`` above ``LEAD + 2`` no pass
+built map frame ``F - 1`` for the allocation. A grant of 65,535 is the mark
+that an uncorrectable state entry leaves (see the case table) and is taken
+as no grant, since a grant is at most 38,880 words. At ``o = 3`` the record
+holds only whether map ``F - 1`` held a grant, so ``gowed`` is 0.
 
 Pass 2 writes the record of every allocation whose state entry is correctable
 (see State and report updates):
 
 .. code-block:: text
 
-   move_j  = not stale and d >= 1 and j >= d                (j = 1, 2, 3)
-   g_j     = move_j ? t.g_(j - d) : 0                       (j = 1, 2, 3)
-   h_j     = move_j ? t.h_(j - d) : 0                       (j = 1, 2)
+   move_j  = not stale and d >= 1 and j >= d                (j = 1, 2)
+   g_j     = move_j ? t.g_(j - d) : 0;   h_j = move_j ? t.h_(j - d) : 0
    g0      = G;                          h0  = hw
+   gr3     = not stale and 1 <= d <= 3 and held_(3 - d)
    stamp   = M mod 256
 
 with ``G`` and ``hw`` both 0 for an allocation that is suppressed or
@@ -2583,7 +2585,7 @@ Entry ``e`` of a port-indexed table is at ``base + 16 * (1024 * p + local)``
 entry holds data bits 63 to 0 and word 1 (at +8) holds the bits above, zero
 filled. The DBA state entry has two windows: at 0x60000 word 0 holds bits 63
 to 0 and word 1 bits 127 to 64, and at 0xE0000 word 0 holds bits 191 to 128
-and word 1 bits 233 to 192, zero filled. Each read is a read of the whole
+and word 1 bits 218 to 192, zero filled. Each read is a read of the whole
 entry, so the four words of one entry can come from different passes. Entries beyond the build's size answer DECERR. Table window writes must
 have every ``wstrb`` bit set; others answer SLVERR and do nothing.
 
@@ -2606,7 +2608,7 @@ have every ``wstrb`` bit set; others answer SLVERR and do nothing.
      - DBA state, bits 127:0
      - RO (writes answer SLVERR)
    * - 0xE0000
-     - DBA state, bits 233:128
+     - DBA state, bits 218:128
      - RO (writes answer SLVERR)
    * - 0x80000
      - ONU table, data in bits 31:0
