@@ -1156,7 +1156,7 @@ struct PassItem {
   bool slot_bad = false;
   bool hinted = false;
   uint32_t hint_words = 0;
-  int64_t occ = 0, gsince = 0, hsince = 0, age = 0, demand = 0, fc = 0, ac = 0, want = 0;
+  int64_t occ = 0, gsince = 0, hsince = 0, age = 0, demand = 0, excess_demand = 0, fc = 0, ac = 0, want = 0;
   int64_t pg = 0, na_dem = 0, be_dem = 0, xg = 0;
   bool is_short = false;
   int short_reason = kNotShort;
@@ -1235,7 +1235,7 @@ static void grant_items(const PassPlan& plan, std::vector<PassItem>& items, std:
   int64_t weight_na = 0, weight_be = 0, demand_na = 0, demand_be = 0;
   for (auto& item : items) {
     if (!item.active || item.is_short) continue;
-    int64_t rem = sat0(item.demand - item.pg);
+    int64_t rem = sat0(item.excess_demand - item.pg);
     item.na_dem = item.s.weight > 0 ? std::min<int64_t>(rem, item.s.nonassured) : 0;
     item.be_dem = (item.s.weight > 0 && item.s.be)
                       ? std::min<int64_t>(sat0(rem - item.na_dem), item.s.max)
@@ -1497,10 +1497,13 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     item.gsince = fresh ? record_g : t.gsince;
     item.hsince = fresh ? record_h : t.hsince;
     item.age = fresh ? 0 : std::min<int64_t>(t.age + 1, 15);
-    // Take the hinted words alone once the report is aged or a sum has saturated
-    const bool aged = item.age > r.age_limit || item.gsince == kGsinceMax || item.hsince == kGsinceMax;
+    // Take the hinted words alone once a sum has saturated, and for the excess once the report
+    // is aged as well
+    const bool aged = item.age > r.age_limit;
+    const bool known = item.gsince < kGsinceMax && item.hsince < kGsinceMax;
     const int64_t estimate = sat0(item.occ + item.hsince + hw - item.gsince);
-    item.demand = aged ? hw : std::min<int64_t>(std::max(hw, estimate), kGsinceMax);
+    item.demand = known ? std::min<int64_t>(std::max(hw, estimate), kGsinceMax) : hw;
+    item.excess_demand = (aged || !known) ? hw : item.demand;
     item.fc = std::min<int64_t>(static_cast<int64_t>(t.fc) + s.fixed, 3ll * s.fixed);
     item.ac = std::min<int64_t>(static_cast<int64_t>(t.ac) + s.assured, 3ll * s.assured);
     bool due = s.poll != 0 && static_cast<int64_t>(t.since) + 1 >= s.poll;
@@ -1574,6 +1577,7 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
                       static_cast<uint32_t>(std::min<int64_t>(item.demand, UINT32_MAX))});
     grants.back().hinted = item.hinted;
     grants.back().hint_words = item.hint_words;
+    grants.back().excess_demand = static_cast<uint32_t>(std::min<int64_t>(item.excess_demand, UINT32_MAX));
   }
 
   // Rotation

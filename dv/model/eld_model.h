@@ -207,6 +207,8 @@ struct GrantRecord {
   // A hinted slot that the pass took for the demand, and its words
   bool hinted = false;
   uint32_t hint_words = 0;
+  // Demand that the excess shares, the hinted words alone once the report is aged
+  uint32_t excess_demand = 0;
 };
 
 // Outcome of a hint at its decision

@@ -2217,6 +2217,20 @@ struct RecordBench {
     write_sla(m, 0, a, s);
     m.write(kRegCommit, 1, 0xFF, now());
   }
+  void sla_excess(int a, uint32_t fixed, uint32_t assured, uint32_t nonassured, uint32_t weight, bool coop,
+                  uint32_t poll = 0) {
+    SlaEntry s;
+    s.fixed = fixed;
+    s.assured = assured;
+    s.nonassured = nonassured;
+    s.weight = weight;
+    s.onu = a;
+    s.poll = poll;
+    s.coop = coop;
+    s.enable = true;
+    write_sla(m, 0, a, s);
+    m.write(kRegCommit, 1, 0xFF, now());
+  }
   void set_lead(int value) {
     lead = value;
     m.write(kRegCtrl, (m.ctrl & 1) | (value << 1), 0xFF, now());
@@ -2260,6 +2274,12 @@ struct RecordBench {
   int64_t demand(int a, uint32_t pass) const {
     for (const GrantRecord& g : m.grants)
       if (g.alloc == a && g.frame == pass) return g.demand;
+    return -1;
+  }
+  // Demand that the excess shares in a pass, or -1 when the allocation was not active
+  int64_t excess_demand(int a, uint32_t pass) const {
+    for (const GrantRecord& g : m.grants)
+      if (g.alloc == a && g.frame == pass) return g.excess_demand;
     return -1;
   }
   const StateEntry& state(int a) const { return m.state[0][a]; }
@@ -2597,34 +2617,246 @@ static void test_record_lead_change() {
   }
 }
 
-// An aged report (AGE_LIMIT 1) gives the hinted words alone, and the sums keep running until the
-// next fresh report. Capacity 128 grants at most 100 words a frame.
+// An aged report (AGE_LIMIT 1) limits only the excess: the assured 100 a frame is granted
+// against the estimate, the excess demand is the hinted words alone, and the sums keep running
+// until the next fresh report. Non-assured 100 at weight 1, so a report not aged adds 100.
 static void test_record_aged() {
   std::printf("grant accounting: an aged report\n");
-  RecordBench b(0, 128, 1);
-  b.sla(0, 0, 1000, true);
+  RecordBench b(0, kFrameWords, 1);
+  b.sla_excess(0, 0, 100, 100, 1, true);
   b.run();
-  b.report(0, 500);
+  b.report(0, 1000);
   b.run();
+  EXPECT_EQ(b.demand(0, 1), 1000, "fresh report");
+  EXPECT_EQ(b.granted(0, 2), 300, "two frames of assured credit and 100 non-assured");
   b.run();
-  b.hint(0, 200);
+  EXPECT_EQ(b.demand(0, 2), 700, "report of age 1: 1000 less the 300 granted");
+  EXPECT_EQ(b.excess_demand(0, 2), 700, "report of age 1: the excess shares the estimate");
+  EXPECT_EQ(b.granted(0, 3), 200, "assured and non-assured at age 1");
+
+  // Check the aged passes
+  b.hint(0, 50);
   b.run();
-  EXPECT_EQ(b.demand(0, 2), 400, "report of age 1: 500 less the 100 granted");
-  EXPECT_EQ(b.demand(0, 3), 200, "aged report: the hinted words alone");
-  EXPECT_EQ(b.granted(0, 4), 100, "grant of the hinted pass");
+  EXPECT_EQ(b.demand(0, 3), 550, "aged report: 1000 + 50 hinted - 500 granted");
+  EXPECT_EQ(b.excess_demand(0, 3), 50, "aged report: the hinted words alone for the excess");
+  EXPECT_EQ(b.granted(0, 4), 100, "assured credit, the hint below it");
   b.run();
-  EXPECT_EQ(b.demand(0, 4), 0, "aged report without a hint");
+  EXPECT_EQ(b.demand(0, 4), 450, "aged report without a hint: 1000 + 50 - 600");
+  EXPECT_EQ(b.excess_demand(0, 4), 0, "aged report without a hint: no excess");
+  EXPECT_EQ(b.granted(0, 5), 100, "assured credit alone");
   EXPECT_EQ(b.state(0).age, 3, "age");
-  EXPECT_EQ(b.state(0).gsince, 300, "gsince keeps running");
-  EXPECT_EQ(b.state(0).hsince, 200, "hsince keeps running");
-  expect_record(b.state(0), 5, {0, 100, 100}, {0, 200, 0}, "record after the aged passes");
+  EXPECT_EQ(b.state(0).gsince, 700, "gsince keeps running");
+  EXPECT_EQ(b.state(0).hsince, 50, "hsince keeps running");
+  expect_record(b.state(0), 5, {100, 100, 200}, {0, 50, 0}, "record after the aged passes");
+
+  // Check the fresh report after them
   b.report(0, 350);
   b.run();
-  EXPECT_EQ(b.demand(0, 5), 350, "fresh report after the aged ones");
-  EXPECT_EQ(b.state(0).gsince, 100, "gsince from the record");
+  EXPECT_EQ(b.demand(0, 5), 250, "fresh report after the aged ones: 350 less map 5");
+  EXPECT_EQ(b.excess_demand(0, 5), 250, "fresh report: the excess shares the estimate again");
+  EXPECT_EQ(b.granted(0, 6), 200, "assured and non-assured again");
+  EXPECT_EQ(b.state(0).gsince, 300, "gsince from the record");
   EXPECT_EQ(b.state(0).hsince, 0, "hsince from the record");
   EXPECT_EQ(b.state(0).age, 0, "age of the fresh report");
   expect_settled(b, "aged report");
+}
+
+// MAP_LEAD 2, capacity 20,000 and the BURST reset values (AGE_LIMIT 4). Assured 95, poll 4, no
+// excess weight. Age 4 at pass 3 brings a poll of 16 in map 6, whose burst reports 3,637 words,
+// read by pass 7. Maps 7 to 9 hold no grant, so frames 7 to 9 carry no report. The reports of
+// frames 10 and 11 fail their CRC and the bursts of frames 12 and 13 are missing, so no slot is
+// written for them, and the report of frame 14 (7,338 words) is read by pass 15. Passes 12 to 14
+// find the report aged while the estimate is thousands of words, and grant the assured 95 each,
+// so maps 15 to 18 carry 380.
+static void test_record_aged_lead2() {
+  std::printf("grant accounting: lost reports after a poll at lead 2\n");
+  RecordBench b(2, 20000, 4);
+  b.sla(0, 0, 95, false, 4);
+  for (uint32_t f = 0; f < 16; ++f) {
+    if (f == 7) b.report(0, 3637);
+    if (f == 15) b.report(0, 7338);
+    b.run();
+  }
+  const int64_t demands[16] = {0, 0, 0, 0, 0, 0, 0, 3637, 3352, 3257, 3162, 3067, 2972, 2877, 2782, 7053};
+  for (uint32_t pass = 0; pass < 16; ++pass) {
+    const std::string which = std::to_string(pass);
+    EXPECT_EQ(b.demand(0, pass), demands[pass], ("demand of pass " + which).c_str());
+    EXPECT_EQ(b.excess_demand(0, pass), pass >= 12 && pass <= 14 ? 0 : demands[pass],
+              ("excess demand of pass " + which).c_str());
+  }
+  for (uint32_t map = 1; map <= 18; ++map) {
+    const int expected = map == 6 ? 16 : map == 10 ? 285 : map >= 11 ? 95 : 0;
+    EXPECT_EQ(b.granted(0, map), expected, ("grant in map " + std::to_string(map)).c_str());
+  }
+  int lost_span = 0;
+  for (uint32_t map = 15; map <= 18; ++map) lost_span += b.granted(0, map);
+  EXPECT_EQ(lost_span, 380, "maps 15 to 18 carry four frames of assured");
+  EXPECT_EQ(b.state(0).age, 0, "report of frame 14 fresh");
+  EXPECT_EQ(b.state(0).gsince, 380, "gsince: the record's maps 16 to 18");
+  expect_settled(b, "lost reports at lead 2");
+}
+
+// Steady service at lead 0, capacity 656 and AGE_LIMIT 4. Allocations 0 and 1 each have assured
+// 100 and non-assured 1,000 at weight 1, and both report 5,000 words. Each burst costs 28 words,
+// so the excess of 400 is shared 200 and 200. Allocation 0's reports are lost after frame 2, so
+// its report is aged at passes 8 to 12: it keeps its assured 100 against the estimate, its excess
+// demand is 0 without a hint, and allocation 1 takes the whole excess of 400.
+static void test_record_aged_excess() {
+  std::printf("grant accounting: an aged report leaves the excess to another allocation\n");
+  RecordBench b(0, 656, 4);
+  b.sla_excess(0, 0, 100, 1000, 1, false);
+  b.sla_excess(1, 0, 100, 1000, 1, false);
+  for (uint32_t f = 0; f < 14; ++f) {
+    if (f >= 1 && (f <= 3 || f >= 13)) b.report(0, 5000);
+    if (f >= 1) b.report(1, 5000);
+    b.run();
+  }
+  const int64_t demands[14] = {0, 5000, 4700, 4700, 4400, 4100, 3800, 3500, 3200, 3100, 3000, 2900, 2800, 4900};
+  for (uint32_t pass = 0; pass < 14; ++pass) {
+    const std::string which = std::to_string(pass);
+    const bool aged = pass >= 8 && pass <= 12;
+    EXPECT_EQ(b.demand(0, pass), demands[pass], ("allocation 0: demand of pass " + which).c_str());
+    EXPECT_EQ(b.excess_demand(0, pass), aged ? 0 : demands[pass], ("allocation 0: excess demand of pass " + which).c_str());
+    const int64_t other = pass == 0 ? 0 : pass == 1 ? 5000 : pass >= 9 ? 4500 : 4700;
+    EXPECT_EQ(b.demand(1, pass), other, ("allocation 1: demand of pass " + which).c_str());
+  }
+  for (uint32_t map = 1; map <= 14; ++map) {
+    const std::string which = std::to_string(map);
+    const bool aged = map >= 9 && map <= 13;
+    EXPECT_EQ(b.granted(0, map), map == 1 ? 0 : aged ? 100 : 300, ("allocation 0: grant in map " + which).c_str());
+    EXPECT_EQ(b.granted(1, map), map == 1 ? 0 : aged ? 500 : 300, ("allocation 1: grant in map " + which).c_str());
+  }
+  EXPECT_EQ(b.m.port[0].rotation, 0, "nothing short or refused");
+  expect_settled(b, "aged report and the excess");
+}
+
+// Lead 0 and AGE_LIMIT 1. Allocation 0 has fixed 50 and assured 100, allocation 1 assured 100
+// alone, both poll 4. Each reports 1,000 words once, in frame 0. Their reports are aged from
+// pass 3, and the grants go on against the estimate until it runs out: 950 words for
+// allocation 0 after the 50 of map 1, and 1,000 for allocation 1. Then allocation 0 is granted
+// its fixed 50 a frame and allocation 1 a poll of 16 every fourth pass.
+static void test_record_aged_run_out() {
+  std::printf("grant accounting: an aged report whose estimate runs out\n");
+  RecordBench b(0, kFrameWords, 1);
+  b.sla(0, 50, 100, false, 4);
+  b.sla(1, 0, 100, false, 4);
+  for (uint32_t f = 0; f < 23; ++f) {
+    if (f == 1) {
+      b.report(0, 1000);
+      b.report(1, 1000);
+    }
+    b.run();
+  }
+  for (uint32_t pass = 0; pass < 23; ++pass) {
+    const std::string which = std::to_string(pass);
+    const int64_t fixed_demand[7] = {0, 950, 700, 550, 400, 250, 100};
+    EXPECT_EQ(b.demand(0, pass), pass < 7 ? fixed_demand[pass] : 0, ("allocation 0: demand of pass " + which).c_str());
+    const int64_t assured_demand = pass == 0 ? 0 : pass == 1 ? 1000 : pass <= 9 ? 1000 - 100 * int64_t(pass) : 0;
+    EXPECT_EQ(b.demand(1, pass), assured_demand, ("allocation 1: demand of pass " + which).c_str());
+  }
+  int fixed_words = 0, assured_words = 0;
+  for (uint32_t map = 1; map <= 23; ++map) {
+    const std::string which = std::to_string(map);
+    const int fixed_grants[8] = {0, 50, 250, 150, 150, 150, 150, 100};
+    EXPECT_EQ(b.granted(0, map), map < 8 ? fixed_grants[map] : 50, ("allocation 0: grant in map " + which).c_str());
+    const int assured_grant = map == 2 ? 200 : map >= 3 && map <= 10 ? 100 : map == 14 || map == 18 || map == 22 ? 16 : 0;
+    EXPECT_EQ(b.granted(1, map), assured_grant, ("allocation 1: grant in map " + which).c_str());
+    if (map >= 2 && map <= 7) fixed_words += b.granted(0, map);
+    if (map >= 2 && map <= 10) assured_words += b.granted(1, map);
+  }
+  EXPECT_EQ(fixed_words, 950, "allocation 0: the report's words granted once");
+  EXPECT_EQ(assured_words, 1000, "allocation 1: the report's words granted once");
+  EXPECT_EQ(b.state(1).age, 15, "age saturated");
+  expect_settled(b, "estimate run out");
+}
+
+// AGE_LIMIT 15, so no report ages. Allocation 0 has gsince at its limit and the hinted words
+// 500, allocation 1 hsince at its limit and no hint. Both have assured 100 and non-assured
+// 1,000 at weight 1. The demand and the excess demand are the hinted words alone, although the
+// sums would give allocation 0 an estimate of 1,000,000 + 4,000,000 + 500 - 4,194,303 = 806,197,
+// until the fresh reports of frame 2.
+static void test_record_saturated_excess() {
+  std::printf("grant accounting: a sum at its limit for the excess demand\n");
+  RecordBench b(0, kFrameWords, 15);
+  b.sla_excess(0, 0, 100, 1000, 1, true);
+  b.sla_excess(1, 0, 100, 1000, 1, true);
+  b.run();
+  StateEntry& t0 = b.m.state[0][0];
+  t0.occ = 1000000;
+  t0.age = 2;
+  t0.gsince = 4194303;
+  t0.hsince = 4000000;
+  StateEntry& t1 = b.m.state[0][1];
+  t1.occ = 1000000;
+  t1.age = 2;
+  t1.gsince = 1000;
+  t1.hsince = 4194303;
+  b.hint(0, 500);
+  b.run();
+  EXPECT_EQ(b.demand(0, 1), 500, "gsince at its limit: the demand is the hint");
+  EXPECT_EQ(b.excess_demand(0, 1), 500, "gsince at its limit: the excess demand is the hint");
+  EXPECT_EQ(b.granted(0, 2), 500, "200 assured and 300 non-assured");
+  EXPECT_EQ(b.demand(1, 1), 0, "hsince at its limit without a hint");
+  EXPECT_EQ(b.excess_demand(1, 1), 0, "hsince at its limit: no excess demand");
+  EXPECT_EQ(b.granted(1, 2), 0, "no grant without a hint");
+  b.hint(0, 300);
+  b.run();
+  EXPECT_EQ(b.demand(0, 2), 300, "gsince still at its limit");
+  EXPECT_EQ(b.excess_demand(0, 2), 300, "excess demand still the hint");
+  EXPECT_EQ(b.granted(0, 3), 300, "100 assured and 200 non-assured");
+  EXPECT_EQ(b.granted(1, 3), 0, "still no grant");
+  b.report(0, 700);
+  b.report(1, 900);
+  b.run();
+  EXPECT_EQ(b.demand(0, 3), 700, "fresh report: 700 + 300 hinted - 300 granted in map 3");
+  EXPECT_EQ(b.excess_demand(0, 3), 700, "fresh report: the excess shares the estimate");
+  EXPECT_EQ(b.granted(0, 4), 700, "100 assured and 600 non-assured");
+  EXPECT_EQ(b.demand(1, 3), 900, "fresh report of 900");
+  EXPECT_EQ(b.granted(1, 4), 900, "300 assured and 600 non-assured");
+  EXPECT_EQ(b.state(0).gsince, 1000, "gsince restarted: maps 3 and 4");
+  EXPECT_EQ(b.state(0).hsince, 300, "hsince restarted");
+  EXPECT_EQ(b.state(1).gsince, 900, "gsince restarted at map 4");
+  EXPECT_EQ(b.state(1).hsince, 0, "hsince restarted");
+  expect_settled(b, "saturated sums and the excess");
+}
+
+// Cooperative allocations with aged reports (age 7 and 8 against AGE_LIMIT 4), assured 500 and
+// non-assured 1,000 at weight 1. The guaranteed demand is max(hw, est) and the excess demand is
+// hw. Allocation 0's estimate is above its hints, allocation 1's falls below its hint of 1,200
+// and then runs out.
+static void test_record_aged_coop() {
+  std::printf("grant accounting: aged reports of cooperative allocations\n");
+  RecordBench b(0, kFrameWords, 4);
+  b.sla_excess(0, 0, 500, 1000, 1, true);
+  b.sla_excess(1, 0, 500, 1000, 1, true);
+  b.run();
+  for (int a = 0; a < 2; ++a) {
+    StateEntry& t = b.m.state[0][a];
+    t.occ = a == 0 ? 3000 : 500;
+    t.age = 6;
+    t.gsince = 1000;
+    t.hsince = 200;
+  }
+  b.hint(0, 700);
+  b.hint(1, 1200);
+  b.run();
+  EXPECT_EQ(b.demand(0, 1), 2900, "allocation 0: 3000 + 200 + 700 - 1000");
+  EXPECT_EQ(b.excess_demand(0, 1), 700, "allocation 0: the hint");
+  EXPECT_EQ(b.granted(0, 2), 1000, "allocation 0: two frames of assured, the hint below them");
+  EXPECT_EQ(b.demand(1, 1), 1200, "allocation 1: the hint above 500 + 200 + 1200 - 1000");
+  EXPECT_EQ(b.excess_demand(1, 1), 1200, "allocation 1: the hint");
+  EXPECT_EQ(b.granted(1, 2), 1200, "allocation 1: 1000 assured and 200 non-assured");
+  b.hint(0, 1200);
+  b.run();
+  EXPECT_EQ(b.demand(0, 2), 3100, "allocation 0: 3000 + 900 + 1200 - 2000");
+  EXPECT_EQ(b.excess_demand(0, 2), 1200, "allocation 0: the hint");
+  EXPECT_EQ(b.granted(0, 3), 1200, "allocation 0: 500 assured and 700 non-assured");
+  EXPECT_EQ(b.demand(1, 2), 0, "allocation 1: 500 + 1400 - 2200 runs out");
+  EXPECT_EQ(b.excess_demand(1, 2), 0, "allocation 1: no hint");
+  EXPECT_EQ(b.granted(1, 3), 0, "allocation 1: no grant");
+  EXPECT_EQ(b.state(0).age, 8, "allocation 0: age");
+  EXPECT_EQ(b.state(1).age, 8, "allocation 1: age");
+  expect_settled(b, "aged cooperative allocations");
 }
 
 // An SLA commit that clears coop and one that sets it again, at lead 0 with capacity 128: the
@@ -3079,6 +3311,11 @@ int main() {
   test_record_missing_passes();
   test_record_lead_change();
   test_record_aged();
+  test_record_aged_lead2();
+  test_record_aged_excess();
+  test_record_aged_run_out();
+  test_record_saturated_excess();
+  test_record_aged_coop();
   test_record_coop_commit();
   test_record_suppressed();
   test_record_poll();
