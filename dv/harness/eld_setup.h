@@ -16,7 +16,7 @@ inline uint32_t sla_addr(int p, int a) { return kTblSlaShadow + 16 * (kAllocStri
 inline uint32_t onu_addr(int p, int o) { return kTblOnu + 8 * (kOnuStride * p + o); }
 
 // Word n of a DBA state entry: words 0 and 1 hold bits 127:0 in the first window, words 2 and 3
-// bits 217:128 in the second
+// bits 218:128 in the second
 constexpr uint32_t kTblStateUpper = 0xE0000;
 inline uint32_t state_addr(int p, int a, int n) {
   return (n < 2 ? kTblState : kTblStateUpper) + 16 * (kAllocStride * p + a) + 8 * (n & 1);

@@ -1157,6 +1157,7 @@ struct PassItem {
   bool hinted = false;
   uint32_t hint_words = 0;
   int64_t occ = 0, gsince = 0, hsince = 0, age = 0, demand = 0, excess_demand = 0, fc = 0, ac = 0, want = 0;
+  bool lost = false;
   int64_t pg = 0, na_dem = 0, be_dem = 0, xg = 0;
   bool is_short = false;
   int short_reason = kNotShort;
@@ -1493,10 +1494,19 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
         record_g += t.g[i];
         record_h += t.h[i];
       }
+
+    // Check whether the burst of map frame F - 1 owed a report: record entry LEAD + 2 - d, or gr3
+    const int64_t owed_entry = static_cast<int64_t>(tick_lead_) + 2 - static_cast<int64_t>(distance);
+    bool owed = false;
+    if (!stale && distance >= 1 && owed_entry >= 0)
+      owed = owed_entry < kRecordFrames ? t.g[owed_entry] > 0 : t.gr3;
+    const bool lost = owed && !fresh;
+    item.lost = lost;
+
     item.occ = fresh ? slot.occupancy : t.occ;
     item.gsince = fresh ? record_g : t.gsince;
     item.hsince = fresh ? record_h : t.hsince;
-    item.age = fresh ? 0 : std::min<int64_t>(t.age + 1, 15);
+    item.age = fresh ? 0 : lost ? std::min<int64_t>(t.age + 1, 15) : t.age;
     // Take the hinted words alone once a sum has saturated, and for the excess once the report
     // is aged as well
     const bool aged = item.age > r.age_limit;
@@ -1507,7 +1517,10 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     item.fc = std::min<int64_t>(static_cast<int64_t>(t.fc) + s.fixed, 3ll * s.fixed);
     item.ac = std::min<int64_t>(static_cast<int64_t>(t.ac) + s.assured, 3ll * s.assured);
     bool due = s.poll != 0 && static_cast<int64_t>(t.since) + 1 >= s.poll;
-    int64_t want = item.fc + std::min<int64_t>(item.ac, sat0(item.demand - item.fc));
+    // Grant a lost report at least one frame of assured credit while it is not aged
+    int64_t need = sat0(item.demand - item.fc);
+    if (lost && known && !aged) need = std::max<int64_t>(need, s.assured);
+    int64_t want = item.fc + std::min<int64_t>(item.ac, need);
     item.want = want > 0 ? std::max(want, min_grant) : (due ? min_grant : 0);
   }
 
@@ -1556,6 +1569,7 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
       moved.g[j] = move ? read.g[j - distance] : 0;
       moved.h[j] = move ? read.h[j - distance] : 0;
     }
+    moved.gr3 = !stale && distance >= 1 && distance <= 3 && read.g[3 - distance] > 0;
     moved.g[0] = static_cast<uint32_t>(total);
     moved.h[0] = hinted_words;
     moved.stamp = map_frame & 0xFF;
@@ -1578,6 +1592,7 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     grants.back().hinted = item.hinted;
     grants.back().hint_words = item.hint_words;
     grants.back().excess_demand = static_cast<uint32_t>(std::min<int64_t>(item.excess_demand, UINT32_MAX));
+    grants.back().lost = item.lost;
   }
 
   // Rotation

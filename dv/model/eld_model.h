@@ -209,6 +209,8 @@ struct GrantRecord {
   uint32_t hint_words = 0;
   // Demand that the excess shares, the hinted words alone once the report is aged
   uint32_t excess_demand = 0;
+  // The burst of map frame F - 1 owed a report that the pass did not find fresh
+  bool lost = false;
 };
 
 // Outcome of a hint at its decision

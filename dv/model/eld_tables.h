@@ -86,10 +86,12 @@ struct StateEntry {
   uint32_t gsince = 0;
   uint32_t since = 0;
   uint32_t hsince = 0;
-  // Record of the last three map frames: entry i holds map frame stamp - i
+  // Record of the last three map frames: entry i holds map frame stamp - i, and gr3 whether map
+  // frame stamp - 3 held a grant
   uint32_t stamp = 0;
   uint32_t g[kRecordFrames] = {0, 0, 0};
   uint32_t h[kRecordFrames] = {0, 0, 0};
+  bool gr3 = false;
 
   // Data bits 64 * n + 63 to 64 * n, as the state windows show them
   uint64_t word(int n) const {
@@ -112,6 +114,7 @@ struct StateEntry {
     put(h[1], 170, 16);
     put(g[2], 186, 16);
     put(h[2], 202, 16);
+    put(gr3, 218, 1);
     return packed[n & 3];
   }
   uint64_t word0() const { return word(0); }

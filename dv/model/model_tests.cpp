@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -2093,7 +2094,13 @@ static void test_hint_errors() {
   m.run_passes(5 * kFrameWords);
   EXPECT_EQ(count_code(m, kCodeSingleBit), 1, "CE of a corrected hint slot");
   EXPECT_EQ(m.event_log.back().addr, 0u, "CE at allocation 0, parity 0");
-  EXPECT_EQ(m.timeline[0][6].allocs[0].len, 600, "corrected slot used");
+  // Maps 1 to 4 granted allocation 0 without a report since, so the report of frame 4 is lost
+  // (age 4, not aged) and the 600 hinted words lie within the fixed 20 and one frame of assured
+  bool hint_taken = false;
+  for (const GrantRecord& g : m.grants)
+    if (g.frame == 5 && g.alloc == 0) hint_taken = g.hinted && g.hint_words == 600 && g.demand == 600 && g.lost;
+  EXPECT_EQ(hint_taken, true, "corrected slot used for the demand");
+  EXPECT_EQ(m.timeline[0][6].allocs[0].len, 1020, "fixed 20 and the lost report's assured 1,000");
 
   // Window: read-only, zero filled, DECERR beyond the build, registers
   m.hints[0][2][1] = HintSlot{0x1234, 0x56, true};
@@ -2282,6 +2289,12 @@ struct RecordBench {
       if (g.alloc == a && g.frame == pass) return g.excess_demand;
     return -1;
   }
+  // Whether the pass found the report of frame F - 1 lost (owed and not fresh)
+  bool lost(int a, uint32_t pass) const {
+    for (const GrantRecord& g : m.grants)
+      if (g.alloc == a && g.frame == pass) return g.lost;
+    return false;
+  }
   const StateEntry& state(int a) const { return m.state[0][a]; }
 };
 
@@ -2299,13 +2312,15 @@ static void expect_settled(const RecordBench& b, const std::string& what) {
   EXPECT_EQ(b.m.undecided.size(), 0, (what + ": nothing left undecided").c_str());
 }
 
-// A volume of 600 words reported once in frame 2, whose next 3, 4 or 6 reports are lost, so that
-// the newest good report is older than the record. Assured credit of 100 a frame (300 at most)
-// spreads the grant over maps 4 + LEAD to 7 + LEAD as 300, 100, 100 and 100, and no word is
-// granted twice when the reports come back, at every lead: the first fresh report shows exactly
-// the words of the recorded maps after its frame.
+// A volume of 600 words reported once in frame 2, whose next 3, 4 or 6 reports are missing, so
+// that the newest good report is older than the record. Assured credit of 100 a frame (300 at
+// most) spreads the grant over maps 4 + LEAD to 7 + LEAD as 300, 100, 100 and 100, and no word of
+// the volume is granted twice when the reports come back, at every lead. The reports of frames 4
+// + LEAD on are lost, because their maps held grants: those of passes 7 to 3 + lost find the
+// estimate spent and grant one frame of assured each to the empty queue (maps 8 + LEAD on). The
+// first fresh report shows the words of the recorded maps after its frame less those grants.
 static void test_record_volume_once() {
-  std::printf("grant accounting: a volume granted once, its reports lost for 3 to 6 frames\n");
+  std::printf("grant accounting: a volume granted once, its reports missing for 3 to 6 frames\n");
   for (int lead = 0; lead <= 2; ++lead)
     for (uint32_t lost : {3u, 4u, 6u}) {
       const std::string what = "lead " + std::to_string(lead) + ", " + std::to_string(lost) + " reports lost";
@@ -2321,12 +2336,14 @@ static void test_record_volume_once() {
           // State copy of passes 4 to 6: the report of frame 2 and the sums since it
           EXPECT_EQ(b.state(0).occ, 600, (what + ": occupancy of the newest good report").c_str());
           EXPECT_EQ(b.state(0).gsince, 600, (what + ": words granted since that report").c_str());
-          EXPECT_EQ(b.state(0).age, 3, (what + ": age after three passes without a report").c_str());
+          EXPECT_EQ(b.state(0).age, 2 - lead, (what + ": age, lost reports of frames 4 + LEAD to 5").c_str());
           expect_record(b.state(0), 7 + lead, {100, 100, 100}, {0, 0, 0}, what + " after pass 6");
         }
         if (f == resume) {
           EXPECT_EQ(b.state(0).age, 0, (what + ": report fresh again").c_str());
-          EXPECT_EQ(b.state(0).gsince, b.state(0).occ, (what + ": the record's maps hold the words reported").c_str());
+          const uint32_t extra = 100 * std::min<uint32_t>(lost - 3, lead + 1);
+          EXPECT_EQ(b.state(0).gsince, b.state(0).occ + extra,
+                    (what + ": the record's maps hold the words reported and the lost reports' grants").c_str());
         }
       }
       EXPECT_EQ(b.state(0).occ, 0, (what + ": queue reported empty").c_str());
@@ -2335,11 +2352,12 @@ static void test_record_volume_once() {
         EXPECT_EQ(b.demand(0, pass), pass < 7 ? demands[pass] : 0, (what + ": demand of pass " + std::to_string(pass)).c_str());
       int total = 0;
       for (uint32_t map = 1; map <= 16 + lead; ++map) {
-        const int expected = map == 4u + lead ? 300 : map >= 5u + lead && map <= 7u + lead ? 100 : 0;
+        const bool lost_grant = map >= 8u + lead && map <= resume + lead;
+        const int expected = map == 4u + lead ? 300 : (map >= 5u + lead && map <= 7u + lead) || lost_grant ? 100 : 0;
         EXPECT_EQ(b.granted(0, map), expected, (what + ": grant in map " + std::to_string(map)).c_str());
         total += b.granted(0, map);
       }
-      EXPECT_EQ(total, 600, (what + ": every word granted once").c_str());
+      EXPECT_EQ(total, 600 + 100 * (lost - 3), (what + ": the volume once, and one frame of assured per lost report after it").c_str());
       expect_settled(b, what);
     }
 }
@@ -2394,7 +2412,8 @@ static void record_warm_up(RecordBench& b, const std::string& what) {
 // parity unread for 254 frame starts, so gap is set and no report is fresh. From 253 on the other
 // parity's count is at 254 as well, so stale is set and the record is cleared, also where the stamp
 // has wrapped to 1, 2 or 3 frames before the map frame. The sums of the report of frame 8 give a
-// demand of 0. The second pass has gap alone, which keeps the record.
+// demand of 0. No pass built map F - 1 (d is above LEAD + 2, or stale is set), so no report was
+// owed and the age stays 0. The second pass has gap alone, which keeps the record.
 static void test_record_gap() {
   std::printf("grant accounting: the record after a port ran no pass for 251 to 258 frames\n");
   for (uint32_t idle : {251u, 252u, 256u, 257u, 258u}) {
@@ -2413,7 +2432,8 @@ static void test_record_gap() {
     EXPECT_EQ(b.m.pass_gap(0), gap, (what + ": gap of the first pass").c_str());
     EXPECT_EQ(b.m.pass_stale(0), stale, (what + ": stale in the first pass").c_str());
     if (gap) {
-      EXPECT_EQ(b.state(0).age, 1, (what + ": no report fresh").c_str());
+      EXPECT_EQ(b.lost(0, first), false, (what + ": no report owed").c_str());
+      EXPECT_EQ(b.state(0).age, 0, (what + ": age kept").c_str());
       EXPECT_EQ(b.demand(0, first), 0, (what + ": demand from the sums of the report of frame 8").c_str());
       expect_record(b.state(0), first + 3, {0, 0, 0}, {0, 0, 0}, what + ": record cleared");
     } else {
@@ -2619,7 +2639,9 @@ static void test_record_lead_change() {
 
 // An aged report (AGE_LIMIT 1) limits only the excess: the assured 100 a frame is granted
 // against the estimate, the excess demand is the hinted words alone, and the sums keep running
-// until the next fresh report. Non-assured 100 at weight 1, so a report not aged adds 100.
+// until the next fresh report. Non-assured 100 at weight 1, so a report not aged adds 100. Map 1
+// held no grant, so pass 2 keeps the age at 0. The reports of frames 2 and 3 are lost (ages 1
+// and 2), and only the second is aged.
 static void test_record_aged() {
   std::printf("grant accounting: an aged report\n");
   RecordBench b(0, kFrameWords, 1);
@@ -2630,24 +2652,28 @@ static void test_record_aged() {
   EXPECT_EQ(b.demand(0, 1), 1000, "fresh report");
   EXPECT_EQ(b.granted(0, 2), 300, "two frames of assured credit and 100 non-assured");
   b.run();
-  EXPECT_EQ(b.demand(0, 2), 700, "report of age 1: 1000 less the 300 granted");
-  EXPECT_EQ(b.excess_demand(0, 2), 700, "report of age 1: the excess shares the estimate");
-  EXPECT_EQ(b.granted(0, 3), 200, "assured and non-assured at age 1");
+  EXPECT_EQ(b.lost(0, 2), false, "map 1 held no grant, so no report was owed");
+  EXPECT_EQ(b.state(0).age, 0, "age kept");
+  EXPECT_EQ(b.demand(0, 2), 700, "1000 less the 300 granted");
+  EXPECT_EQ(b.excess_demand(0, 2), 700, "the excess shares the estimate");
+  EXPECT_EQ(b.granted(0, 3), 200, "assured and non-assured");
 
-  // Check the aged passes
+  // Check the lost reports, the second one aged
   b.hint(0, 50);
   b.run();
-  EXPECT_EQ(b.demand(0, 3), 550, "aged report: 1000 + 50 hinted - 500 granted");
-  EXPECT_EQ(b.excess_demand(0, 3), 50, "aged report: the hinted words alone for the excess");
-  EXPECT_EQ(b.granted(0, 4), 100, "assured credit, the hint below it");
+  EXPECT_EQ(b.lost(0, 3), true, "report of frame 2 lost");
+  EXPECT_EQ(b.demand(0, 3), 550, "lost report of age 1: 1000 + 50 hinted - 500 granted");
+  EXPECT_EQ(b.excess_demand(0, 3), 550, "age 1, not aged: the excess shares the estimate");
+  EXPECT_EQ(b.granted(0, 4), 200, "assured and non-assured at age 1");
   b.run();
-  EXPECT_EQ(b.demand(0, 4), 450, "aged report without a hint: 1000 + 50 - 600");
+  EXPECT_EQ(b.lost(0, 4), true, "report of frame 3 lost");
+  EXPECT_EQ(b.demand(0, 4), 350, "aged report without a hint: 1000 + 50 - 700");
   EXPECT_EQ(b.excess_demand(0, 4), 0, "aged report without a hint: no excess");
   EXPECT_EQ(b.granted(0, 5), 100, "assured credit alone");
-  EXPECT_EQ(b.state(0).age, 3, "age");
-  EXPECT_EQ(b.state(0).gsince, 700, "gsince keeps running");
+  EXPECT_EQ(b.state(0).age, 2, "age");
+  EXPECT_EQ(b.state(0).gsince, 800, "gsince keeps running");
   EXPECT_EQ(b.state(0).hsince, 50, "hsince keeps running");
-  expect_record(b.state(0), 5, {100, 100, 200}, {0, 50, 0}, "record after the aged passes");
+  expect_record(b.state(0), 5, {100, 200, 200}, {0, 50, 0}, "record after the lost reports");
 
   // Check the fresh report after them
   b.report(0, 350);
@@ -2662,12 +2688,12 @@ static void test_record_aged() {
 }
 
 // MAP_LEAD 2, capacity 20,000 and the BURST reset values (AGE_LIMIT 4). Assured 95, poll 4, no
-// excess weight. Age 4 at pass 3 brings a poll of 16 in map 6, whose burst reports 3,637 words,
-// read by pass 7. Maps 7 to 9 hold no grant, so frames 7 to 9 carry no report. The reports of
-// frames 10 and 11 fail their CRC and the bursts of frames 12 and 13 are missing, so no slot is
-// written for them, and the report of frame 14 (7,338 words) is read by pass 15. Passes 12 to 14
-// find the report aged while the estimate is thousands of words, and grant the assured 95 each,
-// so maps 15 to 18 carry 380.
+// excess weight. A poll of 16 at pass 3 lands in map 6, whose burst reports 3,637 words, read by
+// pass 7. Maps 7 to 9 hold no grant, so frames 7 to 9 carry no report and passes 8 to 10 keep the
+// age at 0. The reports of frames 10 and 11 fail their CRC and the bursts of frames 12 and 13 are
+// missing, so no slot is written for them, and the report of frame 14 (7,338 words) is read by
+// pass 15. Passes 11 to 14 find these four reports lost (ages 1 to 4, none aged) while the
+// estimate is thousands of words, and grant the assured 95 each, so maps 15 to 18 carry 380.
 static void test_record_aged_lead2() {
   std::printf("grant accounting: lost reports after a poll at lead 2\n");
   RecordBench b(2, 20000, 4);
@@ -2676,13 +2702,15 @@ static void test_record_aged_lead2() {
     if (f == 7) b.report(0, 3637);
     if (f == 15) b.report(0, 7338);
     b.run();
+    if (f == 10) EXPECT_EQ(b.state(0).age, 0, "age after passes 8 to 10, no report owed");
+    if (f == 14) EXPECT_EQ(b.state(0).age, 4, "age after pass 14, not aged");
   }
   const int64_t demands[16] = {0, 0, 0, 0, 0, 0, 0, 3637, 3352, 3257, 3162, 3067, 2972, 2877, 2782, 7053};
   for (uint32_t pass = 0; pass < 16; ++pass) {
     const std::string which = std::to_string(pass);
     EXPECT_EQ(b.demand(0, pass), demands[pass], ("demand of pass " + which).c_str());
-    EXPECT_EQ(b.excess_demand(0, pass), pass >= 12 && pass <= 14 ? 0 : demands[pass],
-              ("excess demand of pass " + which).c_str());
+    EXPECT_EQ(b.excess_demand(0, pass), demands[pass], ("excess demand of pass " + which).c_str());
+    EXPECT_EQ(b.lost(0, pass), pass >= 11 && pass <= 14, ("report lost in pass " + which).c_str());
   }
   for (uint32_t map = 1; map <= 18; ++map) {
     const int expected = map == 6 ? 16 : map == 10 ? 285 : map >= 11 ? 95 : 0;
@@ -2692,7 +2720,7 @@ static void test_record_aged_lead2() {
   for (uint32_t map = 15; map <= 18; ++map) lost_span += b.granted(0, map);
   EXPECT_EQ(lost_span, 380, "maps 15 to 18 carry four frames of assured");
   EXPECT_EQ(b.state(0).age, 0, "report of frame 14 fresh");
-  EXPECT_EQ(b.state(0).gsince, 380, "gsince: the record's maps 16 to 18");
+  EXPECT_EQ(b.state(0).gsince, 380, "gsince: the record's maps 15 to 17 and map 18");
   expect_settled(b, "lost reports at lead 2");
 }
 
@@ -2731,10 +2759,13 @@ static void test_record_aged_excess() {
 }
 
 // Lead 0 and AGE_LIMIT 1. Allocation 0 has fixed 50 and assured 100, allocation 1 assured 100
-// alone, both poll 4. Each reports 1,000 words once, in frame 0. Their reports are aged from
-// pass 3, and the grants go on against the estimate until it runs out: 950 words for
-// allocation 0 after the 50 of map 1, and 1,000 for allocation 1. Then allocation 0 is granted
-// its fixed 50 a frame and allocation 1 a poll of 16 every fourth pass.
+// alone, both poll 4. Each reports 1,000 words once, in frame 0. Allocation 0's fixed grant in
+// map 1 makes every later report lost, aged from pass 3 (age 2). Map 1 held nothing for
+// allocation 1, so its reports are lost from pass 3 and aged from pass 4, and the one-frame
+// floor of its lost report at pass 3 lies below the estimate. The grants go on against the
+// estimate until it runs out: 950 words for allocation 0 after the 50 of map 1, and 1,000 for
+// allocation 1. Then allocation 0 is granted its fixed 50 a frame and allocation 1 a poll of 16
+// every fourth pass, aged, so without the floor.
 static void test_record_aged_run_out() {
   std::printf("grant accounting: an aged report whose estimate runs out\n");
   RecordBench b(0, kFrameWords, 1);
@@ -2766,7 +2797,8 @@ static void test_record_aged_run_out() {
   }
   EXPECT_EQ(fixed_words, 950, "allocation 0: the report's words granted once");
   EXPECT_EQ(assured_words, 1000, "allocation 1: the report's words granted once");
-  EXPECT_EQ(b.state(1).age, 15, "age saturated");
+  EXPECT_EQ(b.state(0).age, 15, "allocation 0: 21 lost reports, age saturated");
+  EXPECT_EQ(b.state(1).age, 11, "allocation 1: reports of frames 2 to 10 and of the polls of maps 14 and 18 lost");
   expect_settled(b, "estimate run out");
 }
 
@@ -2823,7 +2855,7 @@ static void test_record_saturated_excess() {
 // Cooperative allocations with aged reports (age 7 and 8 against AGE_LIMIT 4), assured 500 and
 // non-assured 1,000 at weight 1. The guaranteed demand is max(hw, est) and the excess demand is
 // hw. Allocation 0's estimate is above its hints, allocation 1's falls below its hint of 1,200
-// and then runs out.
+// and then runs out. Maps 0 and 1 held no grant, so no report was owed and the ages stay at 6.
 static void test_record_aged_coop() {
   std::printf("grant accounting: aged reports of cooperative allocations\n");
   RecordBench b(0, kFrameWords, 4);
@@ -2854,8 +2886,8 @@ static void test_record_aged_coop() {
   EXPECT_EQ(b.demand(1, 2), 0, "allocation 1: 500 + 1400 - 2200 runs out");
   EXPECT_EQ(b.excess_demand(1, 2), 0, "allocation 1: no hint");
   EXPECT_EQ(b.granted(1, 3), 0, "allocation 1: no grant");
-  EXPECT_EQ(b.state(0).age, 8, "allocation 0: age");
-  EXPECT_EQ(b.state(1).age, 8, "allocation 1: age");
+  EXPECT_EQ(b.state(0).age, 6, "allocation 0: age kept");
+  EXPECT_EQ(b.state(1).age, 6, "allocation 1: age kept");
   expect_settled(b, "aged cooperative allocations");
 }
 
@@ -2944,15 +2976,19 @@ static void test_record_suppressed() {
   expect_settled(b, "suppressed allocation");
 }
 
-// Poll grants count in G, so a later report subtracts them
+// Poll grants count in G, so a later report subtracts them. The poll of map 2 carries the report
+// of an empty queue, read by pass 3, so no report is lost.
 static void test_record_poll() {
   std::printf("grant accounting: poll grants\n");
   RecordBench b(0, kFrameWords);
   b.sla(0, 0, 1000, false, 2);
-  for (int f = 0; f < 4; ++f) b.run();
+  for (uint32_t f = 0; f < 4; ++f) {
+    if (f == 3) b.report(0, 0);
+    b.run();
+  }
   for (uint32_t map = 1; map <= 4; ++map)
     EXPECT_EQ(b.granted(0, map), map % 2 == 0 ? 16 : 0, ("poll grant in map " + std::to_string(map)).c_str());
-  EXPECT_EQ(b.state(0).gsince, 32, "poll grants in gsince");
+  EXPECT_EQ(b.state(0).gsince, 16, "poll grant of map 4 in gsince, since the report of frame 2");
   expect_record(b.state(0), 4, {16, 0, 16}, {0, 0, 0}, "poll grants in the record");
   b.report(0, 40);
   b.run();
@@ -3057,7 +3093,9 @@ static void test_record_state_ue_volume() {
 // enabled at tick T. Ticks T and T + 1 leave hint_frame where it was, so their passes use no
 // hints, and pass T + 2 reads the hint parity that pass 9 read last. At T = 261 its count is 254
 // and hgap is set: the hint gives no words, and the record moves on as usual. At T = 259 the
-// count is 252 and the hint is taken. Poll 1 grants 16 words in every pass without demand.
+// count is 252 and the hint is taken. Poll 1 grants 16 words in every pass without demand. No
+// report comes, so from pass 4 on, which reads the frame of the first poll (map 3), every report
+// is lost and grants one frame of assured, 1,000 words.
 static void test_record_hint_gap() {
   std::printf("grant accounting: the hint gap at its limit\n");
   for (uint32_t resume : {259u, 261u}) {
@@ -3066,7 +3104,7 @@ static void test_record_hint_gap() {
     RecordBench b(2, kFrameWords);
     b.sla(0, 0, 1000, true, 1);
     for (int f = 0; f < 10; ++f) b.run();
-    EXPECT_EQ(b.state(0).gsince, 160, (what + ": ten poll grants").c_str());
+    EXPECT_EQ(b.state(0).gsince, 4 * 16 + 6 * 1000, (what + ": four poll grants and six lost reports' grants").c_str());
     b.m.write(kPortBase + kPregCtrl, 0, 0xFF, b.now());
     while (b.frame < resume) b.run();
     b.set_lead(0);
@@ -3096,7 +3134,7 @@ static void test_record_hint_gap() {
   }
 }
 
-// The state entry's windows: bits 127:0 at 0x60000 and bits 217:128 at 0xE0000, zero filled,
+// The state entry's windows: bits 127:0 at 0x60000 and bits 218:128 at 0xE0000, zero filled,
 // read-only, DECERR beyond the build and SLVERR with zero data on a double-bit error
 static void test_record_windows() {
   std::printf("grant accounting: the state table's two windows\n");
@@ -3116,10 +3154,13 @@ static void test_record_windows() {
   t.h[1] = 0x3333;
   t.g[2] = 0x4444;
   t.h[2] = 0x5555;
+  t.gr3 = true;
   EXPECT_EQ(b.m.read(kTblState + 16 * 3, 0).data, 0xD000003000080001ull, "bits 63:0");
   EXPECT_EQ(b.m.read(kTblState + 16 * 3 + 8, 0).data, 0xAAAAA12ABCDFFFFFull, "bits 127:64");
   EXPECT_EQ(b.m.read(kTblStateHigh + 16 * 3, 0).data, 0x10CCCC888844456Aull, "bits 191:128");
-  EXPECT_EQ(b.m.read(kTblStateHigh + 16 * 3 + 8, 0).data, 0x1555511ull, "bits 217:192, zero filled");
+  EXPECT_EQ(b.m.read(kTblStateHigh + 16 * 3 + 8, 0).data, 0x5555511ull, "bits 218:192, gr3 in bit 26, zero filled");
+  t.gr3 = false;
+  EXPECT_EQ(b.m.read(kTblStateHigh + 16 * 3 + 8, 0).data, 0x1555511ull, "bits 218:192 with gr3 clear");
   EXPECT_EQ(b.m.write(kTblStateHigh + 16 * 3, 0, 0xFF, 0), kRespSlverr, "second window write");
   EXPECT_EQ(b.m.write(kTblStateHigh + 16 * 3 + 8, 0, 0x0F, 0), kRespSlverr, "partial second window write");
   EXPECT_EQ(b.m.read(kTblStateHigh + 16 * 64, 0).resp, kRespDecerr, "second window past the build");
@@ -3192,7 +3233,7 @@ static void test_record_hint_floor() {
 
 // AGE_LIMIT 15, so no report ages. Allocation 0 has gsince one below its limit and hsince
 // running on, allocation 1 hsince at its limit. Either sum at 4,194,303 gives the hinted words
-// alone until the next fresh report.
+// alone until the next fresh report. Maps 0 and 1 held no grant, so the ages stay at 5.
 static void test_record_saturated_sums() {
   std::printf("grant accounting: gsince and hsince at their limit\n");
   RecordBench b(0, kFrameWords, 15);
@@ -3221,7 +3262,7 @@ static void test_record_saturated_sums() {
   b.run();
   EXPECT_EQ(b.demand(0, 2), 500, "gsince at its limit: the hint alone");
   EXPECT_EQ(b.demand(1, 2), 500, "hsince still at its limit");
-  EXPECT_EQ(b.state(0).age, 7, "age below the limit");
+  EXPECT_EQ(b.state(0).age, 5, "age kept, below the limit");
   b.report(0, 300);
   b.report(1, 200);
   b.run();
@@ -3235,7 +3276,8 @@ static void test_record_saturated_sums() {
 // MAP_LEAD 2 before every even tick and 1 before every odd one up to tick 262, so every odd tick
 // skips the port and no pass reads report parity 0. Pass 263, at lead 2, finds gap set on that
 // parity alone. It takes no report but keeps the record of pass 262, so the report of frame 263
-// subtracts both maps and the 4,000 words are granted once.
+// subtracts both maps and the 4,000 words are granted once. No pass built map 262, so pass 263
+// owed no report and keeps the age at 0.
 static void test_record_gap_one_parity() {
   std::printf("grant accounting: gap on one report parity keeps the record\n");
   RecordBench b(2, kFrameWords);
@@ -3253,7 +3295,8 @@ static void test_record_gap_one_parity() {
     if (f == 263) {
       EXPECT_EQ(b.m.pass_gap(0), true, "gap on the parity no pass read");
       EXPECT_EQ(b.m.pass_stale(0), false, "the other parity read a frame before");
-      EXPECT_EQ(b.state(0).age, 1, "report of frame 262 not fresh");
+      EXPECT_EQ(b.lost(0, 263), false, "report of frame 262 not fresh, and none owed");
+      EXPECT_EQ(b.state(0).age, 0, "age kept");
       expect_record(b.state(0), 266, {1000, 3000, 0}, {0, 0, 0}, "record kept by pass 263");
     }
   }
@@ -3270,6 +3313,370 @@ static void test_record_gap_one_parity() {
   EXPECT_EQ(total, 4000, "every word granted once");
   EXPECT_EQ(b.queue[0], 0, "queue emptied");
   expect_settled(b, "gap on one parity");
+}
+
+// Report of frame f - 1 as the ONU sends it: in every frame up to the first map that can grant
+// the allocation at the lead, and then in every frame whose map granted it, unless lost
+static void report_burst(RecordBench& b, int a, const std::set<uint32_t>& lost) {
+  if (b.frame == 0) return;
+  const uint32_t sent = b.frame - 1;
+  if (lost.count(sent)) return;
+  if (sent <= 1u + b.lead || b.granted(a, sent) > 0) b.report_queue(a);
+}
+
+// An allocation offered exactly its assured 95 words a frame (fixed 0, poll 4, capacity 20,000,
+// AGE_LIMIT 4) keeps no backlog. 95 words arrive before every burst, the ONU reports from frame 0
+// on, and maps 2 + LEAD on grant 95 each, so every fresh report gives a demand of exactly 95 and
+// the queue after each burst holds the 95 x (LEAD + 2) words of the maps in flight. The reports
+// of frames 10 to 9 + lost are lost. Each lost report finds the estimate spent (demand 0) and is
+// granted one frame of assured credit, so every map carries 95 through the losses at every lead.
+static void test_record_lost_steady() {
+  std::printf("grant accounting: fixed plus assured through 1, 2 and 4 lost reports\n");
+  for (int lead = 0; lead <= 2; ++lead)
+    for (uint32_t lost : {1u, 2u, 4u}) {
+      const std::string what = "lead " + std::to_string(lead) + ", " + std::to_string(lost) + " lost";
+      RecordBench b(lead, 20000, 4);
+      b.sla(0, 0, 95, false, 4);
+      b.queue[0] = 0;
+      std::set<uint32_t> lost_frames;
+      for (uint32_t f = 0; f < 24; ++f) b.arrivals[{0, f}] = 95;
+      for (uint32_t f = 10; f < 10 + lost; ++f) lost_frames.insert(f);
+      for (uint32_t f = 0; f < 24; ++f) {
+        report_burst(b, 0, lost_frames);
+        b.run();
+        if (f == 10 + lost) EXPECT_EQ(b.state(0).age, lost, (what + ": age after the lost reports").c_str());
+      }
+      for (uint32_t pass = 0; pass < 24; ++pass) {
+        const std::string which = std::to_string(pass);
+        const bool lost_pass = pass >= 11 && pass <= 10 + lost;
+        EXPECT_EQ(b.lost(0, pass), lost_pass, (what + ": report lost in pass " + which).c_str());
+        EXPECT_EQ(b.demand(0, pass), pass == 0 || lost_pass ? 0 : 95, (what + ": demand of pass " + which).c_str());
+      }
+      for (uint32_t map = 1; map <= 24u + lead; ++map)
+        EXPECT_EQ(b.granted(0, map), map <= 1u + lead ? 0 : 95, (what + ": grant in map " + std::to_string(map)).c_str());
+      EXPECT_EQ(b.state(0).age, 0, (what + ": report fresh again").c_str());
+      EXPECT_EQ(b.queue[0], 95 * (lead + 2), (what + ": no backlog").c_str());
+      expect_settled(b, what);
+    }
+}
+
+// Lead 2 and the allocation above, whose queue holds 380 words after each burst. The report of
+// frame F - 1 is owed when map F - 1 held a grant, which the record shows in entry LEAD + 2 - d,
+// or in gr3 for d = 1. With every pass run the report of frame 10 is lost at d = 1 (gr3). With
+// pass 10 skipped it is lost at d = 2 (g2), and with passes 10 and 11 skipped the report of
+// frame 11 is lost at d = 3 (g1). Each lost report finds the estimate spent and is granted 95 by
+// the lost-report rule alone. The maps that the skipped passes did not build hold no grant, so
+// their frames send no report, and the passes that read them owe none.
+static void test_record_owed_lead2() {
+  std::printf("grant accounting: reports owed at lead 2 through gr3, g2 and g1\n");
+  for (int skipped = 0; skipped <= 2; ++skipped) {
+    const std::string what = std::to_string(skipped) + " passes skipped";
+    RecordBench b(2, 20000, 4);
+    b.sla(0, 0, 95, false, 4);
+    b.queue[0] = 0;
+    for (uint32_t f = 0; f < 17; ++f) b.arrivals[{0, f}] = 95;
+    const uint32_t lost_frame = skipped == 2 ? 11 : 10;
+    const uint32_t lost_pass = lost_frame + 1;
+    for (uint32_t f = 0; f < 17; ++f) {
+      report_burst(b, 0, {lost_frame});
+      if (skipped > 0 && f == 10) b.m.write(kPortBase + kPregCtrl, 0, 0xFF, b.now());
+      if (skipped > 0 && f == 10u + skipped) b.m.write(kPortBase + kPregCtrl, 1, 0xFF, b.now());
+      b.run();
+      if (f == 9) {
+        EXPECT_EQ(b.state(0).gr3, true, (what + ": gr3 after pass 9, map 9 granted").c_str());
+        expect_record(b.state(0), 12, {95, 95, 95}, {0, 0, 0}, what + ": record after pass 9");
+      }
+      if (f == lost_pass) {
+        EXPECT_EQ(b.state(0).age, 1, (what + ": age after the lost report").c_str());
+        EXPECT_EQ(b.state(0).gr3, true, (what + ": gr3 of the lost pass").c_str());
+        if (skipped == 1) expect_record(b.state(0), 14, {95, 0, 95}, {0, 0, 0}, what + ": record after d = 2");
+        if (skipped == 2) expect_record(b.state(0), 15, {95, 0, 0}, {0, 0, 0}, what + ": record after d = 3");
+      }
+      if (skipped == 1 && f == 13) EXPECT_EQ(b.state(0).gr3, false, (what + ": gr3 of map 13, not built").c_str());
+      if (skipped == 2 && f == 13) EXPECT_EQ(b.state(0).gr3, false, (what + ": gr3 of map 13, not built").c_str());
+      if (skipped == 2 && f == 14) EXPECT_EQ(b.state(0).gr3, false, (what + ": gr3 of map 14, not built").c_str());
+    }
+
+    // Demands and grants, worked pass by pass
+    std::map<uint32_t, int64_t> demands;
+    std::map<uint32_t, int> grants;
+    for (uint32_t pass = 1; pass < 17; ++pass) demands[pass] = 95;
+    for (uint32_t map = 4; map <= 19; ++map) grants[map] = 95;
+    if (skipped == 0) demands[11] = 0;
+    if (skipped == 1) {
+      demands[10] = -1;
+      demands[11] = 0;
+      demands[12] = 190;
+      demands[14] = 0;
+      demands[15] = 190;
+      grants[13] = 0;
+      grants[15] = 190;
+      grants[17] = 0;
+      grants[18] = 190;
+    }
+    if (skipped == 2) {
+      demands[10] = demands[11] = -1;
+      demands[12] = 0;
+      demands[13] = 285;
+      demands[15] = 0;
+      demands[16] = 285;
+      grants[13] = grants[14] = 0;
+      grants[16] = 190;
+      grants[18] = 0;
+      grants[19] = 190;
+    }
+    for (uint32_t pass = 1; pass < 17; ++pass) {
+      const std::string which = std::to_string(pass);
+      EXPECT_EQ(b.demand(0, pass), demands[pass], (what + ": demand of pass " + which).c_str());
+      EXPECT_EQ(b.lost(0, pass), pass == lost_pass, (what + ": report lost in pass " + which).c_str());
+    }
+    for (uint32_t map = 1; map <= 19; ++map)
+      EXPECT_EQ(b.granted(0, map), grants[map], (what + ": grant in map " + std::to_string(map)).c_str());
+    EXPECT_EQ(b.queue[0], skipped == 2 ? 475 : 380, (what + ": queue after frame 16").c_str());
+    expect_settled(b, what);
+  }
+}
+
+// A pass-1 deferral at lead 0, capacity 656 (28 words of overhead per burst). Allocation 1 has
+// assured 95 and poll 4, is offered 95 words a frame and is granted 95 in maps 2 on. Its reports
+// of frames 6 to 8 are lost (ages 1 to 3). Allocation 0 (assured 200) reports 600 words to pass 8,
+// whose grant of 600 leaves 28 words, so allocation 1 is deferred and map 9 holds no grant for it.
+// Frame 9 therefore carries no report of allocation 1, and pass 10 owes none: the age stays at 3
+// and the estimate, spent, grants nothing. The report of frame 10 restarts the grants.
+static void test_record_deferral() {
+  std::printf("grant accounting: a deferred allocation owes no report\n");
+  RecordBench b(0, 656, 4);
+  b.sla(0, 0, 200, false);
+  b.sla(1, 0, 95, false, 4);
+  b.queue[1] = 0;
+  for (uint32_t f = 0; f < 14; ++f) b.arrivals[{1, f}] = 95;
+  const uint32_t ages[14] = {0, 0, 0, 0, 0, 0, 0, 1, 2, 3, 3, 0, 0, 0};
+  for (uint32_t f = 0; f < 14; ++f) {
+    if (f == 8) b.report(0, 600);
+    if (f == 10) b.report(0, 0);
+    report_burst(b, 1, {6, 7, 8});
+    b.run();
+    EXPECT_EQ(b.state(1).age, ages[f], ("allocation 1: age after pass " + std::to_string(f)).c_str());
+    if (f == 8) EXPECT_EQ(b.m.port[0].rotation, 1, "rotation to the deferred allocation");
+  }
+  const int64_t demands[14] = {0, 95, 95, 95, 95, 95, 95, 0, 0, 0, 0, 285, 0, 190};
+  for (uint32_t pass = 0; pass < 14; ++pass) {
+    const std::string which = std::to_string(pass);
+    EXPECT_EQ(b.demand(1, pass), demands[pass], ("allocation 1: demand of pass " + which).c_str());
+    EXPECT_EQ(b.lost(1, pass), pass >= 7 && pass <= 9, ("allocation 1: report lost in pass " + which).c_str());
+    EXPECT_EQ(b.lost(0, pass), false, ("allocation 0: no report lost in pass " + which).c_str());
+    EXPECT_EQ(b.demand(0, pass), pass == 8 ? 600 : 0, ("allocation 0: demand of pass " + which).c_str());
+  }
+  for (const GrantRecord& g : b.m.grants)
+    if (g.alloc == 1 && g.frame == 8) EXPECT_EQ(g.short_reason, kShortDeferred, "allocation 1 deferred in pass 8");
+  const int grants[15] = {0, 0, 95, 95, 95, 95, 95, 95, 95, 0, 95, 0, 285, 0, 190};
+  for (uint32_t map = 1; map <= 14; ++map) {
+    const std::string which = std::to_string(map);
+    EXPECT_EQ(b.granted(1, map), grants[map], ("allocation 1: grant in map " + which).c_str());
+    EXPECT_EQ(b.granted(0, map), map == 9 ? 600 : 0, ("allocation 0: grant in map " + which).c_str());
+  }
+  expect_settled(b, "deferral");
+}
+
+// A port disabled for six passes, more than AGE_LIMIT 4, at lead 0. Assured 100 and non-assured
+// 100 at weight 1, the reports showing 5,000 words. The reports of frames 4 to 6 are lost (age 3),
+// then passes 8 to 13 are skipped. Pass 14 builds map 15 at d = 7, and pass 15 reads frame 14,
+// whose map no pass built, so neither owes a report: the age stays at 3 and the excess is still
+// shared, 200 words a map, until the report of frame 15.
+static void test_record_disabled_age() {
+  std::printf("grant accounting: a port disabled for more passes than AGE_LIMIT\n");
+  RecordBench b(0, kFrameWords, 4);
+  b.sla_excess(0, 0, 100, 100, 1, false);
+  for (uint32_t f = 0; f < 17; ++f) {
+    if ((f >= 1 && f <= 4) || f == 16) b.report(0, 5000);
+    if (f == 8) b.m.write(kPortBase + kPregCtrl, 0, 0xFF, b.now());
+    if (f == 14) b.m.write(kPortBase + kPregCtrl, 1, 0xFF, b.now());
+    b.run();
+    if (f == 7 || f == 14 || f == 15) EXPECT_EQ(b.state(0).age, 3, ("age after pass " + std::to_string(f)).c_str());
+  }
+  EXPECT_EQ(b.state(0).age, 0, "report of frame 15 fresh");
+  const int64_t demands[17] = {0, 5000, 4700, 4800, 4800, 4600, 4400, 4200, -1, -1, -1, -1, -1, -1, 4000, 3800, 4800};
+  for (uint32_t pass = 0; pass < 17; ++pass) {
+    const std::string which = std::to_string(pass);
+    EXPECT_EQ(b.demand(0, pass), demands[pass], ("demand of pass " + which).c_str());
+    if (demands[pass] >= 0)
+      EXPECT_EQ(b.excess_demand(0, pass), demands[pass], ("excess demand of pass " + which).c_str());
+    EXPECT_EQ(b.lost(0, pass), pass >= 5 && pass <= 7, ("report lost in pass " + which).c_str());
+  }
+  for (uint32_t map = 1; map <= 17; ++map) {
+    const int expected = map == 1 ? 0 : map == 2 ? 300 : map >= 9 && map <= 14 ? 0 : 200;
+    EXPECT_EQ(b.granted(0, map), expected, ("grant in map " + std::to_string(map)).c_str());
+  }
+  expect_settled(b, "port disabled");
+}
+
+// An idle allocation (assured 100, poll 1, its queue empty) is polled in every map from 1 + LEAD
+// on, and each poll's burst reports 0. The report of frame 5 is lost: pass 6 grants one frame of
+// assured, 100 words, to the empty queue in map 7 + LEAD, and the report of frame 6 that follows
+// brings the polls back.
+static void test_record_lost_poll() {
+  std::printf("grant accounting: an idle allocation whose poll report is lost\n");
+  for (int lead : {0, 2}) {
+    const std::string what = "lead " + std::to_string(lead);
+    RecordBench b(lead, kFrameWords, 4);
+    b.sla(0, 0, 100, false, 1);
+    b.queue[0] = 0;
+    for (uint32_t f = 0; f < 12; ++f) {
+      if (f >= 1 && f - 1 != 5 && b.granted(0, f - 1) > 0) b.report_queue(0);
+      b.run();
+      if (f == 6) EXPECT_EQ(b.state(0).age, 1, (what + ": age after the lost report").c_str());
+      if (f == 7) EXPECT_EQ(b.state(0).age, 0, (what + ": report of frame 6 fresh").c_str());
+    }
+    for (uint32_t pass = 0; pass < 12; ++pass) {
+      const std::string which = std::to_string(pass);
+      EXPECT_EQ(b.demand(0, pass), 0, (what + ": demand of pass " + which).c_str());
+      EXPECT_EQ(b.lost(0, pass), pass == 6, (what + ": report lost in pass " + which).c_str());
+    }
+    for (uint32_t map = 1; map <= 12u + lead; ++map) {
+      const int expected = map <= static_cast<uint32_t>(lead) ? 0 : map == 7u + lead ? 100 : 16;
+      EXPECT_EQ(b.granted(0, map), expected, (what + ": grant in map " + std::to_string(map)).c_str());
+    }
+    EXPECT_EQ(b.queue[0], 0, (what + ": queue empty").c_str());
+    expect_settled(b, what);
+  }
+}
+
+// AGE_LIMIT 4 and eight lost reports in a row at lead 0, frames 3 to 10. Allocation 0 (assured
+// 100, non-assured 100 at weight 1) reports 1,450 words in frame 2: passes 4 to 7 (ages 1 to 4)
+// grant 200 against the estimate, and passes 8 to 11 are aged, so the excess demand is hw (0),
+// the assured credit is granted against the estimate as it runs out (100, 100, 50, 0), and no
+// floor is added. Allocation 1 (assured 100, poll 4) is offered 100 words a frame with no
+// backlog: passes 4 to 7 find its estimate spent and grant 100 by the floor, passes 8 and 9 are
+// aged and grant nothing, and frames 9 to 11 carry no report until its poll in map 12.
+static void test_record_aged_floor() {
+  std::printf("grant accounting: five and more lost reports, aged\n");
+  RecordBench b(0, kFrameWords, 4);
+  b.sla_excess(0, 0, 100, 100, 1, false);
+  b.sla(1, 0, 100, false, 4);
+  b.queue[1] = 0;
+  for (uint32_t f = 0; f < 14; ++f) b.arrivals[{1, f}] = 100;
+  const uint32_t ages0[14] = {0, 0, 0, 0, 1, 2, 3, 4, 5, 6, 7, 8, 0, 0};
+  const uint32_t ages1[14] = {0, 0, 0, 0, 1, 2, 3, 4, 5, 6, 6, 6, 6, 0};
+  for (uint32_t f = 0; f < 14; ++f) {
+    if (f == 1) b.report(0, 1000);
+    if (f == 3) b.report(0, 1450);
+    if (f == 12) b.report(0, 300);
+    report_burst(b, 1, {3, 4, 5, 6, 7, 8, 9, 10});
+    b.run();
+    const std::string which = std::to_string(f);
+    EXPECT_EQ(b.state(0).age, ages0[f], ("allocation 0: age after pass " + which).c_str());
+    EXPECT_EQ(b.state(1).age, ages1[f], ("allocation 1: age after pass " + which).c_str());
+  }
+  const int64_t demands0[14] = {0, 1000, 700, 1250, 1050, 850, 650, 450, 250, 150, 50, 0, 300, 0};
+  const int64_t demands1[14] = {0, 100, 100, 100, 0, 0, 0, 0, 0, 0, 0, 0, 0, 584};
+  for (uint32_t pass = 0; pass < 14; ++pass) {
+    const std::string which = std::to_string(pass);
+    const bool aged = pass >= 8 && pass <= 11;
+    EXPECT_EQ(b.demand(0, pass), demands0[pass], ("allocation 0: demand of pass " + which).c_str());
+    EXPECT_EQ(b.excess_demand(0, pass), aged ? 0 : demands0[pass], ("allocation 0: excess demand of pass " + which).c_str());
+    EXPECT_EQ(b.lost(0, pass), pass >= 4 && pass <= 11, ("allocation 0: report lost in pass " + which).c_str());
+    EXPECT_EQ(b.demand(1, pass), demands1[pass], ("allocation 1: demand of pass " + which).c_str());
+    EXPECT_EQ(b.lost(1, pass), pass >= 4 && pass <= 9, ("allocation 1: report lost in pass " + which).c_str());
+  }
+  const int grants0[15] = {0, 0, 300, 200, 200, 200, 200, 200, 200, 100, 100, 50, 0, 300, 0};
+  const int grants1[15] = {0, 0, 100, 100, 100, 100, 100, 100, 100, 0, 0, 0, 16, 0, 300};
+  for (uint32_t map = 1; map <= 14; ++map) {
+    const std::string which = std::to_string(map);
+    EXPECT_EQ(b.granted(0, map), grants0[map], ("allocation 0: grant in map " + which).c_str());
+    EXPECT_EQ(b.granted(1, map), grants1[map], ("allocation 1: grant in map " + which).c_str());
+  }
+  expect_settled(b, "aged lost reports");
+}
+
+// An uncorrectable state read at pass 10, lead 2, for the allocation of the steady test. Pass 2
+// writes gr3 as 0 with the rest of the entry, although map 10 held 95. The report of frame 10 is
+// then missing, and pass 11 owes none (age 0, demand 0, no grant). The unknown grant that g2 holds
+// for map 11 makes gr3 1 after pass 11, so the missing report of frame 11 is lost at pass 12 and
+// granted one frame of assured.
+static void test_record_state_ue_gr3() {
+  std::printf("grant accounting: gr3 of an uncorrectable state entry\n");
+  RecordBench b(2, 20000, 4);
+  b.sla(0, 0, 95, false, 4);
+  b.queue[0] = 0;
+  for (uint32_t f = 0; f < 13; ++f) b.arrivals[{0, f}] = 95;
+  for (uint32_t f = 0; f < 13; ++f) {
+    report_burst(b, 0, {10, 11});
+    if (f == 10) b.m.table_injection[2].kind = 2;
+    b.run();
+    if (f == 9) EXPECT_EQ(b.state(0).gr3, true, "gr3 before the bad read");
+    if (f == 10) {
+      StateEntry written;
+      written.stamp = 13;
+      written.g[0] = written.g[1] = written.g[2] = 65535;
+      EXPECT_EQ(b.state(0) == written, true, "entry written as zero but for the stamp and g0 to g2");
+      EXPECT_EQ(b.state(0).gr3, false, "gr3 written as 0");
+      EXPECT_EQ(b.m.read(kTblStateHigh + 8, b.now()).data, 0x3FFull, "bits 218:192: g2's top bits, gr3 clear");
+    }
+    if (f == 11) {
+      EXPECT_EQ(b.state(0).gr3, true, "gr3 from the unknown grant of map 11");
+      expect_record(b.state(0), 14, {0, 65535, 65535}, {0, 0, 0}, "record after pass 11");
+    }
+  }
+  EXPECT_EQ(count_code(b.m, kCodeDoubleBit), 1, "UE of the state read");
+  EXPECT_EQ(b.demand(0, 10), -1, "allocation suppressed");
+  EXPECT_EQ(b.lost(0, 11), false, "pass 11 owes no report");
+  EXPECT_EQ(b.demand(0, 11), 0, "pass 11: the zero entry's estimate");
+  EXPECT_EQ(b.lost(0, 12), true, "pass 12 finds the report of frame 11 lost");
+  EXPECT_EQ(b.demand(0, 12), 0, "pass 12: the zero entry's estimate");
+  EXPECT_EQ(b.state(0).age, 1, "age of the lost report");
+  for (uint32_t map = 4; map <= 15; ++map) {
+    const int expected = map == 13 || map == 14 ? 0 : 95;
+    EXPECT_EQ(b.granted(0, map), expected, ("grant in map " + std::to_string(map)).c_str());
+  }
+  expect_settled(b, "gr3 of an uncorrectable entry");
+}
+
+// gr3 moves with the record of every allocation whose entry is correctable. At lead 2 both
+// allocations have the steady service above. Pass 10 suppresses allocation 0 (an uncorrectable
+// report read) and passes 10 to 12 find allocation 1 inactive (its ONU inactive). Their records
+// move on with no grant, gr3 taking map stamp - 3, and the frames of the maps that those passes
+// built carry no report, which no pass counts as lost.
+static void test_record_gr3_moves() {
+  std::printf("grant accounting: gr3 of suppressed and inactive allocations\n");
+  RecordBench b(2, 20000, 4);
+  b.sla(0, 0, 95, false, 4);
+  b.sla(1, 0, 95, false, 4);
+  for (int a = 0; a < 2; ++a) {
+    b.queue[a] = 0;
+    for (uint32_t f = 0; f < 18; ++f) b.arrivals[{a, f}] = 95;
+  }
+  // gr3 after pass P >= 1 is whether map P held a grant
+  const bool gr3_0[18] = {0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0, 1, 1, 1, 0};
+  const bool gr3_1[18] = {0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0, 0, 0, 1, 1};
+  for (uint32_t f = 0; f < 18; ++f) {
+    report_burst(b, 0, {});
+    report_burst(b, 1, {});
+    if (f == 10) {
+      b.m.table_injection[1].kind = 2;
+      b.onu_active(1, false);
+    }
+    if (f == 13) b.onu_active(1, true);
+    b.run();
+    const std::string which = std::to_string(f);
+    EXPECT_EQ(b.state(0).gr3, gr3_0[f], ("allocation 0: gr3 after pass " + which).c_str());
+    EXPECT_EQ(b.state(1).gr3, gr3_1[f], ("allocation 1: gr3 after pass " + which).c_str());
+    if (f == 10) {
+      expect_record(b.state(0), 13, {0, 95, 95}, {0, 0, 0}, "allocation 0: suppressed, record moved on");
+      expect_record(b.state(1), 13, {0, 95, 95}, {0, 0, 0}, "allocation 1: inactive, record moved on");
+    }
+    if (f == 12) expect_record(b.state(1), 15, {0, 0, 0}, {0, 0, 0}, "allocation 1: record after three inactive passes");
+  }
+  EXPECT_EQ(count_code(b.m, kCodeDoubleBit), 1, "UE of the report read");
+  EXPECT_EQ(b.demand(0, 10), -1, "allocation 0 suppressed");
+  for (uint32_t pass = 10; pass <= 12; ++pass) EXPECT_EQ(b.demand(1, pass), -1, "allocation 1 inactive");
+  for (uint32_t pass = 0; pass < 18; ++pass) {
+    const std::string which = std::to_string(pass);
+    EXPECT_EQ(b.lost(0, pass), false, ("allocation 0: no report lost in pass " + which).c_str());
+    EXPECT_EQ(b.lost(1, pass), false, ("allocation 1: no report lost in pass " + which).c_str());
+  }
+  EXPECT_EQ(b.granted(0, 13), 0, "allocation 0: no grant in map 13");
+  for (uint32_t map = 13; map <= 15; ++map) EXPECT_EQ(b.granted(1, map), 0, "allocation 1: no grant while inactive");
+  expect_settled(b, "gr3 moves");
 }
 
 int main() {
@@ -3316,6 +3723,14 @@ int main() {
   test_record_aged_run_out();
   test_record_saturated_excess();
   test_record_aged_coop();
+  test_record_lost_steady();
+  test_record_owed_lead2();
+  test_record_deferral();
+  test_record_disabled_age();
+  test_record_lost_poll();
+  test_record_aged_floor();
+  test_record_state_ue_gr3();
+  test_record_gr3_moves();
   test_record_coop_commit();
   test_record_suppressed();
   test_record_poll();
