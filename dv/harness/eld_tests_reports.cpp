@@ -395,9 +395,16 @@ int gap_round(Harness& h, bool by_port, uint32_t ticks, GapTotals& totals, uint3
   h.wait_line_position(kGapWritePosition);
   const uint32_t stop = h.model.frame() + 1;
   totals.stop = stop;
-  int fresh = 0;
-  for (int p = 0; p < h.params.ports; ++p)
-    for (int a = 0; a < gap_allocs(h); ++a) fresh += h.model.state[p][a].age == 0;
+  // Count the allocations whose report the last pass took as fresh. An age of 0 does not show it,
+  // because a pass that owes no report keeps the age.
+  const uint32_t last = stop - 1;
+  int fresh = 0, passed = 0;
+  for (auto g = h.model.grants.rbegin(); g != h.model.grants.rend() && g->frame == last; ++g)
+    if (g->alloc < gap_allocs(h)) {
+      passed++;
+      fresh += g->fresh;
+    }
+  if (passed == 0) h.fail("no allocation was active in pass " + std::to_string(last) + " before the gap");
   const uint64_t overruns_before = h.model.overruns;
   if (by_port)
     for (int p = 0; p < h.params.ports; ++p) h.write(port_block(p) + kPregCtrl, 0);

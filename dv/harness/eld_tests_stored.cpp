@@ -561,15 +561,35 @@ static void test_table_stored_dba(Harness& h) {
     const int slot = (f + 1) & 1;
     const std::string what = "report slot " + std::to_string(slot) + " of allocation " + std::to_string(a);
     arm_stored(h, kTableReport, 3, a, slot, what + " before its report of frame " + std::to_string(f + 1));
+
+    // Keep the slot and the gap that pass f + 2 reads, which make the report fresh or not
+    bool seen = false, gap = false;
+    ReportSlot slot_read;
+    h.before_passes = [&] {
+      if (h.model.frame() != f + 2) return;
+      seen = true;
+      slot_read = h.model.slots[0][a][slot];
+      gap = h.model.pass_gap(0);
+    };
     wait_at(h, f + 2, kAfterPass);
+    h.before_passes = nullptr;
     check_pending(h, kTableReport, false, what + " after its report");
     h.check_records();
     expect_flags(h, kRecReport, kStAv | kStV | kStMv | kStCe, kCodeSingleBit, "pass read of " + what);
     clear_table_records(h);
+
+    // Check that the report was fresh and that the state entry took its occupancy. An age of 0
+    // alone does not show it, because a pass that owes no report keeps the age.
     const StateEntry& t = h.model.state[0][a];
-    if (t.age != 0)
-      h.fail(what + ": the model's pass did not take the report as fresh (age " + std::to_string(t.age) +
-             "), so the state entry does not show the corrected occupancy");
+    if (!seen)
+      h.fail(what + ": no pass of frame " + std::to_string(f + 2) + " read the slot");
+    else if (!slot_read.valid || slot_read.stamp != ((f + 1) & 0xFF) || gap)
+      h.fail(what + ": pass " + std::to_string(f + 2) + " found no fresh report of frame " + std::to_string(f + 1) +
+             " (valid " + std::to_string(slot_read.valid) + ", stamp " + std::to_string(slot_read.stamp) + ", gap " +
+             std::to_string(gap) + "), so the state entry cannot show the corrected occupancy");
+    else if (t.age != 0 || t.occ != slot_read.occupancy)
+      h.fail(what + ": the model's pass did not take the fresh report (age " + std::to_string(t.age) + ", occupancy " +
+             std::to_string(t.occ) + " against " + std::to_string(slot_read.occupancy) + " reported)");
     h.note("state entry of allocation " + std::to_string(a) + " read with occupancy " + std::to_string(t.occ) +
            " as reported");
     read_state(h, 0, a);

@@ -1157,7 +1157,9 @@ struct PassItem {
   bool hinted = false;
   uint32_t hint_words = 0;
   int64_t occ = 0, gsince = 0, hsince = 0, age = 0, demand = 0, excess_demand = 0, fc = 0, ac = 0, want = 0;
+  bool fresh = false;
   bool lost = false;
+  int64_t owed_grant = 0;
   int64_t pg = 0, na_dem = 0, be_dem = 0, xg = 0;
   bool is_short = false;
   int short_reason = kNotShort;
@@ -1495,12 +1497,15 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
         record_h += t.h[i];
       }
 
-    // Check whether the burst of map frame F - 1 owed a report: record entry LEAD + 2 - d, or gr3
+    // Check whether the burst of map frame F - 1 owed a report: record entry LEAD + 2 - d, or gr3.
+    // The 65,535 marks of an uncorrectable entry count as no grant.
     const int64_t owed_entry = static_cast<int64_t>(tick_lead_) + 2 - static_cast<int64_t>(distance);
     bool owed = false;
     if (!stale && distance >= 1 && owed_entry >= 0)
-      owed = owed_entry < kRecordFrames ? t.g[owed_entry] > 0 : t.gr3;
+      owed = owed_entry < kRecordFrames ? record_held(t.g[owed_entry]) : t.gr3;
+    const int64_t owed_grant = owed && owed_entry < kRecordFrames ? t.g[owed_entry] : 0;
     const bool lost = owed && !fresh;
+    item.fresh = fresh;
     item.lost = lost;
 
     item.occ = fresh ? slot.occupancy : t.occ;
@@ -1517,9 +1522,11 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     item.fc = std::min<int64_t>(static_cast<int64_t>(t.fc) + s.fixed, 3ll * s.fixed);
     item.ac = std::min<int64_t>(static_cast<int64_t>(t.ac) + s.assured, 3ll * s.assured);
     bool due = s.poll != 0 && static_cast<int64_t>(t.since) + 1 >= s.poll;
-    // Grant a lost report at least one frame of assured credit while it is not aged
+    // Grant a lost report at least one frame of assured credit and the owed map's grant while it
+    // is not aged
     int64_t need = sat0(item.demand - item.fc);
-    if (lost && known && !aged) need = std::max<int64_t>(need, s.assured);
+    if (lost && known && !aged) need = std::max<int64_t>({need, s.assured, owed_grant});
+    item.owed_grant = owed_grant;
     int64_t want = item.fc + std::min<int64_t>(item.ac, need);
     item.want = want > 0 ? std::max(want, min_grant) : (due ? min_grant : 0);
   }
@@ -1569,7 +1576,7 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
       moved.g[j] = move ? read.g[j - distance] : 0;
       moved.h[j] = move ? read.h[j - distance] : 0;
     }
-    moved.gr3 = !stale && distance >= 1 && distance <= 3 && read.g[3 - distance] > 0;
+    moved.gr3 = !stale && distance >= 1 && distance <= 3 && record_held(read.g[3 - distance]);
     moved.g[0] = static_cast<uint32_t>(total);
     moved.h[0] = hinted_words;
     moved.stamp = map_frame & 0xFF;
@@ -1592,7 +1599,9 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     grants.back().hinted = item.hinted;
     grants.back().hint_words = item.hint_words;
     grants.back().excess_demand = static_cast<uint32_t>(std::min<int64_t>(item.excess_demand, UINT32_MAX));
+    grants.back().fresh = item.fresh;
     grants.back().lost = item.lost;
+    grants.back().owed_grant = static_cast<uint32_t>(item.owed_grant);
   }
 
   // Rotation

@@ -209,8 +209,12 @@ struct GrantRecord {
   uint32_t hint_words = 0;
   // Demand that the excess shares, the hinted words alone once the report is aged
   uint32_t excess_demand = 0;
+  // The pass took the report of frame F - 1 as fresh
+  bool fresh = false;
   // The burst of map frame F - 1 owed a report that the pass did not find fresh
   bool lost = false;
+  // Grant of map frame F - 1 where the record holds it and that burst owed a report
+  uint32_t owed_grant = 0;
 };
 
 // Outcome of a hint at its decision

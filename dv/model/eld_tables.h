@@ -78,6 +78,9 @@ struct HintSlot {
   }
 };
 
+// A record grant that is neither 0 nor the mark of an uncorrectable entry
+inline bool record_held(uint32_t grant) { return grant > 0 && grant < kRecordUnknown; }
+
 struct StateEntry {
   uint32_t fc = 0;
   uint32_t ac = 0;

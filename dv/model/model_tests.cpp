@@ -2095,12 +2095,14 @@ static void test_hint_errors() {
   EXPECT_EQ(count_code(m, kCodeSingleBit), 1, "CE of a corrected hint slot");
   EXPECT_EQ(m.event_log.back().addr, 0u, "CE at allocation 0, parity 0");
   // Maps 1 to 4 granted allocation 0 without a report since, so the report of frame 4 is lost
-  // (age 4, not aged) and the 600 hinted words lie within the fixed 20 and one frame of assured
+  // (age 4, not aged). Map 4 held 1,020 (the fixed 20 and the lost report of frame 2's assured
+  // 1,000), so the need is at least 1,020, above the 600 hinted words less the fixed 20
   bool hint_taken = false;
   for (const GrantRecord& g : m.grants)
-    if (g.frame == 5 && g.alloc == 0) hint_taken = g.hinted && g.hint_words == 600 && g.demand == 600 && g.lost;
+    if (g.frame == 5 && g.alloc == 0)
+      hint_taken = g.hinted && g.hint_words == 600 && g.demand == 600 && g.lost && g.owed_grant == 1020;
   EXPECT_EQ(hint_taken, true, "corrected slot used for the demand");
-  EXPECT_EQ(m.timeline[0][6].allocs[0].len, 1020, "fixed 20 and the lost report's assured 1,000");
+  EXPECT_EQ(m.timeline[0][6].allocs[0].len, 1040, "fixed 20 and the owed map's 1,020 from the assured credit");
 
   // Window: read-only, zero filled, DECERR beyond the build, registers
   m.hints[0][2][1] = HintSlot{0x1234, 0x56, true};
@@ -2294,6 +2296,12 @@ struct RecordBench {
     for (const GrantRecord& g : m.grants)
       if (g.alloc == a && g.frame == pass) return g.lost;
     return false;
+  }
+  // Grant of the map whose burst owed the pass's report, where the record holds it
+  int64_t owed_grant(int a, uint32_t pass) const {
+    for (const GrantRecord& g : m.grants)
+      if (g.alloc == a && g.frame == pass) return g.owed_grant;
+    return -1;
   }
   const StateEntry& state(int a) const { return m.state[0][a]; }
 };
@@ -3590,9 +3598,9 @@ static void test_record_aged_floor() {
 
 // An uncorrectable state read at pass 10, lead 2, for the allocation of the steady test. Pass 2
 // writes gr3 as 0 with the rest of the entry, although map 10 held 95. The report of frame 10 is
-// then missing, and pass 11 owes none (age 0, demand 0, no grant). The unknown grant that g2 holds
-// for map 11 makes gr3 1 after pass 11, so the missing report of frame 11 is lost at pass 12 and
-// granted one frame of assured.
+// then missing, and pass 11 owes none (age 0, demand 0, no grant). The 65,535 that g2 holds for
+// map 11 counts as no grant, so gr3 stays 0 after pass 11 and the missing report of frame 11 is
+// not owed at pass 12 either: maps 13 to 15 hold no grant.
 static void test_record_state_ue_gr3() {
   std::printf("grant accounting: gr3 of an uncorrectable state entry\n");
   RecordBench b(2, 20000, 4);
@@ -3613,7 +3621,7 @@ static void test_record_state_ue_gr3() {
       EXPECT_EQ(b.m.read(kTblStateHigh + 8, b.now()).data, 0x3FFull, "bits 218:192: g2's top bits, gr3 clear");
     }
     if (f == 11) {
-      EXPECT_EQ(b.state(0).gr3, true, "gr3 from the unknown grant of map 11");
+      EXPECT_EQ(b.state(0).gr3, false, "gr3 from the mark of map 11, no grant");
       expect_record(b.state(0), 14, {0, 65535, 65535}, {0, 0, 0}, "record after pass 11");
     }
   }
@@ -3621,11 +3629,11 @@ static void test_record_state_ue_gr3() {
   EXPECT_EQ(b.demand(0, 10), -1, "allocation suppressed");
   EXPECT_EQ(b.lost(0, 11), false, "pass 11 owes no report");
   EXPECT_EQ(b.demand(0, 11), 0, "pass 11: the zero entry's estimate");
-  EXPECT_EQ(b.lost(0, 12), true, "pass 12 finds the report of frame 11 lost");
+  EXPECT_EQ(b.lost(0, 12), false, "pass 12 owes no report");
   EXPECT_EQ(b.demand(0, 12), 0, "pass 12: the zero entry's estimate");
-  EXPECT_EQ(b.state(0).age, 1, "age of the lost report");
+  EXPECT_EQ(b.state(0).age, 0, "age kept at the zero entry's 0");
   for (uint32_t map = 4; map <= 15; ++map) {
-    const int expected = map == 13 || map == 14 ? 0 : 95;
+    const int expected = map >= 13 ? 0 : 95;
     EXPECT_EQ(b.granted(0, map), expected, ("grant in map " + std::to_string(map)).c_str());
   }
   expect_settled(b, "gr3 of an uncorrectable entry");
@@ -3677,6 +3685,198 @@ static void test_record_gr3_moves() {
   EXPECT_EQ(b.granted(0, 13), 0, "allocation 0: no grant in map 13");
   for (uint32_t map = 13; map <= 15; ++map) EXPECT_EQ(b.granted(1, map), 0, "allocation 1: no grant while inactive");
   expect_settled(b, "gr3 moves");
+}
+
+// An allocation offered exactly its assured 95 words a frame (fixed 0, poll 4, capacity 20,000,
+// AGE_LIMIT 4) from the frame before its first poll settles into grants every other frame at lead
+// 0 and every third frame at lead 1. Lead 0, words from frame 2: the poll of map 4 reports 269,
+// granted in map 6, and each fresh report of an even frame then shows 190, granted in the next
+// even map with the credit at 206. Lead 1, words from frame 4: the poll of map 5 reports 174,
+// granted in map 8, and each fresh report then shows 285, granted every third map from 11 with
+// the credit at its cap. The odd maps (lead 0) or the two maps between (lead 1) hold no grant, so
+// their frames send no report and owe none. Each lost report finds the estimate spent (demand 0)
+// and is granted the owed map's 190 or 285, within the credit, so every map carries the grant of
+// the run without losses and the 95 words of every frame are granted.
+static void test_record_lost_sparse() {
+  std::printf("grant accounting: lost reports of grants every second and third frame\n");
+  for (int lead = 0; lead <= 1; ++lead)
+    for (uint32_t lost : {1u, 2u, 4u}) {
+      const std::string what = "lead " + std::to_string(lead) + ", " + std::to_string(lost) + " lost";
+      const uint32_t period = lead == 0 ? 2 : 3;
+      const uint32_t each = 95 * period;
+      const uint32_t first_words = lead == 0 ? 2 : 4;
+      const uint32_t poll_map = lead == 0 ? 4 : 5;
+      const uint32_t catch_up_map = lead == 0 ? 6 : 8;
+      const uint32_t catch_up = lead == 0 ? 269 : 174;
+      const uint32_t steady_map = lead == 0 ? 8 : 11;
+      const uint32_t frames = lead == 0 ? 40 : 45;
+      RecordBench b(lead, 20000, 4);
+      b.sla(0, 0, 95, false, 4);
+      b.queue[0] = 0;
+      for (uint32_t f = first_words; f < frames; ++f) b.arrivals[{0, f}] = 95;
+      std::set<uint32_t> lost_frames;
+      for (uint32_t k = 0; k < lost; ++k) lost_frames.insert(steady_map + period * (1 + k));
+      const uint32_t last_lost_pass = *lost_frames.rbegin() + 1;
+      for (uint32_t f = 0; f < frames; ++f) {
+        report_burst(b, 0, lost_frames);
+        b.run();
+        if (f == last_lost_pass) EXPECT_EQ(b.state(0).age, lost, (what + ": age after the lost reports").c_str());
+      }
+
+      // Demands: the catch-up, then each grant of the pattern, and none for a lost report
+      for (uint32_t pass = 0; pass < frames; ++pass) {
+        const std::string which = std::to_string(pass);
+        const bool lost_pass = lost_frames.count(pass - 1) != 0;
+        const bool grant_pass = pass + 1 + lead >= steady_map && (pass + 1 + lead - steady_map) % period == 0;
+        const int64_t expected = pass + 1 + lead == catch_up_map ? catch_up : grant_pass && !lost_pass ? each : 0;
+        EXPECT_EQ(b.demand(0, pass), expected, (what + ": demand of pass " + which).c_str());
+        EXPECT_EQ(b.lost(0, pass), lost_pass, (what + ": report lost in pass " + which).c_str());
+        if (lost_pass) EXPECT_EQ(b.owed_grant(0, pass), each, (what + ": owed map's grant in pass " + which).c_str());
+      }
+      // Grants, and whole periods from the one that ends at the first steady map
+      const uint32_t window_first = steady_map + 1 - period;
+      const uint32_t window_last = steady_map + period * ((frames - steady_map) / period);
+      int window = 0;
+      for (uint32_t map = 1; map <= frames + lead; ++map) {
+        const bool grant_map = map >= steady_map && (map - steady_map) % period == 0;
+        const int expected = map == poll_map ? 16 : map == catch_up_map ? catch_up : grant_map ? each : 0;
+        EXPECT_EQ(b.granted(0, map), expected, (what + ": grant in map " + std::to_string(map)).c_str());
+        if (map >= window_first && map <= window_last) window += b.granted(0, map);
+      }
+      EXPECT_EQ(window, 95 * (window_last - window_first + 1),
+                (what + ": 95 words for every frame of maps " + std::to_string(window_first) + " to " +
+                 std::to_string(window_last)).c_str());
+      EXPECT_EQ(b.state(0).age, 0, (what + ": report fresh again").c_str());
+      // The last burst leaves the 285 words of the steady pattern: frames 38 and 39 at lead 0 (the
+      // 190 of frame 38 less its grant of 190 shown again), frames 42 to 44 at lead 1
+      EXPECT_EQ(b.queue[0], 285, (what + ": no backlog after the last burst").c_str());
+      expect_settled(b, what);
+    }
+}
+
+// Lead 0 and the allocation above, the report of map 6's frame lost. Pass 7 finds the estimate
+// spent, and the owed map held 269, above the assured credit of 206 that pass 7 holds, so map 8
+// carries 206. The report of frame 8 then shows 174, granted in map 10 with the credit at 190,
+// and the pattern of 190 every other frame resumes from map 12: 95 words for each of frames 7 to
+// 40, as without the loss.
+static void test_record_lost_credit() {
+  std::printf("grant accounting: a lost report granted the owed map's grant within the credit\n");
+  RecordBench b(0, 20000, 4);
+  b.sla(0, 0, 95, false, 4);
+  b.queue[0] = 0;
+  for (uint32_t f = 2; f < 40; ++f) b.arrivals[{0, f}] = 95;
+  for (uint32_t f = 0; f < 40; ++f) {
+    report_burst(b, 0, {6});
+    b.run();
+    if (f == 7) {
+      EXPECT_EQ(b.state(0).age, 1, "age after the lost report");
+      EXPECT_EQ(b.state(0).ac, 0, "assured credit spent by the lost report's grant");
+    }
+  }
+  for (uint32_t pass = 0; pass < 40; ++pass) {
+    const std::string which = std::to_string(pass);
+    const int64_t expected = pass == 5 ? 269 : pass == 9 ? 174 : pass >= 11 && pass % 2 == 1 ? 190 : 0;
+    EXPECT_EQ(b.demand(0, pass), expected, ("demand of pass " + which).c_str());
+    EXPECT_EQ(b.lost(0, pass), pass == 7, ("report lost in pass " + which).c_str());
+  }
+  EXPECT_EQ(b.owed_grant(0, 7), 269, "owed map's grant");
+  int window = 0;
+  for (uint32_t map = 1; map <= 40; ++map) {
+    const int expected = map == 4    ? 16
+                         : map == 6  ? 269
+                         : map == 8  ? 206
+                         : map == 10 ? 174
+                         : map >= 12 && map % 2 == 0 ? 190
+                                                     : 0;
+    EXPECT_EQ(b.granted(0, map), expected, ("grant in map " + std::to_string(map)).c_str());
+    if (map >= 7) window += b.granted(0, map);
+  }
+  EXPECT_EQ(window, 95 * 34, "95 words for every frame from 7 to 40");
+  EXPECT_EQ(b.queue[0], 285, "no backlog after the last burst");
+  expect_settled(b, "lost report within the credit");
+}
+
+// Lead 2 and the allocation above with words from frame 5. The poll of map 6 reports 174, granted
+// in map 10, and maps 11 to 13 hold no grant. The report of frame 10 is lost at pass 11, owed
+// through gr3 (d = 1, o = 3), which holds no grant size, so the floor is the assured 95 although
+// map 10 held 174. Maps 15 to 17 hold no grant and owe no report, and the report of frame 14 shows
+// 665 words, granted 285 at the credit's cap in map 18.
+static void test_record_lost_gr3_floor() {
+  std::printf("grant accounting: a lost report owed through gr3 keeps the assured floor\n");
+  RecordBench b(2, 20000, 4);
+  b.sla(0, 0, 95, false, 4);
+  b.queue[0] = 0;
+  for (uint32_t f = 5; f < 16; ++f) b.arrivals[{0, f}] = 95;
+  for (uint32_t f = 0; f < 16; ++f) {
+    report_burst(b, 0, {10});
+    b.run();
+    if (f == 10) EXPECT_EQ(b.state(0).gr3, true, "gr3 after pass 10, map 10 granted");
+    if (f == 11) EXPECT_EQ(b.state(0).age, 1, "age after the lost report");
+  }
+  for (uint32_t pass = 0; pass < 16; ++pass) {
+    const std::string which = std::to_string(pass);
+    const int64_t expected = pass == 7 ? 174 : pass == 15 ? 665 : 0;
+    EXPECT_EQ(b.demand(0, pass), expected, ("demand of pass " + which).c_str());
+    EXPECT_EQ(b.lost(0, pass), pass == 11, ("report lost in pass " + which).c_str());
+  }
+  EXPECT_EQ(b.owed_grant(0, 11), 0, "no owed grant through gr3");
+  for (uint32_t map = 1; map <= 18; ++map) {
+    const int expected = map == 6 ? 16 : map == 10 ? 174 : map == 14 ? 95 : map == 18 ? 285 : 0;
+    EXPECT_EQ(b.granted(0, map), expected, ("grant in map " + std::to_string(map)).c_str());
+  }
+  expect_settled(b, "lost report through gr3");
+}
+
+// A stored double-bit error in the state entry of an idle allocation (assured 100, poll 0, no
+// words), at every lead. Pass 5 stores the entry with the error and pass 6 finds it uncorrectable,
+// suppresses the allocation and writes it as zero with 65,535 in g0 to g2. The marks count as no
+// grant: no pass owes a report, and no grant follows. gr3 written from them is 0, which lead 2
+// reads at passes 7 to 9. The marks leave the record by pass 9.
+static void test_record_state_ue_idle() {
+  std::printf("grant accounting: the marks of an uncorrectable entry owe no report\n");
+  const uint32_t misc1 = kRecordBase + kRecordStride * kRecState + kRregMisc1;
+  const uint32_t pfgctl = kRecordBase + kRecordStride * kRecState + kRregPfgctl;
+  for (int lead = 0; lead <= 2; ++lead) {
+    const std::string what = "lead " + std::to_string(lead);
+    RecordBench b(lead, 20000, 4);
+    b.sla(0, 0, 100, false, 0);
+    b.queue[0] = 0;
+    for (uint32_t f = 0; f < 14; ++f) {
+      report_burst(b, 0, {});
+      if (f == 5) {
+        b.m.write(misc1, 0, 0xFF, b.now());
+        b.m.write(pfgctl, 1 | (4 << 1), 0xFF, b.now());
+      }
+      b.run();
+      const std::string which = std::to_string(f);
+      if (f == 5) EXPECT_EQ(b.m.stored_error(2, 0, 0), kStoredDouble, (what + ": pass 5 stored the error").c_str());
+      if (f == 6) {
+        StateEntry written;
+        written.stamp = 7 + lead;
+        for (int i = 0; i < kRecordFrames; ++i) written.g[i] = 65535;
+        EXPECT_EQ(b.state(0) == written, true, (what + ": entry written as zero but for the stamp and g0 to g2").c_str());
+      }
+      if (f == 7) {
+        expect_record(b.state(0), 8 + lead, {0, 65535, 65535}, {0, 0, 0}, what + ": record after pass 7");
+        EXPECT_EQ(b.m.read(kTblStateHigh + 8, b.now()).data, 0x3FFull, (what + ": bits 218:192, gr3 clear").c_str());
+      }
+      if (f == 8) expect_record(b.state(0), 9 + lead, {0, 0, 65535}, {0, 0, 0}, what + ": record after pass 8");
+      if (f == 9) expect_record(b.state(0), 10 + lead, {0, 0, 0}, {0, 0, 0}, what + ": record after pass 9");
+      EXPECT_EQ(b.state(0).gr3, false, (what + ": gr3 after pass " + which).c_str());
+      EXPECT_EQ(b.state(0).age, 0, (what + ": age after pass " + which).c_str());
+    }
+    EXPECT_EQ(count_code(b.m, kCodeDoubleBit), 1, (what + ": UE of the state read").c_str());
+    EXPECT_EQ(b.m.stored_error(2, 0, 0), kStoredClean, (what + ": the zero write stores the entry good").c_str());
+    for (uint32_t pass = 0; pass < 14; ++pass) {
+      const std::string which = std::to_string(pass);
+      EXPECT_EQ(b.demand(0, pass), pass == 6 ? -1 : 0, (what + ": demand of pass " + which).c_str());
+      EXPECT_EQ(b.lost(0, pass), false, (what + ": no report lost in pass " + which).c_str());
+      EXPECT_EQ(b.owed_grant(0, pass), pass == 6 ? -1 : 0, (what + ": no owed grant in pass " + which).c_str());
+    }
+    for (uint32_t map = 1; map <= 14u + lead; ++map)
+      EXPECT_EQ(b.granted(0, map), 0, (what + ": no grant in map " + std::to_string(map)).c_str());
+    expect_settled(b, what);
+  }
 }
 
 int main() {
@@ -3731,6 +3931,10 @@ int main() {
   test_record_aged_floor();
   test_record_state_ue_gr3();
   test_record_gr3_moves();
+  test_record_lost_sparse();
+  test_record_lost_credit();
+  test_record_lost_gr3_floor();
+  test_record_state_ue_idle();
   test_record_coop_commit();
   test_record_suppressed();
   test_record_poll();
