@@ -78,6 +78,9 @@ struct HintSlot {
   }
 };
 
+// A record grant that is neither 0 nor the mark of an uncorrectable entry
+inline bool record_held(uint32_t grant) { return grant > 0 && grant < kRecordUnknown; }
+
 struct StateEntry {
   uint32_t fc = 0;
   uint32_t ac = 0;
@@ -86,10 +89,12 @@ struct StateEntry {
   uint32_t gsince = 0;
   uint32_t since = 0;
   uint32_t hsince = 0;
-  // Record of the last three map frames: entry i holds map frame stamp - i
+  // Record of the last three map frames: entry i holds map frame stamp - i, and gr3 whether map
+  // frame stamp - 3 held a grant
   uint32_t stamp = 0;
   uint32_t g[kRecordFrames] = {0, 0, 0};
   uint32_t h[kRecordFrames] = {0, 0, 0};
+  bool gr3 = false;
 
   // Data bits 64 * n + 63 to 64 * n, as the state windows show them
   uint64_t word(int n) const {
@@ -112,6 +117,7 @@ struct StateEntry {
     put(h[1], 170, 16);
     put(g[2], 186, 16);
     put(h[2], 202, 16);
+    put(gr3, 218, 1);
     return packed[n & 3];
   }
   uint64_t word0() const { return word(0); }
