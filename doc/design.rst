@@ -708,7 +708,11 @@ estimate unknown when either sum is at 4,194,303 and marks the report aged.
 Stage B subtracts the granted sum and floors the demand at ``hw``. The
 estimate is below ``hw`` when the occupancy plus the hinted sum is below the
 granted sum, so that compare runs beside the subtract, and the floor needs no
-stage of its own.
+stage of its own. The guaranteed grant is sized from this demand. Stage C
+registers ``xdem`` beside it, taking ``hw`` when the report is aged and the
+demand otherwise, and stage H subtracts the guaranteed grant from ``xdem``.
+The aged bit travels one stage with the demand, so the select sits between
+two registers and adds no logic to the estimate's path.
 
 ``eld_dba_hint`` holds the hint gap counts, the read interlock and the
 counters. The counts are built as the report gap counts, but indexed by

@@ -243,7 +243,8 @@ module eld_dba_pass1 #(
   reg  [                                     OCC_W-1:0] a2_hs_reg;
   reg  [                                       OCC_W:0] a2_occ_hw_reg;
 
-  // Stage A3: the estimate's terms, and whether the estimate is known
+  // Stage A3: the estimate's terms, whether the estimate is known and
+  // whether the report is aged
   wire [                                     OCC_W-1:0] a2_occ;
   wire [                                     AGE_W-1:0] a2_age;
   wire [                                       OCC_W:0] a2_hs_hw;
@@ -259,6 +260,7 @@ module eld_dba_pass1 #(
   reg  [                                     OCC_W-1:0] a3_hsince_reg;
   reg  [                                   TOTAL_W-1:0] a3_total_reg;
   reg  [                                       OCC_W:0] a3_base_reg;
+  reg                                                   a3_unknown_reg;
   reg                                                   a3_aged_reg;
 
   // Stage B: demand
@@ -270,17 +272,19 @@ module eld_dba_pass1 #(
   reg  [                                  CREDIT_W-1:0] b_fc_reg;
   reg  [                                  CREDIT_W-1:0] b_ac_reg;
   reg  [                                     OCC_W-1:0] b_demand_reg;
+  reg                                                   b_aged_reg;
   reg                                                   b_due_reg;
   reg  [                                    COST_W-1:0] b_cost_reg;
   reg  [                                    COST_W+6:0] b_thr_new_reg;
 
-  // Stage C: demand above fixed credit
+  // Stage C: demand above fixed credit, and the demand for the excess
+  wire [                                    RATE_W-1:0] b_hw;
   wire [                                       OCC_W:0] b_dfc_diff;
   reg                                                   c_valid_reg;
   reg  [                                    KEEP_W-1:0] c_keep_reg;
   reg  [                                  CREDIT_W-1:0] c_fc_reg;
   reg  [                                  CREDIT_W-1:0] c_ac_reg;
-  reg  [                                     OCC_W-1:0] c_demand_reg;
+  reg  [                                     OCC_W-1:0] c_excess_reg;
   reg  [                                     OCC_W-1:0] c_dfc_reg;
   reg                                                   c_due_reg;
   reg  [                                    COST_W-1:0] c_cost_reg;
@@ -291,7 +295,7 @@ module eld_dba_pass1 #(
   reg  [                                    KEEP_W-1:0] d_keep_reg;
   reg  [                                  CREDIT_W-1:0] d_fc_reg;
   reg  [                                  CREDIT_W-1:0] d_ac_reg;
-  reg  [                                     OCC_W-1:0] d_demand_reg;
+  reg  [                                     OCC_W-1:0] d_excess_reg;
   reg  [                                  CREDIT_W-1:0] d_assured_part_reg;
   reg                                                   d_due_reg;
   reg  [                                    COST_W-1:0] d_cost_reg;
@@ -302,7 +306,7 @@ module eld_dba_pass1 #(
   reg  [                                    KEEP_W-1:0] e_keep_reg;
   reg  [                                  CREDIT_W-1:0] e_fc_reg;
   reg  [                                  CREDIT_W-1:0] e_ac_reg;
-  reg  [                                     OCC_W-1:0] e_demand_reg;
+  reg  [                                     OCC_W-1:0] e_excess_reg;
   reg  [                                    WANT_W-1:0] e_want_reg;
   reg                                                   e_due_reg;
   reg  [                                    COST_W-1:0] e_cost_reg;
@@ -321,7 +325,7 @@ module eld_dba_pass1 #(
   reg  [                                    KEEP_W-1:0] f_keep_reg;
   reg  [                                  CREDIT_W-1:0] f_fc_reg;
   reg  [                                  CREDIT_W-1:0] f_ac_reg;
-  reg  [                                     OCC_W-1:0] f_demand_reg;
+  reg  [                                     OCC_W-1:0] f_excess_reg;
   reg  [                                    WANT_W-1:0] f_want_reg;
   reg  [                                      WANT_W:0] f_want_open_reg;
   reg  [                                      WANT_W:0] f_want_new_reg;
@@ -365,7 +369,7 @@ module eld_dba_pass1 #(
   reg  [                                    KEEP_W-1:0] g_keep_reg;
   reg  [                                  CREDIT_W-1:0] g_fc_reg;
   reg  [                                  CREDIT_W-1:0] g_ac_reg;
-  reg  [                                     OCC_W-1:0] g_demand_reg;
+  reg  [                                     OCC_W-1:0] g_excess_reg;
   reg  [                                    RATE_W-1:0] g_grant_reg;
   reg                                                   g_short_reg;
   reg  [                                   INDEX_W-1:0] g_run_reg;
@@ -631,7 +635,7 @@ module eld_dba_pass1 #(
 
   // Add the hinted sum to the occupancy with and without the hinted words,
   // and to the hinted words for the state entry. A saturated sum makes the
-  // estimate unknown, as an aged report does.
+  // estimate unknown.
   assign a2_occ   = a2_keep_reg[KEEP_OCC_LSB-KEEP_FRONT_LSB+:OCC_W];
   assign a2_age   = a2_keep_reg[KEEP_AGE_LSB-KEEP_FRONT_LSB+:AGE_W];
   assign a2_hs_hw = {1'b0, a2_hs_reg} + {{(OCC_W - RATE_W + 1) {1'b0}}, a2_hw_reg};
@@ -656,7 +660,8 @@ module eld_dba_pass1 #(
     a3_hsince_reg <= a2_hs_hw[OCC_W] ? SUM_MAX : a2_hs_hw[OCC_W-1:0];
     a3_total_reg <= {1'b0, a2_occ_hw_reg} + {2'b00, a2_hs_reg};
     a3_base_reg <= {1'b0, a2_occ} + {1'b0, a2_hs_reg};
-    a3_aged_reg <= (a2_age > age_limit) || (a2_gs_reg == SUM_MAX) || (a2_hs_reg == SUM_MAX);
+    a3_unknown_reg <= (a2_gs_reg == SUM_MAX) || (a2_hs_reg == SUM_MAX);
+    a3_aged_reg <= (a2_age > age_limit);
   end
 
   // Subtract the granted words, floor the estimate at the hinted words and
@@ -679,19 +684,23 @@ module eld_dba_pass1 #(
     b_keep_reg <= {a3_keep_reg, a3_gs_reg, a3_hsince_reg, a3_hw_reg};
     b_fc_reg   <= a3_fc_reg;
     b_ac_reg   <= a3_ac_reg;
-    if (a3_aged_reg || a3_below_hint) begin
+    if (a3_unknown_reg || a3_below_hint) begin
       b_demand_reg <= {{(OCC_W - RATE_W) {1'b0}}, a3_hw_reg};
     end else if (a3_above_max) begin
       b_demand_reg <= SUM_MAX;
     end else begin
       b_demand_reg <= a3_estimate[OCC_W-1:0];
     end
+    b_aged_reg <= a3_aged_reg;
     b_due_reg <= a3_due_reg;
     b_cost_reg <= a3_cost_reg;
     b_thr_new_reg <= a3_thr_new_reg;
   end
 
-  // Subtract the fixed credit from the demand
+  // Subtract the fixed credit from the demand. An aged report leaves the
+  // excess only the hinted words, while the guaranteed grant still follows
+  // the estimate.
+  assign b_hw = b_keep_reg[KEEP_HW_LSB+:RATE_W];
   assign b_dfc_diff = {1'b0, b_demand_reg} - {{(OCC_W - CREDIT_W + 1) {1'b0}}, b_fc_reg};
 
   always @(posedge clk) begin
@@ -706,7 +715,7 @@ module eld_dba_pass1 #(
     c_keep_reg <= b_keep_reg;
     c_fc_reg <= b_fc_reg;
     c_ac_reg <= b_ac_reg;
-    c_demand_reg <= b_demand_reg;
+    c_excess_reg <= b_aged_reg ? {{(OCC_W - RATE_W) {1'b0}}, b_hw} : b_demand_reg;
     c_dfc_reg <= b_dfc_diff[OCC_W] ? {OCC_W{1'b0}} : b_dfc_diff[OCC_W-1:0];
     c_due_reg <= b_due_reg;
     c_cost_reg <= b_cost_reg;
@@ -726,7 +735,7 @@ module eld_dba_pass1 #(
     d_keep_reg <= c_keep_reg;
     d_fc_reg <= c_fc_reg;
     d_ac_reg <= c_ac_reg;
-    d_demand_reg <= c_demand_reg;
+    d_excess_reg <= c_excess_reg;
     d_assured_part_reg <= ({{(OCC_W - CREDIT_W) {1'b0}}, c_ac_reg} < c_dfc_reg) ? c_ac_reg : c_dfc_reg[CREDIT_W-1:0];
     d_due_reg <= c_due_reg;
     d_cost_reg <= c_cost_reg;
@@ -746,7 +755,7 @@ module eld_dba_pass1 #(
     e_keep_reg <= d_keep_reg;
     e_fc_reg <= d_fc_reg;
     e_ac_reg <= d_ac_reg;
-    e_demand_reg <= d_demand_reg;
+    e_excess_reg <= d_excess_reg;
     e_want_reg <= {1'b0, d_fc_reg} + {1'b0, d_assured_part_reg};
     e_due_reg <= d_due_reg;
     e_cost_reg <= d_cost_reg;
@@ -776,7 +785,7 @@ module eld_dba_pass1 #(
     f_keep_reg <= e_keep_reg;
     f_fc_reg <= e_fc_reg;
     f_ac_reg <= e_ac_reg;
-    f_demand_reg <= e_demand_reg;
+    f_excess_reg <= e_excess_reg;
     if (!e_active || (e_want_zero && !e_due_reg)) begin
       f_want_reg <= {WANT_W{1'b0}};
     end else if (e_pick_min) begin
@@ -873,14 +882,14 @@ module eld_dba_pass1 #(
     g_keep_reg <= f_keep_reg;
     g_fc_reg <= f_fc_reg;
     g_ac_reg <= f_ac_reg;
-    g_demand_reg <= f_demand_reg;
+    g_excess_reg <= f_excess_reg;
     g_grant_reg <= grant;
     g_short_reg <= is_short;
     g_run_reg <= run_now;
   end
 
   // Demand left for the excess, none when short or inactive
-  assign g_rem_diff = {1'b0, g_demand_reg} - {{(OCC_W - RATE_W + 1) {1'b0}}, g_grant_reg};
+  assign g_rem_diff = {1'b0, g_excess_reg} - {{(OCC_W - RATE_W + 1) {1'b0}}, g_grant_reg};
 
   always @(posedge clk) begin
     if (rst) begin

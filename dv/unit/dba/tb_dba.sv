@@ -591,9 +591,14 @@ module tb_dba #(
   int cov_rec_d1, cov_rec_d2, cov_rec_d3, cov_rec_far, cov_rec_keep0, cov_rec_keep1, cov_rec_keep2;
   int cov_rec_drop, cov_rec_hinted, cov_rec_gap_clear, cov_rec_inactive, cov_rec_suppressed;
   int cov_rec_raised, cov_rec_after_skip, cov_hsince_max, cov_demand_max, cov_hint_off_ue;
-  // Gap on one parity that keeps the record, demands floored at the hint, sums at their limit
-  // taken as aged, and fresh reports that subtract the unknown grants of a bad state entry
-  int cov_rec_gap_kept, cov_hint_floor, cov_sum_aged, cov_rec_unknown;
+  // Gap on one parity that keeps the record, demands floored at the hint, sums at their limit,
+  // and fresh reports that subtract the unknown grants of a bad state entry
+  int cov_rec_gap_kept, cov_hint_floor, cov_sum_unknown, cov_rec_unknown;
+  // Aged reports: assured credit granted on the estimate, the excess held at the hinted words,
+  // and the fixed credit or a poll alone once the estimate has run out
+  int cov_aged_assured, cov_aged_excess, cov_aged_run_out;
+  // Allocations granted assured credit on an aged report since their newest good report
+  bit aged_assured_seen[TOTAL];
   // Lead of each port's last pass, and whether a lowered lead skipped the port since
   int model_last_lead[NUM_PORTS];
   bit model_skipped[NUM_PORTS];
@@ -747,9 +752,10 @@ module tb_dba #(
       logic [STATE_W-1:0] t;
       logic [31:0] h;
       longint fixed, assured, nonassured, maxrate, weight, poll;
-      longint demand, want, fc, ac, occ, gsince, hsince, hw, rec_g, rec_h, age, rem, extra, estimate;
+      longint demand, xdem, want, want_hw, fc, ac, occ, gsince, hsince, hw, rec_g, rec_h, age, rem, extra;
+      longint estimate, rem_demand, demand_est, want_est;
       int d;
-      bit fresh, due, hinted, h_bad, aged;
+      bit fresh, due, hinted, h_bad, aged, known;
 
       a = (rot + k) % N;
       alloc_of[k] = a;
@@ -811,6 +817,7 @@ module tb_dba #(
       if (!suppressed && !s[89]) cov_inactive_sla++;
       if (!suppressed && s[89] && !onu_entry[26]) cov_inactive_onu++;
       zero_state[k] = st_bad[p*N+a];
+      if (st_bad[p*N+a]) aged_assured_seen[p*N+a] = 0;
 
       // Distance of the record's stamp, for the record that pass 2 writes
       d = int'(8'(map_frame - int'(t[137:130])));
@@ -865,13 +872,16 @@ module tb_dba #(
       hsince = fresh ? rec_h : longint'(t[129:108]);
       age = fresh ? 0 : min2(longint'(t[61:58]) + 1, 15);
       if (!fresh && t[61:58] == 15) cov_age_max++;
-      // Take the hinted words alone once the report is aged or a sum is at its limit
-      aged = age > cfg_age[p] || gsince == GSINCE_MAX || hsince == GSINCE_MAX;
-      if (aged && !(age > cfg_age[p])) cov_sum_aged++;
+      // A sum at its limit leaves both demands at the hinted words, and an aged
+      // report only the excess demand
+      aged = age > cfg_age[p];
+      known = gsince < GSINCE_MAX && hsince < GSINCE_MAX;
       estimate = sat0(occ + hsince + hw - gsince);
       if (estimate > GSINCE_MAX) cov_demand_max++;
-      if (!aged && hw > 0 && estimate < hw) cov_hint_floor++;
-      demand = aged ? hw : min2(max2(hw, estimate), GSINCE_MAX);
+      if (known && hw > 0 && estimate < hw) cov_hint_floor++;
+      demand = known ? min2(max2(hw, estimate), GSINCE_MAX) : hw;
+      xdem = (aged || !known) ? hw : demand;
+      if (fresh) aged_assured_seen[p*N+a] = 0;
       fc = min2(longint'(t[17:0]) + fixed, 3 * fixed);
       ac = min2(longint'(t[35:18]) + assured, 3 * assured);
       if (s[90] && hinted) begin
@@ -892,6 +902,13 @@ module tb_dba #(
         want = due ? min_grant : 0;
         if (due) cov_poll++;
       end
+      // The wants that the hinted words alone and the estimate alone would give,
+      // for the aged cases and the sums at their limit
+      want_hw = fc + min2(ac, sat0(hw - fc));
+      want_hw = (want_hw > 0) ? max2(want_hw, min_grant) : (due ? min_grant : 0);
+      demand_est = min2(max2(hw, estimate), GSINCE_MAX);
+      want_est = fc + min2(ac, sat0(demand_est - fc));
+      want_est = (want_est > 0) ? max2(want_est, min_grant) : (due ? min_grant : 0);
       if (fresh) cov_fresh++;
       else if (r[31]) cov_stale++;
       if (age > cfg_age[p]) cov_aged++;
@@ -942,11 +959,32 @@ module tb_dba #(
       pg_v[k] = g;
       short_of[k] = (g < want);
 
+      // Aged reports whose guaranteed grant follows the estimate
+      if (aged && known && g > 0 && !short_of[k]) begin
+        if (estimate > fc && ac > 0 && want > want_hw) begin
+          cov_aged_assured++;
+          aged_assured_seen[p*N+a] = 1;
+        end else if (aged_assured_seen[p*N+a] && sat0(demand - fc) == 0) begin
+          cov_aged_run_out++;
+        end
+      end
+
       // Excess demands of an allocation that is not short
       if (!short_of[k]) begin
-        rem = sat0(demand - g);
+        rem = sat0(xdem - g);
         na_v[k] = (weight > 0) ? min2(rem, nonassured) : 0;
         be_v[k] = (weight > 0 && s[88]) ? min2(sat0(rem - na_v[k]), maxrate) : 0;
+        // The excess of an aged report held at the hinted words, below what the estimate gives
+        rem_demand = sat0(demand - g);
+        if (aged && known && want > want_hw && weight > 0
+            && (min2(rem_demand, nonassured) != na_v[k]
+                || (s[88] && min2(sat0(rem_demand - min2(rem_demand, nonassured)), maxrate) != be_v[k])))
+          cov_aged_excess++;
+        // A sum at its limit on a report that is not aged, where the estimate would give a
+        // larger guaranteed grant and a larger excess
+        rem_demand = sat0(demand_est - want_est);
+        if (!known && !aged && want_est > want && weight > 0 && min2(rem_demand, nonassured) > na_v[k])
+          cov_sum_unknown++;
         if (na_v[k] > 0) w_na += int'(weight);
         if (be_v[k] > 0) w_be += int'(weight);
         d_na += na_v[k];
@@ -1724,6 +1762,21 @@ module tb_dba #(
           sla_mem[i] = sla_entry(0, $urandom_range(800), $urandom_range(800), 0, 7, onu, 0, 0, 1);
           set_arrivals(i, 0, 800);
         end
+        "aged": begin
+          sla_mem[i] = sla_entry(
+              $urandom_range(1) ? $urandom_range(100) : 0,
+              $urandom_range(400, 100),
+              $urandom_range(800),
+              $urandom_range(800),
+              $urandom_range(20, 1),
+              layout_onu(a, 1),
+              $urandom_range(4),
+              $urandom_range(1),
+              1
+          );
+          // Short queues run out within the stretch without reports, long ones do not
+          set_arrivals(i, 0, $urandom_range(1) ? 300 : 1500);
+        end
         "errors": begin
           sla_mem[i] = sla_entry(
               $urandom_range(
@@ -1933,6 +1986,14 @@ module tb_dba #(
         stale_percent  = 40;
         next_percent   = 20;
         for (int p = 0; p < NUM_PORTS; p++) cfg_age[p] = $urandom_range(2);
+      end
+      "aged": begin
+        report_percent = 100;
+        coop_percent = 30;
+        hint_percent = 30;
+        for (int p = 0; p < NUM_PORTS; p++) cfg_age[p] = p % 2;
+        // Start from short queues, whatever the cases before left
+        for (int i = 0; i < TOTAL; i++) queue_words[i] = $urandom_range(500);
       end
       "errors": begin
         ue_percent = 3;
@@ -2735,6 +2796,30 @@ module tb_dba #(
     for (int i = 0; i < 2; i++) run_frame(0);
   endtask
 
+  // Reports that stop after a few good ones, so that every allocation ages. Its guaranteed
+  // grants drain the estimate until it runs out, and then only its fixed credit and polls
+  // are granted, while its excess stays at the hinted words. One allocation in eight has
+  // its hinted sum put at its limit when the reports stop. On the port whose age limit is 1,
+  // the first pass after that leaves both of its demands at the hinted words on a report that
+  // is not yet aged.
+  task automatic aged_test();
+    setup_case("aged");
+    for (int i = 0; i < 3; i++) run_frame(0);
+    for (int i = 0; i < TOTAL; i++) begin
+      logic [STATE_W-1:0] t;
+      if (st_bad[i] || $urandom_range(7) != 0) continue;
+      t = st_mem[i];
+      t[129:108] = 22'(GSINCE_MAX);
+      st_mem[i] = t;
+    end
+    report_percent = 0;
+    for (int i = 0; i < 12; i++) run_frame(0);
+    report_percent = 90;
+    for (int i = 0; i < 2; i++) run_frame(0);
+    $display("[%0t]   aged reports: assured on the estimate %0d, estimate run out %0d, sum at its limit %0d",
+             $time, cov_aged_assured, cov_aged_run_out, cov_sum_unknown);
+  endtask
+
   // Full-size case: 256 fixed and 768 best-effort allocations per port
   task automatic setup_slot_limits();
     default_config();
@@ -2831,6 +2916,7 @@ module tb_dba #(
       hint_bad[0][i] = 0;
       hint_bad[1][i] = 0;
       queue_words[i] = 0;
+      aged_assured_seen[i] = 0;
     end
     hint_write_pending = '0;
     hint_pass_enable = 1'b0;
@@ -2896,6 +2982,7 @@ module tb_dba #(
       for (int i = 0; i < 4; i++) run_frame(0);
 
       hint_off_ue_test();
+      aged_test();
 
       directed_mode = 1;
       setup_case("boundary");
@@ -3007,7 +3094,11 @@ module tb_dba #(
       errors += require_case("record cleared with both gap counts full", cov_rec_gap_clear);
       errors += require_case("record kept with one gap count full", cov_rec_gap_kept);
       errors += require_case("demand floored at the hint", cov_hint_floor);
-      errors += require_case("sum at its limit taken as aged", cov_sum_aged);
+      errors += require_case("sum at its limit with both demands at the hinted words", cov_sum_unknown);
+      errors += require_case("assured credit granted on the estimate of an aged report", cov_aged_assured);
+      errors += require_case("excess of an aged report held at the hinted words", cov_aged_excess);
+      errors += require_case("aged report granted its fixed credit or a poll once its estimate ran out",
+                             cov_aged_run_out);
       errors += require_case("fresh report subtracting unknown grants", cov_rec_unknown);
       errors += require_case("record of an inactive allocation moved on", cov_rec_inactive);
       errors += require_case("record of a suppressed allocation moved on", cov_rec_suppressed);
@@ -3053,7 +3144,9 @@ module tb_dba #(
              cov_rec_d1, cov_rec_d2, cov_rec_d3, cov_rec_far, cov_rec_keep0, cov_rec_keep1, cov_rec_keep2,
              cov_rec_drop, cov_rec_hinted, cov_rec_gap_clear, cov_rec_gap_kept, cov_rec_inactive, cov_rec_suppressed,
              cov_rec_raised, cov_rec_after_skip, cov_rec_unknown);
-    $display("estimate events: floored at the hint %0d, sum at its limit %0d", cov_hint_floor, cov_sum_aged);
+    $display("estimate events: floored at the hint %0d, sum at its limit %0d", cov_hint_floor, cov_sum_unknown);
+    $display("aged events: assured on the estimate %0d, excess held at the hint %0d, estimate run out %0d",
+             cov_aged_assured, cov_aged_excess, cov_aged_run_out);
     $display("dual-rate events: 25G runs %0d, 25G grants %0d, 25G windows %0d, rate splits %0d, merges %0d",
              cov_run_25g, cov_grant_25g, cov_window_25g, cov_rate_split, cov_rate_merge);
     $display(
