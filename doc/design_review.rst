@@ -17,8 +17,10 @@ the review of the plan for dual-rate 10G/25G burst profiles, and E1 onwards
 from the review of their specification. H1 to H5 come from the review of the
 plan for cooperative scheduling from fronthaul hints, and K1 onwards from the
 review of its specification. T2 comes from the review of the plan for grant
-accounting by map frame, and A1 onwards, at the end, from the review of its
-specification. Each row gives the
+accounting by map frame, A1 onwards from the review of its specification, and
+G1 onwards from the review of the report age rule, and J1 onwards, at the
+end, from the review of the lost-report rule. Each row
+gives the
 failing case, its severity, the fix or the reason for none, and the test or
 run that covers it.
 
@@ -1094,3 +1096,350 @@ and ``PASS_CYCLES`` hold. Pass 2 now writes back fields that only pass 1 read
 (``hs``, the shifted record and every field of a suppressed or inactive
 allocation), so the scratch carries about 100 bits more per allocation than
 in release 1.2.
+
+Review of the report age rule
+-----------------------------
+
+One reviewer who had no part in the change read the requirements, the plan's
+DBA and grant accounting sections, the plan's review, rows T2 and A1 to A5,
+and the specification's DBA sections, hint use in pass 1 and the ``BURST``
+register with the report age rule in place. The reviewer worked one
+allocation (fixed 0, assured 95, no excess weight, poll interval 4) frame by
+frame through the rules at leads 0, 1 and 2, and checked the sequences with a
+script of the rules kept outside the project. For an allocation offered more
+than fixed plus assured, which keeps a backlog, nothing was found wrong. The
+filed case at lead 2 now grants 285 in map 10 and 95 in every map after it,
+with the estimate at 2,972 in pass 12 and 2,782 in pass 14, where the old
+rule granted nothing in maps 15 to 17. The same shape at leads 0 and 1, which
+the old rule also served in full, grants 95 in every map after the first
+grant. Runs of 5 to 10 lost reports in steady service grant 95 in every pass
+at each lead, where the old rule stopped from the fifth pass without a fresh
+report (10 lost reports cost it 6.0% to 10.4% of a 64-frame window). A pass-1
+deferral or a suppressed entry before the losses, a poll, a report older than
+the record, a sum at its limit, ``AGE_LIMIT`` 0 (no excess without a fresh
+report) and 15 (never aged) give the grants that the rules give without
+ageing. No case grants a word twice, because the guaranteed grant is still
+bounded by the estimate or by ``hw``, and every grant is added to
+``gsince``. An aged allocation takes excess only for hinted words beyond its
+guaranteed grant, and its guaranteed grant never exceeds its own credit, so
+it takes no other allocation's guaranteed words. A silent ONU whose last good
+report left an estimate of 4,000 words is now granted 95 in 42 passes and 16
+in one before its polls, each burst missing, where the old rule polled it
+after five passes. This lowers the excess left for the others. An
+uncorrectable state entry costs a backlogged allocation with fewer than
+65,535 words queued the same under both rules, because the 65,535 entries
+hold the estimate at 0 until a poll report arrives (A4). The sums can now
+saturate under an aged report at any ``AGE_LIMIT``, and ``known`` then gives
+A3's case at ``AGE_LIMIT`` 4 the grants it gives at 15. An allocation with
+excess weight whose excess drains its queue each frame pauses as in G1, but
+its excess after the next fresh report carries its total above fixed plus
+assured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - G1
+     - The allocation is offered exactly 95 words a frame (at each frame
+       start) and keeps no backlog, so each fresh report leaves an estimate
+       of one or two frames of words and the grant takes it all. Lead 2:
+       the reports of frames 60 to 62 are lost, passes 61 to 63 find the
+       estimate at 0 and grant nothing, and pass 64 (report 63) finds 380
+       words but credit at its cap of 285. 95 words are lost, and the
+       window gets 98.44% of fixed plus assured. Four lost reports leave
+       maps 64 to 66 empty and map 67 with the poll alone, so no report is
+       fresh before pass 68, and the window gets 92.45%. Lead 0: an
+       allocation that keeps no backlog is granted 190 every other frame,
+       because the pass after each fresh
+       report finds the estimate spent. One lost report (frame 60) then
+       leaves passes 60 to 64 with no fresh report and only the poll of 16.
+       Pass 65 finds 554 words and grants 285, so passes 60 to 65 owe 570
+       and grant 301, and the window gets 97.14%. Lead 1 loses 364 words
+       to three lost reports. The old rule gives the same grants, because
+       the estimate is 0 before the age passes ``AGE_LIMIT``. At 10% lost
+       reports a 64-frame window holds a run of three with a probability of
+       about 0.05, and at lead 0 one of the 32 reports is lost with about
+       0.97. The requirement's
+       150% is the port's load, an allocation offered exactly its rate is
+       offered in full by the SLA accounting, and the fault report expects
+       every such allocation within 1% at every lead.
+     - high
+     - Made after this review as a rule of its own (see Queue estimate in
+       the specification). The report of frame ``F - 1`` is lost when map ``F - 1``
+       held a grant for the allocation (``owed``, from the record and the
+       new state bit ``gr3``, which holds map ``stamp - 3`` for lead 2) and
+       pass ``F`` finds no fresh report. A lost report, while the report is
+       not aged, grants at least one frame of assured credit beyond the
+       fixed credit (``need`` at least ``s.assured``), so the allocation
+       keeps its grants and its reports. ``grant_once`` admits these grants
+       as it admits polls where its queue has emptied.
+     - ``lost_reports``, ``lost_reports_lead1`` and ``lost_reports_lead2``
+       with allocations offered exactly fixed plus assured that lose one to
+       four reports in a row; the ``dba`` unit test and the model tests of
+       the lost-report grant
+   * - G2
+     - The state entry's ``age`` was described as frames since the last
+       good report, but the rule adds one only in a pass in which the
+       allocation is active. Port disabled in frames 100 to 399, newest good
+       report of frame 98, fresh in pass 99: pass 400 finds ``age`` 1 for a
+       report 302 frames old, so with ``AGE_LIMIT`` 4 its excess is still
+       shared from that report. A suppressed or inactive allocation, an
+       overrun tick and a skipped pass do the same. A model built from the
+       table ages the report and grants no excess.
+     - low
+     - Rule, made after this review with G1: ``age`` counts the lost
+       reports since the newest good report, and a pass whose map ``F - 1``
+       held no grant keeps it. A report left by a disabled port is therefore
+       not aged. The estimate is then a lower bound of the queue, because no
+       grant drained it, so no word is granted twice.
+     - ``dba`` unit test: a port disabled for more passes than
+       ``AGE_LIMIT`` and enabled again, excess shared in its first pass
+   * - G3
+     - The new paragraph said that lost reports cost nothing while the
+       report shows words not yet granted. Cooperative, fixed 0, assured
+       30,000, last good report 4,000,000, 5,000 words hinted a frame, every
+       later report failed: ``gsince`` reaches 4,194,303 in pass 140 with
+       about 505,700 words not yet granted, and from then the demand is
+       ``hw``, so 25,000 assured words a pass are lost. It also said that an
+       allocation whose estimate has run out is granted its fixed credit and
+       its polls, which leaves out the assured credit that a hint still
+       gives.
+     - low
+     - Wording, made: the promise holds while both sums are below their
+       limit, and an allocation whose estimate has run out is granted its
+       fixed credit, assured credit for ``hw`` beyond the fixed credit, and
+       its polls.
+     - ``dba`` unit test of A3's case at ``AGE_LIMIT`` 4
+   * - G4
+     - Fixed 0, assured 95, poll interval 0 (allowed, "0 for none"), offered
+       95 a frame at lead 0. The reports of frames 10 and 11 are lost,
+       passes 11 and 12 find the estimate at 0, maps 12 and 13 are empty,
+       and no later frame carries a grant or a report. The allocation is
+       never granted again while 95 words arrive every frame. A queue that
+       empties does the same without a lost report (R1). The paragraph said
+       that polls carry the next report.
+     - low
+     - Wording, made: an allocation with neither a fixed rate nor a poll
+       interval is then granted nothing until a hint or an SLA commit gives
+       it a grant, so an allocation with assured words and no fixed words
+       needs a poll interval. The lost-report grant of G1 then serves the
+       case as filed, because maps 10 and 11 held grants: passes 11 and 12
+       grant 95 each and keep the reports coming. A queue that empties
+       without a lost report still needs a poll (R1).
+     - none. The SLA populations draw poll intervals of 1 to 4 for
+       assured-only allocations
+   * - G5
+     - The test plan's ``sla_coop`` row keeps every report good because "two
+       lost reports age its demand out" for an allocation that pass 1
+       defers every other frame. With the age rule the guaranteed demand
+       stays at the estimate, so the reason no longer holds.
+     - low
+     - Not made, outside this review's files: the row should say that the
+       age removes only the excess, or ``sla_coop`` can lose reports as
+       ``sla_mixed`` does.
+     - ``sla_coop``
+
+Review of the lost-report rule
+------------------------------
+
+One reviewer who had no part in the lost-report rule or the report age rule
+read the requirements, the plan's DBA and grant accounting sections, rows T2,
+A1 to A5 and G1 to G5, and the specification's DBA sections, hint use in
+pass 1, the table windows and the ``BURST`` register with both rules in place.
+The reviewer worked allocations frame by frame through the rules at leads 0,
+1 and 2 and checked the sequences with a script of the rules kept outside the
+project. Unless a row says otherwise, an allocation has fixed 0, assured 95,
+no excess weight and poll interval 4, and its words arrive at each frame
+start. The figures are the SLA window's judgement (grants plus carried
+credit) of the worst 64-frame window that holds the event. In 3,000 random
+sequences of skipped passes, a disabled port, leads raised and lowered,
+pass-1 deferrals, suppressed and inactive passes, withheld maps and lost
+reports, ``owed`` and ``gr3`` matched the grants of the maps built in every
+pass, and no estimate exceeded the queue at its burst, so no word was granted
+twice (a changed ``o``, ``gr3`` write or ``keep_i`` was caught each time).
+``stale`` clears ``gr3`` with the record, and an allocation whose port
+skipped the last ``LEAD + 2`` passes owes no report, which is right because
+no pass built map ``F - 1``. The filed case at lead 2 grants 95 in
+every map from 11 to 18, 380 in maps 15 to 18. An allocation offered 5.5
+times its rate keeps thousands of words in its estimate and is granted 95 in
+every pass through runs of 5 to 10 lost reports at every lead. An allocation
+whose grants come every frame keeps 100% through runs of one to four lost
+reports at every lead, with fixed 0 and assured 95 and with fixed 100 and
+assured 200. In the shape of ``grant_once`` (fixed 0, assured 160 to 256,
+poll interval 1, volumes of 64 to 1,168 words in each of ``LEAD + 3``
+frames, one to three reports lost to a bad CRC or a missing burst) every
+volume word is sent once, and every idle word lies in a poll or in a
+lost-report grant of at most the assured words, up to 768 in one case. An
+idle allocation polled every frame, granted 16 words a frame without losses,
+is granted 23.9 a frame with assured 95 and 115 with assured 1,000 when 10%
+of its poll reports are lost (6 and 28 when polled every 4 frames, against
+4), at every lead. A silent ONU whose last good report left 4,000 words is
+granted as under the age rule at ``AGE_LIMIT`` 4 and 0, because its estimate
+outlasts the age. The lost-report grant is a guaranteed grant from the
+allocation's own credit, at most ``fc + s.assured``, reserved in pass 1
+under the budget, slot and burst checks, so it breaks no limit and takes no
+other allocation's guaranteed words beyond what any catch-up from credit
+takes. A cooperative allocation keeps ``hw`` in its demand, and its credit
+after accrual is at least one frame, so a lost-report grant leaves the next
+frame's hinted words within fixed plus assured granted in their own frame.
+The 219 data bits add up field by field, with 9 check bits they take 228 of
+the 234 bits of six 39-bit columns, and word 1 of the second host window
+holds bits 218 to 192. The requirement's target holds at every lead for an
+allocation that keeps words in its estimate, and at lead 2 for runs of up to
+``AGE_LIMIT`` lost reports except in rare chains of lost reports four
+frames apart (J1). It does not hold at leads 0 and 1 for an allocation offered
+exactly its fixed plus assured whose grants fall every other or every third
+frame (J1), past ``AGE_LIMIT`` lost reports in a row (J2), or where pass 1
+defers a lost-report grant (J4).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - J1
+     - An allocation offered exactly its fixed plus assured settles, by
+       where its first poll falls, into grants of 190 every other frame at
+       lead 0 or 285 every third frame at lead 1, because the grant after
+       each fresh report spends the estimate and the maps between hold no
+       grant and carry no report. Before each grant its credit holds two or
+       three frames. A lost report is granted one frame, and the maps after
+       that grant are empty again. Lead 1, words from frame 28: the report
+       of map 101 fails its CRC, pass 102 grants 95 in map 104, maps 105 and
+       106 are empty, and pass 105 finds 475 words with the credit at its
+       cap of 285. One lost report gives 96.88%, two 93.75%, three 90.62%
+       and four 87.50%, and 92 to 665 words stay queued for good. Lead 0,
+       words from frame 30: two lost reports give 98.17%, three 96.61% and
+       four 95.05%. With 5% bad CRC and 5% missing bursts from the
+       allocation's start and 16 frames of warm-up, the first window fails
+       in 500 of 2,000 seeds at lead 0 (lowest 95.31%) and 610 at lead 1
+       (lowest 90.62%). The sentence of Queue estimate that an allocation
+       offered its fixed plus assured is granted them through lost reports
+       does not hold for these patterns.
+     - high
+     - Made after this review: a lost report is granted
+       at least what the map that owed it granted,
+       ``need = max(need, s.assured, gowed)`` with ``gowed`` the record's
+       grant of map ``F - 1``, with no new
+       state (``gr3`` is one bit, so at ``o = 3`` the floor stays
+       ``s.assured``). In the script runs of one to four lost reports then
+       give 100% at every lead and start phase tried, with fixed 0 and
+       assured 95 and with fixed 100 and assured 200, and no
+       first window of the 2,000 seeds fails at leads 0 and 1. A queue that
+       emptied is then granted up to the owed map's grant per lost report
+       (``grant_once``: up to 176 idle words with assured 160, 1,024 in one
+       case of three lost reports), and an idle polled allocation as now.
+       ``need`` at least ``s.assured * (t.since + 1)`` gives the same
+       results but grants an idle allocation polled every 4 frames up to
+       three frames of assured words per lost poll report (74.5 words a
+       frame at lead 2 with assured 1,000, against 27.2). Under every rule
+       tried 2 of the 2,000 seeds still fail at lead 2 (96.88%), where the
+       reports of lost-report grants four frames apart are lost in turn and
+       each grant of 285 covers four frames of credit.
+     - ``lost_reports`` and ``lost_reports_lead1`` with an allocation
+       offered exactly fixed plus assured whose grants fall every other
+       frame (lead 0) and every third frame (lead 1), losing one to four
+       reports; the ``dba`` unit test and the model tests of the floor
+   * - J2
+     - The lost-report grant ends at the lost report that ages the report,
+       and an allocation offered exactly its fixed plus assured then waits
+       for its poll with its credit at the cap. At ``AGE_LIMIT`` 4 a run of
+       five lost reports gives 89.06% at lead 0 (words from frame 30) and
+       81.51% at lead 1 (from frame 28), 95.31% and 94.01% with J1's floor.
+       At lead 2 the estimate carries runs of up to six, and seven give
+       98.44% and eight 92.45%. At 10% lost reports a run of five starts at
+       a given report with a probability of about 0.00001, or 0.0005 in a
+       64-frame window. ``AGE_LIMIT`` 0 gives no lost-report grant, so one
+       lost report gives 95.31% at lead 0 and 94.01% at lead 1. The
+       specification did not say how far the grant reaches.
+     - low
+     - Wording, made: the grant covers at most ``AGE_LIMIT`` lost reports
+       in a row, an allocation whose estimate has run out then waits for
+       its poll and loses the assured credit beyond its cap, and
+       ``AGE_LIMIT`` 0 gives no lost-report grant. A rule that covers
+       longer runs must still end the grant for a silent ONU (J3).
+     - ``lost_reports`` with a run of five at ``AGE_LIMIT`` 4 and one lost
+       report at ``AGE_LIMIT`` 0, whose shortfall the test plan states
+   * - J3
+     - With ``AGE_LIMIT`` 15 no report is aged, because ``age`` saturates at
+       15, and every lost-report grant owes the next report, so an ONU that has
+       gone silent (every burst missing) keeps the grant. With its last good
+       report at 4,000 words it is granted 95 words in every frame for as long
+       as it is silent (28,500 words in 300 passes, against 4,739 at
+       ``AGE_LIMIT`` 4), a missing burst is recorded in every frame, and the
+       allocation is never polled. The specification said that a silent ONU is
+       granted its fixed credit and its polls.
+     - low
+     - Wording, made: with ``AGE_LIMIT`` 15 the lost-report grant never
+       ends, and a silent ONU is granted its fixed plus assured words in
+       every frame. A rule that ends the grant at ``age`` 15 whatever
+       ``AGE_LIMIT`` is would be the alternative, for the integrator.
+     - ``dba`` unit test: a silent ONU at ``AGE_LIMIT`` 15 and 4
+   * - J4
+     - A lost-report grant that pass 1 defers is not carried to the next
+       pass, because the deferred map holds no grant and the next report is
+       therefore not owed. Lead 0, words from frame 30: the report of map
+       100 fails its CRC, pass 101 defers the allocation, nothing follows
+       until the poll in map 104, and pass 105 finds 554 words with the
+       credit at its cap. The window gets 95.31%, against 99.74% for the
+       same deferral without the lost report. Lead 1, words from frame 28:
+       94.01% against 98.44%. The 98.44% of the deferral alone comes from
+       the credit that grants every third frame hold, which leaves a
+       deferral no room under the cap, although the plan says a deferral
+       never loses guaranteed words.
+     - medium
+     - Not made, listed in the known issues. The fix would be a rule
+       change: pass 2 sets a state bit
+       (bit 219) when a pass with a lost-report grant leaves the allocation
+       short, and the next pass takes the lost-report ``need`` again
+       without raising ``age``. The entry then holds 220 data bits, 229 with
+       check bits, still inside six 39-bit columns. In the script this
+       gives the figures of the deferral alone (99.74% at lead 0 and 98.44%
+       at lead 1), and the cost of the deferral alone stays open.
+     - ``dba`` unit test: the pass after a lost report that a full port
+       defers; ``lost_reports`` with a deferral in its port
+   * - J5
+     - An uncorrectable state entry is written with ``g0`` to ``g2`` at
+       65,535 so that fresh reports subtract unknown grants (A4), and
+       ``owed`` reads them as grants. Idle allocation, assured 1,000, poll
+       interval 0, no report lost: after pass ``P`` finds the entry bad,
+       passes ``P + 1`` and ``P + 2`` at lead 0, ``P + 1`` to ``P + 3`` at
+       lead 1 and ``P + 2`` to ``P + 4`` at lead 2 count lost reports and
+       grant 1,000 words each to an empty queue, 2,000 or 3,000 idle words.
+       One of these maps is the one that the suppressed pass built, which
+       is known to hold no grant. With poll interval 4 one to three such
+       grants follow.
+     - low
+     - Made after this review: ``owed`` and the ``gr3``
+       write count a record grant of 65,535 as no grant (``held_i``). A grant is at most
+       38,880 words, so only the written marks are affected, and the
+       estimate still subtracts them.
+     - ``dba`` unit test of a stored double-bit error in the state entry
+       of an idle allocation at each lead; ``grant_once`` with kind 4
+       admitting no idle words but its polls and lost-report grants
+   * - J6
+     - An allocation offered exactly fixed plus assured whose credit
+       reached its cap before its first grant parks credit that it never
+       spends, because its estimate never exceeds its rate (fixed 100,
+       assured 200, 300 words from frame 30: 400 assured words at every
+       lead). A run of five
+       lost reports grants 100 in the aged pass and 500 in the next, and a
+       single pass-1 deferral grants 0 and then 600. Every 64-frame window
+       holds 19,200 granted words and the queue does not grow, but the
+       carried credit falls from 400 to 200, so the SLA window judges
+       98.96%.
+     - low
+     - Not made, outside this review's files: the SLA accounting counts
+       parked credit as owed. Printing, beside the judgement, the growth of
+       the queue over the window from the ONU population's counts would
+       tell such a case from a real shortfall in the tests of these rows.
+     - the SLA window of ``lost_reports`` with fixed 100 and assured 200
