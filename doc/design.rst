@@ -701,18 +701,33 @@ Stage A of pass 1 forms ``hinted`` from the slot's valid bit, its stamp against
 not suppressed as used (active and ``coop`` set) or ignored. An uncorrectable
 slot suppresses the allocation, and the hint table records the UE.
 
+Stage A also decides from the state entry and ``M`` whether the report is
+lost. The distance ``d`` to the record's stamp picks the entry that holds map
+frame ``F - 1`` (``gr3`` for entry 3), each entry's grant is compared with 0
+and 65,535 beside the subtract that forms ``d``, and ``owed``, ``lost`` and
+the new ``age`` are ready before the stage's register. Stage A registers the
+owed map's grant ``gowed`` beside them, and the same compares give the ``gr3``
+that pass 2 writes, which travels in the scratch with the moved record.
+
 Stage A2 takes the granted and hinted sums from the record after a fresh
-report and from the state entry otherwise. Stage A3 adds the hinted sum to the
-occupancy, once with the hinted words ``hw`` and once without, marks the
-estimate unknown when either sum is at 4,194,303 and marks the report aged.
-Stage B subtracts the granted sum and floors the demand at ``hw``. The
-estimate is below ``hw`` when the occupancy plus the hinted sum is below the
-granted sum, so that compare runs beside the subtract, and the floor needs no
-stage of its own. The guaranteed grant is sized from this demand. Stage C
-registers ``xdem`` beside it, taking ``hw`` when the report is aged and the
-demand otherwise, and stage H subtracts the guaranteed grant from ``xdem``.
-The aged bit travels one stage with the demand, so the select sits between
-two registers and adds no logic to the estimate's path.
+report and from the state entry otherwise, and takes the larger of
+``s.assured`` and ``gowed`` as the floor of a lost report. Stage A3 adds the
+hinted sum to the occupancy, once with the hinted words ``hw`` and once
+without, marks the estimate unknown when either sum is at 4,194,303, marks the
+report aged and limits the floor to the assured credit. Stage B subtracts the
+granted sum and floors the demand at ``hw``. The estimate is below ``hw`` when
+the occupancy plus the hinted sum is below the granted sum, so that compare
+runs beside the subtract, and the floor needs no stage of its own. Stage B
+also clears the lost-report floor when the report is not lost, the estimate
+is unknown or the report is aged. The guaranteed grant is sized from this
+demand. Stage C registers ``xdem`` beside it, taking ``hw`` when the report is
+aged and the demand otherwise, and stage H subtracts the guaranteed grant from
+``xdem``. The aged bit travels one stage with the demand, so the select sits
+between two registers and adds no logic to the estimate's path. Stage D takes
+the floor when the demand above the fixed credit is below it, and the assured
+credit or that demand, whichever is smaller, otherwise. This equals
+``min(ac, max(need, s.assured, gowed))`` because the floor is already limited
+to ``ac``, and both compares in stage D are between registers.
 
 ``eld_dba_hint`` holds the hint gap counts, the read interlock and the
 counters. The counts are built as the report gap counts, but indexed by

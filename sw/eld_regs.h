@@ -448,7 +448,7 @@
 
 /* DBA state entry, four words. Words 0 and 1 are words 0 and 1 of the entry at
    ELD_TBL_STATE and hold bits 127:0; words 2 and 3 are words 0 and 1 of the same
-   entry at ELD_TBL_STATE_HIGH and hold bits 217:128, zero filled. A field that
+   entry at ELD_TBL_STATE_HIGH and hold bits 218:128, zero filled. A field that
    crosses a word boundary has a _LO part in the lower word and a _HI part in the
    upper one. */
 #define ELD_STATE_FC_SHIFT 0u
@@ -488,6 +488,7 @@
 #define ELD_STATE3_G2_HI_MASK ELD_FIELD_MASK(10, 0)
 #define ELD_STATE3_H2_SHIFT 10u
 #define ELD_STATE3_H2_MASK ELD_FIELD_MASK(16, 10)
+#define ELD_STATE3_GR3 (UINT64_C(1) << 26)
 
 /* ONU entry, data in bits 31:0 */
 #define ELD_ONU_EQD_SHIFT 0u

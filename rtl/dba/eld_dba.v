@@ -149,7 +149,7 @@ module eld_dba #(
   // but for the grant, with the record moved on to the map frame
   localparam SCRATCH_W = 4 + INDEX_W + 3 * RATE_W + `ELD_WEIGHT_W + `ELD_ONU_W + 6 + 2 +
   `ELD_EQD_W
-  + 2 * `ELD_CREDIT_W + 3 * `ELD_OCC_W + `ELD_AGE_W + `ELD_SINCE_W + 5 * RATE_W;
+  + 2 * `ELD_CREDIT_W + 3 * `ELD_OCC_W + `ELD_AGE_W + `ELD_SINCE_W + 5 * RATE_W + 1;
 
   localparam STATE_IDLE = 4'd0;
   localparam STATE_SELECT = 4'd1;
@@ -323,6 +323,7 @@ module eld_dba #(
   wire [              RATE_W-1:0] p1_h1;
   wire [              RATE_W-1:0] p1_g2;
   wire [              RATE_W-1:0] p1_h2;
+  wire                            p1_gr3;
   wire                            p1_reserved_we;
   wire [             INDEX_W-1:0] p1_reserved_addr;
   wire                            p1_reserved_data;
@@ -374,6 +375,7 @@ module eld_dba #(
   wire [              RATE_W-1:0] p2_h1;
   wire [              RATE_W-1:0] p2_g2;
   wire [              RATE_W-1:0] p2_h2;
+  wire                            p2_gr3;
   wire                            p2_reserved_re;
   wire [             INDEX_W-1:0] p2_reserved_addr;
   wire                            p2_reserved_data;
@@ -925,6 +927,7 @@ module eld_dba #(
       .sc_h1          (p1_h1),
       .sc_g2          (p1_g2),
       .sc_h2          (p1_h2),
+      .sc_gr3         (p1_gr3),
       .reserved_we    (p1_reserved_we),
       .reserved_addr  (p1_reserved_addr),
       .reserved_data  (p1_reserved_data),
@@ -987,7 +990,8 @@ module eld_dba #(
     p1_g1,
     p1_h1,
     p1_g2,
-    p1_h2
+    p1_h2,
+    p1_gr3
   };
 
   assign {
@@ -1015,7 +1019,8 @@ module eld_dba #(
     p2_g1,
     p2_h1,
     p2_g2,
-    p2_h2
+    p2_h2,
+    p2_gr3
   } = scratch_rdata;
 
   eld_ram_1rw #(
@@ -1089,6 +1094,7 @@ module eld_dba #(
       .sc_h1            (p2_h1),
       .sc_g2            (p2_g2),
       .sc_h2            (p2_h2),
+      .sc_gr3           (p2_gr3),
       .reserved_re      (p2_reserved_re),
       .reserved_addr    (p2_reserved_addr),
       .reserved_data    (p2_reserved_data),

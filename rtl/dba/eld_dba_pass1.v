@@ -65,6 +65,7 @@ module eld_dba_pass1 #(
     output wire [      `ELD_RATE_W-1:0] sc_h1,
     output wire [      `ELD_RATE_W-1:0] sc_g2,
     output wire [      `ELD_RATE_W-1:0] sc_h2,
+    output wire                         sc_gr3,
     // Reserved flag per run
     output wire                         reserved_we,
     output wire [          INDEX_W-1:0] reserved_addr,
@@ -115,6 +116,9 @@ module eld_dba_pass1 #(
   localparam [OCC_W-1:0] SUM_MAX = {OCC_W{1'b1}};
   localparam [STAMP_W-1:0] ONE_FRAME = 1;
   localparam [STAMP_W-1:0] TWO_FRAMES = 2;
+  localparam [STAMP_W-1:0] THREE_FRAMES = 3;
+  localparam [STAMP_W:0] OWED_OFFSET = 2;
+  localparam [RATE_W-1:0] GRANT_UNKNOWN = {RATE_W{1'b1}};
 
   // Fields kept from the record to the scratch write. The sums and the hinted
   // words at the bottom join the kept fields at stage B, where they are formed.
@@ -122,7 +126,8 @@ module eld_dba_pass1 #(
   localparam KEEP_HSINCE_LSB = KEEP_HW_LSB + RATE_W;
   localparam KEEP_GS_LSB = KEEP_HSINCE_LSB + OCC_W;
   localparam KEEP_FRONT_LSB = KEEP_GS_LSB + OCC_W;
-  localparam KEEP_H2_LSB = KEEP_FRONT_LSB;
+  localparam KEEP_GR3 = KEEP_FRONT_LSB;
+  localparam KEEP_H2_LSB = KEEP_GR3 + 1;
   localparam KEEP_G2_LSB = KEEP_H2_LSB + RATE_W;
   localparam KEEP_H1_LSB = KEEP_G2_LSB + RATE_W;
   localparam KEEP_G1_LSB = KEEP_H1_LSB + RATE_W;
@@ -177,6 +182,7 @@ module eld_dba_pass1 #(
   wire [                                    RATE_W-1:0] t_h1;
   wire [                                    RATE_W-1:0] t_g2;
   wire [                                    RATE_W-1:0] t_h2;
+  wire                                                  t_gr3;
   wire [                                `ELD_EQD_W-1:0] o_eqd;
   wire [                                           5:0] o_pre;
   wire [                                           1:0] o_delim;
@@ -205,6 +211,17 @@ module eld_dba_pass1 #(
   wire [                                    RATE_W-1:0] a_h1_in;
   wire [                                    RATE_W-1:0] a_g2_in;
   wire [                                    RATE_W-1:0] a_h2_in;
+  wire                                                  a_gr3_in;
+  wire                                                  a_held0;
+  wire                                                  a_held1;
+  wire                                                  a_held2;
+  wire                                                  a_owes0;
+  wire                                                  a_owes1;
+  wire                                                  a_owes2;
+  wire                                                  a_owes3;
+  wire                                                  a_owed;
+  wire                                                  a_lost;
+  wire [                                    RATE_W-1:0] a_gowed;
   reg                                                   a_valid_reg;
   reg  [                                   FRONT_W-1:0] a_keep_reg;
   reg  [                                    CREDIT_W:0] a_sum_fc_reg;
@@ -225,6 +242,9 @@ module eld_dba_pass1 #(
   reg  [                                    RATE_W-1:0] a_kept_h1_reg;
   reg  [                                    RATE_W-1:0] a_kept_g2_reg;
   reg  [                                    RATE_W-1:0] a_kept_h2_reg;
+  reg                                                   a_lost_reg;
+  reg  [                                    RATE_W-1:0] a_assured_reg;
+  reg  [                                    RATE_W-1:0] a_gowed_reg;
 
   // Stage A2: credits, the sums from the record or the state copy, occupancy
   // plus hinted words
@@ -242,6 +262,8 @@ module eld_dba_pass1 #(
   reg  [                                     OCC_W-1:0] a2_gs_reg;
   reg  [                                     OCC_W-1:0] a2_hs_reg;
   reg  [                                       OCC_W:0] a2_occ_hw_reg;
+  reg                                                   a2_lost_reg;
+  reg  [                                    RATE_W-1:0] a2_floor_reg;
 
   // Stage A3: the estimate's terms, whether the estimate is known and
   // whether the report is aged
@@ -262,6 +284,8 @@ module eld_dba_pass1 #(
   reg  [                                       OCC_W:0] a3_base_reg;
   reg                                                   a3_unknown_reg;
   reg                                                   a3_aged_reg;
+  reg                                                   a3_lost_reg;
+  reg  [                                    RATE_W-1:0] a3_floor_reg;
 
   // Stage B: demand
   wire [                                   TOTAL_W-1:0] a3_estimate;
@@ -273,6 +297,7 @@ module eld_dba_pass1 #(
   reg  [                                  CREDIT_W-1:0] b_ac_reg;
   reg  [                                     OCC_W-1:0] b_demand_reg;
   reg                                                   b_aged_reg;
+  reg  [                                    RATE_W-1:0] b_floor_reg;
   reg                                                   b_due_reg;
   reg  [                                    COST_W-1:0] b_cost_reg;
   reg  [                                    COST_W+6:0] b_thr_new_reg;
@@ -286,6 +311,7 @@ module eld_dba_pass1 #(
   reg  [                                  CREDIT_W-1:0] c_ac_reg;
   reg  [                                     OCC_W-1:0] c_excess_reg;
   reg  [                                     OCC_W-1:0] c_dfc_reg;
+  reg  [                                    RATE_W-1:0] c_floor_reg;
   reg                                                   c_due_reg;
   reg  [                                    COST_W-1:0] c_cost_reg;
   reg  [                                    COST_W+6:0] c_thr_new_reg;
@@ -441,6 +467,7 @@ module eld_dba_pass1 #(
   wire [                                    RATE_W-1:0] j_h1;
   wire [                                    RATE_W-1:0] j_g2;
   wire [                                    RATE_W-1:0] j_h2;
+  wire                                                  j_gr3;
   wire [                                     OCC_W-1:0] j_gs;
   wire [                                     OCC_W-1:0] j_hsince;
   wire [                                    RATE_W-1:0] j_hw;
@@ -468,6 +495,19 @@ module eld_dba_pass1 #(
     begin
       record_keep = !stale_set && (d != {STAMP_W{1'b0}})
           && (({1'b0, d} + {{(STAMP_W - 1) {1'b0}}, i}) <= ({{(STAMP_W - 1) {1'b0}}, lead_frames} + 1'b1));
+    end
+  endfunction
+
+  // Whether entry i of the record holds map frame F - 1, whose burst owed the
+  // report of this pass, with i = 3 standing for the frame before the record
+  function record_owes;
+    input stale_set;
+    input [STAMP_W-1:0] d;
+    input [1:0] i;
+    input [1:0] lead_frames;
+    begin
+      record_owes = !stale_set && (d != {STAMP_W{1'b0}})
+          && (({1'b0, d} + {{(STAMP_W - 1) {1'b0}}, i}) == ({{(STAMP_W - 1) {1'b0}}, lead_frames} + OWED_OFFSET));
     end
   endfunction
 
@@ -502,6 +542,7 @@ module eld_dba_pass1 #(
   assign t_h1 = rec_state[`ELD_ST_HINT1_LSB+:RATE_W];
   assign t_g2 = rec_state[`ELD_ST_GRANT2_LSB+:RATE_W];
   assign t_h2 = rec_state[`ELD_ST_HINT2_LSB+:RATE_W];
+  assign t_gr3 = rec_state[`ELD_ST_GR3];
   assign o_eqd = rec_onu[`ELD_ONU_EQD_LSB+:`ELD_EQD_W];
   assign o_pre = rec_onu[`ELD_ONU_PRE_LSB+:6];
   assign o_delim = rec_onu[`ELD_ONU_DELIM_LSB+:2];
@@ -523,7 +564,6 @@ module eld_dba_pass1 #(
   assign a_fresh = r_valid && (r_stamp == prev_stamp) && !gap;
   assign a_fresh_used = a_fresh && a_active_in;
   assign a_occ_in = a_fresh_used ? r_occ : t_occ;
-  assign a_age_in = a_fresh_used ? {AGE_W{1'b0}} : (!a_active_in || (t_age == AGE_MAX)) ? t_age : t_age + 1'b1;
 
   // Entry i of the record holds map frame t.stamp - i, and d is the distance
   // from the newest entry to this pass's map frame M. Take the entries of the
@@ -542,6 +582,27 @@ module eld_dba_pass1 #(
   assign a_h1_in = a_move1 ? t_h0 : {RATE_W{1'b0}};
   assign a_g2_in = !a_move2 ? {RATE_W{1'b0}} : a_move1 ? t_g1 : t_g0;
   assign a_h2_in = !a_move2 ? {RATE_W{1'b0}} : a_move1 ? t_h1 : t_h0;
+
+  // Take a record grant of 65,535, the mark of an uncorrectable entry, as no
+  // grant. The frame before the moved record held a grant when old entry
+  // 3 - d did.
+  assign a_held0 = (t_g0 != {RATE_W{1'b0}}) && (t_g0 != GRANT_UNKNOWN);
+  assign a_held1 = (t_g1 != {RATE_W{1'b0}}) && (t_g1 != GRANT_UNKNOWN);
+  assign a_held2 = (t_g2 != {RATE_W{1'b0}}) && (t_g2 != GRANT_UNKNOWN);
+  assign a_gr3_in = !stale && (((a_d == ONE_FRAME) && a_held2) || ((a_d == TWO_FRAMES) && a_held1)
+      || ((a_d == THREE_FRAMES) && a_held0));
+
+  // Find whether map F - 1 held a grant, so that a missing report is lost.
+  // Only a lost report ages the newest good one.
+  assign a_owes0 = record_owes(stale, a_d, 2'd0, lead);
+  assign a_owes1 = record_owes(stale, a_d, 2'd1, lead);
+  assign a_owes2 = record_owes(stale, a_d, 2'd2, lead);
+  assign a_owes3 = record_owes(stale, a_d, 2'd3, lead);
+  assign a_owed = (a_owes0 && a_held0) || (a_owes1 && a_held1) || (a_owes2 && a_held2) || (a_owes3 && t_gr3);
+  assign a_lost = a_active_in && !a_fresh && a_owed;
+  assign a_gowed = (a_owes0 && a_held0) ? t_g0 : (a_owes1 && a_held1) ? t_g1 : (a_owes2 && a_held2) ? t_g2 :
+      {RATE_W{1'b0}};
+  assign a_age_in = a_fresh_used ? {AGE_W{1'b0}} : (!a_lost || (t_age == AGE_MAX)) ? t_age : t_age + 1'b1;
 
   assign a_keep_in = {
     rec_index,
@@ -564,7 +625,8 @@ module eld_dba_pass1 #(
     a_g1_in,
     a_h1_in,
     a_g2_in,
-    a_h2_in
+    a_h2_in,
+    a_gr3_in
   };
 
   always @(posedge clk) begin
@@ -599,6 +661,9 @@ module eld_dba_pass1 #(
     a_kept_h1_reg <= a_keep1 ? t_h1 : {RATE_W{1'b0}};
     a_kept_g2_reg <= a_keep2 ? t_g2 : {RATE_W{1'b0}};
     a_kept_h2_reg <= a_keep2 ? t_h2 : {RATE_W{1'b0}};
+    a_lost_reg <= a_lost;
+    a_assured_reg <= s_assured;
+    a_gowed_reg <= a_gowed;
   end
 
   // Flag each hint for the counters
@@ -631,6 +696,8 @@ module eld_dba_pass1 #(
     a2_gs_reg <= a_fresh_reg ? {{(OCC_W - REC_SUM_W) {1'b0}}, a_rec_g} : a_t_gsince_reg;
     a2_hs_reg <= a_fresh_reg ? {{(OCC_W - REC_SUM_W) {1'b0}}, a_rec_h} : a_t_hsince_reg;
     a2_occ_hw_reg <= {1'b0, a_occ} + {{(OCC_W - RATE_W + 1) {1'b0}}, a_hw_reg};
+    a2_lost_reg <= a_lost_reg;
+    a2_floor_reg <= (a_gowed_reg > a_assured_reg) ? a_gowed_reg : a_assured_reg;
   end
 
   // Add the hinted sum to the occupancy with and without the hinted words,
@@ -662,6 +729,8 @@ module eld_dba_pass1 #(
     a3_base_reg <= {1'b0, a2_occ} + {1'b0, a2_hs_reg};
     a3_unknown_reg <= (a2_gs_reg == SUM_MAX) || (a2_hs_reg == SUM_MAX);
     a3_aged_reg <= (a2_age > age_limit);
+    a3_lost_reg <= a2_lost_reg;
+    a3_floor_reg <= ({{(CREDIT_W - RATE_W) {1'b0}}, a2_floor_reg} < a2_ac_reg) ? a2_floor_reg : a2_ac_reg[RATE_W-1:0];
   end
 
   // Subtract the granted words, floor the estimate at the hinted words and
@@ -692,6 +761,7 @@ module eld_dba_pass1 #(
       b_demand_reg <= a3_estimate[OCC_W-1:0];
     end
     b_aged_reg <= a3_aged_reg;
+    b_floor_reg <= (a3_lost_reg && !a3_unknown_reg && !a3_aged_reg) ? a3_floor_reg : {RATE_W{1'b0}};
     b_due_reg <= a3_due_reg;
     b_cost_reg <= a3_cost_reg;
     b_thr_new_reg <= a3_thr_new_reg;
@@ -717,12 +787,14 @@ module eld_dba_pass1 #(
     c_ac_reg <= b_ac_reg;
     c_excess_reg <= b_aged_reg ? {{(OCC_W - RATE_W) {1'b0}}, b_hw} : b_demand_reg;
     c_dfc_reg <= b_dfc_diff[OCC_W] ? {OCC_W{1'b0}} : b_dfc_diff[OCC_W-1:0];
+    c_floor_reg <= b_floor_reg;
     c_due_reg <= b_due_reg;
     c_cost_reg <= b_cost_reg;
     c_thr_new_reg <= b_thr_new_reg;
   end
 
-  // Limit the assured part to its credit
+  // Limit the assured part to its credit, and raise it to the floor of a
+  // lost report, which stage A3 has already limited to the credit
   always @(posedge clk) begin
     if (rst) begin
       d_valid_reg <= 1'b0;
@@ -736,7 +808,13 @@ module eld_dba_pass1 #(
     d_fc_reg <= c_fc_reg;
     d_ac_reg <= c_ac_reg;
     d_excess_reg <= c_excess_reg;
-    d_assured_part_reg <= ({{(OCC_W - CREDIT_W) {1'b0}}, c_ac_reg} < c_dfc_reg) ? c_ac_reg : c_dfc_reg[CREDIT_W-1:0];
+    if (c_dfc_reg < {{(OCC_W - RATE_W) {1'b0}}, c_floor_reg}) begin
+      d_assured_part_reg <= {{(CREDIT_W - RATE_W) {1'b0}}, c_floor_reg};
+    end else if ({{(OCC_W - CREDIT_W) {1'b0}}, c_ac_reg} < c_dfc_reg) begin
+      d_assured_part_reg <= c_ac_reg;
+    end else begin
+      d_assured_part_reg <= c_dfc_reg[CREDIT_W-1:0];
+    end
     d_due_reg <= c_due_reg;
     d_cost_reg <= c_cost_reg;
     d_thr_new_reg <= c_thr_new_reg;
@@ -980,6 +1058,7 @@ module eld_dba_pass1 #(
     j_h1,
     j_g2,
     j_h2,
+    j_gr3,
     j_gs,
     j_hsince,
     j_hw
@@ -1042,6 +1121,7 @@ module eld_dba_pass1 #(
   assign sc_h1 = j_h1;
   assign sc_g2 = j_g2;
   assign sc_h2 = j_h2;
+  assign sc_gr3 = j_gr3;
 
   assign done = done_reg;
   assign budget_left = budget_reg;

@@ -49,6 +49,7 @@ module eld_dba_pass2 #(
     input  wire [      `ELD_RATE_W-1:0] sc_h1,
     input  wire [      `ELD_RATE_W-1:0] sc_g2,
     input  wire [      `ELD_RATE_W-1:0] sc_h2,
+    input  wire                         sc_gr3,
     // Reserved flag per run, data one cycle after the request
     output wire                         reserved_re,
     output wire [          INDEX_W-1:0] reserved_addr,
@@ -112,8 +113,8 @@ module eld_dba_pass2 #(
   localparam STATE_ENTRY_W = INDEX_W + STATE_W;
   localparam STAMP_W = `ELD_STAMP_W;
   // State fields that pass 2 writes as pass 1 formed them: hsince, the hinted
-  // words of the map frame and the moved record entries 1 and 2
-  localparam CARRY_W = OCC_W + 5 * RATE_W;
+  // words of the map frame, the moved record entries 1 and 2 and gr3
+  localparam CARRY_W = OCC_W + 5 * RATE_W + 1;
 
   // Issue
   reg  [         COUNT_W-1:0] position_reg;
@@ -376,6 +377,7 @@ module eld_dba_pass2 #(
   wire [          RATE_W-1:0] z_h1;
   wire [          RATE_W-1:0] z_g2;
   wire [          RATE_W-1:0] z_h2;
+  wire                        z_gr3;
 
   // Outputs
   reg                         last_sent_reg;
@@ -456,7 +458,7 @@ module eld_dba_pass2 #(
     s_age_reg <= sc_age;
     s_gsince_reg <= sc_gs;
     s_since_reg <= sc_since;
-    s_carry_reg <= {sc_hsince, sc_hw, sc_g1, sc_h1, sc_g2, sc_h2};
+    s_carry_reg <= {sc_hsince, sc_hw, sc_g1, sc_h1, sc_g2, sc_h2, sc_gr3};
   end
 
   // Look up the run's reserved flag
@@ -828,7 +830,7 @@ module eld_dba_pass2 #(
   // Assemble the state entry. An allocation that is not active has no grant
   // and no hinted words, and pass 1 gave it every other field as read.
   assign z_gsince_sat = (z_gsince_reg > {2'b00, GSINCE_MAX}) ? GSINCE_MAX : z_gsince_reg[OCC_W-1:0];
-  assign {z_hsince, z_hw, z_g1, z_h1, z_g2, z_h2} = z_carry_reg;
+  assign {z_hsince, z_hw, z_g1, z_h1, z_g2, z_h2, z_gr3} = z_carry_reg;
   assign z_entry[`ELD_ST_FIXED_LSB+:CREDIT_W] = z_fc_reg;
   assign z_entry[`ELD_ST_ASSURED_LSB+:CREDIT_W] = z_ac_reg;
   assign z_entry[`ELD_ST_OCC_LSB+:OCC_W] = z_occ_reg;
@@ -843,6 +845,7 @@ module eld_dba_pass2 #(
   assign z_entry[`ELD_ST_HINT1_LSB+:RATE_W] = z_h1;
   assign z_entry[`ELD_ST_GRANT2_LSB+:RATE_W] = z_g2;
   assign z_entry[`ELD_ST_HINT2_LSB+:RATE_W] = z_h2;
+  assign z_entry[`ELD_ST_GR3] = z_gr3;
 
   // Write an uncorrectable entry as zero but for the stamp and a record of
   // full grants. The fresh reports of the next LEAD + 1 passes then subtract
@@ -862,6 +865,7 @@ module eld_dba_pass2 #(
   assign z_unknown[`ELD_ST_HINT1_LSB+:RATE_W] = {RATE_W{1'b0}};
   assign z_unknown[`ELD_ST_GRANT2_LSB+:RATE_W] = GRANT_UNKNOWN;
   assign z_unknown[`ELD_ST_HINT2_LSB+:RATE_W] = {RATE_W{1'b0}};
+  assign z_unknown[`ELD_ST_GR3] = 1'b0;
   assign z_state = z_state_ue_reg ? z_unknown : z_entry;
 
   // Queue the outputs. Every visited allocation writes its state entry.

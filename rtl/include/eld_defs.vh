@@ -222,9 +222,10 @@
 `define ELD_HINT_AHEAD 16
 `define ELD_HINT_NEXT 2
 
-// DBA state entry (218 data bits): credits, last good report, running sums
-// since that report, and the grant and hinted words of the last three map frames
-`define ELD_STATE_DATA_W 218
+// DBA state entry (219 data bits): credits, last good report, running sums
+// since that report, the grant and hinted words of the last three map frames
+// and whether the map frame before them held a grant
+`define ELD_STATE_DATA_W 219
 `define ELD_ST_FIXED_LSB 0
 `define ELD_ST_ASSURED_LSB 18
 `define ELD_ST_OCC_LSB 36
@@ -239,6 +240,7 @@
 `define ELD_ST_HINT1_LSB 170
 `define ELD_ST_GRANT2_LSB 186
 `define ELD_ST_HINT2_LSB 202
+`define ELD_ST_GR3 218
 `define ELD_ST_STAMP_W 8
 `define ELD_ST_RECORD_DEPTH 3
 
