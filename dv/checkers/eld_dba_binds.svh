@@ -120,6 +120,7 @@ bind eld_dba eld_dba_state_checker #(
     .gap            (gap_reg),
     .stale          (record_stale_reg),
     .map_frame      (map_frame_number_reg),
+    .lead           (lead_reg),
     .rec_valid      (rec_valid),
     .rec_index      (rec_index),
     .rec_state      (rec_state),

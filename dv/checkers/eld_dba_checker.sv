@@ -463,6 +463,7 @@ module eld_dba_state_checker #(
     input logic                         gap,
     input logic                         stale,
     input logic [     `ELD_FRAME_W-1:0] map_frame,
+    input logic [                  1:0] lead,
     // State entries as pass 1 takes them
     input logic                         rec_valid,
     input logic [          INDEX_W-1:0] rec_index,
@@ -484,6 +485,7 @@ module eld_dba_state_checker #(
   localparam int RATE_W = `ELD_RATE_W;
   localparam int OCC_W = `ELD_OCC_W;
   localparam int STAMP_W = `ELD_STAMP_W;
+  localparam int AGE_W = `ELD_AGE_W;
   localparam logic [RATE_W-1:0] GRANT_UNKNOWN = '1;
 
   logic [`ELD_STATE_DATA_W-1:0] read_state    [ALLOCS_PER_PORT];
@@ -506,6 +508,12 @@ module eld_dba_state_checker #(
   logic [           RATE_W-1:0] old_g         [            0:2];
   logic [           RATE_W-1:0] old_h         [            0:2];
   logic [`ELD_STATE_DATA_W-1:0] unknown_entry;
+  logic                         held          [            0:2];
+  logic                         moved_gr3;
+  logic                         owed;
+  int                           owed_entry;
+  logic [            AGE_W-1:0] old_age;
+  logic [            AGE_W-1:0] new_age;
 
   assign map_stamp = map_frame[STAMP_W-1:0];
   assign write_fire = state_wr_valid && state_wr_ready;
@@ -535,6 +543,26 @@ module eld_dba_state_checker #(
       end
     end
   end
+
+  // Whether each entry held a grant, a mark of 65,535 counting as none, the
+  // bit gr3 that the write should hold, and whether map F - 1 held a grant
+  // (entry LEAD + 2 - d of the record read, or its gr3 for entry 3)
+  always_comb begin
+    for (int i = 0; i <= 2; i++) held[i] = (old_g[i] != '0) && (old_g[i] != GRANT_UNKNOWN);
+    case (d)
+      STAMP_W'(1): moved_gr3 = !stale && held[2];
+      STAMP_W'(2): moved_gr3 = !stale && held[1];
+      STAMP_W'(3): moved_gr3 = !stale && held[0];
+      default: moved_gr3 = 1'b0;
+    endcase
+    owed_entry = int'(lead) + 2 - int'(d);
+    if (stale || d == 0 || owed_entry < 0) owed = 1'b0;
+    else if (owed_entry <= 2) owed = held[owed_entry];
+    else owed = prior[`ELD_ST_GR3];
+  end
+
+  assign old_age = prior[`ELD_ST_AGE_LSB+:AGE_W];
+  assign new_age = state_wr_data[`ELD_ST_AGE_LSB+:AGE_W];
 
   // The entry written for an uncorrectable read: zero but for the stamp and
   // grants of unknown size in the record
@@ -594,7 +622,8 @@ module eld_dba_state_checker #(
       state_wr_data[`ELD_ST_GRANT1_LSB+:RATE_W] == moved_g[1]
       && state_wr_data[`ELD_ST_HINT1_LSB+:RATE_W] == moved_h[1]
       && state_wr_data[`ELD_ST_GRANT2_LSB+:RATE_W] == moved_g[2]
-      && state_wr_data[`ELD_ST_HINT2_LSB+:RATE_W] == moved_h[2]);
+      && state_wr_data[`ELD_ST_HINT2_LSB+:RATE_W] == moved_h[2]
+      && state_wr_data[`ELD_ST_GR3] == moved_gr3);
   c_state_record_moved_by_two :
   cover property (@(posedge clk) disable iff (rst) state_wr_valid && !prior_ue && !stale && d == 2);
   c_state_record_kept_in_gap :
@@ -602,6 +631,24 @@ module eld_dba_state_checker #(
       state_wr_valid && !prior_ue && gap && !stale && d == 1 && old_g[0] != '0);
   c_state_record_stale :
   cover property (@(posedge clk) disable iff (rst) state_wr_valid && !prior_ue && stale);
+  c_state_gr3_written :
+  cover property (@(posedge clk) disable iff (rst) state_wr_valid && !prior_ue && moved_gr3);
+  c_state_gr3_mark :
+  cover property (@(posedge clk) disable iff (rst)
+      state_wr_valid && !prior_ue && !stale && d == 1 && old_g[2] == GRANT_UNKNOWN);
+
+  // The age goes back to 0 on a fresh report, rises by one only for a report
+  // that map F - 1 owed, and is otherwise kept
+  a_state_age_step :
+  assert property (@(posedge clk) disable iff (rst)
+      state_wr_valid && !prior_ue |->
+      new_age == '0 || new_age == old_age || (owed && old_age != '1 && new_age == old_age + 1'b1));
+  c_state_age_lost :
+  cover property (@(posedge clk) disable iff (rst)
+      state_wr_valid && !prior_ue && owed && old_age != '1 && new_age == old_age + 1'b1);
+  c_state_age_kept :
+  cover property (@(posedge clk) disable iff (rst)
+      state_wr_valid && !prior_ue && !owed && old_age != '0 && new_age == old_age);
 
   // The sums since the report take in the map frame's grant and hinted words
   a_state_sums_cover_frame :

@@ -17,7 +17,7 @@ module tb_dba #(
   localparam int GSINCE_MAX = 4194303;
   localparam int GRANT_UNKNOWN = 65535;
   localparam int PASS_CYCLE_LIMIT = 48000;
-  localparam int STATE_W = 218;
+  localparam int STATE_W = 219;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -599,6 +599,13 @@ module tb_dba #(
   int cov_aged_assured, cov_aged_excess, cov_aged_run_out;
   // Allocations granted assured credit on an aged report since their newest good report
   bit aged_assured_seen[TOTAL];
+  // Lost reports: at least the assured rate beyond the fixed credit on an empty estimate,
+  // the owed map's grant above the assured rate, a report owed through gr3, and the floor
+  // that an aged report does not take. Missing reports that no grant owed keep the age,
+  // also where the owed entry holds the mark 65,535, which gr3 does not take either.
+  // gr3 written for inactive and suppressed allocations.
+  int cov_lost_assured, cov_lost_gowed, cov_lost_gr3, cov_lost_aged, cov_not_owed, cov_mark_owed;
+  int cov_mark_gr3, cov_gr3_inactive, cov_gr3_suppressed, cov_lost;
   // Lead of each port's last pass, and whether a lowered lead skipped the port since
   int model_last_lead[NUM_PORTS];
   bit model_skipped[NUM_PORTS];
@@ -632,6 +639,11 @@ module tb_dba #(
     endcase
   endfunction
 
+  // Whether record entry i held a grant, the mark 65,535 of an uncorrectable entry counting as none
+  function automatic bit rec_held(logic [STATE_W-1:0] t, int i);
+    return rec_grant(t, i) > 0 && rec_grant(t, i) < GRANT_UNKNOWN;
+  endfunction
+
   function automatic bit rec_empty(logic [STATE_W-1:0] t);
     for (int i = 0; i < 3; i++) if (rec_grant(t, i) != 0 || rec_hint(t, i) != 0) return 0;
     return 1;
@@ -661,6 +673,7 @@ module tb_dba #(
     moved[185:170] = 16'(h[1]);
     moved[201:186] = 16'(g[2]);
     moved[217:202] = 16'(h[2]);
+    moved[218] = !stale && d >= 1 && d <= 3 && rec_held(t, 3 - d);
     return moved;
   endfunction
 
@@ -754,8 +767,10 @@ module tb_dba #(
       longint fixed, assured, nonassured, maxrate, weight, poll;
       longint demand, xdem, want, want_hw, fc, ac, occ, gsince, hsince, hw, rec_g, rec_h, age, rem, extra;
       longint estimate, rem_demand, demand_est, want_est;
+      longint need, need_plain, gowed, part_plain, part_assured;
       int d;
-      bit fresh, due, hinted, h_bad, aged, known;
+      int o;
+      bit fresh, due, hinted, h_bad, aged, known, owed, lost, gr3;
 
       a = (rot + k) % N;
       alloc_of[k] = a;
@@ -833,6 +848,11 @@ module tb_dba #(
         if (cfg_lead > model_last_lead[p] && d > 1) cov_rec_raised++;
         if (model_skipped[p]) cov_rec_after_skip++;
       end
+      gr3 = !exp_stale[p] && d >= 1 && d <= 3 && rec_held(t, 3 - d);
+      if (!st_bad[p*N+a] && !exp_stale[p] && d >= 1 && d <= 3 && rec_grant(t, 3 - d) == GRANT_UNKNOWN)
+        cov_mark_gr3++;
+      if (!st_bad[p*N+a] && gr3 && suppressed) cov_gr3_suppressed++;
+      if (!st_bad[p*N+a] && gr3 && !suppressed && !active[k]) cov_gr3_inactive++;
       short_of[k] = 0;
       pg_v[k] = 0;
       na_v[k] = 0;
@@ -870,7 +890,19 @@ module tb_dba #(
       occ = fresh ? longint'(r[21:0]) : longint'(t[57:36]);
       gsince = fresh ? rec_g : longint'(t[83:62]);
       hsince = fresh ? rec_h : longint'(t[129:108]);
-      age = fresh ? 0 : min2(longint'(t[61:58]) + 1, 15);
+      // Map frame F - 1 is record entry o, or the one before the record (gr3) for o = 3.
+      // A report is lost when that map held a grant and no fresh report came.
+      o = cfg_lead + 2 - d;
+      owed = !exp_stale[p] && d >= 1 && o >= 0 && ((o <= 2) ? rec_held(t, o) : t[218]);
+      gowed = (owed && o <= 2) ? rec_grant(t, o) : 0;
+      lost = owed && !fresh;
+      age = fresh ? 0 : lost ? min2(longint'(t[61:58]) + 1, 15) : longint'(t[61:58]);
+      if (lost) cov_lost++;
+      if (!fresh && !owed && !exp_stale[p] && d >= 1 && o >= 0 && t[61:58] > 0 && t[61:58] < 15)
+        cov_not_owed++;
+      if (!fresh && !exp_stale[p] && d >= 1 && o >= 0 && o <= 2 && rec_grant(t, o) == GRANT_UNKNOWN
+          && t[61:58] < 15)
+        cov_mark_owed++;
       if (!fresh && t[61:58] == 15) cov_age_max++;
       // A sum at its limit leaves both demands at the hinted words, and an aged
       // report only the excess demand
@@ -894,7 +926,14 @@ module tb_dba #(
       end
       if (longint'(t[17:0]) + fixed > 3 * fixed && fixed > 0) cov_credit_cap++;
       due  = (poll != 0) && (longint'(t[107:100]) + 1 >= poll);
-      want = fc + min2(ac, sat0(demand - fc));
+      // A lost report on a known estimate that is not aged takes at least the assured rate and
+      // the owed map's grant beyond the fixed credit
+      need_plain = sat0(demand - fc);
+      need = need_plain;
+      if (lost && known && !aged) need = max2(need, max2(assured, gowed));
+      want = fc + min2(ac, need);
+      part_plain = min2(ac, need_plain);
+      part_assured = min2(ac, max2(need_plain, assured));
       if (want > 0) begin
         if (want < min_grant) cov_min_raised++;
         want = max2(want, min_grant);
@@ -958,6 +997,14 @@ module tb_dba #(
       reserved[run] = open;
       pg_v[k] = g;
       short_of[k] = (g < want);
+
+      // Lost reports and the floor they take
+      if (lost && known && !aged && !short_of[k] && g > 0) begin
+        if (estimate == 0 && assured > 0 && g - fc >= assured && g > max2(fc, min_grant)) cov_lost_assured++;
+        if (min2(ac, max2(need_plain, gowed)) > part_assured && g > min_grant) cov_lost_gowed++;
+        if (cfg_lead == 2 && d == 1 && o == 3 && part_assured > part_plain && g > min_grant) cov_lost_gr3++;
+      end
+      if (lost && known && aged && part_assured > part_plain) cov_lost_aged++;
 
       // Aged reports whose guaranteed grant follows the estimate
       if (aged && known && g > 0 && !short_of[k]) begin
@@ -1777,6 +1824,25 @@ module tb_dba #(
           // Short queues run out within the stretch without reports, long ones do not
           set_arrivals(i, 0, $urandom_range(1) ? 300 : 1500);
         end
+        "lost": begin
+          int fixed;
+          int assured;
+          fixed = $urandom_range(1) ? $urandom_range(60) : 0;
+          assured = $urandom_range(400, 100);
+          sla_mem[i] = sla_entry(
+              fixed,
+              assured,
+              $urandom_range(1) ? $urandom_range(300) : 0,
+              0,
+              $urandom_range(1) ? $urandom_range(20, 1) : 0,
+              layout_onu(a, 1),
+              $urandom_range(4, 1),
+              0,
+              1
+          );
+          // Offered exactly fixed plus assured in every frame
+          set_arrivals(i, fixed + assured, fixed + assured);
+        end
         "errors": begin
           sla_mem[i] = sla_entry(
               $urandom_range(
@@ -1994,6 +2060,12 @@ module tb_dba #(
         for (int p = 0; p < NUM_PORTS; p++) cfg_age[p] = p % 2;
         // Start from short queues, whatever the cases before left
         for (int i = 0; i < TOTAL; i++) queue_words[i] = $urandom_range(500);
+      end
+      "lost": begin
+        report_percent = 70;
+        ue_percent = 2;
+        for (int p = 0; p < NUM_PORTS; p++) cfg_age[p] = (p % 2 == 0) ? 4 : 1;
+        for (int i = 0; i < TOTAL; i++) queue_words[i] = 0;
       end
       "errors": begin
         ue_percent = 3;
@@ -2267,7 +2339,8 @@ module tb_dba #(
         // Sums near their limit and a record of any stamp, full words included
         t[129:108] = 22'(GSINCE_MAX - $urandom_range(3000));
         t[137:130] = ($urandom_range(1) != 0) ? 8'(f + 1 + cfg_lead - $urandom_range(3, 1)) : 8'($urandom());
-        for (int b = 138; b < STATE_W; b += 16) t[b+:16] = ($urandom_range(3) == 0) ? 16'hFFFF : 16'($urandom());
+        for (int b = 138; b < 218; b += 16) t[b+:16] = ($urandom_range(3) == 0) ? 16'hFFFF : 16'($urandom());
+        t[218] = 1'($urandom());
         st_mem[i] = t;
         if ($urandom_range(1) != 0) rpt_mem[slot][i] = {1'b1, 8'(f - 1), 1'b0, 22'h3FFFFF};
         else rpt_mem[slot][i] = {1'b1, 8'(f), 1'b0, 22'($urandom())};
@@ -2604,6 +2677,7 @@ module tb_dba #(
     int unsigned hint_map[2];
     bit hint_stamped[2];
     int unsigned hint_frame_ahead;
+    longint left_occ[2][TOTAL];
     string idle;
     idle = dba_off ? "DBA disabled" : "port 0 disabled";
     if (reset_gap) idle = {idle, " from a core reset"};
@@ -2648,7 +2722,8 @@ module tb_dba #(
           int unsigned stamp;
           stamp = (q == (first - 1) % 2) ? first - 1 : first;
           if ($urandom_range(1) != 0) stamp += 2;
-          rpt_mem[q][p*N+a] = {1'b1, 8'(stamp), 1'b0, 22'($urandom_range(4194303, 100000))};
+          left_occ[q][p*N+a] = $urandom_range(4194303, 100000);
+          rpt_mem[q][p*N+a] = {1'b1, 8'(stamp), 1'b0, 22'(left_occ[q][p*N+a])};
           rpt_bad[q][p*N+a] = 0;
 
           // Hints for the first passes of each parity that use them
@@ -2730,7 +2805,7 @@ module tb_dba #(
                    rpt_mem[slot][p*N+a]);
             errors++;
           end
-          if (sla_mem[p*N+a][89] && st_mem[p*N+a][61:58] == 4'd0) begin
+          if (st_mem[p*N+a][61:58] == 4'd0 && st_mem[p*N+a][57:36] == 22'(left_occ[slot][p*N+a])) begin
             $error("frame %0d port %0d alloc %0d: a report left before the gap was taken as fresh",
                    f, p, a);
             errors++;
@@ -2818,6 +2893,36 @@ module tb_dba #(
     for (int i = 0; i < 2; i++) run_frame(0);
     $display("[%0t]   aged reports: assured on the estimate %0d, estimate run out %0d, sum at its limit %0d",
              $time, cov_aged_assured, cov_aged_run_out, cov_sum_unknown);
+  endtask
+
+  // Allocations offered exactly their fixed plus assured words, with three reports in ten
+  // missing, at each lead in turn. A lost report that is not aged is granted at least the
+  // assured rate and the owed map's grant beyond the fixed credit, and a missing report whose
+  // map held no grant keeps the age. One allocation in twenty is disabled in each frame, and
+  // SLA, report and state entries turn uncorrectable now and then, so that inactive and
+  // suppressed allocations write gr3 and uncorrectable entries leave their marks in the record.
+  task automatic lost_test();
+    setup_case("lost");
+    for (int lead = 0; lead <= 2; lead++) begin
+      cfg_lead = lead;
+      for (int i = 0; i < 14; i++) begin
+        for (int j = 0; j < TOTAL; j++) begin
+          logic [95:0] entry;
+          entry = sla_mem[j];
+          entry[89] = ($urandom_range(19) != 0);
+          sla_mem[j] = entry;
+        end
+        run_frame(0);
+      end
+      $display("[%0t]   lead %0d: lost reports %0d, floor at assured %0d, at the owed grant %0d, through gr3 %0d",
+               $time, lead, cov_lost, cov_lost_assured, cov_lost_gowed, cov_lost_gr3);
+    end
+    $display("[%0t]   not owed %0d, mark not owed %0d, mark not in gr3 %0d, aged without floor %0d, gr3 inactive %0d, suppressed %0d",
+             $time, cov_not_owed, cov_mark_owed, cov_mark_gr3, cov_lost_aged, cov_gr3_inactive, cov_gr3_suppressed);
+
+    // Return to lead 0, which skips the ports for up to two frames
+    cfg_lead = 0;
+    for (int i = 0; i < 3; i++) run_frame(0);
   endtask
 
   // Full-size case: 256 fixed and 768 best-effort allocations per port
@@ -2983,6 +3088,7 @@ module tb_dba #(
 
       hint_off_ue_test();
       aged_test();
+      lost_test();
 
       directed_mode = 1;
       setup_case("boundary");
@@ -3100,6 +3206,16 @@ module tb_dba #(
       errors += require_case("aged report granted its fixed credit or a poll once its estimate ran out",
                              cov_aged_run_out);
       errors += require_case("fresh report subtracting unknown grants", cov_rec_unknown);
+      errors += require_case("lost report granted the assured rate beyond the fixed credit on an empty estimate",
+                             cov_lost_assured);
+      errors += require_case("lost report granted the owed map's grant above the assured rate", cov_lost_gowed);
+      errors += require_case("lost report owed through gr3 at lead 2", cov_lost_gr3);
+      errors += require_case("lost report of an aged entry without the floor", cov_lost_aged);
+      errors += require_case("missing report that no grant owed, age kept", cov_not_owed);
+      errors += require_case("missing report whose owed entry holds the mark 65,535, age kept", cov_mark_owed);
+      errors += require_case("gr3 written as no grant for the mark 65,535", cov_mark_gr3);
+      errors += require_case("gr3 written for an inactive allocation", cov_gr3_inactive);
+      errors += require_case("gr3 written for a suppressed allocation", cov_gr3_suppressed);
       errors += require_case("record of an inactive allocation moved on", cov_rec_inactive);
       errors += require_case("record of a suppressed allocation moved on", cov_rec_suppressed);
       errors += require_case("record after a raised lead", cov_rec_raised);
@@ -3147,6 +3263,9 @@ module tb_dba #(
     $display("estimate events: floored at the hint %0d, sum at its limit %0d", cov_hint_floor, cov_sum_unknown);
     $display("aged events: assured on the estimate %0d, excess held at the hint %0d, estimate run out %0d",
              cov_aged_assured, cov_aged_excess, cov_aged_run_out);
+    $display("lost events: lost %0d, floor at assured %0d, at the owed grant %0d, through gr3 %0d, aged %0d, not owed %0d, marks %0d/%0d, gr3 inactive %0d, suppressed %0d",
+             cov_lost, cov_lost_assured, cov_lost_gowed, cov_lost_gr3, cov_lost_aged, cov_not_owed, cov_mark_owed,
+             cov_mark_gr3, cov_gr3_inactive, cov_gr3_suppressed);
     $display("dual-rate events: 25G runs %0d, 25G grants %0d, 25G windows %0d, rate splits %0d, merges %0d",
              cov_run_25g, cov_grant_25g, cov_window_25g, cov_rate_split, cov_rate_merge);
     $display(
