@@ -729,6 +729,12 @@ credit or that demand, whichever is smaller, otherwise. This equals
 ``min(ac, max(need, s.assured, gowed))`` because the floor is already limited
 to ``ac``, and both compares in stage D are between registers.
 
+Pass 2 takes the fit of a full excess request from the borrow of the subtract
+that leaves the rest of the budget. Synthesis then keeps that subtract ahead
+of the select, and the budget loop holds one subtract and a select, as in
+pass 1. A compare beside the subtract lets synthesis share one subtract behind
+the select of the fit, which doubles the loop's depth.
+
 ``eld_dba_hint`` holds the hint gap counts, the read interlock and the
 counters. The counts are built as the report gap counts, but indexed by
 ``(F + 1 + LEAD) mod 2`` at the tick, and only a pass that uses hints restarts

@@ -315,6 +315,11 @@ module eld_dba_pass2 #(
   wire                        charged;
   wire                        slot_limit;
   wire [          SIZE_W-1:0] budget_wide;
+  // Unused: the bits of each rest between the budget's width and the borrow
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [            SIZE_W:0] rest_paid;
+  wire [            SIZE_W:0] rest_open;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                        full_paid;
   wire                        full_open;
   wire                        part_paid;
@@ -719,12 +724,18 @@ module eld_dba_pass2 #(
   assign charged = x_reserved_reg || paid_now;
   assign slot_limit = x_new_reg && ((alloc_count_reg == MAX_ALLOCS) || (!charged && (burst_count_reg == MAX_BURSTS)));
   assign budget_wide = {{(SIZE_W - POS_W) {1'b0}}, budget_reg};
-  assign full_paid = (budget_wide >= x_size_paid_reg);
-  assign full_open = (budget_wide >= x_size_open_reg);
+
+  // Take the fit of a full request from the borrow of the subtract that
+  // leaves the rest. Synthesis then cannot share one subtract behind the
+  // select of the fit, which doubles the loop's depth.
+  assign rest_paid = {1'b0, budget_wide} - {1'b0, x_size_paid_reg};
+  assign rest_open = {1'b0, budget_wide} - {1'b0, x_size_open_reg};
+  assign full_paid = !rest_paid[SIZE_W];
+  assign full_open = !rest_open[SIZE_W];
   assign part_paid = (budget_wide >= x_least_paid_reg);
   assign part_open = (budget_wide >= x_least_open_reg);
-  assign left_paid = budget_reg - x_size_paid_reg[POS_W-1:0];
-  assign left_open = budget_reg - x_size_open_reg[POS_W-1:0];
+  assign left_paid = rest_paid[POS_W-1:0];
+  assign left_open = rest_open[POS_W-1:0];
   assign partial_paid = budget_reg - {{(POS_W - COST_W) {1'b0}}, x_extra_paid_reg};
   assign partial_open = budget_reg - {{(POS_W - COST_W) {1'b0}}, x_extra_open_reg};
   assign fits_full = charged ? full_paid : full_open;
