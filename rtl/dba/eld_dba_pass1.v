@@ -65,6 +65,7 @@ module eld_dba_pass1 #(
     output wire [      `ELD_RATE_W-1:0] sc_h1,
     output wire [      `ELD_RATE_W-1:0] sc_g2,
     output wire [      `ELD_RATE_W-1:0] sc_h2,
+    output wire                         sc_gr3,
     // Reserved flag per run
     output wire                         reserved_we,
     output wire [          INDEX_W-1:0] reserved_addr,
@@ -115,6 +116,9 @@ module eld_dba_pass1 #(
   localparam [OCC_W-1:0] SUM_MAX = {OCC_W{1'b1}};
   localparam [STAMP_W-1:0] ONE_FRAME = 1;
   localparam [STAMP_W-1:0] TWO_FRAMES = 2;
+  localparam [STAMP_W-1:0] THREE_FRAMES = 3;
+  localparam [STAMP_W:0] OWED_OFFSET = 2;
+  localparam [RATE_W-1:0] GRANT_UNKNOWN = {RATE_W{1'b1}};
 
   // Fields kept from the record to the scratch write. The sums and the hinted
   // words at the bottom join the kept fields at stage B, where they are formed.
@@ -122,7 +126,8 @@ module eld_dba_pass1 #(
   localparam KEEP_HSINCE_LSB = KEEP_HW_LSB + RATE_W;
   localparam KEEP_GS_LSB = KEEP_HSINCE_LSB + OCC_W;
   localparam KEEP_FRONT_LSB = KEEP_GS_LSB + OCC_W;
-  localparam KEEP_H2_LSB = KEEP_FRONT_LSB;
+  localparam KEEP_GR3 = KEEP_FRONT_LSB;
+  localparam KEEP_H2_LSB = KEEP_GR3 + 1;
   localparam KEEP_G2_LSB = KEEP_H2_LSB + RATE_W;
   localparam KEEP_H1_LSB = KEEP_G2_LSB + RATE_W;
   localparam KEEP_G1_LSB = KEEP_H1_LSB + RATE_W;
@@ -177,6 +182,7 @@ module eld_dba_pass1 #(
   wire [                                    RATE_W-1:0] t_h1;
   wire [                                    RATE_W-1:0] t_g2;
   wire [                                    RATE_W-1:0] t_h2;
+  wire                                                  t_gr3;
   wire [                                `ELD_EQD_W-1:0] o_eqd;
   wire [                                           5:0] o_pre;
   wire [                                           1:0] o_delim;
@@ -205,6 +211,17 @@ module eld_dba_pass1 #(
   wire [                                    RATE_W-1:0] a_h1_in;
   wire [                                    RATE_W-1:0] a_g2_in;
   wire [                                    RATE_W-1:0] a_h2_in;
+  wire                                                  a_gr3_in;
+  wire                                                  a_held0;
+  wire                                                  a_held1;
+  wire                                                  a_held2;
+  wire                                                  a_owes0;
+  wire                                                  a_owes1;
+  wire                                                  a_owes2;
+  wire                                                  a_owes3;
+  wire                                                  a_owed;
+  wire                                                  a_lost;
+  wire [                                    RATE_W-1:0] a_gowed;
   reg                                                   a_valid_reg;
   reg  [                                   FRONT_W-1:0] a_keep_reg;
   reg  [                                    CREDIT_W:0] a_sum_fc_reg;
@@ -225,6 +242,9 @@ module eld_dba_pass1 #(
   reg  [                                    RATE_W-1:0] a_kept_h1_reg;
   reg  [                                    RATE_W-1:0] a_kept_g2_reg;
   reg  [                                    RATE_W-1:0] a_kept_h2_reg;
+  reg                                                   a_lost_reg;
+  reg  [                                    RATE_W-1:0] a_assured_reg;
+  reg  [                                    RATE_W-1:0] a_gowed_reg;
 
   // Stage A2: credits, the sums from the record or the state copy, occupancy
   // plus hinted words
@@ -242,8 +262,11 @@ module eld_dba_pass1 #(
   reg  [                                     OCC_W-1:0] a2_gs_reg;
   reg  [                                     OCC_W-1:0] a2_hs_reg;
   reg  [                                       OCC_W:0] a2_occ_hw_reg;
+  reg                                                   a2_lost_reg;
+  reg  [                                    RATE_W-1:0] a2_floor_reg;
 
-  // Stage A3: the estimate's terms, and whether the estimate is known
+  // Stage A3: the estimate's terms, whether the estimate is known and
+  // whether the report is aged
   wire [                                     OCC_W-1:0] a2_occ;
   wire [                                     AGE_W-1:0] a2_age;
   wire [                                       OCC_W:0] a2_hs_hw;
@@ -259,7 +282,10 @@ module eld_dba_pass1 #(
   reg  [                                     OCC_W-1:0] a3_hsince_reg;
   reg  [                                   TOTAL_W-1:0] a3_total_reg;
   reg  [                                       OCC_W:0] a3_base_reg;
+  reg                                                   a3_unknown_reg;
   reg                                                   a3_aged_reg;
+  reg                                                   a3_lost_reg;
+  reg  [                                    RATE_W-1:0] a3_floor_reg;
 
   // Stage B: demand
   wire [                                   TOTAL_W-1:0] a3_estimate;
@@ -270,18 +296,22 @@ module eld_dba_pass1 #(
   reg  [                                  CREDIT_W-1:0] b_fc_reg;
   reg  [                                  CREDIT_W-1:0] b_ac_reg;
   reg  [                                     OCC_W-1:0] b_demand_reg;
+  reg                                                   b_aged_reg;
+  reg  [                                    RATE_W-1:0] b_floor_reg;
   reg                                                   b_due_reg;
   reg  [                                    COST_W-1:0] b_cost_reg;
   reg  [                                    COST_W+6:0] b_thr_new_reg;
 
-  // Stage C: demand above fixed credit
+  // Stage C: demand above fixed credit, and the demand for the excess
+  wire [                                    RATE_W-1:0] b_hw;
   wire [                                       OCC_W:0] b_dfc_diff;
   reg                                                   c_valid_reg;
   reg  [                                    KEEP_W-1:0] c_keep_reg;
   reg  [                                  CREDIT_W-1:0] c_fc_reg;
   reg  [                                  CREDIT_W-1:0] c_ac_reg;
-  reg  [                                     OCC_W-1:0] c_demand_reg;
+  reg  [                                     OCC_W-1:0] c_excess_reg;
   reg  [                                     OCC_W-1:0] c_dfc_reg;
+  reg  [                                    RATE_W-1:0] c_floor_reg;
   reg                                                   c_due_reg;
   reg  [                                    COST_W-1:0] c_cost_reg;
   reg  [                                    COST_W+6:0] c_thr_new_reg;
@@ -291,7 +321,7 @@ module eld_dba_pass1 #(
   reg  [                                    KEEP_W-1:0] d_keep_reg;
   reg  [                                  CREDIT_W-1:0] d_fc_reg;
   reg  [                                  CREDIT_W-1:0] d_ac_reg;
-  reg  [                                     OCC_W-1:0] d_demand_reg;
+  reg  [                                     OCC_W-1:0] d_excess_reg;
   reg  [                                  CREDIT_W-1:0] d_assured_part_reg;
   reg                                                   d_due_reg;
   reg  [                                    COST_W-1:0] d_cost_reg;
@@ -302,7 +332,7 @@ module eld_dba_pass1 #(
   reg  [                                    KEEP_W-1:0] e_keep_reg;
   reg  [                                  CREDIT_W-1:0] e_fc_reg;
   reg  [                                  CREDIT_W-1:0] e_ac_reg;
-  reg  [                                     OCC_W-1:0] e_demand_reg;
+  reg  [                                     OCC_W-1:0] e_excess_reg;
   reg  [                                    WANT_W-1:0] e_want_reg;
   reg                                                   e_due_reg;
   reg  [                                    COST_W-1:0] e_cost_reg;
@@ -321,7 +351,7 @@ module eld_dba_pass1 #(
   reg  [                                    KEEP_W-1:0] f_keep_reg;
   reg  [                                  CREDIT_W-1:0] f_fc_reg;
   reg  [                                  CREDIT_W-1:0] f_ac_reg;
-  reg  [                                     OCC_W-1:0] f_demand_reg;
+  reg  [                                     OCC_W-1:0] f_excess_reg;
   reg  [                                    WANT_W-1:0] f_want_reg;
   reg  [                                      WANT_W:0] f_want_open_reg;
   reg  [                                      WANT_W:0] f_want_new_reg;
@@ -365,7 +395,7 @@ module eld_dba_pass1 #(
   reg  [                                    KEEP_W-1:0] g_keep_reg;
   reg  [                                  CREDIT_W-1:0] g_fc_reg;
   reg  [                                  CREDIT_W-1:0] g_ac_reg;
-  reg  [                                     OCC_W-1:0] g_demand_reg;
+  reg  [                                     OCC_W-1:0] g_excess_reg;
   reg  [                                    RATE_W-1:0] g_grant_reg;
   reg                                                   g_short_reg;
   reg  [                                   INDEX_W-1:0] g_run_reg;
@@ -437,6 +467,7 @@ module eld_dba_pass1 #(
   wire [                                    RATE_W-1:0] j_h1;
   wire [                                    RATE_W-1:0] j_g2;
   wire [                                    RATE_W-1:0] j_h2;
+  wire                                                  j_gr3;
   wire [                                     OCC_W-1:0] j_gs;
   wire [                                     OCC_W-1:0] j_hsince;
   wire [                                    RATE_W-1:0] j_hw;
@@ -464,6 +495,19 @@ module eld_dba_pass1 #(
     begin
       record_keep = !stale_set && (d != {STAMP_W{1'b0}})
           && (({1'b0, d} + {{(STAMP_W - 1) {1'b0}}, i}) <= ({{(STAMP_W - 1) {1'b0}}, lead_frames} + 1'b1));
+    end
+  endfunction
+
+  // Whether entry i of the record holds map frame F - 1, whose burst owed the
+  // report of this pass, with i = 3 standing for the frame before the record
+  function record_owes;
+    input stale_set;
+    input [STAMP_W-1:0] d;
+    input [1:0] i;
+    input [1:0] lead_frames;
+    begin
+      record_owes = !stale_set && (d != {STAMP_W{1'b0}})
+          && (({1'b0, d} + {{(STAMP_W - 1) {1'b0}}, i}) == ({{(STAMP_W - 1) {1'b0}}, lead_frames} + OWED_OFFSET));
     end
   endfunction
 
@@ -498,6 +542,7 @@ module eld_dba_pass1 #(
   assign t_h1 = rec_state[`ELD_ST_HINT1_LSB+:RATE_W];
   assign t_g2 = rec_state[`ELD_ST_GRANT2_LSB+:RATE_W];
   assign t_h2 = rec_state[`ELD_ST_HINT2_LSB+:RATE_W];
+  assign t_gr3 = rec_state[`ELD_ST_GR3];
   assign o_eqd = rec_onu[`ELD_ONU_EQD_LSB+:`ELD_EQD_W];
   assign o_pre = rec_onu[`ELD_ONU_PRE_LSB+:6];
   assign o_delim = rec_onu[`ELD_ONU_DELIM_LSB+:2];
@@ -519,7 +564,6 @@ module eld_dba_pass1 #(
   assign a_fresh = r_valid && (r_stamp == prev_stamp) && !gap;
   assign a_fresh_used = a_fresh && a_active_in;
   assign a_occ_in = a_fresh_used ? r_occ : t_occ;
-  assign a_age_in = a_fresh_used ? {AGE_W{1'b0}} : (!a_active_in || (t_age == AGE_MAX)) ? t_age : t_age + 1'b1;
 
   // Entry i of the record holds map frame t.stamp - i, and d is the distance
   // from the newest entry to this pass's map frame M. Take the entries of the
@@ -538,6 +582,27 @@ module eld_dba_pass1 #(
   assign a_h1_in = a_move1 ? t_h0 : {RATE_W{1'b0}};
   assign a_g2_in = !a_move2 ? {RATE_W{1'b0}} : a_move1 ? t_g1 : t_g0;
   assign a_h2_in = !a_move2 ? {RATE_W{1'b0}} : a_move1 ? t_h1 : t_h0;
+
+  // Take a record grant of 65,535, the mark of an uncorrectable entry, as no
+  // grant. The frame before the moved record held a grant when old entry
+  // 3 - d did.
+  assign a_held0 = (t_g0 != {RATE_W{1'b0}}) && (t_g0 != GRANT_UNKNOWN);
+  assign a_held1 = (t_g1 != {RATE_W{1'b0}}) && (t_g1 != GRANT_UNKNOWN);
+  assign a_held2 = (t_g2 != {RATE_W{1'b0}}) && (t_g2 != GRANT_UNKNOWN);
+  assign a_gr3_in = !stale && (((a_d == ONE_FRAME) && a_held2) || ((a_d == TWO_FRAMES) && a_held1)
+      || ((a_d == THREE_FRAMES) && a_held0));
+
+  // Find whether map F - 1 held a grant, so that a missing report is lost.
+  // Only a lost report ages the newest good one.
+  assign a_owes0 = record_owes(stale, a_d, 2'd0, lead);
+  assign a_owes1 = record_owes(stale, a_d, 2'd1, lead);
+  assign a_owes2 = record_owes(stale, a_d, 2'd2, lead);
+  assign a_owes3 = record_owes(stale, a_d, 2'd3, lead);
+  assign a_owed = (a_owes0 && a_held0) || (a_owes1 && a_held1) || (a_owes2 && a_held2) || (a_owes3 && t_gr3);
+  assign a_lost = a_active_in && !a_fresh && a_owed;
+  assign a_gowed = (a_owes0 && a_held0) ? t_g0 : (a_owes1 && a_held1) ? t_g1 : (a_owes2 && a_held2) ? t_g2 :
+      {RATE_W{1'b0}};
+  assign a_age_in = a_fresh_used ? {AGE_W{1'b0}} : (!a_lost || (t_age == AGE_MAX)) ? t_age : t_age + 1'b1;
 
   assign a_keep_in = {
     rec_index,
@@ -560,7 +625,8 @@ module eld_dba_pass1 #(
     a_g1_in,
     a_h1_in,
     a_g2_in,
-    a_h2_in
+    a_h2_in,
+    a_gr3_in
   };
 
   always @(posedge clk) begin
@@ -595,6 +661,9 @@ module eld_dba_pass1 #(
     a_kept_h1_reg <= a_keep1 ? t_h1 : {RATE_W{1'b0}};
     a_kept_g2_reg <= a_keep2 ? t_g2 : {RATE_W{1'b0}};
     a_kept_h2_reg <= a_keep2 ? t_h2 : {RATE_W{1'b0}};
+    a_lost_reg <= a_lost;
+    a_assured_reg <= s_assured;
+    a_gowed_reg <= a_gowed;
   end
 
   // Flag each hint for the counters
@@ -627,11 +696,13 @@ module eld_dba_pass1 #(
     a2_gs_reg <= a_fresh_reg ? {{(OCC_W - REC_SUM_W) {1'b0}}, a_rec_g} : a_t_gsince_reg;
     a2_hs_reg <= a_fresh_reg ? {{(OCC_W - REC_SUM_W) {1'b0}}, a_rec_h} : a_t_hsince_reg;
     a2_occ_hw_reg <= {1'b0, a_occ} + {{(OCC_W - RATE_W + 1) {1'b0}}, a_hw_reg};
+    a2_lost_reg <= a_lost_reg;
+    a2_floor_reg <= (a_gowed_reg > a_assured_reg) ? a_gowed_reg : a_assured_reg;
   end
 
   // Add the hinted sum to the occupancy with and without the hinted words,
   // and to the hinted words for the state entry. A saturated sum makes the
-  // estimate unknown, as an aged report does.
+  // estimate unknown.
   assign a2_occ   = a2_keep_reg[KEEP_OCC_LSB-KEEP_FRONT_LSB+:OCC_W];
   assign a2_age   = a2_keep_reg[KEEP_AGE_LSB-KEEP_FRONT_LSB+:AGE_W];
   assign a2_hs_hw = {1'b0, a2_hs_reg} + {{(OCC_W - RATE_W + 1) {1'b0}}, a2_hw_reg};
@@ -656,7 +727,10 @@ module eld_dba_pass1 #(
     a3_hsince_reg <= a2_hs_hw[OCC_W] ? SUM_MAX : a2_hs_hw[OCC_W-1:0];
     a3_total_reg <= {1'b0, a2_occ_hw_reg} + {2'b00, a2_hs_reg};
     a3_base_reg <= {1'b0, a2_occ} + {1'b0, a2_hs_reg};
-    a3_aged_reg <= (a2_age > age_limit) || (a2_gs_reg == SUM_MAX) || (a2_hs_reg == SUM_MAX);
+    a3_unknown_reg <= (a2_gs_reg == SUM_MAX) || (a2_hs_reg == SUM_MAX);
+    a3_aged_reg <= (a2_age > age_limit);
+    a3_lost_reg <= a2_lost_reg;
+    a3_floor_reg <= ({{(CREDIT_W - RATE_W) {1'b0}}, a2_floor_reg} < a2_ac_reg) ? a2_floor_reg : a2_ac_reg[RATE_W-1:0];
   end
 
   // Subtract the granted words, floor the estimate at the hinted words and
@@ -679,19 +753,24 @@ module eld_dba_pass1 #(
     b_keep_reg <= {a3_keep_reg, a3_gs_reg, a3_hsince_reg, a3_hw_reg};
     b_fc_reg   <= a3_fc_reg;
     b_ac_reg   <= a3_ac_reg;
-    if (a3_aged_reg || a3_below_hint) begin
+    if (a3_unknown_reg || a3_below_hint) begin
       b_demand_reg <= {{(OCC_W - RATE_W) {1'b0}}, a3_hw_reg};
     end else if (a3_above_max) begin
       b_demand_reg <= SUM_MAX;
     end else begin
       b_demand_reg <= a3_estimate[OCC_W-1:0];
     end
+    b_aged_reg <= a3_aged_reg;
+    b_floor_reg <= (a3_lost_reg && !a3_unknown_reg && !a3_aged_reg) ? a3_floor_reg : {RATE_W{1'b0}};
     b_due_reg <= a3_due_reg;
     b_cost_reg <= a3_cost_reg;
     b_thr_new_reg <= a3_thr_new_reg;
   end
 
-  // Subtract the fixed credit from the demand
+  // Subtract the fixed credit from the demand. An aged report leaves the
+  // excess only the hinted words, while the guaranteed grant still follows
+  // the estimate.
+  assign b_hw = b_keep_reg[KEEP_HW_LSB+:RATE_W];
   assign b_dfc_diff = {1'b0, b_demand_reg} - {{(OCC_W - CREDIT_W + 1) {1'b0}}, b_fc_reg};
 
   always @(posedge clk) begin
@@ -706,14 +785,16 @@ module eld_dba_pass1 #(
     c_keep_reg <= b_keep_reg;
     c_fc_reg <= b_fc_reg;
     c_ac_reg <= b_ac_reg;
-    c_demand_reg <= b_demand_reg;
+    c_excess_reg <= b_aged_reg ? {{(OCC_W - RATE_W) {1'b0}}, b_hw} : b_demand_reg;
     c_dfc_reg <= b_dfc_diff[OCC_W] ? {OCC_W{1'b0}} : b_dfc_diff[OCC_W-1:0];
+    c_floor_reg <= b_floor_reg;
     c_due_reg <= b_due_reg;
     c_cost_reg <= b_cost_reg;
     c_thr_new_reg <= b_thr_new_reg;
   end
 
-  // Limit the assured part to its credit
+  // Limit the assured part to its credit, and raise it to the floor of a
+  // lost report, which stage A3 has already limited to the credit
   always @(posedge clk) begin
     if (rst) begin
       d_valid_reg <= 1'b0;
@@ -726,8 +807,14 @@ module eld_dba_pass1 #(
     d_keep_reg <= c_keep_reg;
     d_fc_reg <= c_fc_reg;
     d_ac_reg <= c_ac_reg;
-    d_demand_reg <= c_demand_reg;
-    d_assured_part_reg <= ({{(OCC_W - CREDIT_W) {1'b0}}, c_ac_reg} < c_dfc_reg) ? c_ac_reg : c_dfc_reg[CREDIT_W-1:0];
+    d_excess_reg <= c_excess_reg;
+    if (c_dfc_reg < {{(OCC_W - RATE_W) {1'b0}}, c_floor_reg}) begin
+      d_assured_part_reg <= {{(CREDIT_W - RATE_W) {1'b0}}, c_floor_reg};
+    end else if ({{(OCC_W - CREDIT_W) {1'b0}}, c_ac_reg} < c_dfc_reg) begin
+      d_assured_part_reg <= c_ac_reg;
+    end else begin
+      d_assured_part_reg <= c_dfc_reg[CREDIT_W-1:0];
+    end
     d_due_reg <= c_due_reg;
     d_cost_reg <= c_cost_reg;
     d_thr_new_reg <= c_thr_new_reg;
@@ -746,7 +833,7 @@ module eld_dba_pass1 #(
     e_keep_reg <= d_keep_reg;
     e_fc_reg <= d_fc_reg;
     e_ac_reg <= d_ac_reg;
-    e_demand_reg <= d_demand_reg;
+    e_excess_reg <= d_excess_reg;
     e_want_reg <= {1'b0, d_fc_reg} + {1'b0, d_assured_part_reg};
     e_due_reg <= d_due_reg;
     e_cost_reg <= d_cost_reg;
@@ -776,7 +863,7 @@ module eld_dba_pass1 #(
     f_keep_reg <= e_keep_reg;
     f_fc_reg <= e_fc_reg;
     f_ac_reg <= e_ac_reg;
-    f_demand_reg <= e_demand_reg;
+    f_excess_reg <= e_excess_reg;
     if (!e_active || (e_want_zero && !e_due_reg)) begin
       f_want_reg <= {WANT_W{1'b0}};
     end else if (e_pick_min) begin
@@ -873,14 +960,14 @@ module eld_dba_pass1 #(
     g_keep_reg <= f_keep_reg;
     g_fc_reg <= f_fc_reg;
     g_ac_reg <= f_ac_reg;
-    g_demand_reg <= f_demand_reg;
+    g_excess_reg <= f_excess_reg;
     g_grant_reg <= grant;
     g_short_reg <= is_short;
     g_run_reg <= run_now;
   end
 
   // Demand left for the excess, none when short or inactive
-  assign g_rem_diff = {1'b0, g_demand_reg} - {{(OCC_W - RATE_W + 1) {1'b0}}, g_grant_reg};
+  assign g_rem_diff = {1'b0, g_excess_reg} - {{(OCC_W - RATE_W + 1) {1'b0}}, g_grant_reg};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -971,6 +1058,7 @@ module eld_dba_pass1 #(
     j_h1,
     j_g2,
     j_h2,
+    j_gr3,
     j_gs,
     j_hsince,
     j_hw
@@ -1033,6 +1121,7 @@ module eld_dba_pass1 #(
   assign sc_h1 = j_h1;
   assign sc_g2 = j_g2;
   assign sc_h2 = j_h2;
+  assign sc_gr3 = j_gr3;
 
   assign done = done_reg;
   assign budget_left = budget_reg;
