@@ -1519,13 +1519,13 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     const int64_t estimate = sat0(item.occ + item.hsince + hw - item.gsince);
     item.demand = known ? std::min<int64_t>(std::max(hw, estimate), kGsinceMax) : hw;
     item.excess_demand = (aged || !known) ? hw : item.demand;
-    item.fc = std::min<int64_t>(static_cast<int64_t>(t.fc) + s.fixed, 3ll * s.fixed);
-    item.ac = std::min<int64_t>(static_cast<int64_t>(t.ac) + s.assured, 3ll * s.assured);
+    item.fc = std::min<int64_t>(static_cast<int64_t>(t.fc) + s.fixed, 4ll * s.fixed);
+    item.ac = std::min<int64_t>(static_cast<int64_t>(t.ac) + s.assured, 4ll * s.assured);
     bool due = s.poll != 0 && static_cast<int64_t>(t.since) + 1 >= s.poll;
     // Grant a lost report at least one frame of assured credit and the owed map's grant while it
     // is not aged
     int64_t need = sat0(item.demand - item.fc);
-    if (lost && known && !aged) need = std::max<int64_t>({need, s.assured, owed_grant});
+    if (lost && known && !aged) need = std::max<int64_t>(need, s.assured * std::min<int64_t>(t.since + 1, 4));
     item.owed_grant = owed_grant;
     int64_t want = item.fc + std::min<int64_t>(item.ac, need);
     item.want = want > 0 ? std::max(want, min_grant) : (due ? min_grant : 0);
