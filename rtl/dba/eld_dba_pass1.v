@@ -244,7 +244,7 @@ module eld_dba_pass1 #(
   reg  [                                    RATE_W-1:0] a_kept_h2_reg;
   reg                                                   a_lost_reg;
   reg  [                                    RATE_W-1:0] a_assured_reg;
-  reg  [                                    RATE_W-1:0] a_gowed_reg;
+  reg  [                                           2:0] a_frames_reg;
 
   // Stage A2: credits, the sums from the record or the state copy, occupancy
   // plus hinted words
@@ -263,7 +263,7 @@ module eld_dba_pass1 #(
   reg  [                                     OCC_W-1:0] a2_hs_reg;
   reg  [                                       OCC_W:0] a2_occ_hw_reg;
   reg                                                   a2_lost_reg;
-  reg  [                                    RATE_W-1:0] a2_floor_reg;
+  reg  [                                  CREDIT_W-1:0] a2_floor_reg;
 
   // Stage A3: the estimate's terms, whether the estimate is known and
   // whether the report is aged
@@ -285,7 +285,7 @@ module eld_dba_pass1 #(
   reg                                                   a3_unknown_reg;
   reg                                                   a3_aged_reg;
   reg                                                   a3_lost_reg;
-  reg  [                                    RATE_W-1:0] a3_floor_reg;
+  reg  [                                  CREDIT_W-1:0] a3_floor_reg;
 
   // Stage B: demand
   wire [                                   TOTAL_W-1:0] a3_estimate;
@@ -297,7 +297,7 @@ module eld_dba_pass1 #(
   reg  [                                  CREDIT_W-1:0] b_ac_reg;
   reg  [                                     OCC_W-1:0] b_demand_reg;
   reg                                                   b_aged_reg;
-  reg  [                                    RATE_W-1:0] b_floor_reg;
+  reg  [                                  CREDIT_W-1:0] b_floor_reg;
   reg                                                   b_due_reg;
   reg  [                                    COST_W-1:0] b_cost_reg;
   reg  [                                    COST_W+6:0] b_thr_new_reg;
@@ -311,7 +311,7 @@ module eld_dba_pass1 #(
   reg  [                                  CREDIT_W-1:0] c_ac_reg;
   reg  [                                     OCC_W-1:0] c_excess_reg;
   reg  [                                     OCC_W-1:0] c_dfc_reg;
-  reg  [                                    RATE_W-1:0] c_floor_reg;
+  reg  [                                  CREDIT_W-1:0] c_floor_reg;
   reg                                                   c_due_reg;
   reg  [                                    COST_W-1:0] c_cost_reg;
   reg  [                                    COST_W+6:0] c_thr_new_reg;
@@ -643,10 +643,10 @@ module eld_dba_pass1 #(
     a_keep_reg <= a_keep_in;
     a_sum_fc_reg <= {1'b0, t_fc} + {{(CREDIT_W - RATE_W + 1) {1'b0}}, a_active_in ? s_fixed : {RATE_W{1'b0}}};
     a_cap_fc_reg <= !a_active_in ? {CREDIT_W{1'b1}} :
-        {{(CREDIT_W - RATE_W - 1) {1'b0}}, s_fixed, 1'b0} + {{(CREDIT_W - RATE_W) {1'b0}}, s_fixed};
+        {{(CREDIT_W - RATE_W) {1'b0}}, s_fixed} << 2;
     a_sum_ac_reg <= {1'b0, t_ac} + {{(CREDIT_W - RATE_W + 1) {1'b0}}, a_active_in ? s_assured : {RATE_W{1'b0}}};
     a_cap_ac_reg <= !a_active_in ? {CREDIT_W{1'b1}} :
-        {{(CREDIT_W - RATE_W - 1) {1'b0}}, s_assured, 1'b0} + {{(CREDIT_W - RATE_W) {1'b0}}, s_assured};
+        {{(CREDIT_W - RATE_W) {1'b0}}, s_assured} << 2;
     a_due_reg <= (s_poll != {`ELD_POLL_W{1'b0}}) && (({1'b0, t_since} + 1'b1) >= {1'b0, s_poll});
     a_cost_reg <= {2'b00, guard} + {4'b0000, o_pre} + {8'b0, o_delim} + (o_rate ? REPORT_AND_DELIM_25G : REPORT_AND_DELIM_10G);
     a_hint_used_reg <= a_hint_used;
@@ -663,7 +663,7 @@ module eld_dba_pass1 #(
     a_kept_h2_reg <= a_keep2 ? t_h2 : {RATE_W{1'b0}};
     a_lost_reg <= a_lost;
     a_assured_reg <= s_assured;
-    a_gowed_reg <= a_gowed;
+    a_frames_reg <= (t_since >= 3) ? 3'd4 : {1'b0, t_since[1:0]} + 3'd1;
   end
 
   // Flag each hint for the counters
@@ -697,7 +697,12 @@ module eld_dba_pass1 #(
     a2_hs_reg <= a_fresh_reg ? {{(OCC_W - REC_SUM_W) {1'b0}}, a_rec_h} : a_t_hsince_reg;
     a2_occ_hw_reg <= {1'b0, a_occ} + {{(OCC_W - RATE_W + 1) {1'b0}}, a_hw_reg};
     a2_lost_reg <= a_lost_reg;
-    a2_floor_reg <= (a_gowed_reg > a_assured_reg) ? a_gowed_reg : a_assured_reg;
+    case (a_frames_reg)
+      3'd1: a2_floor_reg <= {{(CREDIT_W - RATE_W) {1'b0}}, a_assured_reg};
+      3'd2: a2_floor_reg <= {{(CREDIT_W - RATE_W) {1'b0}}, a_assured_reg} << 1;
+      3'd3: a2_floor_reg <= ({{(CREDIT_W - RATE_W) {1'b0}}, a_assured_reg} << 1) + {{(CREDIT_W - RATE_W) {1'b0}}, a_assured_reg};
+      default: a2_floor_reg <= {{(CREDIT_W - RATE_W) {1'b0}}, a_assured_reg} << 2;
+    endcase
   end
 
   // Add the hinted sum to the occupancy with and without the hinted words,
@@ -730,7 +735,7 @@ module eld_dba_pass1 #(
     a3_unknown_reg <= (a2_gs_reg == SUM_MAX) || (a2_hs_reg == SUM_MAX);
     a3_aged_reg <= (a2_age > age_limit);
     a3_lost_reg <= a2_lost_reg;
-    a3_floor_reg <= ({{(CREDIT_W - RATE_W) {1'b0}}, a2_floor_reg} < a2_ac_reg) ? a2_floor_reg : a2_ac_reg[RATE_W-1:0];
+    a3_floor_reg <= (a2_floor_reg < a2_ac_reg) ? a2_floor_reg : a2_ac_reg;
   end
 
   // Subtract the granted words, floor the estimate at the hinted words and
@@ -761,7 +766,7 @@ module eld_dba_pass1 #(
       b_demand_reg <= a3_estimate[OCC_W-1:0];
     end
     b_aged_reg <= a3_aged_reg;
-    b_floor_reg <= (a3_lost_reg && !a3_unknown_reg && !a3_aged_reg) ? a3_floor_reg : {RATE_W{1'b0}};
+    b_floor_reg <= (a3_lost_reg && !a3_unknown_reg && !a3_aged_reg) ? a3_floor_reg : {CREDIT_W{1'b0}};
     b_due_reg <= a3_due_reg;
     b_cost_reg <= a3_cost_reg;
     b_thr_new_reg <= a3_thr_new_reg;
@@ -808,8 +813,8 @@ module eld_dba_pass1 #(
     d_fc_reg <= c_fc_reg;
     d_ac_reg <= c_ac_reg;
     d_excess_reg <= c_excess_reg;
-    if (c_dfc_reg < {{(OCC_W - RATE_W) {1'b0}}, c_floor_reg}) begin
-      d_assured_part_reg <= {{(CREDIT_W - RATE_W) {1'b0}}, c_floor_reg};
+    if (c_dfc_reg < {{(OCC_W - CREDIT_W) {1'b0}}, c_floor_reg}) begin
+      d_assured_part_reg <= c_floor_reg;
     end else if ({{(OCC_W - CREDIT_W) {1'b0}}, c_ac_reg} < c_dfc_reg) begin
       d_assured_part_reg <= c_ac_reg;
     end else begin
