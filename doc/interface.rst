@@ -794,18 +794,26 @@ For an active allocation, pass 1 computes (all values unsigned, ``sat0(x)`` is
    est    = sat0(occ + hs + hw - gs)
    demand = known ? min(max(hw, est), 4194303) : hw
    xdem   = (aged or not known) ? hw : demand
-   fc     = min(t.fc + s.fixed,   3 * s.fixed)
-   ac     = min(t.ac + s.assured, 3 * s.assured)
+   fc     = min(t.fc + s.fixed,   4 * s.fixed)
+   ac     = min(t.ac + s.assured, 4 * s.assured)
    due    = s.poll != 0 and t.since + 1 >= s.poll
    need   = sat0(demand - fc)
-   need   = (lost and known and not aged) ? max(need, s.assured, gowed) : need
+   floor  = s.assured * min(t.since + 1, 4)
+   need   = (lost and known and not aged) ? max(need, floor) : need
    want   = fc + min(ac, need)
    want   = (want > 0) ? max(want, MIN_GRANT) : (due ? MIN_GRANT : 0)
 
 ``rec_g`` and ``rec_h`` are the grants and hinted words that the record holds
 for the maps built after the report's frame. ``owed`` is set when map frame
-``F - 1`` held a grant for the allocation, so that its burst owed a report,
-and ``gowed`` is that grant where the record holds it (see Queue estimate).
+``F - 1`` held a grant for the allocation, so that its burst owed a report
+(see Queue estimate).
+
+Each credit holds at most four frames of its rate. The burst of map frame
+``X`` carries a report that shapes map ``X + LEAD + 2`` at the earliest, so
+at ``LEAD`` 2 an allocation whose grants resume after a pause (its first
+grant, a poll, a deferral) accrues the credit of maps ``X + 1`` to
+``X + 4`` before the first grant that its report shapes, and the cap keeps
+all four frames.
 
 ``gap`` guards the 8-bit stamp against a report left in a slot from 256 frames
 before. Each port counts, for each slot parity, the frame starts since the tick
@@ -858,16 +866,15 @@ the allocation, and so owed its report, and pass ``F`` finds no fresh report
 (a bad CRC, a missing or cut burst, a dropped or discarded report). ``age``
 counts the lost reports since the newest good report, so a frame whose map
 held no grant for the allocation, in which it could send no report, does not
-age it. A lost report, while the report is not aged, grants at least one
-frame of assured credit beyond the fixed credit and at least the grant of
-the map that owed the report, within the assured credit (``need`` at least
-``s.assured`` and ``gowed``), because the words that arrived since the
-newest good report are not in the estimate. An allocation that is offered
-its fixed plus assured, with no backlog, is therefore granted them through
-lost reports whether its grants come every frame or every second or third
-frame, and keeps sending reports. The grant counts in ``gsince`` like any
-other, so no word is granted twice, and a queue that emptied is granted at
-most the assured credit per lost report.
+age it. A lost report, while the report is not aged, grants beyond the
+fixed credit at least the assured words of the frames since the last grant,
+this one included, up to four (``floor``), within the assured credit,
+because the words that arrived since the newest good report are not in the
+estimate. An allocation that is offered its fixed plus assured, with no
+backlog, is therefore granted them through lost reports however many frames
+apart its grants come, and keeps sending reports. The grant counts in
+``gsince`` like any other, so no word is granted twice, and a queue that
+emptied is granted at most the assured credit per lost report.
 
 The age limits only the excess and the lost-report grant. Pass 1 grants
 fixed and assured credit against ``demand`` whatever the report's age, and an
@@ -889,7 +896,7 @@ The lost-report grant ends when the report is aged, so it covers at most
 ``AGE_LIMIT`` lost reports in a row. From the next lost report, an allocation
 whose estimate has run out (one offered exactly its fixed plus assured, for
 example) waits for its poll, and the assured credit that accrues beyond its
-cap of three frames is lost. With ``AGE_LIMIT`` 0 there is no lost-report
+cap of four frames is lost. With ``AGE_LIMIT`` 0 there is no lost-report
 grant. With ``AGE_LIMIT`` 15 no report is aged, because ``age`` saturates at
 15, so the lost-report grant never ends, and an ONU that has gone silent is
 granted its fixed plus assured words in every frame instead of its polls.
@@ -913,15 +920,13 @@ entry ``i`` holding map frame ``t.stamp - i``:
    held_i = 0 < t.g_i < 65535                             (i = 0, 1, 2)
    owed   = not stale and d >= 1 and o >= 0 and
             (o <= 2 ? held_o : t.gr3)
-   gowed  = (owed and o <= 2) ? t.g_o : 0
 
 ``keep_i`` selects the entries whose map frame lies in ``F`` to ``M - 1``,
 and entry ``o`` (``gr3`` for ``o = 3``) is map frame ``F - 1``, whose burst
 owed the report that pass ``F`` reads. With ``d`` above ``LEAD + 2`` no pass
 built map frame ``F - 1`` for the allocation. A grant of 65,535 is the mark
 that an uncorrectable state entry leaves (see the case table) and is taken
-as no grant, since a grant is at most 38,880 words. At ``o = 3`` the record
-holds only whether map ``F - 1`` held a grant, so ``gowed`` is 0.
+as no grant, since a grant is at most 38,880 words.
 
 Pass 2 writes the record of every allocation whose state entry is correctable
 (see State and report updates):
@@ -958,7 +963,7 @@ The following cases follow from the rules above:
      - ``t.occ + t.hsince + hw - t.gsince``, the sums running since the
        newest good report, however many frames ago
    * - lost report, not aged
-     - ``age`` rises by 1, and ``need`` is at least ``s.assured``
+     - ``age`` rises by 1, and ``need`` is at least ``floor``
    * - no fresh report and none owed (map ``F - 1`` held no grant)
      - ``age`` is kept, and there is no lost-report grant
    * - aged report (``age > AGE_LIMIT``)
