@@ -1159,7 +1159,7 @@ struct PassItem {
   int64_t occ = 0, gsince = 0, hsince = 0, age = 0, demand = 0, excess_demand = 0, fc = 0, ac = 0, want = 0;
   bool fresh = false;
   bool lost = false;
-  int64_t owed_grant = 0;
+  int64_t floor = 0;
   int64_t pg = 0, na_dem = 0, be_dem = 0, xg = 0;
   bool is_short = false;
   int short_reason = kNotShort;
@@ -1503,7 +1503,6 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     bool owed = false;
     if (!stale && distance >= 1 && owed_entry >= 0)
       owed = owed_entry < kRecordFrames ? record_held(t.g[owed_entry]) : t.gr3;
-    const int64_t owed_grant = owed && owed_entry < kRecordFrames ? t.g[owed_entry] : 0;
     const bool lost = owed && !fresh;
     item.fresh = fresh;
     item.lost = lost;
@@ -1519,14 +1518,16 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     const int64_t estimate = sat0(item.occ + item.hsince + hw - item.gsince);
     item.demand = known ? std::min<int64_t>(std::max(hw, estimate), kGsinceMax) : hw;
     item.excess_demand = (aged || !known) ? hw : item.demand;
-    item.fc = std::min<int64_t>(static_cast<int64_t>(t.fc) + s.fixed, 4ll * s.fixed);
-    item.ac = std::min<int64_t>(static_cast<int64_t>(t.ac) + s.assured, 4ll * s.assured);
+    item.fc = std::min<int64_t>(static_cast<int64_t>(t.fc) + s.fixed, kCreditFrames * s.fixed);
+    item.ac = std::min<int64_t>(static_cast<int64_t>(t.ac) + s.assured, kCreditFrames * s.assured);
     bool due = s.poll != 0 && static_cast<int64_t>(t.since) + 1 >= s.poll;
-    // Grant a lost report at least one frame of assured credit and the owed map's grant while it
-    // is not aged
+    // Grant a lost report, while it is not aged, at least the assured words of the frames since
+    // the last grant, this one included
     int64_t need = sat0(item.demand - item.fc);
-    if (lost && known && !aged) need = std::max<int64_t>(need, s.assured * std::min<int64_t>(t.since + 1, 4));
-    item.owed_grant = owed_grant;
+    if (lost && known && !aged) {
+      item.floor = s.assured * std::min<int64_t>(static_cast<int64_t>(t.since) + 1, kCreditFrames);
+      need = std::max(need, item.floor);
+    }
     int64_t want = item.fc + std::min<int64_t>(item.ac, need);
     item.want = want > 0 ? std::max(want, min_grant) : (due ? min_grant : 0);
   }
@@ -1601,7 +1602,7 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     grants.back().excess_demand = static_cast<uint32_t>(std::min<int64_t>(item.excess_demand, UINT32_MAX));
     grants.back().fresh = item.fresh;
     grants.back().lost = item.lost;
-    grants.back().owed_grant = static_cast<uint32_t>(item.owed_grant);
+    grants.back().floor = static_cast<uint32_t>(item.floor);
   }
 
   // Rotation

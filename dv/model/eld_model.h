@@ -213,8 +213,8 @@ struct GrantRecord {
   bool fresh = false;
   // The burst of map frame F - 1 owed a report that the pass did not find fresh
   bool lost = false;
-  // Grant of map frame F - 1 where the record holds it and that burst owed a report
-  uint32_t owed_grant = 0;
+  // Least need of a lost report that is not aged, or 0 where that rule did not apply
+  uint32_t floor = 0;
 };
 
 // Outcome of a hint at its decision

@@ -20,6 +20,8 @@ constexpr int kMapWorstEntries = 772;
 constexpr int kMapFifoDepth = 1024;
 constexpr int kNumRecords = 13;
 constexpr uint32_t kGsinceMax = 4194303;
+// Frames of its rate that a credit holds, and of assured words that a lost report's floor takes
+constexpr int64_t kCreditFrames = 4;
 // Map frames in the DBA state entry's record
 constexpr int kRecordFrames = 3;
 // Grant written into the record of a state entry read as uncorrectable

@@ -2094,15 +2094,15 @@ static void test_hint_errors() {
   m.run_passes(5 * kFrameWords);
   EXPECT_EQ(count_code(m, kCodeSingleBit), 1, "CE of a corrected hint slot");
   EXPECT_EQ(m.event_log.back().addr, 0u, "CE at allocation 0, parity 0");
-  // Maps 1 to 4 granted allocation 0 without a report since, so the report of frame 4 is lost
-  // (age 4, not aged). Map 4 held 1,020 (the fixed 20 and the lost report of frame 2's assured
-  // 1,000), so the need is at least 1,020, above the 600 hinted words less the fixed 20
+  // Maps 1 to 5 granted allocation 0 without a report since, so the report of frame 4 is lost
+  // (age 4, not aged). Pass 4 granted it, so the floor is one frame of assured, 1,000 words,
+  // above the 600 hinted words less the fixed 20.
   bool hint_taken = false;
   for (const GrantRecord& g : m.grants)
     if (g.frame == 5 && g.alloc == 0)
-      hint_taken = g.hinted && g.hint_words == 600 && g.demand == 600 && g.lost && g.owed_grant == 1020;
+      hint_taken = g.hinted && g.hint_words == 600 && g.demand == 600 && g.lost && g.floor == 1000;
   EXPECT_EQ(hint_taken, true, "corrected slot used for the demand");
-  EXPECT_EQ(m.timeline[0][6].allocs[0].len, 1040, "fixed 20 and the owed map's 1,020 from the assured credit");
+  EXPECT_EQ(m.timeline[0][6].allocs[0].len, 1020, "fixed 20 and the floor of 1,000 from the assured credit");
 
   // Window: read-only, zero filled, DECERR beyond the build, registers
   m.hints[0][2][1] = HintSlot{0x1234, 0x56, true};
@@ -2297,10 +2297,11 @@ struct RecordBench {
       if (g.alloc == a && g.frame == pass) return g.lost;
     return false;
   }
-  // Grant of the map whose burst owed the pass's report, where the record holds it
-  int64_t owed_grant(int a, uint32_t pass) const {
+  // Floor of the pass's lost report, 0 where the lost-report rule did not apply, or -1 when the
+  // allocation was not active
+  int64_t floor(int a, uint32_t pass) const {
     for (const GrantRecord& g : m.grants)
-      if (g.alloc == a && g.frame == pass) return g.owed_grant;
+      if (g.alloc == a && g.frame == pass) return g.floor;
     return -1;
   }
   const StateEntry& state(int a) const { return m.state[0][a]; }
@@ -2321,11 +2322,14 @@ static void expect_settled(const RecordBench& b, const std::string& what) {
 }
 
 // A volume of 600 words reported once in frame 2, whose next 3, 4 or 6 reports are missing, so
-// that the newest good report is older than the record. Assured credit of 100 a frame (300 at
-// most) spreads the grant over maps 4 + LEAD to 7 + LEAD as 300, 100, 100 and 100, and no word of
-// the volume is granted twice when the reports come back, at every lead. The reports of frames 4
-// + LEAD on are lost, because their maps held grants: those of passes 7 to 3 + lost find the
-// estimate spent and grant one frame of assured each to the empty queue (maps 8 + LEAD on). The
+// that the newest good report is older than the record. Assured credit of 100 a frame (400 at
+// most) spreads the grant over maps 4 + LEAD to 6 + LEAD as 400, 100 and 100, and no word of the
+// volume is granted twice when the reports come back, at every lead. The reports of frames 4 +
+// LEAD on are lost, because their maps held grants, and those after the volume find the estimate
+// spent and are granted the assured words of the frames since the last grant. At leads 0 and 1
+// that is one frame, 100 words, for each of passes 6 to 3 + lost (maps 7 + LEAD on). At lead 2
+// map 5 held no grant, so pass 6 owes no report and grants nothing, and the lost report of pass 7
+// is granted two frames, 200 words in map 10, and those of passes 8 and 9 one frame each. The
 // first fresh report shows the words of the recorded maps after its frame less those grants.
 static void test_record_volume_once() {
   std::printf("grant accounting: a volume granted once, its reports missing for 3 to 6 frames\n");
@@ -2337,35 +2341,54 @@ static void test_record_volume_once() {
       b.queue[0] = 0;
       b.arrivals[{0, 2}] = 600;
       const uint32_t resume = 4 + lost;
+
+      // Grants of the lost reports after the volume, by map, and those of them in the record of
+      // the first fresh report (maps resume to resume + LEAD)
+      std::map<uint32_t, int> lost_grants;
+      for (uint32_t pass = 6; pass < resume; ++pass) {
+        if (lead < 2) lost_grants[pass + 1 + lead] = 100;
+        if (lead == 2 && pass >= 7 && pass <= 9) lost_grants[pass + 3] = pass == 7 ? 200 : 100;
+      }
+      int recorded = 0;
+      for (const auto& entry : lost_grants)
+        if (entry.first >= resume && entry.first <= resume + lead) recorded += entry.second;
+
       for (uint32_t f = 0; f < 16; ++f) {
         if (f >= 1 && !(f >= 4 && f < resume)) b.report_queue(0);
         b.run();
         if (f == 6) {
           // State copy of passes 4 to 6: the report of frame 2 and the sums since it
           EXPECT_EQ(b.state(0).occ, 600, (what + ": occupancy of the newest good report").c_str());
-          EXPECT_EQ(b.state(0).gsince, 600, (what + ": words granted since that report").c_str());
+          EXPECT_EQ(b.state(0).gsince, lead < 2 ? 700 : 600, (what + ": words granted since that report").c_str());
           EXPECT_EQ(b.state(0).age, 2 - lead, (what + ": age, lost reports of frames 4 + LEAD to 5").c_str());
-          expect_record(b.state(0), 7 + lead, {100, 100, 100}, {0, 0, 0}, what + " after pass 6");
+          expect_record(b.state(0), 7 + lead, {lead < 2 ? 100u : 0u, 100, 100}, {0, 0, 0}, what + " after pass 6");
         }
         if (f == resume) {
           EXPECT_EQ(b.state(0).age, 0, (what + ": report fresh again").c_str());
-          const uint32_t extra = 100 * std::min<uint32_t>(lost - 3, lead + 1);
-          EXPECT_EQ(b.state(0).gsince, b.state(0).occ + extra,
+          EXPECT_EQ(b.state(0).gsince, b.state(0).occ + recorded,
                     (what + ": the record's maps hold the words reported and the lost reports' grants").c_str());
         }
       }
       EXPECT_EQ(b.state(0).occ, 0, (what + ": queue reported empty").c_str());
-      const int64_t demands[7] = {0, 0, 0, 600, 300, 200, 100};
-      for (uint32_t pass = 0; pass < 16; ++pass)
-        EXPECT_EQ(b.demand(0, pass), pass < 7 ? demands[pass] : 0, (what + ": demand of pass " + std::to_string(pass)).c_str());
+      const int64_t demands[6] = {0, 0, 0, 600, 200, 100};
+      for (uint32_t pass = 0; pass < 16; ++pass) {
+        const std::string which = std::to_string(pass);
+        EXPECT_EQ(b.demand(0, pass), pass < 6 ? demands[pass] : 0, (what + ": demand of pass " + which).c_str());
+        const bool lost_pass = pass >= 5u + lead && pass < resume;
+        EXPECT_EQ(b.lost(0, pass), lost_pass, (what + ": report lost in pass " + which).c_str());
+        const int64_t floor = !lost_pass ? 0 : lead == 2 && pass == 7 ? 200 : 100;
+        EXPECT_EQ(b.floor(0, pass), floor, (what + ": floor of pass " + which).c_str());
+      }
       int total = 0;
-      for (uint32_t map = 1; map <= 16 + lead; ++map) {
-        const bool lost_grant = map >= 8u + lead && map <= resume + lead;
-        const int expected = map == 4u + lead ? 300 : (map >= 5u + lead && map <= 7u + lead) || lost_grant ? 100 : 0;
+      for (uint32_t map = 1; map <= 16u + lead; ++map) {
+        const auto found = lost_grants.find(map);
+        const int after_loss = found != lost_grants.end() ? found->second : 0;
+        const int expected = map == 4u + lead ? 400 : map == 5u + lead || map == 6u + lead ? 100 : after_loss;
         EXPECT_EQ(b.granted(0, map), expected, (what + ": grant in map " + std::to_string(map)).c_str());
         total += b.granted(0, map);
       }
-      EXPECT_EQ(total, 600 + 100 * (lost - 3), (what + ": the volume once, and one frame of assured per lost report after it").c_str());
+      const int after = lead < 2 ? 100 * (lost - 2) : lost == 3 ? 0 : lost == 4 ? 200 : 400;
+      EXPECT_EQ(total, 600 + after, (what + ": the volume once, and the lost reports' grants after it").c_str());
       expect_settled(b, what);
     }
 }
@@ -2697,11 +2720,12 @@ static void test_record_aged() {
 
 // MAP_LEAD 2, capacity 20,000 and the BURST reset values (AGE_LIMIT 4). Assured 95, poll 4, no
 // excess weight. A poll of 16 at pass 3 lands in map 6, whose burst reports 3,637 words, read by
-// pass 7. Maps 7 to 9 hold no grant, so frames 7 to 9 carry no report and passes 8 to 10 keep the
-// age at 0. The reports of frames 10 and 11 fail their CRC and the bursts of frames 12 and 13 are
-// missing, so no slot is written for them, and the report of frame 14 (7,338 words) is read by
-// pass 15. Passes 11 to 14 find these four reports lost (ages 1 to 4, none aged) while the
-// estimate is thousands of words, and grant the assured 95 each, so maps 15 to 18 carry 380.
+// pass 7, which grants the four frames of assured credit, 380, in map 10. Maps 7 to 9 hold no
+// grant, so frames 7 to 9 carry no report and passes 8 to 10 keep the age at 0. The reports of
+// frames 10 and 11 fail their CRC and the bursts of frames 12 and 13 are missing, so no slot is
+// written for them, and the report of frame 14 (7,338 words) is read by pass 15. Passes 11 to 14
+// find these four reports lost (ages 1 to 4, none aged) while the estimate is thousands of words,
+// above the floor of one frame, and grant the assured 95 each, so maps 15 to 18 carry 380.
 static void test_record_aged_lead2() {
   std::printf("grant accounting: lost reports after a poll at lead 2\n");
   RecordBench b(2, 20000, 4);
@@ -2713,15 +2737,17 @@ static void test_record_aged_lead2() {
     if (f == 10) EXPECT_EQ(b.state(0).age, 0, "age after passes 8 to 10, no report owed");
     if (f == 14) EXPECT_EQ(b.state(0).age, 4, "age after pass 14, not aged");
   }
-  const int64_t demands[16] = {0, 0, 0, 0, 0, 0, 0, 3637, 3352, 3257, 3162, 3067, 2972, 2877, 2782, 7053};
+  const int64_t demands[16] = {0, 0, 0, 0, 0, 0, 0, 3637, 3257, 3162, 3067, 2972, 2877, 2782, 2687, 7053};
   for (uint32_t pass = 0; pass < 16; ++pass) {
     const std::string which = std::to_string(pass);
+    const bool lost_pass = pass >= 11 && pass <= 14;
     EXPECT_EQ(b.demand(0, pass), demands[pass], ("demand of pass " + which).c_str());
     EXPECT_EQ(b.excess_demand(0, pass), demands[pass], ("excess demand of pass " + which).c_str());
-    EXPECT_EQ(b.lost(0, pass), pass >= 11 && pass <= 14, ("report lost in pass " + which).c_str());
+    EXPECT_EQ(b.lost(0, pass), lost_pass, ("report lost in pass " + which).c_str());
+    EXPECT_EQ(b.floor(0, pass), lost_pass ? 95 : 0, ("floor of pass " + which).c_str());
   }
   for (uint32_t map = 1; map <= 18; ++map) {
-    const int expected = map == 6 ? 16 : map == 10 ? 285 : map >= 11 ? 95 : 0;
+    const int expected = map == 6 ? 16 : map == 10 ? 380 : map >= 11 ? 95 : 0;
     EXPECT_EQ(b.granted(0, map), expected, ("grant in map " + std::to_string(map)).c_str());
   }
   int lost_span = 0;
@@ -3064,8 +3090,8 @@ static void test_record_state_ue() {
   expect_settled(b, "uncorrectable state");
 }
 
-// Lead 2, assured 1,000 a frame, 4,000 words arriving in frame 10 and 500 more in frame 14. Maps
-// 14 and 15 grant 3,000 and 1,000. Pass 13 finds the state entry uncorrectable and builds map 16
+// Lead 2, assured 1,000 a frame, 5,000 words arriving in frame 10 and 500 more in frame 14. Maps
+// 14 and 15 grant 4,000 and 1,000. Pass 13 finds the state entry uncorrectable and builds map 16
 // with no grant. The reports of frames 13 to 15 show words that maps 14 and 15 drain, and the
 // unknown grants hold them at 0, so nothing is granted twice. The 500 words are granted late, in
 // map 20, once the unknown grants leave the record.
@@ -3074,7 +3100,7 @@ static void test_record_state_ue_volume() {
   RecordBench b(2, kFrameWords);
   b.sla(0, 0, 1000, false);
   b.queue[0] = 0;
-  b.arrivals[{0, 10}] = 4000;
+  b.arrivals[{0, 10}] = 5000;
   b.arrivals[{0, 14}] = 500;
   for (uint32_t f = 0; f < 24; ++f) {
     if (f >= 1) b.report_queue(0);
@@ -3083,16 +3109,16 @@ static void test_record_state_ue_volume() {
     if (f == 13) expect_record(b.state(0), 16, {65535, 65535, 65535}, {0, 0, 0}, "after the bad read");
   }
   EXPECT_EQ(count_code(b.m, kCodeDoubleBit), 1, "UE of the state read");
-  const int64_t demands[24] = {0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 4000, 1000, -1, 0, 0, 0, 500, 0, 0, 0, 0, 0, 0};
+  const int64_t demands[24] = {0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 5000, 1000, -1, 0, 0, 0, 500, 0, 0, 0, 0, 0, 0};
   for (uint32_t pass = 0; pass < 24; ++pass)
     EXPECT_EQ(b.demand(0, pass), demands[pass], ("demand of pass " + std::to_string(pass)).c_str());
   int total = 0;
   for (uint32_t map = 1; map <= 26; ++map) {
-    const int expected = map == 14 ? 3000 : map == 15 ? 1000 : map == 20 ? 500 : 0;
+    const int expected = map == 14 ? 4000 : map == 15 ? 1000 : map == 20 ? 500 : 0;
     EXPECT_EQ(b.granted(0, map), expected, ("grant in map " + std::to_string(map)).c_str());
     total += b.granted(0, map);
   }
-  EXPECT_EQ(total, 4500, "every word granted once");
+  EXPECT_EQ(total, 5500, "every word granted once");
   EXPECT_EQ(b.queue[0], 0, "queue emptied");
   expect_settled(b, "uncorrectable state during a volume");
 }
@@ -3284,41 +3310,42 @@ static void test_record_saturated_sums() {
 // MAP_LEAD 2 before every even tick and 1 before every odd one up to tick 262, so every odd tick
 // skips the port and no pass reads report parity 0. Pass 263, at lead 2, finds gap set on that
 // parity alone. It takes no report but keeps the record of pass 262, so the report of frame 263
-// subtracts both maps and the 4,000 words are granted once. No pass built map 262, so pass 263
-// owed no report and keeps the age at 0.
+// subtracts both maps and the 5,000 words, 4,000 from the credit at its cap and then 1,000, are
+// granted once. No pass built map 262, so pass 263 owed no report and keeps the age at 0.
 static void test_record_gap_one_parity() {
   std::printf("grant accounting: gap on one report parity keeps the record\n");
   RecordBench b(2, kFrameWords);
   b.sla(0, 0, 1000, false);
   b.queue[0] = 0;
-  b.arrivals[{0, 261}] = 4000;
+  b.arrivals[{0, 261}] = 5000;
   for (uint32_t f = 0; f < 270; ++f) {
     b.set_lead(f <= 262 && f % 2 == 1 ? 1 : 2);
     if (f >= 1) b.report_queue(0);
     b.run();
     if (f == 262) {
       EXPECT_EQ(b.m.pass_gap(0), false, "pass 262 reads the parity of every pass");
-      expect_record(b.state(0), 265, {3000, 0, 0}, {0, 0, 0}, "after pass 262");
+      EXPECT_EQ(b.state(0).ac, 0, "assured credit of four frames spent by pass 262");
+      expect_record(b.state(0), 265, {4000, 0, 0}, {0, 0, 0}, "after pass 262");
     }
     if (f == 263) {
       EXPECT_EQ(b.m.pass_gap(0), true, "gap on the parity no pass read");
       EXPECT_EQ(b.m.pass_stale(0), false, "the other parity read a frame before");
       EXPECT_EQ(b.lost(0, 263), false, "report of frame 262 not fresh, and none owed");
       EXPECT_EQ(b.state(0).age, 0, "age kept");
-      expect_record(b.state(0), 266, {1000, 3000, 0}, {0, 0, 0}, "record kept by pass 263");
+      expect_record(b.state(0), 266, {1000, 4000, 0}, {0, 0, 0}, "record kept by pass 263");
     }
   }
   for (uint32_t pass = 0; pass < 270; ++pass) {
-    const int64_t expected = pass == 262 ? 4000 : pass == 263 ? 1000 : pass < 262 && pass % 2 == 1 ? -1 : 0;
+    const int64_t expected = pass == 262 ? 5000 : pass == 263 ? 1000 : pass < 262 && pass % 2 == 1 ? -1 : 0;
     EXPECT_EQ(b.demand(0, pass), expected, ("demand of pass " + std::to_string(pass)).c_str());
   }
   int total = 0;
   for (uint32_t map = 1; map <= 272; ++map) {
-    const int expected = map == 265 ? 3000 : map == 266 ? 1000 : 0;
+    const int expected = map == 265 ? 4000 : map == 266 ? 1000 : 0;
     EXPECT_EQ(b.granted(0, map), expected, ("grant in map " + std::to_string(map)).c_str());
     total += b.granted(0, map);
   }
-  EXPECT_EQ(total, 4000, "every word granted once");
+  EXPECT_EQ(total, 5000, "every word granted once");
   EXPECT_EQ(b.queue[0], 0, "queue emptied");
   expect_settled(b, "gap on one parity");
 }
@@ -3447,10 +3474,12 @@ static void test_record_owed_lead2() {
 
 // A pass-1 deferral at lead 0, capacity 656 (28 words of overhead per burst). Allocation 1 has
 // assured 95 and poll 4, is offered 95 words a frame and is granted 95 in maps 2 on. Its reports
-// of frames 6 to 8 are lost (ages 1 to 3). Allocation 0 (assured 200) reports 600 words to pass 8,
-// whose grant of 600 leaves 28 words, so allocation 1 is deferred and map 9 holds no grant for it.
-// Frame 9 therefore carries no report of allocation 1, and pass 10 owes none: the age stays at 3
-// and the estimate, spent, grants nothing. The report of frame 10 restarts the grants.
+// of frames 6 to 8 are lost (ages 1 to 3), each finding the estimate spent. Allocation 0 (assured
+// 200) reports 600 words to pass 8, whose grant of 600 leaves 28 words, so allocation 1 is
+// deferred and map 9 holds no grant for it. Pass 9 finds allocation 1 two frames after its last
+// grant, so its floor of 190 fills map 10. Frame 9 carries no report of allocation 1, and pass 10
+// owes none: the age stays at 3 and the estimate, spent, grants nothing. The report of frame 10
+// shows 190 words, and the grants go on every other frame from map 12.
 static void test_record_deferral() {
   std::printf("grant accounting: a deferred allocation owes no report\n");
   RecordBench b(0, 656, 4);
@@ -3467,17 +3496,19 @@ static void test_record_deferral() {
     EXPECT_EQ(b.state(1).age, ages[f], ("allocation 1: age after pass " + std::to_string(f)).c_str());
     if (f == 8) EXPECT_EQ(b.m.port[0].rotation, 1, "rotation to the deferred allocation");
   }
-  const int64_t demands[14] = {0, 95, 95, 95, 95, 95, 95, 0, 0, 0, 0, 285, 0, 190};
+  const int64_t demands[14] = {0, 95, 95, 95, 95, 95, 95, 0, 0, 0, 0, 190, 0, 190};
+  const int64_t floors[14] = {0, 0, 0, 0, 0, 0, 0, 95, 95, 190, 0, 0, 0, 0};
   for (uint32_t pass = 0; pass < 14; ++pass) {
     const std::string which = std::to_string(pass);
     EXPECT_EQ(b.demand(1, pass), demands[pass], ("allocation 1: demand of pass " + which).c_str());
     EXPECT_EQ(b.lost(1, pass), pass >= 7 && pass <= 9, ("allocation 1: report lost in pass " + which).c_str());
+    EXPECT_EQ(b.floor(1, pass), floors[pass], ("allocation 1: floor of pass " + which).c_str());
     EXPECT_EQ(b.lost(0, pass), false, ("allocation 0: no report lost in pass " + which).c_str());
     EXPECT_EQ(b.demand(0, pass), pass == 8 ? 600 : 0, ("allocation 0: demand of pass " + which).c_str());
   }
   for (const GrantRecord& g : b.m.grants)
     if (g.alloc == 1 && g.frame == 8) EXPECT_EQ(g.short_reason, kShortDeferred, "allocation 1 deferred in pass 8");
-  const int grants[15] = {0, 0, 95, 95, 95, 95, 95, 95, 95, 0, 95, 0, 285, 0, 190};
+  const int grants[15] = {0, 0, 95, 95, 95, 95, 95, 95, 95, 0, 190, 0, 190, 0, 190};
   for (uint32_t map = 1; map <= 14; ++map) {
     const std::string which = std::to_string(map);
     EXPECT_EQ(b.granted(1, map), grants[map], ("allocation 1: grant in map " + which).c_str());
@@ -3555,7 +3586,9 @@ static void test_record_lost_poll() {
 // the assured credit is granted against the estimate as it runs out (100, 100, 50, 0), and no
 // floor is added. Allocation 1 (assured 100, poll 4) is offered 100 words a frame with no
 // backlog: passes 4 to 7 find its estimate spent and grant 100 by the floor, passes 8 and 9 are
-// aged and grant nothing, and frames 9 to 11 carry no report until its poll in map 12.
+// aged and grant nothing, and frames 9 to 11 carry no report until its poll in map 12. The
+// report of that poll shows 584 words, granted as far as the four frames of assured credit
+// allow, 400 words in map 14.
 static void test_record_aged_floor() {
   std::printf("grant accounting: five and more lost reports, aged\n");
   RecordBench b(0, kFrameWords, 4);
@@ -3585,9 +3618,12 @@ static void test_record_aged_floor() {
     EXPECT_EQ(b.lost(0, pass), pass >= 4 && pass <= 11, ("allocation 0: report lost in pass " + which).c_str());
     EXPECT_EQ(b.demand(1, pass), demands1[pass], ("allocation 1: demand of pass " + which).c_str());
     EXPECT_EQ(b.lost(1, pass), pass >= 4 && pass <= 9, ("allocation 1: report lost in pass " + which).c_str());
+    const int64_t floor = pass >= 4 && pass <= 7 ? 100 : 0;
+    EXPECT_EQ(b.floor(0, pass), floor, ("allocation 0: floor of pass " + which).c_str());
+    EXPECT_EQ(b.floor(1, pass), floor, ("allocation 1: floor of pass " + which).c_str());
   }
   const int grants0[15] = {0, 0, 300, 200, 200, 200, 200, 200, 200, 100, 100, 50, 0, 300, 0};
-  const int grants1[15] = {0, 0, 100, 100, 100, 100, 100, 100, 100, 0, 0, 0, 16, 0, 300};
+  const int grants1[15] = {0, 0, 100, 100, 100, 100, 100, 100, 100, 0, 0, 0, 16, 0, 400};
   for (uint32_t map = 1; map <= 14; ++map) {
     const std::string which = std::to_string(map);
     EXPECT_EQ(b.granted(0, map), grants0[map], ("allocation 0: grant in map " + which).c_str());
@@ -3691,12 +3727,13 @@ static void test_record_gr3_moves() {
 // AGE_LIMIT 4) from the frame before its first poll settles into grants every other frame at lead
 // 0 and every third frame at lead 1. Lead 0, words from frame 2: the poll of map 4 reports 269,
 // granted in map 6, and each fresh report of an even frame then shows 190, granted in the next
-// even map with the credit at 206. Lead 1, words from frame 4: the poll of map 5 reports 174,
+// even map with the credit at 301. Lead 1, words from frame 4: the poll of map 5 reports 174,
 // granted in map 8, and each fresh report then shows 285, granted every third map from 11 with
-// the credit at its cap. The odd maps (lead 0) or the two maps between (lead 1) hold no grant, so
-// their frames send no report and owe none. Each lost report finds the estimate spent (demand 0)
-// and is granted the owed map's 190 or 285, within the credit, so every map carries the grant of
-// the run without losses and the 95 words of every frame are granted.
+// the credit at its cap of 380. The odd maps (lead 0) or the two maps between (lead 1) hold no
+// grant, so their frames send no report and owe none. Each lost report finds the estimate spent
+// (demand 0) and is granted the assured words of the two or three frames since the last grant,
+// 190 or 285, so every map carries the grant of the run without losses and the 95 words of every
+// frame are granted.
 static void test_record_lost_sparse() {
   std::printf("grant accounting: lost reports of grants every second and third frame\n");
   for (int lead = 0; lead <= 1; ++lead)
@@ -3731,7 +3768,7 @@ static void test_record_lost_sparse() {
         const int64_t expected = pass + 1 + lead == catch_up_map ? catch_up : grant_pass && !lost_pass ? each : 0;
         EXPECT_EQ(b.demand(0, pass), expected, (what + ": demand of pass " + which).c_str());
         EXPECT_EQ(b.lost(0, pass), lost_pass, (what + ": report lost in pass " + which).c_str());
-        if (lost_pass) EXPECT_EQ(b.owed_grant(0, pass), each, (what + ": owed map's grant in pass " + which).c_str());
+        EXPECT_EQ(b.floor(0, pass), lost_pass ? each : 0, (what + ": floor of pass " + which).c_str());
       }
       // Grants, and whole periods from the one that ends at the first steady map
       const uint32_t window_first = steady_map + 1 - period;
@@ -3754,13 +3791,13 @@ static void test_record_lost_sparse() {
     }
 }
 
-// Lead 0 and the allocation above, the report of map 6's frame lost. Pass 7 finds the estimate
-// spent, and the owed map held 269, above the assured credit of 206 that pass 7 holds, so map 8
-// carries 206. The report of frame 8 then shows 174, granted in map 10 with the credit at 190,
-// and the pattern of 190 every other frame resumes from map 12: 95 words for each of frames 7 to
-// 40, as without the loss.
-static void test_record_lost_credit() {
-  std::printf("grant accounting: a lost report granted the owed map's grant within the credit\n");
+// Lead 0 and the allocation above, the report of map 6's frame lost. The catch-up grant of 269
+// in map 6 leaves the assured credit at 111. Pass 7, two frames after that grant, finds the
+// estimate spent and grants the floor of 190, not the owed map's 269, in map 8, which leaves the
+// credit of 301 at 111 again. The report of frame 8 shows 190, granted in map 10, and the pattern
+// of 190 every other frame goes on as without the loss: 95 words for each of frames 7 to 40.
+static void test_record_lost_catch_up() {
+  std::printf("grant accounting: a lost report after a catch-up grant\n");
   RecordBench b(0, 20000, 4);
   b.sla(0, 0, 95, false, 4);
   b.queue[0] = 0;
@@ -3768,41 +3805,38 @@ static void test_record_lost_credit() {
   for (uint32_t f = 0; f < 40; ++f) {
     report_burst(b, 0, {6});
     b.run();
+    if (f == 5) EXPECT_EQ(b.state(0).ac, 111, "assured credit after the catch-up grant");
     if (f == 7) {
       EXPECT_EQ(b.state(0).age, 1, "age after the lost report");
-      EXPECT_EQ(b.state(0).ac, 0, "assured credit spent by the lost report's grant");
+      EXPECT_EQ(b.state(0).ac, 111, "assured credit after the lost report's grant");
     }
   }
   for (uint32_t pass = 0; pass < 40; ++pass) {
     const std::string which = std::to_string(pass);
-    const int64_t expected = pass == 5 ? 269 : pass == 9 ? 174 : pass >= 11 && pass % 2 == 1 ? 190 : 0;
+    const int64_t expected = pass == 5 ? 269 : pass >= 9 && pass % 2 == 1 ? 190 : 0;
     EXPECT_EQ(b.demand(0, pass), expected, ("demand of pass " + which).c_str());
     EXPECT_EQ(b.lost(0, pass), pass == 7, ("report lost in pass " + which).c_str());
+    EXPECT_EQ(b.floor(0, pass), pass == 7 ? 190 : 0, ("floor of pass " + which).c_str());
   }
-  EXPECT_EQ(b.owed_grant(0, 7), 269, "owed map's grant");
   int window = 0;
   for (uint32_t map = 1; map <= 40; ++map) {
-    const int expected = map == 4    ? 16
-                         : map == 6  ? 269
-                         : map == 8  ? 206
-                         : map == 10 ? 174
-                         : map >= 12 && map % 2 == 0 ? 190
-                                                     : 0;
+    const int expected = map == 4 ? 16 : map == 6 ? 269 : map >= 8 && map % 2 == 0 ? 190 : 0;
     EXPECT_EQ(b.granted(0, map), expected, ("grant in map " + std::to_string(map)).c_str());
     if (map >= 7) window += b.granted(0, map);
   }
   EXPECT_EQ(window, 95 * 34, "95 words for every frame from 7 to 40");
   EXPECT_EQ(b.queue[0], 285, "no backlog after the last burst");
-  expect_settled(b, "lost report within the credit");
+  expect_settled(b, "lost report after the catch-up");
 }
 
 // Lead 2 and the allocation above with words from frame 5. The poll of map 6 reports 174, granted
 // in map 10, and maps 11 to 13 hold no grant. The report of frame 10 is lost at pass 11, owed
-// through gr3 (d = 1, o = 3), which holds no grant size, so the floor is the assured 95 although
-// map 10 held 174. Maps 15 to 17 hold no grant and owe no report, and the report of frame 14 shows
-// 665 words, granted 285 at the credit's cap in map 18.
+// through gr3 (d = 1, o = 3), which holds no grant size. Pass 11 comes four frames after pass
+// 7's grant, so its floor is four frames of assured, 380 words, granted in map 14 from the credit
+// at its cap. Maps 15 to 17 hold no grant and owe no report, and the report of frame 14 shows the
+// 380 words of frames 11 to 14, granted in map 18.
 static void test_record_lost_gr3_floor() {
-  std::printf("grant accounting: a lost report owed through gr3 keeps the assured floor\n");
+  std::printf("grant accounting: a lost report owed through gr3, four frames after the last grant\n");
   RecordBench b(2, 20000, 4);
   b.sla(0, 0, 95, false, 4);
   b.queue[0] = 0;
@@ -3810,20 +3844,28 @@ static void test_record_lost_gr3_floor() {
   for (uint32_t f = 0; f < 16; ++f) {
     report_burst(b, 0, {10});
     b.run();
-    if (f == 10) EXPECT_EQ(b.state(0).gr3, true, "gr3 after pass 10, map 10 granted");
-    if (f == 11) EXPECT_EQ(b.state(0).age, 1, "age after the lost report");
+    if (f == 10) {
+      EXPECT_EQ(b.state(0).gr3, true, "gr3 after pass 10, map 10 granted");
+      EXPECT_EQ(b.state(0).since, 3, "passes since the grant of map 10");
+      EXPECT_EQ(b.state(0).ac, 380, "assured credit at its cap");
+    }
+    if (f == 11) {
+      EXPECT_EQ(b.state(0).age, 1, "age after the lost report");
+      EXPECT_EQ(b.state(0).ac, 0, "assured credit spent by the floor");
+    }
   }
   for (uint32_t pass = 0; pass < 16; ++pass) {
     const std::string which = std::to_string(pass);
-    const int64_t expected = pass == 7 ? 174 : pass == 15 ? 665 : 0;
+    const int64_t expected = pass == 7 ? 174 : pass == 15 ? 380 : 0;
     EXPECT_EQ(b.demand(0, pass), expected, ("demand of pass " + which).c_str());
     EXPECT_EQ(b.lost(0, pass), pass == 11, ("report lost in pass " + which).c_str());
+    EXPECT_EQ(b.floor(0, pass), pass == 11 ? 380 : 0, ("floor of pass " + which).c_str());
   }
-  EXPECT_EQ(b.owed_grant(0, 11), 0, "no owed grant through gr3");
   for (uint32_t map = 1; map <= 18; ++map) {
-    const int expected = map == 6 ? 16 : map == 10 ? 174 : map == 14 ? 95 : map == 18 ? 285 : 0;
+    const int expected = map == 6 ? 16 : map == 10 ? 174 : map == 14 || map == 18 ? 380 : 0;
     EXPECT_EQ(b.granted(0, map), expected, ("grant in map " + std::to_string(map)).c_str());
   }
+  EXPECT_EQ(b.queue[0], 475, "the words of frames 11 to 15 queued after the last burst");
   expect_settled(b, "lost report through gr3");
 }
 
@@ -3871,7 +3913,7 @@ static void test_record_state_ue_idle() {
       const std::string which = std::to_string(pass);
       EXPECT_EQ(b.demand(0, pass), pass == 6 ? -1 : 0, (what + ": demand of pass " + which).c_str());
       EXPECT_EQ(b.lost(0, pass), false, (what + ": no report lost in pass " + which).c_str());
-      EXPECT_EQ(b.owed_grant(0, pass), pass == 6 ? -1 : 0, (what + ": no owed grant in pass " + which).c_str());
+      EXPECT_EQ(b.floor(0, pass), pass == 6 ? -1 : 0, (what + ": no floor in pass " + which).c_str());
     }
     for (uint32_t map = 1; map <= 14u + lead; ++map)
       EXPECT_EQ(b.granted(0, map), 0, (what + ": no grant in map " + std::to_string(map)).c_str());
@@ -3932,7 +3974,7 @@ int main() {
   test_record_state_ue_gr3();
   test_record_gr3_moves();
   test_record_lost_sparse();
-  test_record_lost_credit();
+  test_record_lost_catch_up();
   test_record_lost_gr3_floor();
   test_record_state_ue_idle();
   test_record_coop_commit();
