@@ -3869,6 +3869,112 @@ static void test_record_lost_gr3_floor() {
   expect_settled(b, "lost report through gr3");
 }
 
+// Frames since the last grant, a since set before the lost pass (or -1), the assured words from
+// the lost pass on, whether gsince is set at its limit, and the floor and grant expected
+struct FloorCase {
+  uint32_t frames;
+  int since;
+  uint32_t assured;
+  bool unknown;
+  int64_t floor;
+  int grant;
+};
+
+// One lost report of a cooperative allocation with assured 100 a frame (fixed 0, poll 0,
+// capacity 20,000, AGE_LIMIT 15) whose words are all hinted. Hints of 100 words for maps X = 9 +
+// LEAD (pass 8) and P + 1 + LEAD (pass P, where P is not 8) arrive before their bursts, so the
+// queue is empty after every burst and each hinted pass grants its 100. The report of frame X is
+// lost at pass F = 10 + LEAD, which finds the estimate spent and grants the floor in map F + 1 +
+// LEAD, the assured words of the k = F - P frames since the last grant, this one included. The
+// record's lost map lies at most LEAD + 2 passes back, so k runs from 1 to LEAD + 2, and the
+// credit, at its cap of 400 before pass 8 and again at pass F, covers every floor. The cases of
+// 4 or more frames set t.since to 3, 4 or 255 before pass F and take four frames, 400 words, at
+// every lead. An SLA commit of assured 300 at tick F raises the floor of four frames to 1,200,
+// above the assured credit of 700, which then bounds the grant, and gsince at its limit makes
+// the estimate unknown, which leaves no floor.
+static void test_record_lost_floor() {
+  std::printf("grant accounting: the floor of a lost report at 1 to 4 and more frames since the last grant\n");
+  for (int lead = 0; lead <= 2; ++lead) {
+    std::vector<FloorCase> cases;
+    for (uint32_t k = 1; k <= 2u + lead; ++k) cases.push_back({k, -1, 100, false, 100 * int64_t(k), 100 * int(k)});
+    for (int since : {3, 4, 255}) cases.push_back({2u + lead, since, 100, false, 400, 400});
+    if (lead == 2) cases.push_back({4, -1, 300, false, 1200, 700});
+    if (lead == 0) cases.push_back({1, -1, 100, true, 0, 0});
+    for (const FloorCase& c : cases) {
+      const uint32_t first = 8, lost_pass = 10 + lead, last = lost_pass - c.frames;
+      const uint32_t lost_map = first + 1 + lead, last_map = last + 1 + lead, floor_map = lost_pass + 1 + lead;
+      std::string what = "lead " + std::to_string(lead) + ", " + std::to_string(c.frames) + " frames";
+      if (c.since >= 0) what += ", since set to " + std::to_string(c.since);
+      if (c.assured != 100) what += ", assured raised to " + std::to_string(c.assured);
+      if (c.unknown) what += ", gsince at its limit";
+      RecordBench b(lead, 20000, 15);
+      b.sla(0, 0, 100, true);
+      b.queue[0] = 0;
+      b.arrivals[{0, lost_map}] = 100;
+      b.arrivals[{0, last_map}] = 100;
+      for (uint32_t f = 0; f < 20; ++f) {
+        report_burst(b, 0, {lost_map});
+        if (f == first || f == last) b.hint(0, 100);
+        if (f == lost_pass) {
+          if (c.since >= 0) b.m.state[0][0].since = c.since;
+          if (c.assured != 100) b.sla(0, 0, c.assured, true);
+          if (c.unknown) b.m.state[0][0].gsince = kGsinceMax;
+          // Check the credit that pass F reads: the last grant took 100 of 400, and each pass
+          // after it added 100 up to the cap
+          EXPECT_EQ(b.state(0).ac, c.frames == 1 ? 300 : 400, (what + ": assured credit before the lost pass").c_str());
+        }
+        b.run();
+        if (f == lost_pass) EXPECT_EQ(b.state(0).age, 1, (what + ": age after the lost report").c_str());
+      }
+      for (uint32_t pass = 0; pass < 20; ++pass) {
+        const std::string which = std::to_string(pass);
+        EXPECT_EQ(b.lost(0, pass), pass == lost_pass, (what + ": report lost in pass " + which).c_str());
+        const bool hinted = pass == first || pass == last;
+        EXPECT_EQ(b.demand(0, pass), hinted ? 100 : 0, (what + ": demand of pass " + which).c_str());
+        EXPECT_EQ(b.floor(0, pass), pass == lost_pass ? c.floor : 0, (what + ": floor of pass " + which).c_str());
+      }
+      for (uint32_t map = 1; map <= 20u + lead; ++map) {
+        const int expected = map == lost_map || map == last_map ? 100 : map == floor_map ? c.grant : 0;
+        EXPECT_EQ(b.granted(0, map), expected, (what + ": grant in map " + std::to_string(map)).c_str());
+      }
+      EXPECT_EQ(b.queue[0], 0, (what + ": every hinted word granted in its own frame").c_str());
+      expect_settled(b, what);
+    }
+  }
+}
+
+// Each credit holds four frames of its rate. Fixed 50 and assured 100 at lead 0, the maps of
+// passes 0 to 4 withheld, so no credit is used: the fixed credit runs 50, 100, 150, 200 and stays
+// at 200, the assured credit 100 to 400 and stays at 400. Pass 5 takes a report of 1,000 words and
+// grants both caps, 600 words, and pass 6 the next frame of each, 150 words, against the 400
+// words left.
+static void test_record_credit_caps() {
+  std::printf("grant accounting: both credits capped at four frames\n");
+  RecordBench b(0, 20000, 15);
+  b.sla(0, 50, 100, false);
+  for (uint32_t f = 0; f < 5; ++f) {
+    b.m.map_withheld_forced[0] = true;
+    b.run();
+    const std::string which = std::to_string(f);
+    const uint32_t frames = std::min<uint32_t>(f + 1, 4);
+    EXPECT_EQ(b.state(0).fc, 50 * frames, ("fixed credit after withheld pass " + which).c_str());
+    EXPECT_EQ(b.state(0).ac, 100 * frames, ("assured credit after withheld pass " + which).c_str());
+  }
+  b.m.map_withheld_forced[0] = false;
+  EXPECT_EQ(b.m.port[0].maps_withheld, 5, "maps withheld");
+  b.report(0, 1000);
+  b.run();
+  EXPECT_EQ(b.demand(0, 5), 1000, "report after the withheld maps");
+  EXPECT_EQ(b.granted(0, 6), 600, "four frames of fixed and four of assured credit");
+  EXPECT_EQ(b.state(0).fc, 0, "fixed credit spent");
+  EXPECT_EQ(b.state(0).ac, 0, "assured credit spent");
+  b.report(0, 1000);
+  b.run();
+  EXPECT_EQ(b.demand(0, 6), 400, "report less map 6");
+  EXPECT_EQ(b.granted(0, 7), 150, "one frame of each credit");
+  expect_settled(b, "credit caps");
+}
+
 // A stored double-bit error in the state entry of an idle allocation (assured 100, poll 0, no
 // words), at every lead. Pass 5 stores the entry with the error and pass 6 finds it uncorrectable,
 // suppresses the allocation and writes it as zero with 65,535 in g0 to g2. The marks count as no
@@ -3976,6 +4082,8 @@ int main() {
   test_record_lost_sparse();
   test_record_lost_catch_up();
   test_record_lost_gr3_floor();
+  test_record_lost_floor();
+  test_record_credit_caps();
   test_record_state_ue_idle();
   test_record_coop_commit();
   test_record_suppressed();
