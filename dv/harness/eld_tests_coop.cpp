@@ -114,7 +114,7 @@ std::map<std::tuple<int, int, uint32_t>, const GrantRecord*> grants_by_pass(cons
   return found;
 }
 
-// A port on which pass 1 defers nothing: the worst credit of every allocation (fixed plus three
+// A port on which pass 1 defers nothing: the worst credit of every allocation (fixed plus four
 // times assured, or the minimum grant) adds up to 80% of the budget after the report words of
 // every allocation and the overhead of every burst. One allocation in eight is cooperative, with
 // four times the guaranteed words of the others on average and no data but its fronthaul. The
@@ -138,7 +138,7 @@ PortSetup frame_port(Harness& h) {
     double sum = 0;
     for (int a = 0; a < count; ++a) {
       const double g = size[a] * scale, fixed = a % 8 == 0 ? 0.2 * g : 0.5 * g;
-      sum += std::max<double>(fixed + 3 * (g - fixed), setup.min_grant);
+      sum += std::max<double>(fixed + 4 * (g - fixed), setup.min_grant);
     }
     return sum;
   };
@@ -283,7 +283,7 @@ void describe_port(Harness& h, int p, const PortSetup& setup) {
   for (const AllocSetup& alloc : setup.allocations) {
     guaranteed += alloc.fixed + alloc.assured;
     offered += alloc.coop ? alloc.fixed + alloc.assured : alloc.rate;
-    worst += std::max<double>(alloc.fixed + 3.0 * alloc.assured, setup.min_grant);
+    worst += std::max<double>(alloc.fixed + 4.0 * alloc.assured, setup.min_grant);
     coop += alloc.coop;
   }
   const int usable = std::min<int>(setup.capacity ? *setup.capacity : kFrameWords, kFrameBudget);
