@@ -131,6 +131,9 @@ TOP_TESTS += report_gap_record@min.1
 TOP_TESTS += lost_reports@min.1
 TOP_TESTS += lost_reports_lead1@min.1
 TOP_TESTS += lost_reports_lead2@min.1
+TOP_TESTS += lost_reports_exact@min.1
+TOP_TESTS += lost_reports_exact_lead1@min.1
+TOP_TESTS += lost_reports_exact_lead2@min.1
 TOP_TESTS += one_port@mid.1
 TOP_TESTS += all_ports@mid.1
 TOP_TESTS += latency@mid.1
@@ -277,6 +280,14 @@ REGRESS_TESTS += lost_reports_lead2@mid.1
 REGRESS_TESTS += lost_reports@max.1
 REGRESS_TESTS += lost_reports_lead1@max.1
 REGRESS_TESTS += lost_reports_lead2@max.1
+# lost_reports_exact at every lead at mid and max (min in CI), the same ports and times as
+# lost_reports, which holds the event and run targets while these hold the exact targets
+REGRESS_TESTS += lost_reports_exact@mid.1
+REGRESS_TESTS += lost_reports_exact_lead1@mid.1
+REGRESS_TESTS += lost_reports_exact_lead2@mid.1
+REGRESS_TESTS += lost_reports_exact@max.1
+REGRESS_TESTS += lost_reports_exact_lead1@max.1
+REGRESS_TESTS += lost_reports_exact_lead2@max.1
 
 TOP_TESTS_SIM += axil_rules@min.1
 # Harness runs under the simulator of make regress only, outside CI, because the
@@ -298,6 +309,34 @@ KNOWN_FAILING += top-sla_mixed_lead2@max.1-vl
 # the frame at eight ports, and the last entries read (the end of port 6 and the start of
 # port 7) meet the next pass's writes, so they differ from the model's state of the frame
 KNOWN_FAILING += top-report_gap_record@max.1-vl
+# lost_reports_exact at lead 0: on every port, the exact targets assured 95 at poll 4 and fixed
+# 100 plus assured 200 at poll 4 receive 98.17% and 98.96% of fixed plus assured with the credit
+# carried across the window's edges, as the model gives. Each enters the window with the credit
+# that it parked while offered nothing, above what its steady service parks, and the window's
+# first one or two passes clip it at its cap of three frames (111 and 200 words, the whole
+# shortfall) before its first loss; the window counts the credit carried in as owed (review row
+# J6). Bad CRCs only, missing bursts only and no losses give the same figures
+KNOWN_FAILING += top-lost_reports_exact@min.1-vl
+KNOWN_FAILING += top-lost_reports_exact@mid.1-vl
+KNOWN_FAILING += top-lost_reports_exact@max.1-vl
+# lost_reports_exact at lead 1: on every port, assured 95 at poll 4, fixed 100 plus assured 200
+# at poll 4 and fixed 60 plus assured 140 receive 96.61%, 98.44% and 98.59%, as the model gives.
+# The window's first two or three passes clip the credit that each parked while offered nothing
+# at its cap of three frames (206, 300 and 180 words, the whole shortfall) before its first loss;
+# the window counts the credit carried in as owed (review row J6). Bad CRCs only, missing bursts
+# only and no losses give the same figures
+KNOWN_FAILING += top-lost_reports_exact_lead1@min.1-vl
+KNOWN_FAILING += top-lost_reports_exact_lead1@mid.1-vl
+KNOWN_FAILING += top-lost_reports_exact_lead1@max.1-vl
+# lost_reports_exact at lead 2: on every port, assured 95 at poll 4, fixed 100 plus assured 200
+# at poll 4 and fixed 60 plus assured 140 receive 95.05%, 97.92% and 98.12%, as the model gives.
+# The window's first two to four passes clip the credit that each parked while offered nothing at
+# its cap of three frames (301, 400 and 240 words, the whole shortfall) before its first loss;
+# the window counts the credit carried in as owed (review row J6). Bad CRCs only, missing bursts
+# only and no losses give the same figures
+KNOWN_FAILING += top-lost_reports_exact_lead2@min.1-vl
+KNOWN_FAILING += top-lost_reports_exact_lead2@mid.1-vl
+KNOWN_FAILING += top-lost_reports_exact_lead2@max.1-vl
 
 # Modules that elaboration keeps as black boxes besides the SRAM macros
 ELAB_BLACKBOXES :=

@@ -60,7 +60,8 @@ void SlaWindow::print_passes(int p, int a) const {
                   g.hinted ? "" : " (none)", g.guaranteed, g.total, g.short_reason != kNotShort ? ", short" : "");
 }
 
-void SlaWindow::judge(const std::string& name, const std::vector<int>& counts) {
+void SlaWindow::judge(const std::string& name, const std::vector<int>& counts,
+                      const std::function<bool(int p, int a)>& held) {
   // Sum each allocation's grants and what its passes owed, over the passes of the window
   struct Sum {
     int passes = 0;
@@ -91,6 +92,7 @@ void SlaWindow::judge(const std::string& name, const std::vector<int>& counts) {
   int shown_outside = 0, shown_below_full = 0, shown_below_owed = 0;
   for (int p = 0; p < h_.params.ports; ++p)
     for (int a = 0; a < counts[p]; ++a) {
+      if (held && !held(p, a)) continue;
       const AllocState& alloc = h_.onus.allocs[p][a];
       const SlaEntry& s = alloc.sla;
       const Sum& sum = sums[{p, a}];

@@ -2,6 +2,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <map>
 #include <string>
 #include <vector>
@@ -45,9 +46,11 @@ class SlaWindow {
   // else, until the window is destroyed
   void attach();
 
-  // Judge every allocation of each port up to its count, print the figures under the test's
-  // name, and fail the run for every miss. Cooperative allocations are also printed apart.
-  void judge(const std::string& name, const std::vector<int>& counts);
+  // Judge every allocation of each port up to its count (where held is given, only those that it
+  // holds), print the figures under the test's name, and fail the run for every miss.
+  // Cooperative allocations are also printed apart.
+  void judge(const std::string& name, const std::vector<int>& counts,
+             const std::function<bool(int p, int a)>& held = nullptr);
 
   // Print an allocation's passes of the window, as the model has them
   void print_passes(int p, int a) const;

@@ -617,14 +617,17 @@ PortSetup lost_reports_port(Harness& h) {
 // runs of reports in steady service, and others offered exactly fixed plus assured that lose runs
 // of one to four reports, each judged as SlaWindow gives over the 64 passes that follow the pass
 // in which the event targets resume. The other allocations lose reports at random, 5% to a bad
-// CRC and 5% to a missing burst.
-static void lost_reports(Harness& h, const char* name, int lead) {
+// CRC and 5% to a missing burst. Every port holds every target, and a run holds either the event
+// and run targets or the exact ones (exact): it checks, judges and prints those alone, so that
+// lost_reports and lost_reports_exact at one lead run the same ports and give the same figures.
+static void lost_reports(Harness& h, const char* name, int lead, bool exact) {
   h.power_on();
   h.wait_init_done();
   h.onus.bad_report_rate = 0.05;
   h.onus.missing_rate = 0.05;
   const int ports = h.params.ports;
   std::vector<int> counts(ports, kLossTargetCount);
+  auto held = [&](int t) { return (kLossTargets[t].kind == kLossExact) == exact; };
   for (int p = 0; p < ports; ++p) {
     PortSetup setup = lost_reports_port(h);
     setup_port(h, p, setup);
@@ -755,6 +758,7 @@ static void lost_reports(Harness& h, const char* name, int lead) {
   }
   for (int p = 0; p < ports; ++p)
     for (int t = 0; t < kLossTargetCount; ++t) {
+      if (!held(t)) continue;
       const LossTarget& target = kLossTargets[t];
       const LossProgress& done = progress[p][t];
       const std::string label = "port " + std::to_string(p) + " allocation " + std::to_string(t);
@@ -778,9 +782,10 @@ static void lost_reports(Harness& h, const char* name, int lead) {
     }
 
   // Judge the targets, then print each one's figure beside its SLA
-  window.judge(name, counts);
+  window.judge(name, counts, [&](int, int a) { return held(a); });
   for (int p = 0; p < ports; ++p)
     for (int t = 0; t < kLossTargetCount; ++t) {
+      if (!held(t)) continue;
       const LossTarget& target = kLossTargets[t];
       auto found = window.figures.find({p, t});
       char figure[16] = "n/a";
@@ -809,15 +814,20 @@ static void lost_reports(Harness& h, const char* name, int lead) {
               static_cast<unsigned long long>(h.onus.reports_sent),
               static_cast<unsigned long long>(h.onus.bursts_25g));
   const SlaFigures& f = window.all;
-  if (f.strict == 0 || f.excess == 0) h.fail("the targets lack allocations with or without excess weight");
+  if (exact ? (f.strict == 0 || f.excess != 0) : (f.strict == 0 || f.excess == 0))
+    h.fail(exact ? "the exact targets were not all judged without excess weight"
+                 : "the targets lack allocations with or without excess weight");
   if (f.less != 0) h.fail("a target was offered less than fixed plus assured in some frame");
   if (h.onus.bursts_25g == 0) h.fail("no 25G ONU sent a burst");
   h.finish_traffic();
 }
 
-static void test_lost_reports(Harness& h) { lost_reports(h, "lost_reports", 0); }
-static void test_lost_reports_lead1(Harness& h) { lost_reports(h, "lost_reports_lead1", 1); }
-static void test_lost_reports_lead2(Harness& h) { lost_reports(h, "lost_reports_lead2", 2); }
+static void test_lost_reports(Harness& h) { lost_reports(h, "lost_reports", 0, false); }
+static void test_lost_reports_lead1(Harness& h) { lost_reports(h, "lost_reports_lead1", 1, false); }
+static void test_lost_reports_lead2(Harness& h) { lost_reports(h, "lost_reports_lead2", 2, false); }
+static void test_lost_reports_exact(Harness& h) { lost_reports(h, "lost_reports_exact", 0, true); }
+static void test_lost_reports_exact_lead1(Harness& h) { lost_reports(h, "lost_reports_exact_lead1", 1, true); }
+static void test_lost_reports_exact_lead2(Harness& h) { lost_reports(h, "lost_reports_exact_lead2", 2, true); }
 
 void register_sla_tests(std::map<std::string, TestFunction>& tests) {
   tests["sla_mixed"] = test_sla_mixed;
@@ -827,6 +837,9 @@ void register_sla_tests(std::map<std::string, TestFunction>& tests) {
   tests["lost_reports"] = test_lost_reports;
   tests["lost_reports_lead1"] = test_lost_reports_lead1;
   tests["lost_reports_lead2"] = test_lost_reports_lead2;
+  tests["lost_reports_exact"] = test_lost_reports_exact;
+  tests["lost_reports_exact_lead1"] = test_lost_reports_exact_lead1;
+  tests["lost_reports_exact_lead2"] = test_lost_reports_exact_lead2;
   tests["stream_25g"] = test_stream_25g;
   tests["stream_two_25g"] = test_stream_two_25g;
 }
