@@ -1211,17 +1211,12 @@ Tests
        burst after the volume are lost to a bad CRC or a missing burst. Every
        map holds a grant for the allocation, so each of these is a lost report,
        and the map that the pass reading it builds (map ``F + 1 + LEAD`` for
-       the lost report of frame ``F - 1``) can carry a lost-report grant to a
-       queue that holds less, of up to the larger of the assured rate and the
-       grant of map frame ``F - 1``, whose burst owed the report, and never
-       more than three times the assured rate (the assured credit, fixed being
-       0). At lead 2 the record holds only whether map ``F - 1`` held a grant,
-       so the allowance there is the assured rate. The test takes the grant
-       of map ``F - 1`` from its own ledger, not from the model. The grant
-       ledger takes every grant as the ONU fills it: each allocation must send
-       its whole volume as data and fill no grant with idle words but a poll
-       (16 words with nothing queued) and a lost-report grant (a grant within
-       that allowance in such a map). It must be granted exactly its volume, 16
+       the lost report of frame ``F - 1``) can carry a lost-report grant of up
+       to the assured rate to a queue that holds less. The grant ledger takes
+       every grant as the ONU fills it: each allocation must send its whole
+       volume as data and fill no grant with idle words but a poll (16 words
+       with nothing queued) and a lost-report grant (a grant of at most the
+       assured rate in such a map). It must be granted exactly its volume, 16
        words for each poll, the grants of its missing bursts and the idle words
        of its lost-report grants beyond the 16 that a poll would carry to an
        empty queue. A word granted twice, or idle words in any other grant,
@@ -1575,8 +1570,7 @@ The weaknesses below are known and not yet covered.
   a design that overestimated the queue by exactly the minimum grant would
   pass its own check, and only the map comparison with the model catches
   that. In the same way, in a map built after a lost report a grant of up to
-  the assured rate, or the grant of the map that owed the report at leads 0
-  and 1, passes the test's own check whatever the queue, so an
+  the assured rate passes the test's own check whatever the queue, so an
   overestimate there is caught only by the map comparison. The population takes
   arrivals at frame granularity, so the volumes sweep the frame in which they
   arrive and, through the port offsets, the place of the burst in the line

@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <map>
+#include <set>
 #include <string>
 #include <tuple>
 #include <vector>
@@ -123,10 +124,7 @@ struct ClassTotal {
 // and its lost-report grants: the ONU sends the whole volume as data, and fills no grant with
 // idle words but a poll (the minimum grant with nothing queued) and a lost-report grant. Every
 // map holds a grant for the allocation, so each lost report of frame F - 1 is owed, and the map
-// F + 1 + LEAD that pass F builds may then grant, with fewer words queued, up to the larger of
-// the assured rate and the grant of map frame F - 1, whose burst owed the report, as the ledger
-// saw it, and never more than the assured credit of three frames (fixed is 0). At lead 2 the
-// record holds only whether map F - 1 held a grant, so the allowance there is the assured rate.
+// F + 1 + LEAD that pass F builds may then grant up to the assured rate with fewer words queued.
 // The words of such a grant beyond the queue, less the minimum grant where the queue is empty and
 // a poll would carry it, are counted apart. The ONU's view alone decides this, and the maps are
 // compared with the model as everywhere.
@@ -193,10 +191,10 @@ static void run_grant_once(Harness& h, int lead) {
   h.note("hint_frame changes " + std::to_string(latency) + " core cycles after the line's frame start");
 
   // Place the volumes and lost reports from a frame whose map no pass has built yet, and note
-  // the map that the pass reading each lost report builds, with the map frame that owed it
+  // the map that the pass reading each lost report builds
   const uint32_t first = h.model.frame() + lead + 4;
   uint32_t last_event = first;
-  std::map<std::tuple<int, int, uint32_t>, uint32_t> lost_report_maps;
+  std::set<std::tuple<int, int, uint32_t>> lost_report_maps;
   for (Volume& v : volumes) {
     v.frame += first;
     AllocState& alloc = h.onus.allocs[v.port][v.alloc];
@@ -205,7 +203,7 @@ static void run_grant_once(Harness& h, int lead) {
       FaultRequest request;
       request.kind = v.loss == kLossCrc ? kFaultBadCrc : kFaultSilent;
       h.onus.faults[{v.port, v.frame + k}][alloc.onu] = request;
-      lost_report_maps[{v.port, v.alloc, v.frame + k + 2 + static_cast<uint32_t>(lead)}] = v.frame + k;
+      lost_report_maps.insert({v.port, v.alloc, v.frame + k + 2 + static_cast<uint32_t>(lead)});
     }
     last_event = std::max(last_event, v.frame + std::max(v.lost, 1));
   }
@@ -246,29 +244,18 @@ static void run_grant_once(Harness& h, int lead) {
     }
   };
 
-  // Sort the grants with idle words: a poll, a lost-report grant in a map built after a lost
-  // report of at most the assured rate or the grant of the map that owed the report (that one
-  // at leads 0 and 1 only), within three frames of assured credit, or a grant beyond its queue.
-  // The length of every grant is kept, silent ones too, for the maps that owe a report.
+  // Sort the grants with idle words: a poll, a lost-report grant of at most the assured rate in
+  // a map built after a lost report, or a grant beyond its queue
   std::map<std::pair<int, int>, IdleAccount> idle;
-  std::map<std::tuple<int, int, uint32_t>, int> lengths;
   ledger.on_grant = [&](const GrantLedger::Grant& g) {
     IdleAccount& account = idle[{g.port, g.alloc}];
     account.grants++;
-    lengths[{g.port, g.alloc, g.frame}] = g.len;
     if (g.silent || g.sent >= g.len) return;
     const int min_grant = static_cast<int>(h.model.port[g.port].effective_min_grant());
     const int64_t assured = h.onus.allocs[g.port][g.alloc].sla.assured;
-    int64_t allowed = -1;
-    auto owing = lost_report_maps.find({g.port, g.alloc, g.frame});
-    if (owing != lost_report_maps.end()) {
-      auto owed = lengths.find({g.port, g.alloc, owing->second});
-      const int64_t owed_len = lead <= 1 && owed != lengths.end() ? owed->second : 0;
-      allowed = std::min(std::max(assured, owed_len), 3 * assured);
-    }
     if (g.sent == 0 && g.len == min_grant) {
       account.polls++;
-    } else if (g.len <= allowed) {
+    } else if (lost_report_maps.count({g.port, g.alloc, g.frame}) && g.len <= assured) {
       account.lost_grants++;
       account.polls += g.sent == 0;
       account.lost_words += g.len - g.sent - (g.sent == 0 ? min_grant : 0);
