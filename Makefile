@@ -301,10 +301,6 @@ MODEL_TESTS := model_tests model_loop
 # Tests that are known to fail, one a line with its reason in a comment above,
 # as a test id (unit-common_fifo.3-vl) or a pattern (unit-common_fifo.3-%)
 KNOWN_FAILING :=
-# sla_mixed at map lead 2 at max: one allocation without excess weight of 264 (port 4,
-# allocation 13) receives 98.44% of its fixed plus assured with the credit carried across the
-# window's edges, as the model gives; at leads 0 and 1 every allocation is within 1%
-KNOWN_FAILING += top-sla_mixed_lead2@max.1-vl
 # report_gap_record at max: the host reads of every port's state entries after a gap outlast
 # the frame at eight ports, and the last entries read (the end of port 6 and the start of
 # port 7) meet the next pass's writes, so they differ from the model's state of the frame
@@ -313,7 +309,7 @@ KNOWN_FAILING += top-report_gap_record@max.1-vl
 # 100 plus assured 200 at poll 4 receive 98.17% and 98.96% of fixed plus assured with the credit
 # carried across the window's edges, as the model gives. Each enters the window with the credit
 # that it parked while offered nothing, above what its steady service parks, and the window's
-# first one or two passes clip it at its cap of three frames (111 and 200 words, the whole
+# first one or two passes clip it at its cap of four frames (111 and 200 words, the whole
 # shortfall) before its first loss; the window counts the credit carried in as owed (review row
 # J6). Bad CRCs only, missing bursts only and no losses give the same figures
 KNOWN_FAILING += top-lost_reports_exact@min.1-vl
@@ -322,7 +318,7 @@ KNOWN_FAILING += top-lost_reports_exact@max.1-vl
 # lost_reports_exact at lead 1: on every port, assured 95 at poll 4, fixed 100 plus assured 200
 # at poll 4 and fixed 60 plus assured 140 receive 96.61%, 98.44% and 98.59%, as the model gives.
 # The window's first two or three passes clip the credit that each parked while offered nothing
-# at its cap of three frames (206, 300 and 180 words, the whole shortfall) before its first loss;
+# at its cap of four frames (206, 300 and 180 words, the whole shortfall) before its first loss;
 # the window counts the credit carried in as owed (review row J6). Bad CRCs only, missing bursts
 # only and no losses give the same figures
 KNOWN_FAILING += top-lost_reports_exact_lead1@min.1-vl
@@ -331,7 +327,7 @@ KNOWN_FAILING += top-lost_reports_exact_lead1@max.1-vl
 # lost_reports_exact at lead 2: on every port, assured 95 at poll 4, fixed 100 plus assured 200
 # at poll 4 and fixed 60 plus assured 140 receive 95.05%, 97.92% and 98.12%, as the model gives.
 # The window's first two to four passes clip the credit that each parked while offered nothing at
-# its cap of three frames (301, 400 and 240 words, the whole shortfall) before its first loss;
+# its cap of four frames (301, 400 and 240 words, the whole shortfall) before its first loss;
 # the window counts the credit carried in as owed (review row J6). Bad CRCs only, missing bursts
 # only and no losses give the same figures
 KNOWN_FAILING += top-lost_reports_exact_lead2@min.1-vl

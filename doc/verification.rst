@@ -584,23 +584,18 @@ Tests
        Every loss falls on a burst of a granted map frame, so each is a lost
        report.
        CI runs the ``min`` set, and ``make regress`` the ``mid`` and ``max``
-       sets. Run on the RTL and model in
-       which an aged report also set the guaranteed demand to ``hw``, every
-       run failed, with the same figures on every port of every set. At
-       lead 2 the event targets without fixed words at poll 4 and 8
-       (assured 95, assured 180 at 25G and assured 160) received 98.44%. The
-       run of 8 left assured 95 at poll 4 with 95.58%, 94.01% and 92.45% at
-       leads 0, 1 and 2, and fixed 50 plus assured 150 with 97.66% at every
-       lead. The run of 6 left assured 95 with 95.58% at lead 0. Every other
-       target met the SLA target. On the RTL and model with the lost-report
-       grant of ``max(need, s.assured, gowed)``, after the split, all six
-       runs of ``make test-top-lost_reports@min.1-vl`` and
-       ``test-top-lost_reports@mid.1-vl`` and of their ``_lead1`` and
-       ``_lead2`` tests passed: every event and run target without excess
-       weight received 100.00% on every port, and the lowest of the three
-       with excess weight (target 99%) was 121.88%, 122.97% and 121.82% at
-       leads 0, 1 and 2 at ``min`` (one port) and 126.09%, 125.99% and
-       131.02% at ``mid`` (four ports)
+       sets. Run on the RTL and model of release 1.2, in which an aged report
+       also set the guaranteed demand to ``hw``, every run failed, with the
+       same figures on every port of every set. At lead 2 the event targets
+       without fixed words at poll 4 and 8 (assured 95, assured 180 at 25G and
+       assured 160) received 98.44%. The run of 8 left assured 95 at poll 4
+       with 95.58%, 94.01% and 92.45% at leads 0, 1 and 2, and fixed 50 plus
+       assured 150 with 97.66% at every lead. The run of 6 left assured 95
+       with 95.58% at lead 0. With the four-frame credit cap and the
+       lost-report floor, ``make test-top-lost_reports@min.1-vl``,
+       ``test-top-lost_reports_lead1@min.1-vl`` and
+       ``test-top-lost_reports_lead2@min.1-vl`` passed, every event and run
+       target without excess weight at 100.00%
      - SLA target, R4
    * - ``lost_reports_exact``, ``lost_reports_exact_lead1``,
        ``lost_reports_exact_lead2``
@@ -621,40 +616,23 @@ Tests
        whole demand, and held a report as old as its longest run. The largest
        queue that an exact target left after a burst before its first loss is
        printed. CI runs the ``min`` set, and ``make regress`` the ``mid`` and
-       ``max`` sets. Run on the RTL and model in which an aged report also set
-       the guaranteed demand to ``hw``, at ``min`` and ``mid``, all four missed
-       at every lead with the same figures on every port. Assured 95 at poll 4
-       received 74.23%, 72.66% and 81.51% at leads 0, 1 and 2, with its report
-       aged (ages up to 15, 15 and 12), fixed 100 plus assured 200 received
-       95.83%, 95.31% and 94.79%, assured 160 at poll 1 95.47%, 95.31% and
-       95.16%, and fixed 60 plus assured 140 96.88%, 96.41% and 95.94%. On the
-       RTL and model with the lost-report grant of
-       ``max(need, s.assured, gowed)``,
-       ``make test-top-lost_reports_exact@min.1-vl``,
-       ``test-top-lost_reports_exact@mid.1-vl`` and
-       ``test-top-lost_reports_exact@max.1-vl``, and the same of the
-       ``_lead1`` and ``_lead2`` tests, failed with the same figures on every
-       port of the three sets, with report ages up to 4 and none aged: assured 95 at poll 4
-       98.17%, 96.61% and 95.05% at leads 0, 1 and 2, fixed 100 plus assured
-       200 98.96%, 98.44% and 97.92%, assured 160 at poll 1 99.69%, 99.53% and
-       99.38%, and fixed 60 plus assured 140 99.06%, 98.59% and 98.12%, so two
-       targets miss at lead 0 and three at leads 1 and 2. The runs are in
-       ``KNOWN_FAILING``. Each shortfall is assured credit clipped at its cap
-       of three frames in the window's first one to four passes, at least eight
-       passes before the pass that finds the target's first lost report (111,
-       200, 32 and 120 words at lead 0, 206, 300, 48 and 180 at lead 1, 301,
-       400, 64 and 240 at lead 2, each exactly the shortfall): the target
-       parked its credit while it was offered nothing, its grants after its
-       load starts spend only its estimate, and it enters the window with more
-       credit than its steady service parks, which the window counts as carried
-       in (review row J6). In copies of the test with the exact targets' runs
-       made bad CRCs only, missing bursts only, or no losses at all (the same
-       lengths), the four figures were the same at every lead, so none of the
-       shortfall comes from the lost reports. The missing bursts leave their
-       granted words queued (1,700 words at the window's end for fixed 100
-       plus assured 200 at lead 0, against 600 before its first loss), and
-       the lost-report grants spend the parked credit, so the credit carried
-       out falls by what the grants rise, and the figure stays the same
+       ``max`` sets. The runs are in ``KNOWN_FAILING``. With the four-frame
+       credit cap and the lost-report floor,
+       ``make test-top-lost_reports_exact@min.1-vl`` and its ``_lead1`` and
+       ``_lead2`` tests failed: assured 95 at poll 4 received 98.17%, 96.61%
+       and 95.05% at leads 0, 1 and 2, fixed 100 plus assured 200 98.96%,
+       98.44% and 97.92%, assured 160 at poll 1 99.69%, 99.53% and 99.38%,
+       and fixed 60 plus assured 140 99.06%, 98.59% and 98.12%, by total grant
+       100.00% to 104.69% of fixed plus assured. Each shortfall is assured
+       credit clipped at its cap in the window's first one to four passes,
+       before the target's first lost report (111, 200, 32 and 120 words at
+       lead 0, 206, 300, 48 and 180 at lead 1, 301, 400, 64 and 240 at lead
+       2). The target parked its credit while it was offered nothing and
+       enters the window with more credit than its steady service parks,
+       which the window counts as carried in (review row J6). In copies of
+       the test with the exact targets' runs made bad CRCs only, missing
+       bursts only, or no losses at all, the figures were the same at every
+       lead, so none of the shortfall comes from the lost reports
      - SLA target, R4
    * - ``faults``
      - burst fault campaign (missing, early and late swept across the window,

@@ -443,6 +443,9 @@ constexpr int kBacklogFrames = 10;
 // start together all fall on it
 constexpr uint32_t kEventPoll = 7;
 
+// Frames of its rate that each credit holds at most
+constexpr uint32_t kCreditFrames = 4;
+
 // Frames between the run starts of an exact target, so that each run ends and a good report
 // follows it before the next starts
 constexpr uint32_t kExactSpacing = 13;
@@ -763,7 +766,7 @@ static void lost_reports(Harness& h, const char* name, int lead, bool exact) {
       const LossProgress& done = progress[p][t];
       const std::string label = "port " + std::to_string(p) + " allocation " + std::to_string(t);
       const int length = loss_count(target);
-      const uint32_t credit = target.fixed + 3 * target.assured;
+      const uint32_t credit = target.fixed + kCreditFrames * target.assured;
       if (target.kind == kLossEvent && at_resume[{p, t}] != credit)
         h.fail(label + " was granted " + std::to_string(at_resume[{p, t}]) + " guaranteed words at pass " +
                std::to_string(resume) + ", not its credit of " + std::to_string(credit) +
