@@ -311,7 +311,7 @@ KNOWN_FAILING += top-report_gap_record@max.1-vl
 # that it parked while offered nothing, above what its steady service parks, and the window's
 # first one or two passes clip it at its cap of four frames (111 and 200 words, the whole
 # shortfall) before its first loss; the window counts the credit carried in as owed (review row
-# J6). Bad CRCs only, missing bursts only and no losses give the same figures
+# J6). Bad CRCs only and no losses give the same figures
 KNOWN_FAILING += top-lost_reports_exact@min.1-vl
 KNOWN_FAILING += top-lost_reports_exact@mid.1-vl
 KNOWN_FAILING += top-lost_reports_exact@max.1-vl
@@ -319,8 +319,8 @@ KNOWN_FAILING += top-lost_reports_exact@max.1-vl
 # at poll 4 and fixed 60 plus assured 140 receive 96.61%, 98.44% and 98.59%, as the model gives.
 # The window's first two or three passes clip the credit that each parked while offered nothing
 # at its cap of four frames (206, 300 and 180 words, the whole shortfall) before its first loss;
-# the window counts the credit carried in as owed (review row J6). Bad CRCs only, missing bursts
-# only and no losses give the same figures
+# the window counts the credit carried in as owed (review row J6). Bad CRCs only and no losses
+# give the same figures
 KNOWN_FAILING += top-lost_reports_exact_lead1@min.1-vl
 KNOWN_FAILING += top-lost_reports_exact_lead1@mid.1-vl
 KNOWN_FAILING += top-lost_reports_exact_lead1@max.1-vl
@@ -328,8 +328,8 @@ KNOWN_FAILING += top-lost_reports_exact_lead1@max.1-vl
 # at poll 4 and fixed 60 plus assured 140 receive 95.05%, 97.92% and 98.12%, as the model gives.
 # The window's first two to four passes clip the credit that each parked while offered nothing at
 # its cap of four frames (301, 400 and 240 words, the whole shortfall) before its first loss;
-# the window counts the credit carried in as owed (review row J6). Bad CRCs only, missing bursts
-# only and no losses give the same figures
+# the window counts the credit carried in as owed (review row J6). Bad CRCs only and no losses
+# give the same figures
 KNOWN_FAILING += top-lost_reports_exact_lead2@min.1-vl
 KNOWN_FAILING += top-lost_reports_exact_lead2@mid.1-vl
 KNOWN_FAILING += top-lost_reports_exact_lead2@max.1-vl

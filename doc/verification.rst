@@ -630,9 +630,9 @@ Tests
        2). The target parked its credit while it was offered nothing and
        enters the window with more credit than its steady service parks,
        which the window counts as carried in (review row J6). In copies of
-       the test with the exact targets' runs made bad CRCs only, missing
-       bursts only, or no losses at all, the figures were the same at every
-       lead, so none of the shortfall comes from the lost reports
+       the test with the exact targets' runs made bad CRCs only, or no
+       losses at all, the figures were the same at every lead, so none of
+       the shortfall comes from the lost reports
      - SLA target, R4
    * - ``faults``
      - burst fault campaign (missing, early and late swept across the window,
