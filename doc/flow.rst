@@ -344,19 +344,22 @@ assertions in the unit and top-level tests.
 Mutants
 -------
 
-``dv/mutants/table.csv`` holds 30 one-line faults drawn across the units by
-``dv/mutants/draw.py`` (``make mutants-table``), which picks the lines with
-``shuf`` and each fault from a fixed list of operators. A row gives the file and
+``dv/mutants/table.csv`` holds one-line faults drawn by ``dv/mutants/draw.py``,
+which picks the lines with ``shuf`` and each fault from a fixed list of
+operators. The first 30 were drawn across the units (``make mutants-table``).
+Later rows replace removed ones (``draw.py --refill``) or are drawn on the RTL
+lines changed since a given revision (``make mutants-table-changed``), half of
+them in control logic, and a draw only adds rows. A row gives the file and
 line, the old and new text and the unit test that must catch it. ``make
 mutants`` runs ``dv/mutants/run.py``, which first runs every named test
 unchanged, then applies each mutant to a copy of the tree and runs its test
 there under the simulator, after elaborating the testbench on its own. A row
 passes when the test fails on the mutant. An elaboration error or a wall-clock
 time-out is not a kill. ``run.py --simulator vl`` runs the tests under
-Verilator instead. A row whose status is ``equivalent (eqy):
-FILE`` is instead proved equal to the original by eqy with the file in
-``dv/mutants/proofs``. At most two rows may be waived, each with its reason.
-The table must be committed before a run.
+Verilator instead. A row whose status is ``equivalent (eqy): FILE`` is instead
+proved equal to the original by eqy with the file in ``dv/mutants/proofs``. At
+most two rows may be waived, each with its reason. The table must be committed
+before a run.
 
 A proof is only worth its pass if it can fail. The M11 and M46 proofs were
 run as ``run.py`` runs them, against a copy of the RTL with one more line

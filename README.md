@@ -193,7 +193,7 @@ accounting.
 | Synthesized netlist of the min set, `one_port` test under the harness | pass | pass (8 maps, 512 packets and 19,473 beats compared) | `make gates-test` |
 | Netlist of the min set from unknown state through reset | every control output known | known from 16 core cycles after release, checked for 64 cycles, `s_axis_hint_tready` and `hint_frame` among them | `make gates-reset` |
 | Line and branch coverage of the RTL, over the unit tests | at least 90% each | 98.5% of 2,437 line points, 98.2% of 2,046 branch points; all 45 cover points of the test plan hit in the `min`-set runs | `make coverage` |
-| Mutants killed or proved equivalent | 30, at most 2 waived | 53 killed, 5 proved equivalent, 2 waived of the 60 rows in force (9 rows removed with their lines); 10 of them drawn on the lines changed for grant accounting by map frame and the fixes beside it | `make mutants` |
+| Mutants killed or proved equivalent | 30, at most 2 waived | 61 killed, 5 proved equivalent, 2 waived of the 68 rows in force (9 rows removed with their lines); 10 of them drawn on the lines changed for grant accounting by map frame and the fixes beside it, and 8 on those changed for the lost-report rule and the pass 2 fit | `make mutants` |
 | Formal proofs (map layout, error record, asynchronous FIFO, hint admission), unbounded | pass | 4 of 4 proved, 4 of 4 cover tasks reached | `make formal` |
 
 The synthesis figures are estimates from the synthesis tool's own timing. The
