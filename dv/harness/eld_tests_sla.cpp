@@ -443,9 +443,6 @@ constexpr int kBacklogFrames = 10;
 // start together all fall on it
 constexpr uint32_t kEventPoll = 7;
 
-// Frames of its rate that each credit holds at most
-constexpr uint32_t kCreditFrames = 4;
-
 // Frames between the run starts of an exact target, so that each run ends and a good report
 // follows it before the next starts
 constexpr uint32_t kExactSpacing = 13;
