@@ -18,11 +18,11 @@ from the review of their specification. H1 to H5 come from the review of the
 plan for cooperative scheduling from fronthaul hints, and K1 onwards from the
 review of its specification. T2 comes from the review of the plan for grant
 accounting by map frame, A1 onwards from the review of its specification, and
-G1 onwards from the review of the report age rule, and J1 onwards, at the
-end, from the review of the lost-report rule. Each row
-gives the
-failing case, its severity, the fix or the reason for none, and the test or
-run that covers it.
+G1 onwards from the review of the report age rule, J1 onwards from the
+review of the lost-report rule, and V1 onwards, at the end, from the review
+of the credit cap and the lost-report floor. Each row gives the failing case,
+its severity, the fix or the reason for none, and the test or run that covers
+it.
 
 .. list-table::
    :header-rows: 1
@@ -1463,3 +1463,250 @@ defers a lost-report grant (J4).
        widening ``gr3`` alone does not remove it.
      - ``lost_reports_lead2`` (its exact-rate targets resume from a poll);
        the model tests of the lost-report grant at lead 2
+
+Review of the credit cap and the lost-report floor
+--------------------------------------------------
+
+One reviewer who had no part in the change read the requirements, the plan's
+DBA sections with its sentence on the credit cap, the specification's DBA
+sections (pass 1, Queue estimate with the lost-report rule, the record and the
+case table) and hint use in pass 1 with the change in place, rows G1 to G5 and
+J1 to J7, and the test plan's entries and the test code that hold the old rule.
+The RTL was not read. The reviewer worked single allocations frame by frame
+through the rules at leads 0, 1 and 2, and ran the cases through the reference
+model of the branch and through a copy of it, kept outside the project, in
+which the cap and the floor can be set to the old or the new rule. The copy
+gives the results of the model's unit tests under both rules and the figures of
+rows J1, J2 and J4 under the rules those rows name. Unless a row says
+otherwise, an allocation has fixed 0, assured 95, poll interval 4, no excess
+weight and ``AGE_LIMIT`` 4, its words arrive at each frame start, a bad CRC (C)
+sends the burst's data and loses its report, and a missing burst (M) sends
+neither. "Judged" is the SLA window's figure (grants plus carried credit) and
+"plain" the grants alone, both over 64 passes against 64 times fixed plus
+assured. The model's unit tests and its closed loop at 10% bad reports were
+built and run from the branch, and the loop passes. The RTL, the RTL unit
+tests, the harness tests and ``make test`` were not run. The shapes of
+``sla_coop`` and ``lost_reports`` were rebuilt in the script, not taken from
+the harness.
+
+Nothing was found wrong in the following. An 18-bit credit field holds the new
+cap, since 4 x 65,535 is 262,140. In 300 random sequences of 400 passes (32
+allocations of random SLA and load, lead changes, disabled passes, capacity
+cuts that defer or shorten, ``AGE_LIMIT`` 0, 4 and 15, 5% bad CRCs and 5%
+missing bursts) no estimate exceeded the queue at its burst in 3,658,528
+passes, 323,979 of them with a lost report, so no word was granted twice. A
+copy that leaves the newest record entry out of a fresh report's sum was caught
+in 112,280 passes. In every lost pass ``t.since + 1`` was at most ``LEAD + 2``.
+The filed case of J7 now grants 380 in every fourth map from map 14, 100.00%
+plain over maps 11 to 74 (98.44% before), and the same with the report of map
+10 lost (93.75% before), of maps 10 and 14 (89.06%) or of maps 10, 14 (M) and
+18 (84.38%). In the shape of the ``sla_mixed_lead2`` allocation (assured 16,
+poll interval 4, 24 words a frame, lead 2) with every report lost until pass 19
+finds the first good one, the window from pass 17 gets 95.31% under the old
+rule and 100.00% under the new. J1's runs of one to four lost reports and the
+mixed runs MCCM, CMM, MC and M to MMMM are judged 100% at every lead under both
+rules, with fixed 0 and assured 95 and with fixed 100 and assured 200. An idle
+allocation polled every frame is granted as before (23.9 words a frame with
+assured 95, 113.8 to 115.7 with assured 1,000, at 10% lost poll reports), and a
+silent ONU is granted within 95 words of before at ``AGE_LIMIT`` 0 and 4 and as
+before at 15 (28,500 words in 300 passes). Cooperative allocations hinted up to
+their fixed plus assured, with 10% of hints and reports lost, had a guaranteed
+grant of at least the hint in every hinted frame under both rules. In the shape
+of ``sla_coop`` (1,024 allocations on 256 ONUs, fixed plus assured at 70% to
+100% of the budget after overhead, every one loaded, one in eight hinted, 0%
+and 10% lost reports) pass 1 deferred exactly 512 allocations in every pass
+under both rules, no allocation was short in more than 2 passes in a row (1
+with the old cap), and none was below 100.00%. On 64 allocations limited by
+capacity (fixed plus assured at 80% to 95% of the budget, offered 1.5 times), a
+cut to 10,000 words for one to three frames left allocations short for up to 7
+frames longer with the new cap, and the new cap clipped less credit (at 95% and
+two frames, 22 frames against 17, no credit clipped against 13,800 words, no
+allocation below 99% against 26 of 64), so the larger catch-up ends and does
+not cascade. In random runs of allocations offered exactly their rate (1,000
+seeds of 32 allocations, 5% bad CRCs and 5% missing bursts from the start, the
+worst of 159 windows after 16 frames of warm-up), assured 95 is judged below
+99% in 12, 47 and 83 of 32,000 at leads 0, 1 and 2 (6, 92 and 343 before), and
+below 99% in plain grants in 9, 6 and 12 (4, 4 and 223). Fixed 100 plus assured
+200 is judged below 99% in 5, 5 and 6 (0, 2 and 6), at 98.96% at worst, and
+never in plain grants. At ``AGE_LIMIT`` 15 the new rule fails less at every
+lead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - V1
+     - The change updates the specification, the RTL and two lines of the
+       model, but not the unit tests that hold the old rule. Built from the
+       branch, the model's unit tests fail 99 of 5,908 checks, all of which
+       pass at the commit before the change, in nine cases whose expected
+       values were worked under the three-frame cap and the owed map's grant.
+       The volume case, for example, now grants 400, 100 and 100 in maps
+       ``4 + LEAD`` to ``6 + LEAD`` instead of 300 and three times 100, and a
+       lost report that then finds the estimate spent adds 100 idle words. The
+       cap alone causes 87 of the failures and the floor alone 10. The
+       reference of the ``dba`` unit test still forms ``fc`` and ``ac`` with
+       three times the rate and ``need`` with ``max(assured, gowed)``, so its
+       expected grants differ from the RTL's wherever a credit reaches its cap
+       (a case that the test counts) or a lost report is granted.
+     - high
+     - Work the expected values of the nine model cases again from the
+       specification, change the ``dba`` unit test's reference to the new cap
+       and floor, and run ``make test`` before the change lands. Until then the
+       failing checks belong in the known issues.
+     - ``make test`` (the model's unit tests, the ``dba`` unit test). The
+       model's unit tests were run here on the branch and on the commit before.
+       The ``dba`` unit test was read, not run
+   * - V2
+     - Two top-level tests hold the three-frame cap in their own code.
+       ``lost_reports`` fails unless each event target is granted fixed plus
+       three times assured in the pass that resumes it, and the model now
+       grants fixed plus four times assured there at every lead (380, 1,600,
+       640, 620 and 400 words for the targets of assured 95, 400 and 160, fixed
+       60 plus assured 140 and fixed 200 plus assured 50), so ``lost_reports``,
+       ``lost_reports_lead1`` and ``lost_reports_lead2`` fail at ``min`` in CI.
+       ``sla_coop_frame`` sizes its ports so that fixed plus three times
+       assured fills 80% of the budget, which is its reason that pass 1 defers
+       nothing. With four frames the same sizing fills about 102% of the budget
+       at the ``min``, ``mid`` and ``max`` sets by the test's own formula, so
+       the test no longer establishes its premise. ``sla_mixed_lead2@max.1`` is
+       still in ``KNOWN_FAILING`` and in the README's known issues with the
+       three-frame cause, although it is reported to pass with the change.
+     - high
+     - Take the event targets' credit as fixed plus four times assured, size
+       ``sla_coop_frame`` with four times the assured rate (about 0.78 of
+       today's sizes), and take ``sla_mixed_lead2@max.1`` out of
+       ``KNOWN_FAILING`` and the README once it passes in ``make regress``.
+     - ``lost_reports`` at each lead and ``sla_coop_frame`` at ``min``, ``mid``
+       and ``max``, not run here (the resume grants are the model's);
+       ``sla_mixed_lead2@max.1``
+   * - V3
+     - An idle allocation whose poll report is lost is now granted the assured
+       words of every map since its last grant, ``LEAD + 2`` frames of them
+       when its poll interval is ``LEAD + 2`` or more. With 10% of its poll
+       reports lost, over 2,900 frames, an idle allocation at poll interval 4
+       is granted 57.5, 78.3 and 102.8 words a frame at leads 0, 1 and 2 with
+       assured 1,000 (30.6, 28.6 and 28.4 before, 4 without losses), in single
+       grants of up to 2,000, 3,000 and 4,000 idle words, and 8.8, 11.0 and
+       13.4 with assured 95 (6.3, 6.1 and 6.0 before). Cooperative allocations
+       whose data is all hinted (fixed 0 or 100, assured 400) fill 19.2% to
+       20.0% of their grants with idle words against 17.3% to 18.4% before, in
+       single grants of up to 1,600 idle words at lead 2 against 500. Row J1
+       set this floor aside for this cost, at 74.5 words a frame when the cap
+       held three frames. The words are guaranteed words reserved in pass 1, so
+       they come out of the port's excess, and where guaranteed words fill the
+       budget they can defer other allocations in that frame. The sentence that
+       a queue that emptied is granted at most the assured credit per lost
+       report now means up to four frames of it.
+     - medium
+     - Keep the rule and state its cost in Queue estimate (up to ``LEAD + 2``
+       frames of assured words per lost poll report of an idle allocation). The
+       alternative is to take the frames only when the newest good report
+       showed words, and one frame otherwise. In the script it keeps idle
+       allocations at the old figures and the random exact-rate runs close to
+       the new rule (lead 2: 76 of 32,000 judged below 99%, against 83), but it
+       brings back the ``sla_mixed_lead2`` shape (95.31%), whose allocation has
+       no good report yet, unless a state bit marks an allocation that has not
+       reported since its entry was written as zero.
+     - a ``dba`` unit case and a model case of an idle allocation at poll
+       interval 4 with its poll report lost at each lead, granted as the rule
+       chosen gives
+   * - V4
+     - With four frames of credit, an allocation offered exactly its fixed plus
+       assured keeps no backlog at lead 2. It is granted four frames of assured
+       words in every fourth map, with its credit at the cap at each grant. The
+       floor covers a lost report in this pattern, but any other event that
+       delays or shrinks one of these grants costs whole frames, because the
+       next grant that its report can shape is four maps later. In steady
+       service (words from frame 28, events from map 101) runs of 5, 6, 7 and 8
+       lost reports give 94.01%, 88.03%, 82.04% and 76.05% (100%, 100%, 98.44%
+       and 92.45% before), one lost report at ``AGE_LIMIT`` 0 gives 94.01%
+       (100% before), and J4's lost report whose grant pass 1 defers gives
+       92.45% judged and 94.01% plain (100% before). The old rule served these
+       cases because its cap lost one frame early (J7) and left a backlog that
+       kept the grants coming every frame. In J7's shape (words from frame 5)
+       one deferral of a grant pass gives 98.44% plain (96.88% before), and
+       three lost reports at the first grants, whose lost-report grants empty
+       the queue, leave the next map with the poll alone (93.75% with words
+       from frame 7, 89.06% at worst before). At ``AGE_LIMIT`` 0, 500 seeds of
+       the random runs leave 8,330 of 16,000 allocations below 99% at lead 2
+       (934 before), and 10,333 and 10,159 at leads 0 and 1 (7,387 and 6,751).
+       Caps of five and six frames were tried and do not remove these losses
+       (95.31% plain for the deferral at both), because the words wait for the
+       report cycle, not for credit. The paragraph on the cap says that it
+       keeps all four frames at lead 2, but not that no room is then left for a
+       deferral, which the plan's cap sentence covers only without the lead.
+     - medium
+     - Carry a lost-report grant that pass 1 defers or shortens into the next
+       pass without raising ``age``, as J4 proposed (one state bit). In the
+       script J4's case then gives 99.74%, 98.44% and 98.44% judged and at
+       least 100% plain at leads 0, 1 and 2. List the rest in the known issues
+       with these figures, and say in Queue estimate that at lead 2 an
+       allocation offered exactly its rate without backlog loses a frame at a
+       deferral of a grant pass, at a run of more than ``AGE_LIMIT`` lost
+       reports and, with ``AGE_LIMIT`` 0, at every lost report.
+     - ``lost_reports_lead2`` with exact targets that meet a deferral of a
+       grant pass and a run of ``AGE_LIMIT + 1``; the ``dba`` unit test of J4's
+       case at each lead
+   * - V5
+     - The SLA window counts the credit that an allocation carries into the
+       window as owed, and with four frames an allocation offered exactly its
+       rate can carry more that it never spends. J7's shape carries 206 words
+       of credit, accrued before its words began, into the window from pass 8
+       and is judged 96.61% with 100.00% of its words granted. In a rebuilt
+       shape of ``lost_reports``' exact targets (words from the event poll's
+       burst, the runs MCCM, C, CMM and MC 13 frames apart, each followed by a
+       good report) assured 95 at poll interval 4 is judged 98.17% at leads 0
+       and 1 and 96.61% at lead 2, and fixed 100 plus assured 200 98.96% at
+       lead 0, with 101.6% to 104.4% plain and 206 to 800 words carried in.
+       J6's five lost reports with fixed 100 and assured 200 are now judged
+       98.96% at every lead (100% at leads 0 and 1 before) with 100% plain. Of
+       the random runs below 99% at lead 2, 83 are judged so and 12 in plain
+       grants, and at lead 1 47 and 6, so the judgement cannot tell V4's losses
+       from credit that no queued word was ever owed.
+     - medium
+     - Not made, outside this review's files. The window should count at its
+       first pass only the credit that the allocation could still spend (at
+       most the words queued then and arriving in the window, less those
+       granted in it), or judge an allocation offered exactly its rate on its
+       plain grants and the growth of its queue, which J6 proposed printing.
+     - the SLA window of ``lost_reports`` at each lead and of ``sla_mixed``
+   * - V6
+     - Four phrases of the new text in Queue estimate are not true in the
+       specification's terms. The floor counts passes (``since`` is passes
+       since the last grant), while the text says frames, and a skipped or
+       disabled pass counts a frame that the floor does not. Whenever a report
+       is owed, ``t.since + 1`` is at most ``LEAD + 2``, so the floor is at
+       most two, three and four frames at leads 0, 1 and 2, and "up to four"
+       reads as if more were possible at leads 0 and 1. An allocation offered
+       its fixed plus assured is said to be granted them "however many frames
+       apart its grants come", which V4's cases contradict. A queue that
+       emptied is granted "at most the assured credit per lost report", which
+       now means up to four frames of assured words (V3). The paragraph on the
+       cap also restates the code block's rule before it gives the reason.
+     - low
+     - Say passes (or maps built) since the last grant, state that the floor is
+       at most ``LEAD + 2`` frames of assured words, limit the promise to the
+       cases that V4 leaves, give the idle bound in words of ``floor``, and
+       give the cap's reason without restating the rule.
+     - none (wording)
+   * - V7
+     - Text outside the change still describes the old floor. The design
+       document's Hint read section has stage A register ``gowed``, stage A2
+       take the larger of ``s.assured`` and ``gowed``, and stage D equal
+       ``min(ac, max(need, s.assured, gowed))``. The model's comment above the
+       floor still names one frame of assured credit and the owed map's grant,
+       and the model still records ``owed_grant`` in its grant records, which
+       no rule uses and which its unit tests still check as the owed map's
+       grant.
+     - low
+     - Describe the floor's stages in the design document as pass 1 now forms
+       them (the frames from ``since``, the multiple of ``s.assured``, the
+       limit to ``ac``), correct the model's comment, and drop ``owed_grant``
+       from the grant records and the tests, or name it a diagnostic.
+     - none (wording); the model's unit tests of V1
