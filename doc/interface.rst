@@ -808,12 +808,11 @@ for the maps built after the report's frame. ``owed`` is set when map frame
 ``F - 1`` held a grant for the allocation, so that its burst owed a report
 (see Queue estimate).
 
-Each credit holds at most four frames of its rate. The burst of map frame
-``X`` carries a report that shapes map ``X + LEAD + 2`` at the earliest, so
-at ``LEAD`` 2 an allocation whose grants resume after a pause (its first
-grant, a poll, a deferral) accrues the credit of maps ``X + 1`` to
-``X + 4`` before the first grant that its report shapes, and the cap keeps
-all four frames.
+The burst of map frame ``X`` carries a report that shapes map
+``X + LEAD + 2`` at the earliest. At ``LEAD`` 2 an allocation whose grants
+resume after a pause (its first grant, a poll, a deferral) therefore accrues
+the credit of maps ``X + 1`` to ``X + 4`` before the first grant that its
+report shapes, which is why the caps hold four frames.
 
 ``gap`` guards the 8-bit stamp against a report left in a slot from 256 frames
 before. Each port counts, for each slot parity, the frame starts since the tick
@@ -867,14 +866,26 @@ the allocation, and so owed its report, and pass ``F`` finds no fresh report
 counts the lost reports since the newest good report, so a frame whose map
 held no grant for the allocation, in which it could send no report, does not
 age it. A lost report, while the report is not aged, grants beyond the
-fixed credit at least the assured words of the frames since the last grant,
-this one included, up to four (``floor``), within the assured credit,
-because the words that arrived since the newest good report are not in the
-estimate. An allocation that is offered its fixed plus assured, with no
-backlog, is therefore granted them through lost reports however many frames
-apart its grants come, and keeps sending reports. The grant counts in
-``gsince`` like any other, so no word is granted twice, and a queue that
-emptied is granted at most the assured credit per lost report.
+fixed credit at least ``floor``, the assured words of the passes since the
+last grant with this one, within the assured credit, because the words that
+arrived since the newest good report are not in the estimate. A report is
+owed only when map ``F - 1`` held a grant, so ``t.since + 1`` is then at
+most ``LEAD + 2``, and ``floor`` at most ``LEAD + 2`` times ``s.assured``.
+An allocation that is offered its fixed plus assured, with no backlog, is
+therefore granted them through up to ``AGE_LIMIT`` lost reports in a row
+whether its grants come every frame or every second to fourth frame, and
+keeps sending reports. The grant counts in ``gsince`` like any other, so no
+word is granted twice. A queue that emptied is granted at most ``floor``
+idle words per lost report (a lost poll report of an idle allocation, for
+example), which the port's excess gives up.
+
+At ``LEAD`` 2 an allocation offered exactly its fixed plus assured with no
+backlog is granted four frames of assured words in every fourth map. An
+event that delays or shrinks one of these grants other than a lost report
+(a deferral in pass 1, a run of more than ``AGE_LIMIT`` lost reports, or a
+lost report at ``AGE_LIMIT`` 0) costs it whole frames of assured words,
+because its credit is at the cap and the next grant that its report can
+shape is four maps later.
 
 The age limits only the excess and the lost-report grant. Pass 1 grants
 fixed and assured credit against ``demand`` whatever the report's age, and an
