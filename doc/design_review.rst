@@ -1327,7 +1327,10 @@ defers a lost-report grant (J4).
        offered its fixed plus assured is granted them through lost reports
        does not hold for these patterns.
      - high
-     - Made after this review: a lost report is granted
+     - Made after this review, then replaced after the review of the credit
+       cap and the lost-report floor by a floor of ``s.assured`` times the
+       passes since the last grant (rows V3 and V6). As first made, a lost
+       report was granted
        at least what the map that owed it granted,
        ``need = max(need, s.assured, gowed)`` with ``gowed`` the record's
        grant of map ``F - 1``, with no new
@@ -1398,7 +1401,8 @@ defers a lost-report grant (J4).
        deferral no room under the cap, although the plan says a deferral
        never loses guaranteed words.
      - medium
-     - Not made, listed in the known issues. The fix would be a rule
+     - Not made, listed in the known issues (with the figures of row V4 at
+       lead 2). The fix would be a rule
        change: pass 2 sets a state bit
        (bit 219) when a pass with a lost-report grant leaves the allocation
        short, and the next pass takes the lost-report ``need`` again
@@ -1457,10 +1461,11 @@ defers a lost-report grant (J4).
        more state bits), map 14 is granted 174 and the window still gets
        95.05%, because maps 11 to 13 stay empty with the credit at its cap.
      - medium
-     - Not made, listed in the known issues. The loss comes from the gap of
+     - Made after the review of the credit cap and the lost-report floor:
+       the caps hold four frames. The loss comes from the gap of
        ``LEAD + 2`` frames between a grant and the first grant that its
-       report can shape, which at lead 2 is longer than the credit cap, and
-       widening ``gr3`` alone does not remove it.
+       report can shape, which at lead 2 was longer than the three-frame
+       cap, and widening ``gr3`` alone did not remove it.
      - ``lost_reports_lead2`` (its exact-rate targets resume from a poll);
        the model tests of the lost-report grant at lead 2
 
@@ -1555,10 +1560,10 @@ lead.
        expected grants differ from the RTL's wherever a credit reaches its cap
        (a case that the test counts) or a lost report is granted.
      - high
-     - Work the expected values of the nine model cases again from the
-       specification, change the ``dba`` unit test's reference to the new cap
-       and floor, and run ``make test`` before the change lands. Until then the
-       failing checks belong in the known issues.
+     - Made: the model's unit tests were worked again from the
+       specification, with cases of the floor at one to four and more passes
+       since the last grant at each lead and of both caps, and the ``dba``
+       unit test's reference takes the new cap and floor.
      - ``make test`` (the model's unit tests, the ``dba`` unit test). The
        model's unit tests were run here on the branch and on the commit before.
        The ``dba`` unit test was read, not run
@@ -1578,10 +1583,10 @@ lead.
        still in ``KNOWN_FAILING`` and in the README's known issues with the
        three-frame cause, although it is reported to pass with the change.
      - high
-     - Take the event targets' credit as fixed plus four times assured, size
-       ``sla_coop_frame`` with four times the assured rate (about 0.78 of
-       today's sizes), and take ``sla_mixed_lead2@max.1`` out of
-       ``KNOWN_FAILING`` and the README once it passes in ``make regress``.
+     - Made: ``lost_reports`` takes the event targets' credit at four
+       frames, ``sla_coop_frame`` sizes its ports with four times the assured
+       rate, and ``sla_mixed_lead2@max.1`` left ``KNOWN_FAILING`` and the
+       known issues.
      - ``lost_reports`` at each lead and ``sla_coop_frame`` at ``min``, ``mid``
        and ``max``, not run here (the resume grants are the model's);
        ``sla_mixed_lead2@max.1``
@@ -1604,9 +1609,8 @@ lead.
        a queue that emptied is granted at most the assured credit per lost
        report now means up to four frames of it.
      - medium
-     - Keep the rule and state its cost in Queue estimate (up to ``LEAD + 2``
-       frames of assured words per lost poll report of an idle allocation). The
-       alternative is to take the frames only when the newest good report
+     - Kept, and its cost stated in Queue estimate (at most ``floor`` idle
+       words per lost report). The alternative is to take the frames only when the newest good report
        showed words, and one frame otherwise. In the script it keeps idle
        allocations at the old figures and the random exact-rate runs close to
        the new rule (lead 2: 76 of 32,000 judged below 99%, against 83), but it
@@ -1642,7 +1646,9 @@ lead.
        keeps all four frames at lead 2, but not that no room is then left for a
        deferral, which the plan's cap sentence covers only without the lead.
      - medium
-     - Carry a lost-report grant that pass 1 defers or shortens into the next
+     - Not made: the cases are listed in the known issues with these
+       figures, and Queue estimate states them. The recommendation was to
+       carry a lost-report grant that pass 1 defers or shortens into the next
        pass without raising ``age``, as J4 proposed (one state bit). In the
        script J4's case then gives 99.74%, 98.44% and 98.44% judged and at
        least 100% plain at leads 0, 1 and 2. List the rest in the known issues
@@ -1670,7 +1676,9 @@ lead.
        grants, and at lead 1 47 and 6, so the judgement cannot tell V4's losses
        from credit that no queued word was ever owed.
      - medium
-     - Not made, outside this review's files. The window should count at its
+     - Not made, listed in the known issues. The exact targets of
+       ``lost_reports`` are held by ``lost_reports_exact``, whose runs are in
+       ``KNOWN_FAILING`` for this judgement. The window should count at its
        first pass only the credit that the allocation could still spend (at
        most the words queued then and arriving in the window, less those
        granted in it), or judge an allocation offered exactly its rate on its
@@ -1690,10 +1698,7 @@ lead.
        now means up to four frames of assured words (V3). The paragraph on the
        cap also restates the code block's rule before it gives the reason.
      - low
-     - Say passes (or maps built) since the last grant, state that the floor is
-       at most ``LEAD + 2`` frames of assured words, limit the promise to the
-       cases that V4 leaves, give the idle bound in words of ``floor``, and
-       give the cap's reason without restating the rule.
+     - Made as recommended.
      - none (wording)
    * - V7
      - Text outside the change still describes the old floor. The design
@@ -1705,8 +1710,7 @@ lead.
        no rule uses and which its unit tests still check as the owed map's
        grant.
      - low
-     - Describe the floor's stages in the design document as pass 1 now forms
-       them (the frames from ``since``, the multiple of ``s.assured``, the
-       limit to ``ac``), correct the model's comment, and drop ``owed_grant``
-       from the grant records and the tests, or name it a diagnostic.
+     - Made: the design document describes the floor's stages as pass 1
+       forms them, and the model records the floor that applied in place of
+       ``owed_grant``.
      - none (wording); the model's unit tests of V1
