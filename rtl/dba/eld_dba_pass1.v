@@ -120,6 +120,21 @@ module eld_dba_pass1 #(
   localparam [STAMP_W:0] OWED_OFFSET = 2;
   localparam [RATE_W-1:0] GRANT_UNKNOWN = {RATE_W{1'b1}};
 
+  // Credit cap of four frames of the rate, taken as a shift
+  localparam integer CAP_FRAMES = 4;
+  localparam CAP_SHIFT = $clog2(CAP_FRAMES);
+
+  // Lost-report floor of at most four frames of the assured rate
+  localparam integer FLOOR_FRAMES = 4;
+  localparam FLOOR_FULL_SHIFT = $clog2(FLOOR_FRAMES);
+  localparam FRAMES_W = $clog2(FLOOR_FRAMES + 1);
+  localparam integer FLOOR_SINCE_VALUE = FLOOR_FRAMES - 1;
+  localparam [SINCE_W-1:0] FLOOR_SINCE_FULL = FLOOR_SINCE_VALUE[SINCE_W-1:0];
+  localparam [FRAMES_W-1:0] FLOOR_FRAMES_FULL = FLOOR_FRAMES[FRAMES_W-1:0];
+  localparam [FRAMES_W-1:0] ONE_FLOOR_FRAME = 1;
+  localparam [FRAMES_W-1:0] TWO_FLOOR_FRAMES = 2;
+  localparam [FRAMES_W-1:0] THREE_FLOOR_FRAMES = 3;
+
   // Fields kept from the record to the scratch write. The sums and the hinted
   // words at the bottom join the kept fields at stage B, where they are formed.
   localparam KEEP_HW_LSB = 0;
@@ -189,8 +204,9 @@ module eld_dba_pass1 #(
   wire                                                  o_active;
   wire                                                  o_rate;
 
-  // Stage A: freshness, credit sums, overhead, the record's entries after the
-  // report and the record moved on to the map frame
+  // Stage A: freshness, credit sums and caps, overhead, the record's entries
+  // after the report, the record moved on to the map frame and the floor's
+  // frames
   wire                                                  a_suppressed;
   wire                                                  a_active_in;
   wire                                                  a_fresh;
@@ -221,7 +237,6 @@ module eld_dba_pass1 #(
   wire                                                  a_owes3;
   wire                                                  a_owed;
   wire                                                  a_lost;
-  wire [                                    RATE_W-1:0] a_gowed;
   reg                                                   a_valid_reg;
   reg  [                                   FRONT_W-1:0] a_keep_reg;
   reg  [                                    CREDIT_W:0] a_sum_fc_reg;
@@ -244,11 +259,12 @@ module eld_dba_pass1 #(
   reg  [                                    RATE_W-1:0] a_kept_h2_reg;
   reg                                                   a_lost_reg;
   reg  [                                    RATE_W-1:0] a_assured_reg;
-  reg  [                                           2:0] a_frames_reg;
+  reg  [                                  FRAMES_W-1:0] a_frames_reg;
 
   // Stage A2: credits, the sums from the record or the state copy, occupancy
-  // plus hinted words
+  // plus hinted words, the lost-report floor
   wire [                                     OCC_W-1:0] a_occ;
+  wire [                                  CREDIT_W-1:0] a_assured_wide;
   wire [                                 REC_SUM_W-1:0] a_rec_g;
   wire [                                 REC_SUM_W-1:0] a_rec_h;
   reg                                                   a2_valid_reg;
@@ -265,8 +281,8 @@ module eld_dba_pass1 #(
   reg                                                   a2_lost_reg;
   reg  [                                  CREDIT_W-1:0] a2_floor_reg;
 
-  // Stage A3: the estimate's terms, whether the estimate is known and
-  // whether the report is aged
+  // Stage A3: the estimate's terms, whether the estimate is known, whether
+  // the report is aged and the floor within the assured credit
   wire [                                     OCC_W-1:0] a2_occ;
   wire [                                     AGE_W-1:0] a2_age;
   wire [                                       OCC_W:0] a2_hs_hw;
@@ -600,8 +616,6 @@ module eld_dba_pass1 #(
   assign a_owes3 = record_owes(stale, a_d, 2'd3, lead);
   assign a_owed = (a_owes0 && a_held0) || (a_owes1 && a_held1) || (a_owes2 && a_held2) || (a_owes3 && t_gr3);
   assign a_lost = a_active_in && !a_fresh && a_owed;
-  assign a_gowed = (a_owes0 && a_held0) ? t_g0 : (a_owes1 && a_held1) ? t_g1 : (a_owes2 && a_held2) ? t_g2 :
-      {RATE_W{1'b0}};
   assign a_age_in = a_fresh_used ? {AGE_W{1'b0}} : (!a_lost || (t_age == AGE_MAX)) ? t_age : t_age + 1'b1;
 
   assign a_keep_in = {
@@ -638,15 +652,14 @@ module eld_dba_pass1 #(
   end
 
   // An allocation that is not active adds nothing to its credits and takes no
-  // cap, so the clamp of stage A2 keeps them as read
+  // cap, so the clamp of stage A2 keeps them as read. The count of the floor's
+  // frames is the passes since the last grant, this one included, at most four.
   always @(posedge clk) begin
     a_keep_reg <= a_keep_in;
     a_sum_fc_reg <= {1'b0, t_fc} + {{(CREDIT_W - RATE_W + 1) {1'b0}}, a_active_in ? s_fixed : {RATE_W{1'b0}}};
-    a_cap_fc_reg <= !a_active_in ? {CREDIT_W{1'b1}} :
-        {{(CREDIT_W - RATE_W) {1'b0}}, s_fixed} << 2;
+    a_cap_fc_reg <= !a_active_in ? {CREDIT_W{1'b1}} : {{(CREDIT_W - RATE_W) {1'b0}}, s_fixed} << CAP_SHIFT;
     a_sum_ac_reg <= {1'b0, t_ac} + {{(CREDIT_W - RATE_W + 1) {1'b0}}, a_active_in ? s_assured : {RATE_W{1'b0}}};
-    a_cap_ac_reg <= !a_active_in ? {CREDIT_W{1'b1}} :
-        {{(CREDIT_W - RATE_W) {1'b0}}, s_assured} << 2;
+    a_cap_ac_reg <= !a_active_in ? {CREDIT_W{1'b1}} : {{(CREDIT_W - RATE_W) {1'b0}}, s_assured} << CAP_SHIFT;
     a_due_reg <= (s_poll != {`ELD_POLL_W{1'b0}}) && (({1'b0, t_since} + 1'b1) >= {1'b0, s_poll});
     a_cost_reg <= {2'b00, guard} + {4'b0000, o_pre} + {8'b0, o_delim} + (o_rate ? REPORT_AND_DELIM_25G : REPORT_AND_DELIM_10G);
     a_hint_used_reg <= a_hint_used;
@@ -663,7 +676,7 @@ module eld_dba_pass1 #(
     a_kept_h2_reg <= a_keep2 ? t_h2 : {RATE_W{1'b0}};
     a_lost_reg <= a_lost;
     a_assured_reg <= s_assured;
-    a_frames_reg <= (t_since >= 3) ? 3'd4 : {1'b0, t_since[1:0]} + 3'd1;
+    a_frames_reg <= (t_since >= FLOOR_SINCE_FULL) ? FLOOR_FRAMES_FULL : t_since[FRAMES_W-1:0] + 1'b1;
   end
 
   // Flag each hint for the counters
@@ -671,9 +684,10 @@ module eld_dba_pass1 #(
   assign hint_ignored = a_valid_reg && a_hint_ignored_reg;
 
   // Clamp the credits, take the sums from the record after a fresh report
-  // and from the state copy otherwise, and add the hinted words to the
-  // occupancy
+  // and from the state copy otherwise, add the hinted words to the occupancy
+  // and multiply the assured rate by the floor's frames
   assign a_occ = a_keep_reg[KEEP_OCC_LSB-KEEP_FRONT_LSB+:OCC_W];
+  assign a_assured_wide = {{(CREDIT_W - RATE_W) {1'b0}}, a_assured_reg};
   assign a_rec_g = {2'b00, a_kept_g0_reg} + {2'b00, a_kept_g1_reg} + {2'b00, a_kept_g2_reg};
   assign a_rec_h = {2'b00, a_kept_h0_reg} + {2'b00, a_kept_h1_reg} + {2'b00, a_kept_h2_reg};
 
@@ -698,16 +712,16 @@ module eld_dba_pass1 #(
     a2_occ_hw_reg <= {1'b0, a_occ} + {{(OCC_W - RATE_W + 1) {1'b0}}, a_hw_reg};
     a2_lost_reg <= a_lost_reg;
     case (a_frames_reg)
-      3'd1: a2_floor_reg <= {{(CREDIT_W - RATE_W) {1'b0}}, a_assured_reg};
-      3'd2: a2_floor_reg <= {{(CREDIT_W - RATE_W) {1'b0}}, a_assured_reg} << 1;
-      3'd3: a2_floor_reg <= ({{(CREDIT_W - RATE_W) {1'b0}}, a_assured_reg} << 1) + {{(CREDIT_W - RATE_W) {1'b0}}, a_assured_reg};
-      default: a2_floor_reg <= {{(CREDIT_W - RATE_W) {1'b0}}, a_assured_reg} << 2;
+      ONE_FLOOR_FRAME: a2_floor_reg <= a_assured_wide;
+      TWO_FLOOR_FRAMES: a2_floor_reg <= a_assured_wide << 1;
+      THREE_FLOOR_FRAMES: a2_floor_reg <= (a_assured_wide << 1) + a_assured_wide;
+      default: a2_floor_reg <= a_assured_wide << FLOOR_FULL_SHIFT;
     endcase
   end
 
   // Add the hinted sum to the occupancy with and without the hinted words,
-  // and to the hinted words for the state entry. A saturated sum makes the
-  // estimate unknown.
+  // and to the hinted words for the state entry, and limit the floor to the
+  // assured credit. A saturated sum makes the estimate unknown.
   assign a2_occ   = a2_keep_reg[KEEP_OCC_LSB-KEEP_FRONT_LSB+:OCC_W];
   assign a2_age   = a2_keep_reg[KEEP_AGE_LSB-KEEP_FRONT_LSB+:AGE_W];
   assign a2_hs_hw = {1'b0, a2_hs_reg} + {{(OCC_W - RATE_W + 1) {1'b0}}, a2_hw_reg};
@@ -741,7 +755,8 @@ module eld_dba_pass1 #(
   // Subtract the granted words, floor the estimate at the hinted words and
   // clamp it. The estimate is below the hinted words when the occupancy plus
   // the hinted sum is below the granted sum, so that compare runs beside the
-  // subtract instead of in a stage of its own.
+  // subtract instead of in a stage of its own. Only a lost report on a known
+  // estimate that is not aged keeps its floor.
   assign a3_estimate   = a3_total_reg - {{(TOTAL_W - OCC_W) {1'b0}}, a3_gs_reg};
   assign a3_below_hint = (a3_base_reg < {1'b0, a3_gs_reg});
   assign a3_above_max  = (a3_estimate[TOTAL_W-1:OCC_W] != {(TOTAL_W - OCC_W) {1'b0}});
