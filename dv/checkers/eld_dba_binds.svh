@@ -137,7 +137,9 @@ bind eld_dba eld_dba_state_checker #(
 );
 
 bind eld_dba_pass1 eld_dba_pass1_checker #(
-    .COST_W(COST_W)
+    .COST_W         (COST_W),
+    .ALLOCS_PER_PORT(ALLOCS_PER_PORT),
+    .INDEX_W        (INDEX_W)
 ) u_pass1_checker (
     .clk            (clk),
     .rst            (rst),
@@ -153,7 +155,14 @@ bind eld_dba_pass1 eld_dba_pass1_checker #(
     .alloc_count_reg(alloc_count_reg),
     .burst_count_reg(burst_count_reg),
     .rec_valid      (rec_valid),
-    .scratch_we     (scratch_we)
+    .scratch_we     (scratch_we),
+    .rec_index      (rec_index),
+    .rec_sla        (rec_sla),
+    .rec_state      (rec_state),
+    .scratch_addr   (scratch_addr),
+    .sc_active      (sc_active),
+    .sc_fc          (sc_fc),
+    .sc_ac          (sc_ac)
 );
 
 bind eld_dba_pass2 eld_dba_pass2_checker #(

@@ -685,24 +685,39 @@ module eld_dba_state_checker #(
 endmodule
 
 module eld_dba_pass1_checker #(
-    parameter int COST_W = 10
+    parameter int COST_W          = 10,
+    parameter int ALLOCS_PER_PORT = 1024,
+    parameter int INDEX_W         = $clog2(ALLOCS_PER_PORT)
 ) (
-    input logic                  clk,
-    input logic                  rst,
-    input logic                  f_valid_reg,
-    input logic                  granted,
-    input logic                  is_short,
-    input logic                  open_now,
-    input logic                  f_rate,
-    input logic [`ELD_POS_W-1:0] grant,
-    input logic [`ELD_POS_W-1:0] budget_reg,
-    input logic [`ELD_POS_W-1:0] budget_next,
-    input logic [    COST_W-1:0] f_cost_reg,
-    input logic [           9:0] alloc_count_reg,
-    input logic [           8:0] burst_count_reg,
-    input logic                  rec_valid,
-    input logic                  scratch_we
+    input logic                         clk,
+    input logic                         rst,
+    input logic                         f_valid_reg,
+    input logic                         granted,
+    input logic                         is_short,
+    input logic                         open_now,
+    input logic                         f_rate,
+    input logic [       `ELD_POS_W-1:0] grant,
+    input logic [       `ELD_POS_W-1:0] budget_reg,
+    input logic [       `ELD_POS_W-1:0] budget_next,
+    input logic [           COST_W-1:0] f_cost_reg,
+    input logic [                  9:0] alloc_count_reg,
+    input logic [                  8:0] burst_count_reg,
+    input logic                         rec_valid,
+    input logic                         scratch_we,
+    // Credits from the record to the scratch
+    input logic [          INDEX_W-1:0] rec_index,
+    input logic [      `ELD_SLA_COOP:0] rec_sla,
+    input logic [`ELD_STATE_DATA_W-1:0] rec_state,
+    input logic [          INDEX_W-1:0] scratch_addr,
+    input logic                         sc_active,
+    input logic [    `ELD_CREDIT_W-1:0] sc_fc,
+    input logic [    `ELD_CREDIT_W-1:0] sc_ac
 );
+
+  localparam int CREDIT_W = `ELD_CREDIT_W;
+  localparam int RATE_W = `ELD_RATE_W;
+  // Frames of its rate that a credit holds
+  localparam int CREDIT_FRAMES = 4;
 
   int unsigned records_taken;
   int unsigned scratch_written;
@@ -743,6 +758,44 @@ module eld_dba_pass1_checker #(
   a_slot_limits :
   assert property (@(posedge clk) disable iff (rst)
       alloc_count_reg <= `ELD_MAX_ALLOCS_FRAME && burst_count_reg <= `ELD_MAX_BURSTS_FRAME);
+
+  logic [CREDIT_W-1:0] read_fc     [ALLOCS_PER_PORT];
+  logic [CREDIT_W-1:0] read_ac     [ALLOCS_PER_PORT];
+  logic [  RATE_W-1:0] read_fixed  [ALLOCS_PER_PORT];
+  logic [  RATE_W-1:0] read_assured[ALLOCS_PER_PORT];
+  int                  fc_sum;
+  int                  fc_cap;
+  int                  ac_sum;
+  int                  ac_cap;
+
+  // Keep each record's credits and rates until its scratch write, which
+  // comes at most 16 records later
+  always_ff @(posedge clk) begin
+    if (rec_valid) begin
+      read_fc[rec_index] <= rec_state[`ELD_ST_FIXED_LSB+:CREDIT_W];
+      read_ac[rec_index] <= rec_state[`ELD_ST_ASSURED_LSB+:CREDIT_W];
+      read_fixed[rec_index] <= rec_sla[`ELD_SLA_FIXED_LSB+:RATE_W];
+      read_assured[rec_index] <= rec_sla[`ELD_SLA_ASSURED_LSB+:RATE_W];
+    end
+  end
+
+  assign fc_sum = int'(read_fc[scratch_addr]) + int'(read_fixed[scratch_addr]);
+  assign fc_cap = CREDIT_FRAMES * int'(read_fixed[scratch_addr]);
+  assign ac_sum = int'(read_ac[scratch_addr]) + int'(read_assured[scratch_addr]);
+  assign ac_cap = CREDIT_FRAMES * int'(read_assured[scratch_addr]);
+
+  // An active allocation adds its rates to its credits and holds each at four
+  // frames of its rate, and any other keeps its credits as read
+  a_credit_fixed :
+  assert property (@(posedge clk) disable iff (rst)
+      scratch_we |-> int'(sc_fc) == (!sc_active ? int'(read_fc[scratch_addr]) : (fc_sum < fc_cap) ? fc_sum : fc_cap));
+  a_credit_assured :
+  assert property (@(posedge clk) disable iff (rst)
+      scratch_we |-> int'(sc_ac) == (!sc_active ? int'(read_ac[scratch_addr]) : (ac_sum < ac_cap) ? ac_sum : ac_cap));
+  c_credit_fixed_cap :
+  cover property (@(posedge clk) disable iff (rst) scratch_we && sc_active && fc_sum > fc_cap && fc_cap != 0);
+  c_credit_assured_cap :
+  cover property (@(posedge clk) disable iff (rst) scratch_we && sc_active && ac_sum > ac_cap && ac_cap != 0);
 
 endmodule
 

@@ -16,6 +16,9 @@ module tb_dba #(
   localparam int FRAME_WORDS = 38880;
   localparam int GSINCE_MAX = 4194303;
   localparam int GRANT_UNKNOWN = 65535;
+  // Frames of its rate that a credit holds, and frames of the assured rate in a lost report's floor
+  localparam int CREDIT_FRAMES = 4;
+  localparam int FLOOR_FRAMES = 4;
   localparam int PASS_CYCLE_LIMIT = 48000;
   localparam int STATE_W = 219;
 
@@ -577,7 +580,6 @@ module tb_dba #(
   int
       cov_overrun,
       cov_budget_zero,
-      cov_credit_cap,
       cov_age_max,
       cov_gsince_max,
       cov_na_exact,
@@ -600,12 +602,16 @@ module tb_dba #(
   // Allocations granted assured credit on an aged report since their newest good report
   bit aged_assured_seen[TOTAL];
   // Lost reports: at least the assured rate beyond the fixed credit on an empty estimate,
-  // the owed map's grant above the assured rate, a report owed through gr3, and the floor
-  // that an aged report does not take. Missing reports that no grant owed keep the age,
-  // also where the owed entry holds the mark 65,535, which gr3 does not take either.
-  // gr3 written for inactive and suppressed allocations.
-  int cov_lost_assured, cov_lost_gowed, cov_lost_gr3, cov_lost_aged, cov_not_owed, cov_mark_owed;
+  // a report owed through gr3, and the floor that an aged report does not take. Missing
+  // reports that no grant owed keep the age, also where the owed entry holds the mark
+  // 65,535, which gr3 does not take either. gr3 written for inactive and suppressed
+  // allocations.
+  int cov_lost_assured, cov_lost_gr3, cov_lost_aged, cov_not_owed, cov_mark_owed;
   int cov_mark_gr3, cov_gr3_inactive, cov_gr3_suppressed, cov_lost;
+  // Grants set by a lost report's floor of t.since + 1 = 1, 2, 3, 4 and above 4 frames
+  int cov_lost_floor[FLOOR_FRAMES+1];
+  // Credits held at their cap of four frames, and grants that spend more than three frames
+  int cov_cap_fixed, cov_cap_assured, cov_credit_fourth;
   // Lead of each port's last pass, and whether a lowered lead skipped the port since
   int model_last_lead[NUM_PORTS];
   bit model_skipped[NUM_PORTS];
@@ -767,7 +773,7 @@ module tb_dba #(
       longint fixed, assured, nonassured, maxrate, weight, poll;
       longint demand, xdem, want, want_hw, fc, ac, occ, gsince, hsince, hw, rec_g, rec_h, age, rem, extra;
       longint estimate, rem_demand, demand_est, want_est;
-      longint need, need_plain, gowed, part_plain, part_assured;
+      longint need, need_plain, floor, frames, part_plain, part_floor;
       int d;
       int o;
       bit fresh, due, hinted, h_bad, aged, known, owed, lost, gr3;
@@ -894,7 +900,6 @@ module tb_dba #(
       // A report is lost when that map held a grant and no fresh report came.
       o = cfg_lead + 2 - d;
       owed = !exp_stale[p] && d >= 1 && o >= 0 && ((o <= 2) ? rec_held(t, o) : t[218]);
-      gowed = (owed && o <= 2) ? rec_grant(t, o) : 0;
       lost = owed && !fresh;
       age = fresh ? 0 : lost ? min2(longint'(t[61:58]) + 1, 15) : longint'(t[61:58]);
       if (lost) cov_lost++;
@@ -914,8 +919,8 @@ module tb_dba #(
       demand = known ? min2(max2(hw, estimate), GSINCE_MAX) : hw;
       xdem = (aged || !known) ? hw : demand;
       if (fresh) aged_assured_seen[p*N+a] = 0;
-      fc = min2(longint'(t[17:0]) + fixed, 3 * fixed);
-      ac = min2(longint'(t[35:18]) + assured, 3 * assured);
+      fc = min2(longint'(t[17:0]) + fixed, CREDIT_FRAMES * fixed);
+      ac = min2(longint'(t[35:18]) + assured, CREDIT_FRAMES * assured);
       if (s[90] && hinted) begin
         if (age > cfg_age[p]) cov_hint_aged++;
         else if (occ + hsince - gsince > 0) cov_hint_added++;
@@ -924,16 +929,19 @@ module tb_dba #(
       end else if (s[90]) begin
         cov_coop_unhinted++;
       end
-      if (longint'(t[17:0]) + fixed > 3 * fixed && fixed > 0) cov_credit_cap++;
+      if (longint'(t[17:0]) + fixed > CREDIT_FRAMES * fixed && fixed > 0) cov_cap_fixed++;
+      if (longint'(t[35:18]) + assured > CREDIT_FRAMES * assured && assured > 0) cov_cap_assured++;
       due  = (poll != 0) && (longint'(t[107:100]) + 1 >= poll);
-      // A lost report on a known estimate that is not aged takes at least the assured rate and
-      // the owed map's grant beyond the fixed credit
+      // A lost report on a known estimate that is not aged takes at least the assured rate of
+      // the frames since the last grant, this one included, up to four, beyond the fixed credit
+      frames = min2(longint'(t[107:100]) + 1, FLOOR_FRAMES);
+      floor = assured * frames;
       need_plain = sat0(demand - fc);
       need = need_plain;
-      if (lost && known && !aged) need = max2(need, max2(assured, gowed));
+      if (lost && known && !aged) need = max2(need, floor);
       want = fc + min2(ac, need);
       part_plain = min2(ac, need_plain);
-      part_assured = min2(ac, max2(need_plain, assured));
+      part_floor = min2(ac, max2(need_plain, floor));
       if (want > 0) begin
         if (want < min_grant) cov_min_raised++;
         want = max2(want, min_grant);
@@ -998,13 +1006,20 @@ module tb_dba #(
       pg_v[k] = g;
       short_of[k] = (g < want);
 
-      // Lost reports and the floor they take
+      // Lost reports and the floor they take. A grant of exactly the fixed credit plus the
+      // floor, within the assured credit and above the minimum grant, shows the floor's frames.
       if (lost && known && !aged && !short_of[k] && g > 0) begin
         if (estimate == 0 && assured > 0 && g - fc >= assured && g > max2(fc, min_grant)) cov_lost_assured++;
-        if (min2(ac, max2(need_plain, gowed)) > part_assured && g > min_grant) cov_lost_gowed++;
-        if (cfg_lead == 2 && d == 1 && o == 3 && part_assured > part_plain && g > min_grant) cov_lost_gr3++;
+        if (cfg_lead == 2 && d == 1 && o == 3 && part_floor > part_plain && g > min_grant) cov_lost_gr3++;
+        if (assured > 0 && floor > need_plain && floor <= ac && g == fc + floor && g > min_grant)
+          cov_lost_floor[min2(longint'(t[107:100]), FLOOR_FRAMES)]++;
       end
-      if (lost && known && aged && part_assured > part_plain) cov_lost_aged++;
+      if (lost && known && aged && part_floor > part_plain) cov_lost_aged++;
+
+      // Grants that spend credit beyond three frames of its rate
+      if (!short_of[k] && g == want && g > min_grant
+          && (fc > (CREDIT_FRAMES - 1) * fixed || min2(ac, need) > (CREDIT_FRAMES - 1) * assured))
+        cov_credit_fourth++;
 
       // Aged reports whose guaranteed grant follows the estimate
       if (aged && known && g > 0 && !short_of[k]) begin
@@ -1827,7 +1842,11 @@ module tb_dba #(
         "lost": begin
           int fixed;
           int assured;
-          fixed = $urandom_range(1) ? $urandom_range(60) : 0;
+          bit idle;
+          // One allocation in eight has no fixed rate, nothing offered and a poll every fourth
+          // frame, so that a lost report of its poll comes up to three passes after its last grant
+          idle = (a % 8 == 7);
+          fixed = (!idle && $urandom_range(1)) ? $urandom_range(60) : 0;
           assured = $urandom_range(400, 100);
           sla_mem[i] = sla_entry(
               fixed,
@@ -1836,12 +1855,12 @@ module tb_dba #(
               0,
               $urandom_range(1) ? $urandom_range(20, 1) : 0,
               layout_onu(a, 1),
-              $urandom_range(4, 1),
+              idle ? 4 : $urandom_range(4, 1),
               0,
               1
           );
-          // Offered exactly fixed plus assured in every frame
-          set_arrivals(i, fixed + assured, fixed + assured);
+          // Offered exactly fixed plus assured in every frame, or nothing
+          set_arrivals(i, idle ? 0 : fixed + assured, idle ? 0 : fixed + assured);
         end
         "errors": begin
           sla_mem[i] = sla_entry(
@@ -2895,12 +2914,16 @@ module tb_dba #(
              $time, cov_aged_assured, cov_aged_run_out, cov_sum_unknown);
   endtask
 
-  // Allocations offered exactly their fixed plus assured words, with three reports in ten
-  // missing, at each lead in turn. A lost report that is not aged is granted at least the
-  // assured rate and the owed map's grant beyond the fixed credit, and a missing report whose
-  // map held no grant keeps the age. One allocation in twenty is disabled in each frame, and
-  // SLA, report and state entries turn uncorrectable now and then, so that inactive and
-  // suppressed allocations write gr3 and uncorrectable entries leave their marks in the record.
+  // Allocations offered exactly their fixed plus assured words, and polled ones offered
+  // nothing, with three reports in ten missing, at each lead in turn. A lost report that is
+  // not aged is granted at least the assured words of the frames since the last grant, up to
+  // four, beyond the fixed credit, and a missing report whose map held no grant keeps the age.
+  // One allocation in twenty is disabled in each frame, and SLA, report and state entries turn
+  // uncorrectable now and then, so that inactive and suppressed allocations write gr3 and
+  // uncorrectable entries leave their marks in the record. Two or three passes since the last
+  // grant on an owed report are rare, and more never come from the passes alone, so such
+  // counts are then written into state entries with a full assured credit, where the floor's
+  // frames and their limit of four show in the grant.
   task automatic lost_test();
     setup_case("lost");
     for (int lead = 0; lead <= 2; lead++) begin
@@ -2914,9 +2937,29 @@ module tb_dba #(
         end
         run_frame(0);
       end
-      $display("[%0t]   lead %0d: lost reports %0d, floor at assured %0d, at the owed grant %0d, through gr3 %0d",
-               $time, lead, cov_lost, cov_lost_assured, cov_lost_gowed, cov_lost_gr3);
+      $display("[%0t]   lead %0d: lost reports %0d, floor at assured %0d, through gr3 %0d, floor of 1/2/3/4/4+ frames %0d/%0d/%0d/%0d/%0d",
+               $time, lead, cov_lost, cov_lost_assured, cov_lost_gr3, cov_lost_floor[0], cov_lost_floor[1],
+               cov_lost_floor[2], cov_lost_floor[3], cov_lost_floor[4]);
     end
+
+    // Write passes since the last grant of 1 to 255 and an assured credit of three to four
+    // frames into every other entry, at lead 2
+    for (int i = 0; i < 8; i++) begin
+      for (int j = 0; j < TOTAL; j++) begin
+        logic [STATE_W-1:0] t;
+        int assured;
+        if (st_bad[j] || $urandom_range(1) != 0) continue;
+        t = st_mem[j];
+        assured = int'(sla_mem[j][31:16]);
+        t[107:100] = ($urandom_range(1) != 0) ? 8'($urandom_range(FLOOR_FRAMES - 1, 1))
+            : 8'($urandom_range(255, FLOOR_FRAMES));
+        t[35:18] = 18'($urandom_range(CREDIT_FRAMES * assured, (CREDIT_FRAMES - 1) * assured));
+        st_mem[j] = t;
+      end
+      run_frame(0);
+    end
+    $display("[%0t]   since written: lost reports %0d, floor of 1/2/3/4/4+ frames %0d/%0d/%0d/%0d/%0d", $time,
+             cov_lost, cov_lost_floor[0], cov_lost_floor[1], cov_lost_floor[2], cov_lost_floor[3], cov_lost_floor[4]);
     $display("[%0t]   not owed %0d, mark not owed %0d, mark not in gr3 %0d, aged without floor %0d, gr3 inactive %0d, suppressed %0d",
              $time, cov_not_owed, cov_mark_owed, cov_mark_gr3, cov_lost_aged, cov_gr3_inactive, cov_gr3_suppressed);
 
@@ -3155,7 +3198,9 @@ module tb_dba #(
       errors += require_case("window too short to place", cov_short_window);
       errors += require_case("excess in a reserved run", cov_reserved_run);
       errors += require_case("excess in a paid run", cov_paid_run);
-      errors += require_case("credit cap", cov_credit_cap);
+      errors += require_case("fixed credit held at its cap of four frames", cov_cap_fixed);
+      errors += require_case("assured credit held at its cap of four frames", cov_cap_assured);
+      errors += require_case("grant spending more than three frames of a credit", cov_credit_fourth);
       errors += require_case("overrun", cov_overrun);
       errors += require_case("zero budget", cov_budget_zero);
       errors += require_case("age at its limit", cov_age_max);
@@ -3208,7 +3253,11 @@ module tb_dba #(
       errors += require_case("fresh report subtracting unknown grants", cov_rec_unknown);
       errors += require_case("lost report granted the assured rate beyond the fixed credit on an empty estimate",
                              cov_lost_assured);
-      errors += require_case("lost report granted the owed map's grant above the assured rate", cov_lost_gowed);
+      errors += require_case("lost report granted a floor of one frame (t.since 0)", cov_lost_floor[0]);
+      errors += require_case("lost report granted a floor of two frames (t.since 1)", cov_lost_floor[1]);
+      errors += require_case("lost report granted a floor of three frames (t.since 2)", cov_lost_floor[2]);
+      errors += require_case("lost report granted a floor of four frames (t.since 3)", cov_lost_floor[3]);
+      errors += require_case("lost report granted a floor of four frames (t.since above 3)", cov_lost_floor[4]);
       errors += require_case("lost report owed through gr3 at lead 2", cov_lost_gr3);
       errors += require_case("lost report of an aged entry without the floor", cov_lost_aged);
       errors += require_case("missing report that no grant owed, age kept", cov_not_owed);
@@ -3263,9 +3312,13 @@ module tb_dba #(
     $display("estimate events: floored at the hint %0d, sum at its limit %0d", cov_hint_floor, cov_sum_unknown);
     $display("aged events: assured on the estimate %0d, excess held at the hint %0d, estimate run out %0d",
              cov_aged_assured, cov_aged_excess, cov_aged_run_out);
-    $display("lost events: lost %0d, floor at assured %0d, at the owed grant %0d, through gr3 %0d, aged %0d, not owed %0d, marks %0d/%0d, gr3 inactive %0d, suppressed %0d",
-             cov_lost, cov_lost_assured, cov_lost_gowed, cov_lost_gr3, cov_lost_aged, cov_not_owed, cov_mark_owed,
+    $display("lost events: lost %0d, floor at assured %0d, through gr3 %0d, aged %0d, not owed %0d, marks %0d/%0d, gr3 inactive %0d, suppressed %0d",
+             cov_lost, cov_lost_assured, cov_lost_gr3, cov_lost_aged, cov_not_owed, cov_mark_owed,
              cov_mark_gr3, cov_gr3_inactive, cov_gr3_suppressed);
+    $display("floor events: 1/2/3/4/4+ frames %0d/%0d/%0d/%0d/%0d", cov_lost_floor[0], cov_lost_floor[1],
+             cov_lost_floor[2], cov_lost_floor[3], cov_lost_floor[4]);
+    $display("credit events: fixed at its cap %0d, assured at its cap %0d, beyond three frames %0d", cov_cap_fixed,
+             cov_cap_assured, cov_credit_fourth);
     $display("dual-rate events: 25G runs %0d, 25G grants %0d, 25G windows %0d, rate splits %0d, merges %0d",
              cov_run_25g, cov_grant_25g, cov_window_25g, cov_rate_split, cov_rate_merge);
     $display(
