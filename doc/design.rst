@@ -705,13 +705,17 @@ Stage A also decides from the state entry and ``M`` whether the report is
 lost. The distance ``d`` to the record's stamp picks the entry that holds map
 frame ``F - 1`` (``gr3`` for entry 3), each entry's grant is compared with 0
 and 65,535 beside the subtract that forms ``d``, and ``owed``, ``lost`` and
-the new ``age`` are ready before the stage's register. Stage A registers the
-owed map's grant ``gowed`` beside them, and the same compares give the ``gr3``
-that pass 2 writes, which travels in the scratch with the moved record.
+the new ``age`` are ready before the stage's register. The same compares give
+the ``gr3`` that pass 2 writes, which travels in the scratch with the moved
+record. Stage A also forms each credit's cap of four frames as its rate
+shifted by two bits, and the floor's frame count ``min(t.since + 1, 4)`` from
+one compare of ``t.since`` with 3.
 
-Stage A2 takes the granted and hinted sums from the record after a fresh
-report and from the state entry otherwise, and takes the larger of
-``s.assured`` and ``gowed`` as the floor of a lost report. Stage A3 adds the
+Stage A2 clamps the credits at their caps, takes the granted and hinted sums
+from the record after a fresh report and from the state entry otherwise, and
+forms the floor of a lost report as ``s.assured`` times the frame count.
+Counts of 1, 2 and 4 are shifts of the rate, and only a count of 3 needs an
+adder, so the floor takes one add and a four-way select. Stage A3 adds the
 hinted sum to the occupancy, once with the hinted words ``hw`` and once
 without, marks the estimate unknown when either sum is at 4,194,303, marks the
 report aged and limits the floor to the assured credit. Stage B subtracts the
@@ -726,8 +730,8 @@ aged and the demand otherwise, and stage H subtracts the guaranteed grant from
 between two registers and adds no logic to the estimate's path. Stage D takes
 the floor when the demand above the fixed credit is below it, and the assured
 credit or that demand, whichever is smaller, otherwise. This equals
-``min(ac, max(need, s.assured, gowed))`` because the floor is already limited
-to ``ac``, and both compares in stage D are between registers.
+``min(ac, max(need, floor))`` because the floor is already limited to ``ac``,
+and both compares in stage D are between registers.
 
 Pass 2 takes the fit of a full excess request from the borrow of the subtract
 that leaves the rest of the budget. Synthesis then keeps that subtract ahead
