@@ -353,7 +353,7 @@ mutant table:
        The class check failed in the 6 port frames with a late burst, each
        with 8 bursts expected, ``BURST_COUNT`` up by 8 and the late counter
        up by 1. The final ``BURST_COUNT`` read differed from the model
-   * - ``rtl/dba/eld_dba_pass1.v``, 488
+   * - ``rtl/dba/eld_dba_pass1.v``, 857
      - ``e_want_reg <= {1'b0, d_fc_reg} + {1'b0, d_assured_part_reg};``
      - ``e_want_reg <= {1'b0, d_fc_reg};``
      - Guaranteed
@@ -966,7 +966,7 @@ Tests
        later reads clean) and by the next pass (``DOUBLE_BIT``, the
        allocation suppressed for one map and the entry written as zero, or a
        CE with the grant from the corrected credit). Every other read of a
-       state entry takes its 218 bits through both windows. The injections
+       state entry takes its 219 bits through both windows. The injections
        flip data bits 0 and 1, which the specification fixes, so no stored
        error can be placed in the record above bit 127. ONU table (review row
        N2): a single-bit error taken by a ranging write's write-back, which a
@@ -1131,14 +1131,13 @@ Tests
        cooperative ones. In the closed loop without RTL, a copy of the model
        that took the hint alone as demand gave the cooperative allocations
        with excess 50% of what their passes owed at ``max``. At ``min`` and
-       ``mid`` pass 1 defers nothing. ``sla_coop@max.1`` fails and is listed
-       in ``KNOWN_FAILING``: one cooperative allocation, assured 16 and
-       offered exactly that, got 0.9844 of fixed plus assured. In three of
-       its served passes the report-derived demand did not count the words
-       of the deferred frame before, because a fresh report subtracts only
-       the latest pass's grant (review row K1), so the demand was the hint
-       alone and its assured credit reached the cap of three frames.
-       Every map of the run matched the model
+       ``mid`` pass 1 defers nothing. On the release 1.2 RTL
+       ``sla_coop@max.1`` failed: one cooperative allocation, assured 16 and
+       offered exactly that, got 0.9844 of fixed plus assured, because a
+       fresh report subtracted only the latest pass's grant (review row K1).
+       With grant accounting by map frame and the four-frame credit cap,
+       ``make test-top-sla_coop@max.1-vl`` passed with every allocation at
+       100.00%, the 2,064 without excess weight lowest and highest
      - H2
    * - ``hint_errors``
      - 32 allocations a port, all cooperative, hinted every frame. Kind 2
@@ -1372,11 +1371,9 @@ and some allocations with excess weight got no excess.
 Known issues
 ~~~~~~~~~~~~
 
-``KNOWN_FAILING`` lists ``sla_coop@max.1`` (see its entry in Tests) and,
-at every set, the tests of grant accounting by map frame that the release
-1.2 RTL fails: ``grant_once_lead1``, ``grant_once_lead2``,
-``report_gap_record`` and ``table_stored_dba``. Each stays listed until the
-RTL with the wider state entry passes it.
+``KNOWN_FAILING`` lists ``report_gap_record@max.1``, a timing fault of the
+test (see the README's known issues), and the runs of
+``lost_reports_exact`` at each lead and set (see its entry in Tests).
 
 ``grant_once`` was run on the release 1.2 RTL and model, which agree on
 every map. It passed at lead 0 and failed at leads 1 and 2 at every set,
