@@ -1257,7 +1257,9 @@ admitted hint written over a valid slot of the same allocation and parity),
 ignored, suppressed (an allocation suppressed by an uncorrectable hint slot)
 and passed by a raised lead (a waiting hint made late by a raised
 ``MAP_LEAD``). ``ranging@min.1`` provides the ranging codes. ``EV_LOST`` has no cover point, because no top-level stimulus
-has been found that loses a lane error (see Known issues). Partial grants,
+has been found that loses a lane error (see Known issues), and neither has
+``RPT_DROPPED``, because the specification says that a report is never
+dropped in operation. That makes 45 expected points. Partial grants,
 deferrals and rotation moves are covered by the exact map comparison in
 ``sla_64`` and ``all_ports``, and are not counted
 separately. So are the cases of the state entry's record, a fresh report
@@ -1265,13 +1267,40 @@ with ``LEAD + 1`` maps in the record, the running sums across lost reports
 and the record cleared by ``gap``, which ``grant_once`` and
 ``report_gap_record`` check besides the map and state comparison. Their
 stimulus reaches the counted points ``RPT_CRC``, the class missing and the
-hints admitted, replaced and late. ``make coverage`` runs the top-level
+hints admitted, replaced and late. ``lost_reports`` and ``grant_once``
+reach the rules of report age and lost reports in the same way, and the map
+comparison checks their grants. ``make coverage`` runs the top-level
 tests of ``COV_TOP_TESTS``
 (every ``@min`` entry), and ``dv/coverage/cover_points.py`` fails it when an
 expected point, taken from the encodings of the specification, has no count.
-Line and branch coverage is counted over the unit tests alone, and the
-SystemVerilog cover properties that only top-level runs reach (such as
-``c_skip_waits``) are listed as not hit in its summary.
+Line and branch coverage and the SystemVerilog cover properties of the
+checkers are counted over the unit tests alone, so a cover property that only
+a top-level run reaches is listed as not hit in its summary. On this RTL
+``make coverage`` found every one of the 27 cover properties hit, among them
+``c_skip_waits`` (once, in ``sup_lane``).
+
+The ``dba`` unit test counts the cases of the report age, the lost-report
+grant and ``gr3`` itself, and fails when any of them has no count. They are
+not among the points that ``make coverage`` counts. The state checker
+bound in the test has cover properties for the same rules
+(``c_state_age_lost``, ``c_state_age_kept``, ``c_state_gr3_written`` and
+``c_state_gr3_mark``), which the coverage summary lists. The cases that the
+test counts are the following:
+
+* a lost report granted the assured rate beyond the fixed credit on an empty
+  estimate
+* a lost report granted the owed map's grant above the assured rate
+* a lost report owed through ``gr3`` at lead 2
+* a lost report of an aged entry, without the floor
+* a missing report that no grant owed, with ``age`` kept, also where the
+  owed entry holds the mark 65,535
+* ``gr3`` written as no grant for the mark 65,535, and written for inactive
+  and suppressed allocations
+* assured credit granted on the estimate of an aged report
+* the excess of an aged report held at the hinted words
+* an aged report granted its fixed credit or a poll once its estimate has run
+  out
+* a sum at its limit, with both demands at the hinted words
 
 Results
 -------
