@@ -1292,6 +1292,8 @@ test counts are the following:
 * a lost report granted the owed map's grant above the assured rate
 * a lost report owed through ``gr3`` at lead 2
 * a lost report of an aged entry, without the floor
+* a lost report at ``age`` 15 under ``AGE_LIMIT`` 15, which is never aged and
+  is granted the floor (an allocation that falls silent)
 * a missing report that no grant owed, with ``age`` kept, also where the
   owed entry holds the mark 65,535
 * ``gr3`` written as no grant for the mark 65,535, and written for inactive

@@ -606,6 +606,8 @@ module tb_dba #(
   // gr3 written for inactive and suppressed allocations.
   int cov_lost_assured, cov_lost_gowed, cov_lost_gr3, cov_lost_aged, cov_not_owed, cov_mark_owed;
   int cov_mark_gr3, cov_gr3_inactive, cov_gr3_suppressed, cov_lost;
+  // A lost report at age 15 under AGE_LIMIT 15, which is never aged and keeps the floor
+  int cov_lost_age_max;
   // Lead of each port's last pass, and whether a lowered lead skipped the port since
   int model_last_lead[NUM_PORTS];
   bit model_skipped[NUM_PORTS];
@@ -1005,6 +1007,9 @@ module tb_dba #(
         if (cfg_lead == 2 && d == 1 && o == 3 && part_assured > part_plain && g > min_grant) cov_lost_gr3++;
       end
       if (lost && known && aged && part_assured > part_plain) cov_lost_aged++;
+      if (lost && known && cfg_age[p] == 15 && t[61:58] == 15 && !short_of[k] && g > 0
+          && part_assured > part_plain)
+        cov_lost_age_max++;
 
       // Aged reports whose guaranteed grant follows the estimate
       if (aged && known && g > 0 && !short_of[k]) begin
@@ -2925,6 +2930,23 @@ module tb_dba #(
     for (int i = 0; i < 3; i++) run_frame(0);
   endtask
 
+  // Allocations that fall silent after a few good reports, with AGE_LIMIT 15 on even ports
+  // and 4 on odd ones. At 15 the age saturates and is never above the limit, so every lost
+  // report keeps the floor of the assured rate. At 4 the floor ends with the fifth loss.
+  task automatic silent_test();
+    setup_case("lost");
+    ue_percent = 0;
+    report_percent = 100;
+    for (int p = 0; p < NUM_PORTS; p++) cfg_age[p] = (p % 2 == 0) ? 15 : 4;
+    for (int i = 0; i < 3; i++) run_frame(0);
+    report_percent = 0;
+    for (int i = 0; i < TOTAL; i++) set_arrivals(i, 0, 0);
+    for (int i = 0; i < 20; i++) run_frame(0);
+    $display("[%0t]   silent allocations: lost at age 15 with the floor %0d", $time, cov_lost_age_max);
+    report_percent = 90;
+    for (int i = 0; i < 2; i++) run_frame(0);
+  endtask
+
   // Full-size case: 256 fixed and 768 best-effort allocations per port
   task automatic setup_slot_limits();
     default_config();
@@ -3089,6 +3111,7 @@ module tb_dba #(
       hint_off_ue_test();
       aged_test();
       lost_test();
+      silent_test();
 
       directed_mode = 1;
       setup_case("boundary");
@@ -3211,6 +3234,7 @@ module tb_dba #(
       errors += require_case("lost report granted the owed map's grant above the assured rate", cov_lost_gowed);
       errors += require_case("lost report owed through gr3 at lead 2", cov_lost_gr3);
       errors += require_case("lost report of an aged entry without the floor", cov_lost_aged);
+      errors += require_case("lost report at age 15 under AGE_LIMIT 15 granted the floor", cov_lost_age_max);
       errors += require_case("missing report that no grant owed, age kept", cov_not_owed);
       errors += require_case("missing report whose owed entry holds the mark 65,535, age kept", cov_mark_owed);
       errors += require_case("gr3 written as no grant for the mark 65,535", cov_mark_gr3);
