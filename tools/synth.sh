@@ -13,6 +13,7 @@ threads=${SYNTH_THREADS:-1}
 params=${SYNTH_PARAMS:-}
 stages=${SYNTH_STAGES:-}
 check_slack=${SYNTH_CHECK_SLACK:-1}
+goal=${SYNTH_GOAL:-balanced}
 
 fail() {
   echo "synth: $*" >&2
@@ -45,9 +46,9 @@ if [ -n "$stages" ]; then
 fi
 
 # Synthesize
-echo "synth: synthesizing $top ${params:-at its defaults} with $(gatesyn --version)"
+echo "synth: synthesizing $top ${params:-at its defaults} for $goal with $(gatesyn --version)"
 if ! gatesyn --top "$top" "${param_args[@]}" "${lib_args[@]}" "${dont_use_args[@]}" "${stage_args[@]}" \
-  --sdc "$sdc" --same-polarity --threads "$threads" \
+  --sdc "$sdc" --same-polarity --goal "$goal" --threads "$threads" \
   --stat "$out/cells.rpt" -o "$out/$top.v" -F "$file_list" > "$out/synth.log" 2>&1; then
   tail -n 30 "$out/synth.log"
   fail "synthesis failed, see $out/synth.log"

@@ -28,6 +28,10 @@ ELAB_RUN = $(SYNTHESIZER) lint --top $(1) --rules chip --no-latches \
 # Synthesis and its reports, driven by the SYNTH_* variables
 SYNTH_RUN = tools/synth.sh
 
+# Full-size synthesis builds for speed. A balanced build stops at the synthesizer's own
+# estimate of the clock, which left the core clock 28 ps short in the timing report.
+SYNTH_RUN_FULL = SYNTH_GOAL=speed tools/synth.sh
+
 # Print the version of each team tool
 define TOOL_VERSIONS
 	@for tool in $(SIMULATOR) $(SYNTHESIZER) $(ROUTER) $(EQUIVALENCE); do \
