@@ -882,7 +882,7 @@ synth: export SYNTH_OUT := $(BUILD)/synth
 synth: export SYNTH_THREADS := $(JOBS)
 synth:
 	@[ -d "$(PLATFORM_DIR)" ] || { echo "ASAP7 platform not found: set FLOW_HOME or PLATFORM_DIR" >&2; exit 1; }
-	@$(SYNTH_RUN)
+	@$(SYNTH_RUN_FULL)
 
 # Layout, sign-off and gate-level runs, outside CI
 
