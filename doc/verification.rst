@@ -1305,7 +1305,7 @@ a top-level run reaches is listed as not hit in its summary. On this RTL
 ``c_skip_waits`` (once, in ``sup_lane``).
 
 The ``dba`` unit test counts the cases of the report age, the lost-report
-grant and ``gr3`` itself, and fails when any of them has no count. They are
+grant, the credit caps and ``gr3`` itself, and fails when any of them has no count. They are
 not among the points that ``make coverage`` counts. The state checker
 bound in the test has cover properties for the same rules
 (``c_state_age_lost``, ``c_state_age_kept``, ``c_state_gr3_written`` and
@@ -1314,7 +1314,10 @@ test counts are the following:
 
 * a lost report granted the assured rate beyond the fixed credit on an empty
   estimate
-* a lost report granted the owed map's grant above the assured rate
+* a lost report granted its floor of one, two, three and four frames
+  (``t.since`` 0 to 3), and of four frames with ``t.since`` above 3
+* fixed and assured credit held at the cap of four frames, and a grant that
+  spends more than three frames of a credit
 * a lost report owed through ``gr3`` at lead 2
 * a lost report of an aged entry, without the floor
 * a lost report at ``age`` 15 under ``AGE_LIMIT`` 15, which is never aged and
