@@ -420,9 +420,12 @@ previous grant. The top-level runs do catch it: ``one_port``, ``all_ports``,
 Synthesis
 ---------
 
-``make synth`` synthesizes ``eld_top`` with the RVT cell libraries of the ASAP7
-slow corner, followed by the Liberty files of the SRAM macros, under
-``syn/eld_top.sdc``. It needs the ASAP7 platform of OpenROAD-flow-scripts,
+``make synth`` synthesizes ``eld_top`` for speed with the RVT cell libraries
+of the ASAP7 slow corner, followed by the Liberty files of the SRAM macros,
+under ``syn/eld_top.sdc``. A build for speed goes on past the synthesis tool's
+own estimate of the clock, which a balanced build stops at, so the timing
+report keeps a margin. The reduced sets of ``make pnr`` are synthesized
+balanced, because the layout's own timing decides there. It needs the ASAP7 platform of OpenROAD-flow-scripts,
 which it finds through ``FLOW_HOME``. You can name it directly with
 ``PLATFORM_DIR``.
 
