@@ -595,7 +595,8 @@ Tests
        lost-report floor, ``make test-top-lost_reports@min.1-vl``,
        ``test-top-lost_reports_lead1@min.1-vl`` and
        ``test-top-lost_reports_lead2@min.1-vl`` passed, every event and run
-       target without excess weight at 100.00%
+       target without excess weight at 100.00%, and so did the ``mid`` and
+       ``max`` runs of ``make regress``, on every port
      - SLA target, R4
    * - ``lost_reports_exact``, ``lost_reports_exact_lead1``,
        ``lost_reports_exact_lead2``
@@ -619,7 +620,8 @@ Tests
        ``max`` sets. The runs are in ``KNOWN_FAILING``. With the four-frame
        credit cap and the lost-report floor,
        ``make test-top-lost_reports_exact@min.1-vl`` and its ``_lead1`` and
-       ``_lead2`` tests failed: assured 95 at poll 4 received 98.17%, 96.61%
+       ``_lead2`` tests failed, and the ``mid`` and ``max`` runs of
+       ``make regress`` with the same figures on every port: assured 95 at poll 4 received 98.17%, 96.61%
        and 95.05% at leads 0, 1 and 2, fixed 100 plus assured 200 98.96%,
        98.44% and 97.92%, assured 160 at poll 1 99.69%, 99.53% and 99.38%,
        and fixed 60 plus assured 140 99.06%, 98.59% and 98.12%, by total grant
@@ -1355,7 +1357,7 @@ and some allocations with excess weight got no excess.
      - 2 frames
    * - ``PASS_CYCLES``, every allocation cooperative and hinted
      - ``pass_cycles@max.1``
-     - 25,866
+     - 25,999
      - 48,000
    * - cycles from the first handshake until every one of 8,192 hints for one
        frame is admitted, scrubber at its reset interval, worst of 2
@@ -1390,7 +1392,7 @@ and some allocations with excess weight got no excess.
    * - grants over 64 passes with the carried credit, excess included, worst
        allocation, as a share of fixed plus assured (one shared SLA class)
      - ``sla_64@max.1``
-     - 122.5%
+     - 126.5%
      - at least 99%
    * - frames from a burst to the first map with its drift correction,
        worst of 16,384
@@ -1399,7 +1401,7 @@ and some allocations with excess weight got no excess.
      - ``2 + LEAD`` frames
    * - payload at 150% load with 20% backpressure
      - ``all_ports@max.1``
-     - 12,288 packets and 129,727 beats compared, none lost or reordered
+     - 12,288 packets and 128,652 beats compared, none lost or reordered
      - nothing lost, order kept per port
 
 Known issues
