@@ -204,7 +204,7 @@ accounting.
 | Routed netlist of the min set equal to its RTL | proved | proved equivalent (exit 0) on the final netlist (`6_final.v`), 51 SRAM macros compared at their pins | `make pnr-eq` |
 | Synthesized netlist of the min set, `one_port` test under the harness | pass | pass (8 maps, 512 packets and 19,473 beats compared) | `make gates-test` |
 | Netlist of the min set from unknown state through reset | every control output known | known from 16 core cycles after release, checked for 64 cycles, `s_axis_hint_tready` and `hint_frame` among them | `make gates-reset` |
-| Line and branch coverage of the RTL, over the unit tests | at least 90% each | 98.5% of 2,437 line points, 98.2% of 2,046 branch points; all 45 cover points of the test plan hit in the `min`-set runs | `make coverage` |
+| Line and branch coverage of the RTL, over the unit tests | at least 90% each | 98.5% of 2,451 line points, 98.3% of 2,059 branch points; all 45 cover points of the test plan hit in the `min`-set runs | `make coverage` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 63 killed, 5 proved equivalent, 2 waived of the 70 rows in force (11 rows removed with their lines); 10 of them drawn on the lines changed for grant accounting by map frame and the fixes beside it, and 11 on those changed for the lost-report rule, the four-frame credit cap and the pass 2 fit | `make mutants` |
 | Formal proofs (map layout, error record, asynchronous FIFO, hint admission), unbounded | pass | 4 of 4 proved, 4 of 4 cover tasks reached | `make formal` |
 
@@ -527,12 +527,12 @@ These weaknesses are known:
   `line_reset_short_lead0`, `line_reset_walk`, `report_gap`,
   `report_gap_record`, `sla_coop`, `sla_64` (seed 2), `report_faults` (seed
   2), `hint_lead_change`, `ranging`, `hint_resets` and `sla_coop_frame` at
-  `mid`. CI runs `sla_coop@min.1` in place of `sla_coop@mid.1`. Two clean
-  clones of the final RTL ran at the same time on one 8-core machine, one
-  held to 6 cores (`taskset -c 2-7`) and one to 2 (`taskset -c 0,1`). The
-  6-core run passed in 937 s (`make ci` 936 s), 16 minutes; its 170 runs took
-  3,716 s and its 34 Verilator builds 1,166 s of processor time. The 2-core
-  run passed in 2,697 s, 45 minutes. No run on all 8 cores was measured.
+  `mid`. CI runs `sla_coop@min.1` in place of `sla_coop@mid.1`. A clean
+  clone of the final RTL, held to 2 cores of an 8-core machine (`taskset -c
+  0,1`), passed in 2,629 s (`make ci` 2,624 s), 44 minutes; its 176 runs took
+  3,702 s and its 34 Verilator builds 1,049 s of processor time. On an
+  earlier RTL with 170 runs, a clone held to 6 cores passed in 937 s. No run
+  on all 8 cores was measured.
   `make ci` stops after 7,020 s, so that a run on 2 cores that does not
   finish still ends inside two hours. Nearly all the time is the Verilated
   design's evaluation.
