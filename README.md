@@ -527,7 +527,8 @@ These weaknesses are known:
   `line_reset_short_lead0`, `line_reset_walk`, `report_gap`,
   `report_gap_record`, `sla_coop`, `sla_64` (seed 2), `report_faults` (seed
   2), `hint_lead_change`, `ranging`, `hint_resets` and `sla_coop_frame` at
-  `mid`. CI runs `sla_coop@min.1` in place of `sla_coop@mid.1`. A clean
+  `mid`. The `mid` and `max` runs of `lost_reports` and `lost_reports_exact`
+  at every lead run in `make regress` only, beside their `min` runs in CI. CI runs `sla_coop@min.1` in place of `sla_coop@mid.1`. A clean
   clone of the final RTL, held to 2 cores of an 8-core machine (`taskset -c
   0,1`), passed in 2,629 s (`make ci` 2,624 s), 44 minutes; its 176 runs took
   3,702 s and its 34 Verilator builds 1,049 s of processor time. On an
