@@ -30,6 +30,21 @@ struct MixedAlloc {
   bool limited = false;
 };
 
+// Give the allocations from first on to owners one to three at a time, starting at ONU onu, the
+// last ONU taking the rest if ONUs run out, and count the ONUs used
+void assign_owners(PortSetup& setup, std::mt19937& rng, int onus, int first, int onu) {
+  int left = 1 + rng() % 3;
+  for (int a = first; a < static_cast<int>(setup.allocations.size()); ++a) {
+    if (left == 0) {
+      onu = std::min(onu + 1, onus - 1);
+      left = 1 + rng() % 3;
+    }
+    setup.allocations[a].onu = onu;
+    left--;
+  }
+  setup.onus = onu + 1;
+}
+
 // Draw one port's mixed population. Fixed plus assured adds up to most of the budget left
 // after the overhead of every allocation and burst, and the offered load is 150% of the
 // usable frame.
@@ -47,17 +62,8 @@ PortSetup mixed_port(Harness& h, std::vector<MixedAlloc>& mix) {
   setup.allocations.resize(count);
   mix.assign(count, MixedAlloc());
 
-  // Owners: one to three allocations per ONU, the last ONU taking the rest if ONUs run out
-  int onu = 0, left = 1 + rng() % 3;
-  for (int a = 0; a < count; ++a) {
-    if (left == 0) {
-      onu = std::min(onu + 1, h.params.onus - 1);
-      left = 1 + rng() % 3;
-    }
-    setup.allocations[a].onu = onu;
-    left--;
-  }
-  setup.onus = onu + 1;
+  // Owners: one to three allocations per ONU
+  assign_owners(setup, rng, h.params.onus, 0, 0);
 
   // Budget after the overhead, at the longest preamble and delimiter
   const int usable = std::min<int>(*setup.capacity, kFrameBudget);
@@ -567,16 +573,7 @@ PortSetup lost_reports_port(Harness& h) {
   }
 
   // Owners of the others
-  int onu = kLossTargetCount, left = 1 + rng() % 3;
-  for (int a = kLossTargetCount; a < count; ++a) {
-    if (left == 0) {
-      onu = std::min(onu + 1, h.params.onus - 1);
-      left = 1 + rng() % 3;
-    }
-    setup.allocations[a].onu = onu;
-    left--;
-  }
-  setup.onus = onu + 1;
+  assign_owners(setup, rng, h.params.onus, kLossTargetCount, kLossTargetCount);
 
   // Sizes of the others, scaled to what the targets leave of 55% of the budget
   const double budget = *setup.capacity - 2.0 * count - setup.onus * (setup.guard + 12.0 + 4.0);
