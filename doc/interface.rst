@@ -798,21 +798,28 @@ For an active allocation, pass 1 computes (all values unsigned, ``sat0(x)`` is
    ac     = min(t.ac + s.assured, 4 * s.assured)
    due    = s.poll != 0 and t.since + 1 >= s.poll
    need   = sat0(demand - fc)
+   lgrant = not fresh and age > 0 and (owed or not flight)
    floor  = s.assured * min(t.since + 1, 4)
-   need   = (lost and known and not aged) ? max(need, floor) : need
+   need   = lgrant ? max(need, floor) : need
    want   = fc + min(ac, need)
    want   = (want > 0) ? max(want, MIN_GRANT) : (due ? MIN_GRANT : 0)
 
 ``rec_g`` and ``rec_h`` are the grants and hinted words that the record holds
 for the maps built after the report's frame. ``owed`` is set when map frame
-``F - 1`` held a grant for the allocation, so that its burst owed a report
-(see Queue estimate).
+``F - 1`` held a grant for the allocation, so that its burst owed a report,
+and ``flight`` when one of the map frames ``F`` to ``M - 1`` held a grant,
+whose report is still to come (see Queue estimate).
 
 The burst of map frame ``X`` carries a report that shapes map
 ``X + LEAD + 2`` at the earliest. At ``LEAD`` 2 an allocation whose grants
 resume after a pause (its first grant, a poll, a deferral) therefore accrues
 the credit of maps ``X + 1`` to ``X + 4`` before the first grant that its
-report shapes, which is why the caps hold four frames.
+report shapes, which is why the caps hold four frames. An allocation at
+``LEAD`` 2 that is offered exactly its fixed plus assured with no backlog is
+granted four frames of assured words in every fourth map, with its assured
+credit at the cap at each grant. A pass that defers such a grant therefore
+clips a frame of its credit while its words wait, and the allocation can keep
+up to half a frame more of assured words queued from then on.
 
 ``gap`` guards the 8-bit stamp against a report left in a slot from 256 frames
 before. Each port counts, for each slot parity, the frame starts since the tick
@@ -865,52 +872,46 @@ the allocation, and so owed its report, and pass ``F`` finds no fresh report
 (a bad CRC, a missing or cut burst, a dropped or discarded report). ``age``
 counts the lost reports since the newest good report, so a frame whose map
 held no grant for the allocation, in which it could send no report, does not
-age it. A lost report, while the report is not aged, grants beyond the
-fixed credit at least ``floor``, the assured words of the passes since the
-last grant with this one, within the assured credit, because the words that
-arrived since the newest good report are not in the estimate. A report is
-owed only when map ``F - 1`` held a grant, so ``t.since + 1`` is then at
-most ``LEAD + 2``, and ``floor`` at most ``LEAD + 2`` times ``s.assured``.
-An allocation that is offered its fixed plus assured, with no backlog, is
-therefore granted them through up to ``AGE_LIMIT`` lost reports in a row
+age it.
+
+From a lost report to the next fresh report (``age`` above 0), the words
+that arrived since the newest good report are not in the estimate. In that
+time a pass grants beyond the fixed credit at least ``floor``, the assured
+words of the passes since the last grant with this one, within the assured
+credit, when the report is lost, and also when no map frame from ``F`` to
+``M - 1`` holds a grant for the allocation, so that no report is on its way
+(``flight`` clear). The second case takes up in the next pass a lost-report
+grant that pass 1 deferred or that a withheld map, a skipped pass or a
+suppressed allocation left out, although map ``F - 1`` then held no grant
+and nothing is owed. While a grant is in flight, the pass waits for its
+report. The lost-report grant depends neither on ``AGE_LIMIT`` nor on the
+sums, so it goes on through any number of lost reports in a row, and an
+allocation that is offered at least its fixed plus assured is granted them
 whether its grants come every frame or every second to fourth frame, and
 keeps sending reports. The grant counts in ``gsince`` like any other, so no
-word is granted twice. A queue that emptied is granted at most ``floor``
-idle words per lost report (a lost poll report of an idle allocation, for
-example), which the port's excess gives up.
+word is granted twice. ``floor`` is at most four frames of ``s.assured``, and
+a queue that emptied is granted at most ``floor`` idle words in such a pass
+(after a lost poll report of an idle allocation, for example), which the
+port's excess gives up.
 
-At ``LEAD`` 2 an allocation offered exactly its fixed plus assured with no
-backlog is granted four frames of assured words in every fourth map. An
-event that delays or shrinks one of these grants other than a lost report
-(a deferral in pass 1, a run of more than ``AGE_LIMIT`` lost reports, or a
-lost report at ``AGE_LIMIT`` 0) costs it whole frames of assured words,
-because its credit is at the cap and the next grant that its report can
-shape is four maps later.
-
-The age limits only the excess and the lost-report grant. Pass 1 grants
-fixed and assured credit against ``demand`` whatever the report's age, and an
-aged report (``age > AGE_LIMIT``, more than ``AGE_LIMIT`` lost reports in a
-row) leaves ``xdem``, the demand that the excess shares, at ``hw``. Every
-grant lowers the estimate, so an aged allocation is granted its guaranteed
-words until the estimate runs out, never a word twice, and lost reports cost
-it none of its fixed and assured words while its newest good report shows
-words not yet granted and both sums are below their limit. An aged
-allocation whose estimate has run out (an ONU that has gone silent, for
-example) is granted its fixed credit, assured credit for the hinted words
-``hw`` beyond the fixed credit, and its polls, which carry its next report.
-An allocation with neither a fixed rate nor a poll interval is then granted
-nothing and sends no report until a hint or an SLA commit gives it a grant,
-so an allocation with assured words and no fixed words needs a poll
+The age limits only the excess. Pass 1 grants fixed and assured credit
+against ``demand`` whatever the report's age, and an aged report (``age >
+AGE_LIMIT``, more than ``AGE_LIMIT`` lost reports in a row) leaves ``xdem``,
+the demand that the excess shares, at ``hw``. ``AGE_LIMIT`` 0 ages a report
+at its first lost report, and ``AGE_LIMIT`` 15 ages none, because ``age``
+saturates at 15. An ONU that has gone silent (every burst missing) is
+granted the fixed plus assured words of every frame, because each
+lost-report grant owes the next report: in every map when it has a fixed
+rate, and otherwise ``LEAD + 2`` frames of assured words in every
+``LEAD + 2``-th map, since a lost-report grant in flight holds back the next
+one. Its missing bursts are recorded until software clears ``active`` in its
+ONU entry or disables the allocation. An allocation with no lost report since its newest good report,
+whose estimate has run out, is granted its fixed credit, assured credit for
+the hinted words ``hw`` beyond the fixed credit, and its polls, which carry its
+next report. An allocation with neither a fixed rate nor a poll interval is
+then granted nothing and sends no report until a hint or an SLA commit gives it
+a grant, so an allocation with assured words and no fixed words needs a poll
 interval.
-
-The lost-report grant ends when the report is aged, so it covers at most
-``AGE_LIMIT`` lost reports in a row. From the next lost report, an allocation
-whose estimate has run out (one offered exactly its fixed plus assured, for
-example) waits for its poll, and the assured credit that accrues beyond its
-cap of four frames is lost. With ``AGE_LIMIT`` 0 there is no lost-report
-grant. With ``AGE_LIMIT`` 15 no report is aged, because ``age`` saturates at
-15, so the lost-report grant never ends, and an ONU that has gone silent is
-granted its fixed plus assured words in every frame instead of its polls.
 
 The record holds map frames ``stamp``, ``stamp - 1`` and ``stamp - 2``, each
 with its grant ``G`` and its hinted words ``hw``, and ``gr3``, whether map
@@ -931,10 +932,11 @@ entry ``i`` holding map frame ``t.stamp - i``:
    held_i = 0 < t.g_i < 65535                             (i = 0, 1, 2)
    owed   = not stale and d >= 1 and o >= 0 and
             (o <= 2 ? held_o : t.gr3)
+   flight = some i with keep_i and held_i                 (i = 0, 1, 2)
 
 ``keep_i`` selects the entries whose map frame lies in ``F`` to ``M - 1``,
-and entry ``o`` (``gr3`` for ``o = 3``) is map frame ``F - 1``, whose burst
-owed the report that pass ``F`` reads. With ``d`` above ``LEAD + 2`` no pass
+whose reports no pass has read yet, and entry ``o`` (``gr3`` for ``o = 3``) is
+map frame ``F - 1``, whose burst owed the report that pass ``F`` reads. With ``d`` above ``LEAD + 2`` no pass
 built map frame ``F - 1`` for the allocation. A grant of 65,535 is the mark
 that an uncorrectable state entry leaves (see the case table) and is taken
 as no grant, since a grant is at most 38,880 words.
@@ -973,13 +975,17 @@ The following cases follow from the rules above:
    * - no fresh report
      - ``t.occ + t.hsince + hw - t.gsince``, the sums running since the
        newest good report, however many frames ago
-   * - lost report, not aged
+   * - lost report
      - ``age`` rises by 1, and ``need`` is at least ``floor``
-   * - no fresh report and none owed (map ``F - 1`` held no grant)
+   * - no fresh report and none owed (map ``F - 1`` held no grant), ``age``
+       above 0, no grant in maps ``F`` to ``M - 1``
+     - ``age`` is kept, and ``need`` is at least ``floor``
+   * - no fresh report and none owed, ``age`` 0 or a grant in maps ``F`` to
+       ``M - 1``
      - ``age`` is kept, and there is no lost-report grant
    * - aged report (``age > AGE_LIMIT``)
-     - ``demand`` as without ageing, no lost-report grant, and ``xdem`` is
-       ``hw``
+     - ``xdem`` is ``hw``, and ``demand`` and the lost-report grant are as
+       without ageing
    * - ``gs`` or ``hs`` at 4,194,303
      - ``demand`` and ``xdem`` are ``hw``. The sums keep running until the
        next fresh report.
