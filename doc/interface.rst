@@ -880,11 +880,12 @@ time a pass grants beyond the fixed credit at least ``floor``, the assured
 words of the passes since the last grant with this one, within the assured
 credit, when the report is lost, and also when no map frame from ``F`` to
 ``M - 1`` holds a grant for the allocation, so that no report is on its way
-(``flight`` clear). The second case takes up in the next pass a lost-report
-grant that pass 1 deferred or that a withheld map, a skipped pass or a
-suppressed allocation left out, although map ``F - 1`` then held no grant
-and nothing is owed. While a grant is in flight, the pass waits for its
-report. The lost-report grant depends neither on ``AGE_LIMIT`` nor on the
+(``flight`` clear). The second case takes up a lost-report grant that pass
+1 deferred or that a withheld map, a skipped pass or a suppressed allocation
+left out, in the first later pass that finds no grant in flight, although
+map ``F - 1`` then held no grant and nothing is owed. While a grant is in
+flight, the pass waits for its report, which shows the words that the left
+out grant would have carried. The lost-report grant depends neither on ``AGE_LIMIT`` nor on the
 sums, so it goes on through any number of lost reports in a row, and an
 allocation that is offered at least its fixed plus assured is granted them
 whether its grants come every frame or every second to fourth frame, and
