@@ -1159,6 +1159,7 @@ struct PassItem {
   int64_t occ = 0, gsince = 0, hsince = 0, age = 0, demand = 0, excess_demand = 0, fc = 0, ac = 0, want = 0;
   bool fresh = false;
   bool lost = false;
+  bool carried = false;
   int64_t floor = 0;
   int64_t pg = 0, na_dem = 0, be_dem = 0, xg = 0;
   bool is_short = false;
@@ -1488,13 +1489,16 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     }
     const int64_t hw = item.hint_words;
 
-    // Grants and hinted words of the recorded map frames from F to M - 1
+    // Grants and hinted words of the recorded map frames from F to M - 1, and whether one of them
+    // held a grant whose report is still to come
     const uint32_t distance = (map_frame - t.stamp) & 0xFF;
     int64_t record_g = 0, record_h = 0;
+    bool flight = false;
     for (int i = 0; i < kRecordFrames; ++i)
       if (!stale && distance >= 1 && distance + i <= static_cast<uint32_t>(tick_lead_) + 1) {
         record_g += t.g[i];
         record_h += t.h[i];
+        flight = flight || record_held(t.g[i]);
       }
 
     // Check whether the burst of map frame F - 1 owed a report: record entry LEAD + 2 - d, or gr3.
@@ -1521,10 +1525,13 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     item.fc = std::min<int64_t>(static_cast<int64_t>(t.fc) + s.fixed, kCreditFrames * s.fixed);
     item.ac = std::min<int64_t>(static_cast<int64_t>(t.ac) + s.assured, kCreditFrames * s.assured);
     bool due = s.poll != 0 && static_cast<int64_t>(t.since) + 1 >= s.poll;
-    // Grant a lost report, while it is not aged, at least the assured words of the frames since
-    // the last grant, this one included
+    // Grant at least the assured words of the frames since the last grant, this one included,
+    // from a lost report to the next fresh one: when the report is lost, and when no grant is in
+    // flight whose report could still come
     int64_t need = sat0(item.demand - item.fc);
-    if (lost && known && !aged) {
+    const bool lost_grant = !fresh && item.age > 0 && (owed || !flight);
+    item.carried = lost_grant && !lost;
+    if (lost_grant) {
       item.floor = s.assured * std::min<int64_t>(static_cast<int64_t>(t.since) + 1, kCreditFrames);
       need = std::max(need, item.floor);
     }
@@ -1603,6 +1610,7 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     grants.back().fresh = item.fresh;
     grants.back().lost = item.lost;
     grants.back().floor = static_cast<uint32_t>(item.floor);
+    grants.back().carried = item.carried;
   }
 
   // Rotation

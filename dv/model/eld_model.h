@@ -213,8 +213,11 @@ struct GrantRecord {
   bool fresh = false;
   // The burst of map frame F - 1 owed a report that the pass did not find fresh
   bool lost = false;
-  // Least need of a lost report that is not aged, or 0 where that rule did not apply
+  // Least need of the lost-report grant, or 0 where that rule did not apply
   uint32_t floor = 0;
+  // The lost-report grant was taken up with no report lost: age above 0, none owed, and no grant
+  // in map frames F to M - 1
+  bool carried = false;
 };
 
 // Outcome of a hint at its decision

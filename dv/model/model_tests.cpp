@@ -2119,7 +2119,10 @@ static void test_hint_errors() {
 }
 
 // A port that runs no pass of a hint parity for 254 frame starts takes no hint of that parity
-// in its next pass, as in frame numbers
+// in its next pass, as in frame numbers. No report comes, so passes 2 to 9 find the reports of
+// the fixed grants lost (age 8). The first pass after the pause owes no report (d above LEAD + 2)
+// and has no grant in flight, so it takes up the lost-report grant of one frame of assured,
+// 1,000 words, which the hint of 2,000 covers when it is taken.
 static void test_hint_gap() {
   std::printf("hints: no hint is taken after 254 frames without a pass of its parity\n");
   BuildParams params{1, 32, 64};
@@ -2149,7 +2152,14 @@ static void test_hint_gap() {
       m.run_passes(f * kFrameWords);
       const MapFrame& map = m.timeline[0][f + 1];
       int len = map.allocs.empty() ? 0 : map.allocs[0].len;
-      EXPECT_EQ(len, hgap(f) ? 20 : 2000, (what + "grant of pass " + std::to_string(f - first)).c_str());
+      const int without_hint = f == first ? 1020 : 20;
+      EXPECT_EQ(len, hgap(f) ? without_hint : 2000, (what + "grant of pass " + std::to_string(f - first)).c_str());
+      for (const GrantRecord& g : m.grants)
+        if (g.alloc == 0 && g.frame == f) {
+          EXPECT_EQ(g.carried, f == first,
+                    (what + "lost-report grant carried in pass " + std::to_string(f - first)).c_str());
+          EXPECT_EQ(g.floor, f == first ? 1000 : 0, (what + "floor of pass " + std::to_string(f - first)).c_str());
+        }
       EXPECT_EQ(m.hints[0][0][(f + 1) & 1].valid, 0, (what + "hint slot emptied").c_str());
       passes.push_back(f);
     }
@@ -2302,6 +2312,18 @@ struct RecordBench {
   int64_t floor(int a, uint32_t pass) const {
     for (const GrantRecord& g : m.grants)
       if (g.alloc == a && g.frame == pass) return g.floor;
+    return -1;
+  }
+  // Whether the pass took up the lost-report grant with no report lost
+  bool carried(int a, uint32_t pass) const {
+    for (const GrantRecord& g : m.grants)
+      if (g.alloc == a && g.frame == pass) return g.carried;
+    return false;
+  }
+  // Why pass 1 shortened the allocation in a pass, or -1 when it was not active
+  int short_reason(int a, uint32_t pass) const {
+    for (const GrantRecord& g : m.grants)
+      if (g.alloc == a && g.frame == pass) return g.short_reason;
     return -1;
   }
   const StateEntry& state(int a) const { return m.state[0][a]; }
@@ -2762,7 +2784,8 @@ static void test_record_aged_lead2() {
 // 100 and non-assured 1,000 at weight 1, and both report 5,000 words. Each burst costs 28 words,
 // so the excess of 400 is shared 200 and 200. Allocation 0's reports are lost after frame 2, so
 // its report is aged at passes 8 to 12: it keeps its assured 100 against the estimate, its excess
-// demand is 0 without a hint, and allocation 1 takes the whole excess of 400.
+// demand is 0 without a hint, and allocation 1 takes the whole excess of 400. The lost-report
+// grant goes on through the aged passes, with a floor of one frame, 100, below the estimate.
 static void test_record_aged_excess() {
   std::printf("grant accounting: an aged report leaves the excess to another allocation\n");
   RecordBench b(0, 656, 4);
@@ -2779,6 +2802,9 @@ static void test_record_aged_excess() {
     const bool aged = pass >= 8 && pass <= 12;
     EXPECT_EQ(b.demand(0, pass), demands[pass], ("allocation 0: demand of pass " + which).c_str());
     EXPECT_EQ(b.excess_demand(0, pass), aged ? 0 : demands[pass], ("allocation 0: excess demand of pass " + which).c_str());
+    const bool lost = pass >= 4 && pass <= 12;
+    EXPECT_EQ(b.lost(0, pass), lost, ("allocation 0: report lost in pass " + which).c_str());
+    EXPECT_EQ(b.floor(0, pass), lost ? 100 : 0, ("allocation 0: floor of pass " + which).c_str());
     const int64_t other = pass == 0 ? 0 : pass == 1 ? 5000 : pass >= 9 ? 4500 : 4700;
     EXPECT_EQ(b.demand(1, pass), other, ("allocation 1: demand of pass " + which).c_str());
   }
@@ -2795,13 +2821,14 @@ static void test_record_aged_excess() {
 // Lead 0 and AGE_LIMIT 1. Allocation 0 has fixed 50 and assured 100, allocation 1 assured 100
 // alone, both poll 4. Each reports 1,000 words once, in frame 0. Allocation 0's fixed grant in
 // map 1 makes every later report lost, aged from pass 3 (age 2). Map 1 held nothing for
-// allocation 1, so its reports are lost from pass 3 and aged from pass 4, and the one-frame
-// floor of its lost report at pass 3 lies below the estimate. The grants go on against the
-// estimate until it runs out: 950 words for allocation 0 after the 50 of map 1, and 1,000 for
-// allocation 1. Then allocation 0 is granted its fixed 50 a frame and allocation 1 a poll of 16
-// every fourth pass, aged, so without the floor.
+// allocation 1, so its reports are lost from pass 3 and aged from pass 4. The grants go on
+// against the estimate, each lost report's floor of one frame at or below it, until it runs out:
+// 950 words for allocation 0 after the 50 of map 1, and 1,000 for allocation 1. Each grant owes
+// the next report, so the lost-report grant goes on although the reports are aged: allocation 0
+// is granted fixed plus assured, 150, in every map from map 7, whose grant holds the last 100
+// words of the estimate, and allocation 1 its assured 100 in every map from map 11.
 static void test_record_aged_run_out() {
-  std::printf("grant accounting: an aged report whose estimate runs out\n");
+  std::printf("grant accounting: aged reports whose estimate runs out\n");
   RecordBench b(0, kFrameWords, 1);
   b.sla(0, 50, 100, false, 4);
   b.sla(1, 0, 100, false, 4);
@@ -2822,22 +2849,25 @@ static void test_record_aged_run_out() {
   int fixed_words = 0, assured_words = 0;
   for (uint32_t map = 1; map <= 23; ++map) {
     const std::string which = std::to_string(map);
-    const int fixed_grants[8] = {0, 50, 250, 150, 150, 150, 150, 100};
-    EXPECT_EQ(b.granted(0, map), map < 8 ? fixed_grants[map] : 50, ("allocation 0: grant in map " + which).c_str());
-    const int assured_grant = map == 2 ? 200 : map >= 3 && map <= 10 ? 100 : map == 14 || map == 18 || map == 22 ? 16 : 0;
-    EXPECT_EQ(b.granted(1, map), assured_grant, ("allocation 1: grant in map " + which).c_str());
-    if (map >= 2 && map <= 7) fixed_words += b.granted(0, map);
+    EXPECT_EQ(b.granted(0, map), map == 1 ? 50 : map == 2 ? 250 : 150, ("allocation 0: grant in map " + which).c_str());
+    EXPECT_EQ(b.granted(1, map), map == 2 ? 200 : map >= 3 ? 100 : 0, ("allocation 1: grant in map " + which).c_str());
+    if (map >= 2 && map <= 6) fixed_words += b.granted(0, map);
     if (map >= 2 && map <= 10) assured_words += b.granted(1, map);
+    const std::string pass = std::to_string(map - 1);
+    EXPECT_EQ(b.floor(0, map - 1), map >= 3 ? 100 : 0, ("allocation 0: floor of pass " + pass).c_str());
+    EXPECT_EQ(b.floor(1, map - 1), map >= 4 ? 100 : 0, ("allocation 1: floor of pass " + pass).c_str());
   }
-  EXPECT_EQ(fixed_words, 950, "allocation 0: the report's words granted once");
+  EXPECT_EQ(fixed_words, 850, "allocation 0: maps 2 to 6 hold 850 of the report's 950 words");
   EXPECT_EQ(assured_words, 1000, "allocation 1: the report's words granted once");
   EXPECT_EQ(b.state(0).age, 15, "allocation 0: 21 lost reports, age saturated");
-  EXPECT_EQ(b.state(1).age, 11, "allocation 1: reports of frames 2 to 10 and of the polls of maps 14 and 18 lost");
+  EXPECT_EQ(b.state(1).age, 15, "allocation 1: 20 lost reports, age saturated");
   expect_settled(b, "estimate run out");
 }
 
 // AGE_LIMIT 15, so no report ages. Allocation 0 has gsince at its limit and the hinted words
-// 500, allocation 1 hsince at its limit and no hint. Both have assured 100 and non-assured
+// 500, allocation 1 hsince at its limit and no hint. Both are set to age 2, and map 1 held no
+// grant for either, so pass 1 owes no report and has none in flight: it takes up the lost-report
+// grant of two frames of assured, 200 words, which the sums do not end. Both have assured 100 and non-assured
 // 1,000 at weight 1. The demand and the excess demand are the hinted words alone, although the
 // sums would give allocation 0 an estimate of 1,000,000 + 4,000,000 + 500 - 4,194,303 = 806,197,
 // until the fresh reports of frame 2.
@@ -2864,13 +2894,16 @@ static void test_record_saturated_excess() {
   EXPECT_EQ(b.granted(0, 2), 500, "200 assured and 300 non-assured");
   EXPECT_EQ(b.demand(1, 1), 0, "hsince at its limit without a hint");
   EXPECT_EQ(b.excess_demand(1, 1), 0, "hsince at its limit: no excess demand");
-  EXPECT_EQ(b.granted(1, 2), 0, "no grant without a hint");
+  EXPECT_EQ(b.carried(1, 1), true, "allocation 1: lost-report grant carried at age 2");
+  EXPECT_EQ(b.floor(1, 1), 200, "allocation 1: floor of two frames");
+  EXPECT_EQ(b.granted(1, 2), 200, "allocation 1: the floor alone, without a hint");
   b.hint(0, 300);
   b.run();
   EXPECT_EQ(b.demand(0, 2), 300, "gsince still at its limit");
   EXPECT_EQ(b.excess_demand(0, 2), 300, "excess demand still the hint");
   EXPECT_EQ(b.granted(0, 3), 300, "100 assured and 200 non-assured");
-  EXPECT_EQ(b.granted(1, 3), 0, "still no grant");
+  EXPECT_EQ(b.carried(1, 2), false, "allocation 1: map 2's grant in flight");
+  EXPECT_EQ(b.granted(1, 3), 0, "no grant while map 2's report is on its way");
   b.report(0, 700);
   b.report(1, 900);
   b.run();
@@ -2878,7 +2911,7 @@ static void test_record_saturated_excess() {
   EXPECT_EQ(b.excess_demand(0, 3), 700, "fresh report: the excess shares the estimate");
   EXPECT_EQ(b.granted(0, 4), 700, "100 assured and 600 non-assured");
   EXPECT_EQ(b.demand(1, 3), 900, "fresh report of 900");
-  EXPECT_EQ(b.granted(1, 4), 900, "300 assured and 600 non-assured");
+  EXPECT_EQ(b.granted(1, 4), 900, "200 assured and 700 non-assured");
   EXPECT_EQ(b.state(0).gsince, 1000, "gsince restarted: maps 3 and 4");
   EXPECT_EQ(b.state(0).hsince, 300, "hsince restarted");
   EXPECT_EQ(b.state(1).gsince, 900, "gsince restarted at map 4");
@@ -3267,7 +3300,9 @@ static void test_record_hint_floor() {
 
 // AGE_LIMIT 15, so no report ages. Allocation 0 has gsince one below its limit and hsince
 // running on, allocation 1 hsince at its limit. Either sum at 4,194,303 gives the hinted words
-// alone until the next fresh report. Maps 0 and 1 held no grant, so the ages stay at 5.
+// alone until the next fresh report. Maps 0 and 1 held no grant, so the ages stay at 5, and pass
+// 1, with no grant in flight, takes up the lost-report grant of two frames of assured, 2,000,
+// above allocation 1's hint.
 static void test_record_saturated_sums() {
   std::printf("grant accounting: gsince and hsince at their limit\n");
   RecordBench b(0, kFrameWords, 15);
@@ -3290,7 +3325,8 @@ static void test_record_saturated_sums() {
   EXPECT_EQ(b.granted(0, 2), 2000, "two frames of assured credit");
   EXPECT_EQ(b.state(0).gsince, 4194303, "gsince saturated by the grant");
   EXPECT_EQ(b.demand(1, 1), 500, "hsince at its limit: the hint alone");
-  EXPECT_EQ(b.granted(1, 2), 500, "grant of the hint");
+  EXPECT_EQ(b.carried(1, 1), true, "lost-report grant carried at age 5");
+  EXPECT_EQ(b.granted(1, 2), 2000, "the floor of two frames of assured, above the hint");
   b.hint(0, 500);
   b.hint(1, 500);
   b.run();
@@ -3359,18 +3395,23 @@ static void report_burst(RecordBench& b, int a, const std::set<uint32_t>& lost) 
   if (sent <= 1u + b.lead || b.granted(a, sent) > 0) b.report_queue(a);
 }
 
-// An allocation offered exactly its assured 95 words a frame (fixed 0, poll 4, capacity 20,000,
-// AGE_LIMIT 4) keeps no backlog. 95 words arrive before every burst, the ONU reports from frame 0
-// on, and maps 2 + LEAD on grant 95 each, so every fresh report gives a demand of exactly 95 and
-// the queue after each burst holds the 95 x (LEAD + 2) words of the maps in flight. The reports
-// of frames 10 to 9 + lost are lost. Each lost report finds the estimate spent (demand 0) and is
-// granted one frame of assured credit, so every map carries 95 through the losses at every lead.
+// An allocation offered exactly its assured 95 words a frame (fixed 0, poll 4, capacity 20,000)
+// keeps no backlog. 95 words arrive before every burst, the ONU reports from frame 0 on, and maps
+// 2 + LEAD on grant 95 each, so every fresh report gives a demand of exactly 95 and the queue
+// after each burst holds the 95 x (LEAD + 2) words of the maps in flight. The reports of frames
+// 10 to 9 + lost are lost. Each lost report finds the estimate spent (demand 0) and is granted
+// one frame of assured credit, so every map carries 95 through the losses at every lead, with
+// AGE_LIMIT 4 past the fifth lost report and with AGE_LIMIT 0, which ages the first.
 static void test_record_lost_steady() {
-  std::printf("grant accounting: fixed plus assured through 1, 2 and 4 lost reports\n");
+  std::printf("grant accounting: fixed plus assured through 1 to 8 lost reports, AGE_LIMIT 4 and 0\n");
+  const std::pair<uint32_t, uint32_t> runs[7] = {{4, 1}, {4, 2}, {4, 4}, {4, 5}, {4, 8}, {0, 1}, {0, 3}};
   for (int lead = 0; lead <= 2; ++lead)
-    for (uint32_t lost : {1u, 2u, 4u}) {
-      const std::string what = "lead " + std::to_string(lead) + ", " + std::to_string(lost) + " lost";
-      RecordBench b(lead, 20000, 4);
+    for (const auto& run : runs) {
+      const uint32_t age_limit = run.first;
+      const uint32_t lost = run.second;
+      const std::string what = "lead " + std::to_string(lead) + ", AGE_LIMIT " + std::to_string(age_limit) + ", " +
+                               std::to_string(lost) + " lost";
+      RecordBench b(lead, 20000, age_limit);
       b.sla(0, 0, 95, false, 4);
       b.queue[0] = 0;
       std::set<uint32_t> lost_frames;
@@ -3386,6 +3427,7 @@ static void test_record_lost_steady() {
         const bool lost_pass = pass >= 11 && pass <= 10 + lost;
         EXPECT_EQ(b.lost(0, pass), lost_pass, (what + ": report lost in pass " + which).c_str());
         EXPECT_EQ(b.demand(0, pass), pass == 0 || lost_pass ? 0 : 95, (what + ": demand of pass " + which).c_str());
+        EXPECT_EQ(b.floor(0, pass), lost_pass ? 95 : 0, (what + ": floor of pass " + which).c_str());
       }
       for (uint32_t map = 1; map <= 24u + lead; ++map)
         EXPECT_EQ(b.granted(0, map), map <= 1u + lead ? 0 : 95, (what + ": grant in map " + std::to_string(map)).c_str());
@@ -3582,13 +3624,14 @@ static void test_record_lost_poll() {
 
 // AGE_LIMIT 4 and eight lost reports in a row at lead 0, frames 3 to 10. Allocation 0 (assured
 // 100, non-assured 100 at weight 1) reports 1,450 words in frame 2: passes 4 to 7 (ages 1 to 4)
-// grant 200 against the estimate, and passes 8 to 11 are aged, so the excess demand is hw (0),
-// the assured credit is granted against the estimate as it runs out (100, 100, 50, 0), and no
-// floor is added. Allocation 1 (assured 100, poll 4) is offered 100 words a frame with no
-// backlog: passes 4 to 7 find its estimate spent and grant 100 by the floor, passes 8 and 9 are
-// aged and grant nothing, and frames 9 to 11 carry no report until its poll in map 12. The
-// report of that poll shows 584 words, granted as far as the four frames of assured credit
-// allow, 400 words in map 14.
+// grant 200 against the estimate, and passes 8 to 11 are aged, so the excess demand is hw (0)
+// and the assured 100 is granted, against the estimate (250, 150) and then by the floor of one
+// frame (50, 0). The report of frame 11 shows 300 words, less map 12's 100, and map 13 grants
+// them. Map 12 held a grant, so the report of frame 12, not sent, is lost at pass 13, whose
+// floor takes the assured 100 with the estimate spent. Allocation 1 (assured 100, poll 4) is
+// offered 100 words a frame with no backlog: passes 4 to 11 find its estimate spent and grant
+// 100 by the floor, aged or not, so every map carries 100 and its report of frame 11 shows 200
+// words, 100 of them granted in map 12.
 static void test_record_aged_floor() {
   std::printf("grant accounting: five and more lost reports, aged\n");
   RecordBench b(0, kFrameWords, 4);
@@ -3596,8 +3639,8 @@ static void test_record_aged_floor() {
   b.sla(1, 0, 100, false, 4);
   b.queue[1] = 0;
   for (uint32_t f = 0; f < 14; ++f) b.arrivals[{1, f}] = 100;
-  const uint32_t ages0[14] = {0, 0, 0, 0, 1, 2, 3, 4, 5, 6, 7, 8, 0, 0};
-  const uint32_t ages1[14] = {0, 0, 0, 0, 1, 2, 3, 4, 5, 6, 6, 6, 6, 0};
+  const uint32_t ages0[14] = {0, 0, 0, 0, 1, 2, 3, 4, 5, 6, 7, 8, 0, 1};
+  const uint32_t ages1[14] = {0, 0, 0, 0, 1, 2, 3, 4, 5, 6, 7, 8, 0, 0};
   for (uint32_t f = 0; f < 14; ++f) {
     if (f == 1) b.report(0, 1000);
     if (f == 3) b.report(0, 1450);
@@ -3608,22 +3651,23 @@ static void test_record_aged_floor() {
     EXPECT_EQ(b.state(0).age, ages0[f], ("allocation 0: age after pass " + which).c_str());
     EXPECT_EQ(b.state(1).age, ages1[f], ("allocation 1: age after pass " + which).c_str());
   }
-  const int64_t demands0[14] = {0, 1000, 700, 1250, 1050, 850, 650, 450, 250, 150, 50, 0, 300, 0};
-  const int64_t demands1[14] = {0, 100, 100, 100, 0, 0, 0, 0, 0, 0, 0, 0, 0, 584};
+  const int64_t demands0[14] = {0, 1000, 700, 1250, 1050, 850, 650, 450, 250, 150, 50, 0, 200, 0};
+  const int64_t demands1[14] = {0, 100, 100, 100, 0, 0, 0, 0, 0, 0, 0, 0, 100, 100};
   for (uint32_t pass = 0; pass < 14; ++pass) {
     const std::string which = std::to_string(pass);
     const bool aged = pass >= 8 && pass <= 11;
     EXPECT_EQ(b.demand(0, pass), demands0[pass], ("allocation 0: demand of pass " + which).c_str());
     EXPECT_EQ(b.excess_demand(0, pass), aged ? 0 : demands0[pass], ("allocation 0: excess demand of pass " + which).c_str());
-    EXPECT_EQ(b.lost(0, pass), pass >= 4 && pass <= 11, ("allocation 0: report lost in pass " + which).c_str());
+    const bool lost0 = (pass >= 4 && pass <= 11) || pass == 13;
+    EXPECT_EQ(b.lost(0, pass), lost0, ("allocation 0: report lost in pass " + which).c_str());
     EXPECT_EQ(b.demand(1, pass), demands1[pass], ("allocation 1: demand of pass " + which).c_str());
-    EXPECT_EQ(b.lost(1, pass), pass >= 4 && pass <= 9, ("allocation 1: report lost in pass " + which).c_str());
-    const int64_t floor = pass >= 4 && pass <= 7 ? 100 : 0;
-    EXPECT_EQ(b.floor(0, pass), floor, ("allocation 0: floor of pass " + which).c_str());
-    EXPECT_EQ(b.floor(1, pass), floor, ("allocation 1: floor of pass " + which).c_str());
+    const bool lost1 = pass >= 4 && pass <= 11;
+    EXPECT_EQ(b.lost(1, pass), lost1, ("allocation 1: report lost in pass " + which).c_str());
+    EXPECT_EQ(b.floor(0, pass), lost0 ? 100 : 0, ("allocation 0: floor of pass " + which).c_str());
+    EXPECT_EQ(b.floor(1, pass), lost1 ? 100 : 0, ("allocation 1: floor of pass " + which).c_str());
   }
-  const int grants0[15] = {0, 0, 300, 200, 200, 200, 200, 200, 200, 100, 100, 50, 0, 300, 0};
-  const int grants1[15] = {0, 0, 100, 100, 100, 100, 100, 100, 100, 0, 0, 0, 16, 0, 400};
+  const int grants0[15] = {0, 0, 300, 200, 200, 200, 200, 200, 200, 100, 100, 100, 100, 200, 100};
+  const int grants1[15] = {0, 0, 100, 100, 100, 100, 100, 100, 100, 100, 100, 100, 100, 100, 100};
   for (uint32_t map = 1; map <= 14; ++map) {
     const std::string which = std::to_string(map);
     EXPECT_EQ(b.granted(0, map), grants0[map], ("allocation 0: grant in map " + which).c_str());
@@ -3891,7 +3935,7 @@ struct FloorCase {
 // 4 or more frames set t.since to 3, 4 or 255 before pass F and take four frames, 400 words, at
 // every lead. An SLA commit of assured 300 at tick F raises the floor of four frames to 1,200,
 // above the assured credit of 700, which then bounds the grant, and gsince at its limit makes
-// the estimate unknown, which leaves no floor.
+// the estimate unknown, which leaves the floor as it is.
 static void test_record_lost_floor() {
   std::printf("grant accounting: the floor of a lost report at 1 to 4 and more frames since the last grant\n");
   for (int lead = 0; lead <= 2; ++lead) {
@@ -3899,7 +3943,7 @@ static void test_record_lost_floor() {
     for (uint32_t k = 1; k <= 2u + lead; ++k) cases.push_back({k, -1, 100, false, 100 * int64_t(k), 100 * int(k)});
     for (int since : {3, 4, 255}) cases.push_back({2u + lead, since, 100, false, 400, 400});
     if (lead == 2) cases.push_back({4, -1, 300, false, 1200, 700});
-    if (lead == 0) cases.push_back({1, -1, 100, true, 0, 0});
+    if (lead == 0) cases.push_back({1, -1, 100, true, 100, 100});
     for (const FloorCase& c : cases) {
       const uint32_t first = 8, lost_pass = 10 + lead, last = lost_pass - c.frames;
       const uint32_t lost_map = first + 1 + lead, last_map = last + 1 + lead, floor_map = lost_pass + 1 + lead;
@@ -3940,6 +3984,199 @@ static void test_record_lost_floor() {
       EXPECT_EQ(b.queue[0], 0, (what + ": every hinted word granted in its own frame").c_str());
       expect_settled(b, what);
     }
+  }
+}
+
+// Lost-report grants carried into a later pass, at leads 0 and 1, for the allocation offered
+// exactly its assured 95 words a frame that settles into grants every other frame (lead 0, from
+// map 8) or every third frame (lead 1, from map 11). The report of grant map X (12 or 14) is lost
+// at pass X + 1, which finds the estimate spent and has a floor of the grant, 190 or 285, but
+// pass 1 defers it (budget 0) or its map is withheld, so map X + 2 + LEAD holds no grant. Pass
+// X + 2 finds no report owed, because map X + 1 held no grant, and none in flight, so it takes up
+// the lost-report grant with since at 2 or 3: three or four frames of assured, 285 or 380, from
+// the credit at its cap. The report of that grant is in flight at pass X + 3, which grants
+// nothing, and the fresh report after it restarts the pattern one frame later, with the 95 words
+// of every frame granted. With the report of map X fresh and the same deferral (age 0) there
+// is no lost-report grant: pass X + 2 grants the report's words by the demand, and the catch-up
+// of the deferred frame follows one period later.
+static void test_record_lost_carried() {
+  std::printf("grant accounting: the lost-report grant carried after a deferral and a withheld map\n");
+  enum { kDeferred, kWithheld, kDeferredAlone };
+  for (int lead = 0; lead <= 1; ++lead)
+    for (int kind : {kDeferred, kWithheld, kDeferredAlone}) {
+      const char* names[3] = {"lost report, pass deferred", "lost report, map withheld",
+                               "pass deferred, no report lost"};
+      const std::string what = "lead " + std::to_string(lead) + ", " + names[kind];
+      const uint32_t period = lead == 0 ? 2 : 3;
+      const uint32_t each = 95 * period;
+      const uint32_t longer = 95 * (period + 1);
+      const uint32_t first_words = lead == 0 ? 2 : 4;
+      const uint32_t poll_map = lead == 0 ? 4 : 5;
+      const uint32_t catch_up_map = lead == 0 ? 6 : 8;
+      const uint32_t catch_up = lead == 0 ? 269 : 174;
+      const uint32_t steady_map = lead == 0 ? 8 : 11;
+      const uint32_t frames = lead == 0 ? 40 : 45;
+      const uint32_t x = lead == 0 ? 12 : 14;
+      const bool lost = kind != kDeferredAlone;
+      RecordBench b(lead, 20000, 4);
+      b.sla(0, 0, 95, false, 4);
+      b.queue[0] = 0;
+      for (uint32_t f = first_words; f < frames; ++f) b.arrivals[{0, f}] = 95;
+      std::set<uint32_t> lost_frames;
+      if (lost) lost_frames.insert(x);
+      for (uint32_t f = 0; f < frames; ++f) {
+        report_burst(b, 0, lost_frames);
+        if (f == x + 1 && kind == kWithheld) b.m.map_withheld_forced[0] = true;
+        if (f == x + 1 && kind != kWithheld) b.m.write(kPortBase + kPregCapacity, 0, 0xFF, b.now());
+        if (f == x + 2) {
+          b.m.map_withheld_forced[0] = false;
+          b.m.write(kPortBase + kPregCapacity, 20000, 0xFF, b.now());
+          EXPECT_EQ(b.state(0).since, period, (what + ": passes since the last grant, read by pass X + 2").c_str());
+        }
+        b.run();
+        if (f == x + 1 || f == x + 2)
+          EXPECT_EQ(b.state(0).age, lost ? 1 : 0, (what + ": age after pass " + std::to_string(f)).c_str());
+      }
+
+      // Flags, floors and demands of the passes around the event
+      for (uint32_t pass = steady_map; pass < frames; ++pass) {
+        const std::string which = std::to_string(pass);
+        EXPECT_EQ(b.lost(0, pass), lost && pass == x + 1, (what + ": report lost in pass " + which).c_str());
+        EXPECT_EQ(b.carried(0, pass), lost && pass == x + 2,
+                  (what + ": lost-report grant carried in pass " + which).c_str());
+        const int64_t floor = !lost ? 0 : pass == x + 1 ? each : pass == x + 2 ? longer : 0;
+        EXPECT_EQ(b.floor(0, pass), floor, (what + ": floor of pass " + which).c_str());
+      }
+      EXPECT_EQ(b.demand(0, x + 1), lost ? 0 : each, (what + ": demand of the deferred pass").c_str());
+      EXPECT_EQ(b.demand(0, x + 2), lost ? 0 : each, (what + ": demand of pass X + 2").c_str());
+      if (kind == kWithheld)
+        EXPECT_EQ(b.m.port[0].maps_withheld, 1, (what + ": one map withheld").c_str());
+      else
+        EXPECT_EQ(b.short_reason(0, x + 1), kShortDeferred, (what + ": deferred in pass X + 1").c_str());
+
+      // Grants: the pattern up to map X, then the carried grant or the demand one period on
+      const uint32_t resumed = x + period + 1;
+      const uint32_t window_first = steady_map + 1 - period;
+      const uint32_t window_last = resumed + period * ((frames - 1 - resumed) / period);
+      int window = 0;
+      for (uint32_t map = 1; map <= frames + lead; ++map) {
+        int expected = 0;
+        if (map == poll_map)
+          expected = 16;
+        else if (map == catch_up_map)
+          expected = catch_up;
+        else if (map <= x)
+          expected = map >= steady_map && (map - steady_map) % period == 0 ? each : 0;
+        else if (map >= resumed && (map - resumed) % period == 0)
+          expected = map == (lost ? resumed : resumed + period) ? longer : each;
+        EXPECT_EQ(b.granted(0, map), expected, (what + ": grant in map " + std::to_string(map)).c_str());
+        if (map >= window_first && map <= window_last) window += b.granted(0, map);
+      }
+      EXPECT_EQ(window, 95 * (window_last - window_first + 1),
+                (what + ": 95 words for every frame of maps " + std::to_string(window_first) + " to " +
+                 std::to_string(window_last)).c_str());
+      EXPECT_EQ(b.state(0).age, 0, (what + ": report fresh again").c_str());
+      expect_settled(b, what);
+    }
+}
+
+// The allocation offered exactly its assured 95 words a frame with grants in every map (the
+// steady case above), pass 10 deferred (budget 0), so map 11 + LEAD holds no grant, and the
+// report of frame 10 + LEAD lost. Pass 11 + LEAD finds it lost and grants its floor, one frame
+// (at lead 0 two, as pass 10 granted nothing). Pass 12 + LEAD finds no report owed, since map 11 +
+// LEAD held no grant, but the grants of maps 12 + LEAD on are in flight, so it waits for their
+// reports and grants nothing, its estimate spent. Pass 13 + LEAD reads the report of map 12 +
+// LEAD, which holds the deferred frame's words.
+static void test_record_lost_in_flight() {
+  std::printf("grant accounting: no lost-report grant while a grant is in flight\n");
+  for (int lead = 0; lead <= 2; ++lead) {
+    const std::string what = "lead " + std::to_string(lead);
+    const uint32_t lost_pass = 11 + lead;
+    const uint32_t frames = 14 + lead;
+    RecordBench b(lead, 20000, 4);
+    b.sla(0, 0, 95, false, 4);
+    b.queue[0] = 0;
+    for (uint32_t f = 0; f < frames; ++f) b.arrivals[{0, f}] = 95;
+    for (uint32_t f = 0; f < frames; ++f) {
+      report_burst(b, 0, {10u + lead});
+      if (f == 10) b.m.write(kPortBase + kPregCapacity, 0, 0xFF, b.now());
+      if (f == 11) b.m.write(kPortBase + kPregCapacity, 20000, 0xFF, b.now());
+      b.run();
+      if (f == lost_pass || f == lost_pass + 1)
+        EXPECT_EQ(b.state(0).age, 1, (what + ": age after pass " + std::to_string(f)).c_str());
+    }
+    EXPECT_EQ(b.short_reason(0, 10), kShortDeferred, (what + ": pass 10 deferred").c_str());
+    for (uint32_t pass = 0; pass < frames; ++pass) {
+      const std::string which = std::to_string(pass);
+      int64_t demand = pass == 0 ? 0 : 95;
+      if (pass == 11) demand = lead == 0 ? 95 : 190;
+      if (pass >= lost_pass && pass <= lost_pass + 1) demand = lead == 0 && pass == lost_pass ? 95 : 0;
+      if (pass == lost_pass + 2) demand = 190;
+      EXPECT_EQ(b.demand(0, pass), demand, (what + ": demand of pass " + which).c_str());
+      EXPECT_EQ(b.lost(0, pass), pass == lost_pass, (what + ": report lost in pass " + which).c_str());
+      EXPECT_EQ(b.carried(0, pass), false, (what + ": no lost-report grant carried in pass " + which).c_str());
+      const int64_t floor = pass != lost_pass ? 0 : lead == 0 ? 190 : 95;
+      EXPECT_EQ(b.floor(0, pass), floor, (what + ": floor of pass " + which).c_str());
+    }
+    for (uint32_t map = 1; map <= frames + lead; ++map) {
+      int expected = map <= 1u + lead ? 0 : 95;
+      if (map == 11u + lead || map == 13u + 2 * lead) expected = 0;
+      if (map == 12u + lead || map == 14u + 2 * lead) expected = 190;
+      EXPECT_EQ(b.granted(0, map), expected, (what + ": grant in map " + std::to_string(map)).c_str());
+    }
+    EXPECT_EQ(b.state(0).age, 0, (what + ": report fresh again").c_str());
+    expect_settled(b, what);
+  }
+}
+
+// A silent ONU at AGE_LIMIT 4: no report ever comes. Allocation 0 (fixed 50, assured 100, poll 4)
+// is granted its fixed 50 in maps 1 + LEAD on, so from pass 2 + LEAD every pass finds a report
+// lost and grants the floor of one frame beside the fixed words: fixed plus assured, 150, in
+// every map from 3 + 2 x LEAD, aged or not. Allocation 1 (fixed 0, assured 100, poll 4) is polled
+// by pass 3 (map 4 + LEAD), whose report is lost at pass 5 + LEAD, LEAD + 1 passes after the
+// poll: its floor of LEAD + 2 frames, and every LEAD + 2 passes the next one, as each grant's
+// report is lost and the passes between have it in flight. That is its assured 100 a frame.
+static void test_record_lost_silent() {
+  std::printf("grant accounting: a silent ONU granted fixed plus assured\n");
+  for (int lead = 0; lead <= 2; ++lead) {
+    const std::string what = "lead " + std::to_string(lead);
+    const uint32_t frames = 30;
+    const uint32_t period = lead + 2;
+    RecordBench b(lead, 20000, 4);
+    b.sla(0, 50, 100, false, 4);
+    b.sla(1, 0, 100, false, 4);
+    const uint32_t first_lost1 = 5 + lead;
+    auto lost1 = [&](uint32_t pass) { return pass >= first_lost1 && (pass - first_lost1) % period == 0; };
+    uint32_t ages1 = 0;
+    for (uint32_t f = 0; f < frames; ++f) {
+      b.run();
+      const std::string which = std::to_string(f);
+      const uint32_t ages0 = f >= 2u + lead ? std::min<uint32_t>(f - 1 - lead, 15) : 0;
+      if (lost1(f)) ages1 = std::min<uint32_t>(ages1 + 1, 15);
+      EXPECT_EQ(b.state(0).age, ages0, (what + ": allocation 0: age after pass " + which).c_str());
+      EXPECT_EQ(b.state(1).age, ages1, (what + ": allocation 1: age after pass " + which).c_str());
+    }
+    for (uint32_t pass = 0; pass < frames; ++pass) {
+      const std::string which = std::to_string(pass);
+      const bool lost0 = pass >= 2u + lead;
+      EXPECT_EQ(b.lost(0, pass), lost0, (what + ": allocation 0: report lost in pass " + which).c_str());
+      EXPECT_EQ(b.floor(0, pass), lost0 ? 100 : 0, (what + ": allocation 0: floor of pass " + which).c_str());
+      EXPECT_EQ(b.lost(1, pass), lost1(pass), (what + ": allocation 1: report lost in pass " + which).c_str());
+      EXPECT_EQ(b.floor(1, pass), lost1(pass) ? 100 * period : 0,
+                (what + ": allocation 1: floor of pass " + which).c_str());
+      EXPECT_EQ(b.carried(0, pass) || b.carried(1, pass), false, (what + ": nothing carried in pass " + which).c_str());
+      EXPECT_EQ(b.demand(0, pass), 0, (what + ": allocation 0: demand of pass " + which).c_str());
+      EXPECT_EQ(b.demand(1, pass), 0, (what + ": allocation 1: demand of pass " + which).c_str());
+    }
+    for (uint32_t map = 1; map <= frames + lead; ++map) {
+      const std::string which = std::to_string(map);
+      const int fixed = map <= 0u + lead ? 0 : map <= 2u + 2 * lead ? 50 : 150;
+      EXPECT_EQ(b.granted(0, map), fixed, (what + ": allocation 0: grant in map " + which).c_str());
+      const uint32_t pass = map - 1 - lead;
+      const int assured = map == 4u + lead ? 16 : map >= 1u + lead && lost1(pass) ? 100 * int(period) : 0;
+      EXPECT_EQ(b.granted(1, map), assured, (what + ": allocation 1: grant in map " + which).c_str());
+    }
+    expect_settled(b, what);
   }
 }
 
@@ -4083,6 +4320,9 @@ int main() {
   test_record_lost_catch_up();
   test_record_lost_gr3_floor();
   test_record_lost_floor();
+  test_record_lost_carried();
+  test_record_lost_in_flight();
+  test_record_lost_silent();
   test_record_credit_caps();
   test_record_state_ue_idle();
   test_record_coop_commit();
