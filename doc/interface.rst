@@ -775,7 +775,10 @@ Its report slot and hint slot are emptied as for every allocation (see State
 and report updates). Pass 2 writes its state entry as zero if the state entry was
 uncorrectable (see Queue estimate for the fields it sets). Otherwise it writes
 the entry with the record moved on to map frame ``M`` with no grant and no
-hinted words, and every other field unchanged.
+hinted words, and every other field unchanged, except that a suppressed
+allocation whose report was owed (``owed``, see Queue estimate) has ``age``
+raised by 1, at most to 15. A suppressed allocation takes no report, so its
+owed report is lost.
 
 For an active allocation, pass 1 computes (all values unsigned, ``sat0(x)`` is
 ``max(x, 0)``):
@@ -817,9 +820,8 @@ the credit of maps ``X + 1`` to ``X + 4`` before the first grant that its
 report shapes, which is why the caps hold four frames. An allocation at
 ``LEAD`` 2 that is offered exactly its fixed plus assured with no backlog is
 granted four frames of assured words in every fourth map, with its assured
-credit at the cap at each grant. A pass that defers such a grant therefore
-clips a frame of its credit while its words wait, and the allocation can keep
-up to half a frame more of assured words queued from then on.
+credit at the cap at each grant. Each pass that defers such a grant
+therefore clips a frame of its assured credit while its words wait.
 
 ``gap`` guards the 8-bit stamp against a report left in a slot from 256 frames
 before. Each port counts, for each slot parity, the frame starts since the tick
@@ -869,7 +871,8 @@ its limit of 4,194,303 makes the estimate unknown, and the demand is then
 
 A report is lost when the burst of map frame ``F - 1`` held a grant for
 the allocation, and so owed its report, and pass ``F`` finds no fresh report
-(a bad CRC, a missing or cut burst, a dropped or discarded report). ``age``
+(a bad CRC, a missing or cut burst, a dropped or discarded report), or the
+allocation is suppressed in pass ``F``. ``age``
 counts the lost reports since the newest good report, so a frame whose map
 held no grant for the allocation, in which it could send no report, does not
 age it.
@@ -885,8 +888,11 @@ credit, when the report is lost, and also when no map frame from ``F`` to
 left out, in the first later pass that finds no grant in flight, although
 map ``F - 1`` then held no grant and nothing is owed. While a grant is in
 flight, the pass waits for its report, which shows the words that the left
-out grant would have carried. The lost-report grant depends neither on ``AGE_LIMIT`` nor on the
-sums, so it goes on through any number of lost reports in a row, and an
+out grant would have carried. A report that no pass reads, because the pass
+that would read it is skipped (an overrun tick, a disabled port, a frame
+skipped by a lowered ``LEAD``), is not counted as lost, and its words wait for
+the allocation's next report or poll. The lost-report grant depends neither
+on ``AGE_LIMIT`` nor on the sums, so it goes on through any number of lost reports in a row, and an
 allocation that is offered at least its fixed plus assured is granted them
 whether its grants come every frame or every second to fourth frame, and
 keeps sending reports. The grant counts in ``gsince`` like any other, so no
@@ -902,11 +908,9 @@ the demand that the excess shares, at ``hw``. ``AGE_LIMIT`` 0 ages a report
 at its first lost report, and ``AGE_LIMIT`` 15 ages none, because ``age``
 saturates at 15. An ONU that has gone silent (every burst missing) is
 granted the fixed plus assured words of every frame, because each
-lost-report grant owes the next report: in every map when it has a fixed
-rate, and otherwise ``LEAD + 2`` frames of assured words in every
-``LEAD + 2``-th map, since a lost-report grant in flight holds back the next
-one. Its missing bursts are recorded until software clears ``active`` in its
-ONU entry or disables the allocation. An allocation with no lost report since its newest good report,
+lost-report grant owes the next report, and its missing bursts are recorded,
+until software clears ``active`` in its ONU entry or disables the
+allocation. An allocation with no lost report since its newest good report,
 whose estimate has run out, is granted its fixed credit, assured credit for
 the hinted words ``hw`` beyond the fixed credit, and its polls, which carry its
 next report. An allocation with neither a fixed rate nor a poll interval is
@@ -1012,7 +1016,9 @@ The following cases follow from the rules above:
        ``hsince`` still count, and no new ones are added while ``coop`` is
        clear.
    * - suppressed or inactive allocation
-     - no grant, and the record moves on to frame ``M`` with 0 and 0
+     - no grant, and the record moves on to frame ``M`` with 0 and 0. A
+       suppressed allocation whose report was owed counts it as lost
+       (``age`` rises by 1).
    * - poll grant
      - counted in ``G`` like any other grant
    * - map withheld
@@ -1120,7 +1126,8 @@ Pass 2 writes, for every active allocation:
 
 and the record as given under Queue estimate. For a suppressed or inactive
 allocation whose state entry is correctable it writes the record alone, with
-``G`` and ``hw`` 0, and every other field as read. The state entry of every
+``G`` and ``hw`` 0, and every other field as read, but for the ``age`` of a
+suppressed allocation whose report was owed (see Per-allocation inputs). The state entry of every
 allocation of a visited port is therefore written once per pass.
 
 The pass also empties (writes as all zero) the report slot of parity
