@@ -19,8 +19,9 @@ plan for cooperative scheduling from fronthaul hints, and K1 onwards from the
 review of its specification. T2 comes from the review of the plan for grant
 accounting by map frame, A1 onwards from the review of its specification, and
 G1 onwards from the review of the report age rule, J1 onwards from the
-review of the lost-report rule, and V1 onwards, at the end, from the review
-of the credit cap and the lost-report floor. Each row gives the failing case,
+review of the lost-report rule, V1 onwards from the review of the credit cap
+and the lost-report floor, and F1 onwards, at the end, from the review of the
+lost-report grant through ageing and deferral. Each row gives the failing case,
 its severity, the fix or the reason for none, and the test or run that covers
 it.
 
@@ -1714,3 +1715,188 @@ lead.
        forms them, and the model records the floor that applied in place of
        ``owed_grant``.
      - none (wording); the model's unit tests of V1
+
+Review of the lost-report grant through ageing and deferral
+-----------------------------------------------------------
+
+One reviewer who had no part in the change read the requirements, the plan's
+DBA sections, the specification's DBA sections with the change in place
+(per-allocation inputs, Queue estimate, the record, the case table, pass 1,
+pass 2 and the ``BURST`` register) and rows G1 to G5, J1 to J7 and V1 to V7.
+The RTL was not read. The reviewer worked single allocations frame by frame
+through the rules at leads 0, 1 and 2 and ran them through a script of the
+rules kept outside the project, in which the old rule (``lost and known and
+not aged``) and the new one (``lgrant``) can be chosen. The reference model
+was not run, because its branch held the new rule in the specification only,
+and no project test was run. Unless a row says otherwise, an allocation has
+fixed 0, assured 95, poll interval 4, no excess weight and ``AGE_LIMIT`` 4,
+its words arrive at each frame start from frame 28, a bad CRC (C) sends the
+burst's data and loses its report, and a missing burst (M) sends neither.
+"Judged" is the SLA window's figure (grants plus the credit carried out of
+the window less that carried in) and "plain" the grants alone, both over 64
+passes against 64 times fixed plus assured, worst window holding the event.
+The script's figures for the old rule are close to those of rows J2 and V4 at
+lead 2 (94.01% for five lost reports, 92.45% for a deferred lost-report
+grant), but its random runs fail less often than those of row V5, so its
+counts are compared rule against rule and not with the earlier rows.
+
+Nothing was found wrong in the following. The change leaves the estimate
+alone, and every lost-report grant is added to ``gsince``, so no estimate
+can exceed the queue at its burst. In 3,000 random sequences of 400 passes
+(random SLA, load and poll interval, 30% cooperative with honest hints and
+10% of hints missing, ``LEAD`` changed at random, ``AGE_LIMIT`` 0, 4 and 15,
+5% bad CRCs, 5% missing bursts, pass-1 deferrals, withheld maps, skipped
+passes including runs of 260, suppressed passes and uncorrectable state
+entries) no estimate exceeded the queue at its burst under either rule, with
+77,857 lost-report grants under the new rule, 421 of them in passes that owed
+no report. A copy that leaves the newest record entry out of ``keep_i`` was
+caught in 14,910 passes of 500 sequences. Runs of one to eight lost reports
+in steady service are judged 100.00% at every lead (94.01% to 76.05% for five
+to eight under the old rule), and one lost report at ``AGE_LIMIT`` 0 is
+judged 100.00% at every lead (94.01% before). A lost-report grant whose map
+is withheld is taken up by the next pass (judged 98.44% at every lead, 94.01%
+and 92.45% before). The 65,535 marks of an uncorrectable state entry are
+neither ``held`` nor in flight, and the zeroed entry has ``age`` 0, so it
+gives no lost-report grant. ``stale`` clears ``keep_i`` and ``owed`` with the
+record, so an allocation with ``age`` above 0 after a long pause is granted
+``floor`` once and then waits for that grant's report. A ``LEAD`` raised at
+tick ``F`` keeps map ``F`` in ``keep_i``, so its grant holds back the
+lost-report grant until its report is read. An idle allocation polled with
+10% of its poll reports lost is granted as under the old rule at
+``AGE_LIMIT`` 4 (23.9 words a frame with assured 95 and 114.8 with assured
+1,000 when polled every frame). The case table's rows follow from the code
+block, and the ``BURST`` register's ``AGE_LIMIT`` field (reset 4) is still
+right. In random runs of allocations offered exactly their rate (32,000 seeds,
+5% bad CRCs and 5% missing bursts from the start, the worst of 159 windows
+after 16 frames), assured 95 is judged below 99% in 0 of 32,000 at every lead
+under the new rule (1, 0 and 0 under the old, at 97.14% at worst), and at
+``AGE_LIMIT`` 0 in 0 (616, 43 and 29 under the old rule, at 77.35% at worst).
+At ``AGE_LIMIT`` 15 neither rule fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - F1
+     - A lost report read by a pass in which the allocation is suppressed,
+       or by a pass that is skipped (an overrun tick, a disabled port, a
+       ``LEAD`` lowered), never raises ``age``, because only an active
+       allocation applies the age rule and the next pass finds map ``F - 1``
+       without a grant. No lost-report grant follows. A double-bit error in
+       the report slot is the plainest case, since it loses the report and
+       suppresses the pass that reads it. Report of the grant of map 102
+       lost, pass reading it suppressed: judged 92.45% at every lead (plain
+       90.89%, 89.33% and 87.76% at leads 0, 1 and 2), the same as under the
+       old rule. The new text says that the second case takes up a
+       lost-report grant that a skipped pass or a suppressed allocation left
+       out, which holds only when ``age`` was already above 0 (then 98.44%).
+     - medium
+     - Recommended: let pass 2 of a suppressed allocation whose state entry
+       is correctable raise ``age`` when its report was owed and is not fresh
+       (an uncorrectable slot counted as not fresh). In the script this gives
+       98.44% at every lead, the cost of the deferral alone (F2). For a
+       skipped pass, count in the next pass the reports owed by the map
+       frames that the skipped passes would have read, or state in Queue
+       estimate and the known issues that such a report is not counted.
+     - ``dba`` unit test and a model case at each lead: stored double-bit
+       error in the report slot of an allocation offered exactly its rate,
+       and an overrun tick on the pass that reads a lost report
+   * - F2
+     - A deferred lost-report grant is taken up in the next pass, but the
+       assured credit stays at its cap while the words wait, so each
+       deferred pass still costs a frame. Deferred once, twice and three
+       times, the grant is judged 98.44%, 96.88% and 95.31% at every lead
+       (94.01% at leads 0 and 1 and 92.45% at lead 2 before), which is the
+       cost of a deferral without a lost report (98.44% at every lead under
+       both rules). The motivating case is therefore not brought within 1%.
+       With a discovery window that defers the whole pass in 2% of passes
+       added to the random runs, assured 95 is judged below 99% in 2, 3 and
+       11 of 32,000 at leads 0, 1 and 2 (6, 3 and 17 under the old rule), and
+       fixed 100 plus assured 200 in 118, 36 and 5 (148, 38 and 5), at 97.40%
+       at worst. The plain figure fails in about 30,200 of 32,000 under both
+       rules there, because the worst window ends just before a grant that a
+       window delayed.
+     - medium
+     - Recommended: list the deferral's cost at every lead in the known
+       issues with these figures, since the new text states it at lead 2
+       only, and keep the plan's sentence that a deferral never loses
+       guaranteed words out of the specification until the cap leaves room
+       for it.
+     - ``lost_reports`` at each lead with a lost-report grant deferred one
+       to three times; the SLA window of ``sla_coop``
+   * - F3
+     - A silent ONU is now granted its fixed plus assured words for as long
+       as it is silent at every ``AGE_LIMIT``, each burst missing and
+       recorded, where the old rule polled it after ``AGE_LIMIT`` lost
+       reports. Silent from map 101, over 300 passes, assured 95 is granted
+       28,500 words (1,200 in polls before at ``AGE_LIMIT`` 0 and 4), and
+       fixed 100 plus assured 200 90,000 (30,000 of fixed words before). The
+       words are reserved in pass 1 and come out of the port's excess, and
+       no register bounds them. Rows J2 and J3 noted that a rule covering
+       longer runs must still end the grant for a silent ONU. The
+       specification states the behaviour.
+     - medium
+     - Recommended: end the lost-report grant at a fixed run of lost
+       reports that random losses do not reach (``lgrant`` also requiring
+       ``age < 15``, so 14 lost reports in a row are covered, about
+       10\ :sup:`-14` per report at 10% losses), after which the
+       allocation is polled as before. Otherwise state in the known issues
+       that a silent ONU keeps its guaranteed words until software clears
+       ``active``.
+     - ``dba`` unit test: a silent ONU at ``AGE_LIMIT`` 0, 4 and 15 at each
+       lead, with and without a fixed rate
+   * - F4
+     - The new text says that a silent ONU without a fixed rate is granted
+       ``LEAD + 2`` frames of assured words in every ``LEAD + 2``-th map.
+       That holds only when its grants came every ``LEAD + 2``-th map when it
+       fell silent and its poll interval is at least ``LEAD + 2``. An
+       allocation that had a backlog, or one polled every frame, keeps
+       grants of ``s.assured`` in every map (poll interval 2 at lead 1 gives
+       a mix of one and two frames). The total is the assured words of every
+       frame in each case. The new sentence on the deferral at lead 2 says
+       that the allocation can keep up to half a frame more queued. In the
+       script the queue after each burst is a full frame higher from then on
+       (475 words against 380), and its average is lower (475 against 522.5),
+       because the grants come every frame. At leads 0 and 1 the pattern
+       returns to that before the deferral.
+     - low
+     - Recommended: say that a silent ONU is granted the assured words of
+       every frame, spaced as its grants were when it fell silent, and that
+       after a deferral at lead 2 its grants come every frame with a frame
+       more queued after each burst.
+     - none (wording)
+   * - F5
+     - ``AGE_LIMIT`` 0 no longer switches the lost-report grant off, so an
+       idle allocation at ``AGE_LIMIT`` 0 now takes row V3's idle words.
+       Assured 1,000, poll interval 4, 10% of poll reports lost: 55.5, 79.6
+       and 101.5 words a frame at leads 0, 1 and 2, against 4.0 under the old
+       rule. A system that set ``AGE_LIMIT`` 0 to keep the excess for other
+       allocations loses that control. The specification states that the
+       grant does not depend on ``AGE_LIMIT``, so this is a cost, not an
+       error.
+     - low
+     - Recommended: give the figures in the known issue of row V3 for every
+       ``AGE_LIMIT``.
+     - a ``dba`` unit case of an idle allocation at ``AGE_LIMIT`` 0 with its
+       poll report lost
+   * - F6
+     - Text outside the specification still gives the old rule. The
+       model's comment and ``eld_model.h`` describe a lost report that is
+       not aged, the ``dba`` unit test's comments do the same, the README's
+       known issue "Lost reports at lead 2 without backlog" gives the old
+       figures for runs past ``AGE_LIMIT``, ``AGE_LIMIT`` 0 and a deferred
+       grant, and the test plan's ``grant_once`` row places a lost-report
+       grant only in the map that the pass reading the lost report builds.
+       Only comments and names were searched, and the model's code on the
+       integration branch still holds the old rule.
+     - low
+     - Recommended: change the model and the unit test's reference with the
+       rule, and bring the README's known issue and the ``grant_once`` row
+       in line (that test defers nothing, so its ledger still holds).
+     - the model's unit tests and the ``dba`` unit test with cases of both
+       ``lgrant`` branches
