@@ -262,8 +262,11 @@ module eld_dba_pass1 #(
   reg  [                                  FRAMES_W-1:0] a_frames_reg;
 
   // Stage A2: credits, the sums from the record or the state copy, occupancy
-  // plus hinted words, the lost-report floor
+  // plus hinted words, the lost-report floor and whether it applies
   wire [                                     OCC_W-1:0] a_occ;
+  wire [                                     AGE_W-1:0] a_age;
+  wire                                                  a_active;
+  wire                                                  a_flight;
   wire [                                  CREDIT_W-1:0] a_assured_wide;
   wire [                                 REC_SUM_W-1:0] a_rec_g;
   wire [                                 REC_SUM_W-1:0] a_rec_h;
@@ -278,7 +281,7 @@ module eld_dba_pass1 #(
   reg  [                                     OCC_W-1:0] a2_gs_reg;
   reg  [                                     OCC_W-1:0] a2_hs_reg;
   reg  [                                       OCC_W:0] a2_occ_hw_reg;
-  reg                                                   a2_lost_reg;
+  reg                                                   a2_lgrant_reg;
   reg  [                                  CREDIT_W-1:0] a2_floor_reg;
 
   // Stage A3: the estimate's terms, whether the estimate is known, whether
@@ -300,7 +303,7 @@ module eld_dba_pass1 #(
   reg  [                                       OCC_W:0] a3_base_reg;
   reg                                                   a3_unknown_reg;
   reg                                                   a3_aged_reg;
-  reg                                                   a3_lost_reg;
+  reg                                                   a3_lgrant_reg;
   reg  [                                  CREDIT_W-1:0] a3_floor_reg;
 
   // Stage B: demand
@@ -691,6 +694,16 @@ module eld_dba_pass1 #(
   assign a_rec_g = {2'b00, a_kept_g0_reg} + {2'b00, a_kept_g1_reg} + {2'b00, a_kept_g2_reg};
   assign a_rec_h = {2'b00, a_kept_h0_reg} + {2'b00, a_kept_h1_reg} + {2'b00, a_kept_h2_reg};
 
+  // Take the floor on a lost report, and on every later pass without a fresh
+  // report while no grant of maps F to M - 1 has its report still to come.
+  // The kept grants are zero outside those maps, so they alone show a grant
+  // in flight.
+  assign a_age = a_keep_reg[KEEP_AGE_LSB-KEEP_FRONT_LSB+:AGE_W];
+  assign a_active = a_keep_reg[KEEP_ACTIVE-KEEP_FRONT_LSB];
+  assign a_flight = ((a_kept_g0_reg != {RATE_W{1'b0}}) && (a_kept_g0_reg != GRANT_UNKNOWN))
+      || ((a_kept_g1_reg != {RATE_W{1'b0}}) && (a_kept_g1_reg != GRANT_UNKNOWN))
+      || ((a_kept_g2_reg != {RATE_W{1'b0}}) && (a_kept_g2_reg != GRANT_UNKNOWN));
+
   always @(posedge clk) begin
     if (rst) begin
       a2_valid_reg <= 1'b0;
@@ -710,7 +723,7 @@ module eld_dba_pass1 #(
     a2_gs_reg <= a_fresh_reg ? {{(OCC_W - REC_SUM_W) {1'b0}}, a_rec_g} : a_t_gsince_reg;
     a2_hs_reg <= a_fresh_reg ? {{(OCC_W - REC_SUM_W) {1'b0}}, a_rec_h} : a_t_hsince_reg;
     a2_occ_hw_reg <= {1'b0, a_occ} + {{(OCC_W - RATE_W + 1) {1'b0}}, a_hw_reg};
-    a2_lost_reg <= a_lost_reg;
+    a2_lgrant_reg <= a_lost_reg || (a_active && !a_fresh_reg && (a_age != {AGE_W{1'b0}}) && !a_flight);
     case (a_frames_reg)
       ONE_FLOOR_FRAME: a2_floor_reg <= a_assured_wide;
       TWO_FLOOR_FRAMES: a2_floor_reg <= a_assured_wide << 1;
@@ -748,15 +761,14 @@ module eld_dba_pass1 #(
     a3_base_reg <= {1'b0, a2_occ} + {1'b0, a2_hs_reg};
     a3_unknown_reg <= (a2_gs_reg == SUM_MAX) || (a2_hs_reg == SUM_MAX);
     a3_aged_reg <= (a2_age > age_limit);
-    a3_lost_reg <= a2_lost_reg;
+    a3_lgrant_reg <= a2_lgrant_reg;
     a3_floor_reg <= (a2_floor_reg < a2_ac_reg) ? a2_floor_reg : a2_ac_reg;
   end
 
   // Subtract the granted words, floor the estimate at the hinted words and
   // clamp it. The estimate is below the hinted words when the occupancy plus
   // the hinted sum is below the granted sum, so that compare runs beside the
-  // subtract instead of in a stage of its own. Only a lost report on a known
-  // estimate that is not aged keeps its floor.
+  // subtract instead of in a stage of its own.
   assign a3_estimate   = a3_total_reg - {{(TOTAL_W - OCC_W) {1'b0}}, a3_gs_reg};
   assign a3_below_hint = (a3_base_reg < {1'b0, a3_gs_reg});
   assign a3_above_max  = (a3_estimate[TOTAL_W-1:OCC_W] != {(TOTAL_W - OCC_W) {1'b0}});
@@ -781,7 +793,7 @@ module eld_dba_pass1 #(
       b_demand_reg <= a3_estimate[OCC_W-1:0];
     end
     b_aged_reg <= a3_aged_reg;
-    b_floor_reg <= (a3_lost_reg && !a3_unknown_reg && !a3_aged_reg) ? a3_floor_reg : {CREDIT_W{1'b0}};
+    b_floor_reg <= a3_lgrant_reg ? a3_floor_reg : {CREDIT_W{1'b0}};
     b_due_reg <= a3_due_reg;
     b_cost_reg <= a3_cost_reg;
     b_thr_new_reg <= a3_thr_new_reg;

@@ -602,14 +602,24 @@ module tb_dba #(
   // Allocations granted assured credit on an aged report since their newest good report
   bit aged_assured_seen[TOTAL];
   // Lost reports: at least the assured rate beyond the fixed credit on an empty estimate,
-  // a report owed through gr3, and the floor that an aged report does not take. Missing
-  // reports that no grant owed keep the age, also where the owed entry holds the mark
-  // 65,535, which gr3 does not take either. gr3 written for inactive and suppressed
-  // allocations.
+  // a report owed through gr3, and the floor taken on an aged report, under AGE_LIMIT 0 and
+  // on an unknown estimate. Missing reports that no grant owed keep the age, also where the
+  // owed entry holds the mark 65,535, which gr3 does not take either. gr3 written for
+  // inactive and suppressed allocations.
   int cov_lost_assured, cov_lost_gr3, cov_lost_aged, cov_not_owed, cov_mark_owed;
   int cov_mark_gr3, cov_gr3_inactive, cov_gr3_suppressed, cov_lost;
+  int cov_lost_limit0, cov_lost_unknown;
   // Grants set by a lost report's floor of t.since + 1 = 1, 2, 3, 4 and above 4 frames
   int cov_lost_floor[FLOOR_FRAMES+1];
+  // Grants set by a floor carried into a pass whose report was not owed, by t.since as above
+  int cov_carried[FLOOR_FRAMES+1];
+  // Passes without the floor that it would raise: a grant in flight at each lead, and age 0
+  // with no report owed and none in flight
+  int cov_in_flight[3];
+  int cov_age0_no_floor;
+  // Silent allocations under AGE_LIMIT 4, aged, with an empty estimate, granted their
+  // fixed plus assured words
+  int cov_silent_aged;
   // Credits held at their cap of four frames, and grants that spend more than three frames
   int cov_cap_fixed, cov_cap_assured, cov_credit_fourth;
   // A lost report at age 15 under AGE_LIMIT 15, which is never aged and keeps the floor
@@ -778,7 +788,7 @@ module tb_dba #(
       longint need, need_plain, floor, frames, part_plain, part_floor;
       int d;
       int o;
-      bit fresh, due, hinted, h_bad, aged, known, owed, lost, gr3;
+      bit fresh, due, hinted, h_bad, aged, known, owed, lost, gr3, flight, lgrant;
 
       a = (rot + k) % N;
       alloc_of[k] = a;
@@ -905,6 +915,11 @@ module tb_dba #(
       lost = owed && !fresh;
       age = fresh ? 0 : lost ? min2(longint'(t[61:58]) + 1, 15) : longint'(t[61:58]);
       if (lost) cov_lost++;
+      // A grant of the maps from F to M - 1 has its report still to come
+      flight = 0;
+      for (int i = 0; i < 3; i++) begin
+        if (!exp_stale[p] && d >= 1 && d + i <= cfg_lead + 1 && rec_held(t, i)) flight = 1;
+      end
       if (!fresh && !owed && !exp_stale[p] && d >= 1 && o >= 0 && t[61:58] > 0 && t[61:58] < 15)
         cov_not_owed++;
       if (!fresh && !exp_stale[p] && d >= 1 && o >= 0 && o <= 2 && rec_grant(t, o) == GRANT_UNKNOWN
@@ -934,13 +949,15 @@ module tb_dba #(
       if (longint'(t[17:0]) + fixed > CREDIT_FRAMES * fixed && fixed > 0) cov_cap_fixed++;
       if (longint'(t[35:18]) + assured > CREDIT_FRAMES * assured && assured > 0) cov_cap_assured++;
       due  = (poll != 0) && (longint'(t[107:100]) + 1 >= poll);
-      // A lost report on a known estimate that is not aged takes at least the assured rate of
-      // the frames since the last grant, this one included, up to four, beyond the fixed credit
+      // From a lost report to the next fresh one, a pass takes at least the assured rate of
+      // the frames since the last grant, this one included, up to four, beyond the fixed
+      // credit. A pass whose report was not owed takes it only while no grant is in flight.
+      lgrant = !fresh && age > 0 && (owed || !flight);
       frames = min2(longint'(t[107:100]) + 1, FLOOR_FRAMES);
       floor = assured * frames;
       need_plain = sat0(demand - fc);
       need = need_plain;
-      if (lost && known && !aged) need = max2(need, floor);
+      if (lgrant) need = max2(need, floor);
       want = fc + min2(ac, need);
       part_plain = min2(ac, need_plain);
       part_floor = min2(ac, max2(need_plain, floor));
@@ -1010,16 +1027,27 @@ module tb_dba #(
 
       // Lost reports and the floor they take. A grant of exactly the fixed credit plus the
       // floor, within the assured credit and above the minimum grant, shows the floor's frames.
-      if (lost && known && !aged && !short_of[k] && g > 0) begin
+      if (lost && !short_of[k] && g > 0) begin
         if (estimate == 0 && assured > 0 && g - fc >= assured && g > max2(fc, min_grant)) cov_lost_assured++;
         if (cfg_lead == 2 && d == 1 && o == 3 && part_floor > part_plain && g > min_grant) cov_lost_gr3++;
         if (assured > 0 && floor > need_plain && floor <= ac && g == fc + floor && g > min_grant)
           cov_lost_floor[min2(longint'(t[107:100]), FLOOR_FRAMES)]++;
+        if (part_floor > part_plain && g > min_grant) begin
+          if (aged) cov_lost_aged++;
+          if (cfg_age[p] == 0) cov_lost_limit0++;
+          if (!known) cov_lost_unknown++;
+          if (cfg_age[p] == 15 && t[61:58] == 15) cov_lost_age_max++;
+        end
+        if (cfg_age[p] == 4 && aged && need_plain == 0 && assured > 0 && g == fixed + assured && g > min_grant)
+          cov_silent_aged++;
       end
-      if (lost && known && aged && part_floor > part_plain) cov_lost_aged++;
-      if (lost && known && cfg_age[p] == 15 && t[61:58] == 15 && !short_of[k] && g > 0
-          && part_floor > part_plain)
-        cov_lost_age_max++;
+
+      // The floor carried into a pass that no report was owed to, and the floor held back
+      if (!lost && lgrant && !short_of[k] && g > 0 && assured > 0 && floor > need_plain && floor <= ac
+          && g == fc + floor && g > min_grant)
+        cov_carried[min2(longint'(t[107:100]), FLOOR_FRAMES)]++;
+      if (!fresh && !owed && age > 0 && flight && part_floor > part_plain) cov_in_flight[cfg_lead]++;
+      if (!fresh && !owed && age == 0 && !flight && part_floor > part_plain) cov_age0_no_floor++;
 
       // Grants that spend credit beyond three frames of its rate
       if (!short_of[k] && g == want && g > min_grant
@@ -2896,11 +2924,12 @@ module tb_dba #(
   endtask
 
   // Reports that stop after a few good ones, so that every allocation ages. Its guaranteed
-  // grants drain the estimate until it runs out, and then only its fixed credit and polls
-  // are granted, while its excess stays at the hinted words. One allocation in eight has
-  // its hinted sum put at its limit when the reports stop. On the port whose age limit is 1,
-  // the first pass after that leaves both of its demands at the hinted words on a report that
-  // is not yet aged.
+  // grants drain the estimate until it runs out, and then its fixed credit, the lost-report
+  // floor and its polls are granted, while its excess stays at the hinted words. One
+  // allocation in eight has its hinted sum put at its limit when the reports stop. On the
+  // port whose age limit is 1, the first pass after that leaves both of its demands at the
+  // hinted words on a report that is not yet aged. Port 0 has AGE_LIMIT 0, so that its first
+  // lost report is aged.
   task automatic aged_test();
     setup_case("aged");
     for (int i = 0; i < 3; i++) run_frame(0);
@@ -2920,9 +2949,9 @@ module tb_dba #(
   endtask
 
   // Allocations offered exactly their fixed plus assured words, and polled ones offered
-  // nothing, with three reports in ten missing, at each lead in turn. A lost report that is
-  // not aged is granted at least the assured words of the frames since the last grant, up to
-  // four, beyond the fixed credit, and a missing report whose map held no grant keeps the age.
+  // nothing, with three reports in ten missing, at each lead in turn. A lost report is
+  // granted at least the assured words of the frames since the last grant, up to four, beyond
+  // the fixed credit, and a missing report whose map held no grant keeps the age.
   // One allocation in twenty is disabled in each frame, and SLA, report and state entries turn
   // uncorrectable now and then, so that inactive and suppressed allocations write gr3 and
   // uncorrectable entries leave their marks in the record. Two or three passes since the last
@@ -2965,7 +2994,7 @@ module tb_dba #(
     end
     $display("[%0t]   since written: lost reports %0d, floor of 1/2/3/4/4+ frames %0d/%0d/%0d/%0d/%0d", $time,
              cov_lost, cov_lost_floor[0], cov_lost_floor[1], cov_lost_floor[2], cov_lost_floor[3], cov_lost_floor[4]);
-    $display("[%0t]   not owed %0d, mark not owed %0d, mark not in gr3 %0d, aged without floor %0d, gr3 inactive %0d, suppressed %0d",
+    $display("[%0t]   not owed %0d, mark not owed %0d, mark not in gr3 %0d, aged with the floor %0d, gr3 inactive %0d, suppressed %0d",
              $time, cov_not_owed, cov_mark_owed, cov_mark_gr3, cov_lost_aged, cov_gr3_inactive, cov_gr3_suppressed);
 
     // Return to lead 0, which skips the ports for up to two frames
@@ -2974,8 +3003,10 @@ module tb_dba #(
   endtask
 
   // Allocations that fall silent after a few good reports, with AGE_LIMIT 15 on even ports
-  // and 4 on odd ones. At 15 the age saturates and is never above the limit, so every lost
-  // report keeps the lost-report floor. At 4 the floor ends with the fifth loss.
+  // and 4 on odd ones. At 15 the age saturates and is never above the limit. At 4 the report
+  // is aged from the fifth loss on, which limits only the excess, so on both ports every lost
+  // report takes the lost-report floor and a silent allocation is granted its fixed plus
+  // assured words in every frame, not only its polls.
   task automatic silent_test();
     setup_case("lost");
     ue_percent = 0;
@@ -2985,9 +3016,57 @@ module tb_dba #(
     report_percent = 0;
     for (int i = 0; i < TOTAL; i++) set_arrivals(i, 0, 0);
     for (int i = 0; i < 20; i++) run_frame(0);
-    $display("[%0t]   silent allocations: lost at age 15 with the floor %0d", $time, cov_lost_age_max);
+    $display("[%0t]   silent allocations: lost at age 15 with the floor %0d, aged under AGE_LIMIT 4 with fixed plus assured %0d",
+             $time, cov_lost_age_max, cov_silent_aged);
     report_percent = 90;
     for (int i = 0; i < 2; i++) run_frame(0);
+  endtask
+
+  // Silent allocations whose lost-report grant is left out of passes, on port 0 only. Pass 1
+  // defers it for K = 1 to 4 passes in a row with a budget of 0. From K = LEAD + 2 on, the
+  // first pass with a budget after them finds no report owed and none in flight, and takes
+  // the floor of t.since = K (2 to 4 at lead 0, 3 and 4 at lead 1, 4 at lead 2). With a
+  // smaller K a later pass finds map F - 1 without a grant while a later map holds one, so it
+  // waits for that report and takes no floor. At lead 0 the port is also disabled for two
+  // frames after a grant and after one deferral, so that no pass builds map F - 1 or M - 1
+  // for the next pass, which takes the floor of t.since = 0 or 1.
+  task automatic carried_test();
+    int unsigned cap;
+    setup_case("lost");
+    ue_percent = 0;
+    report_percent = 100;
+    cfg_lead = 0;
+    cap = cfg_cap[0];
+    for (int i = 0; i < 3; i++) run_frame(0);
+    report_percent = 0;
+    for (int i = 0; i < 3; i++) run_frame(0);
+    for (int lead = 0; lead <= 2; lead++) begin
+      cfg_lead = lead;
+      for (int i = 0; i < 3; i++) run_frame(0);
+      for (int deferred = 1; deferred <= 4; deferred++) begin
+        cfg_cap[0] = 0;
+        for (int i = 0; i < deferred; i++) run_frame(0);
+        cfg_cap[0] = cap;
+        for (int i = 0; i < lead + 3; i++) run_frame(0);
+      end
+      if (lead == 0) begin
+        for (int deferred = 0; deferred <= 1; deferred++) begin
+          cfg_cap[0] = 0;
+          for (int i = 0; i < deferred; i++) run_frame(0);
+          cfg_cap[0] = cap;
+          cfg_active[0] = 0;
+          for (int i = 0; i < 2; i++) run_frame(0);
+          cfg_active[0] = 1;
+          for (int i = 0; i < 3; i++) run_frame(0);
+        end
+      end
+      $display("[%0t]   lead %0d: carried floor of 1/2/3/4/4+ frames %0d/%0d/%0d/%0d/%0d, held back in flight %0d",
+               $time, lead, cov_carried[0], cov_carried[1], cov_carried[2], cov_carried[3], cov_carried[4],
+               cov_in_flight[lead]);
+    end
+    report_percent = 90;
+    cfg_lead = 0;
+    for (int i = 0; i < 3; i++) run_frame(0);
   endtask
 
   // Full-size case: 256 fixed and 768 best-effort allocations per port
@@ -3155,6 +3234,7 @@ module tb_dba #(
       aged_test();
       lost_test();
       silent_test();
+      carried_test();
 
       directed_mode = 1;
       setup_case("boundary");
@@ -3271,8 +3351,7 @@ module tb_dba #(
       errors += require_case("sum at its limit with both demands at the hinted words", cov_sum_unknown);
       errors += require_case("assured credit granted on the estimate of an aged report", cov_aged_assured);
       errors += require_case("excess of an aged report held at the hinted words", cov_aged_excess);
-      errors += require_case("aged report granted its fixed credit or a poll once its estimate ran out",
-                             cov_aged_run_out);
+      errors += require_case("aged report whose estimate ran out", cov_aged_run_out);
       errors += require_case("fresh report subtracting unknown grants", cov_rec_unknown);
       errors += require_case("lost report granted the assured rate beyond the fixed credit on an empty estimate",
                              cov_lost_assured);
@@ -3282,8 +3361,19 @@ module tb_dba #(
       errors += require_case("lost report granted a floor of four frames (t.since 3)", cov_lost_floor[3]);
       errors += require_case("lost report granted a floor of four frames (t.since above 3)", cov_lost_floor[4]);
       errors += require_case("lost report owed through gr3 at lead 2", cov_lost_gr3);
-      errors += require_case("lost report of an aged entry without the floor", cov_lost_aged);
+      errors += require_case("lost report of an aged entry granted the floor", cov_lost_aged);
+      errors += require_case("lost report under AGE_LIMIT 0 granted the floor", cov_lost_limit0);
+      errors += require_case("lost report on an unknown estimate granted the floor", cov_lost_unknown);
       errors += require_case("lost report at age 15 under AGE_LIMIT 15 granted the floor", cov_lost_age_max);
+      errors += require_case("silent allocation aged under AGE_LIMIT 4 granted fixed plus assured", cov_silent_aged);
+      errors += require_case("floor carried into a pass with no report owed (t.since 0)", cov_carried[0]);
+      errors += require_case("floor carried into a pass with no report owed (t.since 1)", cov_carried[1]);
+      errors += require_case("floor carried into a pass with no report owed (t.since 2)", cov_carried[2]);
+      errors += require_case("floor carried into a pass with no report owed (t.since 3)", cov_carried[3]);
+      errors += require_case("floor carried into a pass with no report owed (t.since above 3)", cov_carried[4]);
+      errors += require_case("no floor while a grant is in flight at lead 1", cov_in_flight[1]);
+      errors += require_case("no floor while a grant is in flight at lead 2", cov_in_flight[2]);
+      errors += require_case("no floor at age 0 with no report owed", cov_age0_no_floor);
       errors += require_case("missing report that no grant owed, age kept", cov_not_owed);
       errors += require_case("missing report whose owed entry holds the mark 65,535, age kept", cov_mark_owed);
       errors += require_case("gr3 written as no grant for the mark 65,535", cov_mark_gr3);
@@ -3339,8 +3429,10 @@ module tb_dba #(
     $display("lost events: lost %0d, floor at assured %0d, through gr3 %0d, aged %0d, not owed %0d, marks %0d/%0d, gr3 inactive %0d, suppressed %0d",
              cov_lost, cov_lost_assured, cov_lost_gr3, cov_lost_aged, cov_not_owed, cov_mark_owed,
              cov_mark_gr3, cov_gr3_inactive, cov_gr3_suppressed);
-    $display("floor events: 1/2/3/4/4+ frames %0d/%0d/%0d/%0d/%0d", cov_lost_floor[0], cov_lost_floor[1],
-             cov_lost_floor[2], cov_lost_floor[3], cov_lost_floor[4]);
+    $display("floor events: 1/2/3/4/4+ frames %0d/%0d/%0d/%0d/%0d, carried %0d/%0d/%0d/%0d/%0d, in flight %0d/%0d/%0d, age 0 %0d, AGE_LIMIT 0 %0d, unknown %0d",
+             cov_lost_floor[0], cov_lost_floor[1], cov_lost_floor[2], cov_lost_floor[3], cov_lost_floor[4],
+             cov_carried[0], cov_carried[1], cov_carried[2], cov_carried[3], cov_carried[4], cov_in_flight[0],
+             cov_in_flight[1], cov_in_flight[2], cov_age0_no_floor, cov_lost_limit0, cov_lost_unknown);
     $display("credit events: fixed at its cap %0d, assured at its cap %0d, beyond three frames %0d", cov_cap_fixed,
              cov_cap_assured, cov_credit_fourth);
     $display("dual-rate events: 25G runs %0d, 25G grants %0d, 25G windows %0d, rate splits %0d, merges %0d",
