@@ -162,7 +162,24 @@ bind eld_dba_pass1 eld_dba_pass1_checker #(
     .scratch_addr   (scratch_addr),
     .sc_active      (sc_active),
     .sc_fc          (sc_fc),
-    .sc_ac          (sc_ac)
+    .sc_ac          (sc_ac),
+    .prev_stamp     (prev_stamp),
+    .map_stamp      (map_stamp),
+    .gap            (gap),
+    .stale          (stale),
+    .lead           (lead),
+    .age_limit      (age_limit),
+    .rec_sla_ue     (rec_sla_ue),
+    .rec_slot       (rec_slot),
+    .rec_slot_ue    (rec_slot_ue),
+    .rec_state_ue   (rec_state_ue),
+    .rec_hint_ue    (rec_hint_ue),
+    .rec_onu        (rec_onu),
+    .rec_onu_ue     (rec_onu_ue),
+    .rec_in_run     (rec_in_run),
+    .b_valid_reg    (b_valid_reg),
+    .b_index        (b_keep_reg[KEEP_INDEX_LSB+:INDEX_W]),
+    .b_floor_reg    (b_floor_reg)
 );
 
 bind eld_dba_pass2 eld_dba_pass2_checker #(

@@ -711,7 +711,25 @@ module eld_dba_pass1_checker #(
     input logic [          INDEX_W-1:0] scratch_addr,
     input logic                         sc_active,
     input logic [    `ELD_CREDIT_W-1:0] sc_fc,
-    input logic [    `ELD_CREDIT_W-1:0] sc_ac
+    input logic [    `ELD_CREDIT_W-1:0] sc_ac,
+    // Lost-report floor
+    input logic [     `ELD_STAMP_W-1:0] prev_stamp,
+    input logic [     `ELD_STAMP_W-1:0] map_stamp,
+    input logic                         gap,
+    input logic                         stale,
+    input logic [                  1:0] lead,
+    input logic [       `ELD_AGE_W-1:0] age_limit,
+    input logic                         rec_sla_ue,
+    input logic [ `ELD_SLOT_DATA_W-1:0] rec_slot,
+    input logic                         rec_slot_ue,
+    input logic                         rec_state_ue,
+    input logic                         rec_hint_ue,
+    input logic [  `ELD_ONU_DATA_W-1:0] rec_onu,
+    input logic                         rec_onu_ue,
+    input logic                         rec_in_run,
+    input logic                         b_valid_reg,
+    input logic [          INDEX_W-1:0] b_index,
+    input logic [    `ELD_CREDIT_W-1:0] b_floor_reg
 );
 
   localparam int CREDIT_W = `ELD_CREDIT_W;
@@ -796,6 +814,82 @@ module eld_dba_pass1_checker #(
   cover property (@(posedge clk) disable iff (rst) scratch_we && sc_active && fc_sum > fc_cap && fc_cap != 0);
   c_credit_assured_cap :
   cover property (@(posedge clk) disable iff (rst) scratch_we && sc_active && ac_sum > ac_cap && ac_cap != 0);
+
+  localparam int STAMP_W = `ELD_STAMP_W;
+  localparam int AGE_W = `ELD_AGE_W;
+  localparam logic [RATE_W-1:0] GRANT_UNKNOWN = '1;
+
+  logic [STAMP_W-1:0] record_d;
+  logic               record_held  [3];
+  logic               record_owed;
+  logic               record_flight;
+  logic               record_fresh;
+  logic               record_active;
+  logic [  AGE_W-1:0] record_age;
+  logic               record_aged;
+  logic               record_lgrant;
+  int                 owed_entry;
+  logic               floor_due    [ALLOCS_PER_PORT];
+  logic               floor_owed   [ALLOCS_PER_PORT];
+  logic               floor_flight [ALLOCS_PER_PORT];
+  logic               floor_aged   [ALLOCS_PER_PORT];
+  logic               floor_rate   [ALLOCS_PER_PORT];
+
+  // Decide from the record read whether the lost-report floor applies: on a
+  // lost report, and without a fresh report while the age is above 0 and no
+  // grant of maps F to M - 1 is in flight
+  assign record_d = map_stamp - rec_state[`ELD_ST_STAMP_LSB+:STAMP_W];
+  assign record_held[0] = (rec_state[`ELD_ST_GRANT0_LSB+:RATE_W] != '0)
+      && (rec_state[`ELD_ST_GRANT0_LSB+:RATE_W] != GRANT_UNKNOWN);
+  assign record_held[1] = (rec_state[`ELD_ST_GRANT1_LSB+:RATE_W] != '0)
+      && (rec_state[`ELD_ST_GRANT1_LSB+:RATE_W] != GRANT_UNKNOWN);
+  assign record_held[2] = (rec_state[`ELD_ST_GRANT2_LSB+:RATE_W] != '0)
+      && (rec_state[`ELD_ST_GRANT2_LSB+:RATE_W] != GRANT_UNKNOWN);
+  assign record_fresh = rec_slot[`ELD_SLOT_VALID] && (rec_slot[`ELD_SLOT_STAMP_LSB+:STAMP_W] == prev_stamp) && !gap;
+  assign record_active = !(rec_sla_ue || rec_slot_ue || rec_state_ue || rec_hint_ue || (rec_in_run && rec_onu_ue))
+      && rec_sla[`ELD_SLA_ENABLE] && rec_onu[`ELD_ONU_ACTIVE];
+
+  always_comb begin
+    owed_entry = int'(lead) + 2 - int'(record_d);
+    record_flight = 1'b0;
+    for (int i = 0; i <= 2; i++) begin
+      if (!stale && record_d != '0 && int'(record_d) + i <= int'(lead) + 1 && record_held[i]) record_flight = 1'b1;
+    end
+    if (stale || record_d == '0 || owed_entry < 0) record_owed = 1'b0;
+    else if (owed_entry <= 2) record_owed = record_held[owed_entry];
+    else record_owed = rec_state[`ELD_ST_GR3];
+    if (record_fresh) record_age = '0;
+    else if (record_owed && rec_state[`ELD_ST_AGE_LSB+:AGE_W] != '1)
+      record_age = rec_state[`ELD_ST_AGE_LSB+:AGE_W] + 1'b1;
+    else record_age = rec_state[`ELD_ST_AGE_LSB+:AGE_W];
+    record_aged = record_age > age_limit;
+    record_lgrant = record_active && !record_fresh && record_age != '0 && (record_owed || !record_flight);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rec_valid) begin
+      floor_due[rec_index] <= record_lgrant;
+      floor_owed[rec_index] <= record_owed;
+      floor_flight[rec_index] <= record_active && !record_fresh && record_age != '0 && record_flight;
+      floor_aged[rec_index] <= record_aged;
+      floor_rate[rec_index] <= rec_sla[`ELD_SLA_ASSURED_LSB+:RATE_W] != '0;
+    end
+  end
+
+  // A floor is applied exactly when the rule gives one. It is the assured
+  // rate times at least one frame, within an assured credit that holds at
+  // least that rate, so it is above 0 whenever the rate is.
+  a_floor_rule :
+  assert property (@(posedge clk) disable iff (rst)
+      b_valid_reg |-> (b_floor_reg != '0) == (floor_due[b_index] && floor_rate[b_index]));
+  c_floor_lost_aged :
+  cover property (@(posedge clk) disable iff (rst)
+      b_valid_reg && b_floor_reg != '0 && floor_owed[b_index] && floor_aged[b_index]);
+  c_floor_carried :
+  cover property (@(posedge clk) disable iff (rst) b_valid_reg && b_floor_reg != '0 && !floor_owed[b_index]);
+  c_floor_in_flight :
+  cover property (@(posedge clk) disable iff (rst)
+      b_valid_reg && !floor_owed[b_index] && floor_flight[b_index] && floor_rate[b_index]);
 
 endmodule
 
