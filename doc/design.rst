@@ -713,25 +713,31 @@ one compare of ``t.since`` with 3.
 
 Stage A2 clamps the credits at their caps, takes the granted and hinted sums
 from the record after a fresh report and from the state entry otherwise, and
-forms the floor of a lost report as ``s.assured`` times the frame count.
-Counts of 1, 2 and 4 are shifts of the rate, and only a count of 3 needs an
-adder, so the floor takes one add and a four-way select. Stage A3 adds the
-hinted sum to the occupancy, once with the hinted words ``hw`` and once
-without, marks the estimate unknown when either sum is at 4,194,303, marks the
-report aged and limits the floor to the assured credit. Stage B subtracts the
-granted sum and floors the demand at ``hw``. The estimate is below ``hw`` when
-the occupancy plus the hinted sum is below the granted sum, so that compare
-runs beside the subtract, and the floor needs no stage of its own. Stage B
-also clears the lost-report floor when the report is not lost, the estimate
-is unknown or the report is aged. The guaranteed grant is sized from this
-demand. Stage C registers ``xdem`` beside it, taking ``hw`` when the report is
-aged and the demand otherwise, and stage H subtracts the guaranteed grant from
-``xdem``. The aged bit travels one stage with the demand, so the select sits
-between two registers and adds no logic to the estimate's path. Stage D takes
-the floor when the demand above the fixed credit is below it, and the assured
-credit or that demand, whichever is smaller, otherwise. This equals
-``min(ac, max(need, floor))`` because the floor is already limited to ``ac``,
-and both compares in stage D are between registers.
+forms the lost-report floor as ``s.assured`` times the frame count. Counts of
+1, 2 and 4 are shifts of the rate, and only a count of 3 needs an adder, so
+the floor takes one add and a four-way select. Stage A2 also decides whether
+the pass takes the floor (``lgrant``): always when the report is lost, and
+otherwise when there is no fresh report, ``age`` is above 0 and no grant is in
+flight. The kept grants that stage A registers for the granted sum are 0
+outside map frames ``F`` to ``M - 1``, so a grant in flight is a compare of
+each with 0 and 65,535 and an OR of the three, far shallower than the stage's
+adders. Stage A3 adds the hinted sum to the occupancy, once with the hinted
+words ``hw`` and once without, marks the estimate unknown when either sum is
+at 4,194,303, marks the report aged and limits the floor to the assured
+credit. Stage B subtracts the granted sum and floors the demand at ``hw``. The
+estimate is below ``hw`` when the occupancy plus the hinted sum is below the
+granted sum, so that compare runs beside the subtract, and the floor needs no
+stage of its own. Stage B also clears the floor when the pass does not take
+it. Neither the age limit nor an unknown estimate touches the floor. The
+guaranteed grant is sized from this demand. Stage C registers ``xdem`` beside
+it, taking ``hw`` when the report is aged and the demand otherwise, and stage
+H subtracts the guaranteed grant from ``xdem``. The aged bit travels one stage
+with the demand, so the select sits between two registers and adds no logic to
+the estimate's path. Stage D takes the floor when the demand above the fixed
+credit is below it, and the assured credit or that demand, whichever is
+smaller, otherwise. This equals ``min(ac, max(need, floor))`` because the
+floor is already limited to ``ac``, and both compares in stage D are between
+registers.
 
 Pass 2 takes the fit of a full excess request from the borrow of the subtract
 that leaves the rest of the budget. Synthesis then keeps that subtract ahead
