@@ -811,7 +811,8 @@ For an active allocation, pass 1 computes (all values unsigned, ``sat0(x)`` is
 for the maps built after the report's frame. ``owed`` is set when map frame
 ``F - 1`` held a grant for the allocation, so that its burst owed a report,
 and ``flight`` when one of the map frames ``F`` to ``M - 1`` held a grant,
-whose report is still to come (see Queue estimate).
+whose report is still to come (see Queue estimate). ``lgrant`` takes the
+``age`` of this pass, so a lost report gives it.
 
 The burst of map frame ``X`` carries a report that shapes map
 ``X + LEAD + 2`` at the earliest. At ``LEAD`` 2 an allocation whose grants
@@ -1008,7 +1009,8 @@ The following cases follow from the rules above:
      - no report is fresh, so ``gs`` and ``hs`` come from ``gsince`` and
        ``hsince``. The record is kept unless ``stale`` is set too.
    * - ``stale`` set (both counts at 254)
-     - no report is fresh and the record is cleared
+     - no report is fresh and the record is cleared, so nothing is owed or in
+       flight, and an allocation with ``age`` above 0 is granted ``floor``
    * - ``hgap`` set (hint gap count at 254)
      - ``hw`` is 0 for the pass, and the record is kept
    * - SLA commit that sets or clears ``coop``
