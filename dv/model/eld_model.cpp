@@ -1150,6 +1150,7 @@ struct PassItem {
   int alloc = 0;
   int run = -1;
   bool active = false;
+  bool suppressed = false;
   SlaEntry s;
   StateEntry t;
   bool state_bad = false;
@@ -1158,6 +1159,7 @@ struct PassItem {
   uint32_t hint_words = 0;
   int64_t occ = 0, gsince = 0, hsince = 0, age = 0, demand = 0, excess_demand = 0, fc = 0, ac = 0, want = 0;
   bool fresh = false;
+  bool owed = false;
   bool lost = false;
   bool carried = false;
   int64_t floor = 0;
@@ -1466,6 +1468,7 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     bool suppressed = sla_check == kReadUncorrectable || slot_check == kReadUncorrectable ||
                       state_check == kReadUncorrectable || hint_check == kReadUncorrectable ||
                       (item.run >= 0 && runs[item.run].bad);
+    item.suppressed = suppressed;
     item.active = !suppressed && item.s.enable && runs[item.run].entry.active;
     if (hint_check == kReadUncorrectable) hint_count.suppressed++;
 
@@ -1478,10 +1481,18 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
       else
         hint_count.ignored++;
     }
+
+    // Check whether the burst of map frame F - 1 owed a report: record entry LEAD + 2 - d, or gr3.
+    // The 65,535 marks of an uncorrectable entry count as no grant.
+    const StateEntry& t = item.t;
+    const uint32_t distance = (map_frame - t.stamp) & 0xFF;
+    const int64_t owed_entry = static_cast<int64_t>(tick_lead_) + 2 - static_cast<int64_t>(distance);
+    if (!stale && distance >= 1 && owed_entry >= 0)
+      item.owed = owed_entry < kRecordFrames ? record_held(t.g[owed_entry]) : t.gr3;
     if (!item.active) continue;
 
     const SlaEntry& s = item.s;
-    const StateEntry& t = item.t;
+    const bool owed = item.owed;
     bool fresh = slot.valid && slot.stamp == stamp_prev && !gap;
     if (s.coop && hinted) {
       item.hinted = true;
@@ -1491,7 +1502,6 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
 
     // Grants and hinted words of the recorded map frames from F to M - 1, and whether one of them
     // held a grant whose report is still to come
-    const uint32_t distance = (map_frame - t.stamp) & 0xFF;
     int64_t record_g = 0, record_h = 0;
     bool flight = false;
     for (int i = 0; i < kRecordFrames; ++i)
@@ -1501,12 +1511,6 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
         flight = flight || record_held(t.g[i]);
       }
 
-    // Check whether the burst of map frame F - 1 owed a report: record entry LEAD + 2 - d, or gr3.
-    // The 65,535 marks of an uncorrectable entry count as no grant.
-    const int64_t owed_entry = static_cast<int64_t>(tick_lead_) + 2 - static_cast<int64_t>(distance);
-    bool owed = false;
-    if (!stale && distance >= 1 && owed_entry >= 0)
-      owed = owed_entry < kRecordFrames ? record_held(t.g[owed_entry]) : t.gr3;
     const bool lost = owed && !fresh;
     item.fresh = fresh;
     item.lost = lost;
@@ -1589,6 +1593,9 @@ void Model::pass_port(int p, uint32_t frame, const WindowPart& request, bool wit
     moved.h[0] = hinted_words;
     moved.stamp = map_frame & 0xFF;
     t = moved;
+
+    // Count the owed report of a suppressed allocation as lost, as it takes no report
+    if (item.suppressed && item.owed) t.age = std::min<uint32_t>(t.age + 1, 15);
     if (!item.active) continue;
 
     int64_t used_fixed = std::min(item.fc, item.pg);

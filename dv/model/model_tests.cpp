@@ -3767,6 +3767,220 @@ static void test_record_gr3_moves() {
   expect_settled(b, "gr3 moves");
 }
 
+// UEs that a table's reads recorded with a code
+static int count_table_code(const Model& m, int table, int code) {
+  int n = 0;
+  for (const ErrorEvent& event : m.event_log) n += event.record == kRecSla + table && event.code == code;
+  return n;
+}
+
+// Lead, the table whose read is made uncorrectable (1 the report slot, 0 the SLA entry), and an
+// age set before the suppressed pass
+struct SuppressedCase {
+  int lead;
+  int table;
+  uint32_t age;
+};
+
+// A suppressed allocation whose report was owed counts it as lost. At lead 0 the allocation of
+// the sparse test is granted 190 in every even map (words from frame 2), and at lead 2 the one of
+// the gr3 test is granted 174 in map 10 (words from frame 5). Pass 13 (lead 0, map 12 owed
+// through g1) or pass 11 (lead 2, map 10 owed through gr3) is suppressed by a double-bit error in
+// the report slot that holds the owed report, or by one in the SLA entry, which leaves the good
+// fresh report in its slot unread. Either way the pass empties the slot, raises age by 1 (14 and
+// 15 give 15) and moves the record on with no grant, every other field as read, so since stays at
+// 1 or 3. The next pass owes no report, as the suppressed pass built map 14 with no grant, and has
+// none in flight, so it takes up the lost-report grant: since + 1 frames, 190 in map 15 at lead 0
+// (two frames, although three have passed since map 12), and four, 380 in map 15 at lead 2. At
+// lead 0 the report of frame 15 shows 285, granted in map 17, and 190 follows in every odd map. At
+// lead 2 it shows 475, of which map 19 takes the capped 380 and map 20 the 95 left.
+static void test_record_suppressed_owed() {
+  std::printf("grant accounting: the owed report of a suppressed allocation is lost\n");
+  const SuppressedCase cases[] = {{0, 1, 0}, {0, 0, 0}, {0, 1, 14}, {0, 1, 15}, {2, 1, 0}, {2, 0, 0}};
+  for (const SuppressedCase& c : cases) {
+    std::string what = "lead " + std::to_string(c.lead) + (c.table == 1 ? ", report slot UE" : ", SLA entry UE");
+    if (c.age > 0) what += ", age " + std::to_string(c.age) + " before";
+    const bool lead0 = c.lead == 0;
+    const uint32_t first_words = lead0 ? 2 : 5;
+    const uint32_t suppressed = lead0 ? 13 : 11;
+    const uint32_t frames = lead0 ? 24 : 18;
+    const uint32_t fresh_pass = 16;
+    const uint32_t raised = std::min<uint32_t>(c.age + 1, 15);
+    const int parity = (suppressed - 1) & 1;
+    RecordBench b(c.lead, 20000, 4);
+    b.sla(0, 0, 95, false, 4);
+    b.queue[0] = 0;
+    for (uint32_t f = first_words; f < frames; ++f) b.arrivals[{0, f}] = 95;
+    for (uint32_t f = 0; f < frames; ++f) {
+      report_burst(b, 0, {});
+      if (f == suppressed) {
+        EXPECT_EQ(b.m.slots[0][0][parity].valid, true, (what + ": owed report in its slot").c_str());
+        EXPECT_EQ(b.state(0).age, 0, (what + ": age before the suppressed pass").c_str());
+        if (c.age > 0) b.m.state[0][0].age = c.age;
+        b.m.table_injection[c.table].kind = 2;
+      }
+      b.run();
+      const std::string which = std::to_string(f);
+
+      // Check the entry written for the suppressed pass
+      if (f == suppressed) {
+        const StateEntry& t = b.state(0);
+        EXPECT_EQ(t.age, raised, (what + ": age raised by the suppressed pass").c_str());
+        EXPECT_EQ(t.since, lead0 ? 1 : 3, (what + ": since as read").c_str());
+        EXPECT_EQ(t.ac, lead0 ? 206 : 380, (what + ": assured credit as read").c_str());
+        EXPECT_EQ(t.fc, 0, (what + ": fixed credit as read").c_str());
+        EXPECT_EQ(t.occ, lead0 ? 190 : 174, (what + ": occupancy as read, report not taken").c_str());
+        EXPECT_EQ(t.gsince, lead0 ? 190 : 174, (what + ": gsince as read").c_str());
+        EXPECT_EQ(t.hsince, 0, (what + ": hsince as read").c_str());
+        expect_record(t, 14, {0, 0, lead0 ? 190u : 0u}, {0, 0, 0}, what + ": record moved on");
+        EXPECT_EQ(t.gr3, false, (what + ": gr3 of a map without grant").c_str());
+        EXPECT_EQ(b.m.slots[0][0][parity].valid, false, (what + ": slot emptied").c_str());
+      }
+      if (f == suppressed + 1) {
+        EXPECT_EQ(b.state(0).ac, lead0 ? 111 : 0, (what + ": assured credit after the floor").c_str());
+        EXPECT_EQ(b.state(0).since, 0, (what + ": since after the floor's grant").c_str());
+      }
+      const uint32_t age = f >= suppressed && f < fresh_pass ? raised : 0;
+      EXPECT_EQ(b.state(0).age, age, (what + ": age after pass " + which).c_str());
+    }
+    EXPECT_EQ(count_table_code(b.m, c.table, kCodeDoubleBit), 1, (what + ": one UE of the table read").c_str());
+    EXPECT_EQ(count_code(b.m, kCodeDoubleBit), 1, (what + ": no other UE").c_str());
+
+    // Demands, floors and grants, worked pass by pass
+    std::map<uint32_t, int64_t> demands;
+    std::map<uint32_t, int> grants;
+    if (lead0) {
+      demands = {{5, 269}, {7, 190}, {9, 190}, {11, 190}, {13, -1}, {16, 285}, {18, 190}, {20, 190}, {22, 190}};
+      grants = {{4, 16},   {6, 269},  {8, 190},  {10, 190}, {12, 190},
+                {15, 190}, {17, 285}, {19, 190}, {21, 190}, {23, 190}};
+    } else {
+      demands = {{7, 174}, {11, -1}, {16, 475}, {17, 95}};
+      grants = {{6, 16}, {10, 174}, {15, 380}, {19, 380}, {20, 95}};
+    }
+    for (uint32_t pass = 0; pass < frames; ++pass) {
+      const std::string which = std::to_string(pass);
+      const int64_t floor = pass == suppressed ? -1 : pass == suppressed + 1 ? (lead0 ? 190 : 380) : 0;
+      EXPECT_EQ(b.demand(0, pass), demands[pass], (what + ": demand of pass " + which).c_str());
+      EXPECT_EQ(b.lost(0, pass), false, (what + ": no active pass finds a report lost, pass " + which).c_str());
+      EXPECT_EQ(b.floor(0, pass), floor, (what + ": floor of pass " + which).c_str());
+      EXPECT_EQ(b.carried(0, pass), pass == suppressed + 1,
+                (what + ": lost-report grant taken up in pass " + which).c_str());
+    }
+    for (uint32_t map = 1; map <= frames + c.lead; ++map)
+      EXPECT_EQ(b.granted(0, map), grants[map], (what + ": grant in map " + std::to_string(map)).c_str());
+    EXPECT_EQ(b.queue[0], lead0 ? 190 : 665, (what + ": queue after the last burst").c_str());
+    expect_settled(b, what);
+  }
+}
+
+// A suppressed pass that owes no report keeps the age. At lead 0, the allocation granted 190 in
+// every even map has the report of frame 10 lost, so pass 11 raises age to 1 and grants the floor
+// of 190 in map 12. Pass 12 reads an empty slot with a double-bit error and is suppressed. Map 11
+// held no grant, so nothing was owed: age stays at 1, and since (0) and the assured credit (111)
+// stay as read. The report of frame 12 is fresh at pass 13 and shows 190, granted in map 14 from
+// the credit of 206, and the grants of every even map go on.
+static void test_record_suppressed_not_owed() {
+  std::printf("grant accounting: a suppressed pass that owes no report keeps the age\n");
+  RecordBench b(0, 20000, 4);
+  b.sla(0, 0, 95, false, 4);
+  b.queue[0] = 0;
+  for (uint32_t f = 2; f < 18; ++f) b.arrivals[{0, f}] = 95;
+  for (uint32_t f = 0; f < 18; ++f) {
+    report_burst(b, 0, {10});
+    if (f == 12) {
+      EXPECT_EQ(b.m.slots[0][0][1].valid, false, "no report of frame 11 in its slot");
+      b.m.table_injection[1].kind = 2;
+    }
+    b.run();
+    const std::string which = std::to_string(f);
+    if (f == 12) {
+      const StateEntry& t = b.state(0);
+      EXPECT_EQ(t.since, 0, "since as read");
+      EXPECT_EQ(t.ac, 111, "assured credit as read");
+      EXPECT_EQ(t.gsince, 380, "gsince as read");
+      expect_record(t, 13, {0, 190, 0}, {0, 0, 0}, "record moved on");
+      EXPECT_EQ(t.gr3, true, "gr3 of map 10");
+    }
+    EXPECT_EQ(b.state(0).age, f == 11 || f == 12 ? 1 : 0, ("age after pass " + which).c_str());
+  }
+  EXPECT_EQ(count_table_code(b.m, 1, kCodeDoubleBit), 1, "one UE of the report read");
+  std::map<uint32_t, int64_t> demands = {{5, 269}, {7, 190}, {9, 190}, {12, -1}, {13, 190}, {15, 190}, {17, 190}};
+  for (uint32_t pass = 0; pass < 18; ++pass) {
+    const std::string which = std::to_string(pass);
+    EXPECT_EQ(b.demand(0, pass), demands[pass], ("demand of pass " + which).c_str());
+    EXPECT_EQ(b.lost(0, pass), pass == 11, ("report lost in pass " + which).c_str());
+    EXPECT_EQ(b.floor(0, pass), pass == 11 ? 190 : pass == 12 ? -1 : 0, ("floor of pass " + which).c_str());
+    EXPECT_EQ(b.carried(0, pass), false, ("no lost-report grant taken up in pass " + which).c_str());
+  }
+  for (uint32_t map = 1; map <= 18; ++map) {
+    const int expected = map == 4 ? 16 : map == 6 ? 269 : map >= 8 && map % 2 == 0 ? 190 : 0;
+    EXPECT_EQ(b.granted(0, map), expected, ("grant in map " + std::to_string(map)).c_str());
+  }
+  EXPECT_EQ(b.queue[0], 285, "queue after the last burst");
+  expect_settled(b, "suppressed pass without an owed report");
+}
+
+// An inactive allocation keeps every field as read, its age included, even when its report was
+// owed. At lead 0 the allocation granted 190 in every even map is inactive at pass 13, its ONU
+// inactive or its SLA entry committed with enable clear, while the report of frame 12 (map 12
+// granted) waits in its slot. The pass empties the slot and moves the record on, and age stays
+// 0, so pass 14 has no lost-report grant. Passes 14 and 15 grant nothing, and pass 16, four
+// passes after the last grant (since is kept at 1 by pass 13), polls with 16 words in map 17.
+// That burst reports 649 words (frames 12 to 17 less the poll), so pass 18 grants the capped
+// 380 in map 19 and pass 19 the 95 of its credit in map 20 against the 269 left.
+static void test_record_inactive_owed() {
+  std::printf("grant accounting: an inactive allocation keeps its age\n");
+  for (bool onu_off : {true, false}) {
+    const std::string what = onu_off ? "ONU inactive" : "SLA enable clear";
+    RecordBench b(0, 20000, 4);
+    b.sla(0, 0, 95, false, 4);
+    b.queue[0] = 0;
+    for (uint32_t f = 2; f < 20; ++f) b.arrivals[{0, f}] = 95;
+    for (uint32_t f = 0; f < 20; ++f) {
+      report_burst(b, 0, {});
+      if (f == 13) {
+        EXPECT_EQ(b.m.slots[0][0][0].valid, true, (what + ": owed report in its slot").c_str());
+        if (onu_off)
+          b.onu_active(0, false);
+        else
+          b.sla(0, 0, 95, false, 4, false);
+      }
+      if (f == 14) {
+        if (onu_off)
+          b.onu_active(0, true);
+        else
+          b.sla(0, 0, 95, false, 4);
+      }
+      b.run();
+      if (f == 13) {
+        const StateEntry& t = b.state(0);
+        EXPECT_EQ(t.since, 1, (what + ": since as read").c_str());
+        EXPECT_EQ(t.ac, 206, (what + ": assured credit as read").c_str());
+        EXPECT_EQ(t.occ, 190, (what + ": occupancy as read").c_str());
+        EXPECT_EQ(t.gsince, 190, (what + ": gsince as read").c_str());
+        expect_record(t, 14, {0, 0, 190}, {0, 0, 0}, what + ": record moved on");
+        EXPECT_EQ(t.gr3, false, (what + ": gr3 of map 11").c_str());
+        EXPECT_EQ(b.m.slots[0][0][0].valid, false, (what + ": slot emptied").c_str());
+      }
+      EXPECT_EQ(b.state(0).age, 0, (what + ": age after pass " + std::to_string(f)).c_str());
+    }
+    EXPECT_EQ(count_code(b.m, kCodeDoubleBit), 0, (what + ": no UE").c_str());
+    std::map<uint32_t, int64_t> demands = {{5, 269}, {7, 190}, {9, 190}, {11, 190}, {13, -1}, {18, 649}, {19, 269}};
+    for (uint32_t pass = 0; pass < 20; ++pass) {
+      const std::string which = std::to_string(pass);
+      EXPECT_EQ(b.demand(0, pass), demands[pass], (what + ": demand of pass " + which).c_str());
+      EXPECT_EQ(b.lost(0, pass), false, (what + ": no report lost in pass " + which).c_str());
+      EXPECT_EQ(b.floor(0, pass), pass == 13 ? -1 : 0, (what + ": floor of pass " + which).c_str());
+      EXPECT_EQ(b.carried(0, pass), false, (what + ": no lost-report grant in pass " + which).c_str());
+    }
+    std::map<uint32_t, int> grants = {{4, 16}, {6, 269}, {8, 190}, {10, 190}, {12, 190}, {17, 16}, {19, 380}, {20, 95}};
+    for (uint32_t map = 1; map <= 20; ++map)
+      EXPECT_EQ(b.granted(0, map), grants[map], (what + ": grant in map " + std::to_string(map)).c_str());
+    EXPECT_EQ(b.queue[0], 459, (what + ": queue after the last burst").c_str());
+    expect_settled(b, what);
+  }
+}
+
 // An allocation offered exactly its assured 95 words a frame (fixed 0, poll 4, capacity 20,000,
 // AGE_LIMIT 4) from the frame before its first poll settles into grants every other frame at lead
 // 0 and every third frame at lead 1. Lead 0, words from frame 2: the poll of map 4 reports 269,
@@ -4316,6 +4530,9 @@ int main() {
   test_record_aged_floor();
   test_record_state_ue_gr3();
   test_record_gr3_moves();
+  test_record_suppressed_owed();
+  test_record_suppressed_not_owed();
+  test_record_inactive_owed();
   test_record_lost_sparse();
   test_record_lost_catch_up();
   test_record_lost_gr3_floor();
