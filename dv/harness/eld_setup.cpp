@@ -83,6 +83,19 @@ void setup_port(Harness& h, int p, const PortSetup& setup) {
   h.offset[p] = setup.offset;
 }
 
+void assign_owners(PortSetup& setup, std::mt19937& rng, int onus, int first, int onu) {
+  int left = 1 + rng() % 3;
+  for (int a = first; a < static_cast<int>(setup.allocations.size()); ++a) {
+    if (left == 0) {
+      onu = std::min(onu + 1, onus - 1);
+      left = 1 + rng() % 3;
+    }
+    setup.allocations[a].onu = onu;
+    left--;
+  }
+  setup.onus = onu + 1;
+}
+
 std::vector<char> spread_rates(int count, double share_25g) {
   std::vector<char> rates(count, 0);
   double carry = 0.0;

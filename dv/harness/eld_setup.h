@@ -71,6 +71,10 @@ struct PortSetup {
 // Queue the writes that configure and enable port p, without committing
 void setup_port(Harness& h, int p, const PortSetup& setup);
 
+// Give the allocations from first on to owners one to three at a time, starting at ONU onu, the
+// last ONU taking the rest if ONUs run out, and count the ONUs used
+void assign_owners(PortSetup& setup, std::mt19937& rng, int onus, int first, int onu);
+
 // Rates for count ONUs: every one at 25G from the given share, spread evenly
 std::vector<char> spread_rates(int count, double share_25g);
 

@@ -30,21 +30,6 @@ struct MixedAlloc {
   bool limited = false;
 };
 
-// Give the allocations from first on to owners one to three at a time, starting at ONU onu, the
-// last ONU taking the rest if ONUs run out, and count the ONUs used
-void assign_owners(PortSetup& setup, std::mt19937& rng, int onus, int first, int onu) {
-  int left = 1 + rng() % 3;
-  for (int a = first; a < static_cast<int>(setup.allocations.size()); ++a) {
-    if (left == 0) {
-      onu = std::min(onu + 1, onus - 1);
-      left = 1 + rng() % 3;
-    }
-    setup.allocations[a].onu = onu;
-    left--;
-  }
-  setup.onus = onu + 1;
-}
-
 // Draw one port's mixed population. Fixed plus assured adds up to most of the budget left
 // after the overhead of every allocation and burst, and the offered load is 150% of the
 // usable frame.
