@@ -134,6 +134,12 @@ TOP_TESTS += lost_reports_lead2@min.1
 TOP_TESTS += lost_reports_exact@min.1
 TOP_TESTS += lost_reports_exact_lead1@min.1
 TOP_TESTS += lost_reports_exact_lead2@min.1
+TOP_TESTS += lost_runs@min.1
+TOP_TESTS += lost_runs_lead1@min.1
+TOP_TESTS += lost_runs_lead2@min.1
+TOP_TESTS += lost_window@min.1
+TOP_TESTS += lost_window_lead1@min.1
+TOP_TESTS += lost_window_lead2@min.1
 TOP_TESTS += one_port@mid.1
 TOP_TESTS += all_ports@mid.1
 TOP_TESTS += latency@mid.1
@@ -288,6 +294,20 @@ REGRESS_TESTS += lost_reports_exact_lead2@mid.1
 REGRESS_TESTS += lost_reports_exact@max.1
 REGRESS_TESTS += lost_reports_exact_lead1@max.1
 REGRESS_TESTS += lost_reports_exact_lead2@max.1
+# lost_runs and lost_window at every lead at mid and max (min in CI), some 200 s and 390 s of
+# processor time each for the same targets on every port
+REGRESS_TESTS += lost_runs@mid.1
+REGRESS_TESTS += lost_runs_lead1@mid.1
+REGRESS_TESTS += lost_runs_lead2@mid.1
+REGRESS_TESTS += lost_window@mid.1
+REGRESS_TESTS += lost_window_lead1@mid.1
+REGRESS_TESTS += lost_window_lead2@mid.1
+REGRESS_TESTS += lost_runs@max.1
+REGRESS_TESTS += lost_runs_lead1@max.1
+REGRESS_TESTS += lost_runs_lead2@max.1
+REGRESS_TESTS += lost_window@max.1
+REGRESS_TESTS += lost_window_lead1@max.1
+REGRESS_TESTS += lost_window_lead2@max.1
 
 TOP_TESTS_SIM += axil_rules@min.1
 # Harness runs under the simulator of make regress only, outside CI, because the
@@ -305,34 +325,14 @@ KNOWN_FAILING :=
 # the frame at eight ports, and the last entries read (the end of port 6 and the start of
 # port 7) meet the next pass's writes, so they differ from the model's state of the frame
 KNOWN_FAILING += top-report_gap_record@max.1-vl
-# lost_reports_exact at lead 0: on every port, the exact targets assured 95 at poll 4 and fixed
-# 100 plus assured 200 at poll 4 receive 98.17% and 98.96% of fixed plus assured with the credit
-# carried across the window's edges, as the model gives. Each enters the window with the credit
-# that it parked while offered nothing, above what its steady service parks, and the window's
-# first one or two passes clip it at its cap of four frames (111 and 200 words, the whole
-# shortfall) before its first loss; the window counts the credit carried in as owed (review row
-# J6). Bad CRCs only and no losses give the same figures
-KNOWN_FAILING += top-lost_reports_exact@min.1-vl
-KNOWN_FAILING += top-lost_reports_exact@mid.1-vl
-KNOWN_FAILING += top-lost_reports_exact@max.1-vl
-# lost_reports_exact at lead 1: on every port, assured 95 at poll 4, fixed 100 plus assured 200
-# at poll 4 and fixed 60 plus assured 140 receive 96.61%, 98.44% and 98.59%, as the model gives.
-# The window's first two or three passes clip the credit that each parked while offered nothing
-# at its cap of four frames (206, 300 and 180 words, the whole shortfall) before its first loss;
-# the window counts the credit carried in as owed (review row J6). Bad CRCs only and no losses
-# give the same figures
-KNOWN_FAILING += top-lost_reports_exact_lead1@min.1-vl
-KNOWN_FAILING += top-lost_reports_exact_lead1@mid.1-vl
-KNOWN_FAILING += top-lost_reports_exact_lead1@max.1-vl
-# lost_reports_exact at lead 2: on every port, assured 95 at poll 4, fixed 100 plus assured 200
-# at poll 4 and fixed 60 plus assured 140 receive 95.05%, 97.92% and 98.12%, as the model gives.
-# The window's first two to four passes clip the credit that each parked while offered nothing at
-# its cap of four frames (301, 400 and 240 words, the whole shortfall) before its first loss;
-# the window counts the credit carried in as owed (review row J6). Bad CRCs only and no losses
-# give the same figures
-KNOWN_FAILING += top-lost_reports_exact_lead2@min.1-vl
-KNOWN_FAILING += top-lost_reports_exact_lead2@mid.1-vl
-KNOWN_FAILING += top-lost_reports_exact_lead2@max.1-vl
+# lost_runs and lost_window at every lead and set: the RTL and model end the lost-report grant
+# once the report is aged and drop a lost-report grant that pass 1 defers, where the
+# specification carries it through both (Queue estimate). On every port each target that loses
+# reports is left with words waiting for good: at leads 0, 1 and 2, 1.40, 1.90 and 2.40 frames of
+# its assured words after 5 lost reports in a row, 12.8 to 14.2 frames after 8, and 2.42, 2.92
+# and 4.42 frames after one lost report under a discovery window, where 0.64 is allowed
+KNOWN_FAILING += top-lost_runs%
+KNOWN_FAILING += top-lost_window%
 
 # Modules that elaboration keeps as black boxes besides the SRAM macros
 ELAB_BLACKBOXES :=
@@ -403,6 +403,7 @@ HARNESS_SRCS += dv/harness/eld_tests_hints.cpp
 HARNESS_SRCS += dv/harness/eld_tests_coop.cpp
 HARNESS_SRCS += dv/harness/eld_sla_window.cpp
 HARNESS_SRCS += dv/harness/eld_tests_grant.cpp
+HARNESS_SRCS += dv/harness/eld_tests_lost.cpp
 
 # Parts of a top-level entry test@set.seed
 top_name = $(word 1,$(subst @, ,$(basename $(1))))
@@ -761,7 +762,7 @@ VERILATOR_COVERAGE ?= verilator_coverage
 # cover points are counted in the logs of the min-set runs. Known failures are left
 # out, because a failed run leaves no coverage file.
 COV_TOP_TESTS := $(foreach t,$(TOP_TESTS),$(if $(filter min,$(call top_set,$(t))),\
-	$(if $(filter top-$(t)-vl,$(KNOWN_FAILING)),,$(t))))
+	$(if $(filter $(KNOWN_FAILING),top-$(t)-vl),,$(t))))
 
 COV_UNIT_TESTS := $(foreach t,$(UNIT_TESTS),$(if $(filter $(KNOWN_FAILING),unit-$(t)-vl),,$(t)))
 

@@ -48,7 +48,9 @@ Testbench structure
    * - SLA window
      - ``dv/harness/eld_sla_window.*``
      - the 64 passes of an SLA test, the credit at their edges and the
-       judgement of every allocation (see SLA accounting)
+       judgement of every allocation, and the growth of the words waiting
+       for a grant of an allocation offered exactly its fixed plus assured
+       (see SLA accounting)
    * - Invariants
      - ``dv/harness/eld_invariants.*``
      - the layout, class and guaranteed-grant invariants on every run (see
@@ -62,7 +64,8 @@ Testbench structure
      - ``dv/harness/eld_tests.cpp``, ``eld_tests_review.cpp``,
        ``eld_tests_reports.cpp``, ``eld_tests_ranging.cpp``,
        ``eld_tests_drift.cpp``, ``eld_tests_sla.cpp``, ``eld_tests_behaviours.cpp``,
-       ``eld_tests_hints.cpp``, ``eld_tests_grant.cpp``
+       ``eld_tests_hints.cpp``, ``eld_tests_grant.cpp``,
+       ``eld_tests_lost.cpp``
      - named scenarios with fixed seeds
 
 The core clock (480 MHz) and the line clock (311.04 MHz) are generated from one
@@ -611,30 +614,77 @@ Tests
        none. Each loses runs of one, two, three and four reports in a row in
        its next bursts, bad CRCs and missing bursts mixed, the runs starting 13
        frames apart from pass 8 to 11 of the window, and a good report follows
-       each run before the next starts. Each is judged as SLA accounting gives
-       over the same 64 passes, and the run also fails unless each lost every
-       report of its runs, had a pass before its first loss that granted its
-       whole demand, and held a report as old as its longest run. The largest
-       queue that an exact target left after a burst before its first loss is
-       printed. CI runs the ``min`` set, and ``make regress`` the ``mid`` and
-       ``max`` sets. The runs are in ``KNOWN_FAILING``. With the four-frame
-       credit cap and the lost-report floor,
+       each run before the next starts. Each is held to the growth of its
+       waiting words (see SLA accounting), and the run goes on until every
+       exact target has a whole grant period 64 frames after its first loss.
+       Its figure over the window of ``lost_reports`` is printed beside it
+       and not judged. The run also fails unless each lost every report of
+       its runs, had a pass before its first loss that granted its whole
+       demand, and held a report as old as its longest run. CI runs the
+       ``min`` set, and ``make regress`` the ``mid`` and ``max`` sets.
+       Judged by the window, every run failed, with the same figures on
+       every port: assured 95 at poll 4 received 98.17%, 96.61% and 95.05%
+       at leads 0, 1 and 2, fixed 100 plus assured 200 98.96%, 98.44% and
+       97.92%, and fixed 60 plus assured 140 99.06%, 98.59% and 98.12%. Each
+       shortfall was assured credit that the target parked while it was
+       offered nothing and that its cap clipped in the window's first passes,
+       before its first loss (review row J6). Judged by its waiting words,
        ``make test-top-lost_reports_exact@min.1-vl`` and its ``_lead1`` and
-       ``_lead2`` tests failed, and the ``mid`` and ``max`` runs of
-       ``make regress`` with the same figures on every port: assured 95 at poll 4 received 98.17%, 96.61%
-       and 95.05% at leads 0, 1 and 2, fixed 100 plus assured 200 98.96%,
-       98.44% and 97.92%, assured 160 at poll 1 99.69%, 99.53% and 99.38%,
-       and fixed 60 plus assured 140 99.06%, 98.59% and 98.12%, by total grant
-       100.00% to 104.69% of fixed plus assured. Each shortfall is assured
-       credit clipped at its cap in the window's first one to four passes,
-       before the target's first lost report (111, 200, 32 and 120 words at
-       lead 0, 206, 300, 48 and 180 at lead 1, 301, 400, 64 and 240 at lead
-       2). The target parked its credit while it was offered nothing and
-       enters the window with more credit than its steady service parks,
-       which the window counts as carried in (review row J6). In copies of
-       the test with the exact targets' runs made bad CRCs only, or no
-       losses at all, the figures were the same at every lead, so none of
-       the shortfall comes from the lost reports
+       ``_lead2`` tests passed on the same RTL and model, and so did their
+       ``mid`` and ``max`` runs, with the same figures on every port. The
+       waiting words of every exact target fell by 1.5 to 3 frames of fixed
+       plus assured, because after a missing burst the design grants the
+       words that the ONU kept, which the waiting words count as covered by
+       the grant that the ONU left unused
+     - SLA target, R4
+   * - ``lost_runs``, ``lost_runs_lead1``, ``lost_runs_lead2``
+     - map lead 0, 1 and 2, on every port capacity 20,000 and ``BURST`` at
+       its reset value (guard 16, ``MIN_GRANT`` 16, ``AGE_LIMIT`` 4). Five
+       targets, assured only at poll 4 without excess weight and each on an
+       ONU of its own, are offered nothing until their first poll burst
+       after the fifth pass, and exactly their assured words in every frame
+       from that burst on. Forty other allocations of every kind on the other
+       ONUs take the rest of 150% of the capacity and lose 2.5% of their
+       reports to a bad CRC and 2.5% of their bursts. In steady service, the
+       reports of the next 5 bursts of assured 158 and the next 8 of assured
+       95 fail their CRC from 16 frames after the load starts, and those of
+       5 bursts of assured 240 and 8 of assured 189 from 22 frames after it.
+       Assured 120 loses none. Each target is held to the growth of its
+       waiting words (see SLA accounting), the control from the first loss
+       on its port. The run also fails unless every loss was found lost by
+       the pass that read it and each report reached the age of its run.
+       ``make test-top-lost_runs@min.1-vl`` and the ``_lead1`` and ``_lead2``
+       tests failed on the RTL and model that end the lost-report grant once
+       the report is aged. At leads 0, 1 and 2 the runs of 5 left 1.40, 1.90
+       and 2.40 frames of assured words waiting for good (assured 158, and
+       1.43, 1.93 and 2.43 for assured 240), and the runs of 8 12.83, 13.33
+       and 13.83 frames (assured 95, and 13.16, 13.66 and 14.16 for assured
+       189), against a limit of 0.64. Assured 120 grew by 0. The ``mid`` and
+       ``max`` runs of ``lost_runs_lead2`` gave the same figures on every
+       port
+     - SLA target, R4
+   * - ``lost_window``, ``lost_window_lead1``, ``lost_window_lead2``
+     - the ports, loads and targets of ``lost_runs`` with four targets
+       (assured 189, 240, 158 and 95). From 16 frames after the load starts,
+       in the first burst frame that holds a burst of both, assured 189 and
+       240 each lose one report to a bad CRC. While the pass of that frame
+       runs, the host requests a discovery window of 65,535 words, so the
+       pass that finds the reports lost places the window in its map, and
+       that map and the next carry the window and its remainder and leave no
+       budget. Assured 158 and 95 see the window alone. Each target is held
+       to the growth of its waiting words as in ``lost_runs``, and the run
+       also fails unless the pass that read the lost reports found them lost
+       and granted nothing, and the two maps carried the window and its
+       remainder. ``make test-top-lost_window@min.1-vl`` and the ``_lead1``
+       and ``_lead2`` tests failed on the RTL and model that drop a
+       lost-report grant that pass 1 defers. At leads 0, 1 and 2 assured 189
+       was left with 2.42, 2.92 and 4.42 frames of assured words waiting for
+       good, and assured 240 with 2.43, 2.93 and 4.43, against a limit of
+       0.64. The window alone cost assured 158 and 95 nothing at leads 0 and
+       1, and 0.50 frames at lead 2, where their grants came every fourth
+       frame before the window and every frame after it. The ``mid`` and
+       ``max`` runs of ``lost_window_lead2`` gave the same figures on every
+       port
      - SLA target, R4
    * - ``faults``
      - burst fault campaign (missing, early and late swept across the window,
@@ -1265,6 +1315,23 @@ again for the cooperative ones, the count judged each way and the worst of
 each (the lowest and highest for those without excess weight), and the
 offered-in-full figures without the carried credit beside them.
 
+An allocation that is offered exactly its fixed plus assured and loses
+reports is judged instead on the words that wait for a grant (``QueueGrowth``
+in the same files), because the window would count as owed the credit that
+it parked while it had nothing queued. After the burst of each map frame,
+the waiting words are the words that have arrived less those that grants
+have covered. A grant covers waiting words also when the ONU leaves its
+burst missing, because the allocation received the bandwidth. The waiting
+words are averaged over a period of the allocation's grants, from a grant
+up to the frame before the next, once over the last whole period that ends
+by its first lost burst and once over the last whole period of the run,
+which must start at least 64 frames after the first lost burst and 16
+frames after the last. The second average may exceed the first by at most
+1% of 64 frames of fixed plus assured. Words that an event leaves waiting
+for good raise the second average, and credit that the allocation could not
+use while no words waited is owed nothing. A run fails when either period is
+missing or lacks a sample.
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -1408,8 +1475,12 @@ Known issues
 ~~~~~~~~~~~~
 
 ``KNOWN_FAILING`` lists ``report_gap_record@max.1``, a timing fault of the
-test (see the README's known issues), and the runs of
-``lost_reports_exact`` at each lead and set (see its entry in Tests).
+test (see the README's known issues), and every run of ``lost_runs`` and
+``lost_window``. The RTL and model end the lost-report grant once the report
+is aged and drop a lost-report grant that pass 1 defers, while the
+specification carries it through both (see Queue estimate), so each target
+that loses reports is left with words waiting for good (see their entries in
+Tests).
 
 ``grant_once`` was run on the release 1.2 RTL and model, which agree on
 every map. It passed at lead 0 and failed at leads 1 and 2 at every set,

@@ -35,6 +35,7 @@ void register_stored_tests(std::map<std::string, TestFunction>& tests);
 void register_hint_tests(std::map<std::string, TestFunction>& tests);
 void register_coop_tests(std::map<std::string, TestFunction>& tests);
 void register_grant_tests(std::map<std::string, TestFunction>& tests);
+void register_lost_tests(std::map<std::string, TestFunction>& tests);
 }  // namespace eld
 
 int main(int argc, char** argv) {
@@ -59,6 +60,7 @@ int main(int argc, char** argv) {
   eld::register_hint_tests(tests);
   eld::register_coop_tests(tests);
   eld::register_grant_tests(tests);
+  eld::register_lost_tests(tests);
   if (test == "list") {
     for (const auto& entry : tests) std::printf("%s\n", entry.first.c_str());
     return 0;

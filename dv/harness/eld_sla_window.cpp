@@ -5,6 +5,8 @@
 #include <algorithm>
 #include <cstdio>
 #include <map>
+#include <string>
+#include <vector>
 
 namespace eld {
 
@@ -61,7 +63,14 @@ void SlaWindow::print_passes(int p, int a) const {
 }
 
 void SlaWindow::judge(const std::string& name, const std::vector<int>& counts,
-                      const std::function<bool(int p, int a)>& held) {
+                      const std::function<bool(int p, int a)>& held, bool binding) {
+  auto miss = [&](const std::string& text) {
+    if (binding)
+      h_.fail(text);
+    else
+      h_.note("outside the SLA window's target, not judged by it: " + text);
+  };
+
   // Sum each allocation's grants and what its passes owed, over the passes of the window
   struct Sum {
     int passes = 0;
@@ -127,7 +136,7 @@ void SlaWindow::judge(const std::string& name, const std::vector<int>& counts,
                         "%llu owed (%.4f)", label.c_str(), static_cast<long long>(alloc.least_offered),
                         static_cast<unsigned long long>(sum.guaranteed), static_cast<unsigned long long>(sum.owed),
                         ratio);
-          if (++shown_below_owed <= kFailuresShown) h_.fail(text);
+          if (++shown_below_owed <= kFailuresShown) miss(text);
           if (shown_below_owed == 1) print_passes(p, a);
         }
         continue;
@@ -155,7 +164,7 @@ void SlaWindow::judge(const std::string& name, const std::vector<int>& counts,
           std::snprintf(text, sizeof(text),
                         "%s without excess: %llu words granted, %.0f credit carried, fixed plus assured %.0f (%.4f)",
                         label.c_str(), static_cast<unsigned long long>(sum.total), carried, full, ratio);
-          if (++shown_outside <= kFailuresShown) h_.fail(text);
+          if (++shown_outside <= kFailuresShown) miss(text);
           if (shown_outside == 1) print_passes(p, a);
         }
       } else {
@@ -170,7 +179,7 @@ void SlaWindow::judge(const std::string& name, const std::vector<int>& counts,
                         "%s: %llu words granted (%llu guaranteed), %.0f credit carried, fixed plus assured %.0f (%.4f)",
                         label.c_str(), static_cast<unsigned long long>(sum.total),
                         static_cast<unsigned long long>(sum.guaranteed), carried, full, ratio);
-          if (++shown_below_full <= kFailuresShown) h_.fail(text);
+          if (++shown_below_full <= kFailuresShown) miss(text);
           if (shown_below_full == 1) print_passes(p, a);
         }
       }
@@ -194,6 +203,120 @@ void SlaWindow::print(const std::string& name, const SlaFigures& f) const {
               figure(f.excess, f.plain_worst).c_str());
   std::printf("RESULT %s offered_less guaranteed_over_owed worst %s allocations %d below_99pct %d (target 0.99)\n",
               name.c_str(), figure(f.less, f.less_worst).c_str(), f.less, f.below_owed);
+}
+
+void QueueGrowth::watch(int p, int a) { samples_[{p, a}]; }
+
+void QueueGrowth::after_plan(int p, const MapFrame& map) {
+  for (auto& entry : samples_) {
+    if (entry.first.first != p) continue;
+    const int a = entry.first.second;
+    const AllocState& alloc = h_.onus.allocs[p][a];
+    QueueSample sample;
+    sample.queue = alloc.queue;
+    sample.arrived = alloc.arrived_words;
+    for (const MapAlloc& granted : map.allocs)
+      if (granted.alloc == a) sample.granted += granted.len;
+
+    // Start from the ONU's queue, then add the arrivals and take the words that each grant covers
+    auto last = latest_.find(entry.first);
+    if (last == latest_.end()) {
+      sample.waiting = sample.queue;
+    } else {
+      const int64_t waiting = last->second.waiting + sample.arrived - last->second.arrived;
+      const int64_t served = std::min<int64_t>(waiting, sample.granted);
+      sample.waiting = waiting - served;
+      sample.served = last->second.served + served;
+    }
+    latest_[entry.first] = sample;
+    entry.second[map.frame] = sample;
+  }
+}
+
+uint32_t QueueGrowth::last_frame(int p, int a) const {
+  auto found = samples_.find({p, a});
+  if (found == samples_.end() || found->second.empty()) return 0;
+  return found->second.rbegin()->first;
+}
+
+QueueGrowthFigures QueueGrowth::judge(int p, int a, uint32_t event, uint32_t settled) const {
+  QueueGrowthFigures f;
+  auto found = samples_.find({p, a});
+  if (found == samples_.end()) {
+    f.why = "its queue was not watched";
+    return f;
+  }
+  const std::map<uint32_t, QueueSample>& samples = found->second;
+  std::vector<uint32_t> grants;
+  for (const auto& entry : samples)
+    if (entry.second.granted > 0) grants.push_back(entry.first);
+
+  // Find the last whole period before the event and the last one of the run
+  int before = -1;
+  for (size_t i = 0; i + 1 < grants.size(); ++i)
+    if (grants[i + 1] <= event) before = static_cast<int>(i);
+  if (before < 0) {
+    f.why = "no whole grant period ends by map frame " + std::to_string(event);
+    return f;
+  }
+  if (grants.size() < 2 || grants[grants.size() - 2] < settled) {
+    f.why = "no whole grant period starts at or after map frame " + std::to_string(settled);
+    return f;
+  }
+  f.before_from = grants[before];
+  f.before_to = grants[before + 1];
+  f.after_from = grants[grants.size() - 2];
+  f.after_to = grants.back();
+
+  // Average the waiting words after each burst over each period
+  auto average = [&](uint32_t from, uint32_t to, double& value) {
+    double sum = 0;
+    for (uint32_t m = from; m < to; ++m) {
+      auto sample = samples.find(m);
+      if (sample == samples.end()) return false;
+      sum += static_cast<double>(sample->second.waiting);
+    }
+    value = sum / (to - from);
+    return true;
+  };
+  if (!average(f.before_from, f.before_to, f.before) || !average(f.after_from, f.after_to, f.after)) {
+    f.why = "a map frame of a grant period has no queue sample";
+    return f;
+  }
+  const QueueSample& first = samples.at(f.before_from);
+  const QueueSample& last = samples.at(f.after_to - 1);
+  f.offered = last.arrived - first.arrived;
+  f.served = last.served - first.served;
+
+  const SlaEntry& s = h_.onus.allocs[p][a].sla;
+  f.growth = f.after - f.before;
+  f.limit = 0.01 * kSlaFrames * (s.fixed + s.assured);
+  f.miss = f.growth > f.limit;
+  f.judged = true;
+  return f;
+}
+
+std::string QueueGrowth::describe(const QueueGrowthFigures& f, uint32_t guaranteed) {
+  if (!f.judged) return "not judged, " + f.why;
+  char text[320];
+  std::snprintf(text, sizeof(text),
+                "waiting %.1f over map frames %u to %u, %.1f over %u to %u, growth %.1f words (%.2f frames of %u, "
+                "limit %.1f), offered %lld served %lld from %u to %u",
+                f.before, f.before_from, f.before_to - 1, f.after, f.after_from, f.after_to - 1, f.growth,
+                guaranteed ? f.growth / guaranteed : 0.0, guaranteed, f.limit, static_cast<long long>(f.offered),
+                static_cast<long long>(f.served), f.before_from, f.after_to - 1);
+  return text;
+}
+
+void QueueGrowth::print_frames(int p, int a, uint32_t from, uint32_t to) const {
+  auto found = samples_.find({p, a});
+  if (found == samples_.end()) return;
+  std::printf("port %d allocation %d by map frame:\n", p, a);
+  for (const auto& entry : found->second)
+    if (entry.first >= from && entry.first <= to)
+      std::printf("  map frame %u: granted %d, waiting %lld and queued %lld after the burst\n", entry.first,
+                  entry.second.granted, static_cast<long long>(entry.second.waiting),
+                  static_cast<long long>(entry.second.queue));
 }
 
 }  // namespace eld

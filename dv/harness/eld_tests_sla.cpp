@@ -509,8 +509,8 @@ int longest_run(const LossTarget& t) {
 uint32_t guaranteed_words(const LossTarget& t) { return t.fixed + t.assured; }
 
 // Losses placed and the highest report age that the model's passes of the window held. An exact
-// target also keeps the run that it is losing, the letters of that run placed, and whether a good
-// report went out since its last run.
+// target also keeps the run that it is losing, the letters of that run placed, whether a good
+// report went out since its last run, and the map frames of its first and last loss.
 struct LossProgress {
   int placed = 0;
   uint32_t oldest = 0;
@@ -518,8 +518,12 @@ struct LossProgress {
   int in_run = 0;
   bool good_since = true;
   uint32_t first_loss = 0;
+  uint32_t last_loss = 0;
   int64_t queue_before = 0;
 };
+
+// Frames after an exact target's last loss that its last grant period starts at the earliest
+constexpr uint32_t kExactSettleFrames = 16;
 
 // One port: the targets first, then other allocations of every kind, one to three to an ONU.
 // Fixed plus assured adds up to 55% of the budget after the overhead, which leaves room for the
@@ -677,6 +681,7 @@ static void lost_reports(Harness& h, const char* name, int lead, bool exact) {
             (done.in_run > 0 || (done.good_since && static_cast<int32_t>(map.frame - from) >= 0))) {
           const std::string& run = runs[done.run];
           if (done.placed == 0) done.first_loss = map.frame;
+          done.last_loss = map.frame;
           loss = run[done.in_run++];
           done.placed++;
           if (done.in_run == static_cast<int>(run.size())) {
@@ -694,9 +699,15 @@ static void lost_reports(Harness& h, const char* name, int lead, bool exact) {
     }
   };
 
-  // Take the largest queue that an exact target leaves after a burst in the window before its
-  // first loss, for the log
+  // Take the queues of the exact targets, and the largest queue that one leaves after a burst in
+  // the window before its first loss, for the log
+  QueueGrowth growth(h);
+  if (exact)
+    for (int p = 0; p < ports; ++p)
+      for (int t = 0; t < kLossTargetCount; ++t)
+        if (kLossTargets[t].kind == kLossExact) growth.watch(p, t);
   h.on_map = [&](int p, const MapFrame& map, const std::vector<int64_t>&) {
+    growth.after_plan(p, map);
     if (static_cast<int32_t>(map.frame - window.first) < 0) return;
     for (const MapBurst& burst : map.bursts) {
       if (burst.onu >= kLossTargetCount || kLossTargets[burst.onu].kind != kLossExact) continue;
@@ -715,8 +726,24 @@ static void lost_reports(Harness& h, const char* name, int lead, bool exact) {
       for (int t = 0; t < kLossTargetCount; ++t)
         progress[p][t].oldest = std::max(progress[p][t].oldest, h.model.state[p][t].age);
   };
-  h.run_until([&] { return h.model.frame() > window.last + 2; },
-              (kEventPoll + 4 + lead + kSlaFrames + 8ll) * kCoreCyclesPerFrame, "64 frames");
+  // An exact run goes on until each exact target has a whole grant period from 64 frames after its
+  // first loss and kExactSettleFrames after its last
+  auto settled = [&](int p, int t) {
+    const LossProgress& done = progress[p][t];
+    return std::max(done.first_loss + kSlaFrames, done.last_loss + kExactSettleFrames);
+  };
+  auto ended = [&] {
+    if (h.model.frame() <= window.last + 2) return false;
+    for (int p = 0; exact && p < ports; ++p)
+      for (int t = 0; t < kLossTargetCount; ++t) {
+        if (kLossTargets[t].kind != kLossExact) continue;
+        if (progress[p][t].placed < loss_count(kLossTargets[t])) return false;
+        if (static_cast<int32_t>(growth.last_frame(p, t) - (settled(p, t) + 8)) < 0) return false;
+      }
+    return true;
+  };
+  h.run_until(ended, (kEventPoll + 4 + lead + kSlaFrames + (exact ? 40ll : 8ll)) * kCoreCyclesPerFrame,
+              exact ? "64 frames after each exact target's first loss" : "64 frames");
   h.on_frame_hook = nullptr;
   h.before_plan = nullptr;
   h.on_map = nullptr;
@@ -763,8 +790,11 @@ static void lost_reports(Harness& h, const char* name, int lead, bool exact) {
                std::to_string(oldest));
     }
 
-  // Judge the targets, then print each one's figure beside its SLA
-  window.judge(name, counts, [&](int, int a) { return held(a); });
+  // Judge the targets, then print each one's figure beside its SLA. The window counts the credit
+  // that an exact target parked while it was offered nothing as owed, so an exact target is held
+  // to the growth of its words waiting for a grant instead, and its window figure is printed.
+  window.judge(name, counts, [&](int, int a) { return held(a); }, !exact);
+  int growth_misses = 0;
   for (int p = 0; p < ports; ++p)
     for (int t = 0; t < kLossTargetCount; ++t) {
       if (!held(t)) continue;
@@ -776,19 +806,34 @@ static void lost_reports(Harness& h, const char* name, int lead, bool exact) {
         std::snprintf(figure, sizeof(figure), "%.4f", found->second);
         miss = found->second < 0.99 || (target.weight == 0 && found->second > 1.01);
       }
-      char before[64] = "";
-      if (target.kind == kLossExact)
-        std::snprintf(before, sizeof(before), ", queue before its losses up to %lld",
-                      static_cast<long long>(progress[p][t].queue_before));
+      std::string judged = std::string(figure) + " (target " + (target.weight ? "0.99" : "0.99 to 1.01") + ")" +
+                           (miss ? " MISS" : "");
+      if (target.kind == kLossExact) {
+        const LossProgress& done = progress[p][t];
+        const QueueGrowthFigures g = growth.judge(p, t, done.first_loss, settled(p, t));
+        char before[96];
+        std::snprintf(before, sizeof(before), ", first loss in map frame %u, queue before it up to %lld",
+                      done.first_loss, static_cast<long long>(done.queue_before));
+        judged = "window " + std::string(figure) + " (not judged by it), " +
+                 QueueGrowth::describe(g, guaranteed_words(target)) + (g.miss ? " MISS" : "") + before;
+        const std::string label = "port " + std::to_string(p) + " allocation " + std::to_string(t);
+        if (!g.judged) h.fail(label + " was not judged: " + g.why);
+        if (g.miss) {
+          if (++growth_misses == 1) growth.print_frames(p, t, g.before_from, done.last_loss + kExactSettleFrames);
+          char text[160];
+          std::snprintf(text, sizeof(text), "%s: its waiting words grew by %.1f, above %.1f (1%% of 64 frames of %u)",
+                        label.c_str(), g.growth, g.limit, guaranteed_words(target));
+          h.fail(text);
+        }
+      }
       std::printf("RESULT %s lead %d port %d allocation %d (%s): fixed %u assured %u weight %u poll %u %s, "
-                  "%s %s, %d lost%s, report age up to %u: %s (target %s)%s\n",
+                  "%s %s, %d lost, report age up to %u: %s\n",
                   name, lead, p, t, target.what, target.fixed, target.assured, target.weight, target.poll,
                   target.rate ? "25G" : "10G",
                   target.kind == kLossEvent   ? "after the poll"
                   : target.kind == kLossExact ? "offered exactly, in steady service"
                                               : "in steady service",
-                  target.pattern, progress[p][t].placed, before, progress[p][t].oldest, figure,
-                  target.weight ? "0.99" : "0.99 to 1.01", miss ? " MISS" : "");
+                  target.pattern, progress[p][t].placed, progress[p][t].oldest, judged.c_str());
     }
   std::printf("RESULT %s lead %d reports_bad %llu silent_bursts %llu reports_sent %llu bursts_at_25g %llu\n", name,
               lead, static_cast<unsigned long long>(h.onus.reports_corrupted),

@@ -217,6 +217,7 @@ void OnuPopulation::arrivals(int port, uint32_t frame) {
       alloc.queue = std::min(alloc.queue + whole, queue_limit);
       arrived += whole;
     }
+    alloc.arrived_words += arrived;
 
     // Count the words offered in a frame of the offer window
     if (frame - offer_first < offer_last - offer_first) {

@@ -135,6 +135,8 @@ struct AllocState {
   // Fewest words that arrived in one frame of the offer window, and the frames counted
   int64_t least_offered = 0;
   int offered_frames = 0;
+  // Words that arrived in the queue since the population began
+  int64_t arrived_words = 0;
 };
 
 // Pending burst fault, consumed by the next burst of that ONU in the given frame. Report

@@ -154,9 +154,11 @@ make gates-reset # the min set's netlist from unknown state through reset (outsi
 CI runs `.ci/run`, which installs what it needs and calls `make ci` with as
 many jobs as the machine has cores. A release must also pass `make regress`,
 which adds the runs of `REGRESS_TESTS` to those of `make test`. On the RTL
-as it stands, `make regress` ran its 249 runs together (the 176 of `make
-test` and the 73 of `REGRESS_TESTS` and `REGRESS_TESTS_SIM`): 239 passed,
-and the 10 listed in `KNOWN_FAILING` failed as the known issues describe.
+as it stands, before `lost_runs` and `lost_window` were added, `make
+regress` ran its 249 runs together (the 176 of `make test` and the 73 of
+`REGRESS_TESTS` and `REGRESS_TESTS_SIM`): 239 passed, and the 10 then listed
+in `KNOWN_FAILING` (the runs of `lost_reports_exact` and
+`report_gap_record@max.1`) failed as listed.
 The runs of `make test` also passed in the clean-clone CI runs below.
 A single
 test runs as `make test-unit-<name>-vl` or `make test-top-<test>@<set>.1-vl`
@@ -218,23 +220,20 @@ and gate-level figures were taken on the RTL as it stands.
 This list is kept current with the test lists in the Makefile. Tests listed in
 `KNOWN_FAILING` run in every CI pass and are reported, but do not fail it.
 
-Ten runs are listed in `KNOWN_FAILING`. Three of them run in CI, the
-`min` runs of `lost_reports_exact`, and the rest in `make regress`:
+Nineteen runs are listed in `KNOWN_FAILING`. Six of them run in CI, the
+`min` runs of `lost_runs` and `lost_window`, and the rest in `make regress`:
 
-- **`lost_reports_exact`, `lost_reports_exact_lead1` and
-  `lost_reports_exact_lead2` at every set: a judgement of the SLA window.**
-  These hold the allocations of `lost_reports` that are offered exactly
-  their fixed plus assured, from the frame of their poll's burst on, and
-  lose runs of one to four reports in steady service. On every port, assured
-  95 at poll 4 is judged at 98.17%, 96.61% and 95.05% at leads 0, 1 and 2,
-  fixed 100 plus assured 200 at 98.96%, 98.44% and 97.92%, and fixed 60 plus
-  assured 140 at 98.59% and 98.12% at leads 1 and 2, while each is granted
-  100.00% to 104.69% of its fixed plus assured over the window. The SLA
-  window adds the credit carried across its edges, and these allocations
-  enter it with credit parked while they were offered nothing, which their
-  first passes clip at the cap before any loss. Copies of the test with bad
-  CRCs only and with no losses at all give the same figures, so none of the
-  shortfall comes from lost reports (review rows J6 and V5).
+- **`lost_runs` and `lost_window` at every lead and set: the lost-report
+  rule of the RTL and model.** The specification carries the lost-report
+  grant through a report's ageing and into the next pass when pass 1 defers
+  it (see Queue estimate in [doc/interface.rst](doc/interface.rst)). The RTL
+  and model end it once the report is aged and drop a deferred one. An
+  allocation offered exactly its assured words at poll 4 is therefore left
+  with words waiting for good, on every port: at leads 0, 1 and 2, 1.40,
+  1.90 and 2.40 frames of its assured words after 5 lost reports in a row,
+  12.8 to 14.2 frames after 8, and 2.42, 2.92 and 4.42 frames after one lost
+  report whose pass a discovery window of 65,535 words leaves without
+  budget. The tests allow 0.64 frames (1% of 64).
 - **`report_gap_record@max.1`: a test timing fault.** After each gap the
   test reads the state entries of every port through both windows. At eight
   ports the reads outlast the frame, and the last entries read (the end of
@@ -271,6 +270,21 @@ These weaknesses are known:
   allocation is left to `sla_coop`. `report_gap_record` cannot tell a design
   that clears the record after a gap from one that shifts it out every pass,
   except through the state comparison.
+- **Credit parked before a load (review rows J6 and V5).** The SLA window
+  counts as owed the credit that an allocation carries into it. An
+  allocation that parked credit while it was offered nothing and then is
+  offered exactly its fixed plus assured is judged short by the credit that
+  its cap clips in the window's first passes (assured 95 at poll 4 in
+  `lost_reports_exact` at 98.17%, 96.61% and 95.05% at leads 0, 1 and 2).
+  `lost_reports_exact` therefore holds its targets to the growth of their
+  waiting words and prints the window's figure beside it.
+- **A window at lead 2.** In `lost_window_lead2`, a discovery window of
+  65,535 words alone, with no lost report, leaves an allocation offered
+  exactly its assured words at poll 4 half a frame of assured words more
+  waiting on average for good. Its four-frame grants turn into grants every
+  frame, 2 frames of words behind. This is within the 0.64 frames allowed.
+  The specification carries a deferred grant into the next pass only after
+  a lost report.
 - **Lost reports at lead 2 without backlog (review rows V4 and J4).** At
   lead 2 an allocation offered exactly its fixed plus assured, with no
   backlog, is granted four frames of assured words in every fourth map with
@@ -527,8 +541,10 @@ These weaknesses are known:
   `line_reset_short_lead0`, `line_reset_walk`, `report_gap`,
   `report_gap_record`, `sla_coop`, `sla_64` (seed 2), `report_faults` (seed
   2), `hint_lead_change`, `ranging`, `hint_resets` and `sla_coop_frame` at
-  `mid`. The `mid` and `max` runs of `lost_reports` and `lost_reports_exact`
-  at every lead run in `make regress` only, beside their `min` runs in CI. CI runs `sla_coop@min.1` in place of `sla_coop@mid.1`. A clean
+  `mid`. The `mid` and `max` runs of `lost_reports`, `lost_reports_exact`,
+  `lost_runs` and `lost_window` at every lead run in `make regress` only,
+  beside their `min` runs in CI, where the six of `lost_runs` and
+  `lost_window` take 75 to 101 s of processor time each. CI runs `sla_coop@min.1` in place of `sla_coop@mid.1`. A clean
   clone of the final RTL, held to 2 cores of an 8-core machine (`taskset -c
   0,1`), passed in 2,629 s (`make ci` 2,624 s), 44 minutes; its 176 runs took
   3,702 s and its 34 Verilator builds 1,049 s of processor time. On an
