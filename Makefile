@@ -325,14 +325,6 @@ KNOWN_FAILING :=
 # the frame at eight ports, and the last entries read (the end of port 6 and the start of
 # port 7) meet the next pass's writes, so they differ from the model's state of the frame
 KNOWN_FAILING += top-report_gap_record@max.1-vl
-# lost_runs and lost_window at every lead and set: the RTL and model end the lost-report grant
-# once the report is aged and drop a lost-report grant that pass 1 defers, where the
-# specification carries it through both (Queue estimate). On every port each target that loses
-# reports is left with words waiting for good: at leads 0, 1 and 2, 1.40, 1.90 and 2.40 frames of
-# its assured words after 5 lost reports in a row, 12.8 to 14.2 frames after 8, and 2.42, 2.92
-# and 4.42 frames after one lost report under a discovery window, where 0.64 is allowed
-KNOWN_FAILING += top-lost_runs%
-KNOWN_FAILING += top-lost_window%
 
 # Modules that elaboration keeps as black boxes besides the SRAM macros
 ELAB_BLACKBOXES :=
