@@ -710,8 +710,10 @@ module eld_dba_pass1_checker #(
     input logic [`ELD_STATE_DATA_W-1:0] rec_state,
     input logic [          INDEX_W-1:0] scratch_addr,
     input logic                         sc_active,
+    input logic                         sc_state_ue,
     input logic [    `ELD_CREDIT_W-1:0] sc_fc,
     input logic [    `ELD_CREDIT_W-1:0] sc_ac,
+    input logic [       `ELD_AGE_W-1:0] sc_age,
     // Lost-report floor
     input logic [     `ELD_STAMP_W-1:0] prev_stamp,
     input logic [     `ELD_STAMP_W-1:0] map_stamp,
@@ -824,8 +826,10 @@ module eld_dba_pass1_checker #(
   logic               record_owed;
   logic               record_flight;
   logic               record_fresh;
+  logic               record_suppressed;
   logic               record_active;
   logic [  AGE_W-1:0] record_age;
+  logic [  AGE_W-1:0] record_age_written;
   logic               record_aged;
   logic               record_lgrant;
   int                 owed_entry;
@@ -834,6 +838,12 @@ module eld_dba_pass1_checker #(
   logic               floor_flight [ALLOCS_PER_PORT];
   logic               floor_aged   [ALLOCS_PER_PORT];
   logic               floor_rate   [ALLOCS_PER_PORT];
+
+  // Age of each record as read and as pass 2 writes it
+  logic [  AGE_W-1:0] age_read      [ALLOCS_PER_PORT];
+  logic [  AGE_W-1:0] age_written   [ALLOCS_PER_PORT];
+  logic               age_suppressed[ALLOCS_PER_PORT];
+  logic               age_owed      [ALLOCS_PER_PORT];
 
   // Decide from the record read whether the lost-report floor applies: on a
   // lost report, and without a fresh report while the age is above 0 and no
@@ -846,8 +856,8 @@ module eld_dba_pass1_checker #(
   assign record_held[2] = (rec_state[`ELD_ST_GRANT2_LSB+:RATE_W] != '0)
       && (rec_state[`ELD_ST_GRANT2_LSB+:RATE_W] != GRANT_UNKNOWN);
   assign record_fresh = rec_slot[`ELD_SLOT_VALID] && (rec_slot[`ELD_SLOT_STAMP_LSB+:STAMP_W] == prev_stamp) && !gap;
-  assign record_active = !(rec_sla_ue || rec_slot_ue || rec_state_ue || rec_hint_ue || (rec_in_run && rec_onu_ue))
-      && rec_sla[`ELD_SLA_ENABLE] && rec_onu[`ELD_ONU_ACTIVE];
+  assign record_suppressed = rec_sla_ue || rec_slot_ue || rec_state_ue || rec_hint_ue || (rec_in_run && rec_onu_ue);
+  assign record_active = !record_suppressed && rec_sla[`ELD_SLA_ENABLE] && rec_onu[`ELD_ONU_ACTIVE];
 
   always_comb begin
     owed_entry = int'(lead) + 2 - int'(record_d);
@@ -864,6 +874,11 @@ module eld_dba_pass1_checker #(
     else record_age = rec_state[`ELD_ST_AGE_LSB+:AGE_W];
     record_aged = record_age > age_limit;
     record_lgrant = record_active && !record_fresh && record_age != '0 && (record_owed || !record_flight);
+    // A suppressed allocation loses its owed report, and an inactive one keeps its age
+    if (record_active) record_age_written = record_age;
+    else if (record_suppressed && record_owed && rec_state[`ELD_ST_AGE_LSB+:AGE_W] != '1)
+      record_age_written = rec_state[`ELD_ST_AGE_LSB+:AGE_W] + 1'b1;
+    else record_age_written = rec_state[`ELD_ST_AGE_LSB+:AGE_W];
   end
 
   always_ff @(posedge clk) begin
@@ -873,8 +888,28 @@ module eld_dba_pass1_checker #(
       floor_flight[rec_index] <= record_active && !record_fresh && record_age != '0 && record_flight;
       floor_aged[rec_index] <= record_aged;
       floor_rate[rec_index] <= rec_sla[`ELD_SLA_ASSURED_LSB+:RATE_W] != '0;
+      age_read[rec_index] <= rec_state[`ELD_ST_AGE_LSB+:AGE_W];
+      age_written[rec_index] <= record_age_written;
+      age_suppressed[rec_index] <= record_suppressed;
+      age_owed[rec_index] <= record_owed;
     end
   end
+
+  // The scratch carries the age that pass 2 writes into a correctable state
+  // entry
+  a_age_rule :
+  assert property (@(posedge clk) disable iff (rst) scratch_we && !sc_state_ue |-> sc_age == age_written[scratch_addr]);
+  c_age_suppressed_lost :
+  cover property (@(posedge clk) disable iff (rst)
+      scratch_we && !sc_state_ue && age_suppressed[scratch_addr] && sc_age != age_read[scratch_addr]);
+  c_age_suppressed_kept :
+  cover property (@(posedge clk) disable iff (rst)
+      scratch_we && !sc_state_ue && age_suppressed[scratch_addr] && !age_owed[scratch_addr]
+      && age_read[scratch_addr] != '0);
+  c_age_inactive_owed :
+  cover property (@(posedge clk) disable iff (rst)
+      scratch_we && !sc_state_ue && !sc_active && !age_suppressed[scratch_addr] && age_owed[scratch_addr]
+      && age_read[scratch_addr] != '1);
 
   // A floor is applied exactly when the rule gives one. It is the assured
   // rate times at least one frame, within an assured credit that holds at

@@ -612,13 +612,14 @@ module eld_dba_pass1 #(
       || ((a_d == THREE_FRAMES) && a_held0));
 
   // Find whether map F - 1 held a grant, so that a missing report is lost.
-  // Only a lost report ages the newest good one.
+  // Only a lost report ages the newest good one. A suppressed allocation
+  // takes no report, so its owed report is lost as well.
   assign a_owes0 = record_owes(stale, a_d, 2'd0, lead);
   assign a_owes1 = record_owes(stale, a_d, 2'd1, lead);
   assign a_owes2 = record_owes(stale, a_d, 2'd2, lead);
   assign a_owes3 = record_owes(stale, a_d, 2'd3, lead);
   assign a_owed = (a_owes0 && a_held0) || (a_owes1 && a_held1) || (a_owes2 && a_held2) || (a_owes3 && t_gr3);
-  assign a_lost = a_active_in && !a_fresh && a_owed;
+  assign a_lost = a_owed && (a_suppressed || (a_active_in && !a_fresh));
   assign a_age_in = a_fresh_used ? {AGE_W{1'b0}} : (!a_lost || (t_age == AGE_MAX)) ? t_age : t_age + 1'b1;
 
   assign a_keep_in = {
@@ -655,8 +656,9 @@ module eld_dba_pass1 #(
   end
 
   // An allocation that is not active adds nothing to its credits and takes no
-  // cap, so the clamp of stage A2 keeps them as read. The count of the floor's
-  // frames is the passes since the last grant, this one included, at most four.
+  // cap, so the clamp of stage A2 keeps them as read, and it takes no floor.
+  // The count of the floor's frames is the passes since the last grant, this
+  // one included, at most four.
   always @(posedge clk) begin
     a_keep_reg <= a_keep_in;
     a_sum_fc_reg <= {1'b0, t_fc} + {{(CREDIT_W - RATE_W + 1) {1'b0}}, a_active_in ? s_fixed : {RATE_W{1'b0}}};
@@ -677,7 +679,7 @@ module eld_dba_pass1 #(
     a_kept_h1_reg <= a_keep1 ? t_h1 : {RATE_W{1'b0}};
     a_kept_g2_reg <= a_keep2 ? t_g2 : {RATE_W{1'b0}};
     a_kept_h2_reg <= a_keep2 ? t_h2 : {RATE_W{1'b0}};
-    a_lost_reg <= a_lost;
+    a_lost_reg <= a_lost && a_active_in;
     a_assured_reg <= s_assured;
     a_frames_reg <= (t_since >= FLOOR_SINCE_FULL) ? FLOOR_FRAMES_FULL : t_since[FRAMES_W-1:0] + 1'b1;
   end

@@ -21,6 +21,12 @@ module tb_dba #(
   localparam int FLOOR_FRAMES = 4;
   localparam int PASS_CYCLE_LIMIT = 48000;
   localparam int STATE_W = 219;
+  // Faults of the suppressed cases
+  localparam int SUPP_NONE = 0;
+  localparam int SUPP_REPORT = 1;
+  localparam int SUPP_SLA = 2;
+  localparam int SUPP_DISABLED = 3;
+  localparam int SUPP_NOT_OWED = 4;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -624,6 +630,16 @@ module tb_dba #(
   int cov_cap_fixed, cov_cap_assured, cov_credit_fourth;
   // A lost report at age 15 under AGE_LIMIT 15, which is never aged and keeps the floor
   int cov_lost_age_max;
+  // Suppressed allocations whose owed report is lost: through an uncorrectable report slot at
+  // each lead, and through an uncorrectable SLA entry beside a good fresh report. Suppressed
+  // allocations owed no report and inactive ones owed one, which keep the age. Floors taken at
+  // each lead on an age that a suppressed pass alone raised.
+  int cov_supp_lost_rpt[3];
+  int cov_supp_lost_fresh, cov_supp_not_owed, cov_inactive_owed;
+  int cov_supp_floor[3];
+  // Allocations whose age only a suppressed pass raised, until a pass takes the floor, finds a
+  // fresh report or loses one
+  bit supp_aged[TOTAL];
   // Lead of each port's last pass, and whether a lowered lead skipped the port since
   int model_last_lead[NUM_PORTS];
   bit model_skipped[NUM_PORTS];
@@ -731,6 +747,7 @@ module tb_dba #(
     int          run_of      [N];
     int          run_first_of[N];
     bit          short_of    [N];
+    bit          supp_lost_v [N];
     longint occ_v[N], gsince_v[N], hsince_v[N], hw_v[N], age_v[N], fc_v[N], ac_v[N], pg_v[N], na_v[N], be_v[N];
     // State entry as read
     logic [STATE_W-1:0] t_v[N];
@@ -871,6 +888,23 @@ module tb_dba #(
         cov_mark_gr3++;
       if (!st_bad[p*N+a] && gr3 && suppressed) cov_gr3_suppressed++;
       if (!st_bad[p*N+a] && gr3 && !suppressed && !active[k]) cov_gr3_inactive++;
+
+      // Map frame F - 1 is record entry o, or the one before the record (gr3) for o = 3. Its
+      // grant owed the report of this pass, which a suppressed allocation does not take, so
+      // the report is lost.
+      o = cfg_lead + 2 - d;
+      owed = !exp_stale[p] && d >= 1 && o >= 0 && ((o <= 2) ? rec_held(t, o) : t[218]);
+      supp_lost_v[k] = suppressed && !st_bad[p*N+a] && owed;
+      if (st_bad[p*N+a]) supp_aged[p*N+a] = 0;
+      if (supp_lost_v[k] && t[61:58] == 0) supp_aged[p*N+a] = 1;
+      if (!st_bad[p*N+a] && t[61:58] < 15) begin
+        if (supp_lost_v[k] && !sla_bad[p*N+a] && rpt_bad[slot][p*N+a]) cov_supp_lost_rpt[cfg_lead]++;
+        if (supp_lost_v[k] && sla_bad[p*N+a] && !rpt_bad[slot][p*N+a] && r[31] && (r[30:23] == 8'(frame - 1))
+            && !exp_gap[p])
+          cov_supp_lost_fresh++;
+        if (suppressed && !owed && t[61:58] > 0) cov_supp_not_owed++;
+        if (!suppressed && !active[k] && owed) cov_inactive_owed++;
+      end
       short_of[k] = 0;
       pg_v[k] = 0;
       na_v[k] = 0;
@@ -908,10 +942,7 @@ module tb_dba #(
       occ = fresh ? longint'(r[21:0]) : longint'(t[57:36]);
       gsince = fresh ? rec_g : longint'(t[83:62]);
       hsince = fresh ? rec_h : longint'(t[129:108]);
-      // Map frame F - 1 is record entry o, or the one before the record (gr3) for o = 3.
-      // A report is lost when that map held a grant and no fresh report came.
-      o = cfg_lead + 2 - d;
-      owed = !exp_stale[p] && d >= 1 && o >= 0 && ((o <= 2) ? rec_held(t, o) : t[218]);
+      // A report is lost when map F - 1 held a grant and no fresh report came
       lost = owed && !fresh;
       age = fresh ? 0 : lost ? min2(longint'(t[61:58]) + 1, 15) : longint'(t[61:58]);
       if (lost) cov_lost++;
@@ -1047,6 +1078,12 @@ module tb_dba #(
           && g == fc + floor && g > min_grant)
         cov_carried[min2(longint'(t[107:100]), FLOOR_FRAMES)]++;
       if (!fresh && !owed && age > 0 && flight && part_floor > part_plain) cov_in_flight[cfg_lead]++;
+
+      // The floor of an age that only a suppressed pass raised
+      if (supp_aged[p*N+a] && !lost && lgrant && !short_of[k] && g > 0 && assured > 0 && floor > need_plain
+          && floor <= ac && g == fc + floor && g > min_grant)
+        cov_supp_floor[cfg_lead]++;
+      if (fresh || lost || lgrant) supp_aged[p*N+a] = 0;
       if (!fresh && !owed && age == 0 && !flight && part_floor > part_plain) cov_age0_no_floor++;
 
       // Grants that spend credit beyond three frames of its rate
@@ -1140,7 +1177,7 @@ module tb_dba #(
       end
       // An uncorrectable entry is written as zero but for the stamp and unknown grants in the
       // record. Any other gets its record moved on, with no grant and no hinted words unless
-      // the allocation is active.
+      // the allocation is active, and a suppressed allocation counts its owed report as lost.
       exp_st_bad[idx] = 0;
       exp_st_write[idx] = 1;
       if (!active[k]) begin
@@ -1152,6 +1189,7 @@ module tb_dba #(
           exp_st[idx][201:186] = 16'(GRANT_UNKNOWN);
         end else begin
           exp_st[idx] = move_record(t_v[k], map_frame, exp_stale[p], 0, 0);
+          if (supp_lost_v[k]) exp_st[idx][61:58] = 4'(min2(longint'(t_v[k][61:58]) + 1, 15));
         end
         continue;
       end
@@ -1485,6 +1523,10 @@ module tb_dba #(
   int          hint_late_percent;
   // Ports that receive no reports, as while they have no maps
   bit          quiet_port[NUM_PORTS];
+  // Allocations whose ONU sends no report, and report slots that a directed case makes
+  // uncorrectable for the next pass
+  bit          silent_alloc[TOTAL];
+  bit          rpt_bad_plan[TOTAL];
   int          stale_percent;
   int          next_percent;
   int          ue_percent;
@@ -2237,7 +2279,7 @@ module tb_dba #(
     for (int i = 0; i < TOTAL; i++) begin
       if (quiet_port[i/N]) continue;
       queue_words[i] += $urandom_range(arrival_high[i], arrival_low[i]);
-      if ($urandom_range(99) < report_percent) begin
+      if (($urandom_range(99) < report_percent) && !silent_alloc[i]) begin
         logic [7:0] stamp;
         stamp = 8'(f - 1);
         if ($urandom_range(99) < stale_percent) stamp = 8'(f - 1 - $urandom_range(255, 1));
@@ -2255,6 +2297,7 @@ module tb_dba #(
         if ($urandom_range(99) < ue_percent) rpt_bad[slot][i] = 1;
         if ($urandom_range(99) < ue_percent) st_bad[i] = 1;
       end
+      if (rpt_bad_plan[i]) rpt_bad[slot][i] = 1;
       if (hint_percent > 0) prepare_hint(i, hslot, map_frame, late);
     end
     if (ue_percent > 0) begin
@@ -3069,6 +3112,122 @@ module tb_dba #(
     for (int i = 0; i < 3; i++) run_frame(0);
   endtask
 
+  // Whether the next pass reads a report that map F - 1 owed, from the stored state entry. The
+  // suppressed cases run every port in every frame, so that no gap clears the record.
+  function automatic bit owed_next(int i);
+    logic [STATE_W-1:0] t;
+    int d;
+    int o;
+    t = st_mem[i];
+    d = int'(8'(frame + 1 + cfg_lead - int'(t[137:130])));
+    o = cfg_lead + 2 - d;
+    return d >= 1 && o >= 0 && ((o <= 2) ? rec_held(t, o) : t[218]);
+  endfunction
+
+  // Run one frame of the suppressed cases and check the age that the pass writes for each
+  // allocation that it suppresses or finds inactive. Every other idle allocation has the report
+  // slot of its first owed pass after a good report made uncorrectable, and the others, once
+  // aged, have it made uncorrectable in a pass that no report was owed to. With busy_faults set,
+  // busy allocations whose report is owed have their SLA entry made uncorrectable beside a good
+  // fresh report, are disabled, or have their report slot made uncorrectable, one in four each.
+  task automatic suppressed_frame(bit busy_faults);
+    int         kind      [TOTAL];
+    logic [3:0] age_before[TOTAL];
+    logic [3:0] expected;
+    for (int i = 0; i < TOTAL; i++) begin
+      bit owed;
+      owed = owed_next(i);
+      age_before[i] = st_mem[i][61:58];
+      kind[i] = SUPP_NONE;
+      rpt_bad_plan[i] = 0;
+      if (st_bad[i]) continue;
+      if (i % 8 == 7) begin
+        if ((i / 8) % 2 == 0 && owed && age_before[i] == 0) kind[i] = SUPP_REPORT;
+        else if ((i / 8) % 2 == 1 && !owed && age_before[i] > 0 && $urandom_range(1) == 0) kind[i] = SUPP_NOT_OWED;
+      end else if (busy_faults && owed) begin
+        case ((i / 8) % 4)
+          1: kind[i] = SUPP_SLA;
+          2: kind[i] = SUPP_DISABLED;
+          3: kind[i] = SUPP_REPORT;
+          default: kind[i] = SUPP_NONE;
+        endcase
+      end
+      case (kind[i])
+        SUPP_REPORT, SUPP_NOT_OWED: rpt_bad_plan[i] = 1;
+        SUPP_SLA: sla_bad[i] = 1;
+        SUPP_DISABLED: begin
+          logic [95:0] entry;
+          entry = sla_mem[i];
+          entry[89] = 1'b0;
+          sla_mem[i] = entry;
+        end
+        default: ;
+      endcase
+    end
+
+    run_frame(0);
+
+    // Restore the entries and check the written ages against the stored ones
+    for (int i = 0; i < TOTAL; i++) begin
+      rpt_bad_plan[i] = 0;
+      if (kind[i] == SUPP_NONE) continue;
+      if (kind[i] == SUPP_SLA) sla_bad[i] = 0;
+      if (kind[i] == SUPP_DISABLED) begin
+        logic [95:0] entry;
+        entry = sla_mem[i];
+        entry[89] = 1'b1;
+        sla_mem[i] = entry;
+      end
+      expected = age_before[i];
+      if ((kind[i] == SUPP_REPORT || kind[i] == SUPP_SLA) && age_before[i] != 4'd15) expected = age_before[i] + 1'b1;
+      if (st_mem[i][61:58] != expected) begin
+        $error("frame %0d entry %0d: case %0d wrote age %0d over %0d, expected %0d", frame - 1, i, kind[i],
+               st_mem[i][61:58], age_before[i], expected);
+        errors++;
+      end
+    end
+  endtask
+
+  // Allocations suppressed in a pass that reads an owed report, at leads 0 and 2. The idle
+  // allocations of the lost case poll every eighth frame and fall silent for ten frames at a
+  // time. A report lost to an uncorrectable report slot raises the age, so that the next pass
+  // with no grant in flight takes the floor, where an ordinary pass would take a poll later.
+  // Every third frame brings the faults of the busy allocations as well.
+  task automatic suppressed_test();
+    int lost_before;
+    int floor_before;
+    setup_case("lost");
+    $display("[%0t]   allocations suppressed in passes that read an owed report", $time);
+    ue_percent = 0;
+    report_percent = 100;
+    for (int i = 0; i < TOTAL; i++) begin
+      if (i % 8 == 7) begin
+        logic [95:0] entry;
+        entry = sla_mem[i];
+        entry[87:80] = 8'd8;
+        sla_mem[i] = entry;
+      end
+    end
+    for (int lead = 0; lead <= 2; lead += 2) begin
+      cfg_lead = lead;
+      lost_before = cov_supp_lost_rpt[lead];
+      floor_before = cov_supp_floor[lead];
+      for (int round = 0; round < 3; round++) begin
+        for (int i = 0; i < TOTAL; i++) silent_alloc[i] = 0;
+        for (int i = 0; i < 3; i++) run_frame(0);
+        for (int i = 0; i < TOTAL; i++) silent_alloc[i] = (i % 8 == 7);
+        for (int i = 0; i < 10; i++) suppressed_frame(i % 3 == 0);
+      end
+      $display("[%0t]   lead %0d: lost to a report slot %0d, floor after it %0d (in this case), fresh report refused %0d, not owed %0d, inactive owed %0d (so far)",
+               $time, lead, cov_supp_lost_rpt[lead] - lost_before, cov_supp_floor[lead] - floor_before,
+               cov_supp_lost_fresh, cov_supp_not_owed, cov_inactive_owed);
+    end
+    for (int i = 0; i < TOTAL; i++) silent_alloc[i] = 0;
+    report_percent = 90;
+    cfg_lead = 0;
+    for (int i = 0; i < 3; i++) run_frame(0);
+  endtask
+
   // Full-size case: 256 fixed and 768 best-effort allocations per port
   task automatic setup_slot_limits();
     default_config();
@@ -3166,6 +3325,9 @@ module tb_dba #(
       hint_bad[1][i] = 0;
       queue_words[i] = 0;
       aged_assured_seen[i] = 0;
+      supp_aged[i] = 0;
+      silent_alloc[i] = 0;
+      rpt_bad_plan[i] = 0;
     end
     hint_write_pending = '0;
     hint_pass_enable = 1'b0;
@@ -3235,6 +3397,7 @@ module tb_dba #(
       lost_test();
       silent_test();
       carried_test();
+      suppressed_test();
 
       directed_mode = 1;
       setup_case("boundary");
@@ -3374,6 +3537,14 @@ module tb_dba #(
       errors += require_case("no floor while a grant is in flight at lead 1", cov_in_flight[1]);
       errors += require_case("no floor while a grant is in flight at lead 2", cov_in_flight[2]);
       errors += require_case("no floor at age 0 with no report owed", cov_age0_no_floor);
+      errors += require_case("owed report lost to an uncorrectable report slot at lead 0", cov_supp_lost_rpt[0]);
+      errors += require_case("owed report lost to an uncorrectable report slot at lead 2", cov_supp_lost_rpt[2]);
+      errors += require_case("fresh report not taken beside an uncorrectable SLA entry, age raised",
+                             cov_supp_lost_fresh);
+      errors += require_case("suppressed allocation owed no report, age kept", cov_supp_not_owed);
+      errors += require_case("inactive allocation owed a report, age kept", cov_inactive_owed);
+      errors += require_case("floor after a report lost to a suppressed pass at lead 0", cov_supp_floor[0]);
+      errors += require_case("floor after a report lost to a suppressed pass at lead 2", cov_supp_floor[2]);
       errors += require_case("missing report that no grant owed, age kept", cov_not_owed);
       errors += require_case("missing report whose owed entry holds the mark 65,535, age kept", cov_mark_owed);
       errors += require_case("gr3 written as no grant for the mark 65,535", cov_mark_gr3);
@@ -3433,6 +3604,9 @@ module tb_dba #(
              cov_lost_floor[0], cov_lost_floor[1], cov_lost_floor[2], cov_lost_floor[3], cov_lost_floor[4],
              cov_carried[0], cov_carried[1], cov_carried[2], cov_carried[3], cov_carried[4], cov_in_flight[0],
              cov_in_flight[1], cov_in_flight[2], cov_age0_no_floor, cov_lost_limit0, cov_lost_unknown);
+    $display("suppressed events: lost to a report slot %0d/%0d/%0d, fresh report refused %0d, not owed %0d, inactive owed %0d, floor after it %0d/%0d/%0d",
+             cov_supp_lost_rpt[0], cov_supp_lost_rpt[1], cov_supp_lost_rpt[2], cov_supp_lost_fresh,
+             cov_supp_not_owed, cov_inactive_owed, cov_supp_floor[0], cov_supp_floor[1], cov_supp_floor[2]);
     $display("credit events: fixed at its cap %0d, assured at its cap %0d, beyond three frames %0d", cov_cap_fixed,
              cov_cap_assured, cov_credit_fourth);
     $display("dual-rate events: 25G runs %0d, 25G grants %0d, 25G windows %0d, rate splits %0d, merges %0d",
