@@ -705,7 +705,10 @@ Stage A also decides from the state entry and ``M`` whether the report is
 lost. The distance ``d`` to the record's stamp picks the entry that holds map
 frame ``F - 1`` (``gr3`` for entry 3), each entry's grant is compared with 0
 and 65,535 beside the subtract that forms ``d``, and ``owed``, ``lost`` and
-the new ``age`` are ready before the stage's register. The same compares give
+the new ``age`` are ready before the stage's register. A suppressed allocation
+takes no report, so ``lost`` is set for it whenever its report was owed, and
+the raised ``age`` reaches its state write through the scratch like every
+other field. Only an active allocation's ``lost`` goes on to the floor. The same compares give
 the ``gr3`` that pass 2 writes, which travels in the scratch with the moved
 record. Stage A also forms each credit's cap of four frames as its rate
 shifted by two bits, and the floor's frame count ``min(t.since + 1, 4)`` from
