@@ -1238,19 +1238,23 @@ Tests
        fall by 16, so that an earlier hint taken in its place would grant words
        that never arrive. One, two or three reports in a row from the first
        burst after the volume are lost to a bad CRC or a missing burst. Every
-       map holds a grant for the allocation, so each of these is a lost report,
-       and the map that the pass reading it builds (map ``F + 1 + LEAD`` for
-       the lost report of frame ``F - 1``) can carry a lost-report grant of up
-       to the assured rate to a queue that holds less. The grant ledger takes
-       every grant as the ONU fills it: each allocation must send its whole
-       volume as data and fill no grant with idle words but a poll (16 words
-       with nothing queued) and a lost-report grant (a grant of at most the
-       assured rate in such a map). It must be granted exactly its volume, 16
-       words for each poll, the grants of its missing bursts and the idle words
-       of its lost-report grants beyond the 16 that a poll would carry to an
-       empty queue. A word granted twice, or idle words in any other grant,
-       fail the run. Granted, offered, polls, missing-burst words and
-       lost-report grants with their words are printed per class.
+       map holds a grant for the allocation, so each of these is a lost report.
+       From the design's maps and the losses it placed, the test derives
+       ``lost``, ``lgrant`` and ``floor`` for every pass as the specification
+       defines them, and fails where the model's record of the pass (its
+       ``lost`` and ``floor``) differs, or where a derived lost report is not
+       one of the placed losses. The grant ledger takes every grant as the ONU
+       fills it: each allocation must send its whole volume as data and fill no
+       grant with idle words but a poll (16 words with nothing queued) and a
+       lost-report grant (a grant of at most ``floor`` words in a map whose
+       pass has ``lgrant`` set, as the fixed credit is 0). It must be granted
+       exactly its volume, 16 words for each poll, the grants of its missing
+       bursts and the idle words of its lost-report grants beyond the 16 that
+       a poll would carry to an empty queue. A word granted twice, or idle
+       words in any other grant, fail the run. Granted, offered, polls,
+       missing-burst words and lost-report grants with their words are printed
+       per class, and the passes with ``lgrant`` set, those of them without a
+       lost report and the widest ``floor`` in frames in all.
        Pass 1 must leave no allocation short, the maps are compared with the
        model, and the test fails unless every hint timing, every loss and the
        tick of each stream was reached. Run on the release 1.2 RTL, lead 0
@@ -1651,9 +1655,14 @@ The weaknesses below are known and not yet covered.
 * ``grant_once`` counts a grant of 16 words to an empty queue as a poll, so
   a design that overestimated the queue by exactly the minimum grant would
   pass its own check, and only the map comparison with the model catches
-  that. In the same way, in a map built after a lost report a grant of up to
-  the assured rate passes the test's own check whatever the queue, so an
-  overestimate there is caught only by the map comparison. The population takes
+  that. In the same way, in a map whose pass has ``lgrant`` set a grant of up
+  to ``floor`` words passes the test's own check whatever the queue, so an
+  overestimate there is caught only by the map comparison. Every map of the
+  test holds a grant for the allocation, so ``lgrant`` holds only with a lost
+  report and ``floor`` is one frame of assured words. A lost-report grant
+  carried into a pass after a deferral, a withheld map or a skipped pass, and
+  a floor of more than one frame, are derived by the test but not reached by
+  its stimulus. The population takes
   arrivals at frame granularity, so the volumes sweep the frame in which they
   arrive and, through the port offsets, the place of the burst in the line
   frame, not the word at which they arrive.

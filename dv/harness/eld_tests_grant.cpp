@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <iterator>
 #include <map>
 #include <set>
 #include <string>
@@ -105,6 +106,23 @@ struct IdleAccount {
   std::string first_over;
 };
 
+// Lost-report rule of one pass for one allocation, as the test derives it from the maps and the
+// losses it placed
+struct PassView {
+  bool lost = false;
+  bool lgrant = false;
+  uint32_t floor = 0;
+};
+
+// Reports of one allocation as its ONU sees them: the map frames that held a grant for it, whether
+// a report was lost since the newest good one (age above 0), and the next pass to derive
+struct ReportTrack {
+  std::set<uint32_t> granted;
+  bool unreported = false;
+  bool started = false;
+  uint32_t next_pass = 0;
+};
+
 // Totals of one class of allocations
 struct ClassTotal {
   int allocations = 0;
@@ -122,12 +140,13 @@ struct ClassTotal {
 // two or three reports after the volume are lost to a bad CRC or a missing burst. Every
 // allocation must be granted exactly its volume plus its polls, the grants of its missing bursts
 // and its lost-report grants: the ONU sends the whole volume as data, and fills no grant with
-// idle words but a poll (the minimum grant with nothing queued) and a lost-report grant. Every
-// map holds a grant for the allocation, so each lost report of frame F - 1 is owed, and the map
-// F + 1 + LEAD that pass F builds may then grant up to the assured rate with fewer words queued.
-// The words of such a grant beyond the queue, less the minimum grant where the queue is empty and
-// a poll would carry it, are counted apart. The ONU's view alone decides this, and the maps are
-// compared with the model as everywhere.
+// idle words but a poll (the minimum grant with nothing queued) and a lost-report grant. A
+// lost-report grant may hold idle words only in a map whose pass has lgrant set, and then at most
+// floor words, since the fixed credit is 0. The test derives lost, lgrant and floor for every
+// pass from the design's maps and the losses it placed, and holds the model's record of each pass
+// to them. The words of such a grant beyond the queue, less the minimum grant where the queue is
+// empty and a poll would carry it, are counted apart. The maps are compared with the model as
+// everywhere.
 static void run_grant_once(Harness& h, int lead) {
   h.power_on();
   h.wait_init_done();
@@ -194,7 +213,7 @@ static void run_grant_once(Harness& h, int lead) {
   // the map that the pass reading each lost report builds
   const uint32_t first = h.model.frame() + lead + 4;
   uint32_t last_event = first;
-  std::set<std::tuple<int, int, uint32_t>> lost_report_maps;
+  std::set<std::tuple<int, int, uint32_t>> lost_report_maps, lost_bursts;
   for (Volume& v : volumes) {
     v.frame += first;
     AllocState& alloc = h.onus.allocs[v.port][v.alloc];
@@ -203,6 +222,7 @@ static void run_grant_once(Harness& h, int lead) {
       FaultRequest request;
       request.kind = v.loss == kLossCrc ? kFaultBadCrc : kFaultSilent;
       h.onus.faults[{v.port, v.frame + k}][alloc.onu] = request;
+      lost_bursts.insert({v.port, v.alloc, v.frame + k});
       lost_report_maps.insert({v.port, v.alloc, v.frame + k + 2 + static_cast<uint32_t>(lead)});
     }
     last_event = std::max(last_event, v.frame + std::max(v.lost, 1));
@@ -244,18 +264,53 @@ static void run_grant_once(Harness& h, int lead) {
     }
   };
 
-  // Sort the grants with idle words: a poll, a lost-report grant of at most the assured rate in
-  // a map built after a lost report, or a grant beyond its queue
+  // Derive the lost-report rule of each pass up to pass F from the maps seen so far: a report of
+  // burst F - 1 is fresh when map F - 1 held a grant and no loss was placed on that burst. The
+  // floor takes the passes since the last grant from the map frames, because every pass runs.
+  std::map<std::pair<int, int>, ReportTrack> tracks;
+  std::map<std::tuple<int, int, uint32_t>, PassView> views;
+  auto derive = [&](int p, int a, uint32_t pass) {
+    ReportTrack& track = tracks[{p, a}];
+    if (!track.started) {
+      track.next_pass = pass;
+      track.started = true;
+    }
+    const uint32_t assured = h.onus.allocs[p][a].sla.assured;
+    for (uint32_t f = track.next_pass; static_cast<int32_t>(f - pass) <= 0; ++f) {
+      const uint32_t map = f + 1 + static_cast<uint32_t>(lead);
+      const bool owed = track.granted.count(f - 1) != 0;
+      const bool fresh = owed && !lost_bursts.count({p, a, f - 1});
+      PassView view;
+      view.lost = owed && !fresh;
+      track.unreported = fresh ? false : (view.lost || track.unreported);
+      bool flight = false;
+      for (uint32_t m = f; m != map; ++m) flight = flight || track.granted.count(m) != 0;
+      view.lgrant = !fresh && track.unreported && (owed || !flight);
+      auto last = track.granted.lower_bound(map);
+      if (view.lgrant && last != track.granted.begin()) {
+        const uint32_t frames = std::min<uint32_t>(map - *std::prev(last), kCreditFrames);
+        view.floor = assured * frames;
+      }
+      views[{p, a, f}] = view;
+    }
+    track.next_pass = pass + 1;
+  };
+
+  // Sort the grants with idle words: a poll, a lost-report grant of at most floor words in a map
+  // whose pass has lgrant set, or a grant beyond its queue
   std::map<std::pair<int, int>, IdleAccount> idle;
   ledger.on_grant = [&](const GrantLedger::Grant& g) {
+    const uint32_t pass = g.frame - 1 - static_cast<uint32_t>(lead);
+    derive(g.port, g.alloc, pass);
+    if (g.len > 0) tracks[{g.port, g.alloc}].granted.insert(g.frame);
+    const PassView& view = views[{g.port, g.alloc, pass}];
     IdleAccount& account = idle[{g.port, g.alloc}];
     account.grants++;
     if (g.silent || g.sent >= g.len) return;
     const int min_grant = static_cast<int>(h.model.port[g.port].effective_min_grant());
-    const int64_t assured = h.onus.allocs[g.port][g.alloc].sla.assured;
     if (g.sent == 0 && g.len == min_grant) {
       account.polls++;
-    } else if (lost_report_maps.count({g.port, g.alloc, g.frame}) && g.len <= assured) {
+    } else if (view.lgrant && static_cast<uint32_t>(g.len) <= view.floor) {
       account.lost_grants++;
       account.polls += g.sent == 0;
       account.lost_words += g.len - g.sent - (g.sent == 0 ? min_grant : 0);
@@ -316,6 +371,42 @@ static void run_grant_once(Harness& h, int lead) {
     if (ledger.watched(g.port, g.alloc) && g.short_reason != kNotShort) short_passes++;
   if (short_passes) h.fail("pass 1 left " + std::to_string(short_passes) + " grants short, so the counts are not decided");
 
+  // Hold the model's record of every derived pass to the derived rule, and the derived lost
+  // reports to the losses placed
+  std::map<std::tuple<int, int, uint32_t>, const GrantRecord*> records;
+  for (const GrantRecord& g : h.model.grants)
+    if (ledger.watched(g.port, g.alloc)) records[{g.port, g.alloc, g.frame}] = &g;
+  int lgrant_passes = 0, carried_passes = 0, lost_passes = 0, rule_mismatches = 0;
+  uint32_t widest_floor = 0;
+  for (const auto& entry : views) {
+    const int p = std::get<0>(entry.first), a = std::get<1>(entry.first);
+    const uint32_t pass = std::get<2>(entry.first);
+    const PassView& view = entry.second;
+    lost_passes += view.lost;
+    lgrant_passes += view.lgrant;
+    carried_passes += view.lgrant && !view.lost;
+    const uint32_t assured = h.onus.allocs[p][a].sla.assured;
+    if (view.lgrant && assured > 0) widest_floor = std::max(widest_floor, view.floor / assured);
+    const std::string where =
+        "port " + std::to_string(p) + " allocation " + std::to_string(a) + " pass " + std::to_string(pass) + ": ";
+    const bool placed = lost_report_maps.count({p, a, pass + 1 + static_cast<uint32_t>(lead)}) != 0;
+    if (view.lost != placed && ++rule_mismatches <= 8)
+      h.fail(where + (placed ? "a placed loss was not an owed report" : "a report was lost where no loss was placed"));
+    auto record = records.find(entry.first);
+    if (record == records.end()) {
+      if (++rule_mismatches <= 8) h.fail(where + "the model holds no record of the pass");
+      continue;
+    }
+    const GrantRecord& g = *record->second;
+    if ((g.lost != view.lost || g.floor != view.floor) && ++rule_mismatches <= 8)
+      h.fail(where + "the model has lost " + std::to_string(g.lost) + " floor " + std::to_string(g.floor) +
+             ", the maps and losses give lost " + std::to_string(view.lost) + " lgrant " +
+             std::to_string(view.lgrant) + " floor " + std::to_string(view.floor));
+  }
+  if (lost_passes == 0 || lost_passes != static_cast<int>(lost_report_maps.size()))
+    h.fail(std::to_string(lost_passes) + " passes were derived with a lost report, for " +
+           std::to_string(lost_report_maps.size()) + " losses placed");
+
   // Each allocation: the whole volume sent as data, no idle words but in polls and lost-report
   // grants
   std::map<std::tuple<int, int, int>, ClassTotal> classes;
@@ -370,14 +461,16 @@ static void run_grant_once(Harness& h, int lead) {
   }
   std::printf("RESULT grant_once lead %d all: allocations %d offered %llu granted %llu polls %d (x16 %llu) "
               "missing_bursts %llu lost_report_grants %d (%llu words) excess %lld over_granted %d undrained %d "
-              "streams %d of %d met, maps %llu\n",
+              "streams %d of %d met, maps %llu, passes with lgrant %d (%d without a lost report, floor up to %u "
+              "frames), rule mismatches %d\n",
               lead, all.allocations, static_cast<unsigned long long>(all.offered),
               static_cast<unsigned long long>(all.granted), all.polls, 16ull * all.polls,
               static_cast<unsigned long long>(all.silent), all.lost_grants,
               static_cast<unsigned long long>(all.lost_words),
               static_cast<long long>(all.granted) -
                   static_cast<long long>(all.offered + 16ull * all.polls + all.silent + all.lost_words),
-              all.over, all.undrained, streams_met, streams, static_cast<unsigned long long>(h.maps_compared));
+              all.over, all.undrained, streams_met, streams, static_cast<unsigned long long>(h.maps_compared),
+              lgrant_passes, carried_passes, widest_floor, rule_mismatches);
 
   // Every case of the sweep was reached
   bool timings[kNumTimings] = {};
