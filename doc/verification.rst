@@ -1242,8 +1242,9 @@ Tests
        From the design's maps and the losses it placed, the test derives
        ``lost``, ``lgrant`` and ``floor`` for every pass as the specification
        defines them, and fails where the model's record of the pass (its
-       ``lost`` and ``floor``) differs, or where a derived lost report is not
-       one of the placed losses. The grant ledger takes every grant as the ONU
+       ``lost``, ``floor`` and whether the grant was carried without a lost
+       report) differs, or where a derived lost report is not one of the
+       placed losses. The grant ledger takes every grant as the ONU
        fills it: each allocation must send its whole volume as data and fill no
        grant with idle words but a poll (16 words with nothing queued) and a
        lost-report grant (a grant of at most ``floor`` words in a map whose

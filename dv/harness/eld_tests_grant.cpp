@@ -398,10 +398,12 @@ static void run_grant_once(Harness& h, int lead) {
       continue;
     }
     const GrantRecord& g = *record->second;
-    if ((g.lost != view.lost || g.floor != view.floor) && ++rule_mismatches <= 8)
+    const bool carried = view.lgrant && !view.lost;
+    if ((g.lost != view.lost || g.floor != view.floor || g.carried != carried) && ++rule_mismatches <= 8)
       h.fail(where + "the model has lost " + std::to_string(g.lost) + " floor " + std::to_string(g.floor) +
-             ", the maps and losses give lost " + std::to_string(view.lost) + " lgrant " +
-             std::to_string(view.lgrant) + " floor " + std::to_string(view.floor));
+             " carried " + std::to_string(g.carried) + ", the maps and losses give lost " +
+             std::to_string(view.lost) + " lgrant " + std::to_string(view.lgrant) + " floor " +
+             std::to_string(view.floor));
   }
   if (lost_passes == 0 || lost_passes != static_cast<int>(lost_report_maps.size()))
     h.fail(std::to_string(lost_passes) + " passes were derived with a lost report, for " +
