@@ -1400,6 +1400,13 @@ test counts are the following:
   owed entry holds the mark 65,535
 * ``gr3`` written as no grant for the mark 65,535, and written for inactive
   and suppressed allocations
+* an owed report lost to an uncorrectable report slot at leads 0 and 2, and
+  the floor that the next pass with no grant in flight takes on the raised
+  ``age``
+* a good fresh report that an allocation suppressed by its SLA entry does not
+  take, with ``age`` raised
+* a suppressed allocation owed no report, and an inactive one owed a report,
+  each with ``age`` kept
 * assured credit granted on the estimate of an aged report
 * the excess of an aged report held at the hinted words
 * an aged report granted its fixed credit or a poll once its estimate has run
