@@ -1796,13 +1796,15 @@ At ``AGE_LIMIT`` 15 neither rule fails.
        lost-report grant that a skipped pass or a suppressed allocation left
        out, which holds only when ``age`` was already above 0 (then 98.44%).
      - medium
-     - Recommended: let pass 2 of a suppressed allocation whose state entry
-       is correctable raise ``age`` when its report was owed and is not fresh
-       (an uncorrectable slot counted as not fresh). In the script this gives
-       98.44% at every lead, the cost of the deferral alone (F2). For a
-       skipped pass, count in the next pass the reports owed by the map
-       frames that the skipped passes would have read, or state in Queue
-       estimate and the known issues that such a report is not counted.
+     - Made for a suppressed allocation: a suppressed allocation whose state
+       entry is correctable and whose report was owed has ``age`` raised by 1,
+       since it takes no report, so the next pass without a grant in flight
+       takes the floor (Per-allocation inputs). ``since`` stays as read, so
+       at lead 0 that floor holds one frame fewer than the passes since the
+       last grant, and the frame left out is granted through the next fresh
+       report. Not made for a skipped pass: Queue estimate states that a
+       report that no pass reads is not counted as lost, and the known
+       issues list it.
      - ``dba`` unit test and a model case at each lead: stored double-bit
        error in the report slot of an allocation offered exactly its rate,
        and an overrun tick on the pass that reads a lost report
@@ -1822,11 +1824,11 @@ At ``AGE_LIMIT`` 15 neither rule fails.
        rules there, because the worst window ends just before a grant that a
        window delayed.
      - medium
-     - Recommended: list the deferral's cost at every lead in the known
-       issues with these figures, since the new text states it at lead 2
-       only, and keep the plan's sentence that a deferral never loses
-       guaranteed words out of the specification until the cap leaves room
-       for it.
+     - Listed in the known issues with these figures and with those of
+       ``lost_window``, whose targets are judged on the growth of their
+       waiting words: a window alone and a lost report under a window leave
+       0.50 frames more waiting at lead 2 and none at leads 0 and 1. The
+       cause is the credit cap, which this change does not touch.
      - ``lost_reports`` at each lead with a lost-report grant deferred one
        to three times; the SLA window of ``sla_coop``
    * - F3
@@ -1847,7 +1849,10 @@ At ``AGE_LIMIT`` 15 neither rule fails.
        10\ :sup:`-14` per report at 10% losses), after which the
        allocation is polled as before. Otherwise state in the known issues
        that a silent ONU keeps its guaranteed words until software clears
-       ``active``.
+       ``active``. Kept: the requirements ask that every guaranteed
+       allocation be served whatever the ONUs send, so the grant is not ended
+       by a count of lost reports. Queue estimate states the silent ONU's
+       grants and the known issues list their cost.
      - ``dba`` unit test: a silent ONU at ``AGE_LIMIT`` 0, 4 and 15 at each
        lead, with and without a fixed rate
    * - F4
@@ -1868,7 +1873,9 @@ At ``AGE_LIMIT`` 15 neither rule fails.
      - Recommended: say that a silent ONU is granted the assured words of
        every frame, spaced as its grants were when it fell silent, and that
        after a deferral at lead 2 its grants come every frame with a frame
-       more queued after each burst.
+       more queued after each burst. Made: the silent ONU's sentence no longer
+       gives the spacing, and the sentence on lead 2 says only that each
+       deferred pass clips a frame of assured credit.
      - none (wording)
    * - F5
      - ``AGE_LIMIT`` 0 no longer switches the lost-report grant off, so an
@@ -1881,7 +1888,7 @@ At ``AGE_LIMIT`` 15 neither rule fails.
        error.
      - low
      - Recommended: give the figures in the known issue of row V3 for every
-       ``AGE_LIMIT``.
+       ``AGE_LIMIT``. Made.
      - a ``dba`` unit case of an idle allocation at ``AGE_LIMIT`` 0 with its
        poll report lost
    * - F6
@@ -1897,6 +1904,9 @@ At ``AGE_LIMIT`` 15 neither rule fails.
      - low
      - Recommended: change the model and the unit test's reference with the
        rule, and bring the README's known issue and the ``grant_once`` row
-       in line (that test defers nothing, so its ledger still holds).
+       in line (that test defers nothing, so its ledger still holds). Made:
+       the model and the ``dba`` unit test's reference follow the rule, the
+       README's known issue is replaced, and ``grant_once`` derives
+       ``lgrant`` and ``floor`` from its maps and losses.
      - the model's unit tests and the ``dba`` unit test with cases of both
        ``lgrant`` branches
