@@ -3,6 +3,7 @@
 #include "eld_setup.h"
 
 #include <algorithm>
+#include <cmath>
 
 namespace eld {
 
@@ -94,6 +95,44 @@ void assign_owners(PortSetup& setup, std::mt19937& rng, int onus, int first, int
     left--;
   }
   setup.onus = onu + 1;
+}
+
+void draw_others(PortSetup& setup, std::mt19937& rng, int first, double target_sum,
+                 const std::function<void(int, AllocSetup&)>& finish) {
+  auto uniform = [&](double low, double high) { return low + (high - low) * (rng() % 1000001) / 1e6; };
+  auto log_uniform = [&](double low, double high) { return low * std::pow(high / low, uniform(0, 1)); };
+  const int count = static_cast<int>(setup.allocations.size());
+
+  // Sizes, scaled to what the targets leave of 55% of the budget
+  const double budget = *setup.capacity - 2.0 * count - setup.onus * (setup.guard + 12.0 + 4.0);
+  std::vector<double> size(count, 0.0);
+  double other_sum = 0;
+  for (int a = first; a < count; ++a) {
+    size[a] = log_uniform(setup.min_grant, 400);
+    other_sum += size[a];
+  }
+  const double scale = other_sum > 0 ? std::max(0.55 * budget - target_sum, 0.0) / other_sum : 0.0;
+
+  // Classes: fixed only, assured only, then both
+  for (int a = first; a < count; ++a) {
+    AllocSetup& alloc = setup.allocations[a];
+    const uint32_t words = static_cast<uint32_t>(std::max<double>(size[a] * scale, setup.min_grant));
+    const int kind = a % 3;
+    if (kind == 0) {
+      alloc.fixed = words;
+    } else if (kind == 1) {
+      alloc.assured = words;
+    } else {
+      alloc.fixed = static_cast<uint32_t>(words * uniform(0.2, 0.8));
+      alloc.assured = words - alloc.fixed;
+    }
+    alloc.weight = (a / 3) % 2 ? static_cast<uint32_t>(log_uniform(1, 255.99)) : 0;
+    alloc.nonassured = static_cast<uint32_t>(uniform(50, 1500));
+    alloc.max = static_cast<uint32_t>(uniform(50, 2000));
+    alloc.be = rng() % 2;
+    alloc.poll = kind == 1 ? 1 + rng() % 4 : rng() % 9;
+    finish(a, alloc);
+  }
 }
 
 std::vector<char> spread_rates(int count, double share_25g) {

@@ -2,6 +2,8 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
+#include <random>
 #include <optional>
 #include <vector>
 
@@ -74,6 +76,12 @@ void setup_port(Harness& h, int p, const PortSetup& setup);
 // Give the allocations from first on to owners one to three at a time, starting at ONU onu, the
 // last ONU taking the rest if ONUs run out, and count the ONUs used
 void assign_owners(PortSetup& setup, std::mt19937& rng, int onus, int first, int onu);
+
+// Size the allocations from first on to what the targets' target_sum words leave of 55% of the
+// budget, give each a fixed, assured or mixed class by its index with drawn excess fields and
+// poll interval, and hand each to finish for its load
+void draw_others(PortSetup& setup, std::mt19937& rng, int first, double target_sum,
+                 const std::function<void(int, AllocSetup&)>& finish);
 
 // Rates for count ONUs: every one at 25G from the given share, spread evenly
 std::vector<char> spread_rates(int count, double share_25g);

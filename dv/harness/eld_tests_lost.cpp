@@ -77,7 +77,6 @@ struct ServiceProgress {
 PortSetup service_port(Harness& h, const ServiceTarget* targets, int count) {
   std::mt19937& rng = h.rng;
   auto uniform = [&](double low, double high) { return low + (high - low) * (rng() % 1000001) / 1e6; };
-  auto log_uniform = [&](double low, double high) { return low * std::pow(high / low, uniform(0, 1)); };
 
   PortSetup setup;
   const int total = count + kOtherCount;
@@ -99,39 +98,13 @@ PortSetup service_port(Harness& h, const ServiceTarget* targets, int count) {
   }
   assign_owners(setup, rng, h.params.onus, count, count);
 
-  // Sizes of the others
-  const double budget = *setup.capacity - 2.0 * total - setup.onus * (setup.guard + 12.0 + 4.0);
-  std::vector<double> size(total, 0.0);
-  double other_sum = 0;
-  for (int a = count; a < total; ++a) {
-    size[a] = log_uniform(setup.min_grant, 400);
-    other_sum += size[a];
-  }
-  const double scale = std::max(0.55 * budget - target_sum, 0.0) / other_sum;
-
-  // Classes of the others
+  // Sizes and classes of the others, each with its share of the load
   std::vector<double> share(total, 0.0);
   double share_sum = 0;
-  for (int a = count; a < total; ++a) {
-    AllocSetup& alloc = setup.allocations[a];
-    const uint32_t words = static_cast<uint32_t>(std::max<double>(size[a] * scale, setup.min_grant));
-    const int kind = a % 3;
-    if (kind == 0) {
-      alloc.fixed = words;
-    } else if (kind == 1) {
-      alloc.assured = words;
-    } else {
-      alloc.fixed = static_cast<uint32_t>(words * uniform(0.2, 0.8));
-      alloc.assured = words - alloc.fixed;
-    }
-    alloc.weight = (a / 3) % 2 ? static_cast<uint32_t>(log_uniform(1, 255.99)) : 0;
-    alloc.nonassured = static_cast<uint32_t>(uniform(50, 1500));
-    alloc.max = static_cast<uint32_t>(uniform(50, 2000));
-    alloc.be = rng() % 2;
-    alloc.poll = kind == 1 ? 1 + rng() % 4 : rng() % 9;
+  draw_others(setup, rng, count, target_sum, [&](int a, AllocSetup& alloc) {
     share[a] = (alloc.fixed + alloc.assured) * uniform(0.6, 1.4);
     share_sum += share[a];
-  }
+  });
 
   // Loads of the others: the rest of 150% of the capacity, at least 1.2 times fixed plus assured
   const double rest = kOfferedLoad * *setup.capacity - target_sum;

@@ -532,7 +532,6 @@ constexpr uint32_t kExactSettleFrames = 16;
 PortSetup lost_reports_port(Harness& h) {
   std::mt19937& rng = h.rng;
   auto uniform = [&](double low, double high) { return low + (high - low) * (rng() % 1000001) / 1e6; };
-  auto log_uniform = [&](double low, double high) { return low * std::pow(high / low, uniform(0, 1)); };
 
   PortSetup setup;
   const int count = std::min(h.params.allocs, 64);
@@ -564,36 +563,10 @@ PortSetup lost_reports_port(Harness& h) {
   // Owners of the others
   assign_owners(setup, rng, h.params.onus, kLossTargetCount, kLossTargetCount);
 
-  // Sizes of the others, scaled to what the targets leave of 55% of the budget
-  const double budget = *setup.capacity - 2.0 * count - setup.onus * (setup.guard + 12.0 + 4.0);
-  std::vector<double> size(count, 0.0);
-  double other_sum = 0;
-  for (int a = kLossTargetCount; a < count; ++a) {
-    size[a] = log_uniform(setup.min_grant, 400);
-    other_sum += size[a];
-  }
-  const double scale = other_sum > 0 ? std::max(0.55 * budget - target_sum, 0.0) / other_sum : 0.0;
-
-  // Classes and loads of the others
-  for (int a = kLossTargetCount; a < count; ++a) {
-    AllocSetup& alloc = setup.allocations[a];
-    const uint32_t words = static_cast<uint32_t>(std::max<double>(size[a] * scale, setup.min_grant));
-    const int kind = a % 3;
-    if (kind == kFixedOnly) {
-      alloc.fixed = words;
-    } else if (kind == kAssuredOnly) {
-      alloc.assured = words;
-    } else {
-      alloc.fixed = static_cast<uint32_t>(words * uniform(0.2, 0.8));
-      alloc.assured = words - alloc.fixed;
-    }
-    alloc.weight = (a / 3) % 2 ? static_cast<uint32_t>(log_uniform(1, 255.99)) : 0;
-    alloc.nonassured = static_cast<uint32_t>(uniform(50, 1500));
-    alloc.max = static_cast<uint32_t>(uniform(50, 2000));
-    alloc.be = rng() % 2;
-    alloc.poll = kind == kAssuredOnly ? 1 + rng() % 4 : rng() % 9;
+  // Sizes, classes and loads of the others
+  draw_others(setup, rng, kLossTargetCount, target_sum, [&](int, AllocSetup& alloc) {
     alloc.rate = (alloc.fixed + alloc.assured) * uniform(1.5, kTargetLoad);
-  }
+  });
   return setup;
 }
 
