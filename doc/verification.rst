@@ -661,7 +661,8 @@ Tests
        and 13.83 frames (assured 95, and 13.16, 13.66 and 14.16 for assured
        189), against a limit of 0.64. Assured 120 grew by 0. The ``mid`` and
        ``max`` runs of ``lost_runs_lead2`` gave the same figures on every
-       port
+       port. On the RTL and model that carry the grant, every target grew by
+       0 at every lead at ``min`` and ``max``
      - SLA target, R4
    * - ``lost_window``, ``lost_window_lead1``, ``lost_window_lead2``
      - the ports, loads and targets of ``lost_runs`` with four targets
@@ -684,7 +685,9 @@ Tests
        1, and 0.50 frames at lead 2, where their grants came every fourth
        frame before the window and every frame after it. The ``mid`` and
        ``max`` runs of ``lost_window_lead2`` gave the same figures on every
-       port
+       port. On the RTL and model that carry the grant, every target grew by
+       0 at leads 0 and 1, and by 0.50 frames at lead 2, the window alone's
+       cost, at ``min`` and ``max``
      - SLA target, R4
    * - ``faults``
      - burst fault campaign (missing, early and late swept across the window,
@@ -1487,12 +1490,7 @@ Known issues
 ~~~~~~~~~~~~
 
 ``KNOWN_FAILING`` lists ``report_gap_record@max.1``, a timing fault of the
-test (see the README's known issues), and every run of ``lost_runs`` and
-``lost_window``. The RTL and model end the lost-report grant once the report
-is aged and drop a lost-report grant that pass 1 defers, while the
-specification carries it through both (see Queue estimate), so each target
-that loses reports is left with words waiting for good (see their entries in
-Tests).
+test (see the README's known issues).
 
 ``grant_once`` was run on the release 1.2 RTL and model, which agree on
 every map. It passed at lead 0 and failed at leads 1 and 2 at every set,

@@ -27,18 +27,20 @@ Version 1.2, which adds cooperative scheduling from mobile-fronthaul timing
 hints to release 1.1 (dual-rate 10G/25G burst profiles), with grant
 accounting by map frame: the DBA keeps each allocation's grants and hinted
 words by map frame, so no word is granted twice at any map lead and a
-deferred cooperative allocation keeps its hinted words. Lost reports no
-longer cost an allocation its guaranteed bandwidth at any map lead: a
-report ages only by the reports that its granted bursts lost, its age
-limits only the excess, a lost report is granted the assured credit of the
-passes since the allocation's last grant, and each credit holds four
-frames of its rate. Every feature below is built, and every target of the
+deferred cooperative allocation keeps its hinted words. Lost reports do
+not cost an allocation its guaranteed bandwidth at any map lead: from a
+lost report to the next good one, the DBA grants at least the assured words
+of the passes since the allocation's last grant whenever a report is lost
+or none is on its way, through any number of lost reports and past a pass
+that defers the grant, and each credit holds four frames of its rate. Every
+feature below is built, and every target of the
 requirements, of the dual-rate profiles, of cooperative scheduling and of
 grant accounting has its figure in the results table with the make target
 that measured it. The review findings are in
 [doc/design_review.rst](doc/design_review.rst) (cooperative scheduling H1
 to H5 and K1 to K8, grant accounting T2 and A1 to A5, report age G1 to G5,
-lost reports J1 to J7, credit cap and lost-report floor V1 to V7), and what
+lost reports J1 to J7, credit cap and lost-report floor V1 to V7, the
+lost-report grant through ageing and deferral F1 to F6), and what
 remains open is listed in the known issues. The min-set layout is clean
 at both corners.
 
@@ -49,10 +51,12 @@ at both corners.
   polling, weighted excess sharing, per-port capacity and the 512-allocation
   and 256-burst limits.
 - Reports aged only by the reports that the allocation's granted bursts
-  lost, with the age limiting only the excess: fixed and assured credit
-  follow the queue estimate whatever the age, and a lost report is granted
-  at least the assured words of the passes since the allocation's last
-  grant, so grants and reports go on through lost reports.
+  lost, with the age limiting only the excess. Fixed and assured credit
+  follow the queue estimate whatever the age. A lost report, and every later
+  pass without a good report and with no grant on its way, is granted at
+  least the assured words of the passes since the allocation's last grant,
+  so grants and reports go on through any run of lost reports and past a
+  deferred pass.
 - Maps built with burst merging per ONU, guard, preamble and delimiter per ONU,
   an end-of-frame quiet window and a programmable map lead for long fibres.
 - Dual-rate burst profiles: each ONU's rate (10G or 25G) in its ONU entry
@@ -153,13 +157,15 @@ make gates-reset # the min set's netlist from unknown state through reset (outsi
 
 CI runs `.ci/run`, which installs what it needs and calls `make ci` with as
 many jobs as the machine has cores. A release must also pass `make regress`,
-which adds the runs of `REGRESS_TESTS` to those of `make test`. On the RTL
-as it stands, before `lost_runs` and `lost_window` were added, `make
-regress` ran its 249 runs together (the 176 of `make test` and the 73 of
-`REGRESS_TESTS` and `REGRESS_TESTS_SIM`): 239 passed, and the 10 then listed
-in `KNOWN_FAILING` (the runs of `lost_reports_exact` and
-`report_gap_record@max.1`) failed as listed.
-The runs of `make test` also passed in the clean-clone CI runs below.
+which adds the runs of `REGRESS_TESTS` to those of `make test`. `make
+regress` was not run as a whole on the RTL as it stands. Its runs that the
+results table quotes were run one by one and passed (`sla_mixed` at leads 0,
+1 and 2, `sla_dual`, `sla_coop`, `sla_coop_frame`, `sla_64`, `latency`,
+`rogue`, `grant_once` at every lead, and `lost_reports`, `lost_runs` and
+`lost_window` at every lead, all at `max`), and the runs of `make test`
+passed in the clean-clone CI run below. Before the lost-report grant was
+carried, `make regress` ran its 249 runs together and only the 10 then listed
+in `KNOWN_FAILING` failed.
 A single
 test runs as `make test-unit-<name>-vl` or `make test-top-<test>@<set>.1-vl`
 (`-sim` for the simulator). Which tool runs each step, and the tool versions,
@@ -184,6 +190,7 @@ accounting.
 | New report reflected in grants | within 2 frames | 1.397 frames | `make test-top-latency@max.1-vl` (`make regress`) |
 | Fixed plus assured bandwidth of every allocation over 64 frames, mixed SLA classes, 150% offered load, 10% of reports corrupted or missing | within 1% of its SLA | Allocations offered at least fixed plus assured in every frame, judged on their total grant with the credit carried across the window's edges: the 264 without excess weight at 100.00% of fixed plus assured, lowest and highest, and the 504 with excess weight at least 100.00%; the 256 offered less at least 100.00% of what their passes owed as guaranteed words; the same at map leads 0, 1 and 2 | `make test-top-sla_mixed@max.1-vl` (lead 1; leads 0 and 2: `sla_mixed_lead0@max.1`, `sla_mixed_lead2@max.1`; all `make regress`) |
 | Fixed plus assured after lost reports, 150% offered load, at map leads 0, 1 and 2: grants resumed by a poll, then two reports with a bad CRC and two bursts missing; runs of 5, 6 and 8 lost reports in steady service | within 1% of its SLA | the 96 such allocations without excess weight at 100.00%, lowest and highest, and the 24 with excess weight at least 123.12%, at each lead | `make test-top-lost_reports_lead2@max.1-vl` (leads 0 and 1: `lost_reports@max.1`, `lost_reports_lead1@max.1`; all `make regress`) |
+| Fixed plus assured through runs of lost reports and a deferred lost-report grant, allocations offered exactly their assured words at poll 4, 150% offered load, at map leads 0, 1 and 2: 5 and 8 reports in a row with a bad CRC; one lost report whose pass a 65,535-word discovery window leaves without budget | words left waiting at most 1% of 64 frames of assured words (0.64 frames) | on every one of the 8 ports, 0 frames after the runs of 5 and 8 at each lead and after the lost report under the window at leads 0 and 1, 0.50 frames after it at lead 2, the window alone's cost there | `make test-top-lost_runs_lead2@max.1-vl`, `make test-top-lost_window_lead2@max.1-vl` (leads 0 and 1: `lost_runs@max.1`, `lost_runs_lead1@max.1`, `lost_window@max.1`, `lost_window_lead1@max.1`; all `make regress`) |
 | No word granted twice: one volume per allocation, 1 to 3 lost reports after it, half the allocations hinted ahead, at the last cycle or late | every allocation granted exactly its volume plus its polls, the grants of its missing bursts and the idle words of its lost-report grants, each of at most the assured rate | 256 allocations at each lead, 0 words granted beyond these, 0 left queued (lead 2: 138,464 words offered, 194 lost-report grants with 31,504 idle words beyond a poll) | `make test-top-grant_once_lead2@max.1-vl` (leads 0 and 1: `grant_once@max.1`, `grant_once_lead1@max.1`, `make regress`) |
 | All ports at line rate, 20% random output backpressure | nothing lost, order kept per port | 0 beats lost or reordered, 12,288 packets and 128,652 beats compared | `make test-top-all_ports@max.1-vl` |
 | Injected burst faults in the right record class | at least 99.9% | 1,056 of 1,056 | `make test-top-faults@max.1-vl` (`make regress`) |
@@ -199,15 +206,15 @@ accounting.
 | Hints for all 8,192 allocations of one frame, back to back once their parity is free, scrubber at its reset interval | admitted within 10,000 core cycles | 8,207 cycles | `make test-top-hint_rate@max.1-vl` |
 | Hinted words within fixed plus assured credit, one allocation in eight cooperative, 10% of reports and 10% of hints bad, late or missing, pass 1 deferring nothing, 150% offered load | every one granted in its own frame | 794,610 of 794,610 words | `make test-top-sla_coop_frame@max.1-vl` (`make regress`) |
 | Fixed plus assured bandwidth over 64 frames, 150% load with every allocation loaded (pass 1 defers), one allocation in eight cooperative and hinted | within 1% of its SLA | met: all 8,192 offered in full, the 2,064 without excess weight at 100.00% lowest and highest, the 6,128 with excess weight at least 100.00%, cooperative ones among them (344 and 680) | `make test-top-sla_coop@max.1-vl` (`make regress`) |
-| Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | met on `clk` by +172.7 ps (a build for speed; worst path the map builder's timeline descriptor to a timeline FIFO's mark store), met on `line_clk` by +1,809.1 ps | `make synth` |
-| Cell area, full build | none given | 393,957.9 µm², 469,646 cells | `make synth` |
-| Layout of `eld_top`, min set (1 port, 32 ONUs, 64 allocations; 196,797 cells, 51 SRAM macros), ASAP7 | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC | met: all 220,113 nets routed, 0 router DRC violations; with extracted parasitics, worst setup +268.7 ps (`clk`, WC) and worst hold +10.1 ps (`clk`, BC), no negative slack on either clock at either corner | `make pnr` |
-| Clock-domain crossings of the min-set layout | every crossing bounded and met, no unconstrained endpoint | met: 20 endpoints into `line_clk`, worst +1,960.3 ps of a 3,215 ps bound (WC), 101 into `clk`, worst +1,711.4 ps of 2,083 ps (WC); 0 unbounded crossing paths, 0 unconstrained endpoints | `make pnr` |
+| Worst setup slack at the slow corner, core clock 480 MHz and line clock 311.04 MHz (synthesis estimate) | at least 0 | met on `clk` by +157.2 ps (a build for speed; worst path the map builder's timeline descriptor to a timeline FIFO's mark store), met on `line_clk` by +1,467.4 ps | `make synth` |
+| Cell area, full build | none given | 393,558.0 µm², 467,785 cells | `make synth` |
+| Layout of `eld_top`, min set (1 port, 32 ONUs, 64 allocations; 196,344 cells, 51 SRAM macros), ASAP7 | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC | met: all 219,647 nets routed, 0 router DRC violations; with extracted parasitics, worst setup +199.7 ps (`clk`, WC) and worst hold +12.1 ps (`clk`, BC), no negative slack on either clock at either corner | `make pnr` |
+| Clock-domain crossings of the min-set layout | every crossing bounded and met, no unconstrained endpoint | met: 20 endpoints into `line_clk`, worst +1,969.6 ps of a 3,215 ps bound (WC), 101 into `clk`, worst +1,730.7 ps of 2,083 ps (WC); 0 unbounded crossing paths, 0 unconstrained endpoints | `make pnr` |
 | Routed netlist of the min set equal to its RTL | proved | proved equivalent (exit 0) on the final netlist (`6_final.v`), 51 SRAM macros compared at their pins | `make pnr-eq` |
 | Synthesized netlist of the min set, `one_port` test under the harness | pass | pass (8 maps, 512 packets and 19,473 beats compared) | `make gates-test` |
 | Netlist of the min set from unknown state through reset | every control output known | known from 16 core cycles after release, checked for 64 cycles, `s_axis_hint_tready` and `hint_frame` among them | `make gates-reset` |
 | Line and branch coverage of the RTL, over the unit tests | at least 90% each | 98.5% of 2,451 line points, 98.3% of 2,059 branch points; all 45 cover points of the test plan hit in the `min`-set runs | `make coverage` |
-| Mutants killed or proved equivalent | 30, at most 2 waived | 63 killed, 5 proved equivalent, 2 waived of the 70 rows in force (11 rows removed with their lines); 10 of them drawn on the lines changed for grant accounting by map frame and the fixes beside it, and 11 on those changed for the lost-report rule, the four-frame credit cap and the pass 2 fit | `make mutants` |
+| Mutants killed or proved equivalent | 30, at most 2 waived | 66 killed, 5 proved equivalent, 2 waived of the 73 rows in force (11 rows removed with their lines); 10 of them drawn on the lines changed for grant accounting by map frame and the fixes beside it, 11 on those changed for the lost-report rule, the four-frame credit cap and the pass 2 fit, and 3 on those changed for the carried lost-report grant | `make mutants` |
 | Formal proofs (map layout, error record, asynchronous FIFO, hint admission), unbounded | pass | 4 of 4 proved, 4 of 4 cover tasks reached | `make formal` |
 
 The synthesis figures are estimates from the synthesis tool's own timing. The
@@ -220,20 +227,8 @@ and gate-level figures were taken on the RTL as it stands.
 This list is kept current with the test lists in the Makefile. Tests listed in
 `KNOWN_FAILING` run in every CI pass and are reported, but do not fail it.
 
-Nineteen runs are listed in `KNOWN_FAILING`. Six of them run in CI, the
-`min` runs of `lost_runs` and `lost_window`, and the rest in `make regress`:
+One run is listed in `KNOWN_FAILING`, and it runs in `make regress`:
 
-- **`lost_runs` and `lost_window` at every lead and set: the lost-report
-  rule of the RTL and model.** The specification carries the lost-report
-  grant through a report's ageing and into the next pass when pass 1 defers
-  it (see Queue estimate in [doc/interface.rst](doc/interface.rst)). The RTL
-  and model end it once the report is aged and drop a deferred one. An
-  allocation offered exactly its assured words at poll 4 is therefore left
-  with words waiting for good, on every port: at leads 0, 1 and 2, 1.40,
-  1.90 and 2.40 frames of its assured words after 5 lost reports in a row,
-  12.8 to 14.2 frames after 8, and 2.42, 2.92 and 4.42 frames after one lost
-  report whose pass a discovery window of 65,535 words leaves without
-  budget. The tests allow 0.64 frames (1% of 64).
 - **`report_gap_record@max.1`: a test timing fault.** After each gap the
   test reads the state entries of every port through both windows. At eight
   ports the reads outlast the frame, and the last entries read (the end of
@@ -246,17 +241,13 @@ Nineteen runs are listed in `KNOWN_FAILING`. Six of them run in CI, the
 These weaknesses are known:
 
 - **Timing margin of a balanced build.** `make synth` builds the full size
-  for speed, which meets the core clock by +172.7 ps for 0.6% more area. A
-  balanced build of the same RTL missed it by 28.3 ps in the timing report,
-  on the path from supervisor lane 6's timeline descriptor to port 6's
-  timeline FIFO count, and by 21.3 ps from the host's table request into the
-  state table's RAM enables, while the synthesizer's own estimate met it by
-  2 ps; a balanced build at high effort missed by 192 ps. Neither path was
-  changed, and a balanced build's figure moves by tens of picoseconds with
-  unrelated changes (+1.7 ps on the RTL before the four-frame cap, whose
-  change was confined to pass 1, which kept over +260 ps). The layout's
-  synthesis of the min set stays balanced, and the min-set layout meets both
-  corners with +268.7 ps of setup slack.
+  for speed, which meets the core clock by +157.2 ps. On the RTL before the
+  lost-report grant was carried, a balanced build missed it by 28.3 ps in the
+  timing report (the path from supervisor lane 6's timeline descriptor to
+  port 6's timeline FIFO count) and a balanced build at high effort by
+  192 ps; neither was run on the RTL as it stands, whose change is confined
+  to pass 1. The layout's synthesis of the min set stays balanced, and the
+  min-set layout meets both corners with +199.7 ps of setup slack.
 - **Grant accounting by map frame.** A hint must name the words that arrive
   after the ONU formed the allocation's report in frame `M - 1`. A source
   that counts by frame boundary instead names words that the report also
@@ -278,35 +269,46 @@ These weaknesses are known:
   `lost_reports_exact` at 98.17%, 96.61% and 95.05% at leads 0, 1 and 2).
   `lost_reports_exact` therefore holds its targets to the growth of their
   waiting words and prints the window's figure beside it.
-- **A window at lead 2.** In `lost_window_lead2`, a discovery window of
-  65,535 words alone, with no lost report, leaves an allocation offered
-  exactly its assured words at poll 4 half a frame of assured words more
-  waiting on average for good. Its four-frame grants turn into grants every
-  frame, 2 frames of words behind. This is within the 0.64 frames allowed.
-  The specification carries a deferred grant into the next pass only after
-  a lost report.
-- **Lost reports at lead 2 without backlog (review rows V4 and J4).** At
-  lead 2 an allocation offered exactly its fixed plus assured, with no
-  backlog, is granted four frames of assured words in every fourth map with
-  its credit at the cap, so an event other than a lost report that delays or
-  shrinks one of these grants costs it whole frames. In the review's script
-  of the rules (not a test of the project), in steady service, runs of 5, 6,
-  7 and 8 lost reports at the reset `AGE_LIMIT` of 4 give 94.01%, 88.03%,
-  82.04% and 76.05% of fixed plus assured over 64 frames, one lost report at
-  `AGE_LIMIT` 0 gives 94.01%, and a lost-report grant that pass 1 defers
-  gives 92.45% (a deferred lost-report grant is not carried to the next
-  pass, 95.31% and 94.01% at leads 0 and 1). Allocations with a backlog, as
-  in `sla_mixed`, `sla_coop` and `lost_reports`, are not affected. In the
-  script's random runs of allocations offered exactly assured 95, with 5%
-  bad CRCs and 5% missing bursts, 9, 6 and 12 of 32,000 windows at leads 0,
-  1 and 2 were below 99% in words granted.
-- **Idle words after a lost report (review row V3).** A lost report is
+- **A deferral at the credit cap (review rows V4 and F2).** At lead 2 an
+  allocation offered exactly its fixed plus assured, with no backlog, is
+  granted four frames of assured words in every fourth map with its assured
+  credit at the cap, so each pass that defers such a grant clips a frame of
+  credit while its words wait. In `lost_window_lead2` a discovery window of
+  65,535 words, with or without a lost report, leaves such an allocation
+  0.50 frames of assured words more waiting for good, within the 0.64
+  allowed, and none at leads 0 and 1. A second deferral of this kind within
+  64 frames was not run and can exceed 1%. In the review's script of the
+  rules (not a test of the project), judged with the credit carried across
+  the window, one, two and three deferrals of a lost-report grant give
+  98.44%, 96.88% and 95.31% at every lead, and with windows that defer 2% of
+  passes at random, assured 95 falls below 99% in 2, 3 and 11 of 32,000
+  windows at leads 0, 1 and 2. The cause is the four-frame cap, which
+  deferral does not lift.
+- **A report that no pass reads (review row F1).** A report whose pass is
+  skipped (an overrun tick, a disabled port, a frame skipped by a lowered
+  `LEAD`) is not counted as lost, so it starts no lost-report grant, and an
+  allocation whose estimate has run out waits for its next report or poll.
+  A suppressed pass counts its owed report as lost but does not advance
+  `since`, so at lead 0 the lost-report grant after it holds one frame fewer
+  than the passes since the last grant, and that frame is granted after the
+  next good report.
+- **A silent ONU keeps its guaranteed words (review row F3).** The
+  lost-report grant goes on through any number of lost reports, so an ONU
+  that has gone silent is granted the fixed plus assured words of every
+  frame, which the port's excess gives up, until software clears `active`
+  in its ONU entry or disables the allocation. Its missing bursts are
+  recorded in the error records. In the review's script, assured 95 was
+  granted 28,500 words over 300 passes of silence against 1,200 in polls
+  under the earlier rule.
+- **Idle words after a lost report (review rows V3 and F5).** A lost report is
   granted at least the assured words of the passes since the last grant,
   also when the queue has emptied, so a lost poll report of an idle
   allocation is granted up to `LEAD + 2` frames of assured words, which the
-  port's excess gives up. In the review's script, an idle allocation of
-  assured 1,000 polled every 4 frames with 10% of its poll reports lost was
-  granted 57.5, 78.3 and 102.8 words a frame at leads 0, 1 and 2.
+  port's excess gives up, at every `AGE_LIMIT`. In the review's script, an
+  idle allocation of assured 1,000 polled every 4 frames with 10% of its
+  poll reports lost was granted 55.5, 79.6 and 101.5 words a frame at leads
+  0, 1 and 2 at `AGE_LIMIT` 0 (4.0 under the earlier rule), and the model
+  gives 52.2, 76.3 and 100.4 at `AGE_LIMIT` 4 under both rules.
 - **Lead margin checks.** `map_lead` and the `map_lead_held` runs hold every map to
   `125 * LEAD + 67` us ahead of its first burst, as before, where the
   specification now promises that figure only when no lower port's boundary
