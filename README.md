@@ -160,10 +160,10 @@ many jobs as the machine has cores. A release must also pass `make regress`,
 which adds the runs of `REGRESS_TESTS` to those of `make test`. `make
 regress` was not run as a whole on the RTL as it stands. Its runs that the
 results table quotes were run one by one at `max` and passed: `lost_runs`
-and `lost_window` at every lead, `lost_reports` and `grant_once` at lead 2
-on the RTL as it stands, and `sla_mixed` at leads 0, 1 and 2, `sla_dual`,
-`sla_coop`, `sla_coop_frame`, `sla_64`, `latency`, `rogue`, `grant_once` at
-leads 0 and 1 and `lost_reports` at leads 0 and 1 on the RTL before its last
+and `lost_window` and `lost_reports` at every lead and `grant_once` at lead
+2 on the RTL as it stands, and `sla_mixed` at leads 0, 1 and 2, `sla_dual`,
+`sla_coop`, `sla_coop_frame`, `sla_64`, `latency`, `rogue` and `grant_once`
+at leads 0 and 1 on the RTL before its last
 change (a suppressed allocation's owed report counted as lost), which none
 of them reaches, since they store no table errors. The runs of `make test`
 passed in the clean-clone CI run below. Before the lost-report grant was
