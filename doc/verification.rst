@@ -1378,7 +1378,7 @@ expected point, taken from the encodings of the specification, has no count.
 Line and branch coverage and the SystemVerilog cover properties of the
 checkers are counted over the unit tests alone, so a cover property that only
 a top-level run reaches is listed as not hit in its summary. On this RTL
-``make coverage`` found every one of the 27 cover properties hit, among them
+``make coverage`` found every one of the 35 cover properties hit, among them
 ``c_skip_waits`` (once, in ``sup_lane``).
 
 The ``dba`` unit test counts the cases of the report age, the lost-report

@@ -550,11 +550,11 @@ These weaknesses are known:
   `lost_runs` and `lost_window` at every lead run in `make regress` only,
   beside their `min` runs in CI, where the six of `lost_runs` and
   `lost_window` take 75 to 101 s of processor time each. CI runs `sla_coop@min.1` in place of `sla_coop@mid.1`. A clean
-  clone of the final RTL, held to 2 cores of an 8-core machine (`taskset -c
-  0,1`), passed in 2,629 s (`make ci` 2,624 s), 44 minutes; its 176 runs took
-  3,702 s and its 34 Verilator builds 1,049 s of processor time. On an
-  earlier RTL with 170 runs, a clone held to 6 cores passed in 937 s. No run
-  on all 8 cores was measured.
+  clone of the RTL as it stands, with an empty `HOME`, passed `.ci/run` on
+  all 8 cores of this machine in 870 s with its 182 runs. Held to 2 cores
+  (`taskset -c 0,1`), a clone of the RTL before `lost_runs` and `lost_window`
+  were added passed in 2,629 s with 176 runs, and those six add some 550 s of
+  processor time; no 2-core run of the RTL as it stands was measured.
   `make ci` stops after 7,020 s, so that a run on 2 cores that does not
   finish still ends inside two hours. Nearly all the time is the Verilated
   design's evaluation.
